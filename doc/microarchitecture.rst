@@ -1,0 +1,387 @@
+Dibbler-FHE cluster microarchitecture
+=====================================
+
+The cluster top level (``dbf_cluster``) joins the units below through the
+interfaces defined here. Every unit is a synchronous module on ``clk`` with an
+active-high synchronous ``rst``. Widths, opcodes, field positions and codes
+come from ``rtl/include/dbf_defs.vh``. ``L`` is the lane count, ``ROW_W`` is
+``log2 D`` and ``LOG_L`` is ``log2 L``.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Domain
+     - Job
+   * - ``dbf_pmr``
+     - always-on
+     - AXI4-Lite register file, interrupt, Q-channel and power-switch control, clock-gate enables, compute-domain reset
+   * - ``dbf_mem_shim``
+     - always-on
+     - one per AXI master, drains a master across a compute-domain reset
+   * - ``dbf_xch_fwd``
+     - always-on
+     - exchange ring forwarding
+   * - ``dbf_cp``
+     - compute
+     - ring fetch, decode, window, scoreboard, issue, completion records
+   * - ``dbf_mem``
+     - compute
+     - DMA for loads, stores and modulus records, ring fetch and completion traffic
+   * - ``dbf_spm``
+     - compute
+     - banks, bank arbiter, lane permutation network, light sleep
+   * - ``dbf_tcu``
+     - compute
+     - modulus table and Montgomery constants
+   * - ``dbf_ntt``
+     - compute
+     - NTT pipeline, transpose frames, twiddle generation
+   * - ``dbf_ewu``
+     - compute
+     - element-wise unit
+   * - ``dbf_stream_switch``
+     - compute
+     - joins unit outputs to unit inputs for chained pairs
+
+Top-level parameters
+--------------------
+
+``dbf_cluster`` and every unit take the subset they need of ``LANES``,
+``BANK_DEPTH``, ``ARRAY_ROWS``, ``ARRAY_COLS``, ``ROWREG_DEPTH``,
+``NUM_MODULI`` and ``WINDOW_DEPTH``, with full-size defaults. The log2 N range
+is derived as ``LOG_N_MAX = 2 LOG_L`` and ``LOG_N_MIN = LOG_N_MAX - 3``, rows
+per buffer as ``L / 8`` and the buffer count as ``8 D / L``.
+
+Common library
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Ports
+     - Behaviour
+   * - ``dbf_mont_mul``
+     - ``clk``, ``enable``, ``a[31:0]``, ``b[31:0]``, ``q[31:0]``, ``q_inv_neg[31:0]``, ``p[31:0]``
+     - ``p = a b 2^-32 mod q`` in ``[0, q)`` after ``DBF_MONT_LATENCY`` enabled cycles; needs odd ``q < 2^31``, ``b < q`` and any ``a < 2^32``; all stages hold while ``enable`` is low
+   * - ``dbf_mod_add``
+     - ``clk``, ``enable``, ``a``, ``b``, ``q``, ``s``
+     - ``s = a + b mod q`` one cycle later, inputs in ``[0, q)``
+   * - ``dbf_mod_sub``
+     - ``clk``, ``enable``, ``a``, ``b``, ``q``, ``s``
+     - ``s = a - b mod q`` one cycle later
+   * - ``dbf_fifo``
+     - ``clk``, ``rst``, ``s_valid``, ``s_ready``, ``s_data``, ``m_valid``, ``m_ready``, ``m_data``, ``count``
+     - first-word-fall-through FIFO, parameters ``WIDTH`` and ``DEPTH``
+   * - ``dbf_skid``
+     - ``clk``, ``rst``, ``s_valid``, ``s_ready``, ``s_data``, ``m_valid``, ``m_ready``, ``m_data``
+     - full-rate register slice with registered ``s_ready``, parameter ``WIDTH``
+   * - ``dbf_ram_1r1w``
+     - ``clk``, ``sleep``, ``rd_en``, ``rd_addr``, ``rd_data``, ``wr_en``, ``wr_addr``, ``wr_data``
+     - RAM wrapper, parameters ``WIDTH`` and ``DEPTH``, read data one cycle after ``rd_en``; a read and a write of one address in one cycle return the old word
+   * - ``dbf_clock_gate``
+     - ``clk_in``, ``enable``, ``test_enable``, ``clk_out``
+     - clock-gate wrapper, latch-based in the simulation model
+   * - ``dbf_reset_sync``
+     - ``clk``, ``rst_in``, ``rst_out``
+     - reset synchronizer wrapper, two stages, asserts at once and releases synchronously
+
+Issue and done ports
+--------------------
+
+Each execution unit has one issue port and one done port to ``dbf_cp``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir (unit)
+     - Width
+     - Meaning
+   * - ``s_issue_valid``
+     - in
+     - 1
+     - an instruction is offered
+   * - ``s_issue_ready``
+     - out
+     - 1
+     - the unit takes it in this cycle
+   * - ``s_issue_instr``
+     - in
+     - 256
+     - the instruction as fetched
+   * - ``s_issue_slot``
+     - in
+     - 6
+     - window slot, returned on the done port
+   * - ``s_issue_chain_in``
+     - in
+     - 1
+     - the source named by CSEL arrives on ``s_chain_*``
+   * - ``s_issue_chain_out``
+     - in
+     - 1
+     - the result goes to ``m_chain_*`` and no buffer is written
+   * - ``m_done_valid``
+     - out
+     - 1
+     - an instruction has finished
+   * - ``m_done_ready``
+     - in
+     - 1
+     - the command processor takes the report
+   * - ``m_done_slot``
+     - out
+     - 6
+     - its slot
+   * - ``m_done_status``
+     - out
+     - 8
+     - its status
+
+A unit may take a new instruction before the previous one has finished and
+reports instructions in the order it took them. It reports an instruction
+only after its last scratchpad write has been granted. The command processor
+has already checked every field that decode can check, and a unit checks the
+rest (SMUL's IMM, for example). A half of a chained pair sees its partner's
+failure only through the stream, so a unit that fails after issue still
+moves every row of a chained stream.
+
+Scratchpad client ports
+-----------------------
+
+``dbf_spm`` has ``DBF_SPM_CLIENTS`` read ports and write ports, flattened
+with client ``c`` at bit offset ``c`` times the field width. The client rank
+is also its fixed priority (``DBF_CLIENT_*``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir (client)
+     - Width
+     - Meaning
+   * - ``m_rd_req_valid``
+     - out
+     - 1
+     - read request
+   * - ``m_rd_req_ready``
+     - in
+     - 1
+     - granted in this cycle
+   * - ``m_rd_req_row``
+     - out
+     - ``ROW_W``
+     - row address
+   * - ``m_rd_req_mode``
+     - out
+     - 1
+     - 0 row, 1 affine
+   * - ``m_rd_req_k``, ``m_rd_req_c``
+     - out
+     - ``LOG_L`` each
+     - affine map: output lane ``b`` returns bank ``(k b + c) mod L``
+   * - ``m_rd_req_boost``
+     - out
+     - 1
+     - rank this read ahead of every unboosted one (chain consumers)
+   * - ``s_rd_rsp_valid``
+     - in
+     - 1
+     - read data, exactly ``DBF_SPM_RD_LATENCY`` cycles after the grant
+   * - ``s_rd_rsp_data``
+     - in
+     - ``32 L``
+     - lane ``b`` at bits ``32 b + 31 : 32 b``
+   * - ``m_wr_req_valid``
+     - out
+     - 1
+     - write request
+   * - ``m_wr_req_ready``
+     - in
+     - 1
+     - granted in this cycle
+   * - ``m_wr_req_row``
+     - out
+     - ``ROW_W``
+     - row address
+   * - ``m_wr_req_mode``, ``m_wr_req_k``, ``m_wr_req_c``
+     - out
+     - 1, ``LOG_L``, ``LOG_L``
+     - affine map: data lane ``b`` is written to bank ``(k b + c) mod L``
+   * - ``m_wr_req_mask``
+     - out
+     - ``L``
+     - lane write enables, before the map
+   * - ``m_wr_req_data``
+     - out
+     - ``32 L``
+     - write data
+   * - ``m_wake``
+     - out
+     - 1
+     - wake every bank ahead of use
+
+Read responses have no back-pressure, so a client requests a read only when
+it has room for the data. A write granted in cycle ``t`` is seen by every read
+granted after ``t``. Each cycle the arbiter grants, separately for reads and
+writes, every request in rank order whose banks are still free and awake. A
+request that has waited ``DBF_SPM_AGE_LIMIT`` cycles moves ahead of every
+other, and boosted reads rank ahead of unboosted ones.
+
+Chain streams
+-------------
+
+A chained producer drives ``m_chain_valid``, ``m_chain_data[32L-1:0]`` and
+``m_chain_last`` and takes ``m_chain_ready``. A consumer has the matching
+``s_chain_*`` ports. Rows go in limb row order, ``R`` rows per instruction,
+with ``last`` on the final row. ``dbf_stream_switch`` keeps, for every
+producer and every consumer, a queue of routes in issue order, loaded by the
+command processor's ``chain_route_valid``, ``chain_route_producer`` and
+``chain_route_consumer`` in the cycle a pair issues, and pops a route on the
+transfer of its last row. Producers are NTT, element-wise, key expansion and
+power-of-two, and consumers are element-wise, NTT and power-of-two.
+
+Modulus table ports
+-------------------
+
+``dbf_mem`` passes a checked modulus record to ``dbf_tcu`` on
+``m_mod_valid``, ``m_mod_ready``, ``m_mod_index[5:0]``, ``m_mod_q``,
+``m_mod_root`` and ``m_mod_root_inv``. The table raises ``s_mod_done`` with
+``s_mod_status`` once the entry is computed and the NTT has taken its copy,
+and the memory unit then reports the MODLOAD.
+
+``dbf_tcu`` pushes every loaded entry to ``dbf_ntt`` on ``m_ntt_mod_valid``,
+``m_ntt_mod_ready``, ``m_ntt_mod_index``, ``m_ntt_mod_q``,
+``m_ntt_mod_q_inv_neg``, ``m_ntt_mod_r2``, ``m_ntt_mod_root``,
+``m_ntt_mod_root_inv`` and ``m_ntt_mod_valuation[4:0]``. The NTT holds
+``s_issue_ready`` low until its own tables for the entry are ready.
+
+For decode it drives ``mod_loaded[NUM_MODULI-1:0]`` and
+``mod_valuation[5 NUM_MODULI-1:0]``. Lookup port ``p`` (0 element-wise, 1
+array, 2 power-of-two, 3 key expansion) takes ``lookup_index`` and returns
+``lookup_q``, ``lookup_q_inv_neg``, ``lookup_r2`` (``2^64 mod q``) and
+``lookup_loaded`` one cycle later. ``q_inv_neg`` is ``-q^-1 mod 2^32``.
+
+Fetch and completion ports
+--------------------------
+
+``dbf_cp`` asks ``dbf_mem`` for ring fetches on ``m_fetch_req_valid``,
+``m_fetch_req_ready``, ``m_fetch_req_addr[63:0]`` and
+``m_fetch_req_beats[3:0]`` (1 to 8), and takes the beats in order on
+``s_fetch_rsp_valid``, ``s_fetch_rsp_ready``, ``s_fetch_rsp_data[511:0]``,
+``s_fetch_rsp_last`` and ``s_fetch_rsp_resp[1:0]``. It writes completion
+records on ``m_cpl_req_valid``, ``m_cpl_req_ready``, ``m_cpl_req_addr[63:0]``
+and ``m_cpl_req_data[127:0]``, and the memory unit answers each, in order, on
+``s_cpl_rsp_valid`` and ``s_cpl_rsp_resp[1:0]``.
+
+Register-file ports
+-------------------
+
+``dbf_pmr`` drives the command processor's configuration.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir (pmr)
+     - Width
+     - Meaning
+   * - ``cfg_fetch_enable``
+     - out
+     - 1
+     - CTRL.FETCH_ENABLE and no Q-channel drain
+   * - ``cfg_ring_base``
+     - out
+     - 4 x 64
+     - ring byte addresses
+   * - ``cfg_ring_size``
+     - out
+     - 4 x 5
+     - log2 ring sizes, already clamped to 4 to 16
+   * - ``cfg_ring_tail``
+     - out
+     - 4 x 16
+     - RING_TAIL
+   * - ``cfg_ring_enable``
+     - out
+     - 4
+     - RING_CTRL.ENABLE
+   * - ``cfg_ring_size_write``
+     - out
+     - 4
+     - pulse: RING_SIZE written, HEAD returns to zero
+   * - ``ring_resume_valid``
+     - out
+     - 4
+     - pulse: RING_RESUME written
+   * - ``ring_resume_index``
+     - out
+     - 4 x 16
+     - the value written
+   * - ``cfg_cpl_base``, ``cfg_cpl_size``, ``cfg_cpl_head``
+     - out
+     - 64, 5, 16
+     - completion ring
+   * - ``cfg_cpl_size_write``
+     - out
+     - 1
+     - pulse: CPL_SIZE written, CPL_TAIL returns to zero and the phase to one
+   * - ``ring_head``
+     - in
+     - 4 x 16
+     - RING_HEAD
+   * - ``ring_halted``, ``ring_fail_status``, ``ring_fail_index``
+     - in
+     - 4, 4 x 8, 4 x 16
+     - RING_STATUS
+   * - ``ring_in_window``
+     - in
+     - 4
+     - the ring has instructions in the window
+   * - ``cpl_tail``
+     - in
+     - 16
+     - CPL_TAIL
+   * - ``evt_cpl_written``
+     - in
+     - 1
+     - pulse per record written
+   * - ``evt_ring_halt``
+     - in
+     - 1
+     - pulse when a ring halts
+   * - ``evt_cpl_error``, ``evt_cpl_error_resp``, ``evt_cpl_error_addr``
+     - in
+     - 1, 2, 64
+     - a record write failed
+   * - ``cp_idle``
+     - in
+     - 1
+     - window empty and no fetch or record in flight
+   * - ``window_count``
+     - in
+     - 7
+     - window occupancy
+   * - ``unit_lookahead``
+     - in
+     - 9
+     - unit ``u`` has an oldest waiting instruction
+   * - ``unit_busy``
+     - in
+     - 9
+     - unit ``u`` has an issued instruction not yet finished
+   * - ``unit_clock_ready``
+     - out
+     - 9
+     - unit ``u``'s clock gate is open, so issue may proceed
+
+The compute domain takes two resets from ``dbf_pmr``. ``compute_rst`` clears
+all state that is not retained. ``retained_rst`` clears the retained state
+(modulus table, poison bits, ring positions) and is raised with
+``compute_rst`` by SOFT_RESET and the cluster reset, but not at power-up after
+quiescence.
