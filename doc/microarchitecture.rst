@@ -90,6 +90,11 @@ Common library
      - ``clk``, ``rst_in``, ``rst_out``
      - reset synchronizer wrapper, two stages, asserts at once and releases synchronously
 
+The simulation model of ``dbf_ram_1r1w`` keeps its words in an array named
+``mem``, and ``dbf_spm`` names its banks ``g_bank[b].u_bank``, so a testbench
+can reach scratchpad row ``r`` of lane ``b`` as
+``g_bank[b].u_bank.mem[r]``.
+
 Issue and done ports
 --------------------
 
@@ -142,6 +147,15 @@ Each execution unit has one issue port and one done port to ``dbf_cp``.
      - out
      - 8
      - its status
+
+On ``dbf_cp`` these ports are flattened by unit number (``DBF_UNIT_*``):
+``m_issue_valid[9]``, ``m_issue_ready[9]``, ``m_issue_instr[9 x 256]``,
+``m_issue_slot[9 x 6]``, ``m_issue_chain_in[9]``, ``m_issue_chain_out[9]``,
+``s_done_valid[9]``, ``s_done_ready[9]``, ``s_done_slot[9 x 6]`` and
+``s_done_status[9 x 8]``, with unit ``u`` at offset ``u`` times the width. Unit
+0 is the command processor itself and its bits are unused. Both halves of a
+pair are offered in the same cycle. The parameter ``UNITS_PRESENT`` (9 bits)
+names the units of the build.
 
 A unit may take a new instruction before the previous one has finished and
 reports instructions in the order it took them. It reports an instruction
