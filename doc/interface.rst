@@ -989,9 +989,10 @@ has not finished within Q_TIMEOUT cycles it sets ``qdeny`` instead and fetching
 resumes. After the accept the cluster clock gate closes and the cluster
 raises ``pwr_iso_req``, then ``pwr_ret_req``, then ``pwr_down_req``, one cycle
 apart, and waits for ``pwr_down_ack``. On ``qreqn`` rising it drops
-``pwr_down_req``, waits for ``pwr_down_ack`` to fall, resets the compute domain
-while keeping retained state, drops ``pwr_ret_req`` and ``pwr_iso_req``, opens
-the clock gate and raises ``qacceptn``. ``qactive`` is high while the window
+``pwr_down_req``, waits for ``pwr_down_ack`` to fall, opens the clock gate,
+resets the compute domain for 16 cycles while keeping retained state, drops
+``pwr_ret_req`` and then ``pwr_iso_req``, and raises ``qacceptn``. The reset
+needs the clock, because every reset in the cluster is synchronous. ``qactive`` is high while the window
 is not empty, a ring has HEAD different from TAIL, or an exchange packet is
 waiting for this cluster.
 
