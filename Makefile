@@ -25,5 +25,31 @@ include $(wildcard syn/syn.mk)
 test:
 	@JOBS=$(JOBS) scripts/run_tests.sh $(TESTS)
 
+# lint: every shipped build through Verilator and slang
+LINT_BUILDS := full reduced
+lint: $(addprefix lint-verilator-,$(LINT_BUILDS)) $(addprefix lint-slang-,$(LINT_BUILDS))
+
+lint-verilator-full:
+	$(VERILATOR) --lint-only -Wall -Irtl/include rtl/lint.vlt -f rtl/dbf_cluster.f \
+		--top-module dbf_cluster $(RTL_FULL_PARAMS)
+
+lint-verilator-reduced:
+	$(VERILATOR) --lint-only -Wall -Irtl/include rtl/lint.vlt -f rtl/dbf_cluster.f \
+		--top-module dbf_cluster $(RTL_REDUCED_PARAMS)
+
+SLANG_REDUCED_PARAMS := $(subst -G,-G ,$(RTL_REDUCED_PARAMS))
+lint-slang-full:
+	$(SLANG) -q --top dbf_cluster -f rtl/dbf_cluster.f
+
+lint-slang-reduced:
+	$(SLANG) -q --top dbf_cluster -f rtl/dbf_cluster.f $(SLANG_REDUCED_PARAMS)
+
+# elab: yosys reads the whole design and checks its netlist
+elab: elab-full elab-reduced
+
+elab-full elab-reduced: elab-%:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/$*.log -c scripts/elab.tcl -- $*
+
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,3 @@
+rtl/top/dbf_stream_switch.v
+rtl/top/dbf_xch_fwd.v
+rtl/top/dbf_cluster.v
