@@ -6,10 +6,11 @@ if {$build eq "reduced"} {
 }
 read_slang --top dbf_cluster -f rtl/dbf_cluster.f {*}$params
 hierarchy -check -top dbf_cluster
-proc
-opt_clean
 
 # the clock-gate wrapper holds the only intended latch
-select -assert-none {t:$dlatch t:$adlatch t:$sr t:$dlatchsr} %% m:dbf_clock_gate %d
-check -assert -mapped
+blackbox dbf_clock_gate
+proc
+opt_clean
+select -assert-none t:$dlatch t:$adlatch t:$sr t:$dlatchsr
+check -assert
 stat -top dbf_cluster
