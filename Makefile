@@ -14,8 +14,12 @@ VERILATOR_SIM := $(VERILATOR) --binary --timing --assert -Wno-fatal -Irtl/includ
 TESTS :=
 UNIT_MUTANT_TESTS :=
 
-.PHONY: all lint test elab mutants clean
+.PHONY: all ci lint test elab mutants clean
 all: lint test elab
+
+# the CI checks, with the test count last
+ci: lint elab mutants
+	$(MAKE) test
 
 include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard dv/top/top.mk)
