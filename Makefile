@@ -55,5 +55,10 @@ elab-full elab-reduced: elab-%:
 	@mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/$*.log -c scripts/elab.tcl -- $*
 
+# mutants: the table's rows of every unit whose own tests pass
+MUTANT_UNITS :=
+mutants:
+	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) $(MUTANT_UNITS)
+
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,220 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults into the mutant table, or run the table's rows."""
+
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
+SEED = "dibbler-fhe mutant draw"
+
+# fixed operator list, tried in this order from a per-line starting point
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    (" + ", " - "),
+    (" - ", " + "),
+    (" < ", " <= "),
+    (" >= ", " > "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    ("!", ""),
+    ("~", ""),
+]
+
+CONTROL = re.compile(
+    r"valid|ready|state|count|full|empty|grant|busy|done|halt|issue|pending|"
+    r"last|owner|sleep|wake|enable|age|head|tail|ptr|cancel|poison|fence")
+SKIP = re.compile(
+    r"^\s*(//|input|output|inout|wire|reg|integer|genvar|localparam|parameter|"
+    r"module|endmodule|`|function|endfunction|end|begin|else\s*$|\.|\)|\(|assert|"
+    r"cover|property|endproperty|\$)")
+
+
+def candidate_lines(path):
+    rows = []
+    with open(os.path.join(ROOT, path)) as handle:
+        for number, text in enumerate(handle, 1):
+            body = text.split("//")[0]
+            if not body.strip() or SKIP.match(body):
+                continue
+            if "<=" not in body and "=" not in body and "?" not in body:
+                continue
+            rows.append((number, text.rstrip("\n")))
+    return rows
+
+
+def pick_operator(number, text):
+    body = text.split("//")[0]
+    start = number % len(OPERATORS)
+    for step in range(len(OPERATORS)):
+        old, new = OPERATORS[(start + step) % len(OPERATORS)]
+        token = old
+        if old == "!" and "!" in body.replace("!=", ""):
+            index = body.replace("!=", "  ").index("!")
+            return body[:index] + body[index + 1:], text
+        if old == "!":
+            continue
+        if token in body:
+            mutated = body.replace(token, new, 1)
+            return mutated, text
+    return None, text
+
+
+def shuf(items, count, label):
+    source = subprocess.run(
+        ["bash", "-c", f"yes '{SEED} {label}' | head -c 1048576"],
+        capture_output=True, check=True).stdout
+    with open(os.path.join(ROOT, "build", "mutant-seed"), "wb") as handle:
+        handle.write(source)
+    result = subprocess.run(
+        ["shuf", "-n", str(count), "--random-source",
+         os.path.join(ROOT, "build", "mutant-seed")],
+        input="\n".join(items) + "\n", capture_output=True, text=True, check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        lines = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
+
+
+def write_table(rows):
+    with open(TABLE, "w", newline="") as handle:
+        handle.write("# deliberate test bugs: each row is one fault applied to a copy of the RTL,\n")
+        handle.write("# never to the product, and run against the test named in its row\n")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t",
+                                lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def draw(args):
+    os.makedirs(os.path.join(ROOT, "build"), exist_ok=True)
+    rows = read_table()
+    drawn_units = {row["unit"] for row in rows}
+    next_id = max([int(row["id"]) for row in rows], default=0) + 1
+    for spec in args.units:
+        unit, share, test = spec.split(":")
+        if unit in drawn_units:
+            print(f"{unit}: already drawn, rows are only added for new units")
+            continue
+        files = sorted(
+            os.path.join("rtl", unit, name)
+            for name in os.listdir(os.path.join(ROOT, "rtl", unit))
+            if name.endswith(".v"))
+        pools = {"control": [], "data": []}
+        for path in files:
+            for number, text in candidate_lines(path):
+                mutated, _ = pick_operator(number, text)
+                if mutated is None:
+                    continue
+                kind = "control" if CONTROL.search(text.split("//")[0]) else "data"
+                pools[kind].append(f"{path}:{number}")
+        share = int(share)
+        control_share = (share + 1) // 2
+        picks = [("control", key) for key in shuf(pools["control"], control_share, unit + " control")]
+        picks += [("data", key) for key in shuf(pools["data"], share - len(picks), unit + " data")]
+        for kind, key in picks:
+            path, number = key.rsplit(":", 1)
+            with open(os.path.join(ROOT, path)) as handle:
+                text = handle.read().splitlines()[int(number) - 1]
+            mutated, _ = pick_operator(int(number), text)
+            rows.append({
+                "id": str(next_id), "unit": unit, "kind": kind, "file": path,
+                "line": number, "old": text.strip(), "new": mutated.strip(),
+                "test": test, "waiver": ""})
+            next_id += 1
+    write_table(rows)
+    print(f"{len(rows)} rows in {os.path.relpath(TABLE, ROOT)}")
+
+
+def run_one(row, build):
+    work = os.path.join(build, "mutants", row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
+    path = os.path.join(work, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row, "gone", "line no longer holds the recorded text"
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    log = os.path.join(work, "mutant.log")
+    with open(log, "w") as out:
+        lint = subprocess.run(
+            ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+             "-Irtl/include", "-f", "rtl/dbf_cluster.f", "--top-module", "dbf_cluster",
+             "-GLANES=16", "-GBANK_DEPTH=256"],
+            cwd=work, stdout=out, stderr=subprocess.STDOUT)
+        if lint.returncode != 0:
+            return row, "no-build", "mutated RTL does not build"
+        try:
+            test = subprocess.run(
+                ["make", "-s", f"BUILD={os.path.join(work, 'build')}", f"test-{row['test']}"],
+                cwd=work, stdout=out, stderr=subprocess.STDOUT, timeout=1800)
+        except subprocess.TimeoutExpired:
+            return row, "timeout", "wall-clock time-out, not a kill"
+    if test.returncode != 0:
+        return row, "killed", ""
+    return row, "survived", ""
+
+
+def run(args):
+    rows = [row for row in read_table() if row["unit"] in args.units]
+    if not rows:
+        print("no mutant rows for the units named")
+        print("0 killed, 1 not run")
+        return 1
+    build = os.path.abspath(os.environ.get("BUILD", os.path.join(ROOT, "build")))
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda row: run_one(row, build), rows))
+    known = set()
+    known_path = os.path.join(ROOT, "dv", "known_failures.txt")
+    if os.path.exists(known_path):
+        known = {line.strip() for line in open(known_path)}
+    bad = 0
+    killed = 0
+    for row, verdict, note in results:
+        waived = bool(row["waiver"])
+        listed = f"mutant-{row['id']}" in known
+        if verdict == "killed":
+            killed += 1
+        elif not waived and not listed:
+            bad += 1
+        flag = " (waived)" if waived else (" (known issue)" if listed else "")
+        print(f"mutant {row['id']:>3} {row['unit']:<6} {row['file']}:{row['line']} "
+              f"{verdict}{flag} {note}".rstrip())
+    print(f"mutants: {killed} of {len(results)} killed")
+    return 1 if bad else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("units", nargs="+", help="unit:share:test")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("units", nargs="+")
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
