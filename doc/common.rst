@@ -1,0 +1,179 @@
+Common library
+==============
+
+The common library holds the arithmetic and stream primitives shared by every
+unit, and the wrappers behind which RAMs, clock gates and reset synchronizers
+are placed. Its file list is ``rtl/common/common.f``. Datapath registers in the
+library have no reset, and every control register has a synchronous reset.
+
+Montgomery multiplier
+---------------------
+
+``dbf_mont_mul`` returns ``p = a b 2^-32 mod q`` in ``[0, q)`` exactly
+``DBF_MONT_LATENCY`` (8) enabled cycles after ``a``, ``b``, ``q`` and
+``q_inv_neg`` are presented. The modulus must be odd and below ``2^31``,
+``b`` must lie in ``[0, q)``, and ``a`` may be any 32-bit value. ``q`` and
+``q_inv_neg`` travel down the pipe with their operands, so the modulus can
+change on every enabled cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - clock
+   * - ``enable``
+     - in
+     - 1
+     - clock enable of every stage
+   * - ``a``, ``b``
+     - in
+     - 32
+     - operands
+   * - ``q``
+     - in
+     - 32
+     - modulus
+   * - ``q_inv_neg``
+     - in
+     - 32
+     - ``-q^-1 mod 2^32``
+   * - ``p``
+     - out
+     - 32
+     - registered product
+
+While ``enable`` is low every register holds, so the internal product logic
+does not toggle. The first stage multiplies ``a`` and ``b`` directly, and the
+caller must hold them while ``enable`` is low to keep that stage quiet too.
+
+Each 32 by 32 product is split into four 16 by 16 partial products, and no
+stage holds more than one 16 by 16 product or one carry-propagate addition of
+at most three operands.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - four partial products of ``a b``
+   * - 2
+     - middle column of ``t = a b``, which gives the low word of ``t``
+   * - 3
+     - partial products of ``m = t q_inv_neg mod 2^32``, high word of ``t``
+   * - 4
+     - ``m``
+   * - 5
+     - four partial products of ``m q``
+   * - 6
+     - middle column of ``m q`` and sum of the high words
+   * - 7
+     - ``r = (t + m q) / 2^32``, below ``2q``
+   * - 8
+     - ``r - q`` when ``r >= q``
+
+The low word of ``t + m q`` is zero, so its carry into the high word is one
+exactly when the low word of ``t`` is non-zero. Stage 6 uses this instead of
+adding the low words.
+
+Modular adder and subtractor
+----------------------------
+
+``dbf_mod_add`` and ``dbf_mod_sub`` take ``a`` and ``b`` in ``[0, q)`` and
+return ``a + b mod q`` and ``a - b mod q`` on ``s`` one enabled cycle later.
+Both compute the plain and the corrected result in parallel and select on the
+carry. All ports are 32 bits wide except ``clk`` and ``enable``.
+
+FIFO and skid buffer
+--------------------
+
+``dbf_fifo`` is a first-word-fall-through FIFO of ``DEPTH`` words of ``WIDTH``
+bits. ``m_data`` shows the oldest word whenever ``m_valid`` is high, and
+``count`` gives the occupancy. ``s_ready`` is low only while the FIFO is full,
+so a full FIFO does not take a word in the cycle it gives one out. Words are
+held in registers, so the FIFO suits shallow queues.
+
+``dbf_skid`` is a register slice of two entries that passes one word per
+cycle with a registered ``s_ready``. ``s_ready`` falls one cycle after the
+downstream side stalls, and the word arriving in that cycle goes to the skid
+entry. During ``rst`` and in the cycle after it, ``s_ready`` is low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``s_valid``, ``s_ready``, ``s_data``
+     - in, out, in
+     - 1, 1, ``WIDTH``
+     - input stream
+   * - ``m_valid``, ``m_ready``, ``m_data``
+     - out, in, out
+     - 1, 1, ``WIDTH``
+     - output stream
+   * - ``count``
+     - out
+     - ``log2(DEPTH + 1)``
+     - FIFO occupancy (``dbf_fifo`` only)
+
+Wrappers
+--------
+
+``dbf_ram_1r1w`` is a RAM of ``DEPTH`` words of ``WIDTH`` bits with one read
+and one write port. Read data appears one cycle after ``rd_en`` and holds
+until the next read. A read and a write of one address in one cycle return
+the old word. The simulation model keeps its words in an array named ``mem``.
+While ``sleep`` is high the contents are kept and both ports must be idle. An
+access while asleep is ignored by the model and fails an assertion of its
+bound checker.
+
+``dbf_clock_gate`` opens ``clk_out`` for a cycle when ``enable`` or
+``test_enable`` is high at the falling edge before it. The simulation model is
+a latch transparent while ``clk_in`` is low followed by an AND gate, and the
+layout build maps it to the library's integrated clock-gating cell.
+
+``dbf_reset_sync`` asserts ``rst_out`` as soon as ``rst_in`` rises, without a
+clock, and releases it on the second rising edge of ``clk`` after ``rst_in``
+falls. Its two flops are the only ones in the design with an asynchronous set.
+
+Verification
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``test-mont_mul``
+     - 21 moduli (786,433, 1,179,649, 65,537, ``2^31 - 1``, 3, eight random
+       odd moduli just below ``2^31`` and eight near ``2^17``), 4,000 operands
+       each with corner values, ``enable`` low on a quarter of the cycles,
+       against a testbench computation of ``a b mod q`` followed by 32 modular
+       halvings
+   * - ``test-mod_arith``
+     - adder and subtractor over four moduli with random enable
+   * - ``test-fifo``
+     - depths 1, 4 and 5 with random valid and ready against a queue model,
+       a reset in mid-traffic and a word offered in the first cycle after it
+   * - ``test-skid``
+     - the same traffic, at most two words held, one word per cycle at full
+       rate
+   * - ``test-lib_misc``
+     - RAM against a model with read and write collisions and sleep, clock
+       gate levels and edges with the enable changing while the clock is high,
+       reset synchronizer assertion and two-edge release
+
+The checkers in ``dv/checkers/dbf_lib_sva.sv`` are bound to every instance of
+the FIFO, skid buffer, RAM and reset synchronizer in any testbench that
+compiles them. They check that ``m_valid`` holds and ``m_data`` is stable
+until taken, the FIFO count against its pushes and pops, that a full FIFO
+refuses and an empty one offers nothing, the skid entry rules and that no RAM
+is accessed while asleep.

@@ -1,0 +1,149 @@
+module dbf_fifo_sva #(
+    parameter int WIDTH   = 32,
+    parameter int DEPTH   = 4,
+    parameter int COUNT_W = $clog2(DEPTH + 1)
+) (
+    input logic               clk,
+    input logic               rst,
+    input logic               s_valid,
+    input logic               s_ready,
+    input logic [  WIDTH-1:0] s_data,
+    input logic               m_valid,
+    input logic               m_ready,
+    input logic [  WIDTH-1:0] m_data,
+    input logic [COUNT_W-1:0] count
+);
+
+  wire push = s_valid && s_ready;
+  wire pop = m_valid && m_ready;
+
+  // output handshake
+  assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> m_valid);
+  assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> $stable(m_data));
+
+  // occupancy
+  assert property (@(posedge clk) disable iff (rst) count <= COUNT_W'(DEPTH));
+  assert property (@(posedge clk) disable iff (rst) count == COUNT_W'(DEPTH) |-> !s_ready);
+  assert property (@(posedge clk) disable iff (rst) count == '0 |-> !m_valid);
+  assert property (@(posedge clk) disable iff (rst) m_valid == (count != '0));
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> count == $past(
+      count
+  ) + COUNT_W'($past(
+      push
+  )) - COUNT_W'($past(
+      pop
+  )));
+
+endmodule
+
+module dbf_skid_sva #(
+    parameter int WIDTH = 32
+) (
+    input logic             clk,
+    input logic             rst,
+    input logic             s_valid,
+    input logic             s_ready,
+    input logic [WIDTH-1:0] s_data,
+    input logic             m_valid,
+    input logic             m_ready,
+    input logic [WIDTH-1:0] m_data,
+    input logic             m_valid_reg,
+    input logic             skid_valid_reg
+);
+
+  assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> m_valid);
+  assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> $stable(m_data));
+
+  // skid holds a word only behind a full output, and input stops then
+  assert property (@(posedge clk) disable iff (rst) skid_valid_reg |-> m_valid_reg);
+  assert property (@(posedge clk) disable iff (rst) skid_valid_reg |-> !s_ready);
+  assert property (@(posedge clk) disable iff (rst) !$past(rst) && !skid_valid_reg |-> s_ready);
+  assert property (@(posedge clk) rst |=> !s_ready && !m_valid);
+
+endmodule
+
+module dbf_ram_1r1w_sva #(
+    parameter int WIDTH  = 32,
+    parameter int DEPTH  = 256,
+    parameter int ADDR_W = 8
+) (
+    input logic              clk,
+    input logic              sleep,
+    input logic              rd_en,
+    input logic [ADDR_W-1:0] rd_addr,
+    input logic              wr_en,
+    input logic [ADDR_W-1:0] wr_addr
+);
+
+  assert property (@(posedge clk) !(sleep && (rd_en || wr_en)))
+  else $error("dbf_ram_1r1w %m: access while asleep");
+  assert property (@(posedge clk) rd_en |-> 32'(rd_addr) < DEPTH);
+  assert property (@(posedge clk) wr_en |-> 32'(wr_addr) < DEPTH);
+
+endmodule
+
+module dbf_reset_sync_sva (
+    input logic clk,
+    input logic rst_in,
+    input logic rst_out
+);
+
+  bit started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+
+  assert property (@(posedge clk) rst_in |-> rst_out);
+  assert property (@(posedge clk) started && $past(rst_in) |-> rst_out);
+
+endmodule
+
+bind dbf_fifo dbf_fifo_sva #(
+    .WIDTH  (WIDTH),
+    .DEPTH  (DEPTH),
+    .COUNT_W(COUNT_W)
+) u_fifo_sva (
+    .clk(clk),
+    .rst(rst),
+    .s_valid(s_valid),
+    .s_ready(s_ready),
+    .s_data(s_data),
+    .m_valid(m_valid),
+    .m_ready(m_ready),
+    .m_data(m_data),
+    .count(count)
+);
+
+bind dbf_skid dbf_skid_sva #(
+    .WIDTH(WIDTH)
+) u_skid_sva (
+    .clk(clk),
+    .rst(rst),
+    .s_valid(s_valid),
+    .s_ready(s_ready),
+    .s_data(s_data),
+    .m_valid(m_valid),
+    .m_ready(m_ready),
+    .m_data(m_data),
+    .m_valid_reg(m_valid_reg),
+    .skid_valid_reg(skid_valid_reg)
+);
+
+bind dbf_ram_1r1w dbf_ram_1r1w_sva #(
+    .WIDTH (WIDTH),
+    .DEPTH (DEPTH),
+    .ADDR_W(ADDR_W)
+) u_ram_sva (
+    .clk(clk),
+    .sleep(sleep),
+    .rd_en(rd_en),
+    .rd_addr(rd_addr),
+    .wr_en(wr_en),
+    .wr_addr(wr_addr)
+);
+
+bind dbf_reset_sync dbf_reset_sync_sva u_reset_sync_sva (
+    .clk(clk),
+    .rst_in(rst_in),
+    .rst_out(rst_out)
+);

@@ -1,0 +1,9 @@
++incdir+rtl/include
+rtl/common/dbf_mont_mul.v
+rtl/common/dbf_mod_add.v
+rtl/common/dbf_mod_sub.v
+rtl/common/dbf_fifo.v
+rtl/common/dbf_skid.v
+rtl/common/dbf_ram_1r1w.v
+rtl/common/dbf_clock_gate.v
+rtl/common/dbf_reset_sync.v
