@@ -143,6 +143,7 @@ def draw(args):
 
 def run_one(row, build):
     work = os.path.join(build, "mutants", row["id"])
+    os.makedirs(os.path.join(build, "mutants"), exist_ok=True)
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
     path = os.path.join(work, row["file"])
@@ -155,6 +156,7 @@ def run_one(row, build):
     lines[index] = indent + row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
+    os.makedirs(os.path.join(work, "build", "results"), exist_ok=True)
     log = os.path.join(work, "mutant.log")
     with open(log, "w") as out:
         lint = subprocess.run(

@@ -29,7 +29,6 @@ module dbf_stream_switch #(
   localparam CONSUMERS = 3;
   localparam PIDX_W = 2;
   localparam CIDX_W = 2;
-  localparam ROUTE_COUNT_W = $clog2(ROUTE_DEPTH + 1);
 
   // producer and consumer numbering
   localparam [PIDX_W-1:0] PROD_NTT = 2'd0;
@@ -71,8 +70,7 @@ module dbf_stream_switch #(
   genvar c;
   generate
     for (p = 0; p < PRODUCERS; p = p + 1) begin : g_prod_route
-      wire [ROUTE_COUNT_W-1:0] count;
-      wire                     push_ready;
+      wire push_ready;
 
       dbf_fifo #(
           .WIDTH(CIDX_W),
@@ -86,15 +84,14 @@ module dbf_stream_switch #(
           .m_valid(prod_route_valid[p]),
           .m_ready(prod_route_pop[p]),
           .m_data (prod_route_head[p*CIDX_W+:CIDX_W]),
-          .count  (count)
+          .count  ()
       );
 
       assign prod_route_full[p] = !push_ready;
     end
 
     for (c = 0; c < CONSUMERS; c = c + 1) begin : g_cons_route
-      wire [ROUTE_COUNT_W-1:0] count;
-      wire                     push_ready;
+      wire push_ready;
 
       dbf_fifo #(
           .WIDTH(PIDX_W),
@@ -108,7 +105,7 @@ module dbf_stream_switch #(
           .m_valid(cons_route_valid[c]),
           .m_ready(cons_route_pop[c]),
           .m_data (cons_route_head[c*PIDX_W+:PIDX_W]),
-          .count  (count)
+          .count  ()
       );
 
       assign cons_route_full[c] = !push_ready;
@@ -123,8 +120,8 @@ module dbf_stream_switch #(
     for (lp = 0; lp < PRODUCERS; lp = lp + 1) begin
       for (lc = 0; lc < CONSUMERS; lc = lc + 1) begin
         live[lp*CONSUMERS+lc] = prod_route_valid[lp] && cons_route_valid[lc]
-            && prod_route_head[lp*CIDX_W+:CIDX_W] == lc
-            && cons_route_head[lc*PIDX_W+:PIDX_W] == lp;
+            && prod_route_head[lp*CIDX_W+:CIDX_W] == lc[CIDX_W-1:0]
+            && cons_route_head[lc*PIDX_W+:PIDX_W] == lp[PIDX_W-1:0];
       end
     end
   end

@@ -24,7 +24,9 @@ module dbf_xch_fwd #(
     output wire [`DBF_XCH_USER_W-1:0] m_xch_tuser,
 
     output wire                       m_local_tvalid,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                       m_local_tready,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire [`DBF_XCH_DATA_W-1:0] m_local_tdata,
     output wire                       m_local_tlast,
     output wire [  `DBF_XCH_ID_W-1:0] m_local_tid,
@@ -65,11 +67,14 @@ module dbf_xch_fwd #(
       .m_data (in_beat)
   );
 
+  // the payload fields are only read when an exchange unit is present
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [`DBF_XCH_DATA_W-1:0] in_data = in_beat[`DBF_XCH_DATA_W-1:0];
   wire in_last = in_beat[`DBF_XCH_DATA_W];
   wire [`DBF_XCH_ID_W-1:0] in_tid = in_beat[`DBF_XCH_DATA_W+1+:`DBF_XCH_ID_W];
   wire [`DBF_XCH_ID_W-1:0] in_tdest = in_beat[`DBF_XCH_DATA_W+1+`DBF_XCH_ID_W+:`DBF_XCH_ID_W];
   wire [`DBF_XCH_USER_W-1:0] in_tuser = in_beat[BEAT_W-1-:`DBF_XCH_USER_W];
+  /* verilator lint_on UNUSEDSIGNAL */
   wire in_is_local = in_tdest == cluster_id;
 
   // local delivery
