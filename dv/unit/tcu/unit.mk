@@ -1,0 +1,15 @@
+TESTS += tcu
+
+TCU_TB_DEPS := rtl/tcu/tcu.f $(shell cat rtl/tcu/tcu.f) rtl/common/dbf_ram_1r1w.v \
+	dv/checkers/dbf_tcu_sva.sv dv/checkers/dbf_lib_sva.sv dv/unit/tcu/tb_dbf_tcu.sv
+
+$(BUILD)/tcu/sim: $(TCU_TB_DEPS)
+	@mkdir -p $(BUILD)/tcu
+	$(VERILATOR_SIM) -j 2 --top-module tb_dbf_tcu -f rtl/tcu/tcu.f -f rtl/common/common.f \
+		dv/checkers/dbf_lib_sva.sv dv/checkers/dbf_tcu_sva.sv dv/unit/tcu/tb_dbf_tcu.sv \
+		--Mdir $(BUILD)/tcu -o sim >$(BUILD)/tcu.build.log 2>&1 \
+		|| (tail -n 40 $(BUILD)/tcu.build.log; exit 1)
+
+.PHONY: test-tcu
+test-tcu: $(BUILD)/tcu/sim
+	$(BUILD)/tcu/sim +verilator+seed+7 +verilator+rand+reset+2
