@@ -1,0 +1,15 @@
+export PLATFORM = asap7
+export DESIGN_NAME = $(SYN_TOP)
+export DESIGN_NICKNAME = $(SYN_TOP)
+export VERILOG_FILES = $(SYN_FILES)
+export VERILOG_INCLUDE_DIRS = $(SYN_INCLUDE)
+export SDC_FILE = $(SYN_DIR)/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

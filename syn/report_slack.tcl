@@ -1,0 +1,17 @@
+foreach lib $::env(SYN_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(SYN_NETLIST)
+link_design $::env(SYN_TOP)
+read_sdc $::env(SYN_DIR)/constraint.sdc
+
+# resets are not buffered before placement, so only data pins are timed
+set reset_ports [get_ports -quiet {rst rst_in}]
+if {[llength $reset_ports] > 0} {
+  set_false_path -from $reset_ports
+}
+
+report_checks -path_delay max -format full_clock_expanded -digits 1
+report_worst_slack -max -digits 1
+report_tns -digits 1
+puts "cells: [llength [get_cells *]]"
