@@ -1,0 +1,171 @@
+`include "dbf_defs.vh"
+
+module dbf_spm_sva #(
+    parameter int LANES = 256,
+    parameter int BANK_DEPTH = 32768,
+    parameter int LOG_L = $clog2(LANES),
+    parameter int ROW_W = $clog2(BANK_DEPTH),
+    parameter int CLIENTS = `DBF_SPM_CLIENTS,
+    parameter int DATA_W = `DBF_WORD_W * LANES
+) (
+    input logic                      clk,
+    input logic                      rst,
+    input logic                      sleep_enable,
+    input logic [       CLIENTS-1:0] s_rd_req_valid,
+    input logic [       CLIENTS-1:0] s_rd_req_ready,
+    input logic [ CLIENTS*ROW_W-1:0] s_rd_req_row,
+    input logic [       CLIENTS-1:0] s_rd_req_mode,
+    input logic [ CLIENTS*LOG_L-1:0] s_rd_req_k,
+    input logic [ CLIENTS*LOG_L-1:0] s_rd_req_c,
+    input logic [       CLIENTS-1:0] s_rd_req_boost,
+    input logic [       CLIENTS-1:0] m_rd_rsp_valid,
+    input logic [       CLIENTS-1:0] s_wr_req_valid,
+    input logic [       CLIENTS-1:0] s_wr_req_ready,
+    input logic [ CLIENTS*ROW_W-1:0] s_wr_req_row,
+    input logic [       CLIENTS-1:0] s_wr_req_mode,
+    input logic [ CLIENTS*LOG_L-1:0] s_wr_req_k,
+    input logic [ CLIENTS*LOG_L-1:0] s_wr_req_c,
+    input logic [ CLIENTS*LANES-1:0] s_wr_req_mask,
+    input logic [CLIENTS*DATA_W-1:0] s_wr_req_data,
+    input logic [         LANES-1:0] bank_asleep,
+    input logic [         LANES-1:0] bank_ready,
+    input logic                      rd_bank_en,
+    input logic [         LANES-1:0] wr_bank_en
+);
+
+  localparam int LATENCY = `DBF_SPM_RD_LATENCY;
+  localparam int WAIT_BOUND = `DBF_SPM_AGE_LIMIT + CLIENTS + `DBF_WAKE_CYCLES;
+
+  // banks each write claims
+  logic [LANES-1:0] wr_banks[CLIENTS];
+  always_comb begin
+    for (int c = 0; c < CLIENTS; c++) begin
+      wr_banks[c] = s_wr_req_mode[c] ? '1 : s_wr_req_mask[c*LANES+:LANES];
+    end
+  end
+
+  // grants
+  assert property (@(posedge clk) (s_rd_req_ready & ~s_rd_req_valid) == '0)
+  else $error("read grant without a request");
+  assert property (@(posedge clk) (s_wr_req_ready & ~s_wr_req_valid) == '0)
+  else $error("write grant without a request");
+  assert property (@(posedge clk) $onehot0(s_rd_req_ready))
+  else $error("two reads granted in one cycle");
+  assert property (@(posedge clk) rst |-> s_rd_req_ready == '0 && s_wr_req_ready == '0)
+  else $error("grant in reset");
+  assert property (@(posedge clk) disable iff (rst) s_rd_req_ready != '0 |-> &bank_ready)
+  else $error("read granted on a bank that is not awake");
+
+  for (genvar i = 0; i < CLIENTS; i++) begin : g_client
+    assert property (@(posedge clk) disable iff (rst)
+        s_wr_req_ready[i] |-> (wr_banks[i] & ~bank_ready) == '0)
+    else $error("write %0d granted on a bank that is not awake", i);
+
+    for (genvar j = i + 1; j < CLIENTS; j++) begin : g_pair
+      assert property (@(posedge clk) disable iff (rst)
+          s_wr_req_ready[i] && s_wr_req_ready[j] |-> (wr_banks[i] & wr_banks[j]) == '0)
+      else $error("writes %0d and %0d granted on one bank", i, j);
+    end
+
+    // fixed read latency
+    assert property (@(posedge clk) disable iff (rst)
+        s_rd_req_ready[i] |-> ##LATENCY m_rd_rsp_valid[i])
+    else $error("read response of client %0d late or missing", i);
+    assert property (@(posedge clk) disable iff (rst) m_rd_rsp_valid[i] |-> $past(
+        s_rd_req_ready[i], LATENCY
+    ))
+    else $error("read response of client %0d without a grant", i);
+
+    // client handshake rules
+    assert property (@(posedge clk) disable iff (rst)
+        s_rd_req_valid[i] && !s_rd_req_ready[i] |=> s_rd_req_valid[i] &&
+        $stable(
+        s_rd_req_row[i*ROW_W+:ROW_W]
+    ) && $stable(
+        s_rd_req_mode[i]
+    ) && $stable(
+        s_rd_req_k[i*LOG_L+:LOG_L]
+    ) && $stable(
+        s_rd_req_c[i*LOG_L+:LOG_L]
+    ) && $stable(
+        s_rd_req_boost[i]
+    ))
+    else $error("read request of client %0d dropped or changed before its grant", i);
+    assert property (@(posedge clk) disable iff (rst)
+        s_wr_req_valid[i] && !s_wr_req_ready[i] |=> s_wr_req_valid[i] &&
+        $stable(
+        s_wr_req_row[i*ROW_W+:ROW_W]
+    ) && $stable(
+        s_wr_req_mode[i]
+    ) && $stable(
+        s_wr_req_k[i*LOG_L+:LOG_L]
+    ) && $stable(
+        s_wr_req_c[i*LOG_L+:LOG_L]
+    ) && $stable(
+        s_wr_req_mask[i*LANES+:LANES]
+    ) && $stable(
+        s_wr_req_data[i*DATA_W+:DATA_W]
+    ))
+    else $error("write request of client %0d dropped or changed before its grant", i);
+    assert property (@(posedge clk) disable iff (rst)
+        s_rd_req_valid[i] && s_rd_req_mode[i] |-> s_rd_req_k[i*LOG_L])
+    else $error("affine read of client %0d with even k", i);
+    assert property (@(posedge clk) disable iff (rst)
+        s_wr_req_valid[i] && s_wr_req_mode[i] |-> s_wr_req_k[i*LOG_L])
+    else $error("affine write of client %0d with even k", i);
+
+    // bounded wait
+    int rd_wait;
+    int wr_wait;
+    always_ff @(posedge clk) begin
+      if (rst || !s_rd_req_valid[i] || s_rd_req_ready[i]) rd_wait <= 0;
+      else rd_wait <= rd_wait + 1;
+      if (rst || !s_wr_req_valid[i] || s_wr_req_ready[i]) wr_wait <= 0;
+      else wr_wait <= wr_wait + 1;
+    end
+    assert property (@(posedge clk) disable iff (rst) rd_wait <= WAIT_BOUND)
+    else $error("read of client %0d waited past the age bound", i);
+    assert property (@(posedge clk) disable iff (rst) wr_wait <= WAIT_BOUND)
+    else $error("write of client %0d waited past the age bound", i);
+  end
+
+  // banks
+  assert property (@(posedge clk) disable iff (rst) ((wr_bank_en | {LANES{rd_bank_en}}) & bank_asleep) == '0)
+  else $error("bank accessed in light sleep");
+  assert property (@(posedge clk) disable iff (rst) !sleep_enable |=> bank_asleep == '0)
+  else $error("bank asleep with sleep disabled");
+
+endmodule
+
+bind dbf_spm dbf_spm_sva #(
+    .LANES     (LANES),
+    .BANK_DEPTH(BANK_DEPTH),
+    .LOG_L     (LOG_L),
+    .ROW_W     (ROW_W),
+    .CLIENTS   (CLIENTS),
+    .DATA_W    (DATA_W)
+) u_spm_sva (
+    .clk           (clk),
+    .rst           (rst),
+    .sleep_enable  (sleep_enable),
+    .s_rd_req_valid(s_rd_req_valid),
+    .s_rd_req_ready(s_rd_req_ready),
+    .s_rd_req_row  (s_rd_req_row),
+    .s_rd_req_mode (s_rd_req_mode),
+    .s_rd_req_k    (s_rd_req_k),
+    .s_rd_req_c    (s_rd_req_c),
+    .s_rd_req_boost(s_rd_req_boost),
+    .m_rd_rsp_valid(m_rd_rsp_valid),
+    .s_wr_req_valid(s_wr_req_valid),
+    .s_wr_req_ready(s_wr_req_ready),
+    .s_wr_req_row  (s_wr_req_row),
+    .s_wr_req_mode (s_wr_req_mode),
+    .s_wr_req_k    (s_wr_req_k),
+    .s_wr_req_c    (s_wr_req_c),
+    .s_wr_req_mask (s_wr_req_mask),
+    .s_wr_req_data (s_wr_req_data),
+    .bank_asleep   (bank_asleep),
+    .bank_ready    (bank_ready),
+    .rd_bank_en    (rd_bank_en),
+    .wr_bank_en    (wr_mask_3_reg)
+);

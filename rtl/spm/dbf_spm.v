@@ -1,0 +1,441 @@
+`include "dbf_defs.vh"
+
+module dbf_spm #(
+    parameter LANES = `DBF_LANES_FULL,
+    parameter BANK_DEPTH = `DBF_BANK_DEPTH_FULL,
+    parameter LOG_L = $clog2(LANES),
+    parameter ROW_W = $clog2(BANK_DEPTH),
+    parameter CLIENTS = `DBF_SPM_CLIENTS,
+    parameter DATA_W = `DBF_WORD_W * LANES
+) (
+    input  wire                      clk,
+    input  wire                      rst,
+    input  wire                      sleep_enable,
+    input  wire [       CLIENTS-1:0] s_rd_req_valid,
+    output wire [       CLIENTS-1:0] s_rd_req_ready,
+    input  wire [ CLIENTS*ROW_W-1:0] s_rd_req_row,
+    input  wire [       CLIENTS-1:0] s_rd_req_mode,
+    input  wire [ CLIENTS*LOG_L-1:0] s_rd_req_k,
+    input  wire [ CLIENTS*LOG_L-1:0] s_rd_req_c,
+    input  wire [       CLIENTS-1:0] s_rd_req_boost,
+    output wire [       CLIENTS-1:0] m_rd_rsp_valid,
+    output wire [CLIENTS*DATA_W-1:0] m_rd_rsp_data,
+    input  wire [       CLIENTS-1:0] s_wr_req_valid,
+    output wire [       CLIENTS-1:0] s_wr_req_ready,
+    input  wire [ CLIENTS*ROW_W-1:0] s_wr_req_row,
+    input  wire [       CLIENTS-1:0] s_wr_req_mode,
+    input  wire [ CLIENTS*LOG_L-1:0] s_wr_req_k,
+    input  wire [ CLIENTS*LOG_L-1:0] s_wr_req_c,
+    input  wire [ CLIENTS*LANES-1:0] s_wr_req_mask,
+    input  wire [CLIENTS*DATA_W-1:0] s_wr_req_data,
+    input  wire [       CLIENTS-1:0] s_wake,
+    output wire [         LANES-1:0] bank_asleep
+);
+
+  localparam WORD_W = `DBF_WORD_W;
+  localparam LANE_W = WORD_W + 1;
+  localparam [LOG_L-1:0] K_ONE = 1;
+
+  // network stages per pipeline cycle
+  localparam RD_FIRST_STAGES = (LOG_L + 1) / 2;
+  localparam RD_LAST_STAGES = LOG_L - RD_FIRST_STAGES;
+  localparam WR_FIRST_STAGES = (LOG_L + 1) / 2;
+  localparam WR_LAST_STAGES = LOG_L - WR_FIRST_STAGES;
+
+  wire [  LANES-1:0] bank_ready;
+  wire [  LANES-1:0] bank_claim;
+  wire [  LANES-1:0] bank_wanted;
+
+  // read arbitration
+  wire [CLIENTS-1:0] rd_grant;
+
+  dbf_spm_rd_arb #(
+      .CLIENTS  (CLIENTS),
+      .AGE_LIMIT(`DBF_SPM_AGE_LIMIT)
+  ) u_rd_arb (
+      .clk        (clk),
+      .rst        (rst),
+      .req_valid  (s_rd_req_valid),
+      .req_boost  (s_rd_req_boost),
+      .banks_ready(&bank_ready),
+      .grant      (rd_grant)
+  );
+
+  assign s_rd_req_ready = rd_grant;
+
+  // an affine write claims every bank, so it holds the write network alone
+  wire [CLIENTS*LANES-1:0] wr_banks;
+  wire [      CLIENTS-1:0] wr_grant;
+
+  genvar c;
+  generate
+    for (c = 0; c < CLIENTS; c = c + 1) begin : g_wr_banks
+      assign wr_banks[c*LANES+:LANES] = (s_wr_req_mode[c] == `DBF_SPM_MODE_AFFINE) ?
+          {LANES{1'b1}} : s_wr_req_mask[c*LANES+:LANES];
+    end
+  endgenerate
+
+  dbf_spm_wr_arb #(
+      .CLIENTS  (CLIENTS),
+      .LANES    (LANES),
+      .AGE_LIMIT(`DBF_SPM_AGE_LIMIT)
+  ) u_wr_arb (
+      .clk       (clk),
+      .rst       (rst),
+      .req_valid (s_wr_req_valid),
+      .req_banks (wr_banks),
+      .bank_ready(bank_ready),
+      .grant     (wr_grant)
+  );
+
+  assign s_wr_req_ready = wr_grant;
+
+  // bank use and wake demand
+  reg [LANES-1:0] wr_claim;
+  reg [LANES-1:0] wr_wanted;
+  integer q;
+
+  always @(*) begin
+    wr_claim  = {LANES{1'b0}};
+    wr_wanted = {LANES{1'b0}};
+    for (q = 0; q < CLIENTS; q = q + 1) begin
+      wr_claim  = wr_claim | ({LANES{wr_grant[q]}} & wr_banks[q*LANES+:LANES]);
+      wr_wanted = wr_wanted | ({LANES{s_wr_req_valid[q]}} & wr_banks[q*LANES+:LANES]);
+    end
+  end
+
+  assign bank_claim  = wr_claim | {LANES{|rd_grant}};
+  assign bank_wanted = wr_wanted | {LANES{|s_rd_req_valid}};
+
+  dbf_spm_sleep #(
+      .LANES      (LANES),
+      .IDLE_CYCLES(`DBF_SLEEP_IDLE_CYCLES),
+      .WAKE_CYCLES(`DBF_WAKE_CYCLES)
+  ) u_sleep (
+      .clk         (clk),
+      .rst         (rst),
+      .sleep_enable(sleep_enable),
+      .bank_claim  (bank_claim),
+      .bank_wanted (bank_wanted),
+      .wake_all    (|s_wake),
+      .bank_ready  (bank_ready),
+      .bank_asleep (bank_asleep)
+  );
+
+  // read winner fields
+  reg [ROW_W-1:0] rd_row;
+  reg [LOG_L-1:0] rd_k;
+  reg [LOG_L-1:0] rd_c;
+
+  always @(*) begin
+    rd_row = {ROW_W{1'b0}};
+    rd_k   = {LOG_L{1'b0}};
+    rd_c   = {LOG_L{1'b0}};
+    for (q = 0; q < CLIENTS; q = q + 1) begin
+      if (rd_grant[q]) begin
+        rd_row = rd_row | s_rd_req_row[q*ROW_W+:ROW_W];
+        if (s_rd_req_mode[q] == `DBF_SPM_MODE_AFFINE) begin
+          rd_k = rd_k | s_rd_req_k[q*LOG_L+:LOG_L];
+          rd_c = rd_c | s_rd_req_c[q*LOG_L+:LOG_L];
+        end
+      end
+    end
+  end
+
+  // read pipeline: grant, bank access, ram output, two network halves
+  reg [CLIENTS-1:0] rd_client_1_reg;
+  reg [CLIENTS-1:0] rd_client_2_reg;
+  reg [CLIENTS-1:0] rd_client_3_reg;
+  reg [CLIENTS-1:0] rd_client_4_reg;
+  reg [CLIENTS-1:0] rd_client_5_reg;
+  reg [CLIENTS-1:0] rd_client_6_reg;
+  reg [ROW_W-1:0] rd_row_1_reg;
+  reg [ROW_W-1:0] rd_row_2_reg;
+  reg [LOG_L-1:0] rd_k_1_reg;
+  reg [LOG_L-1:0] rd_k_2_reg;
+  reg [LOG_L-1:0] rd_k_3_reg;
+  reg [LOG_L-1:0] rd_k_4_reg;
+  reg [LOG_L-1:0] rd_k_5_reg;
+  reg [LOG_L-1:0] rd_c_1_reg;
+  reg [LOG_L-1:0] rd_c_2_reg;
+  reg [LOG_L-1:0] rd_c_3_reg;
+  reg [LOG_L-1:0] rd_c_4_reg;
+  reg [LOG_L-1:0] rd_c_5_reg;
+
+  wire rd_bank_en = |rd_client_2_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rd_client_1_reg <= {CLIENTS{1'b0}};
+      rd_client_2_reg <= {CLIENTS{1'b0}};
+      rd_client_3_reg <= {CLIENTS{1'b0}};
+      rd_client_4_reg <= {CLIENTS{1'b0}};
+      rd_client_5_reg <= {CLIENTS{1'b0}};
+      rd_client_6_reg <= {CLIENTS{1'b0}};
+    end else begin
+      rd_client_1_reg <= rd_grant;
+      rd_client_2_reg <= rd_client_1_reg;
+      rd_client_3_reg <= rd_client_2_reg;
+      rd_client_4_reg <= rd_client_3_reg;
+      rd_client_5_reg <= rd_client_4_reg;
+      rd_client_6_reg <= rd_client_5_reg;
+    end
+  end
+
+  // row mode is the affine map with k = 1 and c = 0, and bit 0 of k is taken as 1
+  always @(posedge clk) begin
+    rd_row_1_reg <= rd_row;
+    rd_k_1_reg   <= rd_k | K_ONE;
+    rd_c_1_reg   <= rd_c;
+    rd_row_2_reg <= rd_row_1_reg;
+    rd_k_2_reg   <= rd_k_1_reg;
+    rd_c_2_reg   <= rd_c_1_reg;
+    rd_k_3_reg   <= rd_k_2_reg;
+    rd_c_3_reg   <= rd_c_2_reg;
+    rd_k_4_reg   <= rd_k_3_reg;
+    rd_c_4_reg   <= rd_c_3_reg;
+    rd_k_5_reg   <= rd_k_4_reg;
+    rd_c_5_reg   <= rd_c_4_reg;
+  end
+
+  // write winners merged per lane
+  reg     [     DATA_W-1:0] wr_data;
+  reg     [      LANES-1:0] wr_mask;
+  reg     [LANES*ROW_W-1:0] wr_row;
+  reg     [      LOG_L-1:0] wr_k;
+  reg     [      LOG_L-1:0] wr_c;
+  reg                       wr_affine;
+  integer                   lane;
+
+  always @(*) begin
+    wr_data   = {DATA_W{1'b0}};
+    wr_mask   = {LANES{1'b0}};
+    wr_row    = {LANES * ROW_W{1'b0}};
+    wr_k      = {LOG_L{1'b0}};
+    wr_c      = {LOG_L{1'b0}};
+    wr_affine = 1'b0;
+    for (q = 0; q < CLIENTS; q = q + 1) begin
+      if (wr_grant[q]) begin
+        wr_mask = wr_mask | s_wr_req_mask[q*LANES+:LANES];
+        for (lane = 0; lane < LANES; lane = lane + 1) begin
+          if (wr_banks[q*LANES+lane]) begin
+            wr_data[lane*WORD_W+:WORD_W] = wr_data[lane*WORD_W+:WORD_W] |
+                s_wr_req_data[q*DATA_W+lane*WORD_W+:WORD_W];
+            wr_row[lane*ROW_W+:ROW_W] = wr_row[lane*ROW_W+:ROW_W] | s_wr_req_row[q*ROW_W+:ROW_W];
+          end
+        end
+        if (s_wr_req_mode[q] == `DBF_SPM_MODE_AFFINE) begin
+          wr_affine = 1'b1;
+          wr_k      = wr_k | s_wr_req_k[q*LOG_L+:LOG_L];
+          wr_c      = wr_c | s_wr_req_c[q*LOG_L+:LOG_L];
+        end
+      end
+    end
+  end
+
+  // write pipeline: merge, two network halves, bank write
+  reg                     wr_busy_1_reg;
+  reg                     wr_busy_2_reg;
+  reg  [       LANES-1:0] wr_mask_1_reg;
+  reg  [       LANES-1:0] wr_mask_2_reg;
+  reg  [       LANES-1:0] wr_mask_3_reg;
+  reg  [      DATA_W-1:0] wr_data_1_reg;
+  reg  [      DATA_W-1:0] wr_data_2_reg;
+  reg  [      DATA_W-1:0] wr_data_3_reg;
+  reg  [ LANES*ROW_W-1:0] wr_row_1_reg;
+  reg  [ LANES*ROW_W-1:0] wr_row_2_reg;
+  reg  [ LANES*ROW_W-1:0] wr_row_3_reg;
+  reg  [       LOG_L-1:0] wr_k_1_reg;
+  reg  [       LOG_L-1:0] wr_k_2_reg;
+  reg  [       LOG_L-1:0] wr_c_1_reg;
+  reg  [       LOG_L-1:0] wr_c_2_reg;
+
+  wire [LANE_W*LANES-1:0] wr_net_in;
+  wire [LANE_W*LANES-1:0] wr_net_mid;
+  wire [LANE_W*LANES-1:0] wr_net_mid_reg;
+  wire [LANE_W*LANES-1:0] wr_net_out;
+  wire [       LANES-1:0] wr_mid_mask;
+  wire [      DATA_W-1:0] wr_mid_data;
+  wire [       LANES-1:0] wr_out_mask;
+  wire [      DATA_W-1:0] wr_out_data;
+
+  genvar b;
+  generate
+    for (b = 0; b < LANES; b = b + 1) begin : g_wr_lane
+      assign wr_net_in[b*LANE_W+:LANE_W] = {wr_mask_1_reg[b], wr_data_1_reg[b*WORD_W+:WORD_W]};
+      assign wr_mid_mask[b] = wr_net_mid[b*LANE_W+WORD_W];
+      assign wr_mid_data[b*WORD_W+:WORD_W] = wr_net_mid[b*LANE_W+:WORD_W];
+      assign wr_net_mid_reg[b*LANE_W+:LANE_W] = {wr_mask_2_reg[b], wr_data_2_reg[b*WORD_W+:WORD_W]};
+      assign wr_out_mask[b] = wr_net_out[b*LANE_W+WORD_W];
+      assign wr_out_data[b*WORD_W+:WORD_W] = wr_net_out[b*LANE_W+:WORD_W];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rst) begin
+      wr_busy_1_reg <= 1'b0;
+      wr_busy_2_reg <= 1'b0;
+      wr_mask_1_reg <= {LANES{1'b0}};
+      wr_mask_2_reg <= {LANES{1'b0}};
+      wr_mask_3_reg <= {LANES{1'b0}};
+    end else begin
+      wr_busy_1_reg <= |wr_grant;
+      wr_busy_2_reg <= wr_busy_1_reg;
+      wr_mask_1_reg <= wr_mask;
+      wr_mask_2_reg <= wr_mid_mask;
+      wr_mask_3_reg <= wr_out_mask;
+    end
+  end
+
+  // with no affine write the network passes lanes straight through
+  always @(posedge clk) begin
+    if (|wr_grant) begin
+      wr_data_1_reg <= wr_data;
+      wr_row_1_reg  <= wr_row;
+      wr_k_1_reg    <= wr_affine ? (wr_k | K_ONE) : K_ONE;
+      wr_c_1_reg    <= wr_affine ? wr_c : {LOG_L{1'b0}};
+    end
+    if (wr_busy_1_reg) begin
+      wr_data_2_reg <= wr_mid_data;
+      wr_row_2_reg  <= wr_row_1_reg;
+      wr_k_2_reg    <= wr_k_1_reg;
+      wr_c_2_reg    <= wr_c_1_reg;
+    end
+    if (wr_busy_2_reg) begin
+      wr_data_3_reg <= wr_out_data;
+      wr_row_3_reg  <= wr_row_2_reg;
+    end
+  end
+
+  dbf_spm_butterfly #(
+      .LANES      (LANES),
+      .LOG_L      (LOG_L),
+      .WIDTH      (LANE_W),
+      .FIRST_STAGE(LOG_L - 1),
+      .NUM_STAGES (WR_FIRST_STAGES),
+      .ASCENDING  (0)
+  ) u_wr_net_high (
+      .k       (wr_k_1_reg),
+      .c       (wr_c_1_reg),
+      .in_data (wr_net_in),
+      .out_data(wr_net_mid)
+  );
+
+  dbf_spm_butterfly #(
+      .LANES      (LANES),
+      .LOG_L      (LOG_L),
+      .WIDTH      (LANE_W),
+      .FIRST_STAGE(WR_LAST_STAGES - 1),
+      .NUM_STAGES (WR_LAST_STAGES),
+      .ASCENDING  (0)
+  ) u_wr_net_low (
+      .k       (wr_k_2_reg),
+      .c       (wr_c_2_reg),
+      .in_data (wr_net_mid_reg),
+      .out_data(wr_net_out)
+  );
+
+  // banks
+  wire [DATA_W-1:0] ram_rd_data;
+  wire [ LANES-1:0] forward_hit;
+
+  generate
+    for (b = 0; b < LANES; b = b + 1) begin : g_bank
+      dbf_ram_1r1w #(
+          .WIDTH(WORD_W),
+          .DEPTH(BANK_DEPTH)
+      ) u_bank (
+          .clk    (clk),
+          .sleep  (bank_asleep[b]),
+          .rd_en  (rd_bank_en),
+          .rd_addr(rd_row_2_reg),
+          .rd_data(ram_rd_data[b*WORD_W+:WORD_W]),
+          .wr_en  (wr_mask_3_reg[b]),
+          .wr_addr(wr_row_3_reg[b*ROW_W+:ROW_W]),
+          .wr_data(wr_data_3_reg[b*WORD_W+:WORD_W])
+      );
+
+      assign forward_hit[b] = rd_bank_en && wr_mask_3_reg[b] &&
+          (wr_row_3_reg[b*ROW_W+:ROW_W] == rd_row_2_reg);
+    end
+  endgenerate
+
+  // a read granted one cycle after a write meets it at the bank in the same
+  // cycle, and the ram returns the old word, so the written word is forwarded
+  reg [ LANES-1:0] forward_hit_reg;
+  reg [DATA_W-1:0] forward_data_reg;
+  reg [DATA_W-1:0] bank_data;
+  reg [DATA_W-1:0] bank_data_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      forward_hit_reg <= {LANES{1'b0}};
+    end else begin
+      forward_hit_reg <= forward_hit;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_bank_en) begin
+      forward_data_reg <= wr_data_3_reg;
+    end
+  end
+
+  always @(*) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      bank_data[lane*WORD_W+:WORD_W] = forward_hit_reg[lane] ?
+          forward_data_reg[lane*WORD_W+:WORD_W] : ram_rd_data[lane*WORD_W+:WORD_W];
+    end
+  end
+
+  // read network, low stages first
+  wire [DATA_W-1:0] rd_net_mid;
+  wire [DATA_W-1:0] rd_net_out;
+  reg  [DATA_W-1:0] rd_net_mid_reg;
+  reg  [DATA_W-1:0] rd_rsp_data_reg;
+
+  always @(posedge clk) begin
+    if (|rd_client_3_reg) begin
+      bank_data_reg <= bank_data;
+    end
+    if (|rd_client_4_reg) begin
+      rd_net_mid_reg <= rd_net_mid;
+    end
+    if (|rd_client_5_reg) begin
+      rd_rsp_data_reg <= rd_net_out;
+    end
+  end
+
+  dbf_spm_butterfly #(
+      .LANES      (LANES),
+      .LOG_L      (LOG_L),
+      .WIDTH      (WORD_W),
+      .FIRST_STAGE(0),
+      .NUM_STAGES (RD_FIRST_STAGES),
+      .ASCENDING  (1)
+  ) u_rd_net_low (
+      .k       (rd_k_4_reg),
+      .c       (rd_c_4_reg),
+      .in_data (bank_data_reg),
+      .out_data(rd_net_mid)
+  );
+
+  dbf_spm_butterfly #(
+      .LANES      (LANES),
+      .LOG_L      (LOG_L),
+      .WIDTH      (WORD_W),
+      .FIRST_STAGE(RD_FIRST_STAGES),
+      .NUM_STAGES (RD_LAST_STAGES),
+      .ASCENDING  (1)
+  ) u_rd_net_high (
+      .k       (rd_k_5_reg),
+      .c       (rd_c_5_reg),
+      .in_data (rd_net_mid_reg),
+      .out_data(rd_net_out)
+  );
+
+  // every client sees the same data bus
+  assign m_rd_rsp_valid = rd_client_6_reg;
+  assign m_rd_rsp_data  = {CLIENTS{rd_rsp_data_reg}};
+
+endmodule
