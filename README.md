@@ -1,0 +1,81 @@
+# Dibbler-FHE compute cluster
+
+Dibbler-FHE is the compute cluster of a CKKS homomorphic-encryption
+accelerator card for 32-bit RNS limbs at ring dimensions 2^13 to 2^16. Four
+identical clusters sit on one chip, each behind two AXI4 masters to HBM and
+joined to its neighbors by an AXI4-Stream exchange ring. A host places
+limb-level instructions in command rings in memory, and the cluster fetches,
+schedules and runs them and reports each one in a completion ring.
+
+```
+                 AXI4-Lite        Q-channel, power switch      exchange ring
+                     |                      |                     |      ^
+   +-----------------v----------------------v---------------------v------|---+
+   | always-on slice: dbf_pmr (registers, interrupt, gates)   dbf_xch_fwd    |
+   |                  dbf_mem_shim x 2                                       |
+   +------------------------------|------------------------------------------+
+   | compute domain               |                                          |
+   |   dbf_cp  ring fetch, decode, 64-entry window, scoreboard, completions   |
+   |     | issue/done                                                        |
+   |     +--> dbf_mem (loads, stores, modulus records) ----> AXI4 m0, m1     |
+   |     +--> dbf_ntt (256-lane NTT, transpose frames, twiddles)             |
+   |     +--> dbf_ewu (256-lane element-wise unit)                           |
+   |              ^  chained rows through dbf_stream_switch  |               |
+   |   dbf_tcu  modulus table                                                |
+   |   dbf_spm  256 banks x 32K words, arbiter, lane permutation network     |
+   +-------------------------------------------------------------------------+
+```
+
+## Features
+
+Built and tested in this release:
+
+- command processor with four command rings, a 64-entry window with a
+  buffer scoreboard, chained pairs, errors with poison, cancel and resume,
+  and a completion ring with interrupt coalescing
+- scratchpad of 256 lane-interleaved banks with an arbiter, an affine lane
+  permutation network and bank light sleep
+- NTT unit, forward and inverse, log2 N 13 to 16, 256 coefficients a cycle
+- element-wise unit with modular add, subtract, multiply, multiply-accumulate,
+  scalar multiply, rescale and the key-switch inner product
+- memory unit with two AXI4 512-bit masters and port shims for the
+  compute-domain reset
+- register file, interrupt, Q-channel and power-switch control
+
+Not yet built: the modular systolic array, key expansion, power-of-two limbs,
+automorphisms and the exchange unit. Their instructions finish with the
+status UNIT_ABSENT. See doc/known_issues.rst.
+
+## Documents
+
+| document | contents |
+| --- | --- |
+| doc/interface.rst | ports, registers, instruction and completion formats, data layout, errors, resets |
+| doc/microarchitecture.rst | units and the interfaces between them |
+| doc/operations.rst | arithmetic of the array, automorphism, key-expansion, power-of-two and exchange operations |
+| doc/design_review.rst | review findings, fixes and the tests that cover them |
+| doc/verification.rst | test plan |
+| doc/known_issues.rst | failing tests, missed targets, features not yet built |
+
+## Build and test
+
+The flows use Verilator 5.052, Yosys with slang, slang, gcc and Python 3.
+`make ci` runs the CI checks, and `.ci/run` installs what they need and calls
+it.
+
+| target | what it does |
+| --- | --- |
+| `make lint` | Verilator -Wall and slang on the full-size and reduced-size builds |
+| `make elab` | Yosys reads both builds and checks for latches, loops, undriven and multiply driven nets |
+| `make test` | unit and top-level tests, printing each stated target beside its measured figure |
+| `make mutants` | runs the mutant table (dv/mutants.tsv) of every unit whose own tests pass |
+| `make ci` | lint, elab, mutants, then test |
+
+## Measured results
+
+Results are filled in from the make target that measured them.
+
+| figure | target | measured | make target |
+| --- | --- | --- | --- |
+| NTT throughput, 32 back-to-back 2^16 limbs | 95% of one limb per 512 cycles | not yet measured | |
+| cycles lost per size change, 2^13 and 2^16 alternating | at most 16 | not yet measured | |
