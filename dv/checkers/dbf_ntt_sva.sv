@@ -1,0 +1,151 @@
+module dbf_ntt_sva #(
+    parameter int LANES = 256,
+    parameter int ROW_W = 15,
+    parameter int TAG_W = 64,
+    parameter int QUEUE_W = 3,
+    parameter int LOG_L = 8
+) (
+    input logic                  clk,
+    input logic                  rst,
+    input logic                  advance,
+    input logic                  beat_valid,
+    input logic [     TAG_W-1:0] beat_tag,
+    input logic                  out_valid,
+    input logic [     TAG_W-1:0] out_tag,
+    input logic [  32*LANES-1:0] out_data,
+    input logic [          31:0] out_q,
+    input logic                  first_pass2,
+    input logic [   QUEUE_W-1:0] first_queue,
+    input logic [     LOG_L-1:0] first_index,
+    input logic                  s_issue_ready,
+    input logic                  tables_busy,
+    input logic                  s_rd_rsp_valid,
+    input logic                  join_ready,
+    input logic                  join_missing,
+    input logic                  out_push,
+    input logic                  out_ready,
+    input logic                  m_wr_req_valid,
+    input logic                  m_wr_req_ready,
+    input logic [     ROW_W-1:0] m_wr_req_row,
+    input logic [  32*LANES-1:0] m_wr_req_data,
+    input logic                  m_chain_valid,
+    input logic                  m_chain_ready,
+    input logic [  32*LANES-1:0] m_chain_data,
+    input logic                  m_chain_last,
+    input logic                  m_done_valid,
+    input logic                  m_done_ready,
+    input logic [           5:0] m_done_slot
+);
+
+  // results below q
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    assert property (@(posedge clk) disable iff (rst) out_valid |-> out_data[32*lane+:32] < out_q);
+  end
+
+  // output handshakes hold
+  assert property (@(posedge clk) disable iff (rst)
+                   m_wr_req_valid && !m_wr_req_ready |=> m_wr_req_valid && $stable(m_wr_req_row));
+  assert property (@(posedge clk) disable iff (rst)
+                   m_wr_req_valid && !m_wr_req_ready |=> $stable(m_wr_req_data));
+  assert property (@(posedge clk) disable iff (rst)
+                   m_chain_valid && !m_chain_ready |=> m_chain_valid && $stable(m_chain_last));
+  assert property (@(posedge clk) disable iff (rst)
+                   m_chain_valid && !m_chain_ready |=> $stable(m_chain_data));
+  assert property (@(posedge clk) disable iff (rst)
+                   m_done_valid && !m_done_ready |=> m_done_valid && $stable(m_done_slot));
+
+  // no instruction taken while tables are being built
+  assert property (@(posedge clk) disable iff (rst) s_issue_ready |-> !tables_busy);
+
+  // internal queues never overflow, row data is always there in time
+  assert property (@(posedge clk) disable iff (rst) s_rd_rsp_valid |-> join_ready);
+  assert property (@(posedge clk) disable iff (rst) out_push |-> out_ready);
+  assert property (@(posedge clk) disable iff (rst) !join_missing);
+
+  // beats of one pass enter in order, one index apart
+  logic last_valid;
+  logic last_pass2;
+  logic [QUEUE_W-1:0] last_queue;
+  logic [LOG_L-1:0] last_index;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      last_valid <= 1'b0;
+    end else if (beat_valid) begin
+      last_valid <= 1'b1;
+      last_pass2 <= first_pass2;
+      last_queue <= first_queue;
+      last_index <= first_index;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (rst)
+                   beat_valid && last_valid && last_pass2 == first_pass2 && last_queue == first_queue
+                   |-> first_index == last_index + 1'b1);
+  assert property (@(posedge clk) disable iff (rst)
+                   beat_valid && !(last_valid && last_pass2 == first_pass2 && last_queue == first_queue)
+                   |-> first_index == '0);
+
+  // every tag leaves the pipe as it entered, in order
+  logic [TAG_W-1:0] tags[$];
+  logic tag_match;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      tags.delete();
+      tag_match <= 1'b1;
+    end else if (advance) begin
+      if (beat_valid) tags.push_back(beat_tag);
+      if (out_valid) begin
+        tag_match <= (tags.size() != 0) && (tags[0] == out_tag);
+        if (tags.size() != 0) void'(tags.pop_front());
+      end else begin
+        tag_match <= 1'b1;
+      end
+    end else begin
+      tag_match <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (rst) tag_match);
+
+endmodule
+
+bind dbf_ntt dbf_ntt_sva #(
+    .LANES  (LANES),
+    .ROW_W  (ROW_W),
+    .TAG_W  (TAG_W),
+    .QUEUE_W(QUEUE_W),
+    .LOG_L  (LOG_L)
+) u_ntt_sva (
+    .clk           (clk),
+    .rst           (rst),
+    .advance       (advance),
+    .beat_valid    (beat_valid),
+    .beat_tag      (beat_tag),
+    .out_valid     (valid_reg[OUT] && advance),
+    .out_tag       (tag_reg[OUT]),
+    .out_data      (out_reg),
+    .out_q         (tag_reg[OUT][T_Q+:32]),
+    .first_pass2   (beat_tag[T_PASS2]),
+    .first_queue   (beat_tag[T_QUEUE+:QUEUE_W]),
+    .first_index   (beat_tag[T_BEAT+:LOG_L]),
+    .s_issue_ready (s_issue_ready),
+    .tables_busy   (tables_busy),
+    .s_rd_rsp_valid(s_rd_rsp_valid),
+    .join_ready    (u_join.s_ready),
+    .join_missing  (join_missing),
+    .out_push      (out_push),
+    .out_ready     (u_out.s_ready),
+    .m_wr_req_valid(m_wr_req_valid),
+    .m_wr_req_ready(m_wr_req_ready),
+    .m_wr_req_row  (m_wr_req_row),
+    .m_wr_req_data (m_wr_req_data),
+    .m_chain_valid (m_chain_valid),
+    .m_chain_ready (m_chain_ready),
+    .m_chain_data  (m_chain_data),
+    .m_chain_last  (m_chain_last),
+    .m_done_valid  (m_done_valid),
+    .m_done_ready  (m_done_ready),
+    .m_done_slot   (m_done_slot)
+);

@@ -1,0 +1,477 @@
+`include "dbf_defs.vh"
+
+module dbf_ntt #(
+    parameter LANES = `DBF_LANES_FULL,
+    parameter BANK_DEPTH = `DBF_BANK_DEPTH_FULL,
+    parameter NUM_MODULI = `DBF_NUM_MODULI_FULL,
+    parameter LOG_L = $clog2(LANES),
+    parameter ROW_W = $clog2(BANK_DEPTH)
+) (
+    input  wire                            clk,
+    input  wire                            rst,
+    input  wire                            s_issue_valid,
+    output wire                            s_issue_ready,
+    input  wire [        `DBF_INSTR_W-1:0] s_issue_instr,
+    input  wire [         `DBF_SLOT_W-1:0] s_issue_slot,
+    input  wire                            s_issue_chain_in,
+    input  wire                            s_issue_chain_out,
+    output wire                            m_done_valid,
+    input  wire                            m_done_ready,
+    output wire [         `DBF_SLOT_W-1:0] m_done_slot,
+    output wire [       `DBF_STATUS_W-1:0] m_done_status,
+    output wire                            m_rd_req_valid,
+    input  wire                            m_rd_req_ready,
+    output wire [               ROW_W-1:0] m_rd_req_row,
+    output wire                            m_rd_req_mode,
+    output wire [               LOG_L-1:0] m_rd_req_k,
+    output wire [               LOG_L-1:0] m_rd_req_c,
+    output wire                            m_rd_req_boost,
+    input  wire                            s_rd_rsp_valid,
+    input  wire [   `DBF_WORD_W*LANES-1:0] s_rd_rsp_data,
+    output wire                            m_wr_req_valid,
+    input  wire                            m_wr_req_ready,
+    output wire [               ROW_W-1:0] m_wr_req_row,
+    output wire                            m_wr_req_mode,
+    output wire [               LOG_L-1:0] m_wr_req_k,
+    output wire [               LOG_L-1:0] m_wr_req_c,
+    output wire [               LANES-1:0] m_wr_req_mask,
+    output wire [   `DBF_WORD_W*LANES-1:0] m_wr_req_data,
+    output wire                            m_wake,
+    input  wire                            s_chain_valid,
+    output wire                            s_chain_ready,
+    input  wire [   `DBF_WORD_W*LANES-1:0] s_chain_data,
+    input  wire                            s_chain_last,
+    output wire                            m_chain_valid,
+    input  wire                            m_chain_ready,
+    output wire [   `DBF_WORD_W*LANES-1:0] m_chain_data,
+    output wire                            m_chain_last,
+    input  wire                            s_ntt_mod_valid,
+    output wire                            s_ntt_mod_ready,
+    input  wire [    `DBF_MOD_INDEX_W-1:0] s_ntt_mod_index,
+    input  wire [         `DBF_WORD_W-1:0] s_ntt_mod_q,
+    input  wire [         `DBF_WORD_W-1:0] s_ntt_mod_q_inv_neg,
+    input  wire [         `DBF_WORD_W-1:0] s_ntt_mod_r2,
+    input  wire [         `DBF_WORD_W-1:0] s_ntt_mod_root,
+    input  wire [         `DBF_WORD_W-1:0] s_ntt_mod_root_inv,
+    input  wire [                     4:0] s_ntt_mod_valuation
+);
+
+  localparam WORD_W = `DBF_WORD_W;
+  localparam DATA_W = WORD_W * LANES;
+  localparam MONT = `DBF_MONT_LATENCY;
+  localparam LAYER_LAT = MONT + 2;
+  localparam QUEUE_DEPTH = 8;
+  localparam QUEUE_W = $clog2(QUEUE_DEPTH);
+  localparam CONFIGS = 10;
+  localparam REC_SLOTS = MONT + 1;
+  localparam SLOT_W = 4;
+  localparam MOD_W = $clog2(NUM_MODULI);
+  localparam FRAME_ROWS = 3 * LANES;
+  localparam FRAME_W = $clog2(FRAME_ROWS);
+  localparam POS_AW = $clog2(2 * NUM_MODULI);
+  localparam SEED_DEPTH = NUM_MODULI * CONFIGS * 16;
+  localparam STEP_DEPTH = NUM_MODULI * CONFIGS;
+  localparam SEED_AW = $clog2(SEED_DEPTH);
+  localparam STEP_AW = $clog2(STEP_DEPTH);
+  localparam JOIN_DEPTH = 10;
+  localparam OUT_DEPTH = 4;
+
+  // pipeline stages
+  localparam JOIN = 8;
+  localparam FIRST_LAYER = JOIN + 1;
+  localparam LAST_LAYER_OUT = FIRST_LAYER + LAYER_LAT * LOG_L;
+  localparam OUT = LAST_LAYER_OUT + 1;
+
+  // beat tag fields
+  localparam T_QUEUE = 0;
+  localparam T_PASS2 = T_QUEUE + QUEUE_W;
+  localparam T_INV = T_PASS2 + 1;
+  localparam T_SIZE = T_INV + 1;
+  localparam T_BEAT = T_SIZE + 2;
+  localparam T_LAST = T_BEAT + LOG_L;
+  localparam T_ACTIVE = T_LAST + 1;
+  localparam T_SLOT = T_ACTIVE + LOG_L;
+  localparam T_SEED = T_SLOT + SLOT_W;
+  localparam T_POSA = T_SEED + 1;
+  localparam T_SEEDA = T_POSA + POS_AW;
+  localparam T_STEPA = T_SEEDA + SEED_AW;
+  localparam T_FRAME = T_STEPA + STEP_AW;
+  localparam T_CHAIN = T_FRAME + FRAME_W;
+  localparam T_ROW = T_CHAIN + 1;
+  localparam T_Q = T_ROW + ROW_W;
+  localparam T_QINV = T_Q + WORD_W;
+  localparam T_ONE = T_QINV + WORD_W;
+  localparam TAG_W = T_ONE + WORD_W;
+
+  wire advance;
+
+  // modulus tables
+  wire tables_busy;
+  wire [MOD_W-1:0] lookup_index;
+  wire [WORD_W-1:0] lookup_q;
+  wire [WORD_W-1:0] lookup_q_inv_neg;
+  wire [WORD_W-1:0] lookup_one;
+  wire [LOG_L-1:0] pos_wr_en;
+  wire [POS_AW-1:0] pos_wr_addr;
+  wire [WORD_W*LANES/2-1:0] pos_wr_data;
+  wire [LOG_L-1:0] seed_wr_en;
+  wire [SEED_AW-1:0] seed_wr_addr;
+  wire [LOG_L-1:0] step_wr_en;
+  wire [STEP_AW-1:0] step_wr_addr;
+  wire [WORD_W-1:0] factor_wr_data;
+
+  dbf_ntt_tables #(
+      .LANES     (LANES),
+      .NUM_MODULI(NUM_MODULI),
+      .CONFIGS   (CONFIGS),
+      .REC_SLOTS (REC_SLOTS)
+  ) u_tables (
+      .clk             (clk),
+      .rst             (rst),
+      .s_mod_valid     (s_ntt_mod_valid),
+      .s_mod_ready     (s_ntt_mod_ready),
+      .s_mod_index     (s_ntt_mod_index),
+      .s_mod_q         (s_ntt_mod_q),
+      .s_mod_q_inv_neg (s_ntt_mod_q_inv_neg),
+      .s_mod_r2        (s_ntt_mod_r2),
+      .s_mod_root      (s_ntt_mod_root),
+      .s_mod_valuation (s_ntt_mod_valuation),
+      .busy            (tables_busy),
+      .lookup_index    (lookup_index),
+      .lookup_q        (lookup_q),
+      .lookup_q_inv_neg(lookup_q_inv_neg),
+      .lookup_one      (lookup_one),
+      .pos_wr_en       (pos_wr_en),
+      .pos_wr_addr     (pos_wr_addr),
+      .pos_wr_data     (pos_wr_data),
+      .seed_wr_en      (seed_wr_en),
+      .seed_wr_addr    (seed_wr_addr),
+      .step_wr_en      (step_wr_en),
+      .step_wr_addr    (step_wr_addr),
+      .factor_wr_data  (factor_wr_data)
+  );
+
+  // chain input
+  wire chain_valid;
+  wire chain_pop;
+  wire [DATA_W-1:0] chain_data;
+
+  dbf_skid #(
+      .WIDTH(DATA_W)
+  ) u_chain_in (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_chain_valid),
+      .s_ready(s_chain_ready),
+      .s_data (s_chain_data),
+      .m_valid(chain_valid),
+      .m_ready(chain_pop),
+      .m_data (chain_data)
+  );
+
+  // scheduler
+  wire written_valid;
+  wire [QUEUE_W-1:0] written_index;
+  wire finished_valid;
+  wire [QUEUE_W-1:0] finished_index;
+  wire beat_valid;
+  wire [TAG_W-1:0] beat_tag;
+
+  dbf_ntt_sched #(
+      .LANES      (LANES),
+      .BANK_DEPTH (BANK_DEPTH),
+      .NUM_MODULI (NUM_MODULI),
+      .QUEUE_DEPTH(QUEUE_DEPTH),
+      .CONFIGS    (CONFIGS),
+      .REC_SLOTS  (REC_SLOTS)
+  ) u_sched (
+      .clk              (clk),
+      .rst              (rst),
+      .advance          (advance),
+      .tables_busy      (tables_busy),
+      .s_issue_valid    (s_issue_valid),
+      .s_issue_ready    (s_issue_ready),
+      .s_issue_instr    (s_issue_instr),
+      .s_issue_slot     (s_issue_slot),
+      .s_issue_chain_in (s_issue_chain_in),
+      .s_issue_chain_out(s_issue_chain_out),
+      .m_done_valid     (m_done_valid),
+      .m_done_ready     (m_done_ready),
+      .m_done_slot      (m_done_slot),
+      .m_done_status    (m_done_status),
+      .m_rd_req_valid   (m_rd_req_valid),
+      .m_rd_req_ready   (m_rd_req_ready),
+      .m_rd_req_row     (m_rd_req_row),
+      .s_rd_rsp_valid   (s_rd_rsp_valid),
+      .chain_valid      (chain_valid),
+      .chain_pop        (chain_pop),
+      .lookup_index     (lookup_index),
+      .lookup_q         (lookup_q),
+      .lookup_q_inv_neg (lookup_q_inv_neg),
+      .lookup_one       (lookup_one),
+      .written_valid    (written_valid),
+      .written_index    (written_index),
+      .finished_valid   (finished_valid),
+      .finished_index   (finished_index),
+      .beat_valid       (beat_valid),
+      .beat_queue       (beat_tag[T_QUEUE+:QUEUE_W]),
+      .beat_pass2       (beat_tag[T_PASS2]),
+      .beat_inverse     (beat_tag[T_INV]),
+      .beat_size        (beat_tag[T_SIZE+:2]),
+      .beat_index       (beat_tag[T_BEAT+:LOG_L]),
+      .beat_last        (beat_tag[T_LAST]),
+      .beat_active      (beat_tag[T_ACTIVE+:LOG_L]),
+      .beat_slot        (beat_tag[T_SLOT+:SLOT_W]),
+      .beat_seed        (beat_tag[T_SEED]),
+      .beat_pos_addr    (beat_tag[T_POSA+:POS_AW]),
+      .beat_seed_addr   (beat_tag[T_SEEDA+:SEED_AW]),
+      .beat_step_addr   (beat_tag[T_STEPA+:STEP_AW]),
+      .beat_frame       (beat_tag[T_FRAME+:FRAME_W]),
+      .beat_chain       (beat_tag[T_CHAIN]),
+      .beat_row         (beat_tag[T_ROW+:ROW_W]),
+      .beat_q           (beat_tag[T_Q+:WORD_W]),
+      .beat_q_inv_neg   (beat_tag[T_QINV+:WORD_W]),
+      .beat_one         (beat_tag[T_ONE+:WORD_W]),
+      .wake             (m_wake)
+  );
+
+  // tag pipeline, one entry per stage, all stages move together
+  reg [TAG_W-1:0] tag_reg[0:OUT];
+  reg [OUT:0] valid_reg;
+  integer s;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      valid_reg <= {OUT + 1{1'b0}};
+    end else if (advance) begin
+      valid_reg <= {valid_reg[OUT-1:0], beat_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (advance) begin
+      tag_reg[0] <= beat_tag;
+      for (s = 1; s <= OUT; s = s + 1) begin
+        tag_reg[s] <= tag_reg[s-1];
+      end
+    end
+  end
+
+  // row data for pass one, from the scratchpad or the chain
+  wire join_valid;
+  wire [DATA_W-1:0] join_data;
+  wire join_pop = advance && valid_reg[JOIN] && !tag_reg[JOIN][T_PASS2];
+
+  dbf_fifo #(
+      .WIDTH(DATA_W),
+      .DEPTH(JOIN_DEPTH)
+  ) u_join (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_rd_rsp_valid || chain_pop),
+      .s_ready(),
+      .s_data (s_rd_rsp_valid ? s_rd_rsp_data : chain_data),
+      .m_valid(join_valid),
+      .m_ready(join_pop),
+      .m_data (join_data),
+      .count  ()
+  );
+
+  // transpose frames, read for the beat that will sit at the join stage
+  wire [TAG_W-1:0] frame_rd_tag = advance ? tag_reg[JOIN-1] : tag_reg[JOIN];
+  wire [DATA_W-1:0] frame_rd_data;
+  wire [DATA_W-1:0] frame_wr_data;
+  wire [DATA_W-1:0] out_row_data;
+  wire frame_write = advance && valid_reg[OUT] && !tag_reg[OUT][T_PASS2];
+
+  dbf_ntt_frames #(
+      .LANES(LANES)
+  ) u_frames (
+      .clk       (clk),
+      .rd_en     (valid_reg[JOIN-1] || valid_reg[JOIN]),
+      .rd_base   (frame_rd_tag[T_FRAME+:FRAME_W]),
+      .rd_beat   (frame_rd_tag[T_BEAT+:LOG_L]),
+      .rd_uniform(frame_rd_tag[T_INV]),
+      .rd_size   (frame_rd_tag[T_SIZE+:2]),
+      .rd_data   (frame_rd_data),
+      .wr_en     (frame_write),
+      .wr_base   (tag_reg[OUT][T_FRAME+:FRAME_W]),
+      .wr_beat   (tag_reg[OUT][T_BEAT+:LOG_L]),
+      .wr_uniform(!tag_reg[OUT][T_INV]),
+      .wr_size   (tag_reg[OUT][T_SIZE+:2]),
+      .wr_data   (frame_wr_data)
+  );
+
+  // input ordering
+  wire [DATA_W-1:0] input_lanes;
+  reg [DATA_W-1:0] layer_in_reg;
+
+  dbf_ntt_input #(
+      .LANES(LANES)
+  ) u_input (
+      .pass2     (tag_reg[JOIN][T_PASS2]),
+      .inverse   (tag_reg[JOIN][T_INV]),
+      .size      (tag_reg[JOIN][T_SIZE+:2]),
+      .beat      (tag_reg[JOIN][T_BEAT+:LOG_L]),
+      .row_data  (join_data),
+      .frame_data(frame_rd_data),
+      .lanes     (input_lanes)
+  );
+
+  always @(posedge clk) begin
+    if (advance && valid_reg[JOIN]) begin
+      layer_in_reg <= input_lanes;
+    end
+  end
+
+  // butterfly layers
+  wire [DATA_W-1:0] layer_data[0:LOG_L];
+  assign layer_data[0] = layer_in_reg;
+
+  genvar h;
+  generate
+    for (h = 0; h < LOG_L; h = h + 1) begin : g_layer
+      localparam integer START = FIRST_LAYER + LAYER_LAT * h;
+      localparam integer READ = START - MONT - 1;
+      localparam integer LAUNCH = START - MONT + 1;
+      localparam integer MID = START + 1;
+      localparam integer POST = START + MONT + 1;
+
+      wire [TAG_W-1:0] read_tag = advance ? tag_reg[READ] : tag_reg[READ+1];
+      wire [TAG_W-1:0] cur_tag = tag_reg[READ+1];
+      wire [TAG_W-1:0] launch_tag = tag_reg[LAUNCH];
+      wire [TAG_W-1:0] pre_tag = tag_reg[START];
+      wire [TAG_W-1:0] mid_tag = tag_reg[MID];
+      wire [TAG_W-1:0] post_tag = tag_reg[POST];
+      wire twiddle_busy = |valid_reg[LAUNCH+MONT-1:LAUNCH];
+      wire butterfly_busy = |valid_reg[POST:START];
+
+      dbf_ntt_layer #(
+          .LANES     (LANES),
+          .LAYER     (h),
+          .NUM_MODULI(NUM_MODULI),
+          .SEED_DEPTH(SEED_DEPTH),
+          .STEP_DEPTH(STEP_DEPTH),
+          .REC_SLOTS (REC_SLOTS),
+          .SLOT_W    (SLOT_W)
+      ) u_layer (
+          .clk             (clk),
+          .advance         (advance),
+          .twiddle_enable  (advance && twiddle_busy),
+          .butterfly_enable(advance && butterfly_busy),
+          .table_read      (valid_reg[READ] || valid_reg[READ+1]),
+          .pos_addr        (read_tag[T_POSA+:POS_AW]),
+          .seed_addr       (read_tag[T_SEEDA+:SEED_AW]),
+          .step_addr       (read_tag[T_STEPA+:STEP_AW]),
+          .cur_valid       (valid_reg[READ+1]),
+          .cur_seed        (cur_tag[T_SEED]),
+          .cur_slot        (cur_tag[T_SLOT+:SLOT_W]),
+          .cur_active      (cur_tag[T_ACTIVE+h]),
+          .cur_one         (cur_tag[T_ONE+:WORD_W]),
+          .launch_q        (launch_tag[T_Q+:WORD_W]),
+          .launch_q_inv_neg(launch_tag[T_QINV+:WORD_W]),
+          .emerge_valid    (valid_reg[MID]),
+          .emerge_slot     (mid_tag[T_SLOT+:SLOT_W]),
+          .pre_gs          (pre_tag[T_INV] && pre_tag[T_ACTIVE+h]),
+          .pre_q           (pre_tag[T_Q+:WORD_W]),
+          .mid_inverse     (mid_tag[T_INV]),
+          .mid_halve       (mid_tag[T_INV] && mid_tag[T_ACTIVE+h]),
+          .mid_q           (mid_tag[T_Q+:WORD_W]),
+          .mid_q_inv_neg   (mid_tag[T_QINV+:WORD_W]),
+          .post_ct         (!post_tag[T_INV] && post_tag[T_ACTIVE+h]),
+          .post_q          (post_tag[T_Q+:WORD_W]),
+          .data_in         (layer_data[h]),
+          .data_out        (layer_data[h+1]),
+          .pos_wr_en       (pos_wr_en[h]),
+          .pos_wr_addr     (pos_wr_addr),
+          .pos_wr_data     (pos_wr_data),
+          .seed_wr_en      (seed_wr_en[h]),
+          .seed_wr_addr    (seed_wr_addr),
+          .step_wr_en      (step_wr_en[h]),
+          .step_wr_addr    (step_wr_addr),
+          .factor_wr_data  (factor_wr_data)
+      );
+    end
+  endgenerate
+
+  // output ordering
+  wire [DATA_W-1:0] output_row;
+  wire [DATA_W-1:0] output_frame;
+  reg [DATA_W-1:0] out_reg;
+
+  dbf_ntt_output #(
+      .LANES(LANES)
+  ) u_output (
+      .pass2     (tag_reg[LAST_LAYER_OUT][T_PASS2]),
+      .inverse   (tag_reg[LAST_LAYER_OUT][T_INV]),
+      .size      (tag_reg[LAST_LAYER_OUT][T_SIZE+:2]),
+      .beat      (tag_reg[LAST_LAYER_OUT][T_BEAT+:LOG_L]),
+      .lanes     (layer_data[LOG_L]),
+      .row_data  (output_row),
+      .frame_data(output_frame)
+  );
+
+  always @(posedge clk) begin
+    if (advance && valid_reg[LAST_LAYER_OUT]) begin
+      out_reg <= tag_reg[LAST_LAYER_OUT][T_PASS2] ? output_row : output_frame;
+    end
+  end
+
+  assign frame_wr_data = out_reg;
+  assign out_row_data = out_reg;
+  assign written_valid = frame_write && tag_reg[OUT][T_LAST];
+  assign written_index = tag_reg[OUT][T_QUEUE+:QUEUE_W];
+
+  // result rows toward the scratchpad or the chain
+  localparam OUT_W = DATA_W + ROW_W + QUEUE_W + 2;
+  wire out_push = advance && valid_reg[OUT] && tag_reg[OUT][T_PASS2];
+  wire out_valid;
+  wire out_pop;
+  wire [OUT_W-1:0] out_data;
+  wire [$clog2(OUT_DEPTH + 1)-1:0] out_count;
+
+  dbf_fifo #(
+      .WIDTH(OUT_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(out_push),
+      .s_ready(),
+      .s_data ({tag_reg[OUT][T_QUEUE+:QUEUE_W], tag_reg[OUT][T_LAST], tag_reg[OUT][T_CHAIN],
+                tag_reg[OUT][T_ROW+:ROW_W], out_row_data}),
+      .m_valid(out_valid),
+      .m_ready(out_pop),
+      .m_data (out_data),
+      .count  (out_count)
+  );
+
+  wire out_chain = out_data[DATA_W+ROW_W];
+  wire out_last = out_data[DATA_W+ROW_W+1];
+
+  assign out_pop = out_valid && (out_chain ? m_chain_ready : m_wr_req_ready);
+  assign finished_valid = out_pop && out_last;
+  assign finished_index = out_data[DATA_W+ROW_W+2+:QUEUE_W];
+
+  assign m_wr_req_valid = out_valid && !out_chain;
+  assign m_wr_req_row = out_data[DATA_W+:ROW_W];
+  assign m_wr_req_mode = `DBF_SPM_MODE_ROW;
+  assign m_wr_req_k = {LOG_L{1'b0}};
+  assign m_wr_req_c = {LOG_L{1'b0}};
+  assign m_wr_req_mask = {LANES{1'b1}};
+  assign m_wr_req_data = out_data[DATA_W-1:0];
+
+  assign m_chain_valid = out_valid && out_chain;
+  assign m_chain_data = out_data[DATA_W-1:0];
+  assign m_chain_last = out_last;
+
+  assign m_rd_req_mode = `DBF_SPM_MODE_ROW;
+  assign m_rd_req_k = {LOG_L{1'b0}};
+  assign m_rd_req_c = {LOG_L{1'b0}};
+  assign m_rd_req_boost = 1'b0;
+
+  // the pipe stops only for a full result queue or missing row data
+  wire join_missing = valid_reg[JOIN] && !tag_reg[JOIN][T_PASS2] && !join_valid;
+  assign advance = (out_count <= OUT_DEPTH - 2) && !join_missing;
+
+endmodule

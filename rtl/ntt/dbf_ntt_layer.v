@@ -1,0 +1,191 @@
+`include "dbf_defs.vh"
+
+module dbf_ntt_layer #(
+    parameter LANES = 256,
+    parameter LAYER = 0,
+    parameter NUM_MODULI = 64,
+    parameter SEED_DEPTH = 64 * 160,
+    parameter STEP_DEPTH = 64 * 10,
+    parameter REC_SLOTS = 9,
+    parameter LOG_L = $clog2(LANES),
+    parameter POS_AW = $clog2(2 * NUM_MODULI),
+    parameter SEED_AW = $clog2(SEED_DEPTH),
+    parameter STEP_AW = $clog2(STEP_DEPTH),
+    parameter SLOT_W = 4
+) (
+    input  wire                             clk,
+    input  wire                             advance,
+    input  wire                             twiddle_enable,
+    input  wire                             butterfly_enable,
+    input  wire                             table_read,
+    input  wire [               POS_AW-1:0] pos_addr,
+    input  wire [              SEED_AW-1:0] seed_addr,
+    input  wire [              STEP_AW-1:0] step_addr,
+    input  wire                             cur_valid,
+    input  wire                             cur_seed,
+    input  wire [               SLOT_W-1:0] cur_slot,
+    input  wire                             cur_active,
+    input  wire [          `DBF_WORD_W-1:0] cur_one,
+    input  wire [          `DBF_WORD_W-1:0] launch_q,
+    input  wire [          `DBF_WORD_W-1:0] launch_q_inv_neg,
+    input  wire                             emerge_valid,
+    input  wire [               SLOT_W-1:0] emerge_slot,
+    input  wire                             pre_gs,
+    input  wire [          `DBF_WORD_W-1:0] pre_q,
+    input  wire                             mid_inverse,
+    input  wire                             mid_halve,
+    input  wire [          `DBF_WORD_W-1:0] mid_q,
+    input  wire [          `DBF_WORD_W-1:0] mid_q_inv_neg,
+    input  wire                             post_ct,
+    input  wire [          `DBF_WORD_W-1:0] post_q,
+    input  wire [`DBF_WORD_W*LANES-1:0]     data_in,
+    output wire [`DBF_WORD_W*LANES-1:0]     data_out,
+    input  wire                             pos_wr_en,
+    input  wire [               POS_AW-1:0] pos_wr_addr,
+    input  wire [`DBF_WORD_W*LANES/2-1:0]   pos_wr_data,
+    input  wire                             seed_wr_en,
+    input  wire [              SEED_AW-1:0] seed_wr_addr,
+    input  wire                             step_wr_en,
+    input  wire [              STEP_AW-1:0] step_wr_addr,
+    input  wire [          `DBF_WORD_W-1:0] factor_wr_data
+);
+
+  localparam WORD_W = `DBF_WORD_W;
+  localparam HALF = LANES / 2;
+  localparam STRIDE = LANES >> (LAYER + 1);
+  localparam BLOCKS = 1 << LAYER;
+  localparam SLOTS = (BLOCKS > STRIDE) ? BLOCKS : STRIDE;
+  localparam STRIDE_BIT = LOG_L - 1 - LAYER;
+
+  // factor tables
+  wire [WORD_W*SLOTS-1:0] pos_data;
+  wire [      WORD_W-1:0] seed_data;
+  wire [      WORD_W-1:0] step_data;
+
+  dbf_ram_1r1w #(
+      .WIDTH(WORD_W * SLOTS),
+      .DEPTH(2 * NUM_MODULI)
+  ) u_pos_table (
+      .clk    (clk),
+      .sleep  (1'b0),
+      .rd_en  (table_read),
+      .rd_addr(pos_addr),
+      .rd_data(pos_data),
+      .wr_en  (pos_wr_en),
+      .wr_addr(pos_wr_addr),
+      .wr_data(pos_wr_data[WORD_W*SLOTS-1:0])
+  );
+
+  dbf_ram_1r1w #(
+      .WIDTH(WORD_W),
+      .DEPTH(SEED_DEPTH)
+  ) u_seed_table (
+      .clk    (clk),
+      .sleep  (1'b0),
+      .rd_en  (table_read),
+      .rd_addr(seed_addr),
+      .rd_data(seed_data),
+      .wr_en  (seed_wr_en),
+      .wr_addr(seed_wr_addr),
+      .wr_data(factor_wr_data)
+  );
+
+  dbf_ram_1r1w #(
+      .WIDTH(WORD_W),
+      .DEPTH(STEP_DEPTH)
+  ) u_step_table (
+      .clk    (clk),
+      .sleep  (1'b0),
+      .rd_en  (table_read),
+      .rd_addr(step_addr),
+      .rd_data(step_data),
+      .wr_en  (step_wr_en),
+      .wr_addr(step_wr_addr),
+      .wr_data(factor_wr_data)
+  );
+
+  // beat factor from the seeds or from the recurrence
+  wire [WORD_W-1:0] rec_product;
+  reg  [WORD_W-1:0] rec_reg     [0:REC_SLOTS-1];
+  wire              rec_bypass = emerge_valid && (emerge_slot == cur_slot);
+  wire [WORD_W-1:0] beat_factor = cur_seed ? seed_data : rec_bypass ? rec_product : rec_reg[cur_slot];
+
+  always @(posedge clk) begin
+    if (advance && emerge_valid) begin
+      rec_reg[emerge_slot] <= rec_product;
+    end
+  end
+
+  // launch registers, montgomery one on bypassed layers
+  reg [WORD_W-1:0] beat_reg;
+  reg [WORD_W-1:0] step_reg;
+  reg [WORD_W-1:0] pos_reg  [0:SLOTS-1];
+  integer k;
+
+  always @(posedge clk) begin
+    if (advance && cur_valid) begin
+      beat_reg <= cur_active ? beat_factor : cur_one;
+      step_reg <= step_data;
+      for (k = 0; k < SLOTS; k = k + 1) begin
+        pos_reg[k] <= cur_active ? pos_data[WORD_W*k+:WORD_W] : cur_one;
+      end
+    end
+  end
+
+  dbf_mont_mul u_rec_mul (
+      .clk      (clk),
+      .enable   (twiddle_enable),
+      .a        (beat_reg),
+      .b        (step_reg),
+      .q        (launch_q),
+      .q_inv_neg(launch_q_inv_neg),
+      .p        (rec_product)
+  );
+
+  // twiddles of this beat
+  wire [WORD_W-1:0] twiddle[0:SLOTS-1];
+
+  genvar s;
+  generate
+    for (s = 0; s < SLOTS; s = s + 1) begin : g_former
+      dbf_mont_mul u_mul (
+          .clk      (clk),
+          .enable   (twiddle_enable),
+          .a        (pos_reg[s]),
+          .b        (beat_reg),
+          .q        (launch_q),
+          .q_inv_neg(launch_q_inv_neg),
+          .p        (twiddle[s])
+      );
+    end
+  endgenerate
+
+  // butterflies, forward twiddles by block and inverse ones by offset
+  genvar u;
+  generate
+    for (u = 0; u < HALF; u = u + 1) begin : g_bfly
+      localparam integer BLOCK = u >> STRIDE_BIT;
+      localparam integer OFFSET = u & (STRIDE - 1);
+      localparam integer LO = BLOCK * 2 * STRIDE + OFFSET;
+      localparam integer HI = LO + STRIDE;
+
+      dbf_ntt_butterfly u_bfly (
+          .clk          (clk),
+          .enable       (butterfly_enable),
+          .a            (data_in[WORD_W*LO+:WORD_W]),
+          .b            (data_in[WORD_W*HI+:WORD_W]),
+          .pre_gs       (pre_gs),
+          .pre_q        (pre_q),
+          .mid_halve    (mid_halve),
+          .mid_q        (mid_q),
+          .mid_q_inv_neg(mid_q_inv_neg),
+          .twiddle      (mid_inverse ? twiddle[OFFSET] : twiddle[BLOCK]),
+          .post_ct      (post_ct),
+          .post_q       (post_q),
+          .lo           (data_out[WORD_W*LO+:WORD_W]),
+          .hi           (data_out[WORD_W*HI+:WORD_W])
+      );
+    end
+  endgenerate
+
+endmodule

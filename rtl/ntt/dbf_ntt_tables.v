@@ -1,0 +1,454 @@
+`include "dbf_defs.vh"
+
+module dbf_ntt_tables #(
+    parameter LANES = 256,
+    parameter NUM_MODULI = 64,
+    parameter CONFIGS = 10,
+    parameter REC_SLOTS = 9,
+    parameter LOG_L = $clog2(LANES),
+    parameter MOD_W = $clog2(NUM_MODULI),
+    parameter POS_AW = $clog2(2 * NUM_MODULI),
+    parameter SEED_AW = $clog2(NUM_MODULI * CONFIGS * 16),
+    parameter STEP_AW = $clog2(NUM_MODULI * CONFIGS)
+) (
+    input  wire                           clk,
+    input  wire                           rst,
+    input  wire                           s_mod_valid,
+    output wire                           s_mod_ready,
+    input  wire [   `DBF_MOD_INDEX_W-1:0] s_mod_index,
+    input  wire [        `DBF_WORD_W-1:0] s_mod_q,
+    input  wire [        `DBF_WORD_W-1:0] s_mod_q_inv_neg,
+    input  wire [        `DBF_WORD_W-1:0] s_mod_r2,
+    input  wire [        `DBF_WORD_W-1:0] s_mod_root,
+    input  wire [                    4:0] s_mod_valuation,
+    output wire                           busy,
+    input  wire [              MOD_W-1:0] lookup_index,
+    output wire [        `DBF_WORD_W-1:0] lookup_q,
+    output wire [        `DBF_WORD_W-1:0] lookup_q_inv_neg,
+    output wire [        `DBF_WORD_W-1:0] lookup_one,
+    output wire [              LOG_L-1:0] pos_wr_en,
+    output wire [             POS_AW-1:0] pos_wr_addr,
+    output wire [`DBF_WORD_W*LANES/2-1:0] pos_wr_data,
+    output wire [              LOG_L-1:0] seed_wr_en,
+    output wire [            SEED_AW-1:0] seed_wr_addr,
+    output wire [              LOG_L-1:0] step_wr_en,
+    output wire [            STEP_AW-1:0] step_wr_addr,
+    output wire [        `DBF_WORD_W-1:0] factor_wr_data
+);
+
+  localparam WORD_W = `DBF_WORD_W;
+  localparam HALF = LANES / 2;
+  localparam EXP_W = 2 * LOG_L + 1;
+  localparam MONT = `DBF_MONT_LATENCY;
+  localparam PIPE = MONT + 2;
+  localparam SEED_ENTRIES = CONFIGS * 16;
+  localparam IDX_W = $clog2(SEED_ENTRIES);
+  localparam LAYER_W = (LOG_L > 1) ? $clog2(LOG_L) : 1;
+  localparam LOG_N_MIN = 2 * LOG_L - 3;
+  localparam CLASSES = CONFIGS / 2;
+
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_ONE = 3'd1;
+  localparam [2:0] ST_ROOT = 3'd2;
+  localparam [2:0] ST_LOW = 3'd3;
+  localparam [2:0] ST_HIGH = 3'd4;
+  localparam [2:0] ST_FACTOR = 3'd5;
+  localparam [2:0] ST_DRAIN = 3'd6;
+
+  localparam [1:0] KIND_POS_FWD = 2'd0;
+  localparam [1:0] KIND_POS_INV = 2'd1;
+  localparam [1:0] KIND_SEED = 2'd2;
+
+  reg  [         2:0] state_reg;
+  reg  [         2:0] state_next;
+  reg  [         3:0] wait_reg;
+  reg  [         3:0] wait_next;
+  reg                 launch_reg;
+  reg                 launch_next;
+  reg  [ LOG_L+1:0] count_reg;
+  reg  [ LOG_L+1:0] count_next;
+  reg  [  LAYER_W-1:0] layer_reg;
+  reg  [  LAYER_W-1:0] layer_next;
+  reg  [         1:0] kind_reg;
+  reg  [         1:0] kind_next;
+  reg  [    IDX_W-1:0] index_reg;
+  reg  [    IDX_W-1:0] index_next;
+
+  reg  [    MOD_W-1:0] mod_reg;
+  reg  [   WORD_W-1:0] q_reg;
+  reg  [   WORD_W-1:0] q_inv_reg;
+  reg  [   WORD_W-1:0] r2_reg;
+  reg  [   WORD_W-1:0] root_reg;
+  reg  [         4:0] order_reg;
+  reg  [   WORD_W-1:0] one_reg;
+  reg  [   WORD_W-1:0] current_reg;
+  reg  [   WORD_W-1:0] ratio_reg;
+
+  wire [   WORD_W-1:0] product;
+  wire                capture = (wait_reg == 4'd1);
+
+  // per-modulus constants
+  reg  [   WORD_W-1:0] q_table     [0:NUM_MODULI-1];
+  reg  [   WORD_W-1:0] q_inv_table [0:NUM_MODULI-1];
+  reg  [   WORD_W-1:0] one_table   [0:NUM_MODULI-1];
+
+  always @(posedge clk) begin
+    if (state_reg == ST_ROOT && capture) begin
+      q_table[mod_reg] <= q_reg;
+      q_inv_table[mod_reg] <= q_inv_reg;
+      one_table[mod_reg] <= one_reg;
+    end
+  end
+
+  assign lookup_q = q_table[lookup_index];
+  assign lookup_q_inv_neg = q_inv_table[lookup_index];
+  assign lookup_one = one_table[lookup_index];
+
+  // power tables psi^k and psi^(L k)
+  wire [WORD_W-1:0] low_data;
+  wire [WORD_W-1:0] high_data;
+  reg  [ EXP_W-1:0] exp_reg;
+
+  dbf_ram_1r1w #(
+      .WIDTH(WORD_W),
+      .DEPTH(LANES)
+  ) u_low (
+      .clk    (clk),
+      .sleep  (1'b0),
+      .rd_en  (state_reg == ST_FACTOR || state_reg == ST_DRAIN),
+      .rd_addr(exp_reg[LOG_L-1:0]),
+      .rd_data(low_data),
+      .wr_en  (state_reg == ST_LOW && launch_reg),
+      .wr_addr(count_reg[LOG_L-1:0]),
+      .wr_data(current_reg)
+  );
+
+  dbf_ram_1r1w #(
+      .WIDTH(WORD_W),
+      .DEPTH(2 * LANES)
+  ) u_high (
+      .clk    (clk),
+      .sleep  (1'b0),
+      .rd_en  (state_reg == ST_FACTOR || state_reg == ST_DRAIN),
+      .rd_addr(exp_reg[EXP_W-1:LOG_L]),
+      .rd_data(high_data),
+      .wr_en  (state_reg == ST_HIGH && launch_reg),
+      .wr_addr(count_reg[LOG_L:0]),
+      .wr_data(current_reg)
+  );
+
+  // shared multiplier
+  reg [WORD_W-1:0] mul_a;
+  reg [WORD_W-1:0] mul_b;
+
+  always @(*) begin
+    case (state_reg)
+      ST_ONE: begin
+        mul_a = {{WORD_W - 1{1'b0}}, 1'b1};
+        mul_b = r2_reg;
+      end
+      ST_ROOT: begin
+        mul_a = root_reg;
+        mul_b = r2_reg;
+      end
+      ST_LOW, ST_HIGH: begin
+        mul_a = current_reg;
+        mul_b = ratio_reg;
+      end
+      default: begin
+        mul_a = high_data;
+        mul_b = low_data;
+      end
+    endcase
+  end
+
+  dbf_mont_mul u_mul (
+      .clk      (clk),
+      .enable   (state_reg != ST_IDLE),
+      .a        (mul_a),
+      .b        (mul_b),
+      .q        (q_reg),
+      .q_inv_neg(q_inv_reg),
+      .p        (product)
+  );
+
+  // sequencer
+  wire last_slot = (kind_reg == KIND_SEED) ? (index_reg == SEED_ENTRIES - 1) : (index_reg == HALF - 1);
+  wire last_entry = last_slot && (kind_reg == KIND_SEED) && (layer_reg == LOG_L - 1);
+
+  always @(*) begin
+    state_next = state_reg;
+    wait_next = (wait_reg != 4'd0) ? wait_reg - 4'd1 : 4'd0;
+    launch_next = 1'b0;
+    count_next = count_reg;
+    layer_next = layer_reg;
+    kind_next = kind_reg;
+    index_next = index_reg;
+    if (launch_reg) begin
+      wait_next = MONT;
+    end
+    case (state_reg)
+      ST_IDLE: begin
+        if (s_mod_valid) begin
+          state_next  = ST_ONE;
+          launch_next = 1'b1;
+        end
+      end
+      ST_ONE: begin
+        if (capture) begin
+          state_next  = ST_ROOT;
+          launch_next = 1'b1;
+        end
+      end
+      ST_ROOT: begin
+        if (capture) begin
+          state_next  = ST_LOW;
+          launch_next = 1'b1;
+          count_next  = 0;
+        end
+      end
+      ST_LOW: begin
+        if (capture) begin
+          launch_next = 1'b1;
+          if (count_reg == LANES - 1) begin
+            state_next = ST_HIGH;
+            count_next = 0;
+          end else begin
+            count_next = count_reg + 1'b1;
+          end
+        end
+      end
+      ST_HIGH: begin
+        if (capture) begin
+          if (count_reg == 2 * LANES - 1) begin
+            state_next = ST_FACTOR;
+            layer_next = 0;
+            kind_next  = KIND_POS_FWD;
+            index_next = 0;
+          end else begin
+            launch_next = 1'b1;
+            count_next  = count_reg + 1'b1;
+          end
+        end
+      end
+      ST_FACTOR: begin
+        if (last_entry) begin
+          state_next = ST_DRAIN;
+          count_next = PIPE + 1;
+        end else if (last_slot) begin
+          index_next = 0;
+          if (kind_reg == KIND_SEED) begin
+            kind_next  = KIND_POS_FWD;
+            layer_next = layer_reg + 1'b1;
+          end else begin
+            kind_next = kind_reg + 1'b1;
+          end
+        end else begin
+          index_next = index_reg + 1'b1;
+        end
+      end
+      ST_DRAIN: begin
+        if (count_reg == 0) begin
+          state_next = ST_IDLE;
+        end else begin
+          count_next = count_reg - 1'b1;
+        end
+      end
+      default: state_next = ST_IDLE;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      state_reg  <= ST_IDLE;
+      wait_reg   <= 4'd0;
+      launch_reg <= 1'b0;
+      count_reg  <= 0;
+      layer_reg  <= 0;
+      kind_reg   <= KIND_POS_FWD;
+      index_reg  <= 0;
+    end else begin
+      state_reg  <= state_next;
+      wait_reg   <= wait_next;
+      launch_reg <= launch_next;
+      count_reg  <= count_next;
+      layer_reg  <= layer_next;
+      kind_reg   <= kind_next;
+      index_reg  <= index_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (state_reg == ST_IDLE && s_mod_valid) begin
+      mod_reg   <= s_mod_index[MOD_W-1:0];
+      q_reg     <= s_mod_q;
+      q_inv_reg <= s_mod_q_inv_neg;
+      r2_reg    <= s_mod_r2;
+      root_reg  <= s_mod_root;
+      order_reg <= (s_mod_valuation > EXP_W) ? EXP_W[4:0] : s_mod_valuation;
+    end
+    if (state_reg == ST_ONE && capture) begin
+      one_reg <= product;
+    end
+    if (state_reg == ST_ROOT && capture) begin
+      ratio_reg   <= product;
+      current_reg <= one_reg;
+    end
+    if (state_reg == ST_LOW && capture) begin
+      if (count_reg == LANES - 1) begin
+        ratio_reg   <= product;
+        current_reg <= one_reg;
+      end else begin
+        current_reg <= product;
+      end
+    end
+    if (state_reg == ST_HIGH && capture) begin
+      current_reg <= product;
+    end
+  end
+
+  // exponent of each table entry, in powers of psi modulo 2^order
+  reg [63:0] exponent;
+  integer order;
+  integer layer;
+  integer index;
+  integer config_index;
+  integer class_index;
+  integer slot;
+  integer log_n;
+  integer shift;
+  integer bit_index;
+  reg inverse;
+  reg [LOG_L-2:0] reversed;
+
+  always @(*) begin
+    order = {27'd0, order_reg};
+    layer = {{32 - LAYER_W{1'b0}}, layer_reg};
+    index = {{32 - IDX_W{1'b0}}, index_reg};
+    config_index = index >> 4;
+    slot = index & 15;
+    inverse = (config_index >= CLASSES);
+    class_index = inverse ? config_index - CLASSES : config_index;
+    log_n = LOG_N_MIN + class_index - 1;
+    exponent = 64'd0;
+    for (bit_index = 0; bit_index < LOG_L - 1; bit_index = bit_index + 1) begin
+      reversed[bit_index] = index_reg[LOG_L-2-bit_index];
+    end
+    shift = 0;
+    case (kind_reg)
+      KIND_POS_FWD: begin
+        if (index < (1 << layer)) begin
+          exponent = {{64 - LOG_L + 1{1'b0}}, reversed} << (order - LOG_L);
+        end
+      end
+      KIND_POS_INV: begin
+        if (index < (HALF >> layer)) begin
+          exponent = 64'd0 - ((64'd1 * index << layer) << (order - LOG_L));
+        end
+      end
+      default: begin
+        if (class_index == 0) begin
+          if (slot < REC_SLOTS) begin
+            exponent = inverse ? 64'd0 - (64'd1 << (order - LOG_L - 1 + layer))
+                               : 64'd1 << (order - 2 - layer);
+          end
+        end else if (order >= log_n + 1) begin
+          shift = inverse ? layer + order - log_n - 1 : LOG_L - 1 - layer + order - log_n - 1;
+          if (slot < REC_SLOTS) begin
+            exponent = (64'd2 * slot + 64'd1) << shift;
+          end else begin
+            exponent = (64'd2 * REC_SLOTS) << shift;
+          end
+          if (inverse) begin
+            exponent = 64'd0 - exponent;
+          end
+        end
+      end
+    endcase
+    exponent = exponent & ((64'd1 << order) - 64'd1);
+  end
+
+  always @(posedge clk) begin
+    exp_reg <= exponent[EXP_W-1:0];
+  end
+
+  // entry pipeline: exponent, table read, multiply
+  reg [PIPE-1:0] entry_valid_reg;
+  reg [1:0] entry_kind_reg[0:PIPE-1];
+  reg [LAYER_W-1:0] entry_layer_reg[0:PIPE-1];
+  reg [IDX_W-1:0] entry_index_reg[0:PIPE-1];
+  integer stage;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      entry_valid_reg <= {PIPE{1'b0}};
+    end else begin
+      entry_valid_reg <= {entry_valid_reg[PIPE-2:0], state_reg == ST_FACTOR};
+    end
+  end
+
+  always @(posedge clk) begin
+    entry_kind_reg[0]  <= kind_reg;
+    entry_layer_reg[0] <= layer_reg;
+    entry_index_reg[0] <= index_reg;
+    for (stage = 1; stage < PIPE; stage = stage + 1) begin
+      entry_kind_reg[stage]  <= entry_kind_reg[stage-1];
+      entry_layer_reg[stage] <= entry_layer_reg[stage-1];
+      entry_index_reg[stage] <= entry_index_reg[stage-1];
+    end
+  end
+
+  // results: position rows are assembled, seeds and steps written singly
+  wire done_valid = entry_valid_reg[PIPE-1];
+  wire [1:0] done_kind = entry_kind_reg[PIPE-1];
+  wire [LAYER_W-1:0] done_layer = entry_layer_reg[PIPE-1];
+  wire [IDX_W-1:0] done_index = entry_index_reg[PIPE-1];
+  wire [3:0] done_slot = done_index[3:0];
+  wire [IDX_W-5:0] done_config = done_index[IDX_W-1:4];
+  wire [WORD_W:0] product_plus_q = {1'b0, product} + {1'b0, q_reg};
+  wire [WORD_W-1:0] product_half = product[0] ? product_plus_q[WORD_W:1] : {1'b0, product[WORD_W-1:1]};
+
+  reg [WORD_W-1:0] row_reg[0:HALF-1];
+  reg row_write_reg;
+  reg row_inverse_reg;
+  reg [LAYER_W-1:0] row_layer_reg;
+
+  always @(posedge clk) begin
+    if (done_valid && done_kind != KIND_SEED) begin
+      row_reg[done_index[LOG_L-2:0]] <= (done_kind == KIND_POS_INV) ? product_half : product;
+    end
+    row_inverse_reg <= (done_kind == KIND_POS_INV);
+    row_layer_reg   <= done_layer;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      row_write_reg <= 1'b0;
+    end else begin
+      row_write_reg <= done_valid && (done_kind != KIND_SEED) && (done_index == HALF - 1);
+    end
+  end
+
+  genvar w;
+  generate
+    for (w = 0; w < HALF; w = w + 1) begin : g_row
+      assign pos_wr_data[WORD_W*w+:WORD_W] = row_reg[w];
+    end
+    for (w = 0; w < LOG_L; w = w + 1) begin : g_layer_write
+      assign pos_wr_en[w]  = row_write_reg && (row_layer_reg == w);
+      assign seed_wr_en[w] = done_valid && (done_kind == KIND_SEED) && (done_layer == w)
+                             && (done_slot < REC_SLOTS) && (done_config < CONFIGS);
+      assign step_wr_en[w] = done_valid && (done_kind == KIND_SEED) && (done_layer == w)
+                             && (done_slot == REC_SLOTS) && (done_config < CONFIGS);
+    end
+  endgenerate
+
+  assign pos_wr_addr = {row_inverse_reg, mod_reg};
+  assign seed_wr_addr = mod_reg * SEED_ENTRIES + done_config * 16 + done_slot;
+  assign step_wr_addr = mod_reg * CONFIGS + done_config;
+  assign factor_wr_data = product;
+
+  assign s_mod_ready = (state_reg == ST_IDLE);
+  assign busy = (state_reg != ST_IDLE);
+
+endmodule
