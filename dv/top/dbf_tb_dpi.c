@@ -1,0 +1,22 @@
+#include <stdint.h>
+
+#include "dbf_model.h"
+
+uint32_t dbf_tb_mem_word(void *model, uint64_t addr) {
+  uint8_t bytes[4];
+  dbf_model_mem_read((const dbf_model *)model, addr, bytes, 4);
+  return (uint32_t)bytes[0] | (uint32_t)bytes[1] << 8 | (uint32_t)bytes[2] << 16 | (uint32_t)bytes[3] << 24;
+}
+
+void dbf_tb_mem_write_word(void *model, uint64_t addr, uint32_t word) {
+  uint8_t bytes[4] = {(uint8_t)word, (uint8_t)(word >> 8), (uint8_t)(word >> 16), (uint8_t)(word >> 24)};
+  dbf_model_mem_write((dbf_model *)model, addr, bytes, 4);
+}
+
+/* statuses packed as first | second << 8 */
+int dbf_tb_exec(void *model, const uint32_t *instr, int ring, int *statuses) {
+  uint8_t status[2] = {0, 0};
+  int count = dbf_model_exec((dbf_model *)model, instr, ring, status);
+  *statuses = status[0] | status[1] << 8;
+  return count;
+}

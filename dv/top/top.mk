@@ -1,0 +1,66 @@
+TB_TOP_RTL_LISTS := rtl/common/common.f \
+	$(filter-out rtl/common/common.f rtl/top/top.f,$(sort $(wildcard rtl/*/*.f))) rtl/top/top.f
+TB_TOP_MODEL_SRCS := $(filter-out %_main.c %_test.c,$(wildcard dv/model/*.c)) dv/top/dbf_tb_dpi.c
+TB_TOP_MODEL_LIB := $(BUILD)/top_model/libdbf_tb_model.a
+TB_TOP_SRCS := dv/top/dbf_tb_pkg.sv dv/top/dbf_tb_axil_if.sv dv/top/dbf_tb_host.sv \
+	dv/top/dbf_tb_hbm_port.sv dv/top/dbf_tb_xch_node.sv dv/top/dbf_tb_power.sv \
+	dv/top/dbf_tb_spm_peek.sv dv/top/dbf_tb_unit_monitor.sv \
+	dv/checkers/dbf_axi4_sva.sv dv/checkers/dbf_axil_sva.sv dv/checkers/dbf_axis_sva.sv \
+	dv/checkers/dbf_qchannel_sva.sv dv/checkers/dbf_invariants_sva.sv \
+	dv/top/dbf_tb_binds.sv dv/top/dbf_tb_unit_binds.sv dv/top/dbf_tb_top.sv
+TB_TOP_DEPS := $(TB_TOP_RTL_LISTS) $(shell cat $(TB_TOP_RTL_LISTS) 2>/dev/null | grep -v '^[+-]') \
+	$(TB_TOP_SRCS) dv/top/dbf_tb_tests.svh dv/top/dbf_tb.vlt $(TB_TOP_MODEL_SRCS) $(wildcard dv/model/*.h)
+TB_TOP_RUN := +verilator+rand+reset+2
+
+# the reference model is C, which the simulator build would compile as C++
+$(TB_TOP_MODEL_LIB): $(TB_TOP_MODEL_SRCS) $(wildcard dv/model/*.h)
+	@mkdir -p $(BUILD)/top_model
+	cd $(BUILD)/top_model && for source in $(TB_TOP_MODEL_SRCS); do \
+		$(CC) -O2 -I$(CURDIR)/dv/model -c $(CURDIR)/$$source || exit 1; done
+	rm -f $@
+	ar rcs $@ $(BUILD)/top_model/*.o
+
+# one simulator per size, shared by every test of that size
+define tb_top_build
+$(BUILD)/top_$(1)/sim: $(TB_TOP_DEPS) $(TB_TOP_MODEL_LIB)
+	@mkdir -p $(BUILD)/top_$(1)
+	$$(VERILATOR_SIM) -j 2 --top-module dbf_tb_top $(2) -Idv/top --timescale 1ps/1ps -Wno-lint -Wno-style \
+		dv/top/dbf_tb.vlt $(addprefix -f ,$(TB_TOP_RTL_LISTS)) $(TB_TOP_SRCS) $(CURDIR)/$(TB_TOP_MODEL_LIB) \
+		--Mdir $(BUILD)/top_$(1) -o sim >$(BUILD)/top_$(1).build.log 2>&1 \
+		|| (tail -n 40 $(BUILD)/top_$(1).build.log; exit 1)
+endef
+
+$(eval $(call tb_top_build,reduced,$(RTL_REDUCED_PARAMS)))
+$(eval $(call tb_top_build,full,$(RTL_FULL_PARAMS)))
+
+# test name, size, test argument, seed
+define tb_top_test
+TESTS += $(1)
+.PHONY: test-$(1)
+test-$(1):
+	@mkdir -p $(BUILD)
+	flock $(BUILD)/top_$(2).lock $(MAKE) -s $(BUILD)/top_$(2)/sim
+	$(BUILD)/top_$(2)/sim +test=$(3) +verilator+seed+$(4) $(TB_TOP_RUN)
+endef
+
+$(eval $(call tb_top_test,top_registers,reduced,registers,1))
+$(eval $(call tb_top_test,top_smoke_reduced,reduced,smoke,1))
+$(eval $(call tb_top_test,top_ewise,reduced,ewise,2))
+$(eval $(call tb_top_test,top_ntt,reduced,ntt,3))
+$(eval $(call tb_top_test,top_chain,reduced,chain,4))
+$(eval $(call tb_top_test,top_random1,reduced,random1,11))
+$(eval $(call tb_top_test,top_random2,reduced,random2,12))
+$(eval $(call tb_top_test,top_random3,reduced,random3,13))
+$(eval $(call tb_top_test,top_decode_errors,reduced,decode_errors,5))
+$(eval $(call tb_top_test,top_axi_errors,reduced,axi_errors,6))
+$(eval $(call tb_top_test,top_memory_order,reduced,memory_order,7))
+$(eval $(call tb_top_test,top_full_rings,reduced,full_rings,8))
+$(eval $(call tb_top_test,top_reset,reduced,reset,9))
+$(eval $(call tb_top_test,top_soft_reset,reduced,soft_reset,10))
+$(eval $(call tb_top_test,top_qchannel,reduced,qchannel,14))
+$(eval $(call tb_top_test,top_exchange,reduced,exchange,15))
+$(eval $(call tb_top_test,top_smoke,full,smoke,21))
+$(eval $(call tb_top_test,top_corner_moduli,full,corner_moduli,22))
+$(eval $(call tb_top_test,top_ntt_throughput,full,ntt_throughput,23))
+$(eval $(call tb_top_test,top_size_change,full,size_change,24))
+$(eval $(call tb_top_test,top_outstanding,full,outstanding,25))
