@@ -12,3 +12,27 @@ $(BUILD)/model_check/libdbf_model.so: $(MODEL_SOURCES) $(MODEL_HEADERS)
 .PHONY: test-model_check
 test-model_check: $(BUILD)/model_check/libdbf_model.so
 	$(PYTHON) dv/model/check/check_model.py --lib $<
+
+MODEL_DPI_DIR := $(BUILD)/model_dpi
+MODEL_DPI_INCLUDE = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd
+
+TESTS += model_dpi
+
+$(MODEL_DPI_DIR)/libdbf_model_dpi.a: $(MODEL_SOURCES) $(MODEL_HEADERS) dv/model/dbf_model_dpi.c
+	@mkdir -p $(MODEL_DPI_DIR)/lib
+	$(MODEL_CC) $(MODEL_CFLAGS) -c -o $(MODEL_DPI_DIR)/lib/dbf_model.o dv/model/dbf_model.c
+	$(MODEL_CC) $(MODEL_CFLAGS) -c -o $(MODEL_DPI_DIR)/lib/dbf_keccak.o dv/model/dbf_keccak.c
+	$(MODEL_CC) $(MODEL_CFLAGS) -I$(MODEL_DPI_INCLUDE) -Idv/model -c \
+		-o $(MODEL_DPI_DIR)/lib/dbf_model_dpi.o dv/model/dbf_model_dpi.c
+	rm -f $@
+	ar rcs $@ $(MODEL_DPI_DIR)/lib/dbf_model.o $(MODEL_DPI_DIR)/lib/dbf_keccak.o \
+		$(MODEL_DPI_DIR)/lib/dbf_model_dpi.o
+
+$(MODEL_DPI_DIR)/obj/Vtb_model_dpi: $(MODEL_DPI_DIR)/libdbf_model_dpi.a dv/model/dbf_model_pkg.sv \
+		dv/model/dpi/tb_model_dpi.sv
+	$(VERILATOR) --binary -Wall -Wno-fatal --top-module tb_model_dpi -Mdir $(MODEL_DPI_DIR)/obj \
+		dv/model/dbf_model_pkg.sv dv/model/dpi/tb_model_dpi.sv $(abspath $<)
+
+.PHONY: test-model_dpi
+test-model_dpi: $(MODEL_DPI_DIR)/obj/Vtb_model_dpi
+	$<
