@@ -78,6 +78,7 @@ typedef struct xch_limb {
     uint32_t tag;
     size_t count;
     uint32_t *words;
+    uint8_t *defined;
     struct xch_limb *next;
 } xch_limb;
 
@@ -709,6 +710,7 @@ static void xch_list_free(xch_limb *l)
         xch_limb *next = l->next;
 
         free(l->words);
+        free(l->defined);
         free(l);
         l = next;
     }
@@ -1675,7 +1677,7 @@ static xch_fault *xch_fault_take(dbf_model *m, uint32_t peer, uint32_t tag)
 }
 
 static void xch_append(xch_limb **list, uint32_t peer, uint32_t tag, const uint32_t *words,
-                       size_t count)
+                       const uint8_t *defined, size_t count)
 {
     xch_limb *l = calloc(1, sizeof *l);
 
@@ -1683,7 +1685,12 @@ static void xch_append(xch_limb **list, uint32_t peer, uint32_t tag, const uint3
     l->tag = tag;
     l->count = count;
     l->words = malloc((count ? count : 1) * sizeof *l->words);
+    l->defined = malloc(count ? count : 1);
     memcpy(l->words, words, count * sizeof *words);
+    if (defined)
+        memcpy(l->defined, defined, count);
+    else
+        memset(l->defined, 1, count);
     while (*list)
         list = &(*list)->next;
     *list = l;
@@ -1707,10 +1714,11 @@ static int exchange(dbf_model *m, const instr_t *x)
     if (x->opcode == OP_SEND) {
         if (status == DBF_ST_OK) {
             const uint32_t *words = m->spm + word_index(m, first, 0);
+            const uint8_t *defined = m->spm_defined + word_index(m, first, 0);
 
-            xch_append(&m->sent, peer, tag, words, n);
+            xch_append(&m->sent, peer, tag, words, defined, n);
             if (m->link && (uint32_t)m->link->cluster_id == peer)
-                xch_append(&m->link->supply, (uint32_t)m->cluster_id, tag, words, n);
+                xch_append(&m->link->supply, (uint32_t)m->cluster_id, tag, words, defined, n);
         }
         return status;
     }
@@ -1730,9 +1738,10 @@ static int exchange(dbf_model *m, const instr_t *x)
                 status = DBF_ST_XCH_PROTOCOL;
             } else {
                 memcpy(m->spm + word_index(m, first, 0), l->words, n * sizeof *l->words);
-                memset(m->spm_defined + word_index(m, first, 0), 1, n);
+                memcpy(m->spm_defined + word_index(m, first, 0), l->defined, n);
             }
             free(l->words);
+            free(l->defined);
             free(l);
         }
     }
@@ -1746,7 +1755,7 @@ static int exchange(dbf_model *m, const instr_t *x)
 void dbf_model_xch_supply(dbf_model *m, uint32_t peer, uint32_t tag, const uint32_t *words,
                           size_t count)
 {
-    xch_append(&m->supply, peer & 3, tag & 0xffff, words, count);
+    xch_append(&m->supply, peer & 3, tag & 0xffff, words, NULL, count);
 }
 
 size_t dbf_model_xch_take(dbf_model *m, uint32_t *peer, uint32_t *tag, uint32_t *words,
@@ -1763,6 +1772,7 @@ size_t dbf_model_xch_take(dbf_model *m, uint32_t *peer, uint32_t *tag, uint32_t 
     *tag = l->tag;
     memcpy(words, l->words, count * sizeof *words);
     free(l->words);
+    free(l->defined);
     free(l);
     return count;
 }

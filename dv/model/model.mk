@@ -28,9 +28,10 @@ $(MODEL_DPI_DIR)/libdbf_model_dpi.a: $(MODEL_SOURCES) $(MODEL_HEADERS) dv/model/
 	ar rcs $@ $(MODEL_DPI_DIR)/lib/dbf_model.o $(MODEL_DPI_DIR)/lib/dbf_keccak.o \
 		$(MODEL_DPI_DIR)/lib/dbf_model_dpi.o
 
+# every check widens its operands to 64 bits on purpose
 $(MODEL_DPI_DIR)/obj/Vtb_model_dpi: $(MODEL_DPI_DIR)/libdbf_model_dpi.a dv/model/dbf_model_pkg.sv \
 		dv/model/dpi/tb_model_dpi.sv
-	$(VERILATOR) --binary -Wall -Wno-fatal --top-module tb_model_dpi -Mdir $(MODEL_DPI_DIR)/obj \
+	$(VERILATOR) --binary -Wall -Wno-WIDTHEXPAND --top-module tb_model_dpi -Mdir $(MODEL_DPI_DIR)/obj \
 		dv/model/dbf_model_pkg.sv dv/model/dpi/tb_model_dpi.sv $(abspath $<)
 
 .PHONY: test-model_dpi

@@ -671,6 +671,91 @@ def check_control(check, lib, rng):
     receiver.close()
 
 
+ELEMENTWISE_READS = {"ADD": 2, "SUB": 2, "MUL": 2, "MAC": 3, "SMUL": 1, "RESCALE": 2, "KSIP": 3}
+
+
+def check_chains(check, lib, rng):
+    """every listed pair against the same two instructions run through a buffer"""
+    model = Model(lib, REDUCED)
+    logn = 6
+    n = 1 << logn
+    q = 786433
+    load_mod(check, model, 0, q)
+    load_mod(check, model, 1, 65537)
+    load_mod(check, model, 2, PRIMES_31[0])
+    for lane in range(8):
+        model.spm_write(24 * model.rows_per_buffer, lane, rng.randrange(1 << 32))
+    beta = 9
+    sources = (0, 2, 4)
+    temp, pair_out, sequence_out = 14, 16, 18
+    pair_out1, sequence_out1 = 20, 22
+
+    def producer_fields(name, consumer):
+        scratch = name == "P2LIFT" or consumer == "P2RECOVER"
+        fields = dict(logn=logn, mod=2 if scratch else 0, src0=0)
+        if name in ELEMENTWISE_READS:
+            fields.update(src1=2, src2=4, imm=rng.randrange(q), aux=1)
+        if name == "KEYEXP":
+            fields.update(src0=24, imm=rng.randrange(1 << 32))
+        if name == "P2LIFT":
+            fields.update(imm=beta)
+        return fields
+
+    def consumer_fields(name, csel, producer):
+        scratch = name == "P2RECOVER" or producer == "P2LIFT"
+        fields = dict(logn=logn, mod=2 if scratch else 0, src0=0, src1=2, src2=4)
+        if name in ELEMENTWISE_READS:
+            fields.update(imm=rng.randrange(q), aux=1)
+        if name == "KSIP":
+            fields.update(acc=1)
+        if name == "P2RECOVER":
+            fields.update(imm=beta)
+        return fields
+
+    paths = []
+    for producer in ("NTT", "INTT"):
+        for consumer, reads in ELEMENTWISE_READS.items():
+            paths += [(producer, consumer, csel) for csel in range(reads)]
+        paths.append((producer, "P2RECOVER", 0))
+    for producer in ("ADD", "SUB", "MUL", "MAC", "SMUL", "RESCALE"):
+        paths += [(producer, "NTT", 0), (producer, "INTT", 0)]
+    for consumer, reads in ELEMENTWISE_READS.items():
+        if consumer != "RESCALE":
+            paths += [("KEYEXP", consumer, csel) for csel in range(reads)]
+    paths.append(("P2LIFT", "NTT", 0))
+
+    for producer, consumer, csel in paths:
+        what = "%s into %s by SRC%d" % (producer, consumer, csel)
+        for buffer in sources:
+            model.put_limb(buffer, [rng.randrange(q) for _ in range(n)], logn)
+        accumulator = [rng.randrange(q) for _ in range(n)]
+        accumulator1 = [rng.randrange(q) for _ in range(n)]
+        for buffer in (pair_out, sequence_out):
+            model.put_limb(buffer, accumulator, logn)
+        for buffer in (pair_out1, sequence_out1):
+            model.put_limb(buffer, accumulator1, logn)
+        first = producer_fields(producer, consumer)
+        second = consumer_fields(consumer, csel, producer)
+
+        check.equal(model.run(producer, dst0=temp, **first), [ST["OK"]], what + " alone")
+        alone = dict(second)
+        alone["src%d" % csel] = temp
+        check.equal(model.run(consumer, dst0=sequence_out, dst1=sequence_out1, **alone),
+                    [ST["OK"]], what + " consumer alone")
+
+        check.equal(model.exec(encode(producer, chain=1, **first), 3), [], what + " held")
+        second["src%d" % csel] = 0x7777
+        status = model.exec(encode(consumer, csel=csel, dst0=pair_out, dst1=pair_out1,
+                                   **second), 3)
+        check.equal(status, [ST["OK"], ST["OK"]], what + " statuses")
+        check.equal(model.get_limb(pair_out, logn), model.get_limb(sequence_out, logn), what)
+        if consumer == "KSIP":
+            check.equal(model.get_limb(pair_out1, logn), model.get_limb(sequence_out1, logn),
+                        what + " second destination")
+    check.expect(len(paths) == 58, "pair path count %d" % len(paths))
+    model.close()
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--lib", required=True)
@@ -684,7 +769,7 @@ def main():
                        ("elementwise", check_elementwise), ("array", check_array),
                        ("automorphism", check_automorphism),
                        ("power-of-two", check_power_of_two), ("keyexp", check_keyexp),
-                       ("control", check_control)):
+                       ("control", check_control), ("chains", check_chains)):
         before = check.failed
         step(check, lib, rng)
         print("%-13s %s" % (name, "ok" if check.failed == before else "FAILED"))

@@ -2,7 +2,7 @@ module tb_model_dpi;
   import dbf_model_pkg::*;
 
   localparam int LANES = 16;
-  localparam int LOGN = 5;
+  localparam bit [4:0] LOGN = 5;
   localparam int ROWS = (1 << LOGN) / LANES;
   localparam longint unsigned Q = 64'd786433;
   localparam longint unsigned GENERATOR = 64'd10;
