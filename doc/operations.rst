@@ -79,8 +79,9 @@ stores unscaled weights, small and signed, which give ``c R^-1``, and follows
 the command with SMUL by ``R mod m_i`` (``2^64 mod m_i``) on each output
 limb.
 
-Base conversion (Eq. 1 of the CKKS accelerator paper, section on base
-conversion) maps limbs ``y[j]`` mod ``q_j`` to moduli ``p_i``. The host first
+Base conversion (Eq. 1 of "CKKS Acceleration for Next-Wave Homomorphic
+Encryption", section "RNS-CKKS Scheme") maps limbs ``y[j]`` mod ``q_j`` to
+moduli ``p_i``. The host first
 multiplies each input limb by ``qhat_j^-1 mod q_j`` with SMUL, giving ``x[j]``,
 and loads ``w[i][j] = (qhat_j mod p_i) R mod p_i``, where ``qhat_j`` is the
 product of the input moduli other than ``q_j``.
@@ -191,9 +192,10 @@ writes one limb at DST0. Garner's method gives the unique ``x`` in
 to ``x - P`` when ``2 x > P``, and the word written is the centered value mod
 ``2^beta``.
 
-Both run element by element, so they give the same outcome in place. At
-``beta = 0`` neither reads nor writes the scratchpad, and each finishes OK
-after its decode checks, leaving the destination unchanged.
+Both work element by element, and their outcome is that of reading every
+source word before writing any. At ``beta = 0`` neither reads nor writes the
+scratchpad, and each finishes OK after its decode checks, leaving the
+destination unchanged.
 
 In a chained pair a power-of-two half carries one limb, so it must have
 ``m = 1`` and ``beta > 0``, or the pair fails with CHAIN. A chained P2LIFT
