@@ -40,7 +40,10 @@ module dbf_ntt #(
     input  wire                            s_chain_valid,
     output wire                            s_chain_ready,
     input  wire [   `DBF_WORD_W*LANES-1:0] s_chain_data,
+    // rows are counted from LOGN, so the last flag of the chain is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                            s_chain_last,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire                            m_chain_valid,
     input  wire                            m_chain_ready,
     output wire [   `DBF_WORD_W*LANES-1:0] m_chain_data,
@@ -52,7 +55,10 @@ module dbf_ntt #(
     input  wire [         `DBF_WORD_W-1:0] s_ntt_mod_q_inv_neg,
     input  wire [         `DBF_WORD_W-1:0] s_ntt_mod_r2,
     input  wire [         `DBF_WORD_W-1:0] s_ntt_mod_root,
+    // inverse powers come from the same power tables as psi^(2^w - e)
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [         `DBF_WORD_W-1:0] s_ntt_mod_root_inv,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [                     4:0] s_ntt_mod_valuation
 );
 
@@ -262,6 +268,9 @@ module dbf_ntt #(
   wire [DATA_W-1:0] join_data;
   wire join_pop = advance && valid_reg[JOIN] && !tag_reg[JOIN][T_PASS2];
 
+  // the join queue has room by construction (a read is requested only for a beat
+  // that enters the pipe), so its ready and count are left open
+  /* verilator lint_off PINCONNECTEMPTY */
   dbf_fifo #(
       .WIDTH(DATA_W),
       .DEPTH(JOIN_DEPTH)
@@ -276,6 +285,7 @@ module dbf_ntt #(
       .m_data (join_data),
       .count  ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // transpose frames, read for the beat that will sit at the join stage
   wire [TAG_W-1:0] frame_rd_tag = advance ? tag_reg[JOIN-1] : tag_reg[JOIN];
@@ -337,9 +347,18 @@ module dbf_ntt #(
       localparam integer MID = START + 1;
       localparam integer POST = START + MONT + 1;
 
-      wire [TAG_W-1:0] read_tag = advance ? tag_reg[READ] : tag_reg[READ+1];
+      localparam integer SLOTS = ((1 << h) > (LANES >> (h + 1))) ? (1 << h) : (LANES >> (h + 1));
+
+      // table reads are issued for the beat that will sit one stage later
+      wire [POS_AW-1:0] read_pos = advance ? tag_reg[READ][T_POSA+:POS_AW]
+                                           : tag_reg[READ+1][T_POSA+:POS_AW];
+      wire [SEED_AW-1:0] read_seed = advance ? tag_reg[READ][T_SEEDA+:SEED_AW]
+                                             : tag_reg[READ+1][T_SEEDA+:SEED_AW];
+      wire [STEP_AW-1:0] read_step = advance ? tag_reg[READ][T_STEPA+:STEP_AW]
+                                             : tag_reg[READ+1][T_STEPA+:STEP_AW];
       wire [TAG_W-1:0] cur_tag = tag_reg[READ+1];
-      wire [TAG_W-1:0] launch_tag = tag_reg[LAUNCH];
+      wire [WORD_W-1:0] launch_q = tag_reg[LAUNCH][T_Q+:WORD_W];
+      wire [WORD_W-1:0] launch_q_inv_neg = tag_reg[LAUNCH][T_QINV+:WORD_W];
       wire [TAG_W-1:0] pre_tag = tag_reg[START];
       wire [TAG_W-1:0] mid_tag = tag_reg[MID];
       wire [TAG_W-1:0] post_tag = tag_reg[POST];
@@ -353,23 +372,24 @@ module dbf_ntt #(
           .SEED_DEPTH(SEED_DEPTH),
           .STEP_DEPTH(STEP_DEPTH),
           .REC_SLOTS (REC_SLOTS),
-          .SLOT_W    (SLOT_W)
+          .SLOT_W    (SLOT_W),
+          .SLOTS     (SLOTS)
       ) u_layer (
           .clk             (clk),
           .advance         (advance),
           .twiddle_enable  (advance && twiddle_busy),
           .butterfly_enable(advance && butterfly_busy),
           .table_read      (valid_reg[READ] || valid_reg[READ+1]),
-          .pos_addr        (read_tag[T_POSA+:POS_AW]),
-          .seed_addr       (read_tag[T_SEEDA+:SEED_AW]),
-          .step_addr       (read_tag[T_STEPA+:STEP_AW]),
+          .pos_addr        (read_pos),
+          .seed_addr       (read_seed),
+          .step_addr       (read_step),
           .cur_valid       (valid_reg[READ+1]),
           .cur_seed        (cur_tag[T_SEED]),
           .cur_slot        (cur_tag[T_SLOT+:SLOT_W]),
           .cur_active      (cur_tag[T_ACTIVE+h]),
           .cur_one         (cur_tag[T_ONE+:WORD_W]),
-          .launch_q        (launch_tag[T_Q+:WORD_W]),
-          .launch_q_inv_neg(launch_tag[T_QINV+:WORD_W]),
+          .launch_q        (launch_q),
+          .launch_q_inv_neg(launch_q_inv_neg),
           .emerge_valid    (valid_reg[MID]),
           .emerge_slot     (mid_tag[T_SLOT+:SLOT_W]),
           .pre_gs          (pre_tag[T_INV] && pre_tag[T_ACTIVE+h]),
@@ -384,7 +404,7 @@ module dbf_ntt #(
           .data_out        (layer_data[h+1]),
           .pos_wr_en       (pos_wr_en[h]),
           .pos_wr_addr     (pos_wr_addr),
-          .pos_wr_data     (pos_wr_data),
+          .pos_wr_data     (pos_wr_data[WORD_W*SLOTS-1:0]),
           .seed_wr_en      (seed_wr_en[h]),
           .seed_wr_addr    (seed_wr_addr),
           .step_wr_en      (step_wr_en[h]),
@@ -430,6 +450,8 @@ module dbf_ntt #(
   wire [OUT_W-1:0] out_data;
   wire [$clog2(OUT_DEPTH + 1)-1:0] out_count;
 
+  // the pipe advances only with two free entries, so the ready is not needed
+  /* verilator lint_off PINCONNECTEMPTY */
   dbf_fifo #(
       .WIDTH(OUT_W),
       .DEPTH(OUT_DEPTH)
@@ -445,6 +467,7 @@ module dbf_ntt #(
       .m_data (out_data),
       .count  (out_count)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   wire out_chain = out_data[DATA_W+ROW_W];
   wire out_last = out_data[DATA_W+ROW_W+1];

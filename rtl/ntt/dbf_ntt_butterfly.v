@@ -56,8 +56,8 @@ module dbf_ntt_butterfly (
   );
 
   // upper input alongside the multiplier, halved for the inverse
-  wire [WORD_W:0] sum_plus_q = {1'b0, sum} + {1'b0, mid_q};
-  wire [WORD_W-1:0] sum_half = sum[0] ? sum_plus_q[WORD_W:1] : {1'b0, sum[WORD_W-1:1]};
+  wire [WORD_W-1:0] q_half_up = {1'b0, mid_q[WORD_W-1:1]} + 1'b1;
+  wire [WORD_W-1:0] sum_half = {1'b0, sum[WORD_W-1:1]} + (sum[0] ? q_half_up : {WORD_W{1'b0}});
 
   reg [WORD_W-1:0] delay_reg[0:DELAY-1];
   integer i;

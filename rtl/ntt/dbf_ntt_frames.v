@@ -24,9 +24,15 @@ module dbf_ntt_frames #(
   localparam WORD_W = `DBF_WORD_W;
   localparam ROW_SHIFT = LOG_L - 3;
 
-  // rows of each bank: the beat itself, or (bank - beat) mod R
-  wire [LOG_L-1:0] rd_mask = ({{LOG_L - 1{1'b0}}, 1'b1} << (ROW_SHIFT + rd_size)) - 1'b1;
-  wire [LOG_L-1:0] wr_mask = ({{LOG_L - 1{1'b0}}, 1'b1} << (ROW_SHIFT + wr_size)) - 1'b1;
+  localparam integer FRAME_LIMIT_VALUE = FRAME_ROWS;
+  localparam [FRAME_W-1:0] FRAME_LIMIT = FRAME_LIMIT_VALUE[FRAME_W-1:0];
+
+  // rows of each bank: the beat itself, or (bank - beat) mod R; R = L wraps to a zero
+  // count and so gives the full mask
+  wire [LOG_L-1:0] rd_rows = {{LOG_L - 1{1'b0}}, 1'b1} << ROW_SHIFT << rd_size;
+  wire [LOG_L-1:0] wr_rows = {{LOG_L - 1{1'b0}}, 1'b1} << ROW_SHIFT << wr_size;
+  wire [LOG_L-1:0] rd_mask = rd_rows - 1'b1;
+  wire [LOG_L-1:0] wr_mask = wr_rows - 1'b1;
 
   genvar b;
   generate
@@ -36,10 +42,10 @@ module dbf_ntt_frames #(
       wire [LOG_L-1:0] wr_offset = wr_uniform ? wr_beat : ((bank - wr_beat) & wr_mask);
       wire [FRAME_W:0] rd_sum = {1'b0, rd_base} + {{FRAME_W - LOG_L + 1{1'b0}}, rd_offset};
       wire [FRAME_W:0] wr_sum = {1'b0, wr_base} + {{FRAME_W - LOG_L + 1{1'b0}}, wr_offset};
-      wire [FRAME_W:0] rd_wrap = rd_sum - FRAME_ROWS;
-      wire [FRAME_W:0] wr_wrap = wr_sum - FRAME_ROWS;
-      wire [FRAME_W-1:0] rd_row = (rd_sum >= FRAME_ROWS) ? rd_wrap[FRAME_W-1:0] : rd_sum[FRAME_W-1:0];
-      wire [FRAME_W-1:0] wr_row = (wr_sum >= FRAME_ROWS) ? wr_wrap[FRAME_W-1:0] : wr_sum[FRAME_W-1:0];
+      wire [FRAME_W-1:0] rd_wrap = rd_sum[FRAME_W-1:0] - FRAME_LIMIT;
+      wire [FRAME_W-1:0] wr_wrap = wr_sum[FRAME_W-1:0] - FRAME_LIMIT;
+      wire [FRAME_W-1:0] rd_row = (rd_sum >= {1'b0, FRAME_LIMIT}) ? rd_wrap : rd_sum[FRAME_W-1:0];
+      wire [FRAME_W-1:0] wr_row = (wr_sum >= {1'b0, FRAME_LIMIT}) ? wr_wrap : wr_sum[FRAME_W-1:0];
 
       dbf_ram_1r1w #(
           .WIDTH(WORD_W),

@@ -11,7 +11,8 @@ module dbf_ntt_layer #(
     parameter POS_AW = $clog2(2 * NUM_MODULI),
     parameter SEED_AW = $clog2(SEED_DEPTH),
     parameter STEP_AW = $clog2(STEP_DEPTH),
-    parameter SLOT_W = 4
+    parameter SLOT_W = 4,
+    parameter SLOTS = ((1 << LAYER) > (LANES >> (LAYER + 1))) ? (1 << LAYER) : (LANES >> (LAYER + 1))
 ) (
     input  wire                             clk,
     input  wire                             advance,
@@ -42,7 +43,7 @@ module dbf_ntt_layer #(
     output wire [`DBF_WORD_W*LANES-1:0]     data_out,
     input  wire                             pos_wr_en,
     input  wire [               POS_AW-1:0] pos_wr_addr,
-    input  wire [`DBF_WORD_W*LANES/2-1:0]   pos_wr_data,
+    input  wire [`DBF_WORD_W*SLOTS-1:0]     pos_wr_data,
     input  wire                             seed_wr_en,
     input  wire [              SEED_AW-1:0] seed_wr_addr,
     input  wire                             step_wr_en,
@@ -53,8 +54,6 @@ module dbf_ntt_layer #(
   localparam WORD_W = `DBF_WORD_W;
   localparam HALF = LANES / 2;
   localparam STRIDE = LANES >> (LAYER + 1);
-  localparam BLOCKS = 1 << LAYER;
-  localparam SLOTS = (BLOCKS > STRIDE) ? BLOCKS : STRIDE;
   localparam STRIDE_BIT = LOG_L - 1 - LAYER;
 
   // factor tables
@@ -73,7 +72,7 @@ module dbf_ntt_layer #(
       .rd_data(pos_data),
       .wr_en  (pos_wr_en),
       .wr_addr(pos_wr_addr),
-      .wr_data(pos_wr_data[WORD_W*SLOTS-1:0])
+      .wr_data(pos_wr_data)
   );
 
   dbf_ram_1r1w #(

@@ -24,7 +24,9 @@ module dbf_ntt_sched #(
     input  wire                        tables_busy,
     input  wire                        s_issue_valid,
     output wire                        s_issue_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [    `DBF_INSTR_W-1:0] s_issue_instr,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [     `DBF_SLOT_W-1:0] s_issue_slot,
     input  wire                        s_issue_chain_in,
     input  wire                        s_issue_chain_out,
@@ -74,6 +76,17 @@ module dbf_ntt_sched #(
   localparam CLASSES = CONFIGS / 2;
   localparam ROW_SHIFT = LOG_L - 3;
   localparam COUNT_W = FRAME_W + 1;
+  localparam integer FRAME_LIMIT_VALUE = FRAME_ROWS;
+  localparam [COUNT_W:0] FRAME_LIMIT = FRAME_LIMIT_VALUE[COUNT_W:0];
+  localparam integer SLOT_LAST_VALUE = REC_SLOTS - 1;
+  localparam [SLOT_W-1:0] SLOT_LAST = SLOT_LAST_VALUE[SLOT_W-1:0];
+  localparam integer SEED_BEATS_VALUE = REC_SLOTS;
+  localparam [LOG_L:0] SEED_BEATS = SEED_BEATS_VALUE[LOG_L:0];
+  localparam [SEED_AW-1:0] SEED_STRIDE = CONFIGS * 16;
+  localparam [STEP_AW-1:0] STEP_STRIDE = CONFIGS;
+  localparam integer SIZE_BASE_VALUE = LOG_N_MIN;
+  localparam [1:0] SIZE_BASE = SIZE_BASE_VALUE[1:0];
+  localparam [3:0] INVERSE_CONFIG = CLASSES;
 
   // instruction queue
   reg  [`DBF_SLOT_W-1:0] entry_slot_reg      [0:QUEUE_DEPTH-1];
@@ -102,20 +115,23 @@ module dbf_ntt_sched #(
   wire                   issue_accept = s_issue_valid && s_issue_ready;
   wire                   done_accept = m_done_valid && m_done_ready;
 
+  // decode has checked every field, and the unit uses only these
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [    `DBF_LOGN_W-1:0] issue_log_n = s_issue_instr[`DBF_F_LOGN];
-  wire [    `DBF_LOGN_W-1:0] issue_size = issue_log_n - LOG_N_MIN[`DBF_LOGN_W-1:0];
   wire [      `DBF_BUF_W-1:0] issue_src = s_issue_instr[`DBF_F_SRC0];
   wire [      `DBF_BUF_W-1:0] issue_dst = s_issue_instr[`DBF_F_DST0];
   wire [`DBF_MOD_INDEX_W-1:0] issue_mod = s_issue_instr[`DBF_F_MOD];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [                 1:0] issue_size = issue_log_n[1:0] - SIZE_BASE;
 
   always @(posedge clk) begin
     if (issue_accept) begin
       entry_slot_reg[tail_index] <= s_issue_slot;
       entry_inverse_reg[tail_index] <= (s_issue_instr[`DBF_F_OPCODE] == `DBF_OP_INTT);
-      entry_size_reg[tail_index] <= issue_size[1:0];
+      entry_size_reg[tail_index] <= issue_size;
       entry_mod_reg[tail_index] <= issue_mod[MOD_W-1:0];
-      entry_src_reg[tail_index] <= issue_src[ROW_W-1:0] << ROW_SHIFT;
-      entry_dst_reg[tail_index] <= issue_dst[ROW_W-1:0] << ROW_SHIFT;
+      entry_src_reg[tail_index] <= {issue_src[ROW_W-ROW_SHIFT-1:0], {ROW_SHIFT{1'b0}}};
+      entry_dst_reg[tail_index] <= {issue_dst[ROW_W-ROW_SHIFT-1:0], {ROW_SHIFT{1'b0}}};
       entry_chain_in_reg[tail_index] <= s_issue_chain_in;
       entry_chain_out_reg[tail_index] <= s_issue_chain_out;
     end
@@ -129,7 +145,6 @@ module dbf_ntt_sched #(
   reg  [    LOG_L-1:0] pass_last_reg;
   reg  [   SLOT_W-1:0] pass_slot_reg;
   reg                  pass_inverse_reg;
-  reg                  pass_lpoint_reg;
   reg  [          1:0] pass_size_reg;
   reg  [    MOD_W-1:0] pass_mod_reg;
   reg  [    ROW_W-1:0] pass_row_reg;
@@ -151,8 +166,9 @@ module dbf_ntt_sched #(
   wire                 second_ready = (second_ptr_reg != first_ptr_reg) && written_reg[second_index];
   wire                 first_waiting = (first_ptr_reg != tail_reg);
   wire [          1:0] first_size = entry_size_reg[first_index];
-  wire [    LOG_L:0] first_rows = {{LOG_L{1'b0}}, 1'b1} << (ROW_SHIFT + first_size);
-  wire                 frame_room = ({1'b0, frame_used_reg} + first_rows) <= FRAME_ROWS;
+  wire [    LOG_L:0] first_rows = {{LOG_L{1'b0}}, 1'b1} << ROW_SHIFT << first_size;
+  wire [    COUNT_W:0] frame_need = {1'b0, frame_used_reg} + {{COUNT_W - LOG_L{1'b0}}, first_rows};
+  wire                 frame_room = (frame_need <= FRAME_LIMIT);
   wire                 first_ready = first_waiting && frame_room
                                      && (!entry_chain_in_reg[first_index] || chain_valid);
   wire                 start_second = !pass_active_reg && second_ready;
@@ -162,19 +178,21 @@ module dbf_ntt_sched #(
   wire                 start_inverse = entry_inverse_reg[start_index];
   wire [          1:0] start_size = entry_size_reg[start_index];
   wire                 start_lpoint = start_inverse ? start_second : !start_second;
-  wire [    LOG_L:0] start_rows = {{LOG_L{1'b0}}, 1'b1} << (ROW_SHIFT + start_size);
-  wire [   LOG_L-1:0] start_r = ROW_SHIFT[LOG_L-1:0] + {{LOG_L - 2{1'b0}}, start_size};
+  wire [   LOG_L-1:0] start_rows = {{LOG_L - 1{1'b0}}, 1'b1} << ROW_SHIFT << start_size;
 
+  // active layers: all for the L-point pass, the first log2 R inverse, the last log2 R forward
   reg  [    LOG_L-1:0] start_mask;
   integer h;
+  integer start_log_r;
   always @(*) begin
+    start_log_r = ROW_SHIFT + {30'd0, start_size};
     for (h = 0; h < LOG_L; h = h + 1) begin
       if (start_lpoint) begin
         start_mask[h] = 1'b1;
       end else if (start_inverse) begin
-        start_mask[h] = (h < start_r);
+        start_mask[h] = (h < start_log_r);
       end else begin
-        start_mask[h] = (h >= LOG_L - start_r);
+        start_mask[h] = (h + start_log_r >= LOG_L);
       end
     end
   end
@@ -191,6 +209,7 @@ module dbf_ntt_sched #(
   wire free_frame = pass_end && pass_second_reg;
   wire [LOG_L:0] pass_rows = {1'b0, pass_last_reg} + 1'b1;
   wire [FRAME_W:0] frame_head_sum = {1'b0, frame_head_reg} + {{FRAME_W - LOG_L{1'b0}}, first_rows};
+  wire [FRAME_W-1:0] frame_head_wrap = frame_head_sum[FRAME_W-1:0] - FRAME_LIMIT[FRAME_W-1:0];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -223,8 +242,8 @@ module dbf_ntt_sched #(
       end
       if (start_first) begin
         first_ptr_reg  <= first_ptr_reg + 1'b1;
-        frame_head_reg <= (frame_head_sum >= FRAME_ROWS) ? frame_head_sum - FRAME_ROWS
-                                                         : frame_head_sum[FRAME_W-1:0];
+        frame_head_reg <= (frame_head_sum >= FRAME_LIMIT[FRAME_W:0]) ? frame_head_wrap
+                                                                     : frame_head_sum[FRAME_W-1:0];
       end
       if (start_second) begin
         second_ptr_reg <= second_ptr_reg + 1'b1;
@@ -234,10 +253,11 @@ module dbf_ntt_sched #(
       end else if (pass_end) begin
         pass_active_reg <= 1'b0;
       end
-      frame_used_reg <= frame_used_reg + (start_first ? first_rows : {COUNT_W{1'b0}})
-                        - (free_frame ? pass_rows : {COUNT_W{1'b0}});
-      reads_pending_reg <= reads_pending_reg + (m_rd_req_valid && m_rd_req_ready)
-                           - s_rd_rsp_valid;
+      frame_used_reg <= frame_used_reg
+                        + (start_first ? {{COUNT_W - LOG_L - 1{1'b0}}, first_rows} : {COUNT_W{1'b0}})
+                        - (free_frame ? {{COUNT_W - LOG_L - 1{1'b0}}, pass_rows} : {COUNT_W{1'b0}});
+      reads_pending_reg <= reads_pending_reg + {3'd0, m_rd_req_valid && m_rd_req_ready}
+                           - {3'd0, s_rd_rsp_valid};
     end
   end
 
@@ -249,10 +269,9 @@ module dbf_ntt_sched #(
       pass_second_reg <= start_second;
       pass_queue_reg <= start_index;
       pass_beat_reg <= {LOG_L{1'b0}};
-      pass_last_reg <= start_rows[LOG_L-1:0] - 1'b1;
+      pass_last_reg <= start_rows - 1'b1;
       pass_slot_reg <= {SLOT_W{1'b0}};
       pass_inverse_reg <= start_inverse;
-      pass_lpoint_reg <= start_lpoint;
       pass_size_reg <= start_size;
       pass_mod_reg <= entry_mod_reg[start_index];
       pass_row_reg <= start_second ? entry_dst_reg[start_index] : entry_src_reg[start_index];
@@ -260,20 +279,21 @@ module dbf_ntt_sched #(
       pass_chain_in_reg <= entry_chain_in_reg[start_index];
       pass_chain_out_reg <= entry_chain_out_reg[start_index];
       pass_active_mask_reg <= start_mask;
-      pass_config_reg <= (start_inverse ? CLASSES[3:0] : 4'd0)
+      pass_config_reg <= (start_inverse ? INVERSE_CONFIG : 4'd0)
                          + (start_lpoint ? 4'd0 : {2'b00, start_size} + 4'd1);
       pass_q_reg <= lookup_q;
       pass_q_inv_reg <= lookup_q_inv_neg;
       pass_one_reg <= lookup_one;
     end else if (emit) begin
       pass_beat_reg <= pass_beat_reg + 1'b1;
-      pass_slot_reg <= (pass_slot_reg == REC_SLOTS - 1) ? {SLOT_W{1'b0}} : pass_slot_reg + 1'b1;
+      pass_slot_reg <= (pass_slot_reg == SLOT_LAST) ? {SLOT_W{1'b0}} : pass_slot_reg + 1'b1;
     end
   end
 
   // beat tag
-  wire seed_beat = (pass_beat_reg < REC_SLOTS);
-  wire [SEED_AW-1:0] seed_base = pass_mod_reg * (CONFIGS * 16) + pass_config_reg * 16;
+  wire seed_beat = ({1'b0, pass_beat_reg} < SEED_BEATS);
+  wire [SEED_AW-1:0] seed_base = {{SEED_AW - MOD_W{1'b0}}, pass_mod_reg} * SEED_STRIDE
+                                 + {{SEED_AW - 8{1'b0}}, pass_config_reg, 4'b0000};
 
   assign beat_valid = emit;
   assign beat_queue = pass_queue_reg;
@@ -286,17 +306,19 @@ module dbf_ntt_sched #(
   assign beat_slot = pass_slot_reg;
   assign beat_seed = seed_beat;
   assign beat_pos_addr = {pass_inverse_reg, pass_mod_reg};
-  assign beat_seed_addr = seed_base + (seed_beat ? pass_beat_reg[SLOT_W-1:0] : {SLOT_W{1'b0}});
-  assign beat_step_addr = pass_mod_reg * CONFIGS + pass_config_reg;
+  assign beat_seed_addr = seed_base + {{SEED_AW - SLOT_W{1'b0}},
+                                       (seed_beat ? pass_beat_reg[SLOT_W-1:0] : {SLOT_W{1'b0}})};
+  assign beat_step_addr = {{STEP_AW - MOD_W{1'b0}}, pass_mod_reg} * STEP_STRIDE
+                          + {{STEP_AW - 4{1'b0}}, pass_config_reg};
   assign beat_frame = pass_frame_reg;
   assign beat_chain = pass_chain_out_reg;
-  assign beat_row = pass_row_reg + pass_beat_reg;
+  assign beat_row = pass_row_reg + {{ROW_W - LOG_L{1'b0}}, pass_beat_reg};
   assign beat_q = pass_q_reg;
   assign beat_q_inv_neg = pass_q_inv_reg;
   assign beat_one = pass_one_reg;
 
   assign m_rd_req_valid = spm_read && advance;
-  assign m_rd_req_row = pass_row_reg + pass_beat_reg;
+  assign m_rd_req_row = pass_row_reg + {{ROW_W - LOG_L{1'b0}}, pass_beat_reg};
   assign chain_pop = emit && chain_read;
 
   // issue and done

@@ -46,6 +46,23 @@ module dbf_ntt_tables #(
   localparam LAYER_W = (LOG_L > 1) ? $clog2(LOG_L) : 1;
   localparam LOG_N_MIN = 2 * LOG_L - 3;
   localparam CLASSES = CONFIGS / 2;
+  localparam integer LOW_LAST_VALUE = LANES - 1;
+  localparam [LOG_L+1:0] LOW_LAST = LOW_LAST_VALUE[LOG_L+1:0];
+  localparam integer HIGH_LAST_VALUE = 2 * LANES - 1;
+  localparam [LOG_L+1:0] HIGH_LAST = HIGH_LAST_VALUE[LOG_L+1:0];
+  localparam [LOG_L+1:0] DRAIN_COUNT = PIPE + 1;
+  localparam [IDX_W-1:0] SEED_LAST = SEED_ENTRIES - 1;
+  localparam integer ROW_LAST_VALUE = HALF - 1;
+  localparam [IDX_W-1:0] ROW_LAST = ROW_LAST_VALUE[IDX_W-1:0];
+  localparam integer LAYER_LAST_VALUE = LOG_L - 1;
+  localparam [LAYER_W-1:0] LAYER_LAST = LAYER_LAST_VALUE[LAYER_W-1:0];
+  localparam integer ORDER_MAX_VALUE = EXP_W;
+  localparam [4:0] ORDER_MAX = ORDER_MAX_VALUE[4:0];
+  localparam integer SLOT_STEP_VALUE = REC_SLOTS;
+  localparam [3:0] SLOT_STEP = SLOT_STEP_VALUE[3:0];
+  localparam [IDX_W-5:0] CONFIG_LIMIT = CONFIGS;
+  localparam [SEED_AW-1:0] SEED_STRIDE = SEED_ENTRIES;
+  localparam [STEP_AW-1:0] STEP_STRIDE = CONFIGS;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_ONE = 3'd1;
@@ -173,8 +190,8 @@ module dbf_ntt_tables #(
   );
 
   // sequencer
-  wire last_slot = (kind_reg == KIND_SEED) ? (index_reg == SEED_ENTRIES - 1) : (index_reg == HALF - 1);
-  wire last_entry = last_slot && (kind_reg == KIND_SEED) && (layer_reg == LOG_L - 1);
+  wire last_slot = (kind_reg == KIND_SEED) ? (index_reg == SEED_LAST) : (index_reg == ROW_LAST);
+  wire last_entry = last_slot && (kind_reg == KIND_SEED) && (layer_reg == LAYER_LAST);
 
   always @(*) begin
     state_next = state_reg;
@@ -210,7 +227,7 @@ module dbf_ntt_tables #(
       ST_LOW: begin
         if (capture) begin
           launch_next = 1'b1;
-          if (count_reg == LANES - 1) begin
+          if (count_reg == LOW_LAST) begin
             state_next = ST_HIGH;
             count_next = 0;
           end else begin
@@ -220,7 +237,7 @@ module dbf_ntt_tables #(
       end
       ST_HIGH: begin
         if (capture) begin
-          if (count_reg == 2 * LANES - 1) begin
+          if (count_reg == HIGH_LAST) begin
             state_next = ST_FACTOR;
             layer_next = 0;
             kind_next  = KIND_POS_FWD;
@@ -234,7 +251,7 @@ module dbf_ntt_tables #(
       ST_FACTOR: begin
         if (last_entry) begin
           state_next = ST_DRAIN;
-          count_next = PIPE + 1;
+          count_next = DRAIN_COUNT;
         end else if (last_slot) begin
           index_next = 0;
           if (kind_reg == KIND_SEED) begin
@@ -285,7 +302,7 @@ module dbf_ntt_tables #(
       q_inv_reg <= s_mod_q_inv_neg;
       r2_reg    <= s_mod_r2;
       root_reg  <= s_mod_root;
-      order_reg <= (s_mod_valuation > EXP_W) ? EXP_W[4:0] : s_mod_valuation;
+      order_reg <= (s_mod_valuation > ORDER_MAX) ? ORDER_MAX : s_mod_valuation;
     end
     if (state_reg == ST_ONE && capture) begin
       one_reg <= product;
@@ -295,7 +312,7 @@ module dbf_ntt_tables #(
       current_reg <= one_reg;
     end
     if (state_reg == ST_LOW && capture) begin
-      if (count_reg == LANES - 1) begin
+      if (count_reg == LOW_LAST) begin
         ratio_reg   <= product;
         current_reg <= one_reg;
       end else begin
@@ -405,8 +422,8 @@ module dbf_ntt_tables #(
   wire [IDX_W-1:0] done_index = entry_index_reg[PIPE-1];
   wire [3:0] done_slot = done_index[3:0];
   wire [IDX_W-5:0] done_config = done_index[IDX_W-1:4];
-  wire [WORD_W:0] product_plus_q = {1'b0, product} + {1'b0, q_reg};
-  wire [WORD_W-1:0] product_half = product[0] ? product_plus_q[WORD_W:1] : {1'b0, product[WORD_W-1:1]};
+  wire [WORD_W-1:0] q_half_up = {1'b0, q_reg[WORD_W-1:1]} + 1'b1;
+  wire [WORD_W-1:0] product_half = {1'b0, product[WORD_W-1:1]} + (product[0] ? q_half_up : {WORD_W{1'b0}});
 
   reg [WORD_W-1:0] row_reg[0:HALF-1];
   reg row_write_reg;
@@ -425,7 +442,7 @@ module dbf_ntt_tables #(
     if (rst) begin
       row_write_reg <= 1'b0;
     end else begin
-      row_write_reg <= done_valid && (done_kind != KIND_SEED) && (done_index == HALF - 1);
+      row_write_reg <= done_valid && (done_kind != KIND_SEED) && (done_index == ROW_LAST);
     end
   end
 
@@ -435,17 +452,20 @@ module dbf_ntt_tables #(
       assign pos_wr_data[WORD_W*w+:WORD_W] = row_reg[w];
     end
     for (w = 0; w < LOG_L; w = w + 1) begin : g_layer_write
-      assign pos_wr_en[w]  = row_write_reg && (row_layer_reg == w);
-      assign seed_wr_en[w] = done_valid && (done_kind == KIND_SEED) && (done_layer == w)
-                             && (done_slot < REC_SLOTS) && (done_config < CONFIGS);
-      assign step_wr_en[w] = done_valid && (done_kind == KIND_SEED) && (done_layer == w)
-                             && (done_slot == REC_SLOTS) && (done_config < CONFIGS);
+      localparam [LAYER_W-1:0] THIS_LAYER = w;
+      assign pos_wr_en[w]  = row_write_reg && (row_layer_reg == THIS_LAYER);
+      assign seed_wr_en[w] = done_valid && (done_kind == KIND_SEED) && (done_layer == THIS_LAYER)
+                             && (done_slot < SLOT_STEP) && (done_config < CONFIG_LIMIT);
+      assign step_wr_en[w] = done_valid && (done_kind == KIND_SEED) && (done_layer == THIS_LAYER)
+                             && (done_slot == SLOT_STEP) && (done_config < CONFIG_LIMIT);
     end
   endgenerate
 
   assign pos_wr_addr = {row_inverse_reg, mod_reg};
-  assign seed_wr_addr = mod_reg * SEED_ENTRIES + done_config * 16 + done_slot;
-  assign step_wr_addr = mod_reg * CONFIGS + done_config;
+  assign seed_wr_addr = {{SEED_AW - MOD_W{1'b0}}, mod_reg} * SEED_STRIDE
+                        + {{SEED_AW - IDX_W{1'b0}}, done_index};
+  assign step_wr_addr = {{STEP_AW - MOD_W{1'b0}}, mod_reg} * STEP_STRIDE
+                        + {{STEP_AW - IDX_W + 4{1'b0}}, done_config};
   assign factor_wr_data = product;
 
   assign s_mod_ready = (state_reg == ST_IDLE);
