@@ -121,10 +121,16 @@ RECV of a peer and tag the status a testbench has forced on the ring.
 Checks of the model
 -------------------
 
-``make test-model_check`` builds the model as a shared library with
-``gcc -O2`` and runs the Python checks in ``dv/model/check`` through ctypes
-with a fixed seed. The checks import galois and numpy at the versions pinned
-in ``dv/model/requirements.txt``, and fail when either is missing.
+``make test-model_check`` first runs a fixed-seed random program of 20,000
+mostly legal instructions, with resets, memory faults and exchange traffic,
+through the model built with the address and undefined-behaviour sanitizers.
+It fails on any sanitizer report, on a status code or status count the
+interface does not allow, on a defined result word at or above its modulus,
+or when a second run of the same program ends in another state. It then
+builds the model as a shared library with ``gcc -O2`` and runs the Python
+checks in ``dv/model/check`` through ctypes with a fixed seed. The checks
+import galois and numpy at the versions pinned in
+``dv/model/requirements.txt``, and fail when either is missing.
 
 .. list-table::
    :header-rows: 1
@@ -159,6 +165,9 @@ in ``dv/model/requirements.txt``, and fail when either is missing.
    * - control
      - the interface specification
      - decode statuses, MODLOAD record checks, poison, AXI errors, 2-D transfers, chained pairs and their failures, UNIT_ABSENT, exchange between linked models
+   * - chained pairs
+     - the same two instructions run through a buffer
+     - all 58 listed paths with every source that CSEL can name
 
 ``make test-model_dpi`` compiles the SystemVerilog package and a small
 testbench with Verilator and calls the model through DPI-C. The testbench

@@ -9,8 +9,14 @@ $(BUILD)/model_check/libdbf_model.so: $(MODEL_SOURCES) $(MODEL_HEADERS)
 	@mkdir -p $(dir $@)
 	$(MODEL_CC) $(MODEL_CFLAGS) -shared -o $@ $(MODEL_SOURCES)
 
+$(BUILD)/model_check/fuzz_model: dv/model/check/fuzz_model.c $(MODEL_SOURCES) $(MODEL_HEADERS)
+	@mkdir -p $(dir $@)
+	$(MODEL_CC) -std=c99 -O1 -g -Wall -Wextra -pedantic -fsanitize=address,undefined \
+		-fno-sanitize-recover=all -Idv/model -o $@ dv/model/check/fuzz_model.c $(MODEL_SOURCES)
+
 .PHONY: test-model_check
-test-model_check: $(BUILD)/model_check/libdbf_model.so
+test-model_check: $(BUILD)/model_check/libdbf_model.so $(BUILD)/model_check/fuzz_model
+	$(BUILD)/model_check/fuzz_model
 	$(PYTHON) dv/model/check/check_model.py --lib $<
 
 MODEL_DPI_DIR := $(BUILD)/model_dpi
