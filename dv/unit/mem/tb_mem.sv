@@ -1,0 +1,915 @@
+`include "dbf_defs.vh"
+
+module tb_mem
+  import tb_mem_pkg::*;
+#(
+    parameter int LANES = 256,
+    parameter int BANK_DEPTH = 2048
+);
+
+  localparam int ROW_W = $clog2(BANK_DEPTH);
+  localparam int LOG_L = $clog2(LANES);
+  localparam int DATA_W = 32 * LANES;
+  localparam int ROW_BYTES = 4 * LANES;
+  localparam int ROWS_PER_BUFFER = LANES / 8;
+  localparam int BUFFERS = 8 * BANK_DEPTH / LANES;
+  localparam int LOG_N_MAX = 2 * LOG_L;
+  localparam int LOG_N_MIN = LOG_N_MAX - 3;
+  localparam int LATENCY = `DBF_SPM_RD_LATENCY;
+  localparam longint unsigned DMA_BASE = 64'h0000_0001_0000_0000;
+  localparam longint unsigned RING_BASE = 64'h0000_0000_4000_0000;
+  localparam longint unsigned CPL_BASE = 64'h0000_0000_5000_0000;
+  localparam longint unsigned REC_BASE = 64'h0000_0000_6000_0000;
+  localparam longint unsigned ERR_BASE = 64'h0000_0002_0000_0000;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  logic crst = 1'b1;
+  int unsigned checks = 0;
+  longint unsigned cycle = 0;
+
+  always #1 clk = !clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // dut ports
+  logic                  issue_valid;
+  logic                  issue_ready;
+  logic [         255:0] issue_instr;
+  logic [           5:0] issue_slot;
+  logic                  done_valid;
+  logic                  done_ready;
+  logic [           5:0] done_slot;
+  logic [           7:0] done_status;
+  logic                  rd_req_valid;
+  logic                  rd_req_ready;
+  logic [     ROW_W-1:0] rd_req_row;
+  logic                  rd_req_mode;
+  logic [     LOG_L-1:0] rd_req_k;
+  logic [     LOG_L-1:0] rd_req_c;
+  logic                  rd_req_boost;
+  logic                  rd_rsp_valid;
+  logic [    DATA_W-1:0] rd_rsp_data;
+  logic                  wr_req_valid;
+  logic                  wr_req_ready;
+  logic [     ROW_W-1:0] wr_req_row;
+  logic                  wr_req_mode;
+  logic [     LOG_L-1:0] wr_req_k;
+  logic [     LOG_L-1:0] wr_req_c;
+  logic [     LANES-1:0] wr_req_mask;
+  logic [    DATA_W-1:0] wr_req_data;
+  logic                  wake;
+  logic                  fetch_req_valid;
+  logic                  fetch_req_ready;
+  logic [          63:0] fetch_req_addr;
+  logic [           3:0] fetch_req_beats;
+  logic                  fetch_rsp_valid;
+  logic                  fetch_rsp_ready;
+  logic [         511:0] fetch_rsp_data;
+  logic                  fetch_rsp_last;
+  logic [           1:0] fetch_rsp_resp;
+  logic                  cpl_req_valid;
+  logic                  cpl_req_ready;
+  logic [          63:0] cpl_req_addr;
+  logic [         127:0] cpl_req_data;
+  logic                  cpl_rsp_valid;
+  logic [           1:0] cpl_rsp_resp;
+  logic                  mod_valid;
+  logic                  mod_ready;
+  logic [           5:0] mod_index;
+  logic [          31:0] mod_q;
+  logic [          31:0] mod_root;
+  logic [          31:0] mod_root_inv;
+  logic                  mod_done;
+  logic [           7:0] mod_status;
+
+  // axi between the unit and its shims (u), and at the cluster port (p)
+  logic [1:0] u_awvalid, u_awready, u_wvalid, u_wready, u_wlast, u_bvalid, u_bready;
+  logic [1:0] u_arvalid, u_arready, u_rvalid, u_rready, u_rlast;
+  logic [5:0] u_awid[2], u_bid[2], u_arid[2], u_rid[2];
+  logic [63:0] u_awaddr[2], u_araddr[2], u_wstrb[2];
+  logic [7:0] u_awlen[2], u_arlen[2];
+  logic [511:0] u_wdata[2], u_rdata[2];
+  logic [1:0] u_bresp[2], u_rresp[2];
+  logic [1:0] p_awvalid, p_awready, p_wvalid, p_wready, p_wlast, p_bvalid, p_bready;
+  logic [1:0] p_arvalid, p_arready, p_rvalid, p_rready, p_rlast;
+  logic [5:0] p_awid[2], p_bid[2], p_arid[2], p_rid[2];
+  logic [63:0] p_awaddr[2], p_araddr[2], p_wstrb[2];
+  logic [7:0] p_awlen[2], p_arlen[2];
+  logic [511:0] p_wdata[2], p_rdata[2];
+  logic [1:0] p_bresp[2], p_rresp[2];
+  logic [1:0] shim_clear, shim_idle;
+  int slave_pending[2];
+
+  dbf_mem #(
+      .LANES     (LANES),
+      .BANK_DEPTH(BANK_DEPTH)
+  ) u_dut (
+      .clk              (clk),
+      .rst              (crst),
+      .s_issue_valid    (issue_valid),
+      .s_issue_ready    (issue_ready),
+      .s_issue_instr    (issue_instr),
+      .s_issue_slot     (issue_slot),
+      .s_issue_chain_in (1'b0),
+      .s_issue_chain_out(1'b0),
+      .m_done_valid     (done_valid),
+      .m_done_ready     (done_ready),
+      .m_done_slot      (done_slot),
+      .m_done_status    (done_status),
+      .m_rd_req_valid   (rd_req_valid),
+      .m_rd_req_ready   (rd_req_ready),
+      .m_rd_req_row     (rd_req_row),
+      .m_rd_req_mode    (rd_req_mode),
+      .m_rd_req_k       (rd_req_k),
+      .m_rd_req_c       (rd_req_c),
+      .m_rd_req_boost   (rd_req_boost),
+      .s_rd_rsp_valid   (rd_rsp_valid),
+      .s_rd_rsp_data    (rd_rsp_data),
+      .m_wr_req_valid   (wr_req_valid),
+      .m_wr_req_ready   (wr_req_ready),
+      .m_wr_req_row     (wr_req_row),
+      .m_wr_req_mode    (wr_req_mode),
+      .m_wr_req_k       (wr_req_k),
+      .m_wr_req_c       (wr_req_c),
+      .m_wr_req_mask    (wr_req_mask),
+      .m_wr_req_data    (wr_req_data),
+      .m_wake           (wake),
+      .s_fetch_req_valid(fetch_req_valid),
+      .s_fetch_req_ready(fetch_req_ready),
+      .s_fetch_req_addr (fetch_req_addr),
+      .s_fetch_req_beats(fetch_req_beats),
+      .m_fetch_rsp_valid(fetch_rsp_valid),
+      .m_fetch_rsp_ready(fetch_rsp_ready),
+      .m_fetch_rsp_data (fetch_rsp_data),
+      .m_fetch_rsp_last (fetch_rsp_last),
+      .m_fetch_rsp_resp (fetch_rsp_resp),
+      .s_cpl_req_valid  (cpl_req_valid),
+      .s_cpl_req_ready  (cpl_req_ready),
+      .s_cpl_req_addr   (cpl_req_addr),
+      .s_cpl_req_data   (cpl_req_data),
+      .m_cpl_rsp_valid  (cpl_rsp_valid),
+      .m_cpl_rsp_resp   (cpl_rsp_resp),
+      .m_mod_valid      (mod_valid),
+      .m_mod_ready      (mod_ready),
+      .m_mod_index      (mod_index),
+      .m_mod_q          (mod_q),
+      .m_mod_root       (mod_root),
+      .m_mod_root_inv   (mod_root_inv),
+      .s_mod_done       (mod_done),
+      .s_mod_status     (mod_status),
+      .m0_axi_awvalid   (u_awvalid[0]),
+      .m0_axi_awready   (u_awready[0]),
+      .m0_axi_awid      (u_awid[0]),
+      .m0_axi_awaddr    (u_awaddr[0]),
+      .m0_axi_awlen     (u_awlen[0]),
+      .m0_axi_wvalid    (u_wvalid[0]),
+      .m0_axi_wready    (u_wready[0]),
+      .m0_axi_wdata     (u_wdata[0]),
+      .m0_axi_wstrb     (u_wstrb[0]),
+      .m0_axi_wlast     (u_wlast[0]),
+      .m0_axi_bvalid    (u_bvalid[0]),
+      .m0_axi_bready    (u_bready[0]),
+      .m0_axi_bid       (u_bid[0]),
+      .m0_axi_bresp     (u_bresp[0]),
+      .m0_axi_arvalid   (u_arvalid[0]),
+      .m0_axi_arready   (u_arready[0]),
+      .m0_axi_arid      (u_arid[0]),
+      .m0_axi_araddr    (u_araddr[0]),
+      .m0_axi_arlen     (u_arlen[0]),
+      .m0_axi_rvalid    (u_rvalid[0]),
+      .m0_axi_rready    (u_rready[0]),
+      .m0_axi_rid       (u_rid[0]),
+      .m0_axi_rdata     (u_rdata[0]),
+      .m0_axi_rresp     (u_rresp[0]),
+      .m0_axi_rlast     (u_rlast[0]),
+      .m1_axi_awvalid   (u_awvalid[1]),
+      .m1_axi_awready   (u_awready[1]),
+      .m1_axi_awid      (u_awid[1]),
+      .m1_axi_awaddr    (u_awaddr[1]),
+      .m1_axi_awlen     (u_awlen[1]),
+      .m1_axi_wvalid    (u_wvalid[1]),
+      .m1_axi_wready    (u_wready[1]),
+      .m1_axi_wdata     (u_wdata[1]),
+      .m1_axi_wstrb     (u_wstrb[1]),
+      .m1_axi_wlast     (u_wlast[1]),
+      .m1_axi_bvalid    (u_bvalid[1]),
+      .m1_axi_bready    (u_bready[1]),
+      .m1_axi_bid       (u_bid[1]),
+      .m1_axi_bresp     (u_bresp[1]),
+      .m1_axi_arvalid   (u_arvalid[1]),
+      .m1_axi_arready   (u_arready[1]),
+      .m1_axi_arid      (u_arid[1]),
+      .m1_axi_araddr    (u_araddr[1]),
+      .m1_axi_arlen     (u_arlen[1]),
+      .m1_axi_rvalid    (u_rvalid[1]),
+      .m1_axi_rready    (u_rready[1]),
+      .m1_axi_rid       (u_rid[1]),
+      .m1_axi_rdata     (u_rdata[1]),
+      .m1_axi_rresp     (u_rresp[1]),
+      .m1_axi_rlast     (u_rlast[1])
+  );
+
+  for (genvar m = 0; m < 2; m++) begin : g_port
+    dbf_mem_shim u_shim (
+        .clk          (clk),
+        .rst          (rst),
+        .compute_rst  (crst),
+        .s_axi_awvalid(u_awvalid[m]),
+        .s_axi_awready(u_awready[m]),
+        .s_axi_awid   (u_awid[m]),
+        .s_axi_awaddr (u_awaddr[m]),
+        .s_axi_awlen  (u_awlen[m]),
+        .s_axi_wvalid (u_wvalid[m]),
+        .s_axi_wready (u_wready[m]),
+        .s_axi_wdata  (u_wdata[m]),
+        .s_axi_wstrb  (u_wstrb[m]),
+        .s_axi_wlast  (u_wlast[m]),
+        .s_axi_bvalid (u_bvalid[m]),
+        .s_axi_bready (u_bready[m]),
+        .s_axi_bid    (u_bid[m]),
+        .s_axi_bresp  (u_bresp[m]),
+        .s_axi_arvalid(u_arvalid[m]),
+        .s_axi_arready(u_arready[m]),
+        .s_axi_arid   (u_arid[m]),
+        .s_axi_araddr (u_araddr[m]),
+        .s_axi_arlen  (u_arlen[m]),
+        .s_axi_rvalid (u_rvalid[m]),
+        .s_axi_rready (u_rready[m]),
+        .s_axi_rid    (u_rid[m]),
+        .s_axi_rdata  (u_rdata[m]),
+        .s_axi_rresp  (u_rresp[m]),
+        .s_axi_rlast  (u_rlast[m]),
+        .m_axi_awvalid(p_awvalid[m]),
+        .m_axi_awready(p_awready[m]),
+        .m_axi_awid   (p_awid[m]),
+        .m_axi_awaddr (p_awaddr[m]),
+        .m_axi_awlen  (p_awlen[m]),
+        .m_axi_wvalid (p_wvalid[m]),
+        .m_axi_wready (p_wready[m]),
+        .m_axi_wdata  (p_wdata[m]),
+        .m_axi_wstrb  (p_wstrb[m]),
+        .m_axi_wlast  (p_wlast[m]),
+        .m_axi_bvalid (p_bvalid[m]),
+        .m_axi_bready (p_bready[m]),
+        .m_axi_bid    (p_bid[m]),
+        .m_axi_bresp  (p_bresp[m]),
+        .m_axi_arvalid(p_arvalid[m]),
+        .m_axi_arready(p_arready[m]),
+        .m_axi_arid   (p_arid[m]),
+        .m_axi_araddr (p_araddr[m]),
+        .m_axi_arlen  (p_arlen[m]),
+        .m_axi_rvalid (p_rvalid[m]),
+        .m_axi_rready (p_rready[m]),
+        .m_axi_rid    (p_rid[m]),
+        .m_axi_rdata  (p_rdata[m]),
+        .m_axi_rresp  (p_rresp[m]),
+        .m_axi_rlast  (p_rlast[m]),
+        .clear        (shim_clear[m]),
+        .idle         (shim_idle[m])
+    );
+
+    tb_mem_axi_slave #(
+        .SEED(17 + 40 * m)
+    ) u_slave (
+        .clk    (clk),
+        .rst    (rst),
+        .awvalid(p_awvalid[m]),
+        .awready(p_awready[m]),
+        .awid   (p_awid[m]),
+        .awaddr (p_awaddr[m]),
+        .awlen  (p_awlen[m]),
+        .wvalid (p_wvalid[m]),
+        .wready (p_wready[m]),
+        .wdata  (p_wdata[m]),
+        .wstrb  (p_wstrb[m]),
+        .wlast  (p_wlast[m]),
+        .bvalid (p_bvalid[m]),
+        .bready (p_bready[m]),
+        .bid    (p_bid[m]),
+        .bresp  (p_bresp[m]),
+        .arvalid(p_arvalid[m]),
+        .arready(p_arready[m]),
+        .arid   (p_arid[m]),
+        .araddr (p_araddr[m]),
+        .arlen  (p_arlen[m]),
+        .rvalid (p_rvalid[m]),
+        .rready (p_rready[m]),
+        .rid    (p_rid[m]),
+        .rdata  (p_rdata[m]),
+        .rresp  (p_rresp[m]),
+        .rlast  (p_rlast[m]),
+        .pending(slave_pending[m])
+    );
+  end
+
+  // random source shared by the compute-side models
+  int unsigned tb_seed = 99;
+  function automatic int unsigned tb_roll();
+    tb_seed = tb_seed * 1664525 + 1013904223;
+    return (tb_seed >> 8) % 100;
+  endfunction
+  function automatic int unsigned tb_rand(int unsigned limit);
+    tb_seed = tb_seed * 1664525 + 1013904223;
+    return (tb_seed >> 4) % limit;
+  endfunction
+
+  // scratchpad: fixed read latency, random grants, writes seen by later reads
+  logic [DATA_W-1:0] spm[BANK_DEPTH];
+  logic [DATA_W-1:0] spm_pipe_data[LATENCY];
+  logic [LATENCY-1:0] spm_pipe_valid;
+  int unsigned spm_ready_percent = 70;
+
+  always @(posedge clk) begin
+    if (crst) begin
+      rd_req_ready <= 1'b0;
+      wr_req_ready <= 1'b0;
+      spm_pipe_valid <= '0;
+    end else begin
+      spm_pipe_valid <= {spm_pipe_valid[LATENCY-2:0], rd_req_valid && rd_req_ready};
+      spm_pipe_data[0] <= spm[rd_req_row];
+      for (int i = 1; i < LATENCY; i++) spm_pipe_data[i] <= spm_pipe_data[i-1];
+      if (wr_req_valid && wr_req_ready) begin
+        if (wr_req_mode != 1'b0 || wr_req_k != 0 || wr_req_c != 0)
+          $fatal(1, "scratchpad write not in row mode");
+        for (int b = 0; b < LANES; b++) begin
+          if (wr_req_mask[b]) spm[wr_req_row][32*b+:32] <= wr_req_data[32*b+:32];
+        end
+      end
+      if (rd_req_valid && rd_req_ready && (rd_req_mode != 1'b0 || rd_req_boost))
+        $fatal(1, "scratchpad read not in row mode");
+      rd_req_ready <= tb_roll() < spm_ready_percent;
+      wr_req_ready <= tb_roll() < spm_ready_percent;
+    end
+  end
+  assign rd_rsp_valid = spm_pipe_valid[LATENCY-1];
+  assign rd_rsp_data  = spm_pipe_data[LATENCY-1];
+
+  // command processor: issue in order, reports in order
+  typedef struct {
+    logic [255:0] instr;
+    int           slot;
+  } issue_t;
+  issue_t issue_q[$];
+  int slot_order[$];
+  int next_slot = 0;
+  bit done_seen[64];
+  logic [7:0] done_code[64];
+  longint unsigned reg_lo[64];
+  longint unsigned reg_hi[64];
+  bit reg_active[64];
+  logic [7:0] reg_first_error[64];
+  int unsigned issue_percent = 80;
+
+  always @(posedge clk) begin
+    if (crst) begin
+      issue_valid <= 1'b0;
+      done_ready <= 1'b0;
+      issue_q.delete();
+      slot_order.delete();
+    end else begin
+      if (issue_valid && issue_ready) begin
+        slot_order.push_back(issue_slot);
+        issue_valid <= 1'b0;
+      end
+      if ((!issue_valid || issue_ready) && issue_q.size() > 0 && tb_roll() < issue_percent) begin
+        issue_valid <= 1'b1;
+        issue_instr <= issue_q[0].instr;
+        issue_slot  <= 6'(issue_q[0].slot);
+        void'(issue_q.pop_front());
+      end
+      if (done_valid && done_ready) begin
+        if (slot_order.size() == 0) $fatal(1, "done for slot %0d never issued", done_slot);
+        if (slot_order[0] != done_slot)
+          $fatal(1, "done out of order: slot %0d, expected %0d", done_slot, slot_order[0]);
+        void'(slot_order.pop_front());
+        done_seen[done_slot] = 1'b1;
+        done_code[done_slot] = done_status;
+        reg_active[done_slot] = 1'b0;
+      end
+      done_ready <= tb_roll() < 80;
+    end
+  end
+
+  function automatic logic [255:0] make_instr(logic [7:0] opcode, int logn, int buffer,
+                                               longint unsigned addr, logic [31:0] imm,
+                                               logic [31:0] aux, int modulus);
+    logic [255:0] instr = '0;
+    instr[`DBF_F_OPCODE] = opcode;
+    instr[`DBF_F_LOGN] = 5'(logn);
+    instr[`DBF_F_MOD] = 6'(modulus);
+    if (opcode == `DBF_OP_STORE || opcode == `DBF_OP_STORE2D) instr[`DBF_F_SRC0] = 16'(buffer);
+    else instr[`DBF_F_DST0] = 16'(buffer);
+    instr[`DBF_F_ADDR] = addr;
+    instr[`DBF_F_IMM] = imm;
+    instr[`DBF_F_AUX] = aux;
+    return instr;
+  endfunction
+
+  function automatic int issue(logic [255:0] instr, longint unsigned lo, longint unsigned hi);
+    int slot = next_slot;
+    next_slot = (next_slot + 1) % 64;
+    done_seen[slot] = 1'b0;
+    reg_lo[slot] = lo;
+    reg_hi[slot] = hi;
+    reg_first_error[slot] = `DBF_ST_OK;
+    reg_active[slot] = 1'b1;
+    issue_q.push_back('{instr, slot});
+    return slot;
+  endfunction
+
+  task automatic wait_done(int slot);
+    longint unsigned start = cycle;
+    while (!done_seen[slot]) begin
+      @(posedge clk);
+      if (cycle - start > 400000) $fatal(1, "slot %0d never finished", slot);
+    end
+  endtask
+
+  // first error of each instruction, seen at the unit's ports
+  longint unsigned rd_addr_by_id[2][64];
+  longint unsigned wr_addr_by_id[2][64];
+  int reads_out[2];
+  int writes_out[2];
+  int reads_max[2];
+  int writes_max[2];
+  bit fetch_cpl_seen;
+
+  always @(posedge clk) begin
+    longint unsigned error_addr[$];
+    logic [1:0] error_resp[$];
+    if (crst) begin
+      reg_active = '{default: 1'b0};
+      reads_out  = '{0, 0};
+      writes_out = '{0, 0};
+    end else begin
+      for (int m = 0; m < 2; m++) begin
+        if (u_arvalid[m] && u_arready[m]) begin
+          rd_addr_by_id[m][u_arid[m]] = u_araddr[m];
+          if (u_arid[m] < 32) reads_out[m]++;
+        end
+        if (u_rvalid[m] && u_rready[m]) begin
+          if (u_rid[m] < 32 && u_rresp[m][1]) begin
+            error_addr.push_back(rd_addr_by_id[m][u_rid[m]]);
+            error_resp.push_back(u_rresp[m]);
+          end
+          if (u_rid[m] < 32 && u_rlast[m]) reads_out[m]--;
+        end
+        if (u_awvalid[m] && u_awready[m]) begin
+          wr_addr_by_id[m][u_awid[m]] = u_awaddr[m];
+          if (u_awid[m] < 16) writes_out[m]++;
+        end
+        if (u_bvalid[m] && u_bready[m] && u_bid[m] < 16) begin
+          if (u_bresp[m][1]) begin
+            error_addr.push_back(wr_addr_by_id[m][u_bid[m]]);
+            error_resp.push_back(u_bresp[m]);
+          end
+          writes_out[m]--;
+        end
+        if (reads_out[m] > reads_max[m]) reads_max[m] = reads_out[m];
+        if (writes_out[m] > writes_max[m]) writes_max[m] = writes_out[m];
+      end
+      // slverr ahead of decerr within one cycle
+      for (int pass = 0; pass < 2; pass++) begin
+        foreach (error_addr[i]) begin
+          if (error_resp[i] != (pass == 0 ? 2'b10 : 2'b11)) continue;
+          for (int s = 0; s < 64; s++) begin
+            if (reg_active[s] && reg_first_error[s] == `DBF_ST_OK && error_addr[i] >= reg_lo[s]
+                && error_addr[i] < reg_hi[s])
+              reg_first_error[s] = (pass == 0) ? `DBF_ST_AXI_SLVERR : `DBF_ST_AXI_DECERR;
+          end
+        end
+      end
+    end
+  end
+
+  // ring fetch and completion writes, in their own regions
+  typedef struct {
+    longint unsigned addr;
+    bit              last;
+  } fetch_beat_t;
+  typedef struct {
+    longint unsigned addr;
+    logic [127:0]    data;
+  } cpl_t;
+  fetch_beat_t fetch_expect[$];
+  cpl_t cpl_expect[$];
+  bit ring_traffic = 1'b0;
+  int unsigned fetch_checks = 0;
+  int unsigned cpl_checks = 0;
+
+  always @(posedge clk) begin
+    if (crst) begin
+      fetch_req_valid <= 1'b0;
+      cpl_req_valid <= 1'b0;
+      fetch_rsp_ready <= 1'b0;
+      fetch_expect.delete();
+      cpl_expect.delete();
+    end else begin
+      if (fetch_req_valid && fetch_req_ready) begin
+        for (int i = 0; i < fetch_req_beats; i++)
+          fetch_expect.push_back('{fetch_req_addr + 64 * i, i == fetch_req_beats - 1});
+        fetch_req_valid <= 1'b0;
+      end
+      if ((!fetch_req_valid || fetch_req_ready) && ring_traffic && tb_roll() < 10) begin
+        fetch_req_valid <= 1'b1;
+        fetch_req_addr  <= RING_BASE + 512 * tb_rand(512);
+        fetch_req_beats <= 4'(1 + tb_rand(8));
+      end
+      if (fetch_rsp_valid && fetch_rsp_ready) begin
+        if (fetch_expect.size() == 0) $fatal(1, "fetch beat never asked for");
+        if (fetch_rsp_data != read_beat(fetch_expect[0].addr) || fetch_rsp_resp != 2'b00
+            || fetch_rsp_last != fetch_expect[0].last)
+          $fatal(1, "fetch beat at %h wrong", fetch_expect[0].addr);
+        void'(fetch_expect.pop_front());
+        fetch_checks++;
+      end
+      fetch_rsp_ready <= tb_roll() < 70;
+
+      if (cpl_req_valid && cpl_req_ready) begin
+        cpl_expect.push_back('{cpl_req_addr, cpl_req_data});
+        cpl_req_valid <= 1'b0;
+      end
+      if ((!cpl_req_valid || cpl_req_ready) && ring_traffic && tb_roll() < 5) begin
+        cpl_req_valid <= 1'b1;
+        cpl_req_addr  <= CPL_BASE + 16 * tb_rand(65536);
+        cpl_req_data  <= {tb_seed, 32'(cycle), 32'(tb_rand(1 << 30)), 32'hc0de0000 | 32'(cpl_checks)};
+      end
+      if (cpl_rsp_valid) begin
+        beat_t beat;
+        if (cpl_expect.size() == 0) $fatal(1, "completion response never asked for");
+        beat = read_beat(cpl_expect[0].addr);
+        if (cpl_rsp_resp != 2'b00 || beat[cpl_expect[0].addr[5:4]*128+:128] != cpl_expect[0].data)
+          $fatal(1, "completion record at %h wrong", cpl_expect[0].addr);
+        void'(cpl_expect.pop_front());
+        cpl_checks++;
+      end
+    end
+  end
+
+  // modulus table
+  typedef struct {
+    logic [5:0]  index;
+    logic [31:0] q;
+    logic [31:0] root;
+    logic [31:0] root_inv;
+  } mod_t;
+  mod_t mod_seen[$];
+  int mod_delay = -1;
+
+  always @(posedge clk) begin
+    if (crst) begin
+      mod_ready <= 1'b0;
+      mod_done  <= 1'b0;
+      mod_delay = -1;
+    end else begin
+      mod_done <= 1'b0;
+      if (mod_valid && mod_ready) begin
+        mod_seen.push_back('{mod_index, mod_q, mod_root, mod_root_inv});
+        mod_delay = 5 + tb_rand(20);
+      end
+      if (mod_delay == 0) begin
+        mod_done   <= 1'b1;
+        mod_status <= `DBF_ST_OK;
+      end
+      if (mod_delay >= 0) mod_delay--;
+      mod_ready <= tb_roll() < 50;
+    end
+  end
+
+  // reference checks from the memory image rule
+  function automatic longint unsigned first_row(int buffer);
+    return buffer * ROWS_PER_BUFFER;
+  endfunction
+
+  task automatic check_rows(string what, int row, longint unsigned addr, int rows, longint unsigned stride);
+    for (int r = 0; r < rows; r++) begin
+      for (int b = 0; b < LANES; b++) begin
+        logic [31:0] want = read_word(addr + r * stride + 4 * b);
+        if (spm[row+r][32*b+:32] !== want)
+          $fatal(1, "%s: row %0d lane %0d holds %h, memory %h at %h", what, row + r, b,
+                 spm[row+r][32*b+:32], want, addr + r * stride + 4 * b);
+      end
+    end
+    checks++;
+  endtask
+
+  task automatic fill_rows(int row, int rows);
+    for (int r = 0; r < rows; r++)
+      for (int b = 0; b < LANES; b++) spm[row+r][32*b+:32] = {tb_seed[15:0], 16'(tb_rand(65536))};
+  endtask
+
+  function automatic longint unsigned dma_addr(int span_kib);
+    return DMA_BASE + 1024 * tb_rand(16384 - span_kib);
+  endfunction
+
+  // loads and stores of every size, several in flight
+  task automatic run_linear(bit store, int rounds);
+    for (int n = 0; n < rounds; n++) begin
+      int slot[4];
+      int buffer[4];
+      int logn[4];
+      longint unsigned addr[4];
+      beat_t guard[4];
+      for (int k = 0; k < 4; k++) begin
+        logn[k] = LOG_N_MIN + (n + k) % 4;
+        buffer[k] = k * (BUFFERS / 4) + tb_rand(BUFFERS / 4 - (1 << (logn[k] - LOG_N_MIN)) + 1);
+        addr[k] = DMA_BASE + k * (4 << 20) + 1024 * tb_rand(3072);
+        guard[k] = read_beat(addr[k] + 4 * (1 << logn[k]));
+        if (store) fill_rows(first_row(buffer[k]), (1 << logn[k]) / LANES);
+        slot[k] = issue(make_instr(store ? `DBF_OP_STORE : `DBF_OP_LOAD, logn[k], buffer[k], addr[k],
+                                   0, 0, 0), addr[k], addr[k] + 4 * (1 << logn[k]));
+      end
+      for (int k = 0; k < 4; k++) begin
+        int rows = (1 << logn[k]) / LANES;
+        wait_done(slot[k]);
+        if (done_code[slot[k]] != `DBF_ST_OK) $fatal(1, "transfer failed with %h", done_code[slot[k]]);
+        check_rows(store ? "store" : "load", first_row(buffer[k]), addr[k], rows, ROW_BYTES);
+        if (read_beat(addr[k] + 4 * (1 << logn[k])) != guard[k]) $fatal(1, "transfer wrote past its end");
+      end
+    end
+  endtask
+
+  task automatic run_two_d(bit store, int rows, longint unsigned stride);
+    int buffer = tb_rand(BUFFERS - (rows + ROWS_PER_BUFFER - 1) / ROWS_PER_BUFFER);
+    longint unsigned addr = dma_addr(rows * stride / 1024 + 1);
+    int slot;
+    if (store) fill_rows(first_row(buffer), rows);
+    slot = issue(make_instr(store ? `DBF_OP_STORE2D : `DBF_OP_LOAD2D, 0, buffer, addr, rows, stride, 0),
+                 addr, addr + (rows - 1) * stride + ROW_BYTES);
+    wait_done(slot);
+    if (done_code[slot] != `DBF_ST_OK) $fatal(1, "2-d transfer failed with %h", done_code[slot]);
+    check_rows(store ? "store2d" : "load2d", first_row(buffer), addr, rows, stride);
+  endtask
+
+  // memory order: store then overlapping load, load then overlapping store
+  task automatic run_order();
+    int logn = LOG_N_MIN + 1;
+    int rows = (1 << logn) / LANES;
+    int span = 1 << (logn - LOG_N_MIN);
+    int source = 0;
+    int target = BUFFERS / 2;
+    longint unsigned addr = dma_addr(256);
+    logic [DATA_W-1:0] old_rows[$];
+    logic [DATA_W-1:0] new_rows[$];
+    int store_slot;
+    int load_slot;
+
+    fill_rows(first_row(source), rows);
+    store_slot = issue(make_instr(`DBF_OP_STORE, logn, source, addr, 0, 0, 0), addr, addr + 4 * (1 << logn));
+    load_slot = issue(make_instr(`DBF_OP_LOAD, logn, target, addr, 0, 0, 0), addr, addr + 4 * (1 << logn));
+    wait_done(store_slot);
+    wait_done(load_slot);
+    for (int r = 0; r < rows; r++)
+      if (spm[first_row(target)+r] !== spm[first_row(source)+r])
+        $fatal(1, "load passed an older overlapping store at row %0d", r);
+    checks++;
+
+    for (int r = 0; r < rows; r++) old_rows.push_back(spm[first_row(source)+r]);
+    fill_rows(first_row(source + span), rows);
+    for (int r = 0; r < rows; r++) new_rows.push_back(spm[first_row(source+span)+r]);
+    load_slot = issue(make_instr(`DBF_OP_LOAD, logn, target, addr, 0, 0, 0), addr, addr + 4 * (1 << logn));
+    store_slot = issue(make_instr(`DBF_OP_STORE, logn, source + span, addr, 0, 0, 0), addr,
+                       addr + 4 * (1 << logn));
+    wait_done(load_slot);
+    wait_done(store_slot);
+    for (int r = 0; r < rows; r++)
+      if (spm[first_row(target)+r] !== old_rows[r])
+        $fatal(1, "store passed an older overlapping load at row %0d", r);
+    check_rows("store after load", first_row(source + span), addr, rows, ROW_BYTES);
+    checks++;
+  endtask
+
+  // error responses: every burst ends, the first error is reported
+  task automatic run_errors();
+    int logn = LOG_N_MAX;
+    int bytes = 4 * (1 << logn);
+    int slot[3];
+    logic [7:0] want;
+    clear_errors();
+    add_error(ERR_BASE + bytes / 4, ERR_BASE + bytes / 4 + 1024, 2'b10);
+    add_error(ERR_BASE + 2 * bytes + bytes / 2, ERR_BASE + 2 * bytes + bytes / 2 + 2048, 2'b11);
+    add_error(ERR_BASE + 4 * bytes + 1024, ERR_BASE + 4 * bytes + 2048, 2'b11);
+    add_error(ERR_BASE + 4 * bytes + bytes - 1024, ERR_BASE + 4 * bytes + bytes, 2'b10);
+    slot[0] = issue(make_instr(`DBF_OP_LOAD, logn, 0, ERR_BASE, 0, 0, 0), ERR_BASE, ERR_BASE + bytes);
+    fill_rows(first_row(BUFFERS / 2), (1 << logn) / LANES);
+    slot[1] = issue(make_instr(`DBF_OP_STORE, logn, BUFFERS / 2, ERR_BASE + 2 * bytes, 0, 0, 0),
+                    ERR_BASE + 2 * bytes, ERR_BASE + 3 * bytes);
+    slot[2] = issue(make_instr(`DBF_OP_LOAD, logn, BUFFERS / 4, ERR_BASE + 4 * bytes, 0, 0, 0),
+                    ERR_BASE + 4 * bytes, ERR_BASE + 5 * bytes);
+    for (int k = 0; k < 3; k++) begin
+      wait_done(slot[k]);
+      want = reg_first_error[slot[k]];
+      if (want == `DBF_ST_OK) $fatal(1, "error case %0d saw no error response", k);
+      if (done_code[slot[k]] != want)
+        $fatal(1, "error case %0d finished with %h, first error was %h", k, done_code[slot[k]], want);
+      checks++;
+    end
+    clear_errors();
+  endtask
+
+  // modulus records
+  task automatic run_modload(logic [31:0] q, logic [31:0] root, logic [31:0] root_inv, int spoil,
+                             bit error_range, logic [7:0] want);
+    longint unsigned addr = REC_BASE + 64 * tb_rand(1024);
+    beat_t record = '0;
+    int slot;
+    int seen = mod_seen.size();
+    int index = tb_rand(64);
+    record[31:0] = q;
+    record[63:32] = root;
+    record[95:64] = root_inv;
+    if (spoil > 2) record[32*spoil+:32] = 32'h1 << tb_rand(32);
+    write_beat(addr, record, '1);
+    if (error_range) add_error(addr, addr + 64, 2'b10);
+    slot = issue(make_instr(`DBF_OP_MODLOAD, 0, 0, addr, 0, 0, index), addr, addr + 64);
+    wait_done(slot);
+    clear_errors();
+    if (done_code[slot] != want) $fatal(1, "modload finished with %h, expected %h", done_code[slot], want);
+    if (want == `DBF_ST_OK) begin
+      if (mod_seen.size() != seen + 1 || mod_seen[seen].index != index || mod_seen[seen].q != q
+          || mod_seen[seen].root != root || mod_seen[seen].root_inv != root_inv)
+        $fatal(1, "modulus entry not passed on as read");
+    end else if (mod_seen.size() != seen) begin
+      $fatal(1, "bad modulus record reached the table");
+    end
+    checks++;
+  endtask
+
+  task automatic wait_quiet();
+    longint unsigned start = cycle;
+    while (slave_pending[0] != 0 || slave_pending[1] != 0 || shim_clear != 2'b11
+           || fetch_expect.size() != 0 || cpl_expect.size() != 0) begin
+      @(posedge clk);
+      if (cycle - start > 200000) $fatal(1, "traffic never drained");
+    end
+  endtask
+
+  // reset of the compute domain, or of the whole cluster, in mid-traffic
+  task automatic run_reset(bit cluster);
+    int rows = 64;
+    int span = (rows + ROWS_PER_BUFFER - 1) / ROWS_PER_BUFFER;
+    longint unsigned load_addr = dma_addr(512);
+    longint unsigned store_addr = DMA_BASE + (16 << 20) + 1024 * tb_rand(1024);
+    logic [31:0] old_words[$];
+    logic [DATA_W-1:0] frozen[$];
+    int slot;
+    bit cleared;
+
+    for (int r = 0; r < rows; r++)
+      for (int b = 0; b < LANES; b++) old_words.push_back(read_word(store_addr + 1024 * r + 4 * b));
+    fill_rows(first_row(span), rows);
+    ring_traffic = 1'b1;
+    void'(issue(make_instr(`DBF_OP_LOAD2D, 0, 0, load_addr, rows, 1024, 0), load_addr,
+                load_addr + 1024 * rows));
+    void'(issue(make_instr(`DBF_OP_STORE2D, 0, span, store_addr, rows, 1024, 0), store_addr,
+                store_addr + 1024 * rows));
+    repeat (150 + tb_rand(100)) @(posedge clk);
+    if (!wake) $fatal(1, "reset case found the unit idle");
+    @(negedge clk);
+    crst = 1'b1;
+    if (cluster) rst = 1'b1;
+    @(posedge clk);
+    ring_traffic = 1'b0;
+    cleared = 1'b0;
+    repeat (15) begin
+      @(posedge clk);
+      if (shim_clear == 2'b11) cleared = 1'b1;
+    end
+    if (cluster && !cleared) $fatal(1, "cluster reset left the shims owing");
+
+    // access in the first cycle after the reset
+    @(negedge clk);
+    rst  = 1'b0;
+    crst = 1'b0;
+    slot = issue(make_instr(`DBF_OP_LOAD, LOG_N_MIN, 2 * span, load_addr + (1 << 20), 0, 0, 0),
+                 load_addr + (1 << 20), load_addr + (1 << 20) + 4 * (1 << LOG_N_MIN));
+    for (int r = 0; r < rows; r++) frozen.push_back(spm[first_row(0)+r]);
+    wait_done(slot);
+    if (done_code[slot] != `DBF_ST_OK) $fatal(1, "load after reset failed");
+    check_rows("load after reset", first_row(2 * span), load_addr + (1 << 20),
+               (1 << LOG_N_MIN) / LANES, ROW_BYTES);
+    wait_quiet();
+
+    // nothing of the old load lands after the reset, and the old store leaves old or new words
+    for (int r = 0; r < rows; r++)
+      if (spm[first_row(0)+r] !== frozen[r]) $fatal(1, "stale read data written after reset");
+    for (int r = 0; r < rows; r++) begin
+      for (int b = 0; b < LANES; b++) begin
+        logic [31:0] now_word = read_word(store_addr + 1024 * r + 4 * b);
+        logic [31:0] new_word = spm[first_row(span)+r][32*b+:32];
+        if (now_word != old_words[r*LANES+b] && now_word != new_word)
+          $fatal(1, "interrupted store left a foreign word at %h", store_addr + 1024 * r + 4 * b);
+      end
+    end
+    checks++;
+    run_linear(1'b0, 1);
+    run_linear(1'b1, 1);
+  endtask
+
+  // outstanding bursts per master with no back-pressure
+  task automatic run_figures();
+    int slot;
+    longint unsigned start;
+    longint unsigned addr = DMA_BASE + (32 << 20);
+    int bytes;
+    ready_percent = 100;
+    valid_percent = 100;
+    spm_ready_percent = 100;
+    issue_percent = 100;
+    reads_max = '{0, 0};
+    writes_max = '{0, 0};
+    if (LANES >= 256) begin
+      bytes = 4 * (1 << LOG_N_MAX);
+      start = cycle;
+      slot = issue(make_instr(`DBF_OP_LOAD, LOG_N_MAX, 0, addr, 0, 0, 0), addr, addr + bytes);
+      wait_done(slot);
+      $display("mem load of %0d bytes, read data interleaved by beat: %0d cycles", bytes, cycle - start);
+      interleave = 1'b0;
+      start = cycle;
+      slot = issue(make_instr(`DBF_OP_LOAD, LOG_N_MAX, 0, addr, 0, 0, 0), addr, addr + bytes);
+      wait_done(slot);
+      interleave = 1'b1;
+      $display("mem load of %0d bytes, read data by whole burst: %0d cycles", bytes, cycle - start);
+      start = cycle;
+      slot = issue(make_instr(`DBF_OP_STORE, LOG_N_MAX, 0, addr + bytes, 0, 0, 0), addr + bytes,
+                   addr + 2 * bytes);
+      wait_done(slot);
+      $display("mem store of %0d bytes took %0d cycles", bytes, cycle - start);
+    end else begin
+      slot = issue(make_instr(`DBF_OP_LOAD2D, 0, 0, addr, BANK_DEPTH / 2, 1024, 0), addr,
+                   addr + 1024 * BANK_DEPTH);
+      wait_done(slot);
+      slot = issue(make_instr(`DBF_OP_STORE2D, 0, 0, addr + (1 << 20), BANK_DEPTH / 2, 1024, 0),
+                   addr + (1 << 20), addr + (1 << 20) + 1024 * BANK_DEPTH);
+      wait_done(slot);
+    end
+    for (int m = 0; m < 2; m++) begin
+      $display("FIGURE mem read bursts outstanding on master %0d (%0d lanes): measured %0d, target 32",
+               m, LANES, reads_max[m]);
+      $display("FIGURE mem write bursts outstanding on master %0d (%0d lanes): measured %0d, target 16",
+               m, LANES, writes_max[m]);
+      if (reads_max[m] != 32 || writes_max[m] != 16) $fatal(1, "outstanding limit not reached");
+      checks++;
+    end
+    ready_percent = 70;
+    valid_percent = 80;
+    spm_ready_percent = 70;
+    issue_percent = 80;
+  endtask
+
+  initial begin
+    repeat (20) @(posedge clk);
+    @(negedge clk);
+    rst  = 1'b0;
+    crst = 1'b0;
+
+    // first cycle after the cluster reset
+    run_linear(1'b0, 1);
+    ring_traffic = 1'b1;
+    run_linear(1'b0, 4);
+    run_linear(1'b1, 4);
+    for (int rows = 1; rows <= 6; rows++) begin
+      run_two_d(1'b0, rows, 1024 * (1 + tb_rand(4)));
+      run_two_d(1'b1, rows, 1024 * (1 + tb_rand(4)));
+    end
+    run_two_d(1'b0, BANK_DEPTH / 4, 2048);
+    run_two_d(1'b1, BANK_DEPTH / 4, 3072);
+    repeat (3) run_order();
+    run_errors();
+    ring_traffic = 1'b0;
+
+    run_modload(32'd65537, 32'd3, 32'd21846, 0, 1'b0, `DBF_ST_OK);
+    run_modload(32'h7fff_ffff - 32'd18, 32'd12345, 32'd999, 0, 1'b0, `DBF_ST_OK);
+    run_modload(32'd65537, 32'd3, 32'd21846, 3 + tb_rand(13), 1'b0, `DBF_ST_ILLEGAL_FIELD);
+    run_modload(32'd65538, 32'd3, 32'd5, 0, 1'b0, `DBF_ST_ILLEGAL_FIELD);
+    run_modload(32'd40961, 32'd3, 32'd5, 0, 1'b0, `DBF_ST_ILLEGAL_FIELD);
+    run_modload(32'h8000_0001, 32'd3, 32'd5, 0, 1'b0, `DBF_ST_ILLEGAL_FIELD);
+    run_modload(32'd786433, 32'd786433, 32'd5, 0, 1'b0, `DBF_ST_ILLEGAL_FIELD);
+    run_modload(32'd786433, 32'd5, 32'd786434, 0, 1'b0, `DBF_ST_ILLEGAL_FIELD);
+    run_modload(32'd786433, 32'd5, 32'd7, 0, 1'b1, `DBF_ST_AXI_SLVERR);
+
+    run_reset(1'b0);
+    run_reset(1'b0);
+    run_reset(1'b1);
+
+    ring_traffic = 1'b1;
+    run_linear(1'b1, 2);
+    ring_traffic = 1'b0;
+    wait_quiet();
+    run_figures();
+    wait_quiet();
+
+    if (fetch_checks == 0 || cpl_checks == 0) $fatal(1, "no ring traffic was checked");
+    checks += 2;
+    $display("mem unit test: %0d checks passed, %0d fetch beats, %0d completion records, %0d cycles",
+             checks, fetch_checks, cpl_checks, cycle);
+    if (checks == 0) $fatal(1, "no checks ran");
+    $finish;
+  end
+
+  initial begin
+    #8000000;
+    $fatal(1, "test timed out");
+  end
+
+endmodule

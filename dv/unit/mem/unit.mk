@@ -1,0 +1,22 @@
+TESTS += mem_full mem_reduced
+
+MEM_TB_SRCS := dv/unit/mem/tb_mem_pkg.sv dv/unit/mem/tb_mem_axi_slave.sv dv/unit/mem/tb_mem.sv
+MEM_TB_DEPS := rtl/common/common.f rtl/mem/mem.f $(wildcard rtl/common/*.v) $(wildcard rtl/mem/*.v) \
+	dv/checkers/dbf_lib_sva.sv dv/checkers/dbf_mem_sva.sv $(MEM_TB_SRCS)
+
+# $(1) test name, $(2) lanes, $(3) bank depth
+define mem_unit_test
+$(BUILD)/$(1)/sim: $(MEM_TB_DEPS)
+	@mkdir -p $(BUILD)/$(1)
+	$$(VERILATOR_SIM) -j 2 --top-module tb_mem -GLANES=$(2) -GBANK_DEPTH=$(3) \
+		-f rtl/common/common.f -f rtl/mem/mem.f dv/checkers/dbf_lib_sva.sv dv/checkers/dbf_mem_sva.sv \
+		$(MEM_TB_SRCS) --Mdir $(BUILD)/$(1) -o sim >$(BUILD)/$(1).build.log 2>&1 \
+		|| (tail -n 40 $(BUILD)/$(1).build.log; exit 1)
+
+.PHONY: test-$(1)
+test-$(1): $(BUILD)/$(1)/sim
+	$(BUILD)/$(1)/sim +verilator+rand+reset+2 +verilator+seed+11
+endef
+
+$(eval $(call mem_unit_test,mem_full,256,2048))
+$(eval $(call mem_unit_test,mem_reduced,16,256))
