@@ -78,13 +78,14 @@ void dbf_keccak_f1600(uint64_t state[25])
         /* rho and pi */
         for (x = 0; x < 5; x++)
             for (y = 0; y < 5; y++)
-                moved[y + 5 * ((2 * x + 3 * y) % 5)] = rotl(state[x + 5 * y], keccak_rot[x + 5 * y]);
+                moved[y + 5 * ((2 * x + 3 * y) % 5)] =
+                    rotl(state[x + 5 * y], keccak_rot[x + 5 * y]);
 
         /* chi */
         for (y = 0; y < 5; y++)
             for (x = 0; x < 5; x++)
-                state[x + 5 * y] = moved[x + 5 * y] ^
-                                   (~moved[(x + 1) % 5 + 5 * y] & moved[(x + 2) % 5 + 5 * y]);
+                state[x + 5 * y] =
+                    moved[x + 5 * y] ^ (~moved[(x + 1) % 5 + 5 * y] & moved[(x + 2) % 5 + 5 * y]);
 
         /* iota */
         state[0] ^= keccak_rc[round];

@@ -50,13 +50,7 @@ enum {
     UNIT_XCH = 8
 };
 
-enum {
-    USE_LOGN = 1,
-    USE_MOD = 2,
-    USE_ACC = 4,
-    USE_FORM = 8,
-    USE_SPLIT = 16
-};
+enum { USE_LOGN = 1, USE_MOD = 2, USE_ACC = 4, USE_FORM = 8, USE_SPLIT = 16 };
 
 enum { ROLE_ALONE, ROLE_PRODUCER, ROLE_CONSUMER };
 
@@ -357,7 +351,6 @@ static int fields_used(int opcode)
     case OP_KSIP:
         return USE_LOGN | USE_MOD | USE_ACC;
     case OP_BCONV:
-        return USE_LOGN | USE_MOD | USE_SPLIT;
     case OP_MATMUL:
         return USE_LOGN | USE_MOD | USE_SPLIT;
     case OP_AUTO:
@@ -621,8 +614,8 @@ static int transfer_resp(const dbf_model *m, uint64_t addr, uint64_t len)
     return resp;
 }
 
-static void transfer_write(dbf_model *m, uint64_t addr, const uint8_t *data,
-                           const uint8_t *defined, uint64_t len)
+static void transfer_write(dbf_model *m, uint64_t addr, const uint8_t *data, const uint8_t *defined,
+                           uint64_t len)
 {
     uint64_t offset;
 
@@ -661,9 +654,8 @@ static void bytes_to_rows(dbf_model *m, uint64_t first_row, uint64_t rows, const
     for (i = 0; i < n; i++) {
         m->spm[base + i] = (uint32_t)data[4 * i] | (uint32_t)data[4 * i + 1] << 8 |
                            (uint32_t)data[4 * i + 2] << 16 | (uint32_t)data[4 * i + 3] << 24;
-        m->spm_defined[base + i] =
-            (uint8_t)(defined[4 * i] && defined[4 * i + 1] && defined[4 * i + 2] &&
-                      defined[4 * i + 3]);
+        m->spm_defined[base + i] = (uint8_t)(defined[4 * i] && defined[4 * i + 1] &&
+                                             defined[4 * i + 2] && defined[4 * i + 3]);
     }
 }
 
@@ -1012,7 +1004,8 @@ static int check_fields(const dbf_model *m, const instr_t *x, int role)
         return 1;
     if (x->csel && role != ROLE_CONSUMER)
         return 1;
-    if ((used & USE_MOD) && (uint64_t)first_mod + (num_mods ? num_mods : 1) > (uint64_t)m->num_moduli)
+    if ((used & USE_MOD) &&
+        (uint64_t)first_mod + (num_mods ? num_mods : 1) > (uint64_t)m->num_moduli)
         return 1;
 
     switch (x->opcode) {
@@ -1105,8 +1098,7 @@ static int decode_one(const dbf_model *m, const instr_t *x, int role)
                 if (spans_overlap(&a.writes[i], &a.reads[j]))
                     return DBF_ST_OVERLAP;
     }
-    if (x->opcode == OP_KSIP && role != ROLE_PRODUCER &&
-        spans_overlap(&a.writes[0], &a.writes[1]))
+    if (x->opcode == OP_KSIP && role != ROLE_PRODUCER && spans_overlap(&a.writes[0], &a.writes[1]))
         return DBF_ST_OVERLAP;
 
     return DBF_ST_OK;
@@ -1399,7 +1391,8 @@ static void p2_lift(const dbf_model *m, const instr_t *x, const limb_t *in, limb
     }
 }
 
-static void p2_recover(const dbf_model *m, const instr_t *x, const limb_t *in, limb_t *out, int count)
+static void p2_recover(const dbf_model *m, const instr_t *x, const limb_t *in, limb_t *out,
+                       int count)
 {
     int beta = beta_of(x);
     size_t n = (size_t)1 << x->logn;

@@ -19,9 +19,9 @@
 
 static const uint32_t primes[] = {786433, 65537, 1179649, 2013265921, 1811939329, 2113929217};
 
-static const int opcodes[] = {0x01, 0x02, 0x03, 0x04, 0x05, 0x08, 0x10, 0x11, 0x20, 0x21, 0x22,
-                              0x23, 0x24, 0x25, 0x26, 0x30, 0x31, 0x32, 0x40, 0x50, 0x60, 0x61,
-                              0x70, 0x71};
+static const int opcodes[] = {0x01, 0x02, 0x03, 0x04, 0x05, 0x08, 0x10, 0x11,
+                              0x20, 0x21, 0x22, 0x23, 0x24, 0x25, 0x26, 0x30,
+                              0x31, 0x32, 0x40, 0x50, 0x60, 0x61, 0x70, 0x71};
 
 static uint64_t rng_state = SEED;
 static long mismatches;
@@ -80,7 +80,8 @@ static void expect(int condition, long step, const char *what)
 /* a mostly legal instruction with fields drawn near their limits */
 static void random_instruction(uint32_t w[8])
 {
-    int opcode = below(50) == 0 ? (int)below(256) : opcodes[below(sizeof opcodes / sizeof *opcodes)];
+    int opcode =
+        below(50) == 0 ? (int)below(256) : opcodes[below(sizeof opcodes / sizeof *opcodes)];
     int logn = below(20) == 0 ? (int)below(32) : LOGN_MIN + (int)below(LOGN_MAX - LOGN_MIN + 1);
     uint32_t k = 1 + below(15);
     uint32_t count = 1 + below(3);
@@ -140,7 +141,9 @@ static void random_instruction(uint32_t w[8])
         break;
     case 0x32:
         set_field(w, 192, 32, (64 + below(80)) | count << 16);
-        set_field(w, 128, 64, below(4) == 0 ? next_random() : (uint64_t)0x7fffffff | (uint64_t)0x7fffffff << 32);
+        set_field(w, 128, 64,
+                  below(4) == 0 ? next_random()
+                                : (uint64_t)0x7fffffff | (uint64_t)0x7fffffff << 32);
         set_field(w, 11, 1, below(2));
         break;
     case 0x40:
@@ -198,28 +201,35 @@ static void check_ranges(const dbf_model *m, const uint32_t w[8], long step)
     case 0x24:
     case 0x25:
     case 0x50:
-        expect(spm_words_below(m, dst0, logn, dbf_model_mod_q(m, (uint32_t)mod)), step, "result range");
+        expect(spm_words_below(m, dst0, logn, dbf_model_mod_q(m, (uint32_t)mod)), step,
+               "result range");
         break;
     case 0x26:
-        expect(spm_words_below(m, dst0, logn, dbf_model_mod_q(m, (uint32_t)mod)), step, "KSIP d0 range");
-        expect(spm_words_below(m, dst1, logn, dbf_model_mod_q(m, (uint32_t)mod)), step, "KSIP d1 range");
+        expect(spm_words_below(m, dst0, logn, dbf_model_mod_q(m, (uint32_t)mod)), step,
+               "KSIP d0 range");
+        expect(spm_words_below(m, dst1, logn, dbf_model_mod_q(m, (uint32_t)mod)), step,
+               "KSIP d1 range");
         break;
     case 0x40:
         if (!get_field(w, 10, 1))
-            expect(spm_words_below(m, dst0, logn, dbf_model_mod_q(m, (uint32_t)mod)), step, "AUTO range");
+            expect(spm_words_below(m, dst0, logn, dbf_model_mod_q(m, (uint32_t)mod)), step,
+                   "AUTO range");
         break;
     case 0x31:
         for (i = 0; i < (int)(imm >> 16); i++)
-            expect(spm_words_below(m, dst0 + (uint32_t)i * span, logn, dbf_model_mod_q(m, (uint32_t)(mod + i))),
+            expect(spm_words_below(m, dst0 + (uint32_t)i * span, logn,
+                                   dbf_model_mod_q(m, (uint32_t)(mod + i))),
                    step, "BCONV range");
         break;
     case 0x60:
         if ((imm & 63) != 0)
-            expect(spm_words_below(m, dst0, logn, dbf_model_mod_q(m, (uint32_t)mod)), step, "P2LIFT range");
+            expect(spm_words_below(m, dst0, logn, dbf_model_mod_q(m, (uint32_t)mod)), step,
+                   "P2LIFT range");
         break;
     case 0x61:
         if ((imm & 63) != 0)
-            expect(spm_words_below(m, dst0, logn, (uint64_t)1 << (imm & 63)), step, "P2RECOVER range");
+            expect(spm_words_below(m, dst0, logn, (uint64_t)1 << (imm & 63)), step,
+                   "P2RECOVER range");
         break;
     default:
         break;
@@ -234,7 +244,9 @@ static uint64_t state_digest(const dbf_model *m)
 
     for (row = 0; row < DEPTH; row++)
         for (lane = 0; lane < LANES; lane++) {
-            uint32_t word = dbf_model_spm_word_defined(m, row, lane) ? dbf_model_spm_read(m, row, lane) : 0xdeadbeef;
+            uint32_t word = dbf_model_spm_word_defined(m, row, lane)
+                                ? dbf_model_spm_read(m, row, lane)
+                                : 0xdeadbeef;
 
             h = (h ^ word) * 1099511628211ull;
         }
@@ -271,7 +283,7 @@ static uint64_t run_program(long *statuses_seen)
     rng_state = SEED;
     dbf_model_set_cluster_id(m, 1);
 
-    /* modulus records, with roots from the table rule */
+    /* modulus records, roots unused by the checks */
     for (i = 0; i < 6; i++) {
         uint32_t record[16];
 
@@ -315,7 +327,8 @@ static uint64_t run_program(long *statuses_seen)
         }
 
         count = dbf_model_exec(m, w, ring, status);
-        expect(count == (pending_valid[ring] ? 2 : (get_field(w, 8, 1) ? 0 : 1)), step, "status count");
+        expect(count == (pending_valid[ring] ? 2 : (get_field(w, 8, 1) ? 0 : 1)), step,
+               "status count");
         for (k = 0; k < count; k++) {
             expect(status[k] <= 0x13 && status[k] != 0x01, step, "status code");
             statuses_seen[status[k] & 0x1f]++;
