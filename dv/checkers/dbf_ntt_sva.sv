@@ -1,40 +1,40 @@
 module dbf_ntt_sva #(
-    parameter int LANES = 256,
-    parameter int ROW_W = 15,
-    parameter int TAG_W = 64,
+    parameter int LANES   = 256,
+    parameter int ROW_W   = 15,
+    parameter int TAG_W   = 64,
     parameter int QUEUE_W = 3,
-    parameter int LOG_L = 8
+    parameter int LOG_L   = 8
 ) (
-    input logic                  clk,
-    input logic                  rst,
-    input logic                  advance,
-    input logic                  beat_valid,
-    input logic [     TAG_W-1:0] beat_tag,
-    input logic                  out_valid,
-    input logic [     TAG_W-1:0] out_tag,
-    input logic [  32*LANES-1:0] out_data,
-    input logic [          31:0] out_q,
-    input logic                  first_pass2,
-    input logic [   QUEUE_W-1:0] first_queue,
-    input logic [     LOG_L-1:0] first_index,
-    input logic                  s_issue_ready,
-    input logic                  tables_busy,
-    input logic                  s_rd_rsp_valid,
-    input logic                  join_ready,
-    input logic                  join_missing,
-    input logic                  out_push,
-    input logic                  out_ready,
-    input logic                  m_wr_req_valid,
-    input logic                  m_wr_req_ready,
-    input logic [     ROW_W-1:0] m_wr_req_row,
-    input logic [  32*LANES-1:0] m_wr_req_data,
-    input logic                  m_chain_valid,
-    input logic                  m_chain_ready,
-    input logic [  32*LANES-1:0] m_chain_data,
-    input logic                  m_chain_last,
-    input logic                  m_done_valid,
-    input logic                  m_done_ready,
-    input logic [           5:0] m_done_slot
+    input logic                clk,
+    input logic                rst,
+    input logic                advance,
+    input logic                beat_valid,
+    input logic [   TAG_W-1:0] beat_tag,
+    input logic                out_valid,
+    input logic [   TAG_W-1:0] out_tag,
+    input logic [32*LANES-1:0] out_data,
+    input logic [        31:0] out_q,
+    input logic                first_pass2,
+    input logic [ QUEUE_W-1:0] first_queue,
+    input logic [   LOG_L-1:0] first_index,
+    input logic                s_issue_ready,
+    input logic                tables_busy,
+    input logic                s_rd_rsp_valid,
+    input logic                join_ready,
+    input logic                join_missing,
+    input logic                out_push,
+    input logic                out_ready,
+    input logic                m_wr_req_valid,
+    input logic                m_wr_req_ready,
+    input logic [   ROW_W-1:0] m_wr_req_row,
+    input logic [32*LANES-1:0] m_wr_req_data,
+    input logic                m_chain_valid,
+    input logic                m_chain_ready,
+    input logic [32*LANES-1:0] m_chain_data,
+    input logic                m_chain_last,
+    input logic                m_done_valid,
+    input logic                m_done_ready,
+    input logic [         5:0] m_done_slot
 );
 
   // results below q
@@ -44,15 +44,23 @@ module dbf_ntt_sva #(
 
   // output handshakes hold
   assert property (@(posedge clk) disable iff (rst)
-                   m_wr_req_valid && !m_wr_req_ready |=> m_wr_req_valid && $stable(m_wr_req_row));
+                   m_wr_req_valid && !m_wr_req_ready |=> m_wr_req_valid && $stable(
+      m_wr_req_row
+  ));
+  assert property (@(posedge clk) disable iff (rst) m_wr_req_valid && !m_wr_req_ready |=> $stable(
+      m_wr_req_data
+  ));
   assert property (@(posedge clk) disable iff (rst)
-                   m_wr_req_valid && !m_wr_req_ready |=> $stable(m_wr_req_data));
+                   m_chain_valid && !m_chain_ready |=> m_chain_valid && $stable(
+      m_chain_last
+  ));
+  assert property (@(posedge clk) disable iff (rst) m_chain_valid && !m_chain_ready |=> $stable(
+      m_chain_data
+  ));
   assert property (@(posedge clk) disable iff (rst)
-                   m_chain_valid && !m_chain_ready |=> m_chain_valid && $stable(m_chain_last));
-  assert property (@(posedge clk) disable iff (rst)
-                   m_chain_valid && !m_chain_ready |=> $stable(m_chain_data));
-  assert property (@(posedge clk) disable iff (rst)
-                   m_done_valid && !m_done_ready |=> m_done_valid && $stable(m_done_slot));
+                   m_done_valid && !m_done_ready |=> m_done_valid && $stable(
+      m_done_slot
+  ));
 
   // no instruction taken while tables are being built
   assert property (@(posedge clk) disable iff (rst) s_issue_ready |-> !tables_busy);

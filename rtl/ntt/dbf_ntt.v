@@ -7,59 +7,59 @@ module dbf_ntt #(
     parameter LOG_L = $clog2(LANES),
     parameter ROW_W = $clog2(BANK_DEPTH)
 ) (
-    input  wire                            clk,
-    input  wire                            rst,
-    input  wire                            s_issue_valid,
-    output wire                            s_issue_ready,
-    input  wire [        `DBF_INSTR_W-1:0] s_issue_instr,
-    input  wire [         `DBF_SLOT_W-1:0] s_issue_slot,
-    input  wire                            s_issue_chain_in,
-    input  wire                            s_issue_chain_out,
-    output wire                            m_done_valid,
-    input  wire                            m_done_ready,
-    output wire [         `DBF_SLOT_W-1:0] m_done_slot,
-    output wire [       `DBF_STATUS_W-1:0] m_done_status,
-    output wire                            m_rd_req_valid,
-    input  wire                            m_rd_req_ready,
-    output wire [               ROW_W-1:0] m_rd_req_row,
-    output wire                            m_rd_req_mode,
-    output wire [               LOG_L-1:0] m_rd_req_k,
-    output wire [               LOG_L-1:0] m_rd_req_c,
-    output wire                            m_rd_req_boost,
-    input  wire                            s_rd_rsp_valid,
-    input  wire [   `DBF_WORD_W*LANES-1:0] s_rd_rsp_data,
-    output wire                            m_wr_req_valid,
-    input  wire                            m_wr_req_ready,
-    output wire [               ROW_W-1:0] m_wr_req_row,
-    output wire                            m_wr_req_mode,
-    output wire [               LOG_L-1:0] m_wr_req_k,
-    output wire [               LOG_L-1:0] m_wr_req_c,
-    output wire [               LANES-1:0] m_wr_req_mask,
-    output wire [   `DBF_WORD_W*LANES-1:0] m_wr_req_data,
-    output wire                            m_wake,
-    input  wire                            s_chain_valid,
-    output wire                            s_chain_ready,
-    input  wire [   `DBF_WORD_W*LANES-1:0] s_chain_data,
+    input  wire                         clk,
+    input  wire                         rst,
+    input  wire                         s_issue_valid,
+    output wire                         s_issue_ready,
+    input  wire [     `DBF_INSTR_W-1:0] s_issue_instr,
+    input  wire [      `DBF_SLOT_W-1:0] s_issue_slot,
+    input  wire                         s_issue_chain_in,
+    input  wire                         s_issue_chain_out,
+    output wire                         m_done_valid,
+    input  wire                         m_done_ready,
+    output wire [      `DBF_SLOT_W-1:0] m_done_slot,
+    output wire [    `DBF_STATUS_W-1:0] m_done_status,
+    output wire                         m_rd_req_valid,
+    input  wire                         m_rd_req_ready,
+    output wire [            ROW_W-1:0] m_rd_req_row,
+    output wire                         m_rd_req_mode,
+    output wire [            LOG_L-1:0] m_rd_req_k,
+    output wire [            LOG_L-1:0] m_rd_req_c,
+    output wire                         m_rd_req_boost,
+    input  wire                         s_rd_rsp_valid,
+    input  wire [`DBF_WORD_W*LANES-1:0] s_rd_rsp_data,
+    output wire                         m_wr_req_valid,
+    input  wire                         m_wr_req_ready,
+    output wire [            ROW_W-1:0] m_wr_req_row,
+    output wire                         m_wr_req_mode,
+    output wire [            LOG_L-1:0] m_wr_req_k,
+    output wire [            LOG_L-1:0] m_wr_req_c,
+    output wire [            LANES-1:0] m_wr_req_mask,
+    output wire [`DBF_WORD_W*LANES-1:0] m_wr_req_data,
+    output wire                         m_wake,
+    input  wire                         s_chain_valid,
+    output wire                         s_chain_ready,
+    input  wire [`DBF_WORD_W*LANES-1:0] s_chain_data,
     // rows are counted from LOGN, so the last flag of the chain is not needed
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire                            s_chain_last,
+    input  wire                         s_chain_last,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire                            m_chain_valid,
-    input  wire                            m_chain_ready,
-    output wire [   `DBF_WORD_W*LANES-1:0] m_chain_data,
-    output wire                            m_chain_last,
-    input  wire                            s_ntt_mod_valid,
-    output wire                            s_ntt_mod_ready,
-    input  wire [    `DBF_MOD_INDEX_W-1:0] s_ntt_mod_index,
-    input  wire [         `DBF_WORD_W-1:0] s_ntt_mod_q,
-    input  wire [         `DBF_WORD_W-1:0] s_ntt_mod_q_inv_neg,
-    input  wire [         `DBF_WORD_W-1:0] s_ntt_mod_r2,
-    input  wire [         `DBF_WORD_W-1:0] s_ntt_mod_root,
+    output wire                         m_chain_valid,
+    input  wire                         m_chain_ready,
+    output wire [`DBF_WORD_W*LANES-1:0] m_chain_data,
+    output wire                         m_chain_last,
+    input  wire                         s_ntt_mod_valid,
+    output wire                         s_ntt_mod_ready,
+    input  wire [ `DBF_MOD_INDEX_W-1:0] s_ntt_mod_index,
+    input  wire [      `DBF_WORD_W-1:0] s_ntt_mod_q,
+    input  wire [      `DBF_WORD_W-1:0] s_ntt_mod_q_inv_neg,
+    input  wire [      `DBF_WORD_W-1:0] s_ntt_mod_r2,
+    input  wire [      `DBF_WORD_W-1:0] s_ntt_mod_root,
     // inverse powers come from the same power tables as psi^(2^w - e)
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [         `DBF_WORD_W-1:0] s_ntt_mod_root_inv,
+    input  wire [      `DBF_WORD_W-1:0] s_ntt_mod_root_inv,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [                     4:0] s_ntt_mod_valuation
+    input  wire [                  4:0] s_ntt_mod_valuation
 );
 
   localparam WORD_W = `DBF_WORD_W;
@@ -314,7 +314,7 @@ module dbf_ntt #(
 
   // input ordering
   wire [DATA_W-1:0] input_lanes;
-  reg [DATA_W-1:0] layer_in_reg;
+  reg  [DATA_W-1:0] layer_in_reg;
 
   dbf_ntt_input #(
       .LANES(LANES)
@@ -417,7 +417,7 @@ module dbf_ntt #(
   // output ordering
   wire [DATA_W-1:0] output_row;
   wire [DATA_W-1:0] output_frame;
-  reg [DATA_W-1:0] out_reg;
+  reg  [DATA_W-1:0] out_reg;
 
   dbf_ntt_output #(
       .LANES(LANES)
@@ -438,7 +438,7 @@ module dbf_ntt #(
   end
 
   assign frame_wr_data = out_reg;
-  assign out_row_data = out_reg;
+  assign out_row_data  = out_reg;
   assign written_valid = frame_write && tag_reg[OUT][T_LAST];
   assign written_index = tag_reg[OUT][T_QUEUE+:QUEUE_W];
 
@@ -456,16 +456,21 @@ module dbf_ntt #(
       .WIDTH(OUT_W),
       .DEPTH(OUT_DEPTH)
   ) u_out (
-      .clk    (clk),
-      .rst    (rst),
+      .clk(clk),
+      .rst(rst),
       .s_valid(out_push),
       .s_ready(),
-      .s_data ({tag_reg[OUT][T_QUEUE+:QUEUE_W], tag_reg[OUT][T_LAST], tag_reg[OUT][T_CHAIN],
-                tag_reg[OUT][T_ROW+:ROW_W], out_row_data}),
+      .s_data({
+        tag_reg[OUT][T_QUEUE+:QUEUE_W],
+        tag_reg[OUT][T_LAST],
+        tag_reg[OUT][T_CHAIN],
+        tag_reg[OUT][T_ROW+:ROW_W],
+        out_row_data
+      }),
       .m_valid(out_valid),
       .m_ready(out_pop),
-      .m_data (out_data),
-      .count  (out_count)
+      .m_data(out_data),
+      .count(out_count)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

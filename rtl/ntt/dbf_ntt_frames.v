@@ -37,11 +37,11 @@ module dbf_ntt_frames #(
   genvar b;
   generate
     for (b = 0; b < LANES; b = b + 1) begin : g_bank
-      wire [LOG_L-1:0] bank = b;
-      wire [LOG_L-1:0] rd_offset = rd_uniform ? rd_beat : ((bank - rd_beat) & rd_mask);
-      wire [LOG_L-1:0] wr_offset = wr_uniform ? wr_beat : ((bank - wr_beat) & wr_mask);
-      wire [FRAME_W:0] rd_sum = {1'b0, rd_base} + {{FRAME_W - LOG_L + 1{1'b0}}, rd_offset};
-      wire [FRAME_W:0] wr_sum = {1'b0, wr_base} + {{FRAME_W - LOG_L + 1{1'b0}}, wr_offset};
+      wire [  LOG_L-1:0] bank = b;
+      wire [  LOG_L-1:0] rd_offset = rd_uniform ? rd_beat : ((bank - rd_beat) & rd_mask);
+      wire [  LOG_L-1:0] wr_offset = wr_uniform ? wr_beat : ((bank - wr_beat) & wr_mask);
+      wire [  FRAME_W:0] rd_sum = {1'b0, rd_base} + {{FRAME_W - LOG_L + 1{1'b0}}, rd_offset};
+      wire [  FRAME_W:0] wr_sum = {1'b0, wr_base} + {{FRAME_W - LOG_L + 1{1'b0}}, wr_offset};
       wire [FRAME_W-1:0] rd_wrap = rd_sum[FRAME_W-1:0] - FRAME_LIMIT;
       wire [FRAME_W-1:0] wr_wrap = wr_sum[FRAME_W-1:0] - FRAME_LIMIT;
       wire [FRAME_W-1:0] rd_row = (rd_sum >= {1'b0, FRAME_LIMIT}) ? rd_wrap : rd_sum[FRAME_W-1:0];

@@ -44,10 +44,12 @@ module dbf_ntt_input #(
     for (p = 0; p < LANES; p = p + 1) begin : g_lane
       localparam integer R0 = ROW_SHIFT;
       localparam integer SRC0 = (reverse(p >> R0, LOG_L - R0) << R0) | (p & ((1 << R0) - 1));
-      localparam integer SRC1 = (reverse(p >> (R0 + 1), LOG_L - R0 - 1) << (R0 + 1))
-                                | (p & ((1 << (R0 + 1)) - 1));
-      localparam integer SRC2 = (reverse(p >> (R0 + 2), LOG_L - R0 - 2) << (R0 + 2))
-                                | (p & ((1 << (R0 + 2)) - 1));
+      localparam integer SRC1 = (reverse(
+          p >> (R0 + 1), LOG_L - R0 - 1
+      ) << (R0 + 1)) | (p & ((1 << (R0 + 1)) - 1));
+      localparam integer SRC2 = (reverse(
+          p >> (R0 + 2), LOG_L - R0 - 2
+      ) << (R0 + 2)) | (p & ((1 << (R0 + 2)) - 1));
       localparam integer SRC3 = p;
       reg [WORD_W-1:0] grouped;
 

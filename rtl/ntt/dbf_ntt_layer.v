@@ -14,41 +14,41 @@ module dbf_ntt_layer #(
     parameter SLOT_W = 4,
     parameter SLOTS = ((1 << LAYER) > (LANES >> (LAYER + 1))) ? (1 << LAYER) : (LANES >> (LAYER + 1))
 ) (
-    input  wire                             clk,
-    input  wire                             advance,
-    input  wire                             twiddle_enable,
-    input  wire                             butterfly_enable,
-    input  wire                             table_read,
-    input  wire [               POS_AW-1:0] pos_addr,
-    input  wire [              SEED_AW-1:0] seed_addr,
-    input  wire [              STEP_AW-1:0] step_addr,
-    input  wire                             cur_valid,
-    input  wire                             cur_seed,
-    input  wire [               SLOT_W-1:0] cur_slot,
-    input  wire                             cur_active,
-    input  wire [          `DBF_WORD_W-1:0] cur_one,
-    input  wire [          `DBF_WORD_W-1:0] launch_q,
-    input  wire [          `DBF_WORD_W-1:0] launch_q_inv_neg,
-    input  wire                             emerge_valid,
-    input  wire [               SLOT_W-1:0] emerge_slot,
-    input  wire                             pre_gs,
-    input  wire [          `DBF_WORD_W-1:0] pre_q,
-    input  wire                             mid_inverse,
-    input  wire                             mid_halve,
-    input  wire [          `DBF_WORD_W-1:0] mid_q,
-    input  wire [          `DBF_WORD_W-1:0] mid_q_inv_neg,
-    input  wire                             post_ct,
-    input  wire [          `DBF_WORD_W-1:0] post_q,
-    input  wire [`DBF_WORD_W*LANES-1:0]     data_in,
-    output wire [`DBF_WORD_W*LANES-1:0]     data_out,
-    input  wire                             pos_wr_en,
-    input  wire [               POS_AW-1:0] pos_wr_addr,
-    input  wire [`DBF_WORD_W*SLOTS-1:0]     pos_wr_data,
-    input  wire                             seed_wr_en,
-    input  wire [              SEED_AW-1:0] seed_wr_addr,
-    input  wire                             step_wr_en,
-    input  wire [              STEP_AW-1:0] step_wr_addr,
-    input  wire [          `DBF_WORD_W-1:0] factor_wr_data
+    input  wire                         clk,
+    input  wire                         advance,
+    input  wire                         twiddle_enable,
+    input  wire                         butterfly_enable,
+    input  wire                         table_read,
+    input  wire [           POS_AW-1:0] pos_addr,
+    input  wire [          SEED_AW-1:0] seed_addr,
+    input  wire [          STEP_AW-1:0] step_addr,
+    input  wire                         cur_valid,
+    input  wire                         cur_seed,
+    input  wire [           SLOT_W-1:0] cur_slot,
+    input  wire                         cur_active,
+    input  wire [      `DBF_WORD_W-1:0] cur_one,
+    input  wire [      `DBF_WORD_W-1:0] launch_q,
+    input  wire [      `DBF_WORD_W-1:0] launch_q_inv_neg,
+    input  wire                         emerge_valid,
+    input  wire [           SLOT_W-1:0] emerge_slot,
+    input  wire                         pre_gs,
+    input  wire [      `DBF_WORD_W-1:0] pre_q,
+    input  wire                         mid_inverse,
+    input  wire                         mid_halve,
+    input  wire [      `DBF_WORD_W-1:0] mid_q,
+    input  wire [      `DBF_WORD_W-1:0] mid_q_inv_neg,
+    input  wire                         post_ct,
+    input  wire [      `DBF_WORD_W-1:0] post_q,
+    input  wire [`DBF_WORD_W*LANES-1:0] data_in,
+    output wire [`DBF_WORD_W*LANES-1:0] data_out,
+    input  wire                         pos_wr_en,
+    input  wire [           POS_AW-1:0] pos_wr_addr,
+    input  wire [`DBF_WORD_W*SLOTS-1:0] pos_wr_data,
+    input  wire                         seed_wr_en,
+    input  wire [          SEED_AW-1:0] seed_wr_addr,
+    input  wire                         step_wr_en,
+    input  wire [          STEP_AW-1:0] step_wr_addr,
+    input  wire [      `DBF_WORD_W-1:0] factor_wr_data
 );
 
   localparam WORD_W = `DBF_WORD_W;
@@ -105,8 +105,8 @@ module dbf_ntt_layer #(
 
   // beat factor from the seeds or from the recurrence
   wire [WORD_W-1:0] rec_product;
-  reg  [WORD_W-1:0] rec_reg     [0:REC_SLOTS-1];
-  wire              rec_bypass = emerge_valid && (emerge_slot == cur_slot);
+  reg [WORD_W-1:0] rec_reg[0:REC_SLOTS-1];
+  wire rec_bypass = emerge_valid && (emerge_slot == cur_slot);
   wire [WORD_W-1:0] beat_factor = cur_seed ? seed_data : rec_bypass ? rec_product : rec_reg[cur_slot];
 
   always @(posedge clk) begin
@@ -118,7 +118,7 @@ module dbf_ntt_layer #(
   // launch registers, montgomery one on bypassed layers
   reg [WORD_W-1:0] beat_reg;
   reg [WORD_W-1:0] step_reg;
-  reg [WORD_W-1:0] pos_reg  [0:SLOTS-1];
+  reg [WORD_W-1:0] pos_reg[0:SLOTS-1];
   integer k;
 
   always @(posedge clk) begin

@@ -36,10 +36,12 @@ module dbf_ntt_output #(
       localparam integer BITREV = reverse(x, LOG_L);
       localparam integer R0 = ROW_SHIFT;
       localparam integer SRC0 = (reverse(x & ((1 << R0) - 1), R0) << (LOG_L - R0)) | (x >> R0);
-      localparam integer SRC1 = (reverse(x & ((1 << (R0 + 1)) - 1), R0 + 1) << (LOG_L - R0 - 1))
-                                | (x >> (R0 + 1));
-      localparam integer SRC2 = (reverse(x & ((1 << (R0 + 2)) - 1), R0 + 2) << (LOG_L - R0 - 2))
-                                | (x >> (R0 + 2));
+      localparam integer SRC1 = (reverse(
+          x & ((1 << (R0 + 1)) - 1), R0 + 1
+      ) << (LOG_L - R0 - 1)) | (x >> (R0 + 1));
+      localparam integer SRC2 = (reverse(
+          x & ((1 << (R0 + 2)) - 1), R0 + 2
+      ) << (LOG_L - R0 - 2)) | (x >> (R0 + 2));
       reg [WORD_W-1:0] word;
 
       always @(*) begin

@@ -18,56 +18,56 @@ module dbf_ntt_sched #(
     parameter STEP_AW = $clog2(NUM_MODULI * CONFIGS),
     parameter SLOT_W = 4
 ) (
-    input  wire                        clk,
-    input  wire                        rst,
-    input  wire                        advance,
-    input  wire                        tables_busy,
-    input  wire                        s_issue_valid,
-    output wire                        s_issue_ready,
+    input  wire                     clk,
+    input  wire                     rst,
+    input  wire                     advance,
+    input  wire                     tables_busy,
+    input  wire                     s_issue_valid,
+    output wire                     s_issue_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [    `DBF_INSTR_W-1:0] s_issue_instr,
+    input  wire [ `DBF_INSTR_W-1:0] s_issue_instr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [     `DBF_SLOT_W-1:0] s_issue_slot,
-    input  wire                        s_issue_chain_in,
-    input  wire                        s_issue_chain_out,
-    output wire                        m_done_valid,
-    input  wire                        m_done_ready,
-    output wire [     `DBF_SLOT_W-1:0] m_done_slot,
-    output wire [   `DBF_STATUS_W-1:0] m_done_status,
-    output wire                        m_rd_req_valid,
-    input  wire                        m_rd_req_ready,
-    output wire [           ROW_W-1:0] m_rd_req_row,
-    input  wire                        s_rd_rsp_valid,
-    input  wire                        chain_valid,
-    output wire                        chain_pop,
-    output wire [           MOD_W-1:0] lookup_index,
-    input  wire [     `DBF_WORD_W-1:0] lookup_q,
-    input  wire [     `DBF_WORD_W-1:0] lookup_q_inv_neg,
-    input  wire [     `DBF_WORD_W-1:0] lookup_one,
-    input  wire                        written_valid,
-    input  wire [         QUEUE_W-1:0] written_index,
-    input  wire                        finished_valid,
-    input  wire [         QUEUE_W-1:0] finished_index,
-    output wire                        beat_valid,
-    output wire [         QUEUE_W-1:0] beat_queue,
-    output wire                        beat_pass2,
-    output wire                        beat_inverse,
-    output wire [                 1:0] beat_size,
-    output wire [           LOG_L-1:0] beat_index,
-    output wire                        beat_last,
-    output wire [           LOG_L-1:0] beat_active,
-    output wire [          SLOT_W-1:0] beat_slot,
-    output wire                        beat_seed,
-    output wire [          POS_AW-1:0] beat_pos_addr,
-    output wire [         SEED_AW-1:0] beat_seed_addr,
-    output wire [         STEP_AW-1:0] beat_step_addr,
-    output wire [         FRAME_W-1:0] beat_frame,
-    output wire                        beat_chain,
-    output wire [           ROW_W-1:0] beat_row,
-    output wire [     `DBF_WORD_W-1:0] beat_q,
-    output wire [     `DBF_WORD_W-1:0] beat_q_inv_neg,
-    output wire [     `DBF_WORD_W-1:0] beat_one,
-    output wire                        wake
+    input  wire [  `DBF_SLOT_W-1:0] s_issue_slot,
+    input  wire                     s_issue_chain_in,
+    input  wire                     s_issue_chain_out,
+    output wire                     m_done_valid,
+    input  wire                     m_done_ready,
+    output wire [  `DBF_SLOT_W-1:0] m_done_slot,
+    output wire [`DBF_STATUS_W-1:0] m_done_status,
+    output wire                     m_rd_req_valid,
+    input  wire                     m_rd_req_ready,
+    output wire [        ROW_W-1:0] m_rd_req_row,
+    input  wire                     s_rd_rsp_valid,
+    input  wire                     chain_valid,
+    output wire                     chain_pop,
+    output wire [        MOD_W-1:0] lookup_index,
+    input  wire [  `DBF_WORD_W-1:0] lookup_q,
+    input  wire [  `DBF_WORD_W-1:0] lookup_q_inv_neg,
+    input  wire [  `DBF_WORD_W-1:0] lookup_one,
+    input  wire                     written_valid,
+    input  wire [      QUEUE_W-1:0] written_index,
+    input  wire                     finished_valid,
+    input  wire [      QUEUE_W-1:0] finished_index,
+    output wire                     beat_valid,
+    output wire [      QUEUE_W-1:0] beat_queue,
+    output wire                     beat_pass2,
+    output wire                     beat_inverse,
+    output wire [              1:0] beat_size,
+    output wire [        LOG_L-1:0] beat_index,
+    output wire                     beat_last,
+    output wire [        LOG_L-1:0] beat_active,
+    output wire [       SLOT_W-1:0] beat_slot,
+    output wire                     beat_seed,
+    output wire [       POS_AW-1:0] beat_pos_addr,
+    output wire [      SEED_AW-1:0] beat_seed_addr,
+    output wire [      STEP_AW-1:0] beat_step_addr,
+    output wire [      FRAME_W-1:0] beat_frame,
+    output wire                     beat_chain,
+    output wire [        ROW_W-1:0] beat_row,
+    output wire [  `DBF_WORD_W-1:0] beat_q,
+    output wire [  `DBF_WORD_W-1:0] beat_q_inv_neg,
+    output wire [  `DBF_WORD_W-1:0] beat_one,
+    output wire                     wake
 );
 
   localparam WORD_W = `DBF_WORD_W;
@@ -89,35 +89,35 @@ module dbf_ntt_sched #(
   localparam [3:0] INVERSE_CONFIG = CLASSES;
 
   // instruction queue
-  reg  [`DBF_SLOT_W-1:0] entry_slot_reg      [0:QUEUE_DEPTH-1];
-  reg                    entry_inverse_reg   [0:QUEUE_DEPTH-1];
-  reg  [            1:0] entry_size_reg      [0:QUEUE_DEPTH-1];
-  reg  [      MOD_W-1:0] entry_mod_reg       [0:QUEUE_DEPTH-1];
-  reg  [      ROW_W-1:0] entry_src_reg       [0:QUEUE_DEPTH-1];
-  reg  [      ROW_W-1:0] entry_dst_reg       [0:QUEUE_DEPTH-1];
-  reg                    entry_chain_in_reg  [0:QUEUE_DEPTH-1];
-  reg                    entry_chain_out_reg [0:QUEUE_DEPTH-1];
-  reg  [    FRAME_W-1:0] entry_frame_reg     [0:QUEUE_DEPTH-1];
-  reg  [QUEUE_DEPTH-1:0] written_reg;
-  reg  [QUEUE_DEPTH-1:0] finished_reg;
+  reg  [     `DBF_SLOT_W-1:0] entry_slot_reg                                [0:QUEUE_DEPTH-1];
+  reg                         entry_inverse_reg                             [0:QUEUE_DEPTH-1];
+  reg  [                 1:0] entry_size_reg                                [0:QUEUE_DEPTH-1];
+  reg  [           MOD_W-1:0] entry_mod_reg                                 [0:QUEUE_DEPTH-1];
+  reg  [           ROW_W-1:0] entry_src_reg                                 [0:QUEUE_DEPTH-1];
+  reg  [           ROW_W-1:0] entry_dst_reg                                 [0:QUEUE_DEPTH-1];
+  reg                         entry_chain_in_reg                            [0:QUEUE_DEPTH-1];
+  reg                         entry_chain_out_reg                           [0:QUEUE_DEPTH-1];
+  reg  [         FRAME_W-1:0] entry_frame_reg                               [0:QUEUE_DEPTH-1];
+  reg  [     QUEUE_DEPTH-1:0] written_reg;
+  reg  [     QUEUE_DEPTH-1:0] finished_reg;
 
-  reg  [      PTR_W-1:0] tail_reg;
-  reg  [      PTR_W-1:0] head_reg;
-  reg  [      PTR_W-1:0] first_ptr_reg;
-  reg  [      PTR_W-1:0] second_ptr_reg;
+  reg  [           PTR_W-1:0] tail_reg;
+  reg  [           PTR_W-1:0] head_reg;
+  reg  [           PTR_W-1:0] first_ptr_reg;
+  reg  [           PTR_W-1:0] second_ptr_reg;
 
-  wire [    QUEUE_W-1:0] tail_index = tail_reg[QUEUE_W-1:0];
-  wire [    QUEUE_W-1:0] head_index = head_reg[QUEUE_W-1:0];
-  wire [    QUEUE_W-1:0] first_index = first_ptr_reg[QUEUE_W-1:0];
-  wire [    QUEUE_W-1:0] second_index = second_ptr_reg[QUEUE_W-1:0];
-  wire [      PTR_W-1:0] occupancy = tail_reg - head_reg;
+  wire [         QUEUE_W-1:0] tail_index = tail_reg[QUEUE_W-1:0];
+  wire [         QUEUE_W-1:0] head_index = head_reg[QUEUE_W-1:0];
+  wire [         QUEUE_W-1:0] first_index = first_ptr_reg[QUEUE_W-1:0];
+  wire [         QUEUE_W-1:0] second_index = second_ptr_reg[QUEUE_W-1:0];
+  wire [           PTR_W-1:0] occupancy = tail_reg - head_reg;
 
-  wire                   issue_accept = s_issue_valid && s_issue_ready;
-  wire                   done_accept = m_done_valid && m_done_ready;
+  wire                        issue_accept = s_issue_valid && s_issue_ready;
+  wire                        done_accept = m_done_valid && m_done_ready;
 
   // decode has checked every field, and the unit uses only these
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [    `DBF_LOGN_W-1:0] issue_log_n = s_issue_instr[`DBF_F_LOGN];
+  wire [     `DBF_LOGN_W-1:0] issue_log_n = s_issue_instr[`DBF_F_LOGN];
   wire [      `DBF_BUF_W-1:0] issue_src = s_issue_instr[`DBF_F_SRC0];
   wire [      `DBF_BUF_W-1:0] issue_dst = s_issue_instr[`DBF_F_DST0];
   wire [`DBF_MOD_INDEX_W-1:0] issue_mod = s_issue_instr[`DBF_F_MOD];
@@ -138,50 +138,50 @@ module dbf_ntt_sched #(
   end
 
   // pass state
-  reg                  pass_active_reg;
-  reg                  pass_second_reg;
-  reg  [  QUEUE_W-1:0] pass_queue_reg;
-  reg  [    LOG_L-1:0] pass_beat_reg;
-  reg  [    LOG_L-1:0] pass_last_reg;
-  reg  [   SLOT_W-1:0] pass_slot_reg;
-  reg                  pass_inverse_reg;
-  reg  [          1:0] pass_size_reg;
-  reg  [    MOD_W-1:0] pass_mod_reg;
-  reg  [    ROW_W-1:0] pass_row_reg;
-  reg  [  FRAME_W-1:0] pass_frame_reg;
-  reg                  pass_chain_in_reg;
-  reg                  pass_chain_out_reg;
-  reg  [    LOG_L-1:0] pass_active_mask_reg;
-  reg  [          3:0] pass_config_reg;
-  reg  [   WORD_W-1:0] pass_q_reg;
-  reg  [   WORD_W-1:0] pass_q_inv_reg;
-  reg  [   WORD_W-1:0] pass_one_reg;
+  reg pass_active_reg;
+  reg pass_second_reg;
+  reg [QUEUE_W-1:0] pass_queue_reg;
+  reg [LOG_L-1:0] pass_beat_reg;
+  reg [LOG_L-1:0] pass_last_reg;
+  reg [SLOT_W-1:0] pass_slot_reg;
+  reg pass_inverse_reg;
+  reg [1:0] pass_size_reg;
+  reg [MOD_W-1:0] pass_mod_reg;
+  reg [ROW_W-1:0] pass_row_reg;
+  reg [FRAME_W-1:0] pass_frame_reg;
+  reg pass_chain_in_reg;
+  reg pass_chain_out_reg;
+  reg [LOG_L-1:0] pass_active_mask_reg;
+  reg [3:0] pass_config_reg;
+  reg [WORD_W-1:0] pass_q_reg;
+  reg [WORD_W-1:0] pass_q_inv_reg;
+  reg [WORD_W-1:0] pass_one_reg;
 
   // frame ring
-  reg  [  FRAME_W-1:0] frame_head_reg;
-  reg  [  COUNT_W-1:0] frame_used_reg;
-  reg  [          3:0] reads_pending_reg;
+  reg [FRAME_W-1:0] frame_head_reg;
+  reg [COUNT_W-1:0] frame_used_reg;
+  reg [3:0] reads_pending_reg;
 
   // candidate passes
-  wire                 second_ready = (second_ptr_reg != first_ptr_reg) && written_reg[second_index];
-  wire                 first_waiting = (first_ptr_reg != tail_reg);
-  wire [          1:0] first_size = entry_size_reg[first_index];
-  wire [    LOG_L:0] first_rows = {{LOG_L{1'b0}}, 1'b1} << ROW_SHIFT << first_size;
-  wire [    COUNT_W:0] frame_need = {1'b0, frame_used_reg} + {{COUNT_W - LOG_L{1'b0}}, first_rows};
-  wire                 frame_room = (frame_need <= FRAME_LIMIT);
+  wire second_ready = (second_ptr_reg != first_ptr_reg) && written_reg[second_index];
+  wire first_waiting = (first_ptr_reg != tail_reg);
+  wire [1:0] first_size = entry_size_reg[first_index];
+  wire [LOG_L:0] first_rows = {{LOG_L{1'b0}}, 1'b1} << ROW_SHIFT << first_size;
+  wire [COUNT_W:0] frame_need = {1'b0, frame_used_reg} + {{COUNT_W - LOG_L{1'b0}}, first_rows};
+  wire frame_room = (frame_need <= FRAME_LIMIT);
   wire                 first_ready = first_waiting && frame_room
                                      && (!entry_chain_in_reg[first_index] || chain_valid);
-  wire                 start_second = !pass_active_reg && second_ready;
-  wire                 start_first = !pass_active_reg && !second_ready && first_ready;
-  wire                 start_pass = start_second || start_first;
-  wire [  QUEUE_W-1:0] start_index = start_second ? second_index : first_index;
-  wire                 start_inverse = entry_inverse_reg[start_index];
-  wire [          1:0] start_size = entry_size_reg[start_index];
-  wire                 start_lpoint = start_inverse ? start_second : !start_second;
-  wire [   LOG_L-1:0] start_rows = {{LOG_L - 1{1'b0}}, 1'b1} << ROW_SHIFT << start_size;
+  wire start_second = !pass_active_reg && second_ready;
+  wire start_first = !pass_active_reg && !second_ready && first_ready;
+  wire start_pass = start_second || start_first;
+  wire [QUEUE_W-1:0] start_index = start_second ? second_index : first_index;
+  wire start_inverse = entry_inverse_reg[start_index];
+  wire [1:0] start_size = entry_size_reg[start_index];
+  wire start_lpoint = start_inverse ? start_second : !start_second;
+  wire [LOG_L-1:0] start_rows = {{LOG_L - 1{1'b0}}, 1'b1} << ROW_SHIFT << start_size;
 
   // active layers: all for the L-point pass, the first log2 R inverse, the last log2 R forward
-  reg  [    LOG_L-1:0] start_mask;
+  reg [LOG_L-1:0] start_mask;
   integer h;
   integer start_log_r;
   always @(*) begin
@@ -241,7 +241,7 @@ module dbf_ntt_sched #(
         finished_reg[tail_index] <= 1'b0;
       end
       if (start_first) begin
-        first_ptr_reg  <= first_ptr_reg + 1'b1;
+        first_ptr_reg <= first_ptr_reg + 1'b1;
         frame_head_reg <= (frame_head_sum >= FRAME_LIMIT[FRAME_W:0]) ? frame_head_wrap
                                                                      : frame_head_sum[FRAME_W-1:0];
       end

@@ -76,38 +76,38 @@ module dbf_ntt_tables #(
   localparam [1:0] KIND_POS_INV = 2'd1;
   localparam [1:0] KIND_SEED = 2'd2;
 
-  reg  [         2:0] state_reg;
-  reg  [         2:0] state_next;
-  reg  [         3:0] wait_reg;
-  reg  [         3:0] wait_next;
-  reg                 launch_reg;
-  reg                 launch_next;
-  reg  [ LOG_L+1:0] count_reg;
-  reg  [ LOG_L+1:0] count_next;
-  reg  [  LAYER_W-1:0] layer_reg;
-  reg  [  LAYER_W-1:0] layer_next;
-  reg  [         1:0] kind_reg;
-  reg  [         1:0] kind_next;
-  reg  [    IDX_W-1:0] index_reg;
-  reg  [    IDX_W-1:0] index_next;
+  reg  [        2:0] state_reg;
+  reg  [        2:0] state_next;
+  reg  [        3:0] wait_reg;
+  reg  [        3:0] wait_next;
+  reg                launch_reg;
+  reg                launch_next;
+  reg  [  LOG_L+1:0] count_reg;
+  reg  [  LOG_L+1:0] count_next;
+  reg  [LAYER_W-1:0] layer_reg;
+  reg  [LAYER_W-1:0] layer_next;
+  reg  [        1:0] kind_reg;
+  reg  [        1:0] kind_next;
+  reg  [  IDX_W-1:0] index_reg;
+  reg  [  IDX_W-1:0] index_next;
 
-  reg  [    MOD_W-1:0] mod_reg;
-  reg  [   WORD_W-1:0] q_reg;
-  reg  [   WORD_W-1:0] q_inv_reg;
-  reg  [   WORD_W-1:0] r2_reg;
-  reg  [   WORD_W-1:0] root_reg;
-  reg  [         4:0] order_reg;
-  reg  [   WORD_W-1:0] one_reg;
-  reg  [   WORD_W-1:0] current_reg;
-  reg  [   WORD_W-1:0] ratio_reg;
+  reg  [  MOD_W-1:0] mod_reg;
+  reg  [ WORD_W-1:0] q_reg;
+  reg  [ WORD_W-1:0] q_inv_reg;
+  reg  [ WORD_W-1:0] r2_reg;
+  reg  [ WORD_W-1:0] root_reg;
+  reg  [        4:0] order_reg;
+  reg  [ WORD_W-1:0] one_reg;
+  reg  [ WORD_W-1:0] current_reg;
+  reg  [ WORD_W-1:0] ratio_reg;
 
-  wire [   WORD_W-1:0] product;
-  wire                capture = (wait_reg == 4'd1);
+  wire [ WORD_W-1:0] product;
+  wire               capture = (wait_reg == 4'd1);
 
   // per-modulus constants
-  reg  [   WORD_W-1:0] q_table     [0:NUM_MODULI-1];
-  reg  [   WORD_W-1:0] q_inv_table [0:NUM_MODULI-1];
-  reg  [   WORD_W-1:0] one_table   [0:NUM_MODULI-1];
+  reg  [ WORD_W-1:0] q_table                      [0:NUM_MODULI-1];
+  reg  [ WORD_W-1:0] q_inv_table                  [0:NUM_MODULI-1];
+  reg  [ WORD_W-1:0] one_table                    [0:NUM_MODULI-1];
 
   always @(posedge clk) begin
     if (state_reg == ST_ROOT && capture) begin
@@ -194,13 +194,13 @@ module dbf_ntt_tables #(
   wire last_entry = last_slot && (kind_reg == KIND_SEED) && (layer_reg == LAYER_LAST);
 
   always @(*) begin
-    state_next = state_reg;
-    wait_next = (wait_reg != 4'd0) ? wait_reg - 4'd1 : 4'd0;
+    state_next  = state_reg;
+    wait_next   = (wait_reg != 4'd0) ? wait_reg - 4'd1 : 4'd0;
     launch_next = 1'b0;
-    count_next = count_reg;
-    layer_next = layer_reg;
-    kind_next = kind_reg;
-    index_next = index_reg;
+    count_next  = count_reg;
+    layer_next  = layer_reg;
+    kind_next   = kind_reg;
+    index_next  = index_reg;
     if (launch_reg) begin
       wait_next = MONT;
     end
@@ -453,7 +453,7 @@ module dbf_ntt_tables #(
     end
     for (w = 0; w < LOG_L; w = w + 1) begin : g_layer_write
       localparam [LAYER_W-1:0] THIS_LAYER = w;
-      assign pos_wr_en[w]  = row_write_reg && (row_layer_reg == THIS_LAYER);
+      assign pos_wr_en[w] = row_write_reg && (row_layer_reg == THIS_LAYER);
       assign seed_wr_en[w] = done_valid && (done_kind == KIND_SEED) && (done_layer == THIS_LAYER)
                              && (done_slot < SLOT_STEP) && (done_config < CONFIG_LIMIT);
       assign step_wr_en[w] = done_valid && (done_kind == KIND_SEED) && (done_layer == THIS_LAYER)

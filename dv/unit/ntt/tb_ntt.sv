@@ -8,7 +8,10 @@ module tb_ntt #(
     parameter int FIGURES = 0
 );
 
-  import "DPI-C" function void ntt_ref_put(input int index, input int value);
+  import "DPI-C" function void ntt_ref_put(
+    input int index,
+    input int value
+  );
   import "DPI-C" function int ntt_ref_get(input int index);
   import "DPI-C" function void ntt_ref_run(
     input int naive_form,
@@ -244,7 +247,7 @@ module tb_ntt #(
       rsp_data_pipe[i]  <= rsp_data_pipe[i-1];
     end
     rsp_valid_pipe[0] <= !rst && m_rd_req_valid && m_rd_req_ready;
-    rsp_data_pipe[0] <= spm[m_rd_req_row];
+    rsp_data_pipe[0]  <= spm[m_rd_req_row];
     if (!rst && m_wr_req_valid && m_wr_req_ready) begin
       check(m_wr_req_mask == '1 && m_wr_req_mode == `DBF_SPM_MODE_ROW, "write request form");
       spm[m_wr_req_row] <= m_wr_req_data;
@@ -365,8 +368,14 @@ module tb_ntt #(
         if (got[32*lane+:32] != j.expected[lane*rows+r]) bad++;
       end
     end
-    check(bad == 0, $sformatf("%s log N %0d q %0d slot %0d: %0d wrong words", j.inverse ? "INTT" : "NTT",
-                             j.log_n, mod_q[j.index], j.slot, bad));
+    check(bad == 0, $sformatf(
+          "%s log N %0d q %0d slot %0d: %0d wrong words",
+          j.inverse ? "INTT" : "NTT",
+          j.log_n,
+          mod_q[j.index],
+          j.slot,
+          bad
+          ));
     region_busy[j.src] = 0;
     region_busy[j.dst] = 0;
   endfunction
@@ -401,7 +410,9 @@ module tb_ntt #(
     j.chain_out = chain_out;
     j.data_in = new[n];
     for (int i = 0; i < n; i++) begin
-      case ($urandom_range(9))
+      case ($urandom_range(
+          9
+      ))
         0: j.data_in[i] = 0;
         1: j.data_in[i] = mod_q[index] - 1;
         default: j.data_in[i] = $urandom_range(mod_q[index] - 1);
@@ -475,7 +486,9 @@ module tb_ntt #(
     do begin
       log_n = $urandom_range(LOG_N_MAX, LOG_N_MIN);
       index = $urandom_range(3);
-    end while (!legal(index, log_n));
+    end while (!legal(
+        index, log_n
+    ));
     in_place = $urandom_range(1);
     j = make_job(log_n, $urandom_range(1), index, in_place, $urandom_range(4) == 0,
                  $urandom_range(4) == 0);
@@ -527,7 +540,7 @@ module tb_ntt #(
     // every size, both directions, every legal modulus, one at a time
     grant_percent = 60;
     chain_percent = 60;
-    done_percent = 70;
+    done_percent  = 70;
     for (int log_n = LOG_N_MIN; log_n <= LOG_N_MAX; log_n++) begin
       for (int inverse = 0; inverse < 2; inverse++) begin
         for (int index = 0; index < 4; index++) begin
@@ -552,7 +565,13 @@ module tb_ntt #(
       i.data_in = f.expected;
       run_job(i, 1'b1);
       wait_idle(200000);
-      check(i.expected == f.data_in, $sformatf("round trip returns the input (%0d %0d, %0d %0d)", i.expected[0], f.data_in[0], i.expected[1], f.data_in[1]));
+      check(i.expected == f.data_in, $sformatf(
+            "round trip returns the input (%0d %0d, %0d %0d)",
+            i.expected[0],
+            f.data_in[0],
+            i.expected[1],
+            f.data_in[1]
+            ));
     end
     $display("round trips done, %0d checks", checks);
 
@@ -589,8 +608,9 @@ module tb_ntt #(
       stream_cycles(1, 1'b0, cycles_one, beats);
       stream_cycles(32, 1'b0, cycles_uniform, beats);
       efficiency = 100.0 * beats / cycles_uniform;
-      $display("FIGURE NTT throughput, 32 limbs of 2^%0d over three moduli (%%): measured %0.1f, target 95",
-               LOG_N_MAX, efficiency);
+      $display(
+          "FIGURE NTT throughput, 32 limbs of 2^%0d over three moduli (%%): measured %0.1f, target 95",
+          LOG_N_MAX, efficiency);
       check(efficiency >= 95.0, "throughput target");
       stream_cycles(32, 1'b1, cycles_alt, beats_alt);
       loss = real'(cycles_alt - beats_alt - (cycles_one - (2 << LOG_L))) / 31.0;
