@@ -325,7 +325,7 @@ module dbf_ntt_tables #(
   end
 
   // exponent of each table entry, in powers of psi modulo 2^order
-  reg [63:0] exponent;
+  reg [31:0] exponent;
   integer order;
   integer layer;
   integer index;
@@ -347,7 +347,7 @@ module dbf_ntt_tables #(
     inverse = (config_index >= CLASSES);
     class_index = inverse ? config_index - CLASSES : config_index;
     log_n = LOG_N_MIN + class_index - 1;
-    exponent = 64'd0;
+    exponent = 32'd0;
     for (bit_index = 0; bit_index < LOG_L - 1; bit_index = bit_index + 1) begin
       reversed[bit_index] = index_reg[LOG_L-2-bit_index];
     end
@@ -355,34 +355,34 @@ module dbf_ntt_tables #(
     case (kind_reg)
       KIND_POS_FWD: begin
         if (index < (1 << layer)) begin
-          exponent = {{64 - LOG_L + 1{1'b0}}, reversed} << (order - LOG_L);
+          exponent = {{32 - LOG_L + 1{1'b0}}, reversed} << (order - LOG_L);
         end
       end
       KIND_POS_INV: begin
         if (index < (HALF >> layer)) begin
-          exponent = 64'd0 - ((64'd1 * index << layer) << (order - LOG_L));
+          exponent = 32'd0 - ((32'd1 * index << layer) << (order - LOG_L));
         end
       end
       default: begin
         if (class_index == 0) begin
           if (slot < REC_SLOTS) begin
-            exponent = inverse ? 64'd0 - (64'd1 << (order - LOG_L - 1 + layer))
-                               : 64'd1 << (order - 2 - layer);
+            exponent = inverse ? 32'd0 - (32'd1 << (order - LOG_L - 1 + layer))
+                               : 32'd1 << (order - 2 - layer);
           end
         end else if (order >= log_n + 1) begin
           shift = inverse ? layer + order - log_n - 1 : LOG_L - 1 - layer + order - log_n - 1;
           if (slot < REC_SLOTS) begin
-            exponent = (64'd2 * slot + 64'd1) << shift;
+            exponent = (32'd2 * slot + 32'd1) << shift;
           end else begin
-            exponent = (64'd2 * REC_SLOTS) << shift;
+            exponent = (32'd2 * REC_SLOTS) << shift;
           end
           if (inverse) begin
-            exponent = 64'd0 - exponent;
+            exponent = 32'd0 - exponent;
           end
         end
       end
     endcase
-    exponent = exponent & ((64'd1 << order) - 64'd1);
+    exponent = exponent & ((32'd1 << order) - 32'd1);
   end
 
   always @(posedge clk) begin

@@ -476,8 +476,10 @@ module tb_ntt #(
 
   int unsigned test_moduli[4] = '{786433, 1179649, 65537, 2013265921};
 
+  // returns once the unit has built its tables for the last modulus
   task automatic push_all();
     for (int i = 0; i < 4; i++) push_modulus(i, test_moduli[i]);
+    do @(posedge clk); while (!s_ntt_mod_ready);
   endtask
 
   task automatic random_job(output job j, output bit in_place);
