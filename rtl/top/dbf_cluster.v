@@ -3,9 +3,12 @@
 module dbf_cluster #(
     parameter LANES = `DBF_LANES_FULL,
     parameter BANK_DEPTH = `DBF_BANK_DEPTH_FULL,
+    // the array sizes wait for the array unit
+    /* verilator lint_off UNUSEDPARAM */
     parameter ARRAY_ROWS = `DBF_ARRAY_ROWS_FULL,
     parameter ARRAY_COLS = `DBF_ARRAY_COLS_FULL,
     parameter ROWREG_DEPTH = `DBF_ROWREG_DEPTH_FULL,
+    /* verilator lint_on UNUSEDPARAM */
     parameter NUM_MODULI = `DBF_NUM_MODULI_FULL,
     parameter WINDOW_DEPTH = `DBF_WINDOW_DEPTH_FULL
 ) (
@@ -144,6 +147,10 @@ module dbf_cluster #(
   localparam LOOKUPS = 4;
   localparam MOD_W = `DBF_MOD_INDEX_W;
 
+  // Buses are sized for every unit and client, and the slices of units
+  // absent from this build are left unread, so their declarations carry a
+  // lint waiver.
+
   // units built in this release
   localparam [NUM_UNITS-1:0] UNITS_PRESENT = (1 << `DBF_UNIT_CP) | (1 << `DBF_UNIT_MEM)
       | (1 << `DBF_UNIT_NTT) | (1 << `DBF_UNIT_EWU);
@@ -188,12 +195,17 @@ module dbf_cluster #(
   wire [                       NUM_UNITS-1:0] unit_lookahead;
   wire [                       NUM_UNITS-1:0] unit_busy;
   wire [                       NUM_UNITS-1:0] unit_clock_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [                       NUM_UNITS-1:0] unit_clock_enable;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                                        cluster_clock_enable;
   wire                                        sleep_enable;
   wire [                                 1:0] shim_clear;
   wire [                                 1:0] shim_idle;
   wire                                        xch_pending;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                                31:0] cfg_xch_timeout;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   dbf_pmr #(
       .LANES        (LANES),
@@ -268,7 +280,8 @@ module dbf_cluster #(
       .retained_rst        (retained_rst),
       .shim_clear          (shim_clear),
       .axi_idle            (shim_idle),
-      .xch_pending         (xch_pending)
+      .xch_pending         (xch_pending),
+      .cfg_xch_timeout     (cfg_xch_timeout)
   );
 
   // clock gates
@@ -298,14 +311,26 @@ module dbf_cluster #(
   );
 
   // issue and done buses, by unit number
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [              NUM_UNITS-1:0] issue_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [              NUM_UNITS-1:0] issue_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [ NUM_UNITS*`DBF_INSTR_W-1:0] issue_instr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [  NUM_UNITS*`DBF_SLOT_W-1:0] issue_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [              NUM_UNITS-1:0] issue_chain_in;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [              NUM_UNITS-1:0] issue_chain_out;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [              NUM_UNITS-1:0] done_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [              NUM_UNITS-1:0] done_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [  NUM_UNITS*`DBF_SLOT_W-1:0] done_slot;
   wire [NUM_UNITS*`DBF_STATUS_W-1:0] done_status;
 
@@ -419,16 +444,24 @@ module dbf_cluster #(
 
   // scratchpad client buses, by client rank
   wire [       CLIENTS-1:0] rd_req_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [       CLIENTS-1:0] rd_req_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [ CLIENTS*ROW_W-1:0] rd_req_row;
   wire [       CLIENTS-1:0] rd_req_mode;
   wire [ CLIENTS*LOG_L-1:0] rd_req_k;
   wire [ CLIENTS*LOG_L-1:0] rd_req_c;
   wire [       CLIENTS-1:0] rd_req_boost;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [       CLIENTS-1:0] rd_rsp_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [CLIENTS*DATA_W-1:0] rd_rsp_data;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [       CLIENTS-1:0] wr_req_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [       CLIENTS-1:0] wr_req_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [ CLIENTS*ROW_W-1:0] wr_req_row;
   wire [       CLIENTS-1:0] wr_req_mode;
   wire [ CLIENTS*LOG_L-1:0] wr_req_k;
@@ -436,7 +469,9 @@ module dbf_cluster #(
   wire [ CLIENTS*LANES-1:0] wr_req_mask;
   wire [CLIENTS*DATA_W-1:0] wr_req_data;
   wire [       CLIENTS-1:0] wake;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [         LANES-1:0] bank_asleep;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ranks without a unit in this build
   generate
@@ -508,10 +543,18 @@ module dbf_cluster #(
   wire [        `DBF_WORD_W-1:0] ntt_mod_root_inv;
   wire [                    4:0] ntt_mod_valuation;
   wire [      LOOKUPS*MOD_W-1:0] lookup_index;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [LOOKUPS*`DBF_WORD_W-1:0] lookup_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [LOOKUPS*`DBF_WORD_W-1:0] lookup_q_inv_neg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [LOOKUPS*`DBF_WORD_W-1:0] lookup_r2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [            LOOKUPS-1:0] lookup_loaded;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign lookup_index[LOOKUPS*MOD_W-1:MOD_W] = {(LOOKUPS - 1) * MOD_W{1'b0}};
 
@@ -848,17 +891,27 @@ module dbf_cluster #(
 
   // chain streams: producers NTT, EWU, KXU, P2U and consumers EWU, NTT, P2U
   wire [         3:0] prod_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [         3:0] prod_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [4*DATA_W-1:0] prod_data;
   wire [         3:0] prod_last;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [         2:0] cons_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [         2:0] cons_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [3*DATA_W-1:0] cons_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [         2:0] cons_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                route_overflow;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign prod_valid[3:2] = 2'b00;
-  assign prod_data[4*DATA_W-1:2*DATA_W] = {2 * DATA_W{1'b0}};
+  assign prod_data[4*DATA_W-1:2*DATA_W] = 0;
   assign prod_last[3:2] = 2'b00;
   assign cons_ready[2] = 1'b1;
 
@@ -987,7 +1040,9 @@ module dbf_cluster #(
   );
 
   // exchange forwarding, always on
+  /* verilator lint_off UNUSEDSIGNAL */
   wire xch_dropped;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   dbf_xch_fwd #(
       .LOCAL_PRESENT(0)
