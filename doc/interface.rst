@@ -510,7 +510,7 @@ Opcodes
      - array
      - SRC0
      - row register file
-     - fill the row register file (see the array section)
+     - fill the row register file (see the operations manual)
    * - 0x31
      - BCONV
      - array
@@ -594,8 +594,8 @@ Field use by opcode
      - LOGN, MOD first output modulus, SRC0 first of K input limbs, DST0 first of M output limbs, IMM[15:0] K, IMM[31:16] M, ADDR[31:0] Amax, ADDR[63:32] Bmax
      - K from 1 to 15, bound, buffer ranges, overlap, moduli loaded
    * - MATMUL
-     - LOGN, MOD, SRC0 first of K limbs, DST0 first of M limbs, IMM[15:0] K, IMM[31:16] M, ADDR[31:0] Amax, ADDR[63:32] Bmax
-     - K from 64 to 4,608, bound, buffer ranges, overlap, MOD loaded
+     - MOD, SRC0 first of K rows, DST0 first of M rows, IMM[15:0] K, IMM[31:16] M, ADDR[31:0] Amax, ADDR[63:32] Bmax
+     - K from 64 to 4,608, bound, row ranges, overlap, MOD loaded
    * - AUTO
      - LOGN, MOD, FORM, SRC0, DST0, IMM ``k``
      - ``k`` odd and below ``2N``, buffer range, overlap, MOD loaded
