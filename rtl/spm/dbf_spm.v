@@ -91,16 +91,17 @@ module dbf_spm #(
   assign s_wr_req_ready = wr_grant;
 
   // bank use and wake demand
-  reg [LANES-1:0] wr_claim;
-  reg [LANES-1:0] wr_wanted;
-  integer q;
+  reg     [LANES-1:0] wr_claim;
+  reg     [LANES-1:0] wr_wanted;
+  integer             claim_client;
 
   always @(*) begin
     wr_claim  = {LANES{1'b0}};
     wr_wanted = {LANES{1'b0}};
-    for (q = 0; q < CLIENTS; q = q + 1) begin
-      wr_claim  = wr_claim | ({LANES{wr_grant[q]}} & wr_banks[q*LANES+:LANES]);
-      wr_wanted = wr_wanted | ({LANES{s_wr_req_valid[q]}} & wr_banks[q*LANES+:LANES]);
+    for (claim_client = 0; claim_client < CLIENTS; claim_client = claim_client + 1) begin
+      wr_claim = wr_claim | ({LANES{wr_grant[claim_client]}} & wr_banks[claim_client*LANES+:LANES]);
+      wr_wanted = wr_wanted |
+          ({LANES{s_wr_req_valid[claim_client]}} & wr_banks[claim_client*LANES+:LANES]);
     end
   end
 
@@ -126,17 +127,18 @@ module dbf_spm #(
   reg [ROW_W-1:0] rd_row;
   reg [LOG_L-1:0] rd_k;
   reg [LOG_L-1:0] rd_c;
+  integer rd_client;
 
   always @(*) begin
     rd_row = {ROW_W{1'b0}};
     rd_k   = {LOG_L{1'b0}};
     rd_c   = {LOG_L{1'b0}};
-    for (q = 0; q < CLIENTS; q = q + 1) begin
-      if (rd_grant[q]) begin
-        rd_row = rd_row | s_rd_req_row[q*ROW_W+:ROW_W];
-        if (s_rd_req_mode[q] == `DBF_SPM_MODE_AFFINE) begin
-          rd_k = rd_k | s_rd_req_k[q*LOG_L+:LOG_L];
-          rd_c = rd_c | s_rd_req_c[q*LOG_L+:LOG_L];
+    for (rd_client = 0; rd_client < CLIENTS; rd_client = rd_client + 1) begin
+      if (rd_grant[rd_client]) begin
+        rd_row = rd_row | s_rd_req_row[rd_client*ROW_W+:ROW_W];
+        if (s_rd_req_mode[rd_client] == `DBF_SPM_MODE_AFFINE) begin
+          rd_k = rd_k | s_rd_req_k[rd_client*LOG_L+:LOG_L];
+          rd_c = rd_c | s_rd_req_c[rd_client*LOG_L+:LOG_L];
         end
       end
     end
@@ -184,18 +186,28 @@ module dbf_spm #(
 
   // row mode is the affine map with k = 1 and c = 0, and bit 0 of k is taken as 1
   always @(posedge clk) begin
-    rd_row_1_reg <= rd_row;
-    rd_k_1_reg   <= rd_k | K_ONE;
-    rd_c_1_reg   <= rd_c;
-    rd_row_2_reg <= rd_row_1_reg;
-    rd_k_2_reg   <= rd_k_1_reg;
-    rd_c_2_reg   <= rd_c_1_reg;
-    rd_k_3_reg   <= rd_k_2_reg;
-    rd_c_3_reg   <= rd_c_2_reg;
-    rd_k_4_reg   <= rd_k_3_reg;
-    rd_c_4_reg   <= rd_c_3_reg;
-    rd_k_5_reg   <= rd_k_4_reg;
-    rd_c_5_reg   <= rd_c_4_reg;
+    if (|rd_grant) begin
+      rd_row_1_reg <= rd_row;
+      rd_k_1_reg   <= rd_k | K_ONE;
+      rd_c_1_reg   <= rd_c;
+    end
+    if (|rd_client_1_reg) begin
+      rd_row_2_reg <= rd_row_1_reg;
+      rd_k_2_reg   <= rd_k_1_reg;
+      rd_c_2_reg   <= rd_c_1_reg;
+    end
+    if (|rd_client_2_reg) begin
+      rd_k_3_reg <= rd_k_2_reg;
+      rd_c_3_reg <= rd_c_2_reg;
+    end
+    if (|rd_client_3_reg) begin
+      rd_k_4_reg <= rd_k_3_reg;
+      rd_c_4_reg <= rd_c_3_reg;
+    end
+    if (|rd_client_4_reg) begin
+      rd_k_5_reg <= rd_k_4_reg;
+      rd_c_5_reg <= rd_c_4_reg;
+    end
   end
 
   // write winners merged per lane
@@ -205,7 +217,8 @@ module dbf_spm #(
   reg     [      LOG_L-1:0] wr_k;
   reg     [      LOG_L-1:0] wr_c;
   reg                       wr_affine;
-  integer                   lane;
+  integer                   wr_client;
+  integer                   wr_lane;
 
   always @(*) begin
     wr_data   = {DATA_W{1'b0}};
@@ -214,20 +227,20 @@ module dbf_spm #(
     wr_k      = {LOG_L{1'b0}};
     wr_c      = {LOG_L{1'b0}};
     wr_affine = 1'b0;
-    for (q = 0; q < CLIENTS; q = q + 1) begin
-      if (wr_grant[q]) begin
-        wr_mask = wr_mask | s_wr_req_mask[q*LANES+:LANES];
-        for (lane = 0; lane < LANES; lane = lane + 1) begin
-          if (wr_banks[q*LANES+lane]) begin
-            wr_data[lane*WORD_W+:WORD_W] = wr_data[lane*WORD_W+:WORD_W] |
-                s_wr_req_data[q*DATA_W+lane*WORD_W+:WORD_W];
-            wr_row[lane*ROW_W+:ROW_W] = wr_row[lane*ROW_W+:ROW_W] | s_wr_req_row[q*ROW_W+:ROW_W];
+    for (wr_client = 0; wr_client < CLIENTS; wr_client = wr_client + 1) begin
+      if (wr_grant[wr_client]) begin
+        wr_mask = wr_mask | s_wr_req_mask[wr_client*LANES+:LANES];
+        for (wr_lane = 0; wr_lane < LANES; wr_lane = wr_lane + 1) begin
+          if (wr_banks[wr_client*LANES+wr_lane]) begin
+            wr_data[wr_lane*WORD_W+:WORD_W] = wr_data[wr_lane*WORD_W+:WORD_W] |
+                s_wr_req_data[wr_client*DATA_W+wr_lane*WORD_W+:WORD_W];
+            wr_row[wr_lane*ROW_W+:ROW_W] = wr_row[wr_lane*ROW_W+:ROW_W] | s_wr_req_row[wr_client*ROW_W+:ROW_W];
           end
         end
-        if (s_wr_req_mode[q] == `DBF_SPM_MODE_AFFINE) begin
+        if (s_wr_req_mode[wr_client] == `DBF_SPM_MODE_AFFINE) begin
           wr_affine = 1'b1;
-          wr_k      = wr_k | s_wr_req_k[q*LOG_L+:LOG_L];
-          wr_c      = wr_c | s_wr_req_c[q*LOG_L+:LOG_L];
+          wr_k      = wr_k | s_wr_req_k[wr_client*LOG_L+:LOG_L];
+          wr_c      = wr_c | s_wr_req_c[wr_client*LOG_L+:LOG_L];
         end
       end
     end
@@ -375,16 +388,22 @@ module dbf_spm #(
     end
   end
 
-  always @(posedge clk) begin
-    if (rd_bank_en) begin
-      forward_data_reg <= wr_data_3_reg;
+  generate
+    for (b = 0; b < LANES; b = b + 1) begin : g_forward
+      always @(posedge clk) begin
+        if (forward_hit[b]) begin
+          forward_data_reg[b*WORD_W+:WORD_W] <= wr_data_3_reg[b*WORD_W+:WORD_W];
+        end
+      end
     end
-  end
+  endgenerate
+
+  integer fwd_lane;
 
   always @(*) begin
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      bank_data[lane*WORD_W+:WORD_W] = forward_hit_reg[lane] ?
-          forward_data_reg[lane*WORD_W+:WORD_W] : ram_rd_data[lane*WORD_W+:WORD_W];
+    for (fwd_lane = 0; fwd_lane < LANES; fwd_lane = fwd_lane + 1) begin
+      bank_data[fwd_lane*WORD_W+:WORD_W] = forward_hit_reg[fwd_lane] ?
+          forward_data_reg[fwd_lane*WORD_W+:WORD_W] : ram_rd_data[fwd_lane*WORD_W+:WORD_W];
     end
   end
 

@@ -307,9 +307,19 @@ module tb_spm;
   req_t next_req;
   bit rd_busy;
   bit wr_busy;
+  bit rst_seen = 1'b0;
 
   always @(posedge clk) begin
-    if (!rst) begin
+    if (rst) begin
+      check(rd_ready == '0 && wr_ready == '0, "grant in reset");
+      if (rst_seen) check(rsp_valid == '0, "read response in reset");
+      rst_seen = 1'b1;
+      for (int c = 0; c < CLIENTS; c++) begin
+        rd_age[c] = 0;
+        wr_age[c] = 0;
+      end
+    end else begin
+      rst_seen = 1'b0;
       // reads granted in this cycle see the memory before this cycle's writes
       for (int c = 0; c < CLIENTS; c++) begin
         if (rd_ready[c] && !rd_valid[c]) fail($sformatf("read grant to idle client %0d", c));
@@ -415,6 +425,8 @@ module tb_spm;
   event compare_now;
   int   compare_words = 0;
 
+  event resync_now;
+
   for (genvar b = 0; b < LANES; b++) begin : g_backdoor
     logic [WORD_W-1:0] value;
 
@@ -424,7 +436,14 @@ module tb_spm;
         dut.g_bank[b].u_bank.mem[r] = value;
         model[b][r] = value;
       end
-      @(compare_now);
+    end
+
+    // contents are undefined after a reset, so the model takes them over
+    always @(resync_now) begin
+      for (int r = 0; r < BANK_DEPTH; r++) model[b][r] = dut.g_bank[b].u_bank.mem[r];
+    end
+
+    always @(compare_now) begin
       for (int r = 0; r < BANK_DEPTH; r++) begin
         compare_words++;
         if (dut.g_bank[b].u_bank.mem[r] !== model[b][r])
@@ -471,24 +490,25 @@ module tb_spm;
     return -1;
   endfunction
 
-  // exhaustive affine maps
-  task automatic test_affine_maps(int c_step);
+  // every odd k and every c, with whole and masked rows
+  task automatic test_affine_maps();
     int maps = 0;
-    int t0 = cycle + 2;
+    int t0;
+    int unsigned row;
     for (int k = 1; k < LANES; k += 2) begin
-      for (int c = 0; c < LANES; c += c_step) begin
-        int unsigned row = (maps * 3) % BANK_DEPTH;
+      t0 = cycle + 2;
+      for (int c = 0; c < LANES; c++) begin
+        row = (maps * 2) % BANK_DEPTH;
         wr_queue[`DBF_CLIENT_AUT].push_back(make_write(row, 1'b1, k, c, '1, t0));
         rd_queue[`DBF_CLIENT_AUT].push_back(make_read(row, 1'b1, k, c, 1'b0, t0));
         rd_queue[`DBF_CLIENT_AUT].push_back(make_read(row, 1'b0, 1, 0, 1'b0, t0));
-        wr_queue[`DBF_CLIENT_AUT].push_back(make_write(
-                                            (row + 1) % BANK_DEPTH, 1'b1, k, c, rand_mask(), t0));
-        rd_queue[`DBF_CLIENT_AUT].push_back(make_read((row + 1) % BANK_DEPTH, 1'b0, 1, 0, 1'b0, t0
-                                            ));
+        row = (row + 1) % BANK_DEPTH;
+        wr_queue[`DBF_CLIENT_AUT].push_back(make_write(row, 1'b1, k, c, rand_mask(), t0));
+        rd_queue[`DBF_CLIENT_AUT].push_back(make_read(row, 1'b0, 1, 0, 1'b0, t0));
         maps++;
       end
+      drain();
     end
-    drain();
     $display("affine maps: %0d", maps);
   endtask
 
@@ -656,6 +676,57 @@ module tb_spm;
     check(bank_asleep == '0, "banks asleep with sleep disabled");
   endtask
 
+  // reset under traffic, with requests held through it
+  task automatic test_reset(int traffic_cycles);
+    int   released;
+    req_t r;
+    req_t w;
+    rd_rate   = 70;
+    wr_rate   = 70;
+    random_on = 1'b1;
+    wait_cycles(traffic_cycles);
+    random_on = 1'b0;
+    wake = '0;
+    rst = 1'b1;
+    for (int c = 0; c < CLIENTS; c++) begin
+      rd_queue[c].delete();
+      wr_queue[c].delete();
+      rsp_expect[c].delete();
+    end
+    wait_cycles(LATENCY + 2);
+    check(bank_asleep == '0, "bank asleep in reset");
+    ->resync_now;
+    wait_cycles(1);
+
+    // requests presented with the release are granted at once
+    released = cycle;
+    r = make_read(3, 1'b1, 5, 9, 1'b0, released);
+    w = make_write(3, 1'b0, 1, 0, '1, released);
+    for (int c = 0; c < CLIENTS; c++) begin
+      rd_valid[c] = 1'b0;
+      wr_valid[c] = 1'b0;
+    end
+    rd_current[`DBF_CLIENT_MEM] = r;
+    rd_valid[`DBF_CLIENT_MEM] = 1'b1;
+    rd_row[`DBF_CLIENT_MEM*ROW_W+:ROW_W] = ROW_W'(r.row);
+    rd_mode[`DBF_CLIENT_MEM] = r.mode;
+    rd_k[`DBF_CLIENT_MEM*LOG_L+:LOG_L] = LOG_L'(r.k);
+    rd_c[`DBF_CLIENT_MEM*LOG_L+:LOG_L] = LOG_L'(r.c);
+    rd_boost[`DBF_CLIENT_MEM] = 1'b0;
+    wr_current[`DBF_CLIENT_EWU] = w;
+    wr_valid[`DBF_CLIENT_EWU] = 1'b1;
+    wr_row[`DBF_CLIENT_EWU*ROW_W+:ROW_W] = ROW_W'(w.row);
+    wr_mode[`DBF_CLIENT_EWU] = w.mode;
+    wr_k[`DBF_CLIENT_EWU*LOG_L+:LOG_L] = LOG_L'(w.k);
+    wr_c[`DBF_CLIENT_EWU*LOG_L+:LOG_L] = LOG_L'(w.c);
+    wr_mask[`DBF_CLIENT_EWU*LANES+:LANES] = w.mask;
+    wr_data[`DBF_CLIENT_EWU*DATA_W+:DATA_W] = w.data;
+    rst = 1'b0;
+    drain();
+    check(grant_cycle(rd_log[`DBF_CLIENT_MEM], r.tag) == released, "read after reset delayed");
+    check(grant_cycle(wr_log[`DBF_CLIENT_EWU], w.tag) == released, "write after reset delayed");
+  endtask
+
   task automatic run_random(int cycles, bit with_sleep);
     int stop = cycle + cycles;
     random_on = 1'b1;
@@ -678,8 +749,7 @@ module tb_spm;
     rst = 1'b0;
     wait_cycles(3);
 
-    if (LANES <= 16) test_affine_maps(1);
-    else test_affine_maps(LANES / 4 - 1);
+    test_affine_maps();
     test_visibility();
     test_priority();
     test_aging();
@@ -704,6 +774,12 @@ module tb_spm;
     wr_rate   = 1;
     wake_rate = 2;
     run_random(RANDOM_CYCLES / 2, 1'b1);
+
+    test_reset(RANDOM_CYCLES / 20);
+    rd_rate   = 60;
+    wr_rate   = 50;
+    wake_rate = 0;
+    run_random(RANDOM_CYCLES / 4, 1'b0);
 
     ->compare_now;
     wait_cycles(2);

@@ -1,0 +1,335 @@
+Scratchpad
+==========
+
+The scratchpad ``dbf_spm`` holds ``L`` lane-interleaved banks of ``D`` 32-bit
+words. Bank ``b`` holds lane ``b`` of every row, so row ``r`` is the word at
+address ``r`` of each bank. Every bank is one ``dbf_ram_1r1w`` instance named
+``g_bank[b].u_bank``, with one read port and one write port. Eight clients
+share the banks through a read arbiter, a write arbiter and two butterfly
+networks, one for each direction, and idle banks are put into light sleep.
+The file list is ``rtl/spm/spm.f``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Full size
+     - Reduced size
+     - Meaning
+   * - ``LANES``
+     - 256
+     - 16
+     - lanes and banks ``L``
+   * - ``BANK_DEPTH``
+     - 32,768
+     - 256
+     - words per bank ``D``
+   * - ``LOG_L``, ``ROW_W``
+     - 8, 15
+     - 4, 8
+     - ``log2 L`` and ``log2 D``, derived
+   * - ``CLIENTS``
+     - 8
+     - 8
+     - ``DBF_SPM_CLIENTS``
+
+Ports
+-----
+
+Client ports are flattened, with client ``c`` at bit offset ``c`` times the
+field width. The client number is its rank (``DBF_CLIENT_*``), and rank 0 has
+the highest priority.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``, ``rst``
+     - in
+     - 1 each
+     - clock and synchronous reset
+   * - ``sleep_enable``
+     - in
+     - 1
+     - CTRL.SLEEP_ENABLE
+   * - ``s_rd_req_valid``, ``s_rd_req_ready``
+     - in, out
+     - 8 each
+     - read request and its grant in the same cycle
+   * - ``s_rd_req_row``
+     - in
+     - 8 ``ROW_W``
+     - row address
+   * - ``s_rd_req_mode``
+     - in
+     - 8
+     - 0 row, 1 affine
+   * - ``s_rd_req_k``, ``s_rd_req_c``
+     - in
+     - 8 ``LOG_L`` each
+     - affine map, output lane ``b`` returns bank ``(k b + c) mod L``
+   * - ``s_rd_req_boost``
+     - in
+     - 8
+     - rank this read ahead of every unboosted read
+   * - ``m_rd_rsp_valid``
+     - out
+     - 8
+     - read data valid, ``DBF_SPM_RD_LATENCY`` (6) cycles after the grant
+   * - ``m_rd_rsp_data``
+     - out
+     - 8 x 32 ``L``
+     - read data, lane ``b`` at bits ``32 b + 31 : 32 b`` of the client's field
+   * - ``s_wr_req_valid``, ``s_wr_req_ready``
+     - in, out
+     - 8 each
+     - write request and its grant in the same cycle
+   * - ``s_wr_req_row``, ``s_wr_req_mode``, ``s_wr_req_k``, ``s_wr_req_c``
+     - in
+     - as for reads
+     - data lane ``b`` is written to bank ``(k b + c) mod L``
+   * - ``s_wr_req_mask``
+     - in
+     - 8 ``L``
+     - lane write enables, indexed by data lane
+   * - ``s_wr_req_data``
+     - in
+     - 8 x 32 ``L``
+     - write data
+   * - ``s_wake``
+     - in
+     - 8
+     - pulse, wakes every sleeping bank
+   * - ``bank_asleep``
+     - out
+     - ``L``
+     - bank ``b`` is in light sleep (its RAM ``sleep`` pin)
+
+A client holds a request, with every field unchanged, from the cycle it raises
+``valid`` until the cycle the scratchpad raises ``ready``. ``ready`` depends
+combinationally on ``valid`` and the request fields, so a client must not
+derive ``valid`` from ``ready`` in the same cycle. Read responses cannot be
+stalled. All eight response fields carry the same data, and only the
+``m_rd_rsp_valid`` bit of the client that owns the read is raised.
+
+Access modes
+------------
+
+A row access (mode 0) reads or writes lane ``b`` in bank ``b``. An affine
+access (mode 1) applies the lane map ``f(b) = (k b + c) mod L``. A read
+returns bank ``f(b)`` on output lane ``b``, and a write places data lane
+``b`` in bank ``f(b)`` when mask bit ``b`` is set. Both use one row address
+for every bank. The map must have odd ``k``. Bit 0 of ``k`` is not used and
+is taken as 1, so an even ``k`` behaves as ``k + 1``. A row access is the
+affine map with ``k = 1`` and ``c = 0``, and is routed that way.
+
+Arbitration
+-----------
+
+Reads and writes are arbitrated separately, and each arbiter decides within
+the cycle in which the requests are presented. A request is eligible when
+every bank it claims is awake. A read claims every bank, so at most one read
+is granted per cycle. A row write claims the banks of its mask bits. An
+affine write claims every bank whatever its mask, because it needs the one
+write network, so it is granted only in a cycle with no other write.
+
+Each client has a read age and a write age, which count the cycles its
+request has waited and return to 0 on the grant. A request becomes aged after
+``DBF_SPM_AGE_LIMIT`` (64) cycles of waiting. The read arbiter grants the
+eligible read that comes first in this order:
+
+1. aged and boosted reads, by rank;
+2. aged reads, by rank;
+3. boosted reads, by rank;
+4. the rest, by rank.
+
+The write arbiter visits the eligible aged writes by rank and then the other
+eligible writes by rank, and grants each write whose banks no write granted
+before it in the same cycle has claimed. A granted request is served on all
+its lanes in the same cycle.
+
+A request that has waited 64 cycles is therefore granted in the next cycle in
+which its banks are awake, unless other aged requests rank ahead of it. When
+several requests age together each cycle grants at least one of them, so no
+request waits more than ``64 + 8 + DBF_WAKE_CYCLES`` cycles. A single
+low-rank request under constant traffic from higher ranks is granted after
+exactly 64 cycles of waiting.
+
+Pipelines
+---------
+
+Cycle ``G`` is the cycle of the grant. The arbiter's decision and the request
+fields are registered at the end of ``G``, and the networks take their switch
+settings from ``k`` and ``c`` in the cycle in which they use them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Read
+     - Write
+   * - ``G``
+     - arbitration
+     - arbitration, lanes of the granted writes merged
+   * - ``G + 1``
+     - row and map registered
+     - network stages ``LOG_L - 1`` down to ``LOG_L / 2``
+   * - ``G + 2``
+     - bank read enable
+     - network stages ``LOG_L / 2 - 1`` down to 0
+   * - ``G + 3``
+     - RAM output, forwarding, registered
+     - bank write enable
+   * - ``G + 4``
+     - network stages 0 to ``LOG_L / 2 - 1``
+     -
+   * - ``G + 5``
+     - network stages ``LOG_L / 2`` to ``LOG_L - 1``
+     -
+   * - ``G + 6``
+     - ``m_rd_rsp_valid`` and data
+     -
+
+Row writes are merged into one lane vector before the write network, which
+then runs as the identity map, so the write network serves every write of the
+cycle. A write reaches its bank one cycle after a read of the same grant
+cycle, and a read granted in the cycle after the write meets it at the bank in
+the same cycle. The RAM returns the old word in that case, so the written word
+is forwarded into the read's RAM output register. The outcome is:
+
+* a read granted in the same cycle as a write returns the old word;
+* a read granted in any later cycle returns the new word;
+* writes to one word take effect in grant order, and writes granted in one
+  cycle never share a bank.
+
+Butterfly network
+-----------------
+
+Each network has ``LOG_L`` stages. Stage ``s`` pairs the lanes ``p`` and
+``p + 2^s`` for every ``p`` with bit ``s`` clear, and exchanges their words
+when
+
+``swap_s(p) = bit s of (k (p mod 2^s) + c)``.
+
+The setting depends only on ``k``, ``c`` and ``p mod 2^s``, so stage ``s`` has
+``2^s`` distinct settings, each the top bit of a small sum, and no routing
+algorithm is needed. The write network applies the stages from ``s = LOG_L -
+1`` down to 0, and the read network applies the same settings from ``s = 0``
+up to ``LOG_L - 1``.
+
+Conflict freedom of the affine maps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Let ``L = 2^n`` and ``f(x) = (k x + c) mod L`` with odd ``k``. The claim is
+that the write network moves data lane ``x`` to position ``f(x)`` for every
+``x``, and that no switch is ever asked to send both of its words to the same
+output.
+
+Before the stage for bit ``s`` (taken in the order ``n - 1`` down to 0), the
+word of data lane ``x`` sits at the position whose bits above ``s`` are those
+of ``f(x)`` and whose bits ``s`` and below are those of ``x``. This holds
+before the first stage, where nothing has moved. Take a switch of stage
+``s`` with lower position ``p``. Its lower word comes from a lane ``x`` with
+``x mod 2^(s+1) = p mod 2^(s+1)``, and bit ``s`` of ``x`` is clear. Because
+``(k x + c) mod 2^(s+1)`` depends only on ``x mod 2^(s+1)``, bit ``s`` of
+``f(x)`` equals bit ``s`` of ``k (p mod 2^s) + c``, which is ``swap_s(p)``.
+The switch therefore puts the word at the position whose bit ``s`` is that of
+``f(x)``. The upper word comes from a lane ``x'`` with ``x' = x + 2^s`` modulo
+``2^(s+1)``, so ``f(x') = f(x) + k 2^s`` modulo ``2^(s+1)``. As ``k`` is odd,
+``k 2^s`` is ``2^s`` modulo ``2^(s+1)``, and bit ``s`` of ``f(x')`` is the
+complement of bit ``s`` of ``f(x)``. The two words want different outputs, and
+the one setting sends each where it must go. The invariant then holds for the
+next stage, and after the stage for bit 0 every word sits at ``f(x)``.
+
+Every stage exchanges pairs, so it is its own inverse, and running the same
+stages in the opposite order realizes ``f^-1``. The read network thus moves
+the word of bank ``f(b)`` to output lane ``b``.
+
+Within one request each bank is touched at most once, because ``k`` is a unit
+modulo ``2^n`` and ``f`` is a bijection of the lanes. Between requests, the
+arbiter grants only requests with disjoint bank sets in each direction, and
+each bank has its own read port and write port. The other access patterns of
+the cluster reduce to these two modes, as the interface specification shows
+for the NTT passes and the automorphisms.
+
+Light sleep
+-----------
+
+Each bank has an idle counter and a sleep state. A bank is claimed in a cycle
+when a granted request claims it. With ``sleep_enable`` set, a bank enters
+light sleep after ``DBF_SLEEP_IDLE_CYCLES`` (1,024) consecutive cycles in
+which it is not claimed, no wake pulse arrives and ``sleep_enable`` is high.
+A bank last claimed in cycle ``t`` shows ``bank_asleep`` from cycle
+``t + 1025``, and a cycle with ``sleep_enable`` low counts as a claim.
+
+A sleeping bank starts to wake in a cycle in which a client raises
+``s_wake``, a pending request claims it, or ``sleep_enable`` is low. A wake
+started in cycle ``t`` clears ``bank_asleep`` in cycle ``t + 1``, and the bank
+may be granted from cycle ``t + DBF_WAKE_CYCLES`` (``t + 4``). A request that
+meets a sleeping bank is therefore granted 4 cycles after it is first
+presented, and a wake pulse sent 4 or more cycles ahead hides the wake time.
+A wake pulse to awake banks restarts their idle count. Sleep changes timing
+only. The RAM keeps its contents, and no RAM port is enabled while its bank
+sleeps.
+
+Reset
+-----
+
+``rst`` clears the arbiters' ages, the pipeline valid and write-enable bits,
+the forwarding flags and every bank's sleep state, so every bank is awake
+after reset. No request is granted while ``rst`` is high, and a request
+presented in the first cycle after it can be granted in that cycle. Reads in
+flight are dropped without a response. A write granted in either of the two
+cycles before the first cycle with ``rst`` high is dropped, and the contents
+count as undefined after a reset, as the interface specification states. The datapath registers
+are not reset.
+
+Verification
+------------
+
+The unit testbench keeps its own memory model, which applies each granted
+write and computes each granted read directly from the lane map, taking reads
+before the writes of the same cycle. Every response is compared with it at
+exactly 6 cycles after its grant, and at the end every word of every bank is
+compared through the RAM model's ``mem`` array. In random traffic the
+testbench also recomputes each cycle's grants from the arbitration rules above
+and compares them with ``ready``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Content
+   * - ``spm``
+     - reduced size
+     - every odd ``k`` and every ``c`` for affine reads and writes with whole and random masks;
+       a write followed by a read of the same row 0 to 3 cycles later, in both modes;
+       grant order by rank, disjoint masks granted together, an affine write alone, boosted reads first;
+       a rank-7 request under constant rank-0 traffic, for reads and writes;
+       sleep after 1,024 idle cycles, requests meeting sleeping banks, a masked write that wakes only its banks,
+       a wake pulse, sleep disabled;
+       20,000 cycles of random traffic from all eight clients with the grant check,
+       5,000 cycles of saturating traffic with the grant check,
+       10,000 cycles of light traffic with sleep and wake pulses;
+       a reset under random traffic with requests held through it, and a read and a write presented in
+       the first cycle after it, followed by 5,000 random cycles
+   * - ``spm_full``
+     - full size
+     - the same sequence with 4,000, 1,000, 2,000 and 1,000 random cycles
+
+The checker ``dbf_spm_sva`` is bound into every ``dbf_spm`` and asserts:
+
+* a grant only to a valid request, at most one read grant per cycle, and no
+  grant in reset;
+* no two writes granted in one cycle claim the same bank, and no grant claims
+  a bank that is asleep or waking;
+* a read response exactly 6 cycles after each read grant and at no other time;
+* a request stays valid with unchanged fields until its grant, and an affine
+  request has odd ``k``;
+* no request waits more than ``64 + 8 + DBF_WAKE_CYCLES`` cycles;
+* no RAM port is enabled on a sleeping bank, and no bank sleeps while
+  ``sleep_enable`` is low.
