@@ -186,7 +186,7 @@ module tb_ntt #(
     return 0;
   endfunction
 
-  task automatic push_modulus(input int index, input int unsigned q);
+  task automatic push_modulus(input int index, input int unsigned q, input bit now = 1'b0);
     int v = valuation(q);
     int w = (v > 2 * LOG_L + 1) ? 2 * LOG_L + 1 : v;
     int unsigned psi = find_root(q, w);
@@ -195,7 +195,7 @@ module tb_ntt #(
     mod_q[index] = q;
     mod_psi[index] = psi;
     mod_order[index] = w;
-    @(negedge clk);
+    if (!now) @(negedge clk);
     s_ntt_mod_valid = 1'b1;
     s_ntt_mod_index = index[`DBF_MOD_INDEX_W-1:0];
     s_ntt_mod_q = q;
@@ -592,7 +592,7 @@ module tb_ntt #(
     end
     repeat (40) @(posedge clk);
     reset_unit();
-    push_modulus(0, test_moduli[0]);
+    push_modulus(0, test_moduli[0], 1'b1);
     run_job(make_job(LOG_N_MAX, 1'b0, 0, 1'b0, 1'b0, 1'b0), 1'b0);
     run_job(make_job(LOG_N_MIN, 1'b1, 0, 1'b0, 1'b1, 1'b1), 1'b0);
     wait_idle(200000);

@@ -1,0 +1,297 @@
+NTT unit
+========
+
+The NTT unit ``dbf_ntt`` runs forward (NTT) and inverse (INTT) negacyclic
+transforms of one limb at a time through one pipeline of ``log2 L`` layers of
+``L/2`` radix-2 butterflies. A limb of ``N = R L`` words takes two passes of
+``R`` beats, one beat per cycle, and each beat carries one row of ``L`` words.
+The unit holds its own transpose frames, builds its own twiddle factor tables
+when a modulus is pushed to it, and computes every twiddle on the fly. The file
+list is ``rtl/ntt/ntt.f``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Full size
+     - Reduced size
+     - Meaning
+   * - ``LANES``
+     - 256
+     - 16
+     - lanes ``L``, butterfly layers ``log2 L``
+   * - ``BANK_DEPTH``
+     - 32,768
+     - 256
+     - scratchpad rows, sets the row address width
+   * - ``NUM_MODULI``
+     - 64
+     - 64
+     - modulus table entries
+
+The unit has an issue port and a done port, a scratchpad client of rank
+``DBF_CLIENT_NTT``, a chain input and output and the modulus push, all as
+given in the microarchitecture document. It reads the scratchpad only in row
+mode, never boosts its reads and writes whole rows with every mask bit set.
+
+Arithmetic
+----------
+
+With ``n = l R + r`` (row ``r``, lane ``l``) and ``E = j + L t`` (``j < L``,
+``t < R``), the exponent ``(2E + 1) n`` of ``psi_N`` splits so that
+
+``A[j + L t] = sum over r of omega^(t r) psi_N^((2j + 1) r) B[r][j]``, with
+``B[r][j] = sum over l of psi_L^((2j + 1) l) a[l R + r]``,
+
+where ``psi_L = psi_N^R`` and ``omega = psi_N^(2L)``. Pass one computes the
+``L``-point negacyclic transform ``B`` of each row. Pass two computes, for
+each ``j``, an ``R``-point transform whose twist ``psi_N^((2j + 1) r)`` is
+merged into the butterfly twiddles. The inverse runs the two steps in reverse
+order, and every active inverse layer halves its sums and, through its twiddle
+table, its differences, so the result carries exactly ``N^-1``.
+
+All four passes use the same layer order, with butterfly ``u`` of layer ``h``
+joining lanes that differ in bit ``log2 L - 1 - h``. Forward layers are
+Cooley-Tukey (``a + w b``, ``a - w b``) and inverse layers Gentleman-Sande
+(``(a + b)/2``, ``(a - b) w/2``). An ``R``-point pass uses ``log2 R`` layers and
+passes the others through (the multiplier is given the Montgomery one):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass
+     - Reads
+     - Active layers
+     - Lane groups
+     - Writes
+   * - forward one (row ``n2``)
+     - scratchpad row ``n2``, lane ``l`` as is
+     - all
+     - one group of ``L``
+     - frame row ``n2``, output ``j`` (butterfly lane ``brv(j)``) in bank ``(j + n2) mod L``
+   * - forward two (beat ``g``)
+     - bank ``b`` at frame row ``(b - g) mod R``, rotated by ``g``
+     - last ``log2 R``
+     - ``L/R`` groups of ``R`` adjacent lanes, group ``m`` at position ``brv(m)``
+     - scratchpad row ``g``, lane ``x`` from butterfly lane ``brv(x)``
+   * - inverse one (beat ``g``)
+     - scratchpad row ``g``, lane as is
+     - first ``log2 R``
+     - ``L/R`` groups of lanes equal modulo ``L/R``
+     - bank ``b`` at frame row ``(b - g) mod R``
+   * - inverse two (row ``n2``)
+     - frame row ``n2``, rotated by ``n2``
+     - all
+     - one group of ``L``
+     - scratchpad row ``n2``, lane ``x`` from butterfly lane ``brv(x)``
+
+Here ``brv`` reverses ``log2 L`` bits. In inverse pass one, word ``x = m R + n2``
+of the frame row comes from butterfly lane ``brv_r(n2) L/R + m``
+(``r = log2 R``), and forward pass two places ``brv(m)`` for the group number
+in the top ``log2 L - r`` bits of its input lanes. The lane orders of all four
+passes are fixed wiring, a four-way size multiplexer or a rotator.
+
+Pipeline
+--------
+
+Each beat enters the pipe with a tag that holds its instruction's queue
+entry, pass, direction, size, beat index, active-layer mask, table addresses,
+frame base, destination row and the modulus constants ``q``,
+``-q^-1 mod 2^32`` and ``2^32 mod q``. The tag moves down with the data, so
+every stage takes its modulus, direction and size from its own beat and
+neither a change of size, direction nor modulus drains the pipe.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0 to 7
+     - tag only: factor table reads and beat factors for layer 0
+   * - 8
+     - row data joins from the join queue (scratchpad or chain) or the frame banks
+   * - 9
+     - input lane order registered
+   * - ``9 + 10 h`` to ``18 + 10 h``
+     - layer ``h``: add and subtract (1), Montgomery multiply (8), add and subtract (1)
+   * - ``9 + 10 log2 L``
+     - output lane order and frame rotation registered
+   * - ``10 + 10 log2 L``
+     - frame write (pass one) or push into the result queue (pass two)
+
+A beat reaches its frame write or result queue 90 cycles after it enters at
+full size and 50 at reduced size. All stages advance together. The pipe stops
+only while the four-entry result queue has fewer than two free entries or,
+as a safeguard that the bound checker shows is never used, while pass-one row
+data is missing at stage 8. Every multiplier and adder of a layer is enabled
+only while a valid beat is inside that layer, so idle multipliers hold their
+inputs.
+
+Pass-one rows read from the scratchpad return ``DBF_SPM_RD_LATENCY`` cycles
+after the grant and are placed in a ten-entry join queue. A beat is sent down
+the pipe in the cycle its read is granted, so its data is in the queue before
+the beat reaches stage 8 and the queue never holds more than eight rows. A
+chained row is moved into the same queue when its beat enters. A pass that
+reads the chain starts a beat only when no scratchpad read is still
+outstanding, which keeps the queue in beat order.
+
+Read requests are raised only in cycles in which the pipe advances, so a
+request can be withdrawn without a grant. Write requests and chained result
+rows come from the head of the result queue and stay asserted until they are
+taken.
+
+Twiddle generation
+------------------
+
+Every twiddle is the product of a position factor and a beat factor, formed
+by one Montgomery multiplier per distinct twiddle of the layer, eight cycles
+ahead of the beat. In terms of ``omega_L = psi_L^2``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pass
+     - Twiddle of butterfly ``u`` in layer ``h``
+     - Position factor
+     - Beat factor
+   * - forward one
+     - ``P_F[b] psi_L^(2^(log2 L - 1 - h))``
+     - ``P_F[b] = omega_L^brv(b)``, ``b`` the block of ``u``
+     - constant per layer
+   * - forward two
+     - ``P_F[b] psi_N^((2g + 1) 2^(log2 L - 1 - h))``
+     - as forward one
+     - per beat
+   * - inverse one
+     - ``P_I[2^h o] psi_N^(-(2g + 1) 2^h)``
+     - ``P_I[k] = omega_L^-k / 2``, ``o`` the offset of ``u`` in its block
+     - per beat
+   * - inverse two
+     - ``P_I[2^h o] psi_L^(-2^h)``
+     - as inverse one
+     - constant per layer
+
+Layer ``h`` thus needs ``max(2^h, L / 2^(h+1))`` multipliers for its twiddles,
+480 at full size and 24 at reduced size. The position factors of a layer sit
+in a table of one row per modulus and direction, read whole for each beat. The
+beat factor of beat ``g`` is read from a seed table for ``g < 9`` and
+otherwise computed as the factor of beat ``g - 9`` times a per-pass step, by
+one more multiplier per layer. The interval of nine beats covers the eight
+multiplier stages and one register, so a result is ready when it is needed
+even if beats arrive back to back, and a pass that stalls mid-way is
+unaffected because the recurrence is indexed by beat, not by cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table (per layer)
+     - Words per modulus
+     - Contents
+   * - position factors
+     - ``2 max(2^h, L/2^(h+1))``
+     - ``P_F`` prefix and ``P_I`` subset used by the layer
+   * - seeds
+     - 160 (90 used)
+     - beat factors of beats 0 to 8 for ten configurations
+   * - steps
+     - 10
+     - ``(beat factor ratio)^9`` for the same configurations
+
+The ten configurations are forward and inverse, each with the ``L``-point
+pass and the ``R``-point pass at each of the four sizes. No table holds ``N``
+words. Summed over the eight layers at full size a modulus uses 960 words of
+position factors and 800 words of seeds and steps (1,360 allocated), so the
+stored total exceeds the 1,024 words of the plan. The position tables repeat
+the 256 distinct factors of a modulus in every layer so that every layer can
+read its row in every cycle, and this copy accounts for most of the excess.
+
+Table build
+-----------
+
+A modulus push is taken when the builder is idle. The builder computes
+``2^32 mod q`` and the Montgomery form of ``psi``, fills a scratch table of
+``psi^k`` for ``k < L`` and one of ``psi^(L k)`` for ``k < 2L``, and then
+computes every table entry as the product of two scratch words, one entry
+per cycle. The exponent of each entry is taken modulo ``2^w``, where
+``w = min(v, 2 log2 L + 1)`` and ``v`` is the valuation pushed with the
+modulus, and sizes with ``log2 N + 1 > w`` get unused entries.
+``s_issue_ready`` is low while the builder is busy, about 10,300 cycles at
+full size and 1,200 at reduced size, because the scratch tables are filled one
+multiplication at a time. ``psi^-1`` is not needed, because inverse
+powers are read as ``psi^(2^w - e)``.
+
+Frames
+------
+
+The frames are ``L`` banks of ``3 L`` words (``dbf_ram_1r1w``), each bank with
+its own row address. They form a ring of ``3 L`` frame rows in which a limb of
+``R`` rows is allocated in instruction order when its pass one starts and
+freed when the last beat of its pass two enters the pipe. Pass one of a later
+limb writes into the freed rows only after those reads, because all stages
+move together and frame writes happen more than 80 stages after frame reads.
+
+Scheduler
+---------
+
+The unit takes up to eight instructions. It runs one pass at a time, with one
+idle cycle between passes, and chooses the next pass as follows:
+
+#. Pass two of the oldest instruction whose pass one has been written to its
+   frame, if there is one.
+#. Otherwise pass one of the next instruction, if the frame ring has room for
+   it and, when its input is chained, the first chained row is valid.
+
+Pass two runs in instruction order, so results and done reports keep the
+issue order. While a pass two waits for its pass one to drain, further pass
+ones fill the pipe, up to the frame ring and the instruction queue. A chained
+pass one never starts before its producer has delivered a row, so a pair that
+feeds the NTT and a pair fed by it cannot wait on each other. An instruction
+is reported done, always with status OK, after the write grant or chain
+transfer of its last row.
+
+Performance
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - 32 back-to-back limbs of ``2^16``, mixed direction, three moduli
+     - 95 % of one limb per 512 cycles
+     - 99.0 %
+     - ``test-ntt_full``
+   * - cycles lost per change between ``2^13`` and ``2^16``
+     - 16
+     - -0.9
+     - ``test-ntt_full``
+
+Both figures are taken with a scratchpad that grants every request. The
+throughput is the number of beats of the stream over the cycles from its
+first issue to its last done report, so it includes one pipeline fill and
+drain. The loss per size change is the time of a stream of 32 limbs that
+alternates the two sizes, less its beats and less the fill and drain time of
+one isolated ``2^16`` limb, divided by the 31 changes. It is slightly negative
+because the stream hides part of the fill that the isolated limb shows. No
+pass waits for the pipe to drain at a change of size, direction or modulus,
+and the only cost of a change is the idle cycle between any two passes.
+
+Verification
+------------
+
+``test-ntt`` runs the unit at reduced size and ``test-ntt_full`` at full size,
+against a behavioral scratchpad with the contract's read latency and random
+grants, a behavioral modulus push and random back-pressure on the chain and
+done ports. Expected values come from a C reference called through DPI-C,
+whose ``O(N log N)`` transform is checked against a direct evaluation of the
+definition at every size up to 256 words. Both tests cover every size and
+direction with each legal modulus among 786,433, 1,179,649, 65,537 and
+2,013,265,921, round trips, a random stream that changes size, direction and
+modulus on every limb with chained inputs and outputs and in-place
+transforms, and a reset in mid-transform followed by a modulus push in the
+first cycle after reset and clean transforms. ``dbf_ntt_sva`` checks that
+every result word lies below ``q``, that every tag leaves the pipe as it
+entered, that the beats of a pass enter in order, the output handshakes and
+that the internal queues never overflow.
