@@ -68,17 +68,11 @@ module dbf_ntt #(
   localparam LAYER_LAT = MONT + 2;
   localparam QUEUE_DEPTH = 8;
   localparam QUEUE_W = $clog2(QUEUE_DEPTH);
-  localparam CONFIGS = 10;
   localparam REC_SLOTS = MONT + 1;
   localparam SLOT_W = 4;
   localparam MOD_W = $clog2(NUM_MODULI);
   localparam FRAME_ROWS = 3 * LANES;
   localparam FRAME_W = $clog2(FRAME_ROWS);
-  localparam POS_AW = $clog2(2 * NUM_MODULI);
-  localparam SEED_DEPTH = NUM_MODULI * CONFIGS * 16;
-  localparam STEP_DEPTH = NUM_MODULI * CONFIGS;
-  localparam SEED_AW = $clog2(SEED_DEPTH);
-  localparam STEP_AW = $clog2(STEP_DEPTH);
   localparam JOIN_DEPTH = 10;
   localparam OUT_DEPTH = 4;
 
@@ -98,10 +92,9 @@ module dbf_ntt #(
   localparam T_ACTIVE = T_LAST + 1;
   localparam T_SLOT = T_ACTIVE + LOG_L;
   localparam T_SEED = T_SLOT + SLOT_W;
-  localparam T_POSA = T_SEED + 1;
-  localparam T_SEEDA = T_POSA + POS_AW;
-  localparam T_STEPA = T_SEEDA + SEED_AW;
-  localparam T_FRAME = T_STEPA + STEP_AW;
+  localparam T_MOD = T_SEED + 1;
+  localparam T_LPOINT = T_MOD + MOD_W;
+  localparam T_FRAME = T_LPOINT + 1;
   localparam T_CHAIN = T_FRAME + FRAME_W;
   localparam T_ROW = T_CHAIN + 1;
   localparam T_Q = T_ROW + ROW_W;
@@ -117,19 +110,19 @@ module dbf_ntt #(
   wire [WORD_W-1:0] lookup_q;
   wire [WORD_W-1:0] lookup_q_inv_neg;
   wire [WORD_W-1:0] lookup_one;
-  wire [LOG_L-1:0] pos_wr_en;
-  wire [POS_AW-1:0] pos_wr_addr;
+  wire pos_wr_en;
   wire [WORD_W*LANES/2-1:0] pos_wr_data;
   wire [LOG_L-1:0] seed_wr_en;
-  wire [SEED_AW-1:0] seed_wr_addr;
-  wire [LOG_L-1:0] step_wr_en;
-  wire [STEP_AW-1:0] step_wr_addr;
+  wire [MOD_W-1:0] wr_mod;
+  wire wr_inverse;
+  wire wr_lpoint;
+  wire [1:0] wr_size;
+  wire [SLOT_W-1:0] wr_slot;
   wire [WORD_W-1:0] factor_wr_data;
 
   dbf_ntt_tables #(
       .LANES     (LANES),
       .NUM_MODULI(NUM_MODULI),
-      .CONFIGS   (CONFIGS),
       .REC_SLOTS (REC_SLOTS)
   ) u_tables (
       .clk             (clk),
@@ -148,12 +141,13 @@ module dbf_ntt #(
       .lookup_q_inv_neg(lookup_q_inv_neg),
       .lookup_one      (lookup_one),
       .pos_wr_en       (pos_wr_en),
-      .pos_wr_addr     (pos_wr_addr),
       .pos_wr_data     (pos_wr_data),
       .seed_wr_en      (seed_wr_en),
-      .seed_wr_addr    (seed_wr_addr),
-      .step_wr_en      (step_wr_en),
-      .step_wr_addr    (step_wr_addr),
+      .wr_mod          (wr_mod),
+      .wr_inverse      (wr_inverse),
+      .wr_lpoint       (wr_lpoint),
+      .wr_size         (wr_size),
+      .wr_slot         (wr_slot),
       .factor_wr_data  (factor_wr_data)
   );
 
@@ -188,7 +182,6 @@ module dbf_ntt #(
       .BANK_DEPTH (BANK_DEPTH),
       .NUM_MODULI (NUM_MODULI),
       .QUEUE_DEPTH(QUEUE_DEPTH),
-      .CONFIGS    (CONFIGS),
       .REC_SLOTS  (REC_SLOTS)
   ) u_sched (
       .clk              (clk),
@@ -229,9 +222,8 @@ module dbf_ntt #(
       .beat_active      (beat_tag[T_ACTIVE+:LOG_L]),
       .beat_slot        (beat_tag[T_SLOT+:SLOT_W]),
       .beat_seed        (beat_tag[T_SEED]),
-      .beat_pos_addr    (beat_tag[T_POSA+:POS_AW]),
-      .beat_seed_addr   (beat_tag[T_SEEDA+:SEED_AW]),
-      .beat_step_addr   (beat_tag[T_STEPA+:STEP_AW]),
+      .beat_mod         (beat_tag[T_MOD+:MOD_W]),
+      .beat_lpoint      (beat_tag[T_LPOINT]),
       .beat_frame       (beat_tag[T_FRAME+:FRAME_W]),
       .beat_chain       (beat_tag[T_CHAIN]),
       .beat_row         (beat_tag[T_ROW+:ROW_W]),
@@ -350,12 +342,7 @@ module dbf_ntt #(
       localparam integer SLOTS = ((1 << h) > (LANES >> (h + 1))) ? (1 << h) : (LANES >> (h + 1));
 
       // table reads are issued for the beat that will sit one stage later
-      wire [POS_AW-1:0] read_pos = advance ? tag_reg[READ][T_POSA+:POS_AW]
-                                           : tag_reg[READ+1][T_POSA+:POS_AW];
-      wire [SEED_AW-1:0] read_seed = advance ? tag_reg[READ][T_SEEDA+:SEED_AW]
-                                             : tag_reg[READ+1][T_SEEDA+:SEED_AW];
-      wire [STEP_AW-1:0] read_step = advance ? tag_reg[READ][T_STEPA+:STEP_AW]
-                                             : tag_reg[READ+1][T_STEPA+:STEP_AW];
+      wire [TAG_W-1:0] read_tag = advance ? tag_reg[READ] : tag_reg[READ+1];
       wire [TAG_W-1:0] cur_tag = tag_reg[READ+1];
       wire [WORD_W-1:0] launch_q = tag_reg[LAUNCH][T_Q+:WORD_W];
       wire [WORD_W-1:0] launch_q_inv_neg = tag_reg[LAUNCH][T_QINV+:WORD_W];
@@ -369,8 +356,6 @@ module dbf_ntt #(
           .LANES     (LANES),
           .LAYER     (h),
           .NUM_MODULI(NUM_MODULI),
-          .SEED_DEPTH(SEED_DEPTH),
-          .STEP_DEPTH(STEP_DEPTH),
           .REC_SLOTS (REC_SLOTS),
           .SLOT_W    (SLOT_W),
           .SLOTS     (SLOTS)
@@ -380,9 +365,11 @@ module dbf_ntt #(
           .twiddle_enable  (advance && twiddle_busy),
           .butterfly_enable(advance && butterfly_busy),
           .table_read      (valid_reg[READ] || valid_reg[READ+1]),
-          .pos_addr        (read_pos),
-          .seed_addr       (read_seed),
-          .step_addr       (read_step),
+          .read_mod        (read_tag[T_MOD+:MOD_W]),
+          .read_inverse    (read_tag[T_INV]),
+          .read_lpoint     (read_tag[T_LPOINT]),
+          .read_size       (read_tag[T_SIZE+:2]),
+          .read_slot       (read_tag[T_SLOT+:SLOT_W]),
           .cur_valid       (valid_reg[READ+1]),
           .cur_seed        (cur_tag[T_SEED]),
           .cur_slot        (cur_tag[T_SLOT+:SLOT_W]),
@@ -402,13 +389,14 @@ module dbf_ntt #(
           .post_q          (post_tag[T_Q+:WORD_W]),
           .data_in         (layer_data[h]),
           .data_out        (layer_data[h+1]),
-          .pos_wr_en       (pos_wr_en[h]),
-          .pos_wr_addr     (pos_wr_addr),
+          .pos_wr_en       (pos_wr_en),
           .pos_wr_data     (pos_wr_data[WORD_W*SLOTS-1:0]),
           .seed_wr_en      (seed_wr_en[h]),
-          .seed_wr_addr    (seed_wr_addr),
-          .step_wr_en      (step_wr_en[h]),
-          .step_wr_addr    (step_wr_addr),
+          .wr_mod          (wr_mod),
+          .wr_inverse      (wr_inverse),
+          .wr_lpoint       (wr_lpoint),
+          .wr_size         (wr_size),
+          .wr_slot         (wr_slot),
           .factor_wr_data  (factor_wr_data)
       );
     end

@@ -1,6 +1,8 @@
 `include "dbf_defs.vh"
 
-module dbf_ntt_butterfly (
+module dbf_ntt_butterfly #(
+    parameter SWAP = 0
+) (
     input  wire                   clk,
     input  wire                   enable,
     input  wire [`DBF_WORD_W-1:0] a,
@@ -20,7 +22,8 @@ module dbf_ntt_butterfly (
   localparam WORD_W = `DBF_WORD_W;
   localparam DELAY = `DBF_MONT_LATENCY;
 
-  // pre stage: sum and difference for gentleman-sande, pass-through otherwise
+  // pre stage: sum and difference for gentleman-sande, pass-through otherwise;
+  // a swapped butterfly forms b - a because its twiddle is stored negated
   wire [WORD_W-1:0] sum;
   wire [WORD_W-1:0] difference;
 
@@ -36,8 +39,8 @@ module dbf_ntt_butterfly (
   dbf_mod_sub u_pre_sub (
       .clk   (clk),
       .enable(enable),
-      .a     (pre_gs ? a : b),
-      .b     (pre_gs ? b : {WORD_W{1'b0}}),
+      .a     ((pre_gs && SWAP == 0) ? a : b),
+      .b     (pre_gs ? ((SWAP != 0) ? a : b) : {WORD_W{1'b0}}),
       .q     (pre_q),
       .s     (difference)
   );

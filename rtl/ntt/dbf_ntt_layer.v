@@ -4,13 +4,9 @@ module dbf_ntt_layer #(
     parameter LANES = 256,
     parameter LAYER = 0,
     parameter NUM_MODULI = 64,
-    parameter SEED_DEPTH = 64 * 160,
-    parameter STEP_DEPTH = 64 * 10,
     parameter REC_SLOTS = 9,
     parameter LOG_L = $clog2(LANES),
-    parameter POS_AW = $clog2(2 * NUM_MODULI),
-    parameter SEED_AW = $clog2(SEED_DEPTH),
-    parameter STEP_AW = $clog2(STEP_DEPTH),
+    parameter MOD_W = $clog2(NUM_MODULI),
     parameter SLOT_W = 4,
     parameter SLOTS = ((1 << LAYER) > (LANES >> (LAYER + 1))) ? (1 << LAYER) : (LANES >> (LAYER + 1))
 ) (
@@ -19,9 +15,11 @@ module dbf_ntt_layer #(
     input  wire                         twiddle_enable,
     input  wire                         butterfly_enable,
     input  wire                         table_read,
-    input  wire [           POS_AW-1:0] pos_addr,
-    input  wire [          SEED_AW-1:0] seed_addr,
-    input  wire [          STEP_AW-1:0] step_addr,
+    input  wire [            MOD_W-1:0] read_mod,
+    input  wire                         read_inverse,
+    input  wire                         read_lpoint,
+    input  wire [                  1:0] read_size,
+    input  wire [           SLOT_W-1:0] read_slot,
     input  wire                         cur_valid,
     input  wire                         cur_seed,
     input  wire [           SLOT_W-1:0] cur_slot,
@@ -42,12 +40,13 @@ module dbf_ntt_layer #(
     input  wire [`DBF_WORD_W*LANES-1:0] data_in,
     output wire [`DBF_WORD_W*LANES-1:0] data_out,
     input  wire                         pos_wr_en,
-    input  wire [           POS_AW-1:0] pos_wr_addr,
     input  wire [`DBF_WORD_W*SLOTS-1:0] pos_wr_data,
     input  wire                         seed_wr_en,
-    input  wire [          SEED_AW-1:0] seed_wr_addr,
-    input  wire                         step_wr_en,
-    input  wire [          STEP_AW-1:0] step_wr_addr,
+    input  wire [            MOD_W-1:0] wr_mod,
+    input  wire                         wr_inverse,
+    input  wire                         wr_lpoint,
+    input  wire [                  1:0] wr_size,
+    input  wire [           SLOT_W-1:0] wr_slot,
     input  wire [      `DBF_WORD_W-1:0] factor_wr_data
 );
 
@@ -56,6 +55,56 @@ module dbf_ntt_layer #(
   localparam STRIDE = LANES >> (LAYER + 1);
   localparam STRIDE_BIT = LOG_L - 1 - LAYER;
 
+  localparam FORWARD_SIZES = (LAYER + 1 < 4) ? LAYER + 1 : 4;
+  localparam INVERSE_SIZES = (LOG_L - LAYER < 4) ? LOG_L - LAYER : 4;
+  localparam SEED_DEPTH = NUM_MODULI * (2 + REC_SLOTS * (FORWARD_SIZES + INVERSE_SIZES));
+  localparam STEP_DEPTH = NUM_MODULI * (FORWARD_SIZES + INVERSE_SIZES);
+  localparam SEED_AW = $clog2(SEED_DEPTH);
+  localparam STEP_AW = $clog2(STEP_DEPTH);
+  localparam [SLOT_W-1:0] STEP_SLOT = REC_SLOTS[SLOT_W-1:0];
+
+  // table addresses
+  wire               read_used;
+  wire [SEED_AW-1:0] read_seed_addr;
+  wire [STEP_AW-1:0] read_step_addr;
+  wire               write_used;
+  wire [SEED_AW-1:0] write_seed_addr;
+  wire [STEP_AW-1:0] write_step_addr;
+
+  dbf_ntt_seed_map #(
+      .LANES     (LANES),
+      .LAYER     (LAYER),
+      .NUM_MODULI(NUM_MODULI),
+      .REC_SLOTS (REC_SLOTS),
+      .SLOT_W    (SLOT_W)
+  ) u_read_map (
+      .mod_index(read_mod),
+      .inverse  (read_inverse),
+      .lpoint   (read_lpoint),
+      .size     (read_size),
+      .slot     (read_slot),
+      .used     (read_used),
+      .seed_addr(read_seed_addr),
+      .step_addr(read_step_addr)
+  );
+
+  dbf_ntt_seed_map #(
+      .LANES     (LANES),
+      .LAYER     (LAYER),
+      .NUM_MODULI(NUM_MODULI),
+      .REC_SLOTS (REC_SLOTS),
+      .SLOT_W    (SLOT_W)
+  ) u_write_map (
+      .mod_index(wr_mod),
+      .inverse  (wr_inverse),
+      .lpoint   (wr_lpoint),
+      .size     (wr_size),
+      .slot     (wr_slot),
+      .used     (write_used),
+      .seed_addr(write_seed_addr),
+      .step_addr(write_step_addr)
+  );
+
   // factor tables
   wire [WORD_W*SLOTS-1:0] pos_data;
   wire [      WORD_W-1:0] seed_data;
@@ -63,15 +112,15 @@ module dbf_ntt_layer #(
 
   dbf_ram_1r1w #(
       .WIDTH(WORD_W * SLOTS),
-      .DEPTH(2 * NUM_MODULI)
+      .DEPTH(NUM_MODULI)
   ) u_pos_table (
       .clk    (clk),
       .sleep  (1'b0),
       .rd_en  (table_read),
-      .rd_addr(pos_addr),
+      .rd_addr(read_mod),
       .rd_data(pos_data),
       .wr_en  (pos_wr_en),
-      .wr_addr(pos_wr_addr),
+      .wr_addr(wr_mod),
       .wr_data(pos_wr_data)
   );
 
@@ -81,11 +130,11 @@ module dbf_ntt_layer #(
   ) u_seed_table (
       .clk    (clk),
       .sleep  (1'b0),
-      .rd_en  (table_read),
-      .rd_addr(seed_addr),
+      .rd_en  (table_read && read_used),
+      .rd_addr(read_seed_addr),
       .rd_data(seed_data),
-      .wr_en  (seed_wr_en),
-      .wr_addr(seed_wr_addr),
+      .wr_en  (seed_wr_en && write_used && (wr_slot < STEP_SLOT)),
+      .wr_addr(write_seed_addr),
       .wr_data(factor_wr_data)
   );
 
@@ -95,11 +144,11 @@ module dbf_ntt_layer #(
   ) u_step_table (
       .clk    (clk),
       .sleep  (1'b0),
-      .rd_en  (table_read),
-      .rd_addr(step_addr),
+      .rd_en  (table_read && read_used && !read_lpoint),
+      .rd_addr(read_step_addr),
       .rd_data(step_data),
-      .wr_en  (step_wr_en),
-      .wr_addr(step_wr_addr),
+      .wr_en  (seed_wr_en && write_used && !wr_lpoint && (wr_slot == STEP_SLOT)),
+      .wr_addr(write_step_addr),
       .wr_data(factor_wr_data)
   );
 
@@ -159,16 +208,32 @@ module dbf_ntt_layer #(
     end
   endgenerate
 
-  // butterflies, forward twiddles by block and inverse ones by offset
+  // butterflies: forward twiddles by block, inverse ones by offset. The inverse
+  // twiddle omega^-(2^h o) equals -omega^(L/2 - 2^h o), the position factor of
+  // block brv(L/2 - 2^h o), so it shares the forward table and the butterfly
+  // negates the difference instead.
+  function integer reverse(input integer value, input integer bits);
+    integer i;
+    begin
+      reverse = 0;
+      for (i = 0; i < bits; i = i + 1) begin
+        reverse = (reverse << 1) | ((value >> i) & 1);
+      end
+    end
+  endfunction
+
   genvar u;
   generate
     for (u = 0; u < HALF; u = u + 1) begin : g_bfly
       localparam integer BLOCK = u >> STRIDE_BIT;
       localparam integer OFFSET = u & (STRIDE - 1);
+      localparam integer MIRROR = (OFFSET == 0) ? 0 : reverse(HALF - (OFFSET << LAYER), LOG_L - 1);
       localparam integer LO = BLOCK * 2 * STRIDE + OFFSET;
       localparam integer HI = LO + STRIDE;
 
-      dbf_ntt_butterfly u_bfly (
+      dbf_ntt_butterfly #(
+          .SWAP((OFFSET == 0) ? 0 : 1)
+      ) u_bfly (
           .clk          (clk),
           .enable       (butterfly_enable),
           .a            (data_in[WORD_W*LO+:WORD_W]),
@@ -178,7 +243,7 @@ module dbf_ntt_layer #(
           .mid_halve    (mid_halve),
           .mid_q        (mid_q),
           .mid_q_inv_neg(mid_q_inv_neg),
-          .twiddle      (mid_inverse ? twiddle[OFFSET] : twiddle[BLOCK]),
+          .twiddle      (mid_inverse ? twiddle[MIRROR] : twiddle[BLOCK]),
           .post_ct      (post_ct),
           .post_q       (post_q),
           .lo           (data_out[WORD_W*LO+:WORD_W]),

@@ -5,7 +5,6 @@ module dbf_ntt_sched #(
     parameter BANK_DEPTH = 32768,
     parameter NUM_MODULI = 64,
     parameter QUEUE_DEPTH = 8,
-    parameter CONFIGS = 10,
     parameter REC_SLOTS = 9,
     parameter LOG_L = $clog2(LANES),
     parameter ROW_W = $clog2(BANK_DEPTH),
@@ -13,9 +12,6 @@ module dbf_ntt_sched #(
     parameter FRAME_ROWS = 3 * LANES,
     parameter FRAME_W = $clog2(FRAME_ROWS),
     parameter QUEUE_W = $clog2(QUEUE_DEPTH),
-    parameter POS_AW = $clog2(2 * NUM_MODULI),
-    parameter SEED_AW = $clog2(NUM_MODULI * CONFIGS * 16),
-    parameter STEP_AW = $clog2(NUM_MODULI * CONFIGS),
     parameter SLOT_W = 4
 ) (
     input  wire                     clk,
@@ -58,9 +54,8 @@ module dbf_ntt_sched #(
     output wire [        LOG_L-1:0] beat_active,
     output wire [       SLOT_W-1:0] beat_slot,
     output wire                     beat_seed,
-    output wire [       POS_AW-1:0] beat_pos_addr,
-    output wire [      SEED_AW-1:0] beat_seed_addr,
-    output wire [      STEP_AW-1:0] beat_step_addr,
+    output wire [        MOD_W-1:0] beat_mod,
+    output wire                     beat_lpoint,
     output wire [      FRAME_W-1:0] beat_frame,
     output wire                     beat_chain,
     output wire [        ROW_W-1:0] beat_row,
@@ -73,7 +68,6 @@ module dbf_ntt_sched #(
   localparam WORD_W = `DBF_WORD_W;
   localparam PTR_W = QUEUE_W + 1;
   localparam LOG_N_MIN = 2 * LOG_L - 3;
-  localparam CLASSES = CONFIGS / 2;
   localparam ROW_SHIFT = LOG_L - 3;
   localparam COUNT_W = FRAME_W + 1;
   localparam integer FRAME_LIMIT_VALUE = FRAME_ROWS;
@@ -82,11 +76,8 @@ module dbf_ntt_sched #(
   localparam [SLOT_W-1:0] SLOT_LAST = SLOT_LAST_VALUE[SLOT_W-1:0];
   localparam integer SEED_BEATS_VALUE = REC_SLOTS;
   localparam [LOG_L:0] SEED_BEATS = SEED_BEATS_VALUE[LOG_L:0];
-  localparam [SEED_AW-1:0] SEED_STRIDE = CONFIGS * 16;
-  localparam [STEP_AW-1:0] STEP_STRIDE = CONFIGS;
   localparam integer SIZE_BASE_VALUE = LOG_N_MIN;
   localparam [1:0] SIZE_BASE = SIZE_BASE_VALUE[1:0];
-  localparam [3:0] INVERSE_CONFIG = CLASSES;
 
   // instruction queue
   reg  [     `DBF_SLOT_W-1:0] entry_slot_reg                                [0:QUEUE_DEPTH-1];
@@ -152,7 +143,7 @@ module dbf_ntt_sched #(
   reg pass_chain_in_reg;
   reg pass_chain_out_reg;
   reg [LOG_L-1:0] pass_active_mask_reg;
-  reg [3:0] pass_config_reg;
+  reg pass_lpoint_reg;
   reg [WORD_W-1:0] pass_q_reg;
   reg [WORD_W-1:0] pass_q_inv_reg;
   reg [WORD_W-1:0] pass_one_reg;
@@ -279,8 +270,7 @@ module dbf_ntt_sched #(
       pass_chain_in_reg <= entry_chain_in_reg[start_index];
       pass_chain_out_reg <= entry_chain_out_reg[start_index];
       pass_active_mask_reg <= start_mask;
-      pass_config_reg <= (start_inverse ? INVERSE_CONFIG : 4'd0)
-                         + (start_lpoint ? 4'd0 : {2'b00, start_size} + 4'd1);
+      pass_lpoint_reg <= start_lpoint;
       pass_q_reg <= lookup_q;
       pass_q_inv_reg <= lookup_q_inv_neg;
       pass_one_reg <= lookup_one;
@@ -290,10 +280,8 @@ module dbf_ntt_sched #(
     end
   end
 
-  // beat tag
-  wire seed_beat = ({1'b0, pass_beat_reg} < SEED_BEATS);
-  wire [SEED_AW-1:0] seed_base = {{SEED_AW - MOD_W{1'b0}}, pass_mod_reg} * SEED_STRIDE
-                                 + {{SEED_AW - 8{1'b0}}, pass_config_reg, 4'b0000};
+  // beat tag; beat factors of an L-point pass are constant and always read as seeds
+  wire seed_beat = pass_lpoint_reg || ({1'b0, pass_beat_reg} < SEED_BEATS);
 
   assign beat_valid = emit;
   assign beat_queue = pass_queue_reg;
@@ -305,11 +293,8 @@ module dbf_ntt_sched #(
   assign beat_active = pass_active_mask_reg;
   assign beat_slot = pass_slot_reg;
   assign beat_seed = seed_beat;
-  assign beat_pos_addr = {pass_inverse_reg, pass_mod_reg};
-  assign beat_seed_addr = seed_base + {{SEED_AW - SLOT_W{1'b0}},
-                                       (seed_beat ? pass_beat_reg[SLOT_W-1:0] : {SLOT_W{1'b0}})};
-  assign beat_step_addr = {{STEP_AW - MOD_W{1'b0}}, pass_mod_reg} * STEP_STRIDE
-                          + {{STEP_AW - 4{1'b0}}, pass_config_reg};
+  assign beat_mod = pass_mod_reg;
+  assign beat_lpoint = pass_lpoint_reg;
   assign beat_frame = pass_frame_reg;
   assign beat_chain = pass_chain_out_reg;
   assign beat_row = pass_row_reg + {{ROW_W - LOG_L{1'b0}}, pass_beat_reg};

@@ -7,9 +7,7 @@ module dbf_ntt_tables #(
     parameter REC_SLOTS = 9,
     parameter LOG_L = $clog2(LANES),
     parameter MOD_W = $clog2(NUM_MODULI),
-    parameter POS_AW = $clog2(2 * NUM_MODULI),
-    parameter SEED_AW = $clog2(NUM_MODULI * CONFIGS * 16),
-    parameter STEP_AW = $clog2(NUM_MODULI * CONFIGS)
+    parameter SLOT_W = 4
 ) (
     input  wire                           clk,
     input  wire                           rst,
@@ -26,13 +24,14 @@ module dbf_ntt_tables #(
     output wire [        `DBF_WORD_W-1:0] lookup_q,
     output wire [        `DBF_WORD_W-1:0] lookup_q_inv_neg,
     output wire [        `DBF_WORD_W-1:0] lookup_one,
-    output wire [              LOG_L-1:0] pos_wr_en,
-    output wire [             POS_AW-1:0] pos_wr_addr,
+    output wire                           pos_wr_en,
     output wire [`DBF_WORD_W*LANES/2-1:0] pos_wr_data,
     output wire [              LOG_L-1:0] seed_wr_en,
-    output wire [            SEED_AW-1:0] seed_wr_addr,
-    output wire [              LOG_L-1:0] step_wr_en,
-    output wire [            STEP_AW-1:0] step_wr_addr,
+    output wire [              MOD_W-1:0] wr_mod,
+    output wire                           wr_inverse,
+    output wire                           wr_lpoint,
+    output wire [                    1:0] wr_size,
+    output wire [             SLOT_W-1:0] wr_slot,
     output wire [        `DBF_WORD_W-1:0] factor_wr_data
 );
 
@@ -61,8 +60,6 @@ module dbf_ntt_tables #(
   localparam integer SLOT_STEP_VALUE = REC_SLOTS;
   localparam [3:0] SLOT_STEP = SLOT_STEP_VALUE[3:0];
   localparam [IDX_W-5:0] CONFIG_LIMIT = CONFIGS;
-  localparam [SEED_AW-1:0] SEED_STRIDE = SEED_ENTRIES;
-  localparam [STEP_AW-1:0] STEP_STRIDE = CONFIGS;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_ONE = 3'd1;
@@ -72,8 +69,7 @@ module dbf_ntt_tables #(
   localparam [2:0] ST_FACTOR = 3'd5;
   localparam [2:0] ST_DRAIN = 3'd6;
 
-  localparam [1:0] KIND_POS_FWD = 2'd0;
-  localparam [1:0] KIND_POS_INV = 2'd1;
+  localparam [1:0] KIND_POS = 2'd0;
   localparam [1:0] KIND_SEED = 2'd2;
 
   reg  [        2:0] state_reg;
@@ -240,7 +236,7 @@ module dbf_ntt_tables #(
           if (count_reg == HIGH_LAST) begin
             state_next = ST_FACTOR;
             layer_next = 0;
-            kind_next  = KIND_POS_FWD;
+            kind_next  = KIND_POS;
             index_next = 0;
           end else begin
             launch_next = 1'b1;
@@ -254,11 +250,9 @@ module dbf_ntt_tables #(
           count_next = DRAIN_COUNT;
         end else if (last_slot) begin
           index_next = 0;
+          kind_next  = KIND_SEED;
           if (kind_reg == KIND_SEED) begin
-            kind_next  = KIND_POS_FWD;
             layer_next = layer_reg + 1'b1;
-          end else begin
-            kind_next = kind_reg + 1'b1;
           end
         end else begin
           index_next = index_reg + 1'b1;
@@ -282,7 +276,7 @@ module dbf_ntt_tables #(
       launch_reg <= 1'b0;
       count_reg  <= 0;
       layer_reg  <= 0;
-      kind_reg   <= KIND_POS_FWD;
+      kind_reg   <= KIND_POS;
       index_reg  <= 0;
     end else begin
       state_reg  <= state_next;
@@ -353,15 +347,8 @@ module dbf_ntt_tables #(
     end
     shift = 0;
     case (kind_reg)
-      KIND_POS_FWD: begin
-        if (index < (1 << layer)) begin
-          exponent = {{32 - LOG_L + 1{1'b0}}, reversed} << (order - LOG_L);
-        end
-      end
-      KIND_POS_INV: begin
-        if (index < (HALF >> layer)) begin
-          exponent = 32'd0 - ((32'd1 * index << layer) << (order - LOG_L));
-        end
+      KIND_POS: begin
+        exponent = {{32 - LOG_L + 1{1'b0}}, reversed} << (order - LOG_L);
       end
       default: begin
         if (class_index == 0) begin
@@ -425,24 +412,23 @@ module dbf_ntt_tables #(
   wire [WORD_W-1:0] q_half_up = {1'b0, q_reg[WORD_W-1:1]} + 1'b1;
   wire [WORD_W-1:0] product_half = {1'b0, product[WORD_W-1:1]} + (product[0] ? q_half_up : {WORD_W{1'b0}});
 
+  wire [IDX_W-5:0] done_class = (done_config >= CLASSES) ? done_config - CLASSES : done_config;
+  wire done_inverse = (done_config >= CLASSES);
+
   reg [WORD_W-1:0] row_reg[0:HALF-1];
   reg row_write_reg;
-  reg row_inverse_reg;
-  reg [LAYER_W-1:0] row_layer_reg;
 
   always @(posedge clk) begin
-    if (done_valid && done_kind != KIND_SEED) begin
-      row_reg[done_index[LOG_L-2:0]] <= (done_kind == KIND_POS_INV) ? product_half : product;
+    if (done_valid && done_kind == KIND_POS) begin
+      row_reg[done_index[LOG_L-2:0]] <= product;
     end
-    row_inverse_reg <= (done_kind == KIND_POS_INV);
-    row_layer_reg   <= done_layer;
   end
 
   always @(posedge clk) begin
     if (rst) begin
       row_write_reg <= 1'b0;
     end else begin
-      row_write_reg <= done_valid && (done_kind != KIND_SEED) && (done_index == ROW_LAST);
+      row_write_reg <= done_valid && (done_kind == KIND_POS) && (done_index == ROW_LAST);
     end
   end
 
@@ -453,20 +439,19 @@ module dbf_ntt_tables #(
     end
     for (w = 0; w < LOG_L; w = w + 1) begin : g_layer_write
       localparam [LAYER_W-1:0] THIS_LAYER = w;
-      assign pos_wr_en[w] = row_write_reg && (row_layer_reg == THIS_LAYER);
       assign seed_wr_en[w] = done_valid && (done_kind == KIND_SEED) && (done_layer == THIS_LAYER)
-                             && (done_slot < SLOT_STEP) && (done_config < CONFIG_LIMIT);
-      assign step_wr_en[w] = done_valid && (done_kind == KIND_SEED) && (done_layer == THIS_LAYER)
-                             && (done_slot == SLOT_STEP) && (done_config < CONFIG_LIMIT);
+                             && (done_slot <= SLOT_STEP) && (done_config < CONFIG_LIMIT);
     end
   endgenerate
 
-  assign pos_wr_addr = {row_inverse_reg, mod_reg};
-  assign seed_wr_addr = {{SEED_AW - MOD_W{1'b0}}, mod_reg} * SEED_STRIDE
-                        + {{SEED_AW - IDX_W{1'b0}}, done_index};
-  assign step_wr_addr = {{STEP_AW - MOD_W{1'b0}}, mod_reg} * STEP_STRIDE
-                        + {{STEP_AW - IDX_W + 4{1'b0}}, done_config};
-  assign factor_wr_data = product;
+  // inverse beat factors carry the halving of the gentleman-sande difference
+  assign pos_wr_en = row_write_reg;
+  assign wr_mod = mod_reg;
+  assign wr_inverse = done_inverse;
+  assign wr_lpoint = (done_class == 0);
+  assign wr_size = done_class[1:0] - 2'd1;
+  assign wr_slot = done_slot;
+  assign factor_wr_data = (done_inverse && done_slot < SLOT_STEP) ? product_half : product;
 
   assign s_mod_ready = (state_reg == ST_IDLE);
   assign busy = (state_reg != ST_IDLE);

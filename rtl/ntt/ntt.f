@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/ntt/dbf_ntt_butterfly.v
+rtl/ntt/dbf_ntt_seed_map.v
 rtl/ntt/dbf_ntt_layer.v
 rtl/ntt/dbf_ntt_tables.v
 rtl/ntt/dbf_ntt_sched.v
