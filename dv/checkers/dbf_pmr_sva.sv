@@ -1,0 +1,151 @@
+module dbf_pmr_sva (
+    input logic        clk,
+    input logic        rst,
+    input logic        s_axil_awvalid,
+    input logic        s_axil_awready,
+    input logic [11:0] s_axil_awaddr,
+    input logic        s_axil_wvalid,
+    input logic        s_axil_wready,
+    input logic [31:0] s_axil_wdata,
+    input logic [ 3:0] s_axil_wstrb,
+    input logic        s_axil_bvalid,
+    input logic        s_axil_bready,
+    input logic [ 1:0] s_axil_bresp,
+    input logic        s_axil_arvalid,
+    input logic        s_axil_arready,
+    input logic [11:0] s_axil_araddr,
+    input logic        s_axil_rvalid,
+    input logic        s_axil_rready,
+    input logic [31:0] s_axil_rdata,
+    input logic [ 1:0] s_axil_rresp,
+    input logic        qreqn,
+    input logic        qacceptn,
+    input logic        qdeny,
+    input logic        pwr_iso_req,
+    input logic        pwr_ret_req,
+    input logic        pwr_down_req,
+    input logic        pwr_down_ack,
+    input logic        cluster_clock_enable,
+    input logic        compute_rst,
+    input logic        retained_rst
+);
+
+  // no transfer in reset
+  assert property (@(posedge clk) rst |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
+  assert property (@(posedge clk) rst |=> !s_axil_bvalid && !s_axil_rvalid);
+
+  // host side of the handshakes, checked so that a faulty testbench shows
+  assert property (@(posedge clk) disable iff (rst)
+      s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
+      s_axil_awaddr
+  ));
+  assert property (@(posedge clk) disable iff (rst)
+      s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
+      {s_axil_wdata, s_axil_wstrb}
+  ));
+  assert property (@(posedge clk) disable iff (rst)
+      s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
+      s_axil_araddr
+  ));
+
+  // slave responses
+  assert property (@(posedge clk) disable iff (rst)
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ));
+  assert property (@(posedge clk) disable iff (rst)
+      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      {s_axil_rdata, s_axil_rresp}
+  ));
+
+  // a response only for a request taken: count requests against responses
+  int writes_open;
+  int reads_open;
+  int aw_taken;
+  int w_taken;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      aw_taken <= 0;
+      w_taken <= 0;
+      reads_open <= 0;
+    end else begin
+      aw_taken <= aw_taken + int'(s_axil_awvalid && s_axil_awready)
+          - int'(s_axil_bvalid && s_axil_bready);
+      w_taken <= w_taken + int'(s_axil_wvalid && s_axil_wready)
+          - int'(s_axil_bvalid && s_axil_bready);
+      reads_open <= reads_open + int'(s_axil_arvalid && s_axil_arready)
+          - int'(s_axil_rvalid && s_axil_rready);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (rst) s_axil_bvalid |-> aw_taken > 0 && w_taken > 0);
+  assert property (@(posedge clk) disable iff (rst) s_axil_rvalid |-> reads_open > 0);
+  assert property (@(posedge clk) disable iff (rst) aw_taken <= 1 && w_taken <= 1 && reads_open <= 1);
+
+  // Q-channel: accept and deny are never active together
+  assert property (@(posedge clk) disable iff (rst) !(!qacceptn && qdeny));
+
+  // Q-channel: device transitions only in the legal order
+  assert property (@(posedge clk) disable iff (rst) $fell(qacceptn) |-> !qreqn && !qdeny);
+  assert property (@(posedge clk) disable iff (rst) $rose(qacceptn) |-> qreqn);
+  assert property (@(posedge clk) disable iff (rst) $rose(qdeny) |-> !qreqn && qacceptn);
+  assert property (@(posedge clk) disable iff (rst) $fell(qdeny) |-> qreqn);
+
+  // Q-channel: controller side, so a faulty testbench shows
+  assert property (@(posedge clk) disable iff (rst) $fell(qreqn) |-> qacceptn && !qdeny);
+  assert property (@(posedge clk) disable iff (rst) $rose(qreqn) |-> !qacceptn || qdeny);
+
+  // power switch requests rise as isolation, retention, power-off and fall in reverse
+  assert property (@(posedge clk) disable iff (rst) pwr_ret_req |-> pwr_iso_req);
+  assert property (@(posedge clk) disable iff (rst) pwr_down_req |-> pwr_ret_req);
+  assert property (@(posedge clk) disable iff (rst) $rose(pwr_ret_req) |-> $past(pwr_iso_req));
+  assert property (@(posedge clk) disable iff (rst) $rose(pwr_down_req) |-> $past(pwr_ret_req));
+  assert property (@(posedge clk) disable iff (rst) $fell(pwr_iso_req) |-> $past(!pwr_ret_req));
+  assert property (@(posedge clk) disable iff (rst) $fell(pwr_ret_req) |-> $past(!pwr_down_req));
+
+  // four-phase with the switch
+  assert property (@(posedge clk) disable iff (rst) $fell(pwr_down_req) |-> $past(pwr_down_ack));
+  assert property (@(posedge clk) disable iff (rst) $fell(pwr_ret_req) |-> !pwr_down_ack);
+
+  // isolation is up whenever the compute domain is gated, and the cluster has
+  // accepted whenever isolation is up
+  assert property (@(posedge clk) disable iff (rst) pwr_iso_req |-> !qacceptn);
+  assert property (@(posedge clk) disable iff (rst) !cluster_clock_enable |-> !qacceptn);
+
+  // the retained reset never comes without the compute reset
+  assert property (@(posedge clk) retained_rst |-> compute_rst);
+
+endmodule
+
+bind dbf_pmr dbf_pmr_sva u_pmr_sva (
+    .clk                 (clk),
+    .rst                 (rst),
+    .s_axil_awvalid      (s_axil_awvalid),
+    .s_axil_awready      (s_axil_awready),
+    .s_axil_awaddr       (s_axil_awaddr),
+    .s_axil_wvalid       (s_axil_wvalid),
+    .s_axil_wready       (s_axil_wready),
+    .s_axil_wdata        (s_axil_wdata),
+    .s_axil_wstrb        (s_axil_wstrb),
+    .s_axil_bvalid       (s_axil_bvalid),
+    .s_axil_bready       (s_axil_bready),
+    .s_axil_bresp        (s_axil_bresp),
+    .s_axil_arvalid      (s_axil_arvalid),
+    .s_axil_arready      (s_axil_arready),
+    .s_axil_araddr       (s_axil_araddr),
+    .s_axil_rvalid       (s_axil_rvalid),
+    .s_axil_rready       (s_axil_rready),
+    .s_axil_rdata        (s_axil_rdata),
+    .s_axil_rresp        (s_axil_rresp),
+    .qreqn               (qreqn),
+    .qacceptn            (qacceptn),
+    .qdeny               (qdeny),
+    .pwr_iso_req         (pwr_iso_req),
+    .pwr_ret_req         (pwr_ret_req),
+    .pwr_down_req        (pwr_down_req),
+    .pwr_down_ack        (pwr_down_ack),
+    .cluster_clock_enable(cluster_clock_enable),
+    .compute_rst         (compute_rst),
+    .retained_rst        (retained_rst)
+);

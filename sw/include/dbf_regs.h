@@ -1,0 +1,225 @@
+#ifndef DBF_REGS_H
+#define DBF_REGS_H
+
+/* register offsets, in bytes from the base of the register port */
+#define DBF_REG_ID 0x000u
+#define DBF_REG_CONFIG 0x004u
+#define DBF_REG_CLUSTER 0x008u
+#define DBF_REG_CTRL 0x010u
+#define DBF_REG_STATUS 0x014u
+#define DBF_REG_IRQ_STATUS 0x020u
+#define DBF_REG_IRQ_ENABLE 0x024u
+#define DBF_REG_IRQ_COALESCE 0x028u
+#define DBF_REG_CPL_BASE_LO 0x030u
+#define DBF_REG_CPL_BASE_HI 0x034u
+#define DBF_REG_CPL_SIZE 0x038u
+#define DBF_REG_CPL_HEAD 0x03cu
+#define DBF_REG_CPL_TAIL 0x040u
+#define DBF_REG_ERR_STATUS 0x044u
+#define DBF_REG_ERR_ADDR_LO 0x048u
+#define DBF_REG_ERR_ADDR_HI 0x04cu
+#define DBF_REG_PM_CTRL 0x080u
+#define DBF_REG_PM_STATUS 0x084u
+#define DBF_REG_Q_TIMEOUT 0x088u
+#define DBF_REG_XCH_TIMEOUT 0x08cu
+#define DBF_REG_UNITS 0x090u
+
+/* command rings */
+#define DBF_NUM_RINGS 4u
+#define DBF_REG_RING_BLOCK 0x100u
+#define DBF_REG_RING_STRIDE 0x020u
+#define DBF_RING_BASE_LO 0x00u
+#define DBF_RING_BASE_HI 0x04u
+#define DBF_RING_SIZE 0x08u
+#define DBF_RING_HEAD 0x0cu
+#define DBF_RING_TAIL 0x10u
+#define DBF_RING_CTRL 0x14u
+#define DBF_RING_STATUS 0x18u
+#define DBF_RING_RESUME 0x1cu
+#define DBF_REG_RING(ring, reg) (DBF_REG_RING_BLOCK + DBF_REG_RING_STRIDE * (ring) + (reg))
+
+/* reset values; CONFIG, CLUSTER and UNITS depend on the build and the port */
+#define DBF_ID_VALUE 0x44424631u
+#define DBF_CTRL_RESET 0x0000000cu
+#define DBF_STATUS_RESET 0x00000001u
+#define DBF_CPL_SIZE_RESET 4u
+#define DBF_RING_SIZE_RESET 4u
+#define DBF_Q_TIMEOUT_RESET 0x00010000u
+#define DBF_XCH_TIMEOUT_RESET 0x00100000u
+
+/* CONFIG */
+#define DBF_CONFIG_LOG_LANES_SHIFT 0u
+#define DBF_CONFIG_LOG_LANES_MASK 0x0000000fu
+#define DBF_CONFIG_LOG_N_MAX_SHIFT 4u
+#define DBF_CONFIG_LOG_N_MAX_MASK 0x000001f0u
+#define DBF_CONFIG_WINDOW_SHIFT 9u
+#define DBF_CONFIG_WINDOW_MASK 0x0000fe00u
+#define DBF_CONFIG_MODULI_SHIFT 16u
+#define DBF_CONFIG_MODULI_MASK 0x00ff0000u
+#define DBF_CONFIG_LOG_DEPTH_SHIFT 24u
+#define DBF_CONFIG_LOG_DEPTH_MASK 0x1f000000u
+
+/* CLUSTER */
+#define DBF_CLUSTER_ID_MASK 0x00000003u
+
+/* CTRL */
+#define DBF_CTRL_FETCH_ENABLE 0x00000001u
+#define DBF_CTRL_SOFT_RESET 0x00000002u
+#define DBF_CTRL_SLEEP_ENABLE 0x00000004u
+#define DBF_CTRL_GATE_ENABLE 0x00000008u
+
+/* STATUS */
+#define DBF_STATUS_IDLE 0x00000001u
+#define DBF_STATUS_COMPUTE_RESET 0x00000002u
+#define DBF_STATUS_QUIESCED 0x00000004u
+#define DBF_STATUS_WINDOW_SHIFT 8u
+#define DBF_STATUS_WINDOW_MASK 0x00007f00u
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define DBF_IRQ_COMPLETION 0x00000001u
+#define DBF_IRQ_ERROR 0x00000002u
+#define DBF_IRQ_CPL_WRITE_ERROR 0x00000004u
+
+/* IRQ_COALESCE */
+#define DBF_IRQ_COALESCE_COUNT_SHIFT 0u
+#define DBF_IRQ_COALESCE_COUNT_MASK 0x000000ffu
+#define DBF_IRQ_COALESCE_TIME_SHIFT 16u
+#define DBF_IRQ_COALESCE_TIME_MASK 0xffff0000u
+
+/* completion ring registers */
+#define DBF_CPL_BASE_LO_MASK 0xffffffc0u
+#define DBF_SIZE_MASK 0x0000001fu
+#define DBF_SIZE_MIN 4u
+#define DBF_SIZE_MAX 16u
+#define DBF_INDEX_MASK 0x0000ffffu
+
+/* ERR_STATUS */
+#define DBF_ERR_CPL_WRITE_ERROR 0x00000001u
+#define DBF_ERR_BRESP_SHIFT 1u
+#define DBF_ERR_BRESP_MASK 0x00000006u
+
+/* PM_CTRL and PM_STATUS */
+#define DBF_PM_CTRL_Q_ENABLE 0x00000001u
+#define DBF_PM_STATE_MASK 0x00000007u
+#define DBF_PM_RUN 0u
+#define DBF_PM_DRAINING 1u
+#define DBF_PM_ACCEPTED 2u
+#define DBF_PM_OFF 3u
+#define DBF_PM_WAKING 4u
+#define DBF_PM_DENIED 5u
+
+/* ring registers */
+#define DBF_RING_BASE_LO_MASK 0xfffffe00u
+#define DBF_RING_CTRL_ENABLE 0x00000001u
+#define DBF_RING_STATUS_HALTED 0x00000001u
+#define DBF_RING_STATUS_CODE_SHIFT 8u
+#define DBF_RING_STATUS_CODE_MASK 0x0000ff00u
+#define DBF_RING_STATUS_INDEX_SHIFT 16u
+#define DBF_RING_STATUS_INDEX_MASK 0xffff0000u
+
+/* execution units, as numbered in UNITS */
+#define DBF_UNIT_MEM 1u
+#define DBF_UNIT_NTT 2u
+#define DBF_UNIT_EWU 3u
+#define DBF_UNIT_MSA 4u
+#define DBF_UNIT_AUT 5u
+#define DBF_UNIT_KXU 6u
+#define DBF_UNIT_P2U 7u
+#define DBF_UNIT_XCH 8u
+
+/* completion status codes */
+#define DBF_ST_OK 0x00u
+#define DBF_ST_CANCELLED 0x01u
+#define DBF_ST_ILLEGAL_OPCODE 0x02u
+#define DBF_ST_ILLEGAL_FIELD 0x03u
+#define DBF_ST_BUFFER_RANGE 0x04u
+#define DBF_ST_LOGN_RANGE 0x05u
+#define DBF_ST_MOD_NOT_LOADED 0x06u
+#define DBF_ST_MOD_ROOT 0x07u
+#define DBF_ST_K_RANGE 0x08u
+#define DBF_ST_OVERFLOW_BOUND 0x09u
+#define DBF_ST_BETA_RANGE 0x0au
+#define DBF_ST_OVERLAP 0x0bu
+#define DBF_ST_POISONED 0x0cu
+#define DBF_ST_AXI_SLVERR 0x0du
+#define DBF_ST_AXI_DECERR 0x0eu
+#define DBF_ST_XCH_TIMEOUT 0x0fu
+#define DBF_ST_XCH_PROTOCOL 0x10u
+#define DBF_ST_CHAIN 0x11u
+#define DBF_ST_CHAIN_PARTNER 0x12u
+#define DBF_ST_UNIT_ABSENT 0x13u
+#define DBF_ST_FETCH_ERROR 0x14u
+
+/* completion record, as four little-endian 32-bit words */
+#define DBF_CPL_RECORD_BYTES 16u
+#define DBF_CPL_W0_TAG_MASK 0x0000ffffu
+#define DBF_CPL_W0_RING_SHIFT 16u
+#define DBF_CPL_W0_RING_MASK 0x00030000u
+#define DBF_CPL_W0_STATUS_SHIFT 24u
+#define DBF_CPL_W0_STATUS_MASK 0xff000000u
+#define DBF_CPL_W1_INDEX_MASK 0x0000ffffu
+#define DBF_CPL_W1_OPCODE_SHIFT 16u
+#define DBF_CPL_W1_OPCODE_MASK 0x00ff0000u
+#define DBF_CPL_W1_PHASE 0x80000000u
+#define DBF_CPL_W2_SEQ_MASK 0xffffffffu
+
+/* opcodes */
+#define DBF_OP_FENCE 0x01u
+#define DBF_OP_LOAD 0x02u
+#define DBF_OP_STORE 0x03u
+#define DBF_OP_LOAD2D 0x04u
+#define DBF_OP_STORE2D 0x05u
+#define DBF_OP_MODLOAD 0x08u
+#define DBF_OP_NTT 0x10u
+#define DBF_OP_INTT 0x11u
+#define DBF_OP_ADD 0x20u
+#define DBF_OP_SUB 0x21u
+#define DBF_OP_MUL 0x22u
+#define DBF_OP_MAC 0x23u
+#define DBF_OP_SMUL 0x24u
+#define DBF_OP_RESCALE 0x25u
+#define DBF_OP_KSIP 0x26u
+#define DBF_OP_ROWLOAD 0x30u
+#define DBF_OP_BCONV 0x31u
+#define DBF_OP_MATMUL 0x32u
+#define DBF_OP_AUTO 0x40u
+#define DBF_OP_KEYEXP 0x50u
+#define DBF_OP_P2LIFT 0x60u
+#define DBF_OP_P2RECOVER 0x61u
+#define DBF_OP_SEND 0x70u
+#define DBF_OP_RECV 0x71u
+
+/* instruction, as eight little-endian 32-bit words */
+#define DBF_INSTR_BYTES 32u
+#define DBF_I_W0_OPCODE_MASK 0x000000ffu
+#define DBF_I_W0_CHAIN 0x00000100u
+#define DBF_I_W0_ACC 0x00000200u
+#define DBF_I_W0_FORM 0x00000400u
+#define DBF_I_W0_SPLIT 0x00000800u
+#define DBF_I_W0_CSEL_SHIFT 12u
+#define DBF_I_W0_CSEL_MASK 0x00003000u
+#define DBF_I_W0_TAG_SHIFT 16u
+#define DBF_I_W0_TAG_MASK 0xffff0000u
+#define DBF_I_W1_LOGN_MASK 0x0000001fu
+#define DBF_I_W1_MOD_SHIFT 8u
+#define DBF_I_W1_MOD_MASK 0x00003f00u
+#define DBF_I_W1_DST0_SHIFT 16u
+#define DBF_I_W1_DST0_MASK 0xffff0000u
+#define DBF_I_W2_DST1_MASK 0x0000ffffu
+#define DBF_I_W2_SRC0_SHIFT 16u
+#define DBF_I_W2_SRC0_MASK 0xffff0000u
+#define DBF_I_W3_SRC1_MASK 0x0000ffffu
+#define DBF_I_W3_SRC2_SHIFT 16u
+#define DBF_I_W3_SRC2_MASK 0xffff0000u
+#define DBF_I_W4_ADDR_LO 4u
+#define DBF_I_W5_ADDR_HI 5u
+#define DBF_I_W6_IMM 6u
+#define DBF_I_W7_AUX 7u
+
+/* modulus record for MODLOAD, as 32-bit words */
+#define DBF_MREC_BYTES 64u
+#define DBF_MREC_Q 0u
+#define DBF_MREC_ROOT 1u
+#define DBF_MREC_ROOT_INV 2u
+
+#endif
