@@ -47,8 +47,8 @@ where ``psi_L = psi_N^R`` and ``omega = psi_N^(2L)``. Pass one computes the
 ``L``-point negacyclic transform ``B`` of each row. Pass two computes, for
 each ``j``, an ``R``-point transform whose twist ``psi_N^((2j + 1) r)`` is
 merged into the butterfly twiddles. The inverse runs the two steps in reverse
-order, and every active inverse layer halves its sums and, through its twiddle
-table, its differences, so the result carries exactly ``N^-1``.
+order, and every active inverse layer halves its sums and, through its beat
+factor, its differences, so the result carries exactly ``N^-1``.
 
 All four passes use the same layer order, with butterfly ``u`` of layer ``h``
 joining lanes that differ in bit ``log2 L - 1 - h``. Forward layers are
@@ -145,7 +145,8 @@ Twiddle generation
 
 Every twiddle is the product of a position factor and a beat factor, formed
 by one Montgomery multiplier per distinct twiddle of the layer, eight cycles
-ahead of the beat. In terms of ``omega_L = psi_L^2``:
+ahead of the beat. The position factors are ``P[b] = omega_L^brv(b)`` for
+``b < L/2``, with ``omega_L = psi_L^2`` and ``brv`` over ``log2 L - 1`` bits.
 
 .. list-table::
    :header-rows: 1
@@ -155,31 +156,41 @@ ahead of the beat. In terms of ``omega_L = psi_L^2``:
      - Position factor
      - Beat factor
    * - forward one
-     - ``P_F[b] psi_L^(2^(log2 L - 1 - h))``
-     - ``P_F[b] = omega_L^brv(b)``, ``b`` the block of ``u``
+     - ``P[b] psi_L^(2^(log2 L - 1 - h))``
+     - ``P[b]``, ``b`` the block of ``u``
      - constant per layer
    * - forward two
-     - ``P_F[b] psi_N^((2g + 1) 2^(log2 L - 1 - h))``
+     - ``P[b] psi_N^((2g + 1) 2^(log2 L - 1 - h))``
      - as forward one
      - per beat
    * - inverse one
-     - ``P_I[2^h o] psi_N^(-(2g + 1) 2^h)``
-     - ``P_I[k] = omega_L^-k / 2``, ``o`` the offset of ``u`` in its block
-     - per beat
+     - ``omega_L^-(2^h o) psi_N^(-(2g + 1) 2^h) / 2``
+     - ``P[0]`` for ``o = 0``, otherwise ``-P[brv(L/2 - 2^h o)]``
+     - per beat, halved
    * - inverse two
-     - ``P_I[2^h o] psi_L^(-2^h)``
+     - ``omega_L^-(2^h o) psi_L^(-2^h) / 2``
      - as inverse one
-     - constant per layer
+     - constant per layer, halved
 
-Layer ``h`` thus needs ``max(2^h, L / 2^(h+1))`` multipliers for its twiddles,
-480 at full size and 24 at reduced size. The position factors of a layer sit
-in a table of one row per modulus and direction, read whole for each beat. The
-beat factor of beat ``g`` is read from a seed table for ``g < 9`` and
+Here ``o`` is the offset of ``u`` in its block. Because ``omega_L^(L/2) = -1``,
+the inverse position factors are forward ones with the sign changed, and a
+butterfly with ``o > 0`` forms ``b - a`` instead of ``a - b`` in place of the
+negation. Layer ``h`` thus reads the first ``max(2^h, L / 2^(h+1))`` entries of
+``P`` in both directions and has as many twiddle multipliers, 480 in all at
+full size and 24 at reduced size.
+
+The beat factor of beat ``g`` is read from a seed table for ``g < 9`` and
 otherwise computed as the factor of beat ``g - 9`` times a per-pass step, by
 one more multiplier per layer. The interval of nine beats covers the eight
 multiplier stages and one register, so a result is ready when it is needed
-even if beats arrive back to back, and a pass that stalls mid-way is
-unaffected because the recurrence is indexed by beat, not by cycle.
+even if beats arrive back to back, and a pass that stalls part way is
+unaffected because the recurrence is indexed by beat, not by cycle. An
+``L``-point pass reads its constant beat factor as a seed on every beat.
+
+Each layer holds its own three tables, sized for the configurations that are
+active in that layer. A forward ``R``-point pass of size ``2^(2 log2 L - 3 + s)``
+is active in layer ``h`` when ``s >= 3 - h``, and an inverse one when
+``s >= h - log2 L + 4``.
 
 .. list-table::
    :header-rows: 1
@@ -188,22 +199,18 @@ unaffected because the recurrence is indexed by beat, not by cycle.
      - Words per modulus
      - Contents
    * - position factors
-     - ``2 max(2^h, L/2^(h+1))``
-     - ``P_F`` prefix and ``P_I`` subset used by the layer
+     - ``max(2^h, L/2^(h+1))``
+     - the first entries of ``P``, one row read per beat
    * - seeds
-     - 160 (90 used)
-     - beat factors of beats 0 to 8 for ten configurations
+     - 2 plus 9 per active ``R``-point configuration
+     - ``L``-point factors of both directions, factors of beats 0 to 8
    * - steps
-     - 10
-     - ``(beat factor ratio)^9`` for the same configurations
+     - 1 per active ``R``-point configuration
+     - ratio of the beat factor over nine beats
 
-The ten configurations are forward and inverse, each with the ``L``-point
-pass and the ``R``-point pass at each of the four sizes. No table holds ``N``
-words. Summed over the eight layers at full size a modulus uses 960 words of
-position factors and 800 words of seeds and steps (1,360 allocated), so the
-stored total exceeds the 1,024 words of the plan. The position tables repeat
-the 256 distinct factors of a modulus in every layer so that every layer can
-read its row in every cycle, and this copy accounts for most of the excess.
+Summed over the layers a modulus uses 480 words of position factors, 484 of
+seeds and 52 of steps at full size, 1,016 words in all, and 232 words at
+reduced size. No table holds ``N`` words.
 
 Table build
 -----------
@@ -214,11 +221,11 @@ A modulus push is taken when the builder is idle. The builder computes
 computes every table entry as the product of two scratch words, one entry
 per cycle. The exponent of each entry is taken modulo ``2^w``, where
 ``w = min(v, 2 log2 L + 1)`` and ``v`` is the valuation pushed with the
-modulus, and sizes with ``log2 N + 1 > w`` get unused entries.
-``s_issue_ready`` is low while the builder is busy, about 10,300 cycles at
-full size and 1,200 at reduced size, because the scratch tables are filled one
-multiplication at a time. ``psi^-1`` is not needed, because inverse
-powers are read as ``psi^(2^w - e)``.
+modulus, and sizes with ``log2 N + 1 > w`` get unused entries. The scratch
+tables are filled one multiplication at a time, so ``s_issue_ready`` is low
+for about 8,400 cycles at full size and 1,100 at reduced size after each
+push. ``psi^-1`` is not needed, because inverse powers are read as
+``psi^(2^w - e)``.
 
 Frames
 ------
