@@ -1,0 +1,3 @@
+`verilator_config
+no_inline -module "dbf_ewu_lane"
+no_inline -module "dbf_mont_mul"

@@ -1,0 +1,747 @@
+`include "dbf_defs.vh"
+
+module tb_ewu #(
+    parameter int LANES = 16,
+    parameter int BANK_DEPTH = 256,
+    parameter int SEED = 1,
+    parameter int RANDOM_INSTRUCTIONS = 400
+);
+
+  localparam int LOG_L = $clog2(LANES);
+  localparam int ROW_W = $clog2(BANK_DEPTH);
+  localparam int DATA_W = 32 * LANES;
+  localparam int BUFFERS = 8 * BANK_DEPTH / LANES;
+  localparam int ROWS_PER_BUFFER = LANES / 8;
+  localparam int LOGN_MAX = 2 * LOG_L;
+  localparam int LOGN_MIN = LOGN_MAX - 3;
+  localparam int RD_LATENCY = `DBF_SPM_RD_LATENCY;
+  localparam int MODULI = 64;
+
+  typedef bit [31:0] word_t;
+  typedef word_t row_t[LANES];
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+  logic rst;
+
+  logic s_issue_valid;
+  logic s_issue_ready;
+  logic [`DBF_INSTR_W-1:0] s_issue_instr;
+  logic [5:0] s_issue_slot;
+  logic s_issue_chain_in;
+  logic s_issue_chain_out;
+  logic m_done_valid;
+  logic m_done_ready;
+  logic [5:0] m_done_slot;
+  logic [7:0] m_done_status;
+  logic m_rd_req_valid;
+  logic m_rd_req_ready;
+  logic [ROW_W-1:0] m_rd_req_row;
+  logic m_rd_req_mode;
+  logic [LOG_L-1:0] m_rd_req_k;
+  logic [LOG_L-1:0] m_rd_req_c;
+  logic m_rd_req_boost;
+  logic s_rd_rsp_valid;
+  logic [DATA_W-1:0] s_rd_rsp_data;
+  logic m_wr_req_valid;
+  logic m_wr_req_ready;
+  logic [ROW_W-1:0] m_wr_req_row;
+  logic m_wr_req_mode;
+  logic [LOG_L-1:0] m_wr_req_k;
+  logic [LOG_L-1:0] m_wr_req_c;
+  logic [LANES-1:0] m_wr_req_mask;
+  logic [DATA_W-1:0] m_wr_req_data;
+  logic m_wake;
+  logic s_chain_valid;
+  logic s_chain_ready;
+  logic [DATA_W-1:0] s_chain_data;
+  logic s_chain_last;
+  logic m_chain_valid;
+  logic m_chain_ready;
+  logic [DATA_W-1:0] m_chain_data;
+  logic m_chain_last;
+  logic [5:0] lookup_index;
+  logic [31:0] lookup_q;
+  logic [31:0] lookup_q_inv_neg;
+  logic [31:0] lookup_r2;
+  logic lookup_loaded;
+
+  dbf_ewu #(
+      .LANES(LANES),
+      .BANK_DEPTH(BANK_DEPTH)
+  ) u_dut (
+      .clk(clk),
+      .rst(rst),
+      .s_issue_valid(s_issue_valid),
+      .s_issue_ready(s_issue_ready),
+      .s_issue_instr(s_issue_instr),
+      .s_issue_slot(s_issue_slot),
+      .s_issue_chain_in(s_issue_chain_in),
+      .s_issue_chain_out(s_issue_chain_out),
+      .m_done_valid(m_done_valid),
+      .m_done_ready(m_done_ready),
+      .m_done_slot(m_done_slot),
+      .m_done_status(m_done_status),
+      .m_rd_req_valid(m_rd_req_valid),
+      .m_rd_req_ready(m_rd_req_ready),
+      .m_rd_req_row(m_rd_req_row),
+      .m_rd_req_mode(m_rd_req_mode),
+      .m_rd_req_k(m_rd_req_k),
+      .m_rd_req_c(m_rd_req_c),
+      .m_rd_req_boost(m_rd_req_boost),
+      .s_rd_rsp_valid(s_rd_rsp_valid),
+      .s_rd_rsp_data(s_rd_rsp_data),
+      .m_wr_req_valid(m_wr_req_valid),
+      .m_wr_req_ready(m_wr_req_ready),
+      .m_wr_req_row(m_wr_req_row),
+      .m_wr_req_mode(m_wr_req_mode),
+      .m_wr_req_k(m_wr_req_k),
+      .m_wr_req_c(m_wr_req_c),
+      .m_wr_req_mask(m_wr_req_mask),
+      .m_wr_req_data(m_wr_req_data),
+      .m_wake(m_wake),
+      .s_chain_valid(s_chain_valid),
+      .s_chain_ready(s_chain_ready),
+      .s_chain_data(s_chain_data),
+      .s_chain_last(s_chain_last),
+      .m_chain_valid(m_chain_valid),
+      .m_chain_ready(m_chain_ready),
+      .m_chain_data(m_chain_data),
+      .m_chain_last(m_chain_last),
+      .lookup_index(lookup_index),
+      .lookup_q(lookup_q),
+      .lookup_q_inv_neg(lookup_q_inv_neg),
+      .lookup_r2(lookup_r2),
+      .lookup_loaded(lookup_loaded)
+  );
+
+  int checks = 0;
+  int errors = 0;
+
+  task automatic check(input bit condition, input string what);
+    checks++;
+    if (!condition) begin
+      errors++;
+      if (errors < 20) $display("[%0t] %s", $time, what);
+    end
+  endtask
+
+  // reference arithmetic, independent of the Montgomery datapath
+  function automatic word_t mod_mul(word_t x, word_t y, word_t q);
+    return word_t'((64'(x) * 64'(y)) % 64'(q));
+  endfunction
+
+  function automatic word_t mod_add(word_t x, word_t y, word_t q);
+    return word_t'((64'(x) + 64'(y)) % 64'(q));
+  endfunction
+
+  function automatic word_t mod_sub(word_t x, word_t y, word_t q);
+    return word_t'((64'(x) + 64'(q) - 64'(y) % 64'(q)) % 64'(q));
+  endfunction
+
+  function automatic word_t inverse_neg(word_t q);
+    word_t inverse = q;
+    repeat (5) inverse = inverse * (32'd2 - q * inverse);
+    return -inverse;
+  endfunction
+
+  // modulus table
+  word_t modulus[MODULI];
+
+  function automatic word_t random_odd(word_t low, word_t high);
+    return (word_t'($urandom_range(low, high)) | 32'd1);
+  endfunction
+
+  task automatic fill_moduli();
+    modulus[0] = 32'd786433;
+    modulus[1] = 32'd1179649;
+    modulus[2] = 32'd65537;
+    modulus[3] = 32'h7fff_ffff;
+    for (int i = 4; i < MODULI; i++) begin
+      case (i % 3)
+        0: modulus[i] = random_odd(32'h7ff0_0000, 32'h7fff_fffd);
+        1: modulus[i] = random_odd(32'h0001_0001, 32'h0003_ffff);
+        default: modulus[i] = random_odd(32'h0001_0001, 32'h7fff_fffd);
+      endcase
+    end
+  endtask
+
+  always @(posedge clk) begin
+    lookup_q <= modulus[lookup_index];
+    lookup_q_inv_neg <= inverse_neg(modulus[lookup_index]);
+    lookup_r2 <= mod_mul(
+        word_t'((64'd1 << 32) % 64'(modulus[lookup_index])),
+        word_t'((64'd1 << 32) % 64'(modulus[lookup_index])),
+        modulus[lookup_index]
+    );
+    lookup_loaded <= 1'b1;
+  end
+
+  // scratchpad model: reads and writes granted at random
+  word_t spm[BANK_DEPTH][LANES];
+  word_t expected_mem[BANK_DEPTH][LANES];
+  int read_grant_percent = 70;
+  int write_grant_percent = 70;
+  logic [DATA_W-1:0] read_pipe[RD_LATENCY];
+  bit read_pipe_valid[RD_LATENCY];
+  int read_grants = 0;
+  int write_grants = 0;
+  int first_read_cycle = -1;
+  int last_read_cycle = 0;
+  int cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk) begin
+    logic [DATA_W-1:0] row_data;
+    if (m_rd_req_valid && m_rd_req_ready) begin
+      for (int b = 0; b < LANES; b++) row_data[32*b+:32] = spm[m_rd_req_row][b];
+      check(m_rd_req_mode == 1'b0 && m_rd_req_k == '0 && m_rd_req_c == '0, "read not a row access");
+      if (first_read_cycle < 0) first_read_cycle = cycle;
+      last_read_cycle = cycle;
+      read_grants++;
+    end
+    for (int s = RD_LATENCY - 1; s > 0; s--) begin
+      read_pipe[s] <= read_pipe[s-1];
+      read_pipe_valid[s] <= read_pipe_valid[s-1] && !rst;
+    end
+    read_pipe[0] <= row_data;
+    read_pipe_valid[0] <= m_rd_req_valid && m_rd_req_ready && !rst;
+    m_rd_req_ready <= ($urandom_range(1, 100) <= read_grant_percent);
+    m_wr_req_ready <= ($urandom_range(1, 100) <= write_grant_percent);
+  end
+
+  assign s_rd_rsp_valid = read_pipe_valid[RD_LATENCY-1];
+  assign s_rd_rsp_data  = read_pipe[RD_LATENCY-1];
+
+  // in-flight bookkeeping
+  typedef struct {
+    int slot;
+    int first[5];
+    int span[5];
+    bit used[5];
+    int writes_left;
+    bit error;
+  } flight_t;
+
+  flight_t flights[$];
+  int owner[int];
+  typedef struct {
+    int slot;
+    int status;
+  } done_t;
+  done_t done_expected[$];
+
+  function automatic int find_flight(int slot);
+    foreach (flights[i]) if (flights[i].slot == slot) return i;
+    return -1;
+  endfunction
+
+  int writes_seen = 0;
+  int writes_expected = 0;
+
+  always @(posedge clk) begin
+    if (!rst && m_wr_req_valid && m_wr_req_ready) begin
+      int index;
+      writes_seen++;
+      check(m_wr_req_mask == '1 && m_wr_req_mode == 1'b0, "write not a whole row access");
+      if (!owner.exists(m_wr_req_row)) begin
+        check(0, $sformatf("write to row %0d that no instruction in flight owns", m_wr_req_row));
+      end else begin
+        index = find_flight(owner[m_wr_req_row]);
+        if (index >= 0) flights[index].writes_left--;
+        for (int b = 0; b < LANES; b++) begin
+          check(m_wr_req_data[32*b+:32] == expected_mem[m_wr_req_row][b], $sformatf(
+                "row %0d lane %0d: seen %0d expected %0d",
+                m_wr_req_row,
+                b,
+                m_wr_req_data[32*b+:32],
+                expected_mem[m_wr_req_row][b]
+                ));
+          spm[m_wr_req_row][b] = m_wr_req_data[32*b+:32];
+        end
+      end
+    end
+  end
+
+  // chain input producer
+  typedef struct {
+    row_t data;
+    bit   last;
+  } chain_row_t;
+  chain_row_t chain_in_rows[$];
+  chain_row_t chain_out_rows[$];
+  bit chain_out_check[$];
+  int chain_valid_percent = 70;
+  int chain_ready_percent = 70;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s_chain_valid <= 1'b0;
+    end else begin
+      if (s_chain_valid && s_chain_ready) void'(chain_in_rows.pop_front());
+      if (!s_chain_valid || s_chain_ready) begin
+        if (chain_in_rows.size() > 0 && $urandom_range(1, 100) <= chain_valid_percent) begin
+          s_chain_valid <= 1'b1;
+          for (int b = 0; b < LANES; b++) s_chain_data[32*b+:32] <= chain_in_rows[0].data[b];
+          s_chain_last <= chain_in_rows[0].last;
+        end else begin
+          s_chain_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // chain output consumer
+  always @(posedge clk) begin
+    m_chain_ready <= ($urandom_range(1, 100) <= chain_ready_percent);
+    if (!rst && m_chain_valid && m_chain_ready) begin
+      if (chain_out_rows.size() == 0) begin
+        check(0, "chain row with none expected");
+      end else begin
+        chain_row_t expected;
+        bit compare;
+        expected = chain_out_rows.pop_front();
+        compare  = chain_out_check.pop_front();
+        check(m_chain_last == expected.last, "chain output last flag");
+        if (compare) begin
+          for (int b = 0; b < LANES; b++) begin
+            check(
+                m_chain_data[32*b+:32] == expected.data[b], $sformatf(
+                "chain lane %0d: seen %0d expected %0d", b, m_chain_data[32*b+:32], expected.data[b]
+                ));
+          end
+        end
+      end
+    end
+  end
+
+  // done reports
+  int done_ready_percent = 70;
+  int dones = 0;
+
+  always @(posedge clk) begin
+    m_done_ready <= ($urandom_range(1, 100) <= done_ready_percent);
+    if (!rst && m_done_valid && m_done_ready) begin
+      dones++;
+      if (done_expected.size() == 0) begin
+        check(0, "done report with nothing in flight");
+      end else begin
+        done_t expected;
+        int index;
+        expected = done_expected.pop_front();
+        index = find_flight(m_done_slot);
+        check(m_done_slot == expected.slot, $sformatf(
+              "done slot %0d, expected %0d", m_done_slot, expected.slot));
+        check(m_done_status == expected.status, $sformatf(
+              "done status %0h, expected %0h", m_done_status, expected.status));
+        if (index >= 0) begin
+          check(flights[index].writes_left == 0, "done before the last write was granted");
+          for (int s = 0; s < 5; s++) begin
+            if (flights[index].used[s] && (s == 2 || s == 4)) begin
+              for (int r = 0; r < flights[index].span[s] * ROWS_PER_BUFFER; r++)
+              owner.delete(flights[index].first[s] * ROWS_PER_BUFFER + r);
+            end
+          end
+          flights.delete(index);
+        end
+      end
+    end
+  end
+
+  // instruction generation
+  typedef struct {
+    bit [7:0] opcode;
+    int logn;
+    int mod_index;
+    int drop_index;
+    word_t imm;
+    bit acc;
+    bit chain_in;
+    bit chain_out;
+    int csel;
+    int buffer[5];
+    bit reads[5];
+    bit writes[5];
+  } instr_t;
+
+  localparam int SLOT_A = 0;
+  localparam int SLOT_B = 1;
+  localparam int SLOT_D0 = 2;
+  localparam int SLOT_C = 3;
+  localparam int SLOT_D1 = 4;
+
+  int next_slot = 0;
+  int chain_percent = 15;
+  int error_percent = 4;
+
+  function automatic bit overlaps(int first0, int span0, int first1, int span1);
+    return (first0 < first1 + span1) && (first1 < first0 + span0);
+  endfunction
+
+  function automatic bit conflicts(instr_t instr);
+    int span = 1 << (instr.logn - LOGN_MIN);
+    foreach (flights[f]) begin
+      for (int s = 0; s < 5; s++) begin
+        if (!(instr.reads[s] || instr.writes[s])) continue;
+        for (int t = 0; t < 5; t++) begin
+          if (flights[f].used[t] && overlaps(
+                  instr.buffer[s], span, flights[f].first[t], flights[f].span[t]
+              ))
+            return 1;
+        end
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic int random_buffer(int span);
+    return $urandom_range(0, (BUFFERS - span) / span) * span;
+  endfunction
+
+  function automatic instr_t random_instr(bit allow_chain);
+    instr_t instr;
+    int span;
+    case ($urandom_range(
+        0, 6
+    ))
+      0: instr.opcode = `DBF_OP_ADD;
+      1: instr.opcode = `DBF_OP_SUB;
+      2: instr.opcode = `DBF_OP_MUL;
+      3: instr.opcode = `DBF_OP_MAC;
+      4: instr.opcode = `DBF_OP_SMUL;
+      5: instr.opcode = `DBF_OP_RESCALE;
+      default: instr.opcode = `DBF_OP_KSIP;
+    endcase
+    instr.logn = $urandom_range(LOGN_MIN, LOGN_MAX);
+    instr.mod_index = $urandom_range(0, MODULI - 1);
+    instr.drop_index = $urandom_range(0, MODULI - 1);
+    instr.acc = $urandom_range(0, 1);
+    instr.imm = $urandom() % modulus[instr.mod_index];
+    if ((instr.opcode == `DBF_OP_SMUL || instr.opcode == `DBF_OP_RESCALE) && $urandom_range(
+            1, 100
+        ) <= error_percent)
+      instr.imm = modulus[instr.mod_index] + $urandom_range(0, 1000);
+    for (int s = 0; s < 5; s++) begin
+      instr.reads[s]  = 0;
+      instr.writes[s] = 0;
+    end
+    instr.reads[SLOT_A]   = 1;
+    instr.writes[SLOT_D0] = 1;
+    case (instr.opcode)
+      `DBF_OP_SMUL: ;
+      `DBF_OP_MAC: begin
+        instr.reads[SLOT_B] = 1;
+        instr.reads[SLOT_C] = 1;
+      end
+      `DBF_OP_KSIP: begin
+        instr.reads[SLOT_B]   = 1;
+        instr.reads[SLOT_C]   = 1;
+        instr.writes[SLOT_D1] = 1;
+        instr.reads[SLOT_D0]  = instr.acc;
+        instr.reads[SLOT_D1]  = instr.acc;
+      end
+      default: instr.reads[SLOT_B] = 1;
+    endcase
+
+    instr.chain_in = 0;
+    instr.chain_out = 0;
+    instr.csel = 0;
+    if (allow_chain && $urandom_range(1, 100) <= chain_percent) begin
+      instr.chain_in = 1;
+      case (instr.opcode)
+        `DBF_OP_SMUL: instr.csel = 0;
+        `DBF_OP_MAC, `DBF_OP_KSIP: instr.csel = $urandom_range(0, 2);
+        default: instr.csel = $urandom_range(0, 1);
+      endcase
+    end else if (allow_chain && instr.opcode !=
+        `DBF_OP_KSIP
+        && $urandom_range(
+            1, 100
+        ) <= chain_percent) begin
+      instr.chain_out = 1;
+    end
+
+    // sources apart or equal to a destination, destinations apart
+    span = 1 << (instr.logn - LOGN_MIN);
+    for (int s = 0; s < 5; s++) instr.buffer[s] = random_buffer(span);
+    if (instr.writes[SLOT_D1]) begin
+      while (instr.buffer[SLOT_D1] == instr.buffer[SLOT_D0])
+      instr.buffer[SLOT_D1] = random_buffer(span);
+    end
+    foreach (instr.buffer[s]) begin
+      if (s == SLOT_D0 || s == SLOT_D1) continue;
+      if (instr.opcode == `DBF_OP_RESCALE && s == SLOT_B) begin
+        while (instr.buffer[s] == instr.buffer[SLOT_D0]) instr.buffer[s] = random_buffer(span);
+        continue;
+      end
+      if (instr.buffer[s] == instr.buffer[SLOT_D0] && !instr.writes[SLOT_D1]) continue;
+      if ($urandom_range(0, 7) == 0) begin
+        instr.buffer[s] = instr.buffer[SLOT_D0];
+      end else begin
+        while (instr.buffer[s] == instr.buffer[SLOT_D0]
+               || (instr.writes[SLOT_D1] && instr.buffer[s] == instr.buffer[SLOT_D1]))
+        instr.buffer[s] = random_buffer(span);
+      end
+    end
+    return instr;
+  endfunction
+
+  function automatic logic [`DBF_INSTR_W-1:0] encode(instr_t instr);
+    logic [`DBF_INSTR_W-1:0] bits = '0;
+    bits[`DBF_F_OPCODE] = instr.opcode;
+    bits[`DBF_F_CHAIN] = instr.chain_out;
+    bits[`DBF_F_ACC] = (instr.opcode == `DBF_OP_KSIP) ? instr.acc : 1'b0;
+    bits[`DBF_F_CSEL] = instr.chain_in ? 2'(instr.csel) : 2'd0;
+    bits[`DBF_F_TAG] = 16'($urandom());
+    bits[`DBF_F_LOGN] = 5'(instr.logn);
+    bits[`DBF_F_MOD] = 6'(instr.mod_index);
+    bits[`DBF_F_SRC0] = 16'(instr.buffer[SLOT_A]);
+    bits[`DBF_F_SRC1] = 16'(instr.buffer[SLOT_B]);
+    bits[`DBF_F_SRC2] = 16'(instr.buffer[SLOT_C]);
+    bits[`DBF_F_DST0] = 16'(instr.buffer[SLOT_D0]);
+    bits[`DBF_F_DST1] = 16'(instr.buffer[SLOT_D1]);
+    bits[`DBF_F_IMM] = instr.imm;
+    bits[`DBF_F_AUX] = 32'(instr.drop_index);
+    return bits;
+  endfunction
+
+  // fill the sources, compute the expected rows and note the destinations
+  task automatic prepare(instr_t instr, int slot);
+    int rows = 1 << (instr.logn - LOG_L);
+    word_t q = modulus[instr.mod_index];
+    word_t p = modulus[instr.drop_index];
+    bit error = (instr.opcode == `DBF_OP_SMUL || instr.opcode == `DBF_OP_RESCALE) && instr.imm >= q;
+    int chain_slot = (instr.csel == 2) ? SLOT_C : instr.csel;
+    flight_t flight;
+    done_t done;
+
+    flight.slot = slot;
+    flight.error = error;
+    flight.writes_left = 0;
+    for (int s = 0; s < 5; s++) begin
+      flight.used[s]  = instr.reads[s] || instr.writes[s];
+      flight.first[s] = instr.buffer[s];
+      flight.span[s]  = 1 << (instr.logn - LOGN_MIN);
+    end
+
+    for (int r = 0; r < rows; r++) begin
+      row_t operand [5];
+      row_t result0;
+      row_t result1;
+      for (int s = 0; s < 5; s++) begin
+        int row = instr.buffer[s] * ROWS_PER_BUFFER + r;
+        word_t bound = (instr.opcode == `DBF_OP_RESCALE && s == SLOT_B) ? p : q;
+        if (!instr.reads[s]) continue;
+        if (instr.chain_in && s == chain_slot) begin
+          chain_row_t chain_row;
+          for (int b = 0; b < LANES; b++) chain_row.data[b] = $urandom() % bound;
+          chain_row.last = (r == rows - 1);
+          chain_in_rows.push_back(chain_row);
+          operand[s] = chain_row.data;
+        end else begin
+          // a source shared with an earlier slot keeps its words
+          bit shared = 0;
+          for (int t = 0; t < s; t++)
+          if (instr.reads[t] && !(instr.chain_in && t == chain_slot)
+                && instr.buffer[t] == instr.buffer[s] && bound == ((instr.opcode ==
+              `DBF_OP_RESCALE
+              && t == SLOT_B) ? p : q))
+            shared = 1;
+          for (int b = 0; b < LANES; b++) begin
+            if (!shared) begin
+              spm[row][b] = $urandom() % bound;
+              expected_mem[row][b] = spm[row][b];
+            end
+            operand[s][b] = spm[row][b];
+          end
+        end
+      end
+
+      for (int b = 0; b < LANES; b++) begin
+        word_t a = operand[SLOT_A][b];
+        word_t bb = operand[SLOT_B][b];
+        word_t c = operand[SLOT_C][b];
+        case (instr.opcode)
+          `DBF_OP_ADD:  result0[b] = mod_add(a, bb, q);
+          `DBF_OP_SUB:  result0[b] = mod_sub(a, bb, q);
+          `DBF_OP_MUL:  result0[b] = mod_mul(a, bb, q);
+          `DBF_OP_MAC:  result0[b] = mod_add(c, mod_mul(a, bb, q), q);
+          `DBF_OP_SMUL: result0[b] = mod_mul(a, instr.imm, q);
+          `DBF_OP_RESCALE: begin
+            word_t centered = (bb <= (p - 1) / 2) ? word_t'(bb % q) : mod_sub(0, (p - bb) % q, q);
+            result0[b] = mod_mul(mod_sub(a, centered, q), instr.imm, q);
+          end
+          default: begin
+            result0[b] = mod_mul(a, bb, q);
+            result1[b] = mod_mul(a, c, q);
+            if (instr.acc) begin
+              result0[b] = mod_add(result0[b], operand[SLOT_D0][b], q);
+              result1[b] = mod_add(result1[b], operand[SLOT_D1][b], q);
+            end
+          end
+        endcase
+      end
+
+      if (instr.chain_out) begin
+        chain_row_t chain_row;
+        chain_row.data = result0;
+        chain_row.last = (r == rows - 1);
+        chain_out_rows.push_back(chain_row);
+        chain_out_check.push_back(!error);
+      end else if (!error) begin
+        for (int s = 0; s < 5; s++) begin
+          int row = instr.buffer[s] * ROWS_PER_BUFFER + r;
+          if (!instr.writes[s]) continue;
+          expected_mem[row] = (s == SLOT_D0) ? result0 : result1;
+          owner[row] = slot;
+          flight.writes_left++;
+          writes_expected++;
+        end
+      end
+    end
+    flights.push_back(flight);
+    done.slot   = slot;
+    done.status = error ? `DBF_ST_ILLEGAL_FIELD : `DBF_ST_OK;
+    done_expected.push_back(done);
+  endtask
+
+  // issue driver: offers an instruction once nothing in flight shares its buffers
+  instr_t pending[$];
+  bit pending_chain_allowed = 1;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s_issue_valid <= 1'b0;
+    end else if (!s_issue_valid || s_issue_ready) begin
+      s_issue_valid <= 1'b0;
+      if (pending.size() != 0 && !conflicts(pending[0])) begin
+        instr_t instr;
+        instr = pending.pop_front();
+        prepare(instr, next_slot);
+        s_issue_valid <= 1'b1;
+        s_issue_instr <= encode(instr);
+        s_issue_slot <= 6'(next_slot);
+        s_issue_chain_in <= instr.chain_in;
+        s_issue_chain_out <= instr.chain_out;
+        next_slot = (next_slot + 1) % 64;
+      end
+    end
+  end
+
+  task automatic wait_idle(input int limit);
+    int waited = 0;
+    while ((pending.size() != 0 || flights.size() != 0 || s_issue_valid
+            || chain_in_rows.size() != 0 || chain_out_rows.size() != 0) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < limit, "unit did not drain");
+  endtask
+
+  task automatic set_pressure(int percent);
+    read_grant_percent  = percent;
+    write_grant_percent = percent;
+    chain_valid_percent = percent;
+    chain_ready_percent = percent;
+    done_ready_percent  = percent;
+  endtask
+
+  // back-to-back stream of one kind at full grant rate, reads per cycle measured
+  task automatic measure(input bit [7:0] opcode, input bit acc, input string name,
+                         input real target_rows_per_cycle);
+    int  reads_before;
+    int  dones_before;
+    int  count = 12;
+    int  logn = LOGN_MAX - 1;
+    int  span = 1 << (logn - LOGN_MIN);
+    int  per_row = (opcode == `DBF_OP_KSIP) ? (acc ? 5 : 3) : 2;
+    int  groups = (BUFFERS / (5 * span) < 8) ? BUFFERS / (5 * span) : 8;
+    real busy;
+    set_pressure(100);
+    error_percent = 0;
+    wait_idle(100000);
+    reads_before = read_grants;
+    first_read_cycle = -1;
+    for (int n = 0; n < count; n++) begin
+      instr_t instr;
+      do
+      instr = random_instr(0);
+      while (instr.opcode != opcode || (opcode == `DBF_OP_KSIP && instr.acc != acc));
+      instr.logn = logn;
+      // five limbs per instruction, rotated so neighbours never share one
+      for (int s = 0; s < 5; s++) instr.buffer[s] = ((n % groups) * 5 + s) * span;
+      pending.push_back(instr);
+    end
+    wait (pending.size() == 0);
+    wait_idle(100000);
+    busy = real'(read_grants - reads_before) / real'(last_read_cycle - first_read_cycle + 1);
+    $display("FIGURE ewu %s reads per cycle, back to back: measured %0.3f, target 1.000", name,
+             real'(read_grants - reads_before) / real'(last_read_cycle - first_read_cycle + 1));
+    $display("FIGURE ewu %s rows per cycle: measured %0.3f, target %0.3f", name, busy / per_row,
+             target_rows_per_cycle);
+    check(busy > 0.97, $sformatf("%s stream left the read port idle", name));
+  endtask
+
+  task automatic random_phase(input int count, input int pressure);
+    set_pressure(pressure);
+    error_percent = 4;
+    for (int n = 0; n < count; n++) pending.push_back(random_instr(1));
+    wait_idle(400000);
+  endtask
+
+  task automatic clear_books();
+    pending.delete();
+    flights.delete();
+    owner.delete();
+    done_expected.delete();
+    chain_in_rows.delete();
+    chain_out_rows.delete();
+    chain_out_check.delete();
+  endtask
+
+  initial begin
+    void'($urandom(SEED));
+    fill_moduli();
+    rst = 1'b1;
+    repeat (4) @(posedge clk);
+    rst <= 1'b0;
+
+    random_phase(RANDOM_INSTRUCTIONS / 2, 70);
+    random_phase(RANDOM_INSTRUCTIONS / 4, 35);
+    random_phase(RANDOM_INSTRUCTIONS / 4, 100);
+
+    // reset in mid-traffic, then an instruction in the first cycle after it
+    set_pressure(70);
+    for (int n = 0; n < 12; n++) pending.push_back(random_instr(1));
+    repeat (60) @(posedge clk);
+    rst <= 1'b1;
+    repeat (3) @(posedge clk);
+    clear_books();
+    writes_expected = writes_seen;
+    pending.push_back(random_instr(0));
+    rst <= 1'b0;
+    @(posedge clk);
+    wait_idle(100000);
+    for (int n = 0; n < 20; n++) pending.push_back(random_instr(1));
+    wait_idle(400000);
+
+    measure(`DBF_OP_ADD, 1'b0, "ADD", 0.5);
+    measure(`DBF_OP_KSIP, 1'b1, "KSIP accumulate", 0.2);
+    measure(`DBF_OP_KSIP, 1'b0, "KSIP", 1.0 / 3.0);
+
+    repeat (20) @(posedge clk);
+    check(writes_seen == writes_expected, $sformatf(
+          "%0d writes seen, %0d expected", writes_seen, writes_expected));
+    $display("ewu L=%0d: %0d checks, %0d errors, %0d instructions done", LANES, checks, errors,
+             dones);
+    if (errors != 0 || checks == 0) $fatal(1, "ewu test failed");
+    $finish;
+  end
+
+  initial begin
+    #(400ms);
+    $fatal(1, "ewu test timed out");
+  end
+
+endmodule

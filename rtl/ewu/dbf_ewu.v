@@ -1,0 +1,805 @@
+`include "dbf_defs.vh"
+
+module dbf_ewu #(
+    parameter LANES = `DBF_LANES_FULL,
+    parameter BANK_DEPTH = `DBF_BANK_DEPTH_FULL,
+    parameter LOG_L = $clog2(LANES),
+    parameter ROW_W = $clog2(BANK_DEPTH),
+    parameter DATA_W = `DBF_WORD_W * LANES
+) (
+    input wire clk,
+    input wire rst,
+
+    // issue and done
+    input  wire                     s_issue_valid,
+    output wire                     s_issue_ready,
+    input  wire [ `DBF_INSTR_W-1:0] s_issue_instr,
+    input  wire [  `DBF_SLOT_W-1:0] s_issue_slot,
+    input  wire                     s_issue_chain_in,
+    input  wire                     s_issue_chain_out,
+    output wire                     m_done_valid,
+    input  wire                     m_done_ready,
+    output wire [  `DBF_SLOT_W-1:0] m_done_slot,
+    output wire [`DBF_STATUS_W-1:0] m_done_status,
+
+    // scratchpad client
+    output wire              m_rd_req_valid,
+    input  wire              m_rd_req_ready,
+    output wire [ ROW_W-1:0] m_rd_req_row,
+    output wire              m_rd_req_mode,
+    output wire [ LOG_L-1:0] m_rd_req_k,
+    output wire [ LOG_L-1:0] m_rd_req_c,
+    output wire              m_rd_req_boost,
+    input  wire              s_rd_rsp_valid,
+    input  wire [DATA_W-1:0] s_rd_rsp_data,
+    output wire              m_wr_req_valid,
+    input  wire              m_wr_req_ready,
+    output wire [ ROW_W-1:0] m_wr_req_row,
+    output wire              m_wr_req_mode,
+    output wire [ LOG_L-1:0] m_wr_req_k,
+    output wire [ LOG_L-1:0] m_wr_req_c,
+    output wire [ LANES-1:0] m_wr_req_mask,
+    output wire [DATA_W-1:0] m_wr_req_data,
+    output wire              m_wake,
+
+    // chain streams
+    input  wire              s_chain_valid,
+    output wire              s_chain_ready,
+    input  wire [DATA_W-1:0] s_chain_data,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // rows are counted from LOGN, and the bound checker compares last
+    input  wire              s_chain_last,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire              m_chain_valid,
+    input  wire              m_chain_ready,
+    output wire [DATA_W-1:0] m_chain_data,
+    output wire              m_chain_last,
+
+    // modulus table lookup port
+    output wire [`DBF_MOD_INDEX_W-1:0] lookup_index,
+    input  wire [     `DBF_WORD_W-1:0] lookup_q,
+    input  wire [     `DBF_WORD_W-1:0] lookup_q_inv_neg,
+    input  wire [     `DBF_WORD_W-1:0] lookup_r2,
+    input  wire                        lookup_loaded
+);
+
+  localparam WORD_W = `DBF_WORD_W;
+  localparam SLOTS = 5;
+  localparam SLOT_W = 3;
+  localparam INSTR_DEPTH = 8;
+  localparam ID_W = 3;
+  localparam USED_W = ID_W + 1;
+  localparam RD_LATENCY = `DBF_SPM_RD_LATENCY;
+  localparam OPERAND_DEPTH = RD_LATENCY + 4;
+  localparam CREDIT_W = $clog2(OPERAND_DEPTH + 1);
+  localparam OUT_DEPTH = 2;
+  localparam PIPE_STAGES = 2 + 2 * `DBF_MONT_LATENCY;
+  localparam FINAL_STAGE = PIPE_STAGES - 1;
+  localparam L2_LOAD_STAGE = `DBF_MONT_LATENCY - 1;
+  localparam FINAL_LOAD_STAGE = PIPE_STAGES - 3;
+  localparam BUF_SHIFT = LOG_L - 3;
+
+  // operand slots, in scratchpad read order
+  localparam SLOT_A = 0;
+  localparam SLOT_B = 1;
+  localparam SLOT_D0 = 2;
+  localparam SLOT_C = 3;
+  localparam SLOT_D1 = 4;
+  localparam [SLOTS-1:0] MASK_A = 5'b00001;
+  localparam [SLOTS-1:0] MASK_AB = 5'b00011;
+  localparam [SLOTS-1:0] MASK_ABC = 5'b01011;
+  localparam [SLOTS-1:0] MASK_ALL = 5'b11111;
+  localparam [SLOTS-1:0] MASK_KSIP_BEAT0 = 5'b00011;
+  localparam [SLOTS-1:0] MASK_KSIP_BEAT1 = 5'b01001;
+  localparam [SLOTS-1:0] MASK_D0 = 5'b00100;
+  localparam [SLOTS-1:0] MASK_D1 = 5'b10000;
+  localparam [SLOTS-1:0] CLEAR_KSIP_BEAT0 = 5'b00110;
+  localparam [SLOTS-1:0] CLEAR_KSIP_BEAT1 = 5'b11001;
+
+  // internal operation codes
+  localparam OP_W = 3;
+  localparam [OP_W-1:0] OP_ADD = 3'd0;
+  localparam [OP_W-1:0] OP_SUB = 3'd1;
+  localparam [OP_W-1:0] OP_MUL = 3'd2;
+  localparam [OP_W-1:0] OP_MAC = 3'd3;
+  localparam [OP_W-1:0] OP_SMUL = 3'd4;
+  localparam [OP_W-1:0] OP_RESCALE = 3'd5;
+  localparam [OP_W-1:0] OP_KSIP = 3'd6;
+
+  // lane operand selects
+  localparam [1:0] Y0_ONE = 2'd0;
+  localparam [1:0] Y0_IMM = 2'd1;
+  localparam [1:0] Y0_B = 2'd2;
+  localparam [1:0] Y0_C = 2'd3;
+  localparam [2:0] X1_B = 3'd0;
+  localparam [2:0] X1_C = 3'd1;
+  localparam [2:0] X1_D0 = 3'd2;
+  localparam [2:0] X1_D1 = 3'd3;
+  localparam [2:0] X1_CENTERED = 3'd4;
+  localparam [1:0] Y1_ONE = 2'd0;
+  localparam [1:0] Y1_MINUS_ONE = 2'd1;
+  localparam [1:0] Y1_CENTERED = 2'd3;
+
+  integer i;
+
+  // instruction table
+  reg [INSTR_DEPTH-1:0] entry_read_todo_reg;
+  reg [INSTR_DEPTH-1:0] entry_fire_todo_reg;
+  reg [INSTR_DEPTH-1:0] entry_finished_reg;
+
+  reg [OP_W-1:0] entry_op[0:INSTR_DEPTH-1];
+  reg entry_acc[0:INSTR_DEPTH-1];
+  reg entry_chain_in[0:INSTR_DEPTH-1];
+  reg entry_chain_out[0:INSTR_DEPTH-1];
+  reg [SLOT_W-1:0] entry_chain_slot[0:INSTR_DEPTH-1];
+  reg entry_error[0:INSTR_DEPTH-1];
+  reg [`DBF_STATUS_W-1:0] entry_status[0:INSTR_DEPTH-1];
+  reg [`DBF_SLOT_W-1:0] entry_slot[0:INSTR_DEPTH-1];
+  reg [LOG_L-1:0] entry_last_row[0:INSTR_DEPTH-1];
+  reg [SLOTS-1:0] entry_read_mask[0:INSTR_DEPTH-1];
+  reg [SLOTS-1:0] entry_need0[0:INSTR_DEPTH-1];
+  reg [SLOTS-1:0] entry_need1[0:INSTR_DEPTH-1];
+  reg entry_two_beats[0:INSTR_DEPTH-1];
+  reg [SLOTS*ROW_W-1:0] entry_base[0:INSTR_DEPTH-1];
+  reg [WORD_W-1:0] entry_q[0:INSTR_DEPTH-1];
+  reg [WORD_W-1:0] entry_q_inv_neg[0:INSTR_DEPTH-1];
+  reg [WORD_W-1:0] entry_r2[0:INSTR_DEPTH-1];
+  reg [WORD_W-1:0] entry_imm[0:INSTR_DEPTH-1];
+  reg [WORD_W-1:0] entry_imm_neg[0:INSTR_DEPTH-1];
+  reg [WORD_W-1:0] entry_minus_one[0:INSTR_DEPTH-1];
+  reg [WORD_W-1:0] entry_drop_modulus[0:INSTR_DEPTH-1];
+
+  reg [ID_W-1:0] alloc_id_reg;
+  reg [ID_W-1:0] done_id_reg;
+  reg [USED_W-1:0] used_reg;
+  reg running_reg;
+
+  always @(posedge clk) begin
+    running_reg <= !rst;
+  end
+
+  // issue and modulus lookup
+  reg i0_valid_reg;
+  reg i0_phase_reg;
+  reg [ID_W-1:0] i0_id_reg;
+  reg [`DBF_INSTR_W-1:0] i0_instr_reg;
+  reg [`DBF_SLOT_W-1:0] i0_slot_reg;
+  reg i0_chain_in_reg;
+  reg i0_chain_out_reg;
+  reg [WORD_W-1:0] drop_modulus_reg;
+
+  reg i1_valid_reg;
+  reg [ID_W-1:0] i1_id_reg;
+  // only the fields of the element-wise opcodes are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [`DBF_INSTR_W-1:0] i1_instr_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [`DBF_SLOT_W-1:0] i1_slot_reg;
+  reg i1_chain_in_reg;
+  reg i1_chain_out_reg;
+
+  // rescale looks up the dropped modulus first, then MOD
+  wire i0_rescale = (i0_instr_reg[`DBF_F_OPCODE] == `DBF_OP_RESCALE);
+  wire i0_leaving = i0_valid_reg && (!i0_rescale || i0_phase_reg);
+  wire issue_take = s_issue_valid && s_issue_ready;
+  wire done_take = m_done_valid && m_done_ready;
+
+  assign s_issue_ready = running_reg && (used_reg != INSTR_DEPTH[USED_W-1:0])
+      && (!i0_valid_reg || i0_leaving);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WORD_W-1:0] i0_aux = i0_instr_reg[`DBF_F_AUX];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [`DBF_MOD_INDEX_W-1:0] i0_drop_index = i0_aux[`DBF_MOD_INDEX_W-1:0];
+
+  assign lookup_index = (i0_rescale && !i0_phase_reg) ? i0_drop_index : i0_instr_reg[`DBF_F_MOD];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      i0_valid_reg <= 1'b0;
+      i0_phase_reg <= 1'b0;
+      i1_valid_reg <= 1'b0;
+      alloc_id_reg <= {ID_W{1'b0}};
+      used_reg <= {USED_W{1'b0}};
+    end else begin
+      if (issue_take) begin
+        i0_valid_reg <= 1'b1;
+        i0_phase_reg <= 1'b0;
+        alloc_id_reg <= alloc_id_reg + 1'b1;
+      end else if (i0_leaving) begin
+        i0_valid_reg <= 1'b0;
+      end else if (i0_valid_reg) begin
+        i0_phase_reg <= 1'b1;
+      end
+      i1_valid_reg <= i0_leaving;
+      used_reg <= used_reg + {{USED_W - 1{1'b0}}, issue_take} - {{USED_W - 1{1'b0}}, done_take};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue_take) begin
+      i0_id_reg <= alloc_id_reg;
+      i0_instr_reg <= s_issue_instr;
+      i0_slot_reg <= s_issue_slot;
+      i0_chain_in_reg <= s_issue_chain_in;
+      i0_chain_out_reg <= s_issue_chain_out;
+    end
+    if (i0_valid_reg && i0_rescale && i0_phase_reg) begin
+      drop_modulus_reg <= lookup_q;
+    end
+    if (i0_leaving) begin
+      i1_id_reg <= i0_id_reg;
+      i1_instr_reg <= i0_instr_reg;
+      i1_slot_reg <= i0_slot_reg;
+      i1_chain_in_reg <= i0_chain_in_reg;
+      i1_chain_out_reg <= i0_chain_out_reg;
+    end
+  end
+
+  // decode with the looked-up modulus
+  wire [`DBF_OP_W-1:0] i1_opcode = i1_instr_reg[`DBF_F_OPCODE];
+  wire i1_acc = i1_instr_reg[`DBF_F_ACC];
+  wire [1:0] i1_csel = i1_instr_reg[`DBF_F_CSEL];
+  wire [WORD_W-1:0] i1_imm = i1_instr_reg[`DBF_F_IMM];
+  wire [`DBF_LOGN_W-1:0] i1_row_shift = i1_instr_reg[`DBF_F_LOGN] - LOG_L[`DBF_LOGN_W-1:0];
+
+  reg [OP_W-1:0] i1_op;
+  reg i1_known;
+  reg i1_uses_imm;
+  reg [SLOTS-1:0] i1_op_mask;
+  reg [SLOT_W-1:0] i1_chain_slot;
+  reg [SLOTS-1:0] i1_chain_mask;
+  reg [`DBF_STATUS_W-1:0] i1_status;
+  reg i1_error;
+  reg [SLOTS-1:0] i1_need0;
+  reg [SLOTS-1:0] i1_need1;
+  reg [LOG_L-1:0] i1_last_row;
+
+  always @(*) begin
+    i1_known = 1'b1;
+    i1_uses_imm = 1'b0;
+    i1_op = OP_ADD;
+    i1_op_mask = MASK_AB;
+    case (i1_opcode)
+      `DBF_OP_ADD: i1_op = OP_ADD;
+      `DBF_OP_SUB: i1_op = OP_SUB;
+      `DBF_OP_MUL: i1_op = OP_MUL;
+      `DBF_OP_MAC: begin
+        i1_op = OP_MAC;
+        i1_op_mask = MASK_ABC;
+      end
+      `DBF_OP_SMUL: begin
+        i1_op = OP_SMUL;
+        i1_op_mask = MASK_A;
+        i1_uses_imm = 1'b1;
+      end
+      `DBF_OP_RESCALE: begin
+        i1_op = OP_RESCALE;
+        i1_uses_imm = 1'b1;
+      end
+      `DBF_OP_KSIP: begin
+        i1_op = OP_KSIP;
+        i1_op_mask = i1_acc ? MASK_ALL : MASK_ABC;
+      end
+      default: i1_known = 1'b0;
+    endcase
+
+    case (i1_csel)
+      `DBF_CSEL_SRC0: i1_chain_slot = SLOT_A[SLOT_W-1:0];
+      `DBF_CSEL_SRC1: i1_chain_slot = SLOT_B[SLOT_W-1:0];
+      default: i1_chain_slot = SLOT_C[SLOT_W-1:0];
+    endcase
+    i1_chain_mask = i1_chain_in_reg ? (MASK_A << i1_chain_slot) : {SLOTS{1'b0}};
+
+    i1_status = `DBF_ST_OK;
+    if (!i1_known) begin
+      i1_status = `DBF_ST_ILLEGAL_OPCODE;
+    end else if (!lookup_loaded) begin
+      i1_status = `DBF_ST_MOD_NOT_LOADED;
+    end else if (i1_uses_imm && (i1_imm >= lookup_q)) begin
+      i1_status = `DBF_ST_ILLEGAL_FIELD;
+    end
+    i1_error = (i1_status != `DBF_ST_OK);
+
+    // a failed instruction still moves every row of its chained streams
+    if (i1_error) begin
+      i1_need0 = i1_chain_mask;
+      i1_need1 = i1_chain_mask;
+    end else if (i1_op == OP_KSIP) begin
+      i1_need0 = MASK_KSIP_BEAT0 | (i1_acc ? MASK_D0 : {SLOTS{1'b0}});
+      i1_need1 = MASK_KSIP_BEAT1 | (i1_acc ? MASK_D1 : {SLOTS{1'b0}});
+    end else begin
+      i1_need0 = i1_op_mask;
+      i1_need1 = i1_op_mask;
+    end
+
+    i1_last_row = {LOG_L{1'b1}} >> (LOG_L[`DBF_LOGN_W-1:0] - i1_row_shift);
+  end
+
+  // buffer bits above the row space are zero after decode
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [ROW_W-1:0] buffer_row;
+    input [`DBF_BUF_W-1:0] buffer;
+    begin
+      buffer_row = {buffer[ROW_W-BUF_SHIFT-1:0], {BUF_SHIFT{1'b0}}};
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (i1_valid_reg) begin
+      entry_op[i1_id_reg] <= i1_op;
+      entry_acc[i1_id_reg] <= i1_acc;
+      entry_chain_in[i1_id_reg] <= i1_chain_in_reg;
+      entry_chain_out[i1_id_reg] <= i1_chain_out_reg;
+      entry_chain_slot[i1_id_reg] <= i1_chain_slot;
+      entry_error[i1_id_reg] <= i1_error;
+      entry_status[i1_id_reg] <= i1_status;
+      entry_slot[i1_id_reg] <= i1_slot_reg;
+      entry_last_row[i1_id_reg] <= i1_last_row;
+      entry_read_mask[i1_id_reg] <= i1_error ? {SLOTS{1'b0}} : (i1_op_mask & ~i1_chain_mask);
+      entry_need0[i1_id_reg] <= i1_need0;
+      entry_need1[i1_id_reg] <= i1_need1;
+      entry_two_beats[i1_id_reg] <= !i1_error && (i1_op == OP_KSIP);
+      entry_base[i1_id_reg] <= {
+        buffer_row(i1_instr_reg[`DBF_F_DST1]),
+        buffer_row(i1_instr_reg[`DBF_F_SRC2]),
+        buffer_row(i1_instr_reg[`DBF_F_DST0]),
+        buffer_row(i1_instr_reg[`DBF_F_SRC1]),
+        buffer_row(i1_instr_reg[`DBF_F_SRC0])
+      };
+      entry_q[i1_id_reg] <= lookup_q;
+      entry_q_inv_neg[i1_id_reg] <= lookup_q_inv_neg;
+      entry_r2[i1_id_reg] <= lookup_r2;
+      entry_imm[i1_id_reg] <= i1_imm;
+      entry_imm_neg[i1_id_reg] <= (i1_imm == {WORD_W{1'b0}}) ? {WORD_W{1'b0}} : lookup_q - i1_imm;
+      entry_minus_one[i1_id_reg] <= lookup_q - 1'b1;
+      entry_drop_modulus[i1_id_reg] <= drop_modulus_reg;
+    end
+  end
+
+  // read sequencer
+  reg [ID_W-1:0] read_id_reg;
+  reg [LOG_L-1:0] read_row_reg;
+  reg [SLOTS-1:0] read_left_reg;
+  reg read_fresh_reg;
+  reg [CREDIT_W-1:0] credit_reg;
+
+  reg request_valid_reg;
+  reg [ROW_W-1:0] request_row_reg;
+  reg [SLOT_W-1:0] request_slot_reg;
+  reg [ID_W-1:0] request_id_reg;
+  reg request_boost_reg;
+
+  wire [SLOTS-1:0] read_mask = entry_read_mask[read_id_reg];
+  wire [SLOTS-1:0] read_left = read_fresh_reg ? read_mask : read_left_reg;
+  wire [SLOTS-1:0] read_pick = read_left & (~read_left + 1'b1);
+  wire [SLOTS-1:0] read_rest = read_left & ~read_pick;
+  wire read_row_done = (read_rest == {SLOTS{1'b0}});
+  wire read_last_row = (read_row_reg == entry_last_row[read_id_reg]);
+  wire read_active = entry_read_todo_reg[read_id_reg];
+  wire read_skip = read_active && (read_left == {SLOTS{1'b0}});
+  wire request_free = !request_valid_reg || m_rd_req_ready;
+  wire operand_pop;
+  wire request_load = read_active && !read_skip && request_free
+      && (credit_reg != OPERAND_DEPTH[CREDIT_W-1:0]);
+  wire read_instr_done = read_skip || (request_load && read_row_done && read_last_row);
+
+  reg [SLOT_W-1:0] read_slot;
+
+  always @(*) begin
+    read_slot = {SLOT_W{1'b0}};
+    for (i = SLOTS - 1; i >= 0; i = i - 1) begin
+      if (read_pick[i]) begin
+        read_slot = i[SLOT_W-1:0];
+      end
+    end
+  end
+
+  wire [ROW_W-1:0] read_base = entry_base[read_id_reg][read_slot*ROW_W+:ROW_W];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      read_id_reg <= {ID_W{1'b0}};
+      read_row_reg <= {LOG_L{1'b0}};
+      read_fresh_reg <= 1'b1;
+      request_valid_reg <= 1'b0;
+      credit_reg <= {CREDIT_W{1'b0}};
+    end else begin
+      if (read_instr_done) begin
+        read_id_reg <= read_id_reg + 1'b1;
+        read_row_reg <= {LOG_L{1'b0}};
+        read_fresh_reg <= 1'b1;
+      end else if (request_load && read_row_done) begin
+        read_row_reg   <= read_row_reg + 1'b1;
+        read_fresh_reg <= 1'b1;
+      end else if (request_load) begin
+        read_fresh_reg <= 1'b0;
+      end
+      if (request_load) begin
+        request_valid_reg <= 1'b1;
+      end else if (m_rd_req_ready) begin
+        request_valid_reg <= 1'b0;
+      end
+      credit_reg <= credit_reg + {{CREDIT_W - 1{1'b0}}, request_load}
+          - {{CREDIT_W - 1{1'b0}}, operand_pop};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (request_load) begin
+      read_left_reg <= read_rest;
+      request_row_reg <= read_base + {{ROW_W - LOG_L{1'b0}}, read_row_reg};
+      request_slot_reg <= read_slot;
+      request_id_reg <= read_id_reg;
+      request_boost_reg <= entry_chain_in[read_id_reg];
+    end
+  end
+
+  assign m_rd_req_valid = request_valid_reg;
+  assign m_rd_req_row = request_row_reg;
+  assign m_rd_req_mode = `DBF_SPM_MODE_ROW;
+  assign m_rd_req_k = {LOG_L{1'b0}};
+  assign m_rd_req_c = {LOG_L{1'b0}};
+  assign m_rd_req_boost = request_boost_reg;
+
+  // read tags, matched to the data by the fixed read latency
+  // the oldest tag flag and the queue flags are observed by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [RD_LATENCY-1:0] tag_valid_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [SLOT_W-1:0] tag_slot_reg[0:RD_LATENCY-1];
+  reg [ID_W-1:0] tag_id_reg[0:RD_LATENCY-1];
+  wire read_granted = request_valid_reg && m_rd_req_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tag_valid_reg <= {RD_LATENCY{1'b0}};
+    end else begin
+      tag_valid_reg <= {tag_valid_reg[RD_LATENCY-2:0], read_granted};
+    end
+  end
+
+  always @(posedge clk) begin
+    tag_slot_reg[0] <= request_slot_reg;
+    tag_id_reg[0]   <= request_id_reg;
+    for (i = 1; i < RD_LATENCY; i = i + 1) begin
+      tag_slot_reg[i] <= tag_slot_reg[i-1];
+      tag_id_reg[i]   <= tag_id_reg[i-1];
+    end
+  end
+
+  // operand queue, sized by the read credits
+  wire operand_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire operand_in_ready;
+  wire [SLOT_W-1:0] operand_slot;
+  wire [ID_W-1:0] operand_id;
+  wire [DATA_W-1:0] operand_data;
+  wire [$clog2(OPERAND_DEPTH+1)-1:0] operand_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  dbf_fifo #(
+      .WIDTH(SLOT_W + ID_W + DATA_W),
+      .DEPTH(OPERAND_DEPTH)
+  ) u_operand_queue (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(s_rd_rsp_valid),
+      .s_ready(operand_in_ready),
+      .s_data({tag_slot_reg[RD_LATENCY-1], tag_id_reg[RD_LATENCY-1], s_rd_rsp_data}),
+      .m_valid(operand_valid),
+      .m_ready(operand_pop),
+      .m_data({operand_slot, operand_id, operand_data}),
+      .count(operand_count)
+  );
+
+  // row assembly and fire
+  reg [ID_W-1:0] fire_id_reg;
+  reg [LOG_L-1:0] fire_row_reg;
+  reg fire_beat_reg;
+  reg [SLOTS-1:0] filled_reg;
+
+  wire advance;
+  wire fire_active = entry_fire_todo_reg[fire_id_reg];
+  wire [OP_W-1:0] fire_op = entry_op[fire_id_reg];
+  wire fire_acc = entry_acc[fire_id_reg];
+  wire fire_two_beats = entry_two_beats[fire_id_reg];
+  wire [SLOT_W-1:0] fire_chain_slot = entry_chain_slot[fire_id_reg];
+  wire [SLOTS-1:0] fire_need = fire_beat_reg ? entry_need1[fire_id_reg] : entry_need0[fire_id_reg];
+  wire [SLOTS-1:0] fire_clear = !fire_two_beats ? MASK_ALL :
+      fire_beat_reg ? CLEAR_KSIP_BEAT1 : CLEAR_KSIP_BEAT0;
+  wire fire_complete = fire_active && ((filled_reg & fire_need) == fire_need);
+  wire fire = fire_complete && advance;
+  wire fire_row_end = fire && (!fire_two_beats || fire_beat_reg);
+  wire fire_instr_end = fire_row_end && (fire_row_reg == entry_last_row[fire_id_reg]);
+  wire [SLOTS-1:0] filled_kept = fire ? (filled_reg & ~fire_clear) : filled_reg;
+  wire [SLOTS-1:0] operand_slot_mask = MASK_A << operand_slot;
+  wire [SLOTS-1:0] chain_slot_mask = MASK_A << fire_chain_slot;
+
+  // the next instruction's first word may enter as the last row fires
+  assign operand_pop = operand_valid && (
+      (fire_active && (operand_id == fire_id_reg)
+       && ((filled_kept & operand_slot_mask) == {SLOTS{1'b0}}))
+      || (fire_instr_end && (operand_id == fire_id_reg + 1'b1)));
+  wire chain_take = s_chain_valid && s_chain_ready;
+
+  assign s_chain_ready = running_reg && fire_active && entry_chain_in[fire_id_reg]
+      && ((filled_kept & chain_slot_mask) == {SLOTS{1'b0}}) && !fire_instr_end;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fire_id_reg <= {ID_W{1'b0}};
+      fire_row_reg <= {LOG_L{1'b0}};
+      fire_beat_reg <= 1'b0;
+      filled_reg <= {SLOTS{1'b0}};
+    end else begin
+      filled_reg <= filled_kept | (operand_pop ? operand_slot_mask : {SLOTS{1'b0}})
+          | (chain_take ? chain_slot_mask : {SLOTS{1'b0}});
+      if (fire_instr_end) begin
+        fire_id_reg   <= fire_id_reg + 1'b1;
+        fire_row_reg  <= {LOG_L{1'b0}};
+        fire_beat_reg <= 1'b0;
+      end else if (fire_row_end) begin
+        fire_row_reg  <= fire_row_reg + 1'b1;
+        fire_beat_reg <= 1'b0;
+      end else if (fire) begin
+        fire_beat_reg <= 1'b1;
+      end
+    end
+  end
+
+  // lane operand selects of the row being fired
+  reg [1:0] fire_m0_y;
+  reg [2:0] fire_m1_x;
+  reg [1:0] fire_m1_y;
+  reg fire_use_m1;
+
+  always @(*) begin
+    fire_m0_y   = Y0_B;
+    fire_m1_x   = X1_B;
+    fire_m1_y   = Y1_ONE;
+    fire_use_m1 = 1'b0;
+    case (fire_op)
+      OP_ADD: begin
+        fire_m0_y   = Y0_ONE;
+        fire_use_m1 = 1'b1;
+      end
+      OP_SUB: begin
+        fire_m0_y   = Y0_ONE;
+        fire_m1_y   = Y1_MINUS_ONE;
+        fire_use_m1 = 1'b1;
+      end
+      OP_MAC: begin
+        fire_m1_x   = X1_C;
+        fire_use_m1 = 1'b1;
+      end
+      OP_SMUL: begin
+        fire_m0_y = Y0_IMM;
+      end
+      OP_RESCALE: begin
+        fire_m0_y   = Y0_IMM;
+        fire_m1_x   = X1_CENTERED;
+        fire_m1_y   = Y1_CENTERED;
+        fire_use_m1 = 1'b1;
+      end
+      OP_KSIP: begin
+        fire_m0_y   = fire_beat_reg ? Y0_C : Y0_B;
+        fire_m1_x   = fire_beat_reg ? X1_D1 : X1_D0;
+        fire_use_m1 = fire_acc;
+      end
+      default: begin
+        fire_m0_y = Y0_B;
+      end
+    endcase
+  end
+
+  // pipeline control, one entry per lane register stage
+  reg [PIPE_STAGES-1:0] stage_valid_reg;
+  reg [ID_W-1:0] stage_id_reg[0:PIPE_STAGES-1];
+  reg [LOG_L-1:0] stage_row_reg[0:PIPE_STAGES-1];
+  reg stage_beat_reg[0:PIPE_STAGES-1];
+  reg stage_last_reg[0:PIPE_STAGES-1];
+  reg stage_use_m1_reg[0:PIPE_STAGES-1];
+
+  wire pipe_enable = advance && (fire || (stage_valid_reg != {PIPE_STAGES{1'b0}}));
+
+  always @(posedge clk) begin
+    if (rst) begin
+      stage_valid_reg <= {PIPE_STAGES{1'b0}};
+    end else if (pipe_enable) begin
+      stage_valid_reg <= {stage_valid_reg[PIPE_STAGES-2:0], fire};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pipe_enable) begin
+      stage_id_reg[0] <= fire_id_reg;
+      stage_row_reg[0] <= fire_row_reg;
+      stage_beat_reg[0] <= fire_beat_reg;
+      stage_last_reg[0] <= fire_instr_end;
+      stage_use_m1_reg[0] <= fire_use_m1;
+      for (i = 1; i < PIPE_STAGES; i = i + 1) begin
+        stage_id_reg[i] <= stage_id_reg[i-1];
+        stage_row_reg[i] <= stage_row_reg[i-1];
+        stage_beat_reg[i] <= stage_beat_reg[i-1];
+        stage_last_reg[i] <= stage_last_reg[i-1];
+        stage_use_m1_reg[i] <= stage_use_m1_reg[i-1];
+      end
+    end
+  end
+
+  // moduli broadcast to the lanes one stage ahead of their use
+  reg [WORD_W-1:0] l1_q_reg;
+  reg [WORD_W-1:0] l1_q_inv_reg;
+  reg [WORD_W-1:0] l2_r2_reg;
+  reg [WORD_W-1:0] l2_q_reg;
+  reg [WORD_W-1:0] l2_q_inv_reg;
+  reg [WORD_W-1:0] final_q_reg;
+
+  always @(posedge clk) begin
+    if (fire) begin
+      l1_q_reg <= entry_q[fire_id_reg];
+      l1_q_inv_reg <= entry_q_inv_neg[fire_id_reg];
+    end
+    if (pipe_enable) begin
+      l2_r2_reg <= entry_r2[stage_id_reg[L2_LOAD_STAGE]];
+      l2_q_reg <= entry_q[stage_id_reg[L2_LOAD_STAGE]];
+      l2_q_inv_reg <= entry_q_inv_neg[stage_id_reg[L2_LOAD_STAGE]];
+      final_q_reg <= entry_q[stage_id_reg[FINAL_LOAD_STAGE]];
+    end
+  end
+
+  // lanes
+  wire [ SLOTS-1:0] load_scratch = operand_pop ? operand_slot_mask : {SLOTS{1'b0}};
+  wire [ SLOTS-1:0] load_chain = chain_take ? chain_slot_mask : {SLOTS{1'b0}};
+  wire [DATA_W-1:0] lane_result;
+  wire [WORD_W-1:0] drop_modulus = entry_drop_modulus[fire_id_reg];
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      dbf_ewu_lane u_lane (
+          .clk(clk),
+          .enable(pipe_enable),
+          .load_scratch(load_scratch),
+          .scratch_word(operand_data[lane*WORD_W+:WORD_W]),
+          .load_chain(load_chain),
+          .chain_word(s_chain_data[lane*WORD_W+:WORD_W]),
+          .fire(fire),
+          .m0_y_select(fire_m0_y),
+          .m1_x_select(fire_m1_x),
+          .m1_y_select(fire_m1_y),
+          .m1_load(fire_use_m1),
+          .immediate(entry_imm[fire_id_reg]),
+          .immediate_neg(entry_imm_neg[fire_id_reg]),
+          .minus_one(entry_minus_one[fire_id_reg]),
+          .drop_modulus(drop_modulus),
+          .drop_half({1'b0, drop_modulus[WORD_W-1:1]}),
+          .l1_q(l1_q_reg),
+          .l1_q_inv_neg(l1_q_inv_reg),
+          .l2_r2(l2_r2_reg),
+          .l2_q(l2_q_reg),
+          .l2_q_inv_neg(l2_q_inv_reg),
+          .final_q(final_q_reg),
+          .final_use_m1(stage_use_m1_reg[FINAL_STAGE-1]),
+          .result(lane_result[lane*WORD_W+:WORD_W])
+      );
+    end
+  endgenerate
+
+  // result queue
+  localparam OUT_W = ID_W + LOG_L + 2 + DATA_W;
+
+  wire out_valid;
+  wire out_pop;
+  wire out_in_ready;
+  wire [ID_W-1:0] out_id;
+  wire [LOG_L-1:0] out_row;
+  wire out_beat;
+  wire out_last;
+  wire [DATA_W-1:0] out_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [$clog2(OUT_DEPTH+1)-1:0] out_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // every lane stage moves only while the queue has room for the final row
+  assign advance = out_in_ready;
+
+  dbf_fifo #(
+      .WIDTH(OUT_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_result_queue (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(stage_valid_reg[FINAL_STAGE] && pipe_enable),
+      .s_ready(out_in_ready),
+      .s_data({
+        stage_id_reg[FINAL_STAGE],
+        stage_row_reg[FINAL_STAGE],
+        stage_beat_reg[FINAL_STAGE],
+        stage_last_reg[FINAL_STAGE],
+        lane_result
+      }),
+      .m_valid(out_valid),
+      .m_ready(out_pop),
+      .m_data({out_id, out_row, out_beat, out_last, out_data}),
+      .count(out_count)
+  );
+
+  // results go to the chain, to a buffer, or nowhere after a failure
+  wire out_to_chain = entry_chain_out[out_id];
+  wire out_drop = entry_error[out_id] && !out_to_chain;
+  wire out_write = !entry_error[out_id] && !out_to_chain;
+  wire chain_in_ready;
+  wire [ROW_W-1:0] out_base = out_beat ? entry_base[out_id][SLOT_D1*ROW_W+:ROW_W] :
+      entry_base[out_id][SLOT_D0*ROW_W+:ROW_W];
+
+  assign out_pop = out_valid && (out_drop || (out_to_chain && chain_in_ready)
+      || (out_write && m_wr_req_ready));
+
+  assign m_wr_req_valid = out_valid && out_write;
+  assign m_wr_req_row = out_base + {{ROW_W - LOG_L{1'b0}}, out_row};
+  assign m_wr_req_mode = `DBF_SPM_MODE_ROW;
+  assign m_wr_req_k = {LOG_L{1'b0}};
+  assign m_wr_req_c = {LOG_L{1'b0}};
+  assign m_wr_req_mask = {LANES{1'b1}};
+  assign m_wr_req_data = out_data;
+
+  dbf_skid #(
+      .WIDTH(DATA_W + 1)
+  ) u_chain_skid (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(out_valid && out_to_chain),
+      .s_ready(chain_in_ready),
+      .s_data({out_last, out_data}),
+      .m_valid(m_chain_valid),
+      .m_ready(m_chain_ready),
+      .m_data({m_chain_last, m_chain_data})
+  );
+
+  // instruction flags and done reports, in issue order
+  assign m_done_valid  = entry_finished_reg[done_id_reg];
+  assign m_done_slot   = entry_slot[done_id_reg];
+  assign m_done_status = entry_status[done_id_reg];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      entry_read_todo_reg <= {INSTR_DEPTH{1'b0}};
+      entry_fire_todo_reg <= {INSTR_DEPTH{1'b0}};
+      entry_finished_reg <= {INSTR_DEPTH{1'b0}};
+      done_id_reg <= {ID_W{1'b0}};
+    end else begin
+      if (i1_valid_reg) begin
+        entry_read_todo_reg[i1_id_reg] <= 1'b1;
+        entry_fire_todo_reg[i1_id_reg] <= 1'b1;
+      end
+      if (read_instr_done) begin
+        entry_read_todo_reg[read_id_reg] <= 1'b0;
+      end
+      if (fire_instr_end) begin
+        entry_fire_todo_reg[fire_id_reg] <= 1'b0;
+      end
+      if (out_pop && out_last) begin
+        entry_finished_reg[out_id] <= 1'b1;
+      end
+      if (done_take) begin
+        entry_finished_reg[done_id_reg] <= 1'b0;
+        done_id_reg <= done_id_reg + 1'b1;
+      end
+    end
+  end
+
+  reg wake_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      wake_reg <= 1'b0;
+    end else begin
+      wake_reg <= (used_reg != {USED_W{1'b0}});
+    end
+  end
+
+  assign m_wake = wake_reg;
+
+endmodule

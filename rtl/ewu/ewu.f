@@ -1,0 +1,2 @@
+rtl/ewu/dbf_ewu_lane.v
+rtl/ewu/dbf_ewu.v
