@@ -255,6 +255,34 @@ each bank has its own read port and write port. The other access patterns of
 the cluster reduce to these two modes, as the interface specification shows
 for the NTT passes and the automorphisms.
 
+Timing
+------
+
+Two parts of the full-size build were synthesized for ASAP7 and timed at the
+slow corner against the 2.5 ns clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Constraint
+     - Cells
+     - Worst slack
+   * - ``dbf_spm_wr_arb``, 8 clients, 256 banks
+     - inputs arrive 0.5 ns after the edge, outputs are required 0.5 ns before it
+     - 7,029
+     - 498 ps
+   * - first half of the write network, 33 bits per lane, with registers at its inputs and outputs
+     - register to register
+     - 89,629
+     - 1,544 ps
+
+The arbiter's worst path runs from a request mask through the pairwise
+overlap and the rank chain to a grant. The whole ``dbf_spm`` was not
+synthesized, because its banks need SRAM macros behind the RAM wrapper. The
+paths from the RAM outputs and the fan-out of the grants to the merge of the
+write lanes are therefore not timed.
+
 Light sleep
 -----------
 
