@@ -113,6 +113,6 @@ bind dbf_ewu dbf_ewu_sva #(
     .out_data(out_data),
     .out_q(entry_q[out_id]),
     .out_checked(!entry_error[out_id]),
-    .tag_oldest_valid(tag_valid_reg[RD_LATENCY-1]),
+    .tag_oldest_valid(tag_oldest_valid),
     .operand_in_ready(operand_in_ready)
 );

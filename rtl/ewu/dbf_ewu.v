@@ -71,7 +71,6 @@ module dbf_ewu #(
   localparam USED_W = ID_W + 1;
   localparam RD_LATENCY = `DBF_SPM_RD_LATENCY;
   localparam OPERAND_DEPTH = RD_LATENCY + 4;
-  localparam CREDIT_W = $clog2(OPERAND_DEPTH + 1);
   localparam OUT_DEPTH = 2;
   localparam PIPE_STAGES = 2 + 2 * `DBF_MONT_LATENCY;
   localparam FINAL_STAGE = PIPE_STAGES - 1;
@@ -357,140 +356,56 @@ module dbf_ewu #(
     end
   end
 
-  // read sequencer
-  reg [ID_W-1:0] read_id_reg;
-  reg [LOG_L-1:0] read_row_reg;
-  reg [SLOTS-1:0] read_left_reg;
-  reg read_fresh_reg;
-  reg [CREDIT_W-1:0] credit_reg;
-
-  reg request_valid_reg;
-  reg [ROW_W-1:0] request_row_reg;
-  reg [SLOT_W-1:0] request_slot_reg;
-  reg [ID_W-1:0] request_id_reg;
-  reg request_boost_reg;
-
-  wire [SLOTS-1:0] read_mask = entry_read_mask[read_id_reg];
-  wire [SLOTS-1:0] read_left = read_fresh_reg ? read_mask : read_left_reg;
-  wire [SLOTS-1:0] read_pick = read_left & (~read_left + 1'b1);
-  wire [SLOTS-1:0] read_rest = read_left & ~read_pick;
-  wire read_row_done = (read_rest == {SLOTS{1'b0}});
-  wire read_last_row = (read_row_reg == entry_last_row[read_id_reg]);
-  wire read_active = entry_read_todo_reg[read_id_reg];
-  wire read_skip = read_active && (read_left == {SLOTS{1'b0}});
-  wire request_free = !request_valid_reg || m_rd_req_ready;
-  wire operand_pop;
-  wire request_load = read_active && !read_skip && request_free
-      && (credit_reg != OPERAND_DEPTH[CREDIT_W-1:0]);
-  wire read_instr_done = read_skip || (request_load && read_row_done && read_last_row);
-
-  reg [SLOT_W-1:0] read_slot;
-
-  always @(*) begin
-    read_slot = {SLOT_W{1'b0}};
-    for (i = SLOTS - 1; i >= 0; i = i - 1) begin
-      if (read_pick[i]) begin
-        read_slot = i[SLOT_W-1:0];
-      end
-    end
-  end
-
-  wire [ROW_W-1:0] read_base = entry_base[read_id_reg][read_slot*ROW_W+:ROW_W];
-
-  always @(posedge clk) begin
-    if (rst) begin
-      read_id_reg <= {ID_W{1'b0}};
-      read_row_reg <= {LOG_L{1'b0}};
-      read_fresh_reg <= 1'b1;
-      request_valid_reg <= 1'b0;
-      credit_reg <= {CREDIT_W{1'b0}};
-    end else begin
-      if (read_instr_done) begin
-        read_id_reg <= read_id_reg + 1'b1;
-        read_row_reg <= {LOG_L{1'b0}};
-        read_fresh_reg <= 1'b1;
-      end else if (request_load && read_row_done) begin
-        read_row_reg   <= read_row_reg + 1'b1;
-        read_fresh_reg <= 1'b1;
-      end else if (request_load) begin
-        read_fresh_reg <= 1'b0;
-      end
-      if (request_load) begin
-        request_valid_reg <= 1'b1;
-      end else if (m_rd_req_ready) begin
-        request_valid_reg <= 1'b0;
-      end
-      credit_reg <= credit_reg + {{CREDIT_W - 1{1'b0}}, request_load}
-          - {{CREDIT_W - 1{1'b0}}, operand_pop};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (request_load) begin
-      read_left_reg <= read_rest;
-      request_row_reg <= read_base + {{ROW_W - LOG_L{1'b0}}, read_row_reg};
-      request_slot_reg <= read_slot;
-      request_id_reg <= read_id_reg;
-      request_boost_reg <= entry_chain_in[read_id_reg];
-    end
-  end
-
-  assign m_rd_req_valid = request_valid_reg;
-  assign m_rd_req_row = request_row_reg;
-  assign m_rd_req_mode = `DBF_SPM_MODE_ROW;
-  assign m_rd_req_k = {LOG_L{1'b0}};
-  assign m_rd_req_c = {LOG_L{1'b0}};
-  assign m_rd_req_boost = request_boost_reg;
-
-  // read tags, matched to the data by the fixed read latency
-  // the oldest tag flag and the queue flags are observed by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [RD_LATENCY-1:0] tag_valid_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [SLOT_W-1:0] tag_slot_reg[0:RD_LATENCY-1];
-  reg [ID_W-1:0] tag_id_reg[0:RD_LATENCY-1];
-  wire read_granted = request_valid_reg && m_rd_req_ready;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      tag_valid_reg <= {RD_LATENCY{1'b0}};
-    end else begin
-      tag_valid_reg <= {tag_valid_reg[RD_LATENCY-2:0], read_granted};
-    end
-  end
-
-  always @(posedge clk) begin
-    tag_slot_reg[0] <= request_slot_reg;
-    tag_id_reg[0]   <= request_id_reg;
-    for (i = 1; i < RD_LATENCY; i = i + 1) begin
-      tag_slot_reg[i] <= tag_slot_reg[i-1];
-      tag_id_reg[i]   <= tag_id_reg[i-1];
-    end
-  end
-
-  // operand queue, sized by the read credits
+  // scratchpad reads
+  wire [ID_W-1:0] read_id;
+  wire read_instr_done;
   wire operand_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire operand_in_ready;
+  wire operand_pop;
   wire [SLOT_W-1:0] operand_slot;
   wire [ID_W-1:0] operand_id;
   wire [DATA_W-1:0] operand_data;
-  wire [$clog2(OPERAND_DEPTH+1)-1:0] operand_count;
+  // observed by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire tag_oldest_valid;
+  wire operand_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  dbf_fifo #(
-      .WIDTH(SLOT_W + ID_W + DATA_W),
-      .DEPTH(OPERAND_DEPTH)
-  ) u_operand_queue (
+  dbf_ewu_reader #(
+      .LANES(LANES),
+      .BANK_DEPTH(BANK_DEPTH),
+      .LOG_L(LOG_L),
+      .ROW_W(ROW_W),
+      .DATA_W(DATA_W),
+      .ID_W(ID_W),
+      .SLOTS(SLOTS),
+      .SLOT_W(SLOT_W),
+      .OPERAND_DEPTH(OPERAND_DEPTH)
+  ) u_reader (
       .clk(clk),
       .rst(rst),
-      .s_valid(s_rd_rsp_valid),
-      .s_ready(operand_in_ready),
-      .s_data({tag_slot_reg[RD_LATENCY-1], tag_id_reg[RD_LATENCY-1], s_rd_rsp_data}),
-      .m_valid(operand_valid),
-      .m_ready(operand_pop),
-      .m_data({operand_slot, operand_id, operand_data}),
-      .count(operand_count)
+      .read_id(read_id),
+      .read_active(entry_read_todo_reg[read_id]),
+      .read_mask(entry_read_mask[read_id]),
+      .read_last_row(entry_last_row[read_id]),
+      .read_bases(entry_base[read_id]),
+      .read_boost(entry_chain_in[read_id]),
+      .read_instr_done(read_instr_done),
+      .m_rd_req_valid(m_rd_req_valid),
+      .m_rd_req_ready(m_rd_req_ready),
+      .m_rd_req_row(m_rd_req_row),
+      .m_rd_req_mode(m_rd_req_mode),
+      .m_rd_req_k(m_rd_req_k),
+      .m_rd_req_c(m_rd_req_c),
+      .m_rd_req_boost(m_rd_req_boost),
+      .s_rd_rsp_valid(s_rd_rsp_valid),
+      .s_rd_rsp_data(s_rd_rsp_data),
+      .m_operand_valid(operand_valid),
+      .m_operand_ready(operand_pop),
+      .m_operand_slot(operand_slot),
+      .m_operand_id(operand_id),
+      .m_operand_data(operand_data),
+      .tag_oldest_valid(tag_oldest_valid),
+      .operand_in_ready(operand_in_ready)
   );
 
   // row assembly and fire
@@ -775,7 +690,7 @@ module dbf_ewu #(
         entry_fire_todo_reg[i1_id_reg] <= 1'b1;
       end
       if (read_instr_done) begin
-        entry_read_todo_reg[read_id_reg] <= 1'b0;
+        entry_read_todo_reg[read_id] <= 1'b0;
       end
       if (fire_instr_end) begin
         entry_fire_todo_reg[fire_id_reg] <= 1'b0;

@@ -1,2 +1,3 @@
 rtl/ewu/dbf_ewu_lane.v
+rtl/ewu/dbf_ewu_reader.v
 rtl/ewu/dbf_ewu.v
