@@ -137,6 +137,7 @@ module dbf_tb_hbm_port #(
         burst.beats = int'(arlen) + 1;
         burst.sent = 0;
         burst.due = cycle + hbm_read_latency;
+        if (verbose) $display("[%0t] port %0d read id %0d addr 0x%0x beats %0d", $time, PORT, arid, araddr, burst.beats);
         reads.push_back(burst);
         reads_outstanding++;
         if (reads_outstanding > reads_outstanding_max) reads_outstanding_max = reads_outstanding;
@@ -176,6 +177,7 @@ module dbf_tb_hbm_port #(
         burst.id = awid;
         burst.addr = awaddr;
         burst.beats = int'(awlen) + 1;
+        if (verbose) $display("[%0t] port %0d write id %0d addr 0x%0x beats %0d", $time, PORT, awid, awaddr, burst.beats);
         writes_waiting.push_back(burst);
         writes_outstanding++;
         if (writes_outstanding > writes_outstanding_max) writes_outstanding_max = writes_outstanding;

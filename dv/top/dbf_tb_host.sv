@@ -80,6 +80,7 @@ package dbf_tb_env_pkg;
     // registers
     task write_reg(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hf);
       bit [1:0] resp;
+      if (verbose) $display("[%0t] cluster %0d write 0x%03x = 0x%08x", $time, cluster, addr, data);
       bus.write(addr, data, strb, resp);
       check(resp == 2'b00, $sformatf("cluster %0d write 0x%03x answered OKAY", cluster, addr));
     endtask
@@ -177,6 +178,10 @@ package dbf_tb_env_pkg;
       for (int i = 0; i < (1 << cpl_log2); i += 4) mem_write_line(cpl_base + 16 * i, '0);
       read_reg(`DBF_R_ID, value);
       check(value == `DBF_ID_VALUE, $sformatf("cluster %0d ID reads 0x%08x", cluster, value));
+      read_reg(`DBF_R_UNIT_ENABLED, value);
+      check(value == BUILD_UNITS, $sformatf("cluster %0d UNITS reads 0x%03x (expected 0x%03x)", cluster, value,
+                                          BUILD_UNITS));
+      dbf_model_set_units(model, BUILD_UNITS);
       read_reg(`DBF_R_CLUSTER, value);
       check(value[1:0] == 2'(cluster), $sformatf("cluster %0d CLUSTER reads %0d", cluster, value));
       write_reg(`DBF_R_CTRL, 32'h0000_000c);
@@ -260,6 +265,9 @@ package dbf_tb_env_pkg;
       int index = record[`DBF_C_INDEX];
       bit [7:0] status = record[`DBF_C_STATUS];
       records_total++;
+      if (verbose)
+        $display("[%0t] cluster %0d record ring %0d index %0d seq %0d opcode 0x%02x status 0x%02x", $time, cluster,
+                 ring, index, rec_seq(record), record[`DBF_C_OPCODE], status);
       result.record = record;
       result.ring = ring;
       result.matched = 0;
@@ -307,10 +315,9 @@ package dbf_tb_env_pkg;
       if (done) collect();
     endtask
 
-    task wait_quiet(int unsigned limit_cycles = 2000000, int unsigned poll = 256, bit use_irq = 0);
+    task wait_quiet(int unsigned limit_cycles = 200000, int unsigned poll = 256, bit use_irq = 0);
       bit done;
       longint unsigned start = $time;
-      int unsigned waited = 0;
       forever begin
         quiet(done);
         if (done) break;
@@ -324,12 +331,26 @@ package dbf_tb_env_pkg;
         end else begin
           repeat (poll) @(posedge bus.clk);
         end
-        waited += poll;
-        if (waited > limit_cycles) begin
+        if (($time - start) / 2500 > limit_cycles) begin
           check(0, $sformatf("cluster %0d drains within %0d cycles", cluster, limit_cycles));
+          report();
           dump_pending();
           $fatal(1, "cluster %0d hung", cluster);
         end
+      end
+    endtask
+
+    task report();
+      bit [31:0] value;
+      read_reg(`DBF_R_STATUS, value);
+      $display("cluster %0d STATUS 0x%08x", cluster, value);
+      read_reg(`DBF_R_CPL_TAIL, value);
+      $display("cluster %0d CPL_TAIL %0d, host head %0d", cluster, value, cpl_head);
+      for (int r = 0; r < 4; r++) begin
+        bit [31:0] head;
+        read_reg(ring_reg(r, `DBF_RR_HEAD), head);
+        read_reg(ring_reg(r, `DBF_RR_STATUS), value);
+        $display("cluster %0d ring %0d HEAD %0d TAIL %0d STATUS 0x%08x", cluster, r, head, ring_tail[r], value);
       end
     endtask
 

@@ -7,6 +7,8 @@ package dbf_tb_pkg;
   typedef bit [511:0] line_t;
 
   localparam int NUM_CLUSTERS = 2;
+  // command processor, memory, NTT and element-wise units
+  localparam bit [31:0] BUILD_UNITS = 32'h0000_000f;
   localparam longint unsigned CLUSTER_REGION = 64'h1_0000_0000;
 
   // reference model
@@ -33,6 +35,8 @@ package dbf_tb_pkg;
   import "DPI-C" function int dbf_tb_exec(chandle m, input bit [255:0] instr, int ring, output int statuses);
   import "DPI-C" function void dbf_model_reset(chandle m, int soft_reset);
   import "DPI-C" function int dbf_model_poisoned(chandle m, int unsigned buffer);
+
+  bit verbose;
 
   // check accounting
   int unsigned checks_passed;

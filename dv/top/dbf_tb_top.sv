@@ -324,6 +324,7 @@ module dbf_tb_top #(
     g_cluster[1].u_axil.idle();
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test= given");
     void'($value$plusargs("timeout=%d", timeout_cycles));
+    verbose = $test$plusargs("verbose");
     host[0] = new(0, g_cluster[0].u_axil, LANES, BANK_DEPTH, ARRAY_ROWS, ARRAY_COLS, ROWREG_DEPTH, NUM_MODULI);
     host[1] = new(1, g_cluster[1].u_axil, LANES, BANK_DEPTH, ARRAY_ROWS, ARRAY_COLS, ROWREG_DEPTH, NUM_MODULI);
     repeat (20) @(posedge clk);
@@ -337,6 +338,10 @@ module dbf_tb_top #(
       end
       begin
         repeat (timeout_cycles) @(posedge clk);
+        for (int c = 0; c < NUM_CLUSTERS; c++) begin
+          host[c].report();
+          host[c].dump_pending();
+        end
         $fatal(1, "test %s timed out after %0d cycles", test_name, timeout_cycles);
       end
     join_any

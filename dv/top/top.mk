@@ -1,6 +1,6 @@
 TB_TOP_RTL_LISTS := rtl/common/common.f \
 	$(filter-out rtl/common/common.f rtl/top/top.f,$(sort $(wildcard rtl/*/*.f))) rtl/top/top.f
-TB_TOP_MODEL_SRCS := $(filter-out %_main.c %_test.c,$(wildcard dv/model/*.c)) dv/top/dbf_tb_dpi.c
+TB_TOP_MODEL_SRCS := dv/model/dbf_model.c dv/model/dbf_keccak.c dv/top/dbf_tb_dpi.c
 TB_TOP_MODEL_LIB := $(BUILD)/top_model/libdbf_tb_model.a
 TB_TOP_SRCS := dv/top/dbf_tb_pkg.sv dv/top/dbf_tb_axil_if.sv dv/top/dbf_tb_host.sv \
 	dv/top/dbf_tb_hbm_port.sv dv/top/dbf_tb_xch_node.sv dv/top/dbf_tb_power.sv \
@@ -25,7 +25,7 @@ define tb_top_build
 $(BUILD)/top_$(1)/sim: $(TB_TOP_DEPS) $(TB_TOP_MODEL_LIB)
 	@mkdir -p $(BUILD)/top_$(1)
 	$$(VERILATOR_SIM) -j 2 --top-module dbf_tb_top $(2) -Idv/top --timescale 1ps/1ps -Wno-lint -Wno-style \
-		dv/top/dbf_tb.vlt $(addprefix -f ,$(TB_TOP_RTL_LISTS)) $(TB_TOP_SRCS) $(CURDIR)/$(TB_TOP_MODEL_LIB) \
+		dv/top/dbf_tb.vlt $(addprefix -f ,$(TB_TOP_RTL_LISTS)) $(TB_TOP_SRCS) $(abspath $(TB_TOP_MODEL_LIB)) \
 		--Mdir $(BUILD)/top_$(1) -o sim >$(BUILD)/top_$(1).build.log 2>&1 \
 		|| (tail -n 40 $(BUILD)/top_$(1).build.log; exit 1)
 endef

@@ -1,0 +1,300 @@
+Dibbler-FHE cluster verification plan
+=====================================
+
+The top-level testbench joins two cluster instances (``dbf_cluster``) and
+surrounds them with behavioral models of everything outside the cluster. A
+host model per cluster programs the registers, writes the command rings and
+reads the completion ring. Expected values come from the transaction-level
+reference model, called through DPI-C, and never from the design. Each test
+is a make target that builds one simulator per size and runs it with a fixed
+seed, random initial state (``--x-initial unique``, ``--x-assign unique``,
+``+verilator+rand+reset+2``) and every bound checker enabled.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Component
+     - Behaviour
+   * - memory model
+     - One memory behind all four AXI4 masters of both clusters. Read data
+       leaves 200 cycles after the address at the earliest and write
+       responses 200 cycles after the last beat. Every channel has random
+       back-pressure. Responses of different IDs return out of order and read
+       beats of different IDs interleave, while each ID stays in order. SLVERR
+       and DECERR are injected by address range. A write changes memory when
+       its response is sent and a read samples memory when its beat is sent,
+       so a missing memory-order rule in the design shows as wrong data.
+   * - host model
+     - Programs the registers over AXI4-Lite, builds four command rings and
+       the completion ring in memory, rings doorbells, polls or takes the
+       interrupt, reads completion records by their PHASE bit, advances
+       CPL_HEAD and restarts halted rings with RING_RESUME.
+   * - exchange ring
+     - Cluster 0 sends to cluster 1 and cluster 1 back to cluster 0. The link
+       from cluster 1 to cluster 0 stands for clusters 2 and 3. It absorbs
+       packets addressed to them and injects packets from them, with random
+       back-pressure on both links.
+   * - power controller
+     - Drives ``qreqn`` per cluster and models the power switch, which
+       follows ``pwr_down_req`` on ``pwr_down_ack`` after 24 cycles.
+   * - scratchpad backdoor
+     - A module bound into ``dbf_spm`` reads ``g_bank[b].u_bank.mem[row]`` for
+       the rows a test compares.
+
+Checking by replay
+~~~~~~~~~~~~~~~~~~
+
+Instructions of different rings interleave freely and an error cancels only
+the younger instructions of its ring that had not issued, so the testbench
+does not predict the record stream. At the end of each phase of a test the
+host waits until every ring has drained or halted and the window is empty,
+then checks the records it collected:
+
+* Each record of a ring matches the next instruction written to that ring,
+  with equal TAG and OPCODE, so none is lost, repeated or reordered within
+  its ring. A halted ring has a record for every instruction before HEAD.
+* SEQ values are unique and dense.
+* CANCELLED appears only after an older failure of the same ring.
+* Sorted by SEQ and without the CANCELLED records, the instructions are run
+  on the reference model one at a time. Every status must equal the model's.
+  A chained producer is held by the model and its status is compared with the
+  consumer's call.
+* The scratchpad rows the test names and the memory image of the cluster's
+  own address region are compared with the model wherever the model holds a
+  defined value.
+
+The two clusters use disjoint memory regions, each with its own model.
+
+Bound checkers
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Bound to
+     - Properties
+   * - ``dbf_axi4_sva``
+     - both masters of every cluster
+     - valid held until ready and payload stable while stalled, size 6,
+       INCR and cache 4'b0011, at most 16 beats, no 4 KiB crossing, WLAST on
+       the last beat of each burst as set by AWLEN, at most 32 reads and 16
+       writes outstanding, no response without a request, no valid while in
+       reset
+   * - ``dbf_axil_sva``
+     - the register port
+     - request and response hold rules, OKAY on every response, no response
+       without a request, no ready or response while in reset
+   * - ``dbf_axis_sva``
+     - both exchange ports
+     - hold rule, TID and TDEST constant within a packet, no ready (input)
+       or valid (output) while in reset
+   * - ``dbf_qchannel_sva``
+     - the Q-channel and power-switch ports
+     - AMBA Q-channel handshake order, accept and deny exclusive, isolation
+       then retention then power-off and the reverse, no AXI activity while
+       the accept is held
+   * - ``dbf_invariants_sva``
+     - the issue and done ports of ``dbf_cp``
+     - two conflicting instructions (RAW, WAR or WAW on a buffer, or a store
+       against an overlapping load or store) are never issued and unfinished
+       at once, a MODLOAD runs alone, no slot is issued twice, every report
+       matches an issued slot, and each unit reports in issue order
+   * - ``dbf_residue_sva``
+     - ``dbf_ewu`` and ``dbf_ntt``
+     - every word written to the scratchpad or streamed to a chained consumer
+       lies in ``[0, q)`` of the instruction's modulus
+
+Two halves of a chained pair are recognised as the producer and consumer
+offered in the same cycle, and they are not checked against each other. The
+memory-order property covers LOAD, STORE and MODLOAD. It leaves out the 2-D
+transfers, whose strided ranges it would over-approximate. The 72-bit
+accumulator bound has no checker yet, because the systolic array is not in
+the build, and it is listed as not run.
+
+The reset checks allow one cycle after ``rst`` rises for registered outputs
+to clear, because every output is registered and the synchronizer asserts at
+once.
+
+Tests
+-----
+
+Reduced-size tests run with 16 lanes and a bank depth of 256 words (log2 N
+from 5 to 8). Full-size tests run with 256 lanes (log2 N from 13 to 16).
+Unless stated, each test runs on both clusters at once with the same
+program and different data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Size
+     - What it checks
+   * - ``top_registers``
+     - reduced
+     - reset value of every register, CONFIG against the build, field masks of
+       the base registers, clamping of the size registers, a RING_SIZE write
+       clearing TAIL, partial byte strobes, an unlisted offset, the
+       IRQ_ENABLE mask and W1C, and configuration frozen while fetching
+   * - ``top_smoke``
+     - full
+     - MODLOAD, two LOADs, two NTTs, MUL, INTT and STORE at 2^16 through the
+       rings, with completion records and the interrupt on both clusters
+   * - ``top_smoke_reduced``
+     - reduced
+     - the same program at the largest reduced size
+   * - ``top_ewise``
+     - reduced
+     - ADD, SUB, MUL, MAC, SMUL, RESCALE and KSIP with and without ACC at every
+       size, on random moduli and data, spread over four rings
+   * - ``top_ntt``
+     - reduced
+     - NTT and INTT at every size over three moduli, in place and out of
+       place
+   * - ``top_chain``
+     - reduced
+     - NTT into MUL (CSEL 0) and INTT into ADD (CSEL 1), SMUL into INTT in
+       place, MAC into NTT, a producer that ends a fetch burst of 16, a
+       producer written before its consumer, and an illegal pair (CHAIN and
+       CHAIN_PARTNER) followed by RING_RESUME
+   * - ``top_random1`` to ``top_random3``
+     - reduced
+     - 300 random instructions on seeds 11 to 13 over four rings, mixing
+       LOAD, STORE, NTT, INTT and the element-wise operations at every size
+       with two moduli, and memory back-pressure at 50 to 60%
+   * - ``top_decode_errors``
+     - reduced
+     - ILLEGAL_OPCODE, ILLEGAL_FIELD (reserved bits, misaligned LOAD and
+       MODLOAD, an even modulus, SMUL immediate equal to q), BUFFER_RANGE,
+       LOGN_RANGE above and below, MOD_NOT_LOADED for MOD and for RESCALE's
+       AUX, MOD_ROOT at one size beyond the modulus, OVERLAP of KSIP
+       destinations, CHAIN, and the array, power-of-two, automorphism and
+       exchange opcodes; each halts its ring with the code and index in
+       RING_STATUS and raises IRQ_STATUS.ERROR, and the ring resumes after it
+   * - ``top_axi_errors``
+     - reduced
+     - SLVERR on the last burst of a LOAD with a younger independent
+       instruction that issues and a younger reader that is cancelled, the
+       other rings going on, POISONED on a reader in another ring, RING_RESUME
+       at the failed LOAD, DECERR on a STORE, and an SLVERR on a ring fetch
+       giving one FETCH_ERROR record
+   * - ``top_corner_moduli``
+     - full
+     - NTT and INTT at 2^16 with 786,433 and 1,179,649, 65,537 accepted at 2^15
+       and rejected with MOD_ROOT at 2^16
+   * - ``top_memory_order``
+     - reduced
+     - STORE then an overlapping LOAD in the same ring and in other rings,
+       then a STORE over the same range, with 400-cycle write responses
+   * - ``top_full_rings``
+     - reduced
+     - a completion ring of 16 records left unread holds finished work in the
+       window, CPL_TAIL stops one short of CPL_HEAD, the window fills to its
+       depth and never exceeds it, and every record arrives once the host
+       reads
+   * - ``top_reset``
+     - reduced
+     - ``rst`` on cluster 0 alone in the middle of loads, transforms and
+       stores, a register read in the first cycle after the reset, then clean
+       traffic checked against a reset model; cluster 1 runs ``top_ntt``
+       meanwhile
+   * - ``top_soft_reset``
+     - reduced
+     - SOFT_RESET on cluster 0 in mid-traffic, STATUS.COMPUTE_RESET and
+       CTRL.SOFT_RESET read as 1 during it, a doorbell written during it held
+       until it ends, then clean traffic; cluster 1 runs ``top_ewise``
+   * - ``top_qchannel``
+     - reduced
+     - a request made while loads are in flight, accept with an empty window,
+       power-down and PM_STATUS off, power-up, retained scratchpad and modulus
+       table used without reload, deny when Q_TIMEOUT is too short, and deny
+       with Q_ENABLE clear
+   * - ``top_exchange``
+     - reduced
+     - packets from cluster 2 to cluster 3 pass both clusters unchanged and in
+       order, also while cluster 0 is in SOFT_RESET and while it is quiesced
+   * - ``top_ntt_throughput``
+     - full
+     - stated target, see below
+   * - ``top_size_change``
+     - full
+     - stated target, see below
+   * - ``top_outstanding``
+     - full
+     - 16 LOADs and 16 STOREs of 2^16 limbs with no back-pressure, and the
+       peak number of outstanding bursts per master
+
+Stated targets
+--------------
+
+Each target is printed as a ``FIGURE`` line and also checked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Test
+     - Measurement
+   * - NTT throughput at least 95% of one 2^16 limb per 512 cycles
+     - ``top_ntt_throughput``
+     - 32 back-to-back limbs, NTT and INTT alternating over three moduli,
+       timed from the first issue to the last report on the NTT unit's ports
+   * - at most 16 cycles lost per size change
+     - ``top_size_change``
+     - 32 limbs alternating 2^13 and 2^16 against the same limbs sorted by
+       size, the difference divided by the 30 extra changes
+   * - 32 reads and 16 writes outstanding per master
+     - ``top_outstanding``
+     - peak outstanding bursts seen by the memory model on each master
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Where
+   * - 32 reads and 16 writes outstanding on a master
+     - ``dbf_axi4_sva`` (``c_reads_full``, ``c_writes_full``)
+   * - write data ahead of its address, stalled address
+     - ``dbf_axi4_sva`` (``c_w_before_aw``, ``c_aw_stall``)
+   * - stalled register write, register read
+     - ``dbf_axil_sva``
+   * - multi-beat exchange packet, stalled beat
+     - ``dbf_axis_sva``
+   * - Q-channel accept, deny and power-off
+     - ``dbf_qchannel_sva``
+   * - chained pair issued, two instructions in flight
+     - ``dbf_invariants_sva`` (``c_pair``, ``c_overlap``)
+   * - every status code of the status table that this build can produce
+     - ``top_decode_errors``, ``top_axi_errors``, ``top_chain``
+   * - every element-wise opcode and both transforms at every size
+     - ``top_ewise``, ``top_ntt``
+
+Choices where the specification is silent
+-----------------------------------------
+
+* A FETCH_ERROR record is left out of the SEQ density check, because the
+  specification does not say whether it takes a sequence number.
+* Instructions that reach the window from a fetch that was in flight when
+  their ring halted may appear with any status, and are matched to the ring
+  in order like any other.
+* After a reset in mid-traffic the records written before it are only
+  matched to their rings. Their data is not compared, because the reset may
+  drop older instructions whose effects the younger ones depended on. The
+  model is reset and its memory image is reloaded from the memory model
+  before the clean traffic.
+* SLVERR and DECERR regions are applied per beat. A write burst with an
+  error response leaves memory unchanged.
+
+Not run
+-------
+
+* The 72-bit accumulator invariant, the array, key-expansion, power-of-two,
+  automorphism and exchange instructions, because those units are not in the
+  build. Their opcodes are checked only for the status they end with.
+* The coverage, formal and mutant targets are outside this plan.
