@@ -183,7 +183,10 @@ full-size row takes one scratchpad grant. With beat-by-beat interleaving a row
 takes up to 16 grants of 16 lanes each, and the only cost of a legal
 interleaving is these extra write grants. Any interleaving is handled, because
 each segment carries its own row and lane mask. At reduced size every beat is a
-whole row and takes one grant.
+whole row and takes one grant. A full-size load of ``2^16`` words takes 2,274
+cycles in the unit testbench when bursts return whole, and 4,133 cycles when
+every beat comes from a different burst, because the two read engines then
+need two write grants a cycle from one write port.
 
 The two read engines share the unit's scratchpad write port, round robin. A
 burst is complete when the write that holds its last beat is granted. When the
@@ -353,8 +356,9 @@ and a load followed by an overlapping store; loads and a store that meet
 SLVERR and DECERR ranges, each finishing with the first error seen at the
 unit's ports; ring fetches and completion records mixed with the transfers,
 checked against memory in order; MODLOAD with a good record, each kind of bad
-record and a record read with SLVERR; a compute-domain reset twice and a
-cluster reset once in the middle of a 2-D load and store with ring traffic,
+record and a record read with SLVERR; a compute-domain reset three times and
+a cluster reset once in the middle of a 2-D load and store with ring traffic,
+with scratchpad reads slowed so that started write bursts are short of data,
 followed by a load in the first cycle after the reset, no stale scratchpad
 write, only old or new words in the interrupted store's range, and new loads
 and stores. Last, with no back-pressure, it measures the bursts outstanding

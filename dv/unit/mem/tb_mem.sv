@@ -745,7 +745,7 @@ module tb_mem
   endtask
 
   // reset of the compute domain, or of the whole cluster, in mid-traffic
-  task automatic run_reset(bit cluster);
+  task automatic run_reset(bit cluster, int delay);
     int rows = 64;
     int span = (rows + ROWS_PER_BUFFER - 1) / ROWS_PER_BUFFER;
     longint unsigned load_addr = dma_addr(512);
@@ -759,15 +759,18 @@ module tb_mem
       for (int b = 0; b < LANES; b++) old_words.push_back(read_word(store_addr + 1024 * r + 4 * b));
     fill_rows(first_row(span), rows);
     ring_traffic = 1'b1;
+    // slow row reads leave write bursts started but short of data
+    spm_ready_percent = 15;
     void'(issue(make_instr(`DBF_OP_LOAD2D, 0, 0, load_addr, rows, 1024, 0), load_addr,
                 load_addr + 1024 * rows));
     void'(issue(make_instr(`DBF_OP_STORE2D, 0, span, store_addr, rows, 1024, 0), store_addr,
                 store_addr + 1024 * rows));
-    repeat (150 + tb_rand(100)) @(posedge clk);
+    repeat (delay) @(posedge clk);
     if (!wake) $fatal(1, "reset case found the unit idle");
     @(negedge clk);
     crst = 1'b1;
     if (cluster) rst = 1'b1;
+    spm_ready_percent = 70;
     @(posedge clk);
     ring_traffic = 1'b0;
     cleared = 1'b0;
@@ -888,9 +891,10 @@ module tb_mem
     run_modload(32'd786433, 32'd5, 32'd786434, 0, 1'b0, `DBF_ST_ILLEGAL_FIELD);
     run_modload(32'd786433, 32'd5, 32'd7, 0, 1'b1, `DBF_ST_AXI_SLVERR);
 
-    run_reset(1'b0);
-    run_reset(1'b0);
-    run_reset(1'b1);
+    run_reset(1'b0, 20 + tb_rand(40));
+    run_reset(1'b0, 60 + tb_rand(40));
+    run_reset(1'b0, 150 + tb_rand(100));
+    run_reset(1'b1, 40 + tb_rand(100));
 
     ring_traffic = 1'b1;
     run_linear(1'b1, 2);
