@@ -115,7 +115,7 @@ record is in progress and the compute domain is out of reset.
      - 1
      - ``q`` odd, ``2^16 < q < 2^31``, ``psi < q``, ``psi^-1 < q`` and the index below ``NUM_MODULI``
    * - constants
-     - 66
+     - 65
      - ``q_inv_neg``, ``r2`` and ``v`` computed side by side
    * - push
      - 1 or more
@@ -170,8 +170,7 @@ Resets
 The table is retained state. ``retained_rst`` clears every loaded flag and
 valuation, and the constant words are left undefined. ``rst`` alone abandons a
 load in progress without a push, a report or any change to the table, and the
-entries stay loaded. The memory unit, which is reset with the table, drops the
-MODLOAD. A record offered in the first cycle after either reset ends is taken
+entries stay loaded. A record offered in the first cycle after either reset ends is taken
 in that cycle.
 
 Verification
