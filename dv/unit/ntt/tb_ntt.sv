@@ -267,12 +267,13 @@ module tb_ntt #(
   // chain input rows
   logic [DATA_W-1:0] chain_in_rows[$];
   bit chain_in_last[$];
+  bit chain_hold = 1'b0;
 
   always @(posedge clk) begin
     if (rst) begin
       s_chain_valid <= 1'b0;
     end else if (!s_chain_valid || s_chain_ready) begin
-      if (chain_in_rows.size() != 0 && $urandom_range(99) < chain_percent) begin
+      if (chain_in_rows.size() != 0 && !chain_hold && $urandom_range(99) < chain_percent) begin
         s_chain_valid <= 1'b1;
         s_chain_data  <= chain_in_rows.pop_front();
         s_chain_last  <= chain_in_last.pop_front();
@@ -576,6 +577,23 @@ module tb_ntt #(
             ));
     end
     $display("round trips done, %0d checks", checks);
+
+    // a chained pass one must not start before its producer's first row, so an
+    // earlier limb finishes while the chained one waits
+    for (int inverse = 0; inverse < 2; inverse++) begin
+      int waited = 0;
+      chain_hold = 1'b1;
+      run_job(make_job(LOG_N_MAX, inverse[0], 0, 1'b0, 1'b0, 1'b0), 1'b0);
+      run_job(make_job(LOG_N_MIN, !inverse[0], 1, 1'b0, 1'b1, 1'b0), 1'b0);
+      while (pending.size() > 1 && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(pending.size() == 1, "earlier limb done while the chained pass one waits for rows");
+      chain_hold = 1'b0;
+      wait_idle(200000);
+    end
+    $display("chained start done, %0d checks", checks);
 
     // mixed stream with back-pressure and chained ends
     for (int k = 0; k < STREAM_JOBS; k++) begin
