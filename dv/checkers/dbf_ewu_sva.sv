@@ -32,7 +32,9 @@ module dbf_ewu_sva #(
     input logic [      31:0] out_q,
     input logic              out_checked,
     input logic              tag_oldest_valid,
-    input logic              operand_in_ready
+    input logic              operand_in_ready,
+    input logic              unit_idle,
+    input logic              lane_enable
 );
 
   function automatic bit all_below(logic [DATA_W-1:0] data, logic [31:0] q);
@@ -75,6 +77,9 @@ module dbf_ewu_sva #(
   assert property (@(posedge clk) disable iff (rst) s_rd_rsp_valid == tag_oldest_valid);
   assert property (@(posedge clk) disable iff (rst) s_rd_rsp_valid |-> operand_in_ready);
 
+  // multiplier inputs hold while the unit has no work
+  assert property (@(posedge clk) disable iff (rst) $past(unit_idle) && unit_idle |-> !lane_enable);
+
   // nothing is taken in reset or in the cycle after it
   assert property (@(posedge clk) rst |=> !s_issue_ready && !s_chain_ready);
 
@@ -114,5 +119,7 @@ bind dbf_ewu dbf_ewu_sva #(
     .out_q(entry_q[out_id]),
     .out_checked(!entry_error[out_id]),
     .tag_oldest_valid(tag_oldest_valid),
-    .operand_in_ready(operand_in_ready)
+    .operand_in_ready(operand_in_ready),
+    .unit_idle((entry_fire_todo_reg == '0) && (stage_valid_reg == '0) && !i1_valid_reg),
+    .lane_enable(pipe_enable)
 );

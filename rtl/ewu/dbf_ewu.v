@@ -516,7 +516,19 @@ module dbf_ewu #(
   reg stage_last_reg[0:PIPE_STAGES-1];
   reg stage_use_m1_reg[0:PIPE_STAGES-1];
 
-  wire pipe_enable = advance && (fire || (stage_valid_reg != {PIPE_STAGES{1'b0}}));
+  // The lane enable fans out to every multiplier stage, so it is formed from
+  // a registered superset of the cycles with a row to fire or move.
+  reg pipe_busy_reg;
+  wire pipe_enable = advance && pipe_busy_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pipe_busy_reg <= 1'b0;
+    end else begin
+      pipe_busy_reg <= (entry_fire_todo_reg != {INSTR_DEPTH{1'b0}})
+          || (stage_valid_reg != {PIPE_STAGES{1'b0}}) || i1_valid_reg;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin

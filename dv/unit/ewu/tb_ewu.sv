@@ -506,6 +506,13 @@ module tb_ewu #(
     return bits;
   endfunction
 
+  // what the random phases reached
+  int opcode_count[int];
+  int chain_in_count = 0;
+  int chain_out_count = 0;
+  int error_count = 0;
+  int rescale_negative = 0;
+
   // fill the sources, compute the expected rows and note the destinations
   task automatic prepare(instr_t instr, int slot);
     int rows = 1 << (instr.logn - LOG_L);
@@ -516,6 +523,11 @@ module tb_ewu #(
     flight_t flight;
     done_t done;
 
+    if (!opcode_count.exists(instr.opcode)) opcode_count[instr.opcode] = 0;
+    opcode_count[instr.opcode]++;
+    chain_in_count += instr.chain_in;
+    chain_out_count += instr.chain_out;
+    error_count += error;
     flight.slot = slot;
     flight.error = error;
     flight.writes_left = 0;
@@ -570,6 +582,7 @@ module tb_ewu #(
           `DBF_OP_SMUL: result0[b] = mod_mul(a, instr.imm, q);
           `DBF_OP_RESCALE: begin
             word_t centered = (bb <= (p - 1) / 2) ? word_t'(bb % q) : mod_sub(0, (p - bb) % q, q);
+            if (bb > (p - 1) / 2) rescale_negative++;
             result0[b] = mod_mul(mod_sub(a, centered, q), instr.imm, q);
           end
           default: begin
@@ -731,6 +744,13 @@ module tb_ewu #(
     measure(`DBF_OP_KSIP, 1'b0, "KSIP", 1.0 / 3.0);
 
     repeat (20) @(posedge clk);
+    foreach (opcode_count[op]) $display("opcode %02h: %0d instructions", op, opcode_count[op]);
+    $display("chained in %0d, chained out %0d, failed %0d", chain_in_count, chain_out_count,
+             error_count);
+    check(opcode_count.num() == 7, "an opcode was never issued");
+    check(chain_in_count > 0 && chain_out_count > 0 && error_count > 0,
+          "chaining or the immediate check was never reached");
+    check(rescale_negative > 0, "no rescale word above (p - 1) / 2");
     check(writes_seen == writes_expected, $sformatf(
           "%0d writes seen, %0d expected", writes_seen, writes_expected));
     $display("ewu L=%0d: %0d checks, %0d errors, %0d instructions done", LANES, checks, errors,
