@@ -95,7 +95,7 @@ Pipeline
 --------
 
 Each beat enters the pipe with a tag that holds its instruction's queue
-entry, pass, direction, size, beat index, active-layer mask, table addresses,
+entry, pass, direction, size, beat index, active-layer mask, modulus index,
 frame base, destination row and the modulus constants ``q``,
 ``-q^-1 mod 2^32`` and ``2^32 mod q``. The tag moves down with the data, so
 every stage takes its modulus, direction and size from its own beat and
@@ -297,7 +297,8 @@ definition at every size up to 256 words. Both tests cover every size and
 direction with each legal modulus among 786,433, 1,179,649, 65,537 and
 2,013,265,921, round trips, a random stream that changes size, direction and
 modulus on every limb with chained inputs and outputs and in-place
-transforms, and a reset in mid-transform followed by a modulus push in the
+transforms, a chained limb whose rows are held back until the limb before it
+has finished, and a reset in mid-transform followed by a modulus push in the
 first cycle after reset and clean transforms. ``dbf_ntt_sva`` checks that
 every result word lies below ``q``, that every tag leaves the pipe as it
 entered, that the beats of a pass enter in order, the output handshakes and
