@@ -156,7 +156,8 @@ Lookups and decode
 Each lookup port reads its own copy of the table, a ``dbf_ram_1r1w`` of
 ``NUM_MODULI`` words of 96 bits, so the four ports never contend. The index
 presented in cycle ``t`` is answered in cycle ``t + 1``. An index at or above
-``NUM_MODULI`` returns ``lookup_loaded`` low.
+``NUM_MODULI`` returns ``lookup_loaded`` low. To save power a copy is read only
+when its port's index changes, and once more after every store.
 
 The store writes the four copies, the valuation and the loaded flag at the
 same clock edge. A lookup presented in the store cycle returns the old entry

@@ -174,14 +174,33 @@ module dbf_tcu #(
     end
   end
 
+  // a store forces one more read on every port so that no port keeps stale data
+  reg stored_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      stored_reg <= 1'b1;
+    end else begin
+      stored_reg <= store;
+    end
+  end
+
   // One copy of the table per lookup port. Data and loaded flag are taken at
   // the same edge, so a lookup that meets the store cycle sees the old entry
-  // and the old flag together.
+  // and the old flag together. A port reads only when its index changes.
   genvar p;
   generate
     for (p = 0; p < NUM_LOOKUPS; p = p + 1) begin : g_lookup
-      wire [  MOD_W-1:0] index = lookup_index[p*MOD_W+:MOD_W];
+      wire [MOD_W-1:0] index = lookup_index[p*MOD_W+:MOD_W];
       wire [ENTRY_W-1:0] entry;
+      reg [MOD_W-1:0] last_index_reg;
+      wire read = stored_reg || index != last_index_reg;
+
+      always @(posedge clk) begin
+        if (read) begin
+          last_index_reg <= index;
+        end
+      end
 
       dbf_ram_1r1w #(
           .WIDTH(ENTRY_W),
@@ -189,7 +208,7 @@ module dbf_tcu #(
       ) u_table (
           .clk    (clk),
           .sleep  (1'b0),
-          .rd_en  (1'b1),
+          .rd_en  (read),
           .rd_addr(index[TABLE_ADDR_W-1:0]),
           .rd_data(entry),
           .wr_en  (store),

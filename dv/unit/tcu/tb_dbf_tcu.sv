@@ -280,8 +280,11 @@ module tb_dbf_tcu;
   // lookups and NTT backpressure, with long stalls now and then
   always @(negedge clk) begin
     if (!rst) begin
+      // ports hold their index half of the time, as a unit working on one limb does
       for (int p = 0; p < LOOKUPS; p++) begin
-        lookup_index[p*MOD_W+:MOD_W] = MOD_W'($urandom_range(0, NUM_MODULI - 1));
+        if ($urandom_range(0, 1) == 0) begin
+          lookup_index[p*MOD_W+:MOD_W] = MOD_W'($urandom_range(0, NUM_MODULI - 1));
+        end
       end
       if ($urandom_range(0, 200) == 0) ntt_hold_long = !ntt_hold_long;
       m_ntt_mod_ready = ntt_hold_long ? 1'b0 : 1'($urandom_range(0, 1));
