@@ -136,13 +136,43 @@ access while asleep is ignored by the model and fails an assertion of its
 bound checker.
 
 ``dbf_clock_gate`` opens ``clk_out`` for a cycle when ``enable`` or
-``test_enable`` is high at the falling edge before it. The simulation model is
-a latch transparent while ``clk_in`` is low followed by an AND gate, and the
-layout build maps it to the library's integrated clock-gating cell.
+``test_enable`` is high at the falling edge before it. The model is a latch
+transparent while ``clk_in`` is low followed by an AND gate. It is not yet
+mapped to the integrated clock-gating cell of the standard-cell library.
 
 ``dbf_reset_sync`` asserts ``rst_out`` as soon as ``rst_in`` rises, without a
 clock, and releases it on the second rising edge of ``clk`` after ``rst_in``
 falls. Its two flops are the only ones in the design with an asynchronous set.
+
+Synthesis
+---------
+
+``make synth-<name>`` synthesizes one block with the OpenROAD flow scripts
+for the ASAP7 platform (Yosys with the slang front end) and times the netlist
+with OpenSTA at the slow corner (RVT, SS). The clock is 2,500 ps. Inputs and
+outputs carry 500 ps of external delay, and ``rst`` is not timed because
+resets are buffered only at placement. ``make synth-block SYN_TOP=<module>
+SYN_FILELIST=<lists>`` runs any other module. Placement and routing are not
+run by these targets, so wire delays are not included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Module
+     - Worst setup slack
+     - Cells
+   * - ``make synth-mont``
+     - ``dbf_mont_mul``
+     - 675.1 ps
+     - 18,210
+   * - ``make synth-butterfly``
+     - ``dbf_ntt_butterfly``
+     - 536.6 ps
+     - 22,801
+
+The worst path of ``dbf_mont_mul`` runs from the ``b`` input through the
+first 16 by 16 partial product into stage 1.
 
 Verification
 ------------

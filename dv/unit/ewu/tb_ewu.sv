@@ -373,7 +373,7 @@ module tb_ewu #(
 
   int next_slot = 0;
   int chain_percent = 15;
-  int error_percent = 4;
+  int error_percent = 10;
 
   function automatic bit overlaps(int first0, int span0, int first1, int span1);
     return (first0 < first1 + span1) && (first1 < first0 + span0);
@@ -698,7 +698,7 @@ module tb_ewu #(
 
   task automatic random_phase(input int count, input int pressure);
     set_pressure(pressure);
-    error_percent = 4;
+    error_percent = 10;
     for (int n = 0; n < count; n++) pending.push_back(random_instr(1));
     wait_idle(400000);
   endtask

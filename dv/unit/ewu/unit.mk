@@ -20,4 +20,4 @@ test-$(1): $(BUILD)/$(1)/sim
 endef
 
 $(eval $(call ewu_unit_test,ewu_reduced,16,256,400))
-$(eval $(call ewu_unit_test,ewu_full,256,32768,60))
+$(eval $(call ewu_unit_test,ewu_full,256,32768,100))

@@ -1,0 +1,311 @@
+Element-wise unit
+=================
+
+The element-wise unit (``dbf_ewu``) runs ADD, SUB, MUL, MAC, SMUL, RESCALE
+and KSIP over whole limbs, one row of ``L`` words at a time, with the
+arithmetic defined in the interface specification. It reads its operands from
+the scratchpad one row per cycle, or takes one of them from a chained
+producer, and writes each result row to the scratchpad or sends it to a
+chained consumer. Every result word lies in ``[0, q)``, and data stays in
+normal form throughout.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Full size
+     - Reduced size
+     - Use
+   * - ``LANES``
+     - 256
+     - 16
+     - words per row (``L``)
+   * - ``BANK_DEPTH``
+     - 32,768
+     - 256
+     - rows in the scratchpad, which sets ``ROW_W``
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``, ``rst``
+     - in
+     - 1
+     - clock and synchronous reset
+   * - ``s_issue_valid``, ``s_issue_ready``
+     - in, out
+     - 1
+     - issue handshake
+   * - ``s_issue_instr``
+     - in
+     - 256
+     - instruction
+   * - ``s_issue_slot``
+     - in
+     - 6
+     - window slot, returned with the done report
+   * - ``s_issue_chain_in``, ``s_issue_chain_out``
+     - in
+     - 1
+     - the CSEL source comes from ``s_chain_*``, the result goes to ``m_chain_*``
+   * - ``m_done_valid``, ``m_done_ready``
+     - out, in
+     - 1
+     - done handshake
+   * - ``m_done_slot``, ``m_done_status``
+     - out
+     - 6, 8
+     - slot and status of the finished instruction
+   * - ``m_rd_req_*``, ``s_rd_rsp_*``
+     - 
+     - 
+     - scratchpad read client, rank ``DBF_CLIENT_EWU``
+   * - ``m_wr_req_*``
+     - 
+     - 
+     - scratchpad write client
+   * - ``m_wake``
+     - out
+     - 1
+     - high while the unit holds any instruction
+   * - ``s_chain_valid``, ``s_chain_ready``, ``s_chain_data``, ``s_chain_last``
+     - in, out, in, in
+     - 1, 1, ``32 L``, 1
+     - chained operand rows
+   * - ``m_chain_valid``, ``m_chain_ready``, ``m_chain_data``, ``m_chain_last``
+     - out, in, out, out
+     - 1, 1, ``32 L``, 1
+     - chained result rows
+   * - ``lookup_index``
+     - out
+     - 6
+     - modulus table lookup port 0
+   * - ``lookup_q``, ``lookup_q_inv_neg``, ``lookup_r2``, ``lookup_loaded``
+     - in
+     - 32, 32, 32, 1
+     - entry named by ``lookup_index`` in the cycle before
+
+Every read and write is a whole-row access (mode 0, all lanes enabled).
+``m_rd_req_boost`` is set on the reads of a chained consumer.
+
+Operation
+---------
+
+An issued instruction first looks up its modulus. RESCALE looks up the
+dropped modulus ``p`` (AUX[5:0]) in its first cycle and MOD in the second,
+so the unit takes a new instruction every cycle, or every second cycle for
+RESCALE. The unit holds at most eight instructions from issue to done report
+and reports them in issue order.
+
+The read sequencer then requests the scratchpad rows of the instruction in
+limb row order. Within a row the operands are read in the order below, and a
+chained operand is skipped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Reads per row
+     - Results per row
+     - Result rows per cycle
+   * - ADD, SUB, MUL, RESCALE
+     - SRC0, SRC1
+     - 1
+     - 1/2
+   * - MAC
+     - SRC0, SRC1, SRC2
+     - 1
+     - 1/3
+   * - SMUL
+     - SRC0
+     - 1
+     - 1
+   * - KSIP, ACC clear
+     - SRC0, SRC1, SRC2
+     - 2
+     - 2/3
+   * - KSIP, ACC set
+     - SRC0, SRC1, DST0, SRC2, DST1
+     - 2
+     - 2/5
+
+The sequencer moves from one instruction to the next without a gap, so the
+read port is requested on every cycle while reads remain in the unit and the
+scratchpad grants them. Reads are issued against credits for a ten-row
+operand queue, which absorbs the read latency (``DBF_SPM_RD_LATENCY``) and
+back-pressure from the result side. Read responses have no back-pressure.
+
+Operands are gathered per row into five slots (``a``, ``b``, ``c``, ``d0``,
+``d1``). A row fires into the lane pipeline once the slots it needs are full.
+KSIP fires twice per row, first ``a b`` (with ``d0``) for DST0 and then
+``a c`` (with ``d1``) for DST1, and keeps ``a`` between the two. The first
+word of the next instruction is taken in the cycle the last row of the
+current one fires.
+
+Each lane has two Montgomery multiplier chains of two multipliers each and a
+modular adder. The first multiplier of a chain forms ``x y 2^-32`` and the
+second multiplies by ``R^2 = 2^64 mod q``, which returns ``x y mod q`` in
+normal form. A word passes through a chain unchanged with ``y = 1``. The adder
+sums the two chains, or passes the first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - First chain ``(x, y)``
+     - Second chain ``(x, y)``
+     - Result
+   * - ADD
+     - ``(a, 1)``
+     - ``(b, 1)``
+     - sum
+   * - SUB
+     - ``(a, 1)``
+     - ``(b, q - 1)``
+     - sum
+   * - MUL
+     - ``(a, b)``
+     - held
+     - first chain
+   * - MAC
+     - ``(a, b)``
+     - ``(c, 1)``
+     - sum
+   * - SMUL
+     - ``(a, IMM)``
+     - held
+     - first chain
+   * - RESCALE, ``b <= (p - 1)/2``
+     - ``(a, IMM)``
+     - ``(b, q - IMM)``
+     - sum
+   * - RESCALE, ``b > (p - 1)/2``
+     - ``(a, IMM)``
+     - ``(p - b, IMM)``
+     - sum
+   * - KSIP, first result
+     - ``(a, b)``
+     - ``(d0, 1)`` with ACC, otherwise held
+     - sum or first chain
+   * - KSIP, second result
+     - ``(a, c)``
+     - ``(d1, 1)`` with ACC, otherwise held
+     - sum or first chain
+
+The first multiplier accepts any 32-bit ``x``, so the RESCALE word of SRC1,
+which may exceed ``q``, needs no reduction before it. Its centered value
+``[b]`` is folded into the sign of the second chain.
+
+A held chain keeps its operand registers, so its multipliers do not toggle.
+While no row is in flight or waiting to fire, the lane enable is low and
+every lane register holds.
+
+Latency and results
+-------------------
+
+A row reaches the result queue 18 cycles after it fires: one operand stage,
+two multipliers of ``DBF_MONT_LATENCY`` stages and the adder. The whole lane
+pipeline stalls while the two-row result queue is full. A result row goes to
+``m_chain_*`` through a skid buffer when the instruction is a chained
+producer, and otherwise becomes a write request to DST0 or DST1 at the same
+row of the limb. The done report of an instruction is raised after the grant
+of its last write, or after its last chained row has entered the skid
+buffer.
+
+Errors
+------
+
+SMUL and RESCALE with IMM not below ``q`` finish with ILLEGAL_FIELD, an
+opcode outside the element-wise set with ILLEGAL_OPCODE and an entry that
+is not loaded with MOD_NOT_LOADED. A failed instruction reads and writes no
+buffer. It still takes its ``R`` chained input rows, and as a chained
+producer it sends ``R`` rows of undefined contents with ``last`` on the
+final one, so its partner can finish.
+
+Choices where the contract is silent
+------------------------------------
+
+* ``m_wake`` is a level, high while the unit holds an instruction, rather
+  than a pulse.
+* The number of rows of a chained stream follows from LOGN, and
+  ``s_chain_last`` is not used.
+* A destination that overlaps a source only in part gives undefined results.
+  A destination equal to a source is safe, because every row is read before
+  it is written.
+* The unit raises the done report of a chained producer once its last row has
+  entered the output skid buffer, before the consumer takes it.
+
+Verification
+------------
+
+``test-ewu_reduced`` (16 lanes, 256-row banks) and ``test-ewu_full`` (256
+lanes, 32,768-row banks) run the same testbench with a behavioral scratchpad
+of fixed read latency and random read and write grants, a modulus table of 64
+odd moduli (786,433, 1,179,649, 65,537, ``2^31 - 1`` and random ones from
+``2^16`` to ``2^31``), a random chained producer and consumer, and random
+done back-pressure. Expected rows are computed in the testbench with 64-bit
+integer arithmetic from the operation definitions. Each instruction fills its
+own sources with fresh words below its modulus, and the testbench issues an
+instruction only when no instruction in flight shares a buffer with it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Checks
+   * - random traffic
+     - every opcode, ACC, chained input on each legal CSEL, chained output,
+       IMM at or above ``q``, in-place operands, under 70%, 35% and 100%
+       grant and handshake rates, with every write row, chained row, last
+       flag, done slot and status compared, and no done report before the
+       last write
+   * - reset
+     - a reset with instructions in flight, then a new instruction offered in
+       the first cycle after it
+   * - throughput
+     - back-to-back ADD, KSIP with ACC and KSIP without ACC at full grant
+       rate, which must keep the read port busy on 97% of the cycles or
+       more
+
+The throughput phase reports these figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Reduced size
+     - Full size
+   * - reads per cycle, back-to-back ADD
+     - 1.000
+     - 1.000
+     - 1.000
+   * - result rows per cycle, ADD
+     - 0.500
+     - 0.500
+     - 0.500
+   * - input rows per cycle, KSIP with ACC
+     - 0.200
+     - 0.200
+     - 0.200
+   * - input rows per cycle, KSIP without ACC
+     - 0.333
+     - 0.333
+     - 0.333
+
+The checker in ``dv/checkers/dbf_ewu_sva.sv`` is bound to every
+``dbf_ewu``. It checks that every result word of a running instruction is
+below its modulus, that read, write, chain and done requests hold until
+taken, that read data arrives only for a granted read and always finds room,
+that no issue or chained row is taken in reset or the cycle after it, and
+that the lane enable stays low while the unit is idle.
