@@ -186,7 +186,9 @@ Euclidean algorithm for ``q_inv_neg``, ``(2^32 mod q)^2 mod q`` for ``r2`` and
 repeated halving for ``v``. Every cycle it checks all four lookup ports against
 its model of the table, and it checks ``mod_loaded`` and ``mod_valuation``. It
 also resets the compute domain in the middle of a load and offers a record in
-the first cycle after each reset.
+the first cycle after each reset. The same testbench runs with a table of 16
+moduli (``make test-tcu_small``), where records and lookups also name indices
+beyond the table.
 
 The bound checker ``dbf_tcu_sva`` asserts that a pushed entry is legal and
 consistent (``q q_inv_neg = -1 mod 2^32``, ``r2 < q``, ``v`` exact), that the

@@ -1,8 +1,10 @@
 `include "dbf_defs.vh"
 
-module tb_dbf_tcu;
+module tb_dbf_tcu #(
+    parameter int NUM_MODULI = 64
+);
 
-  localparam int NUM_MODULI = 64;
+  localparam int INDEX_RANGE = 64;
   localparam int LOOKUPS = 4;
   localparam int MOD_W = `DBF_MOD_INDEX_W;
   localparam int SEED = 20261;
@@ -146,7 +148,7 @@ module tb_dbf_tcu;
     logic [31:0] root_inv;
   } record_t;
 
-  entry_t model[NUM_MODULI];
+  entry_t model[INDEX_RANGE];
   record_t sent[$];
   record_t to_send[$];
   bit pushed;
@@ -162,7 +164,7 @@ module tb_dbf_tcu;
   bit ntt_hold_long;
 
   task automatic clear_model();
-    for (int i = 0; i < NUM_MODULI; i++) begin
+    for (int i = 0; i < INDEX_RANGE; i++) begin
       model[i].loaded = 0;
     end
   endtask
@@ -206,7 +208,8 @@ module tb_dbf_tcu;
         record_t record;
         check(sent.size() > 0 && !pushed, "push with no record outstanding");
         record = sent[0];
-        check(ref_legal(record.q, record.root, record.root_inv), "push of an illegal record");
+        check(ref_legal(record.q, record.root, record.root_inv) && int'(record.index) < NUM_MODULI,
+              "push of an illegal record");
         check(m_ntt_mod_index == record.index, "pushed index");
         check(m_ntt_mod_q == record.q, "pushed q");
         check(m_ntt_mod_root == record.root, "pushed root");
@@ -227,7 +230,8 @@ module tb_dbf_tcu;
         bit legal;
         check(sent.size() > 0, "done with no record outstanding");
         record = sent.pop_front();
-        legal  = ref_legal(record.q, record.root, record.root_inv);
+        legal = ref_legal(record.q, record.root, record.root_inv) &&
+            int'(record.index) < NUM_MODULI;
         check(m_mod_status == (legal ? `DBF_ST_OK : `DBF_ST_ILLEGAL_FIELD), $sformatf(
               "status %h for q %0d root %0d root_inv %0d",
               m_mod_status,
@@ -283,7 +287,7 @@ module tb_dbf_tcu;
       // ports hold their index half of the time, as a unit working on one limb does
       for (int p = 0; p < LOOKUPS; p++) begin
         if ($urandom_range(0, 1) == 0) begin
-          lookup_index[p*MOD_W+:MOD_W] = MOD_W'($urandom_range(0, NUM_MODULI - 1));
+          lookup_index[p*MOD_W+:MOD_W] = MOD_W'($urandom_range(0, INDEX_RANGE - 1));
         end
       end
       if ($urandom_range(0, 200) == 0) ntt_hold_long = !ntt_hold_long;
@@ -456,6 +460,13 @@ module tb_dbf_tcu;
         default: record.q = 32'($urandom_range(0, 32'hffff)) | 32'h8000_0000;
       endcase
       to_send.push_back(record);
+    end
+    // indices beyond a smaller table
+    if (NUM_MODULI < INDEX_RANGE) begin
+      for (int i = 0; i < 8; i++) begin
+        to_send.push_back(make_record($urandom_range(NUM_MODULI, INDEX_RANGE - 1), 786433));
+      end
+      to_send.push_back(make_record(INDEX_RANGE - 1, 65537));
     end
     send_all();
     sweep_lookups();
