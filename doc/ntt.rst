@@ -295,11 +295,12 @@ done ports. Expected values come from a C reference called through DPI-C,
 whose ``O(N log N)`` transform is checked against a direct evaluation of the
 definition at every size up to 256 words. Both tests cover every size and
 direction with each legal modulus among 786,433, 1,179,649, 65,537 and
-2,013,265,921, round trips, a random stream that changes size, direction and
-modulus on every limb with chained inputs and outputs and in-place
-transforms, a chained limb whose rows are held back until the limb before it
-has finished, and a reset in mid-transform followed by a modulus push in the
-first cycle after reset and clean transforms. ``dbf_ntt_sva`` checks that
+2,013,265,921, round trips, a random stream that changes direction and
+modulus on every limb and size at random, with chained inputs and outputs
+and in-place transforms, a chained limb whose rows are held back until the
+limb before it has finished, and a reset in mid-transform followed by a
+modulus push in the first cycle after reset and clean transforms.
+``dbf_ntt_sva`` checks that
 every result word lies below ``q``, that every tag leaves the pipe as it
 entered, that the beats of a pass enter in order, the output handshakes and
 that the internal queues never overflow.

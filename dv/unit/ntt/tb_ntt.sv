@@ -483,6 +483,10 @@ module tb_ntt #(
     do @(posedge clk); while (!s_ntt_mod_ready);
   endtask
 
+  // direction and modulus change on every limb, size at random
+  bit last_inverse = 1'b0;
+  int last_index = 0;
+
   task automatic random_job(output job j, output bit in_place);
     int log_n;
     int index;
@@ -491,9 +495,11 @@ module tb_ntt #(
       index = $urandom_range(3);
     end while (!legal(
         index, log_n
-    ));
+    ) || index == last_index);
+    last_index = index;
+    last_inverse = !last_inverse;
     in_place = $urandom_range(1);
-    j = make_job(log_n, $urandom_range(1), index, in_place, $urandom_range(4) == 0,
+    j = make_job(log_n, last_inverse, index, in_place, $urandom_range(4) == 0,
                  $urandom_range(4) == 0);
   endtask
 
