@@ -94,6 +94,11 @@ module dbf_pmr #(
   localparam ADDR_W = `DBF_REG_ADDR_W;
   localparam SIZE_W = 5;
 
+  // ring bases keep address bits 63:9, of which 31:9 sit in RING_BASE_LO
+  localparam RING_ALIGN = 9;
+  localparam BASE_W = `DBF_ADDR_W - RING_ALIGN;
+  localparam BASE_LO_W = 32 - RING_ALIGN;
+
   // build constants for CONFIG
   localparam LOG_L = $clog2(LANES);
   localparam LOG_N_MAX = 2 * LOG_L;
@@ -156,7 +161,7 @@ module dbf_pmr #(
   reg                      q_enable_reg;
   reg  [             31:0] q_timeout_reg;
   reg  [             31:0] xch_timeout_reg;
-  reg  [     RINGS*55-1:0] ring_base_reg;
+  reg  [ RINGS*BASE_W-1:0] ring_base_reg;
   reg  [ RINGS*SIZE_W-1:0] ring_size_reg;
   reg  [RINGS*INDEX_W-1:0] ring_tail_reg;
   reg  [        RINGS-1:0] ring_enable_reg;
@@ -252,10 +257,10 @@ module dbf_pmr #(
       | (reg_write_data[INDEX_W-1:0] & byte_mask[INDEX_W-1:0]);
 
   // the addressed ring
-  wire [31:9] ring_base_lo_merged = (ring_base_reg[write_ring*55+:23] & ~byte_mask[31:9])
+  wire [31:9] ring_base_lo_merged = (ring_base_reg[write_ring*BASE_W+:BASE_LO_W] & ~byte_mask[31:9])
       | (reg_write_data[31:9] & byte_mask[31:9]);
   wire [31:0] ring_base_hi_merged = merge(
-      ring_base_reg[write_ring*55+23+:32], reg_write_data, byte_mask
+      ring_base_reg[write_ring*BASE_W+BASE_LO_W+:32], reg_write_data, byte_mask
   );
   wire [INDEX_W-1:0] ring_tail_merged = (ring_tail_reg[write_ring*INDEX_W+:INDEX_W]
       & ~byte_mask[INDEX_W-1:0]) | (reg_write_data[INDEX_W-1:0] & byte_mask[INDEX_W-1:0]);
@@ -343,7 +348,7 @@ module dbf_pmr #(
 
   always @(posedge clk) begin
     if (rst) begin
-      ring_base_reg       <= {RINGS * 55{1'b0}};
+      ring_base_reg       <= {RINGS * BASE_W{1'b0}};
       ring_size_reg       <= {RINGS{SIZE_MIN}};
       ring_tail_reg       <= {RINGS * INDEX_W{1'b0}};
       ring_enable_reg     <= {RINGS{1'b0}};
@@ -365,12 +370,12 @@ module dbf_pmr #(
           case (write_ring_offset)
             `DBF_RR_BASE_LO: begin
               if (config_writable) begin
-                ring_base_reg[r*55+:23] <= ring_base_lo_merged[31:9];
+                ring_base_reg[r*BASE_W+:BASE_LO_W] <= ring_base_lo_merged[31:9];
               end
             end
             `DBF_RR_BASE_HI: begin
               if (config_writable) begin
-                ring_base_reg[r*55+23+:32] <= ring_base_hi_merged;
+                ring_base_reg[r*BASE_W+BASE_LO_W+:32] <= ring_base_hi_merged;
               end
             end
             `DBF_RR_SIZE: begin
@@ -454,8 +459,8 @@ module dbf_pmr #(
 
   always @* begin
     case (read_ring_offset)
-      `DBF_RR_BASE_LO: ring_read = {ring_base_reg[read_ring*55+:23], 9'd0};
-      `DBF_RR_BASE_HI: ring_read = ring_base_reg[read_ring*55+23+:32];
+      `DBF_RR_BASE_LO: ring_read = {ring_base_reg[read_ring*BASE_W+:BASE_LO_W], {RING_ALIGN{1'b0}}};
+      `DBF_RR_BASE_HI: ring_read = ring_base_reg[read_ring*BASE_W+BASE_LO_W+:32];
       `DBF_RR_SIZE: ring_read = {27'd0, ring_size_reg[read_ring*SIZE_W+:SIZE_W]};
       `DBF_RR_HEAD: ring_read = {16'd0, ring_head[read_ring*INDEX_W+:INDEX_W]};
       `DBF_RR_TAIL: ring_read = {16'd0, ring_tail_reg[read_ring*INDEX_W+:INDEX_W]};
@@ -569,7 +574,9 @@ module dbf_pmr #(
   genvar g;
   generate
     for (g = 0; g < RINGS; g = g + 1) begin : g_ring
-      assign cfg_ring_base[g*`DBF_ADDR_W+:`DBF_ADDR_W] = {ring_base_reg[g*55+:55], 9'd0};
+      assign cfg_ring_base[g*`DBF_ADDR_W+:`DBF_ADDR_W] = {
+        ring_base_reg[g*BASE_W+:BASE_W], {RING_ALIGN{1'b0}}
+      };
     end
   endgenerate
 
