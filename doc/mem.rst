@@ -183,9 +183,9 @@ full-size row takes one scratchpad grant. With beat-by-beat interleaving a row
 takes up to 16 grants of 16 lanes each, and the only cost of a legal
 interleaving is these extra write grants. Any interleaving is handled, because
 each segment carries its own row and lane mask. At reduced size every beat is a
-whole row and takes one grant. A full-size load of ``2^16`` words takes 2,274
-cycles in the unit testbench when bursts return whole, and 4,133 cycles when
-every beat comes from a different burst, because the two read engines then
+whole row and takes one grant. A full-size load of ``2^16`` words takes about
+2,300 cycles in the unit testbench when bursts return whole, and about 4,150
+cycles when every beat comes from a different burst, because the two read engines then
 need two write grants a cycle from one write port.
 
 The two read engines share the unit's scratchpad write port, round robin. A
@@ -314,9 +314,10 @@ after ``clear`` with ``compute_rst`` low. While ``rst`` is high, ``rready``,
 Timing
 ------
 
-Every AXI output is registered, and every path is kept within one 16 by 16
-product or one carry-propagate addition of 64 bits. The 2-D span takes two
-16 by 16 products and two additions in separate stages. A returning beat looks
+Every AXI output is registered. The unit is staged so that no path holds more
+than one 16 by 16 product or one carry-propagate addition or comparison of 64
+bits, and the 2-D span takes its two 16 by 16 products and two additions in
+separate stages. The unit has not yet been timed on its own by synthesis. A returning beat looks
 up its burst in one cycle and joins its segment in the next. The row write of
 a read engine is offered from a register that is not refilled in the cycle it
 is granted, so the scratchpad grant does not reach the beat-collection logic.
@@ -379,6 +380,10 @@ per master.
      - 16
      - 16
      - 16
+   * - scratchpad write grants per loaded row, bursts returned whole
+     - 1.00
+     - 1.00
+     - 1
 
 Choices not fixed by the contract
 ---------------------------------

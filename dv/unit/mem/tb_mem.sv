@@ -32,55 +32,55 @@ module tb_mem
   always @(posedge clk) cycle <= cycle + 1;
 
   // dut ports
-  logic                  issue_valid;
-  logic                  issue_ready;
-  logic [         255:0] issue_instr;
-  logic [           5:0] issue_slot;
-  logic                  done_valid;
-  logic                  done_ready;
-  logic [           5:0] done_slot;
-  logic [           7:0] done_status;
-  logic                  rd_req_valid;
-  logic                  rd_req_ready;
-  logic [     ROW_W-1:0] rd_req_row;
-  logic                  rd_req_mode;
-  logic [     LOG_L-1:0] rd_req_k;
-  logic [     LOG_L-1:0] rd_req_c;
-  logic                  rd_req_boost;
-  logic                  rd_rsp_valid;
-  logic [    DATA_W-1:0] rd_rsp_data;
-  logic                  wr_req_valid;
-  logic                  wr_req_ready;
-  logic [     ROW_W-1:0] wr_req_row;
-  logic                  wr_req_mode;
-  logic [     LOG_L-1:0] wr_req_k;
-  logic [     LOG_L-1:0] wr_req_c;
-  logic [     LANES-1:0] wr_req_mask;
-  logic [    DATA_W-1:0] wr_req_data;
-  logic                  wake;
-  logic                  fetch_req_valid;
-  logic                  fetch_req_ready;
-  logic [          63:0] fetch_req_addr;
-  logic [           3:0] fetch_req_beats;
-  logic                  fetch_rsp_valid;
-  logic                  fetch_rsp_ready;
-  logic [         511:0] fetch_rsp_data;
-  logic                  fetch_rsp_last;
-  logic [           1:0] fetch_rsp_resp;
-  logic                  cpl_req_valid;
-  logic                  cpl_req_ready;
-  logic [          63:0] cpl_req_addr;
-  logic [         127:0] cpl_req_data;
-  logic                  cpl_rsp_valid;
-  logic [           1:0] cpl_rsp_resp;
-  logic                  mod_valid;
-  logic                  mod_ready;
-  logic [           5:0] mod_index;
-  logic [          31:0] mod_q;
-  logic [          31:0] mod_root;
-  logic [          31:0] mod_root_inv;
-  logic                  mod_done;
-  logic [           7:0] mod_status;
+  logic              issue_valid;
+  logic              issue_ready;
+  logic [     255:0] issue_instr;
+  logic [       5:0] issue_slot;
+  logic              done_valid;
+  logic              done_ready;
+  logic [       5:0] done_slot;
+  logic [       7:0] done_status;
+  logic              rd_req_valid;
+  logic              rd_req_ready;
+  logic [ ROW_W-1:0] rd_req_row;
+  logic              rd_req_mode;
+  logic [ LOG_L-1:0] rd_req_k;
+  logic [ LOG_L-1:0] rd_req_c;
+  logic              rd_req_boost;
+  logic              rd_rsp_valid;
+  logic [DATA_W-1:0] rd_rsp_data;
+  logic              wr_req_valid;
+  logic              wr_req_ready;
+  logic [ ROW_W-1:0] wr_req_row;
+  logic              wr_req_mode;
+  logic [ LOG_L-1:0] wr_req_k;
+  logic [ LOG_L-1:0] wr_req_c;
+  logic [ LANES-1:0] wr_req_mask;
+  logic [DATA_W-1:0] wr_req_data;
+  logic              wake;
+  logic              fetch_req_valid;
+  logic              fetch_req_ready;
+  logic [      63:0] fetch_req_addr;
+  logic [       3:0] fetch_req_beats;
+  logic              fetch_rsp_valid;
+  logic              fetch_rsp_ready;
+  logic [     511:0] fetch_rsp_data;
+  logic              fetch_rsp_last;
+  logic [       1:0] fetch_rsp_resp;
+  logic              cpl_req_valid;
+  logic              cpl_req_ready;
+  logic [      63:0] cpl_req_addr;
+  logic [     127:0] cpl_req_data;
+  logic              cpl_rsp_valid;
+  logic [       1:0] cpl_rsp_resp;
+  logic              mod_valid;
+  logic              mod_ready;
+  logic [       5:0] mod_index;
+  logic [      31:0] mod_q;
+  logic [      31:0] mod_root;
+  logic [      31:0] mod_root_inv;
+  logic              mod_done;
+  logic [       7:0] mod_status;
 
   // axi between the unit and its shims (u), and at the cluster port (p)
   logic [1:0] u_awvalid, u_awready, u_wvalid, u_wready, u_wlast, u_bvalid, u_bready;
@@ -321,11 +321,11 @@ module tb_mem
 
   always @(posedge clk) begin
     if (crst) begin
-      rd_req_ready <= 1'b0;
-      wr_req_ready <= 1'b0;
+      rd_req_ready   <= 1'b0;
+      wr_req_ready   <= 1'b0;
       spm_pipe_valid <= '0;
     end else begin
-      spm_pipe_valid <= {spm_pipe_valid[LATENCY-2:0], rd_req_valid && rd_req_ready};
+      spm_pipe_valid   <= {spm_pipe_valid[LATENCY-2:0], rd_req_valid && rd_req_ready};
       spm_pipe_data[0] <= spm[rd_req_row];
       for (int i = 1; i < LATENCY; i++) spm_pipe_data[i] <= spm_pipe_data[i-1];
       if (wr_req_valid && wr_req_ready) begin
@@ -363,7 +363,7 @@ module tb_mem
   always @(posedge clk) begin
     if (crst) begin
       issue_valid <= 1'b0;
-      done_ready <= 1'b0;
+      done_ready  <= 1'b0;
       issue_q.delete();
       slot_order.delete();
     end else begin
@@ -382,8 +382,8 @@ module tb_mem
         if (slot_order[0] != done_slot)
           $fatal(1, "done out of order: slot %0d, expected %0d", done_slot, slot_order[0]);
         void'(slot_order.pop_front());
-        done_seen[done_slot] = 1'b1;
-        done_code[done_slot] = done_status;
+        done_seen[done_slot]  = 1'b1;
+        done_code[done_slot]  = done_status;
         reg_active[done_slot] = 1'b0;
       end
       done_ready <= tb_roll() < 80;
@@ -391,8 +391,8 @@ module tb_mem
   end
 
   function automatic logic [255:0] make_instr(logic [7:0] opcode, int logn, int buffer,
-                                               longint unsigned addr, logic [31:0] imm,
-                                               logic [31:0] aux, int modulus);
+                                              longint unsigned addr, logic [31:0] imm,
+                                              logic [31:0] aux, int modulus);
     logic [255:0] instr = '0;
     instr[`DBF_F_OPCODE] = opcode;
     instr[`DBF_F_LOGN] = 5'(logn);
@@ -400,8 +400,8 @@ module tb_mem
     if (opcode == `DBF_OP_STORE || opcode == `DBF_OP_STORE2D) instr[`DBF_F_SRC0] = 16'(buffer);
     else instr[`DBF_F_DST0] = 16'(buffer);
     instr[`DBF_F_ADDR] = addr;
-    instr[`DBF_F_IMM] = imm;
-    instr[`DBF_F_AUX] = aux;
+    instr[`DBF_F_IMM]  = imm;
+    instr[`DBF_F_AUX]  = aux;
     return instr;
   endfunction
 
@@ -500,14 +500,14 @@ module tb_mem
   always @(posedge clk) begin
     if (crst) begin
       fetch_req_valid <= 1'b0;
-      cpl_req_valid <= 1'b0;
+      cpl_req_valid   <= 1'b0;
       fetch_rsp_ready <= 1'b0;
       fetch_expect.delete();
       cpl_expect.delete();
     end else begin
       if (fetch_req_valid && fetch_req_ready) begin
         for (int i = 0; i < fetch_req_beats; i++)
-          fetch_expect.push_back('{fetch_req_addr + 64 * i, i == fetch_req_beats - 1});
+        fetch_expect.push_back('{fetch_req_addr + 64 * i, i == fetch_req_beats - 1});
         fetch_req_valid <= 1'b0;
       end
       if ((!fetch_req_valid || fetch_req_ready) && ring_traffic && tb_roll() < 10) begin
@@ -517,8 +517,9 @@ module tb_mem
       end
       if (fetch_rsp_valid && fetch_rsp_ready) begin
         if (fetch_expect.size() == 0) $fatal(1, "fetch beat never asked for");
-        if (fetch_rsp_data != read_beat(fetch_expect[0].addr) || fetch_rsp_resp != 2'b00
-            || fetch_rsp_last != fetch_expect[0].last)
+        if (fetch_rsp_data != read_beat(
+                fetch_expect[0].addr
+            ) || fetch_rsp_resp != 2'b00 || fetch_rsp_last != fetch_expect[0].last)
           $fatal(1, "fetch beat at %h wrong", fetch_expect[0].addr);
         void'(fetch_expect.pop_front());
         fetch_checks++;
@@ -531,8 +532,10 @@ module tb_mem
       end
       if ((!cpl_req_valid || cpl_req_ready) && ring_traffic && tb_roll() < 5) begin
         cpl_req_valid <= 1'b1;
-        cpl_req_addr  <= CPL_BASE + 16 * tb_rand(65536);
-        cpl_req_data  <= {tb_seed, 32'(cycle), 32'(tb_rand(1 << 30)), 32'hc0de0000 | 32'(cpl_checks)};
+        cpl_req_addr <= CPL_BASE + 16 * tb_rand(65536);
+        cpl_req_data <= {
+          tb_seed, 32'(cycle), 32'(tb_rand(1 << 30)), 32'hc0de0000 | 32'(cpl_checks)
+        };
       end
       if (cpl_rsp_valid) begin
         beat_t beat;
@@ -581,13 +584,22 @@ module tb_mem
     return buffer * ROWS_PER_BUFFER;
   endfunction
 
-  task automatic check_rows(string what, int row, longint unsigned addr, int rows, longint unsigned stride);
+  task automatic check_rows(string what, int row, longint unsigned addr, int rows,
+                            longint unsigned stride);
     for (int r = 0; r < rows; r++) begin
       for (int b = 0; b < LANES; b++) begin
         logic [31:0] want = read_word(addr + r * stride + 4 * b);
         if (spm[row+r][32*b+:32] !== want)
-          $fatal(1, "%s: row %0d lane %0d holds %h, memory %h at %h", what, row + r, b,
-                 spm[row+r][32*b+:32], want, addr + r * stride + 4 * b);
+          $fatal(
+              1,
+              "%s: row %0d lane %0d holds %h, memory %h at %h",
+              what,
+              row + r,
+              b,
+              spm[row+r][32*b+:32],
+              want,
+              addr + r * stride + 4 * b
+          );
       end
     end
     checks++;
@@ -611,20 +623,27 @@ module tb_mem
       longint unsigned addr[4];
       beat_t guard[4];
       for (int k = 0; k < 4; k++) begin
-        logn[k] = LOG_N_MIN + (n + k) % 4;
+        logn[k]   = LOG_N_MIN + (n + k) % 4;
         buffer[k] = k * (BUFFERS / 4) + tb_rand(BUFFERS / 4 - (1 << (logn[k] - LOG_N_MIN)) + 1);
-        addr[k] = DMA_BASE + k * (4 << 20) + 1024 * tb_rand(3072);
-        guard[k] = read_beat(addr[k] + 4 * (1 << logn[k]));
+        addr[k]   = DMA_BASE + k * (4 << 20) + 1024 * tb_rand(3072);
+        guard[k]  = read_beat(addr[k] + 4 * (1 << logn[k]));
         if (store) fill_rows(first_row(buffer[k]), (1 << logn[k]) / LANES);
-        slot[k] = issue(make_instr(store ? `DBF_OP_STORE : `DBF_OP_LOAD, logn[k], buffer[k], addr[k],
-                                   0, 0, 0), addr[k], addr[k] + 4 * (1 << logn[k]));
+        slot[k] = issue(
+            make_instr(
+                store ? `DBF_OP_STORE : `DBF_OP_LOAD, logn[k], buffer[k], addr[k], 0, 0, 0
+            ),
+            addr[k],
+            addr[k] + 4 * (1 << logn[k])
+        );
       end
       for (int k = 0; k < 4; k++) begin
         int rows = (1 << logn[k]) / LANES;
         wait_done(slot[k]);
-        if (done_code[slot[k]] != `DBF_ST_OK) $fatal(1, "transfer failed with %h", done_code[slot[k]]);
+        if (done_code[slot[k]] != `DBF_ST_OK)
+          $fatal(1, "transfer failed with %h", done_code[slot[k]]);
         check_rows(store ? "store" : "load", first_row(buffer[k]), addr[k], rows, ROW_BYTES);
-        if (read_beat(addr[k] + 4 * (1 << logn[k])) != guard[k]) $fatal(1, "transfer wrote past its end");
+        if (read_beat(addr[k] + 4 * (1 << logn[k])) != guard[k])
+          $fatal(1, "transfer wrote past its end");
       end
     end
   endtask
@@ -634,8 +653,13 @@ module tb_mem
     longint unsigned addr = dma_addr(rows * stride / 1024 + 1);
     int slot;
     if (store) fill_rows(first_row(buffer), rows);
-    slot = issue(make_instr(store ? `DBF_OP_STORE2D : `DBF_OP_LOAD2D, 0, buffer, addr, rows, stride, 0),
-                 addr, addr + (rows - 1) * stride + ROW_BYTES);
+    slot = issue(
+        make_instr(
+            store ? `DBF_OP_STORE2D : `DBF_OP_LOAD2D, 0, buffer, addr, rows, stride, 0
+        ),
+        addr,
+        addr + (rows - 1) * stride + ROW_BYTES
+    );
     wait_done(slot);
     if (done_code[slot] != `DBF_ST_OK) $fatal(1, "2-d transfer failed with %h", done_code[slot]);
     check_rows(store ? "store2d" : "load2d", first_row(buffer), addr, rows, stride);
@@ -655,8 +679,10 @@ module tb_mem
     int load_slot;
 
     fill_rows(first_row(source), rows);
-    store_slot = issue(make_instr(`DBF_OP_STORE, logn, source, addr, 0, 0, 0), addr, addr + 4 * (1 << logn));
-    load_slot = issue(make_instr(`DBF_OP_LOAD, logn, target, addr, 0, 0, 0), addr, addr + 4 * (1 << logn));
+    store_slot =
+        issue(make_instr(`DBF_OP_STORE, logn, source, addr, 0, 0, 0), addr, addr + 4 * (1 << logn));
+    load_slot =
+        issue(make_instr(`DBF_OP_LOAD, logn, target, addr, 0, 0, 0), addr, addr + 4 * (1 << logn));
     wait_done(store_slot);
     wait_done(load_slot);
     for (int r = 0; r < rows; r++)
@@ -667,7 +693,8 @@ module tb_mem
     for (int r = 0; r < rows; r++) old_rows.push_back(spm[first_row(source)+r]);
     fill_rows(first_row(source + span), rows);
     for (int r = 0; r < rows; r++) new_rows.push_back(spm[first_row(source+span)+r]);
-    load_slot = issue(make_instr(`DBF_OP_LOAD, logn, target, addr, 0, 0, 0), addr, addr + 4 * (1 << logn));
+    load_slot =
+        issue(make_instr(`DBF_OP_LOAD, logn, target, addr, 0, 0, 0), addr, addr + 4 * (1 << logn));
     store_slot = issue(make_instr(`DBF_OP_STORE, logn, source + span, addr, 0, 0, 0), addr,
                        addr + 4 * (1 << logn));
     wait_done(load_slot);
@@ -690,18 +717,31 @@ module tb_mem
     add_error(ERR_BASE + 2 * bytes + bytes / 2, ERR_BASE + 2 * bytes + bytes / 2 + 2048, 2'b11);
     add_error(ERR_BASE + 4 * bytes + 1024, ERR_BASE + 4 * bytes + 2048, 2'b11);
     add_error(ERR_BASE + 4 * bytes + bytes - 1024, ERR_BASE + 4 * bytes + bytes, 2'b10);
-    slot[0] = issue(make_instr(`DBF_OP_LOAD, logn, 0, ERR_BASE, 0, 0, 0), ERR_BASE, ERR_BASE + bytes);
+    slot[0] =
+        issue(make_instr(`DBF_OP_LOAD, logn, 0, ERR_BASE, 0, 0, 0), ERR_BASE, ERR_BASE + bytes);
     fill_rows(first_row(BUFFERS / 2), (1 << logn) / LANES);
-    slot[1] = issue(make_instr(`DBF_OP_STORE, logn, BUFFERS / 2, ERR_BASE + 2 * bytes, 0, 0, 0),
-                    ERR_BASE + 2 * bytes, ERR_BASE + 3 * bytes);
-    slot[2] = issue(make_instr(`DBF_OP_LOAD, logn, BUFFERS / 4, ERR_BASE + 4 * bytes, 0, 0, 0),
-                    ERR_BASE + 4 * bytes, ERR_BASE + 5 * bytes);
+    slot[1] = issue(
+        make_instr(
+            `DBF_OP_STORE, logn, BUFFERS / 2, ERR_BASE + 2 * bytes, 0, 0, 0
+        ),
+        ERR_BASE + 2 * bytes,
+        ERR_BASE + 3 * bytes
+    );
+    slot[2] = issue(
+        make_instr(
+            `DBF_OP_LOAD, logn, BUFFERS / 4, ERR_BASE + 4 * bytes, 0, 0, 0
+        ),
+        ERR_BASE + 4 * bytes,
+        ERR_BASE + 5 * bytes
+    );
     for (int k = 0; k < 3; k++) begin
       wait_done(slot[k]);
       want = reg_first_error[slot[k]];
       if (want == `DBF_ST_OK) $fatal(1, "error case %0d saw no error response", k);
       if (done_code[slot[k]] != want)
-        $fatal(1, "error case %0d finished with %h, first error was %h", k, done_code[slot[k]], want);
+        $fatal(
+            1, "error case %0d finished with %h, first error was %h", k, done_code[slot[k]], want
+        );
       checks++;
     end
     clear_errors();
@@ -715,7 +755,7 @@ module tb_mem
     int slot;
     int seen = mod_seen.size();
     int index = tb_rand(64);
-    record[31:0] = q;
+    record[31:0]  = q;
     record[63:32] = root;
     record[95:64] = root_inv;
     if (spoil > 2) record[32*spoil+:32] = 32'h1 << tb_rand(32);
@@ -724,7 +764,8 @@ module tb_mem
     slot = issue(make_instr(`DBF_OP_MODLOAD, 0, 0, addr, 0, 0, index), addr, addr + 64);
     wait_done(slot);
     clear_errors();
-    if (done_code[slot] != want) $fatal(1, "modload finished with %h, expected %h", done_code[slot], want);
+    if (done_code[slot] != want)
+      $fatal(1, "modload finished with %h, expected %h", done_code[slot], want);
     if (want == `DBF_ST_OK) begin
       if (mod_seen.size() != seen + 1 || mod_seen[seen].index != index || mod_seen[seen].q != q
           || mod_seen[seen].root != root || mod_seen[seen].root_inv != root_inv)
@@ -761,10 +802,20 @@ module tb_mem
     ring_traffic = 1'b1;
     // slow row reads leave write bursts started but short of data
     spm_ready_percent = 15;
-    void'(issue(make_instr(`DBF_OP_LOAD2D, 0, 0, load_addr, rows, 1024, 0), load_addr,
-                load_addr + 1024 * rows));
-    void'(issue(make_instr(`DBF_OP_STORE2D, 0, span, store_addr, rows, 1024, 0), store_addr,
-                store_addr + 1024 * rows));
+    void'(issue(
+        make_instr(
+            `DBF_OP_LOAD2D, 0, 0, load_addr, rows, 1024, 0
+        ),
+        load_addr,
+        load_addr + 1024 * rows
+    ));
+    void'(issue(
+        make_instr(
+            `DBF_OP_STORE2D, 0, span, store_addr, rows, 1024, 0
+        ),
+        store_addr,
+        store_addr + 1024 * rows
+    ));
     repeat (delay) @(posedge clk);
     if (!wake) $fatal(1, "reset case found the unit idle");
     @(negedge clk);
@@ -782,10 +833,15 @@ module tb_mem
 
     // access in the first cycle after the reset
     @(negedge clk);
-    rst  = 1'b0;
+    rst = 1'b0;
     crst = 1'b0;
-    slot = issue(make_instr(`DBF_OP_LOAD, LOG_N_MIN, 2 * span, load_addr + (1 << 20), 0, 0, 0),
-                 load_addr + (1 << 20), load_addr + (1 << 20) + 4 * (1 << LOG_N_MIN));
+    slot = issue(
+        make_instr(
+            `DBF_OP_LOAD, LOG_N_MIN, 2 * span, load_addr + (1 << 20), 0, 0, 0
+        ),
+        load_addr + (1 << 20),
+        load_addr + (1 << 20) + 4 * (1 << LOG_N_MIN)
+    );
     for (int r = 0; r < rows; r++) frozen.push_back(spm[first_row(0)+r]);
     wait_done(slot);
     if (done_code[slot] != `DBF_ST_OK) $fatal(1, "load after reset failed");
@@ -809,6 +865,18 @@ module tb_mem
     run_linear(1'b1, 1);
   endtask
 
+  // scratchpad write grants of a load whose bursts return whole
+  int unsigned write_grants;
+  always @(posedge clk) if (wr_req_valid && wr_req_ready) write_grants++;
+
+  task automatic check_grants(int unsigned grants, int rows);
+    $display(
+        "FIGURE mem scratchpad write grants per loaded row (%0d lanes): measured %0.2f, target 1",
+        LANES, real'(grants) / rows);
+    if (grants != rows) $fatal(1, "load of %0d rows took %0d write grants", rows, grants);
+    checks++;
+  endtask
+
   // outstanding bursts per master with no back-pressure
   task automatic run_figures();
     int slot;
@@ -824,33 +892,57 @@ module tb_mem
     if (LANES >= 256) begin
       bytes = 4 * (1 << LOG_N_MAX);
       start = cycle;
-      slot = issue(make_instr(`DBF_OP_LOAD, LOG_N_MAX, 0, addr, 0, 0, 0), addr, addr + bytes);
+      slot  = issue(make_instr(`DBF_OP_LOAD, LOG_N_MAX, 0, addr, 0, 0, 0), addr, addr + bytes);
       wait_done(slot);
-      $display("mem load of %0d bytes, read data interleaved by beat: %0d cycles", bytes, cycle - start);
+      $display("mem load of %0d bytes, read data interleaved by beat: %0d cycles", bytes,
+               cycle - start);
       interleave = 1'b0;
       start = cycle;
+      write_grants = 0;
       slot = issue(make_instr(`DBF_OP_LOAD, LOG_N_MAX, 0, addr, 0, 0, 0), addr, addr + bytes);
       wait_done(slot);
       interleave = 1'b1;
       $display("mem load of %0d bytes, read data by whole burst: %0d cycles", bytes, cycle - start);
+      check_grants(write_grants, (1 << LOG_N_MAX) / LANES);
       start = cycle;
-      slot = issue(make_instr(`DBF_OP_STORE, LOG_N_MAX, 0, addr + bytes, 0, 0, 0), addr + bytes,
-                   addr + 2 * bytes);
+      slot = issue(
+          make_instr(
+              `DBF_OP_STORE, LOG_N_MAX, 0, addr + bytes, 0, 0, 0
+          ),
+          addr + bytes,
+          addr + 2 * bytes
+      );
       wait_done(slot);
       $display("mem store of %0d bytes took %0d cycles", bytes, cycle - start);
     end else begin
-      slot = issue(make_instr(`DBF_OP_LOAD2D, 0, 0, addr, BANK_DEPTH / 2, 1024, 0), addr,
-                   addr + 1024 * BANK_DEPTH);
+      interleave = 1'b0;
+      write_grants = 0;
+      slot = issue(
+          make_instr(
+              `DBF_OP_LOAD2D, 0, 0, addr, BANK_DEPTH / 2, 1024, 0
+          ),
+          addr,
+          addr + 1024 * BANK_DEPTH
+      );
       wait_done(slot);
-      slot = issue(make_instr(`DBF_OP_STORE2D, 0, 0, addr + (1 << 20), BANK_DEPTH / 2, 1024, 0),
-                   addr + (1 << 20), addr + (1 << 20) + 1024 * BANK_DEPTH);
+      interleave = 1'b1;
+      check_grants(write_grants, BANK_DEPTH / 2);
+      slot = issue(
+          make_instr(
+              `DBF_OP_STORE2D, 0, 0, addr + (1 << 20), BANK_DEPTH / 2, 1024, 0
+          ),
+          addr + (1 << 20),
+          addr + (1 << 20) + 1024 * BANK_DEPTH
+      );
       wait_done(slot);
     end
     for (int m = 0; m < 2; m++) begin
-      $display("FIGURE mem read bursts outstanding on master %0d (%0d lanes): measured %0d, target 32",
-               m, LANES, reads_max[m]);
-      $display("FIGURE mem write bursts outstanding on master %0d (%0d lanes): measured %0d, target 16",
-               m, LANES, writes_max[m]);
+      $display(
+          "FIGURE mem read bursts outstanding on master %0d (%0d lanes): measured %0d, target 32",
+          m, LANES, reads_max[m]);
+      $display(
+          "FIGURE mem write bursts outstanding on master %0d (%0d lanes): measured %0d, target 16",
+          m, LANES, writes_max[m]);
       if (reads_max[m] != 32 || writes_max[m] != 16) $fatal(1, "outstanding limit not reached");
       checks++;
     end
@@ -905,8 +997,9 @@ module tb_mem
 
     if (fetch_checks == 0 || cpl_checks == 0) $fatal(1, "no ring traffic was checked");
     checks += 2;
-    $display("mem unit test: %0d checks passed, %0d fetch beats, %0d completion records, %0d cycles",
-             checks, fetch_checks, cpl_checks, cycle);
+    $display(
+        "mem unit test: %0d checks passed, %0d fetch beats, %0d completion records, %0d cycles",
+        checks, fetch_checks, cpl_checks, cycle);
     if (checks == 0) $fatal(1, "no checks ran");
     $finish;
   end

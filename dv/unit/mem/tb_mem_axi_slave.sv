@@ -43,16 +43,16 @@ module tb_mem_axi_slave
     bit [1:0]        resp;
   } burst_t;
 
-  burst_t          reads[$];
-  burst_t          writes_w[$];
-  burst_t          writes_b[$];
-  beat_t           wdata_q[int unsigned][$];
-  bit [63:0]       wstrb_q[int unsigned][$];
-  longint unsigned now;
-  int unsigned     next_tag;
-  int unsigned     r_tag;
-  int unsigned     b_tag;
-  int unsigned     seed_state;
+  burst_t                 reads      [$];
+  burst_t                 writes_w   [$];
+  burst_t                 writes_b   [$];
+  beat_t                  wdata_q    [int unsigned][$];
+  bit              [63:0] wstrb_q    [int unsigned][$];
+  longint unsigned        now;
+  int unsigned            next_tag;
+  int unsigned            r_tag;
+  int unsigned            b_tag;
+  int unsigned            seed_state;
 
   function automatic int unsigned roll();
     seed_state = seed_state * 1103515245 + 12345 + SEED;
@@ -76,7 +76,7 @@ module tb_mem_axi_slave
       end
     end
     if (candidates.size() == 0) return -1;
-    return candidates[roll() % candidates.size()];
+    return candidates[roll()%candidates.size()];
   endfunction
 
   initial seed_state = SEED;
@@ -101,11 +101,12 @@ module tb_mem_axi_slave
       // address channels
       if (arvalid && arready) begin
         reads.push_back('{next_tag, arid, araddr, int'(arlen), 0, now + read_latency,
-                          range_resp(araddr, int'(arlen))});
+                        range_resp(araddr, int'(arlen))});
         next_tag++;
       end
       if (awvalid && awready) begin
-        writes_w.push_back('{next_tag, awid, awaddr, int'(awlen), 0, 0, range_resp(awaddr, int'(awlen))});
+        writes_w.push_back('{next_tag, awid, awaddr, int'(awlen), 0, 0,
+                           range_resp(awaddr, int'(awlen))});
         next_tag++;
       end
       arready <= roll() < ready_percent;
@@ -117,8 +118,9 @@ module tb_mem_axi_slave
         wdata_q[writes_w[0].tag].push_back(wdata);
         wstrb_q[writes_w[0].tag].push_back(wstrb);
         if (wlast != (writes_w[0].beat == writes_w[0].len))
-          $fatal(1, "slave: wlast %0d at beat %0d of %0d", wlast, writes_w[0].beat,
-                 writes_w[0].len + 1);
+          $fatal(
+              1, "slave: wlast %0d at beat %0d of %0d", wlast, writes_w[0].beat, writes_w[0].len + 1
+          );
         writes_w[0].beat++;
         if (wlast) begin
           writes_w[0].due = now + 1 + (write_latency * (50 + roll() / 2)) / 100;
@@ -138,7 +140,7 @@ module tb_mem_axi_slave
         index = interleave ? -1 : find(reads, r_tag);
         if (index < 0) index = pick(reads);
         if (index >= 0 && roll() < valid_percent) begin
-          r_tag  = reads[index].tag;
+          r_tag = reads[index].tag;
           rvalid <= 1'b1;
           rid    <= reads[index].id;
           rdata  <= read_beat(reads[index].addr + 64 * reads[index].beat);
@@ -164,7 +166,7 @@ module tb_mem_axi_slave
       if (!bvalid || bready) begin
         index = pick(writes_b);
         if (index >= 0 && roll() < valid_percent) begin
-          b_tag  = writes_b[index].tag;
+          b_tag = writes_b[index].tag;
           bvalid <= 1'b1;
           bid    <= writes_b[index].id;
           bresp  <= writes_b[index].resp;
