@@ -309,11 +309,13 @@ Reset
 ``rst`` clears the arbiters' ages, the pipeline valid and write-enable bits,
 the forwarding flags and every bank's sleep state, so every bank is awake
 after reset. No request is granted while ``rst`` is high, and a request
-presented in the first cycle after it can be granted in that cycle. Reads in
-flight are dropped without a response. A write granted in either of the two
-cycles before the first cycle with ``rst`` high is dropped, and the contents
-count as undefined after a reset, as the interface specification states. The datapath registers
-are not reset.
+presented in the first cycle after it can be granted in that cycle. Let cycle
+``R`` be the first with ``rst`` high. Reads granted in cycles ``R - 5`` to
+``R - 1`` get no response, and writes granted in cycles ``R - 3`` to ``R - 1``
+are dropped. The RAM enables are held low while ``rst`` is high, so registers
+that have not yet been reset cannot write a bank. The contents still count as
+undefined after a reset, as the interface specification states. The datapath
+registers are not reset.
 
 Verification
 ------------
@@ -322,9 +324,10 @@ The unit testbench keeps its own memory model, which applies each granted
 write and computes each granted read directly from the lane map, taking reads
 before the writes of the same cycle. Every response is compared with it at
 exactly 6 cycles after its grant, and at the end every word of every bank is
-compared through the RAM model's ``mem`` array. In random traffic the
-testbench also recomputes each cycle's grants from the arbitration rules above
-and compares them with ``ready``.
+compared through the RAM model's ``mem`` array. After a reset the model takes
+over the bank contents, which are undefined. In random traffic the testbench
+also recomputes each cycle's grants from the arbitration rules above and
+compares them with ``ready``. Every register starts from a random value.
 
 .. list-table::
    :header-rows: 1
@@ -359,5 +362,5 @@ The checker ``dbf_spm_sva`` is bound into every ``dbf_spm`` and asserts:
 * a request stays valid with unchanged fields until its grant, and an affine
   request has odd ``k``;
 * no request waits more than ``64 + 8 + DBF_WAKE_CYCLES`` cycles;
-* no RAM port is enabled on a sleeping bank, and no bank sleeps while
-  ``sleep_enable`` is low.
+* no RAM port is enabled on a sleeping bank or in reset, and no bank sleeps
+  while ``sleep_enable`` is low.

@@ -130,6 +130,8 @@ module dbf_spm_sva #(
   end
 
   // banks
+  assert property (@(posedge clk) rst |-> !rd_bank_en && wr_bank_en == '0)
+  else $error("bank enabled in reset");
   assert property (@(posedge clk) disable iff (rst) ((wr_bank_en | {LANES{rd_bank_en}}) & bank_asleep) == '0)
   else $error("bank accessed in light sleep");
   assert property (@(posedge clk) disable iff (rst) !sleep_enable |=> bank_asleep == '0)
@@ -167,5 +169,5 @@ bind dbf_spm dbf_spm_sva #(
     .bank_asleep   (bank_asleep),
     .bank_ready    (bank_ready),
     .rd_bank_en    (rd_bank_en),
-    .wr_bank_en    (wr_mask_3_reg)
+    .wr_bank_en    (wr_bank_en)
 );

@@ -164,7 +164,9 @@ module dbf_spm #(
   reg [LOG_L-1:0] rd_c_4_reg;
   reg [LOG_L-1:0] rd_c_5_reg;
 
-  wire rd_bank_en = |rd_client_2_reg;
+  // ram enables are held off in reset, so the first edge cannot write from
+  // registers that have not been reset yet
+  wire rd_bank_en = |rd_client_2_reg && !rst;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -349,6 +351,7 @@ module dbf_spm #(
   );
 
   // banks
+  wire [ LANES-1:0] wr_bank_en = wr_mask_3_reg & {LANES{!rst}};
   wire [DATA_W-1:0] ram_rd_data;
   wire [ LANES-1:0] forward_hit;
 
@@ -363,12 +366,12 @@ module dbf_spm #(
           .rd_en  (rd_bank_en),
           .rd_addr(rd_row_2_reg),
           .rd_data(ram_rd_data[b*WORD_W+:WORD_W]),
-          .wr_en  (wr_mask_3_reg[b]),
+          .wr_en  (wr_bank_en[b]),
           .wr_addr(wr_row_3_reg[b*ROW_W+:ROW_W]),
           .wr_data(wr_data_3_reg[b*WORD_W+:WORD_W])
       );
 
-      assign forward_hit[b] = rd_bank_en && wr_mask_3_reg[b] &&
+      assign forward_hit[b] = rd_bank_en && wr_bank_en[b] &&
           (wr_row_3_reg[b*ROW_W+:ROW_W] == rd_row_2_reg);
     end
   endgenerate

@@ -320,7 +320,8 @@ module tb_spm;
       end
     end else begin
       rst_seen = 1'b0;
-      // reads granted in this cycle see the memory before this cycle's writes
+
+      // grants
       for (int c = 0; c < CLIENTS; c++) begin
         if (rd_ready[c] && !rd_valid[c]) fail($sformatf("read grant to idle client %0d", c));
         if (wr_ready[c] && !wr_valid[c]) fail($sformatf("write grant to idle client %0d", c));
@@ -328,6 +329,7 @@ module tb_spm;
       if (arb_check_on) check_arbitration();
       if (|rd_ready || |wr_ready) last_claim = cycle;
 
+      // reads granted in this cycle see the memory before this cycle's writes
       for (int c = 0; c < CLIENTS; c++) begin
         if (rd_valid[c] && rd_ready[c]) begin
           popped.data = expected_read(rd_current[c]);
