@@ -933,7 +933,10 @@ or, for a shorter transfer, one burst of the whole. Bursts are spread over
 both masters. Each master keeps at most 32 read bursts and 16 write bursts
 outstanding, and read responses with different IDs may return in any order.
 Ring fetches and completion writes use master 0 and take precedence over
-transfers on it. Every burst of an instruction that has been issued runs to
+transfers on it. A completion record is written as one beat at its address
+rounded down to 64 bytes, with WSTRB enabling only the record's 16 bytes. A
+2-D row that is shorter than 1 KiB (every row at the reduced size) is one
+burst of its own, so at the reduced size 2-D transfers use one-beat bursts. Every burst of an instruction that has been issued runs to
 its last response, even after an error response, and the instruction then
 finishes with the first error it saw (SLVERR before DECERR within one beat).
 An EXOKAY response is taken as OKAY.

@@ -291,7 +291,13 @@ Fetch and completion ports
 ``s_fetch_rsp_last`` and ``s_fetch_rsp_resp[1:0]``. It writes completion
 records on ``m_cpl_req_valid``, ``m_cpl_req_ready``, ``m_cpl_req_addr[63:0]``
 and ``m_cpl_req_data[127:0]``, and the memory unit answers each, in order, on
-``s_cpl_rsp_valid`` and ``s_cpl_rsp_resp[1:0]``.
+``s_cpl_rsp_valid`` and ``s_cpl_rsp_resp[1:0]``. On ``dbf_mem`` the same ports
+carry the mirrored names (``s_fetch_req_*``, ``m_fetch_rsp_*``, ``s_cpl_req_*``
+and ``m_cpl_rsp_*``).
+
+The memory unit checks a modulus record (reserved words, ``q`` odd and in
+range, both roots below ``q``) before it offers the record to the table, and
+the table checks the same fields again.
 
 Register-file ports
 -------------------
