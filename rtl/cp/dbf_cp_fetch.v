@@ -70,6 +70,7 @@ module dbf_cp_fetch #(
   localparam RES_W = 8;
   localparam DESC_W = 2 + IDX_W + COUNT_W;
   localparam BURST_W = DESC_W + 1;
+  localparam BURST_DEPTH = 8;
   localparam [RES_W-1:0] WINDOW_SLOTS = WINDOW_DEPTH;
 
   genvar g;
@@ -93,6 +94,7 @@ module dbf_cp_fetch #(
   reg [1:0] rr_reg;
   reg [7:0] modload_pending_reg;
   reg [31:0] seq_reg;
+  reg [3:0] bursts_reg;
 
   wire [IDX_W-1:0] tail[0:RINGS-1];
   wire [IDX_W-1:0] ring_mask[0:RINGS-1];
@@ -138,6 +140,7 @@ module dbf_cp_fetch #(
         ring_count[r] = limit[COUNT_W-1:0];
       end
       eligible[r] = cfg_fetch_enable && cfg_ring_enable[r] && !halted_reg[r] && !stop_reg[r]
+          && (bursts_reg != BURST_DEPTH[3:0])
           && !outstanding_reg[r] && (ring_count[r] != {COUNT_W{1'b0}});
     end
     pick_valid = 1'b0;
@@ -323,11 +326,11 @@ module dbf_cp_fetch #(
   wire [BURST_W-1:0] burst_data;
   wire burst_ready;
   wire burst_pop;
-  wire [2:0] burst_count_unused;
+  wire [3:0] burst_count_unused;
 
   dbf_fifo #(
       .WIDTH(BURST_W),
-      .DEPTH(RINGS)
+      .DEPTH(BURST_DEPTH)
   ) u_burst (
       .clk(clk),
       .rst(rst),
@@ -526,6 +529,15 @@ module dbf_cp_fetch #(
       if (hold_drop[r] && !(emit_error && burst_ring == r[1:0])) begin
         reserved_total_next = reserved_total_next - 1'b1;
       end
+    end
+  end
+
+  // every burst from request to its last instruction holds a place in the burst queue
+  always @(posedge clk) begin
+    if (rst) begin
+      bursts_reg <= 4'd0;
+    end else begin
+      bursts_reg <= bursts_reg + {3'd0, choose_load} - {3'd0, burst_pop};
     end
   end
 

@@ -489,6 +489,7 @@ module tb_cp;
                && finals.exists(written_tag_at(r, oldest_open[r])))
           oldest_open[r]++;
         if (queued_instrs[r].size() > 0 && ring_written[r] - oldest_open[r] < (1 << ring_log[r]) - 1
+            && (ring_written[r] + 1) % (1 << ring_log[r]) != int'(ring_head[r*16+:16])
             && $urandom_range(99) < 60) begin
           automatic instr_t bits = queued_instrs[r].pop_front();
           automatic int tag = queued_tags[r].pop_front();
@@ -521,16 +522,19 @@ module tb_cp;
     end
   end
 
-  // halted rings resume at the failed index, or after it for an instruction failure
+  // a halted ring resumes at its oldest instruction without a final record
   int resumes = 0;
   always @(posedge clk) begin
     ring_resume_valid <= '0;
     if (!rst) begin
       for (int r = 0; r < RINGS; r++) begin
         if (ring_halted[r] && !ring_in_window[r] && !ring_resume_valid[r]
-            && $urandom_range(9) == 0) begin
-          automatic int index = int'(ring_fail_index[r*16+:16]);
-          if (ring_fail_status[r*8+:8] != 8'h14) index = (index + 1) % (1 << ring_log[r]);
+            && consumed == records.size() && !m_cpl_req_valid && $urandom_range(9) == 0) begin
+          automatic int index;
+          while (oldest_open[r] < ring_written[r]
+                 && finals.exists(written_tag_at(r, oldest_open[r])))
+            oldest_open[r]++;
+          index = oldest_open[r] % (1 << ring_log[r]);
           ring_resume_valid[r] <= 1'b1;
           ring_resume_index[r*16+:16] <= 16'(index);
           resume_list[r].push_back(index);
@@ -867,9 +871,6 @@ module tb_cp;
         repeat (5000) @(posedge clk);
         $display("cycle %0d records %0d consumed %0d window %0d idle %0b halted %b", cycle,
                  records.size(), consumed, window_count, cp_idle, ring_halted);
-        $display("  tails %h heads %h fq %0d res %0d credit %0d fetch_en %b en %b req %b", cfg_ring_tail,
-                 ring_head, fetch_q.size(), dut.u_fetch.reserved_total_reg, dut.u_fetch.credit_reg,
-                 cfg_fetch_enable, cfg_ring_enable, m_fetch_req_valid);
       end
     end
   end

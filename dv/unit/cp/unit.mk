@@ -19,15 +19,15 @@ TESTS += cp_directed cp_random cp_random_errors cp_random_full
 
 .PHONY: test-cp_directed test-cp_random test-cp_random_errors test-cp_random_full
 test-cp_directed: $(BUILD)/cp_reduced/sim
-	$(BUILD)/cp_reduced/sim +test=directed +seed=11
+	$(BUILD)/cp_reduced/sim +test=directed +seed=11 +verilator+seed+11
 
 test-cp_random: $(BUILD)/cp_reduced/sim
-	$(BUILD)/cp_reduced/sim +test=random +seed=1 +count=300
-	$(BUILD)/cp_reduced/sim +test=random +seed=2 +count=300
+	$(BUILD)/cp_reduced/sim +test=random +seed=1 +verilator+seed+1 +count=300
+	$(BUILD)/cp_reduced/sim +test=random +seed=2 +verilator+seed+2 +count=300
 
 test-cp_random_errors: $(BUILD)/cp_reduced/sim
-	$(BUILD)/cp_reduced/sim +test=random +seed=3 +count=300 +errors=1
-	$(BUILD)/cp_reduced/sim +test=random +seed=4 +count=300 +errors=1
+	$(BUILD)/cp_reduced/sim +test=random +seed=3 +verilator+seed+3 +count=300 +errors=1
+	$(BUILD)/cp_reduced/sim +test=random +seed=4 +verilator+seed+4 +count=300 +errors=1
 
 test-cp_random_full: $(BUILD)/cp_full/sim
-	$(BUILD)/cp_full/sim +test=random +seed=5 +count=200 +errors=1
+	$(BUILD)/cp_full/sim +test=random +seed=5 +verilator+seed+5 +count=200 +errors=1
