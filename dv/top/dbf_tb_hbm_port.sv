@@ -112,6 +112,11 @@ module dbf_tb_hbm_port #(
     return resp;
   endfunction
 
+  function automatic void report();
+    $display("port %0d: %0d reads, %0d writes waiting for data, %0d data beats, %0d writes waiting to answer", PORT,
+             reads.size(), writes_waiting.size(), wbeats.size(), writes_done.size());
+  endfunction
+
   always @(posedge clk) begin
     cycle++;
     if (rst) begin
@@ -168,6 +173,8 @@ module dbf_tb_hbm_port #(
           rresp <= hbm_resp(beat_addr);
           rdata <= hbm_resp(beat_addr) == 2'b00 ? hbm_peek(beat_addr) : {16{32'hbad0_bad0}};
           rlast <= reads[pick].sent + 1 == reads[pick].beats;
+          if (verbose)
+            $display("[%0t] port %0d R beat addr 0x%0x word0 0x%08x", $time, PORT, beat_addr, hbm_word(beat_addr));
         end
       end
 
@@ -190,6 +197,7 @@ module dbf_tb_hbm_port #(
         beat.last = wlast;
         wbeats.push_back(beat);
         write_beats++;
+        if (verbose) $display("[%0t] port %0d W beat last %0d strobe 0x%016x", $time, PORT, wlast, wstrb);
       end
       wready <= chance(hbm_write_ready_pct);
 
@@ -219,6 +227,9 @@ module dbf_tb_hbm_port #(
         int pick = pick_write();
         if (pick >= 0 && chance(hbm_valid_pct)) begin
           bit [1:0] resp = burst_resp(writes_done[pick].addr, writes_done[pick].beats);
+          if (verbose && writes_done[pick].beats == 1)
+            $display("[%0t] port %0d write 0x%0x strobe 0x%016x data 0x%0128x", $time, PORT, writes_done[pick].addr,
+                     writes_done[pick].strobe[0], writes_done[pick].data[0]);
           if (resp == 2'b00) begin
             for (int b = 0; b < writes_done[pick].beats; b++)
               hbm_poke(writes_done[pick].addr + 64 * b, writes_done[pick].data[b], writes_done[pick].strobe[b]);

@@ -40,6 +40,7 @@ package dbf_tb_env_pkg;
     int unsigned records_total;
 
     modulus_t moduli[int];
+    semaphore bus_lock = new(1);
 
     function new(int cluster, virtual dbf_tb_axil_if bus, int lanes, int bank_depth, int array_rows,
                  int array_cols, int rowreg_depth, int num_moduli);
@@ -81,13 +82,17 @@ package dbf_tb_env_pkg;
     task write_reg(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hf);
       bit [1:0] resp;
       if (verbose) $display("[%0t] cluster %0d write 0x%03x = 0x%08x", $time, cluster, addr, data);
+      bus_lock.get();
       bus.write(addr, data, strb, resp);
+      bus_lock.put();
       check(resp == 2'b00, $sformatf("cluster %0d write 0x%03x answered OKAY", cluster, addr));
     endtask
 
     task read_reg(bit [11:0] addr, output bit [31:0] data);
       bit [1:0] resp;
+      bus_lock.get();
       bus.read(addr, data, resp);
+      bus_lock.put();
       check(resp == 2'b00, $sformatf("cluster %0d read 0x%03x answered OKAY", cluster, addr));
     endtask
 
@@ -345,7 +350,8 @@ package dbf_tb_env_pkg;
       read_reg(`DBF_R_STATUS, value);
       $display("cluster %0d STATUS 0x%08x", cluster, value);
       read_reg(`DBF_R_CPL_TAIL, value);
-      $display("cluster %0d CPL_TAIL %0d, host head %0d", cluster, value, cpl_head);
+      $display("cluster %0d CPL_TAIL %0d, host head %0d, phase %0d, first line 0x%0128x", cluster, value, cpl_head,
+               cpl_phase, hbm_peek(cpl_base));
       for (int r = 0; r < 4; r++) begin
         bit [31:0] head;
         read_reg(ring_reg(r, `DBF_RR_HEAD), head);
@@ -405,11 +411,6 @@ package dbf_tb_env_pkg;
           expected_seq = rec_seq(ordered[i].record) + 1;
         end
         seq_base = expected_seq;
-      end
-      foreach (results[i]) begin
-        if (results[i].record[`DBF_C_STATUS] == `DBF_ST_FETCH_ERROR) begin
-          check(results[i].ring >= 0, "fetch error record seen");
-        end
       end
       foreach (ordered[i]) begin
         int ring = ordered[i].ring;
@@ -522,6 +523,15 @@ package dbf_tb_env_pkg;
       tb_mod_q[cluster][index] = m.q;
       submit(ring, make_instr(`DBF_OP_MODLOAD, .modulus(index), .addr(addr)));
     endtask
+
+    function bit has_fetch_error(int ring, int index);
+      foreach (results[i]) begin
+        if (results[i].ring == ring && rec_status(results[i].record) == `DBF_ST_FETCH_ERROR &&
+            int'(results[i].record[`DBF_C_INDEX]) == index)
+          return 1;
+      end
+      return 0;
+    endfunction
 
     function int unsigned last_status(int ring);
       for (int i = results.size() - 1; i >= 0; i--)

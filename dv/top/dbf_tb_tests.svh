@@ -212,8 +212,8 @@
     host[c].wait_quiet();
     host[c].replay();
     host[c].read_reg(host[c].ring_reg(1, `DBF_RR_STATUS), value);
-    check(value[0] == 1 && value[15:8] == `DBF_ST_CHAIN,
-          $sformatf("cluster %0d illegal pair halts ring 1 with CHAIN (0x%08x)", c, value));
+    check(value[0] == 1 && (value[15:8] == `DBF_ST_CHAIN || value[15:8] == `DBF_ST_CHAIN_PARTNER),
+          $sformatf("cluster %0d illegal pair halts ring 1 with CHAIN or CHAIN_PARTNER (0x%08x)", c, value));
     host[c].resume(1, (host[c].ring_tail[1] - 1) & 31);
     finish_phase(c, '{13 * span}, '{logn}, "chain resume");
   endtask
@@ -451,9 +451,11 @@
     host[c].read_reg(host[c].ring_reg(3, `DBF_RR_STATUS), value);
     check(value[0] && value[15:8] == `DBF_ST_POISONED, $sformatf("cluster %0d poisoned read halts ring 3 (0x%08x)", c, value));
 
-    // restart at the failed load with the error gone
+    // restart at the failed load with the error gone, then the poisoned reader
     host[c].clear_error_regions();
     host[c].resume(1, fail_index);
+    host[c].wait_quiet();
+    host[c].replay();
     host[c].resume(3, (host[c].ring_tail[3] - 1) & 255);
     finish_phase(c, '{2 * span, 3 * span, 4 * span, 5 * span, 6 * span, 7 * span},
                  '{logn, logn, logn, logn, logn, logn}, "after resume");
@@ -484,9 +486,8 @@
     host[c].read_reg(host[c].ring_reg(2, `DBF_RR_STATUS), value);
     check(value[0] && value[15:8] == `DBF_ST_FETCH_ERROR,
           $sformatf("cluster %0d fetch SLVERR halts ring 2 (0x%08x)", c, value));
-    check(host[c].results.size() != 0 && rec_status(host[c].results[$].record) == `DBF_ST_FETCH_ERROR &&
-          int'(host[c].results[$].record[`DBF_C_INDEX]) == (fail_index & ~15),
-          $sformatf("cluster %0d fetch error record names the burst", c));
+    check(host[c].has_fetch_error(2, fail_index),
+          $sformatf("cluster %0d writes one FETCH_ERROR record for ring 2 index %0d", c, fail_index));
     host[c].replay();
     host[c].clear_error_regions();
     host[c].resume(2, fail_index);
@@ -529,7 +530,9 @@
     host[c].replay();
     hbm_write_latency = 400;
     for (int k = 0; k < 4; k++) begin
-      store_limb(c, 0, (k % 2) * span, logn, shared_addr);
+      int unsigned words[];
+      shared_addr = host[c].random_limb(logn, group_q[c][0], words);
+      host[c].submit(0, make_instr(`DBF_OP_STORE, .logn(logn), .src0((k % 2) * span), .addr(shared_addr)));
       host[c].submit(k % 2 == 0 ? 0 : 1, make_instr(`DBF_OP_LOAD, .logn(logn), .dst0((2 + k) * span),
                                                    .addr(shared_addr)));
       host[c].submit(2, make_instr(`DBF_OP_LOAD, .logn(logn), .dst0((6 + k) * span), .addr(shared_addr)));

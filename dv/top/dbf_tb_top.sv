@@ -342,6 +342,10 @@ module dbf_tb_top #(
           host[c].report();
           host[c].dump_pending();
         end
+        g_cluster[0].u_hbm0.report();
+        g_cluster[0].u_hbm1.report();
+        g_cluster[1].u_hbm0.report();
+        g_cluster[1].u_hbm1.report();
         $fatal(1, "test %s timed out after %0d cycles", test_name, timeout_cycles);
       end
     join_any
