@@ -44,7 +44,10 @@ module dbf_cp_bound (
     sum_high_reg <= {32'd0, part_reg[1]} + {16'd0, part_reg[3], 16'd0} + {part_reg[5], 32'd0};
   end
 
+  // only the bits at and above 2^71 decide the bound
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [79:0] product = {16'd0, sum_low_reg} + {sum_high_reg, 16'd0};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   reg over_reg;
 

@@ -82,7 +82,7 @@ module dbf_cp_cpl (
   wire wait_ready;
   wire wait_valid;
   wire [`DBF_ADDR_W-1:0] wait_addr;
-  wire [4:0] wait_count;
+  wire [4:0] wait_count_unused;
 
   dbf_fifo #(
       .WIDTH(REQ_W),
@@ -112,7 +112,7 @@ module dbf_cp_cpl (
       .m_valid(wait_valid),
       .m_ready(s_cpl_rsp_valid),
       .m_data(wait_addr),
-      .count(wait_count)
+      .count(wait_count_unused)
   );
 
   assign m_cpl_req_valid = req_valid && wait_ready;

@@ -46,16 +46,15 @@ module dbf_cp_decode #(
   localparam ROWS_LOG = LOG_L - 3;
   localparam SPAN_W = 20;
   localparam END_W = 21;
-  localparam [END_W-1:0] BUFFER_LIMIT = NUM_BUFFERS;
+  localparam [END_W-1:0] BUFFER_LIMIT = NUM_BUFFERS[END_W-1:0];
   localparam [16:0] MODULI_LIMIT = NUM_MODULI;
   localparam [16:0] ROWS_ROUND = (1 << ROWS_LOG) - 1;
-  localparam FLAG_W = 12;
 
   wire [7:0] opcode = in_instr[`DBF_F_OPCODE];
   wire [4:0] logn = in_instr[`DBF_F_LOGN];
   wire [5:0] mod_index = in_instr[`DBF_F_MOD];
   wire [31:0] imm = in_instr[`DBF_F_IMM];
-  wire [31:0] aux = in_instr[`DBF_F_AUX];
+  wire [9:0] aux_low = in_instr[224+9:224];
   wire [63:0] addr = in_instr[`DBF_F_ADDR];
   wire [1:0] csel = in_instr[`DBF_F_CSEL];
 
@@ -108,8 +107,7 @@ module dbf_cp_decode #(
   wire uses_mod = op_modload || op_ntt || op_ew || op_bconv || op_matmul || op_auto || op_keyexp
       || op_p2;
   wire logn_bad = uses_logn && ((logn < LOGN_MIN[4:0]) || (logn > LOGN_MAX[4:0]));
-  wire [4:0] logn_offset = logn - LOGN_MIN[4:0];
-  wire [1:0] shift = logn_offset[1:0];
+  wire [1:0] shift = logn[1:0] - LOGN_MIN[1:0];
 
   // scratch moduli for power-of-two limbs: smallest m with 31 m > 2 beta + log2 N + 1
   wire [5:0] beta = imm[5:0];
@@ -134,10 +132,10 @@ module dbf_cp_decode #(
       || (in_instr[`DBF_F_SPLIT] && !(op_bconv || op_matmul)) || ((csel != 2'd0) && !in_consumer)
       || ((logn != 5'd0) && !uses_logn) || ((mod_index != 6'd0) && !uses_mod);
   wire align_bad = ((op_load || op_store) && (addr[9:0] != 10'd0))
-      || ((op_load2d || op_store2d) && ((addr[9:0] != 10'd0) || (aux[9:0] != 10'd0)))
+      || ((op_load2d || op_store2d) && ((addr[9:0] != 10'd0) || (aux_low != 10'd0)))
       || (op_modload && (addr[5:0] != 6'd0));
   wire table_bad = (uses_mod && ({11'd0, mod_index} + mod_count > MODULI_LIMIT))
-      || (op_rescale && ({11'd0, aux[5:0]} >= MODULI_LIMIT));
+      || (op_rescale && ({11'd0, aux_low[5:0]} >= MODULI_LIMIT));
   wire rows_bad = (op_load2d || op_store2d || op_rowload) && (k_count == 16'd0);
   wire [32:0] two_n = 33'd1 << ({1'b0, logn} + 6'd1);
   wire auto_bad = op_auto && (!imm[0] || ({1'b0, imm} >= two_n));

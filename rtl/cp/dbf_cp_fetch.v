@@ -167,6 +167,8 @@ module dbf_cp_fetch #(
   wire choose_move = choose_valid_reg && req_free;
   wire [IDX_W-1:0] choose_beat_index = {choose_index_reg[IDX_W-1:1], 1'b0};
   wire [COUNT_W:0] choose_span = {1'b0, choose_count_reg} + {{COUNT_W{1'b0}}, choose_index_reg[0]};
+  wire [COUNT_W-1:0] beat_count = choose_span[COUNT_W:1] + {{(COUNT_W - 1) {1'b0}}, choose_span[0]};
+  wire beat_count_unused = beat_count[COUNT_W-1];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -196,7 +198,7 @@ module dbf_cp_fetch #(
     end
     if (choose_move) begin
       req_addr_reg  <= base[choose_ring_reg] + {{(`DBF_ADDR_W - IDX_W - 5) {1'b0}}, choose_beat_index, 5'd0};
-      req_beats_reg <= choose_span[COUNT_W:1] + {4'd0, choose_span[0]};
+      req_beats_reg <= beat_count[3:0];
     end
   end
 
@@ -207,10 +209,10 @@ module dbf_cp_fetch #(
   // outstanding bursts, in request order
   wire desc_valid;
   wire [DESC_W-1:0] desc_data;
-  wire desc_ready;
+  wire desc_ready_unused;
   wire [2:0] desc_count_unused;
   wire [1:0] rsp_ring = desc_data[DESC_W-1-:2];
-  wire [IDX_W-1:0] rsp_index = desc_data[COUNT_W+:IDX_W];
+  wire rsp_odd = desc_data[COUNT_W];
   wire [COUNT_W-1:0] rsp_count = desc_data[COUNT_W-1:0];
   wire rsp_beat = s_fetch_rsp_valid && s_fetch_rsp_ready;
   wire rsp_done = rsp_beat && s_fetch_rsp_last;
@@ -222,7 +224,7 @@ module dbf_cp_fetch #(
       .clk(clk),
       .rst(rst),
       .s_valid(choose_load),
-      .s_ready(desc_ready),
+      .s_ready(desc_ready_unused),
       .s_data({pick_ring, fptr_reg[pick_ring], ring_count[pick_ring]}),
       .m_valid(desc_valid),
       .m_ready(rsp_done),
@@ -240,12 +242,12 @@ module dbf_cp_fetch #(
   reg [COUNT_W:0] keep_end;
   reg keep_even;
   reg keep_odd;
-  wire beat_error = s_fetch_rsp_resp[1];
+  wire beat_error = (s_fetch_rsp_resp == 2'b10) || (s_fetch_rsp_resp == 2'b11);
 
   always @(*) begin
-    pos_even = {beat_reg, 1'b0};
-    pos_odd = {beat_reg, 1'b1};
-    keep_first = {{COUNT_W{1'b0}}, rsp_index[0]};
+    pos_even = {{(COUNT_W - 3) {1'b0}}, beat_reg, 1'b0};
+    pos_odd = {{(COUNT_W - 3) {1'b0}}, beat_reg, 1'b1};
+    keep_first = {{COUNT_W{1'b0}}, rsp_odd};
     keep_end = keep_first + {1'b0, rsp_count};
     keep_even = rsp_beat && (pos_even >= keep_first) && (pos_even < keep_end);
     keep_odd = rsp_beat && (pos_odd < keep_end);
@@ -282,12 +284,12 @@ module dbf_cp_fetch #(
 
   wire buf_a_valid;
   wire buf_b_valid;
-  wire buf_a_ready;
-  wire buf_b_ready;
+  wire buf_a_ready_unused;
+  wire buf_b_ready_unused;
   wire [INSTR_W-1:0] buf_a_data;
   wire [INSTR_W-1:0] buf_b_data;
-  wire [4:0] buf_a_count;
-  wire [4:0] buf_b_count;
+  wire [4:0] buf_a_count_unused;
+  wire [4:0] buf_b_count_unused;
   reg pop_toggle_reg;
   wire buf_pop;
 
@@ -298,12 +300,12 @@ module dbf_cp_fetch #(
       .clk(clk),
       .rst(rst),
       .s_valid(push_a),
-      .s_ready(buf_a_ready),
+      .s_ready(buf_a_ready_unused),
       .s_data(push_a_data),
       .m_valid(buf_a_valid),
       .m_ready(buf_pop && !pop_toggle_reg),
       .m_data(buf_a_data),
-      .count(buf_a_count)
+      .count(buf_a_count_unused)
   );
 
   dbf_fifo #(
@@ -313,18 +315,18 @@ module dbf_cp_fetch #(
       .clk(clk),
       .rst(rst),
       .s_valid(push_b),
-      .s_ready(buf_b_ready),
+      .s_ready(buf_b_ready_unused),
       .s_data(push_b_data),
       .m_valid(buf_b_valid),
       .m_ready(buf_pop && pop_toggle_reg),
       .m_data(buf_b_data),
-      .count(buf_b_count)
+      .count(buf_b_count_unused)
   );
 
   // finished bursts
   wire burst_valid;
   wire [BURST_W-1:0] burst_data;
-  wire burst_ready;
+  wire burst_ready_unused;
   wire burst_pop;
   wire [3:0] burst_count_unused;
 
@@ -335,7 +337,7 @@ module dbf_cp_fetch #(
       .clk(clk),
       .rst(rst),
       .s_valid(rsp_done),
-      .s_ready(burst_ready),
+      .s_ready(burst_ready_unused),
       .s_data({desc_data, error_reg || beat_error}),
       .m_valid(burst_valid),
       .m_ready(burst_pop),

@@ -79,12 +79,12 @@ module dbf_cp_issue #(
 
   integer u;
 
-  function [UNIT_W-1:0] rotate;
+  function automatic [UNIT_W-1:0] rotate;
     input [UNIT_W-1:0] start;
-    input integer offset;
+    input [UNIT_W-1:0] offset;
     reg [UNIT_W:0] sum;
     begin
-      sum = {1'b0, start} + offset[UNIT_W:0];
+      sum = {1'b0, start} + {1'b0, offset};
       rotate = (sum >= U) ? sum[UNIT_W-1:0] - U[UNIT_W-1:0] : sum[UNIT_W-1:0];
     end
   endfunction
@@ -146,8 +146,8 @@ module dbf_cp_issue #(
 
   always @(*) begin
     for (u = 0; u < U; u = u + 1) begin
-      in_flight[u] = (s1_valid_reg && (s1_unit_reg == u || (s1_pair_reg && s1_unit2_reg == u)))
-          || (s2_valid_reg && (s2_unit_reg == u || (s2_pair_reg && s2_unit2_reg == u)));
+      in_flight[u] = (s1_valid_reg && (s1_unit_reg == u[UNIT_W-1:0] || (s1_pair_reg && s1_unit2_reg == u[UNIT_W-1:0])))
+          || (s2_valid_reg && (s2_unit_reg == u[UNIT_W-1:0] || (s2_pair_reg && s2_unit2_reg == u[UNIT_W-1:0])));
     end
   end
 
@@ -183,9 +183,9 @@ module dbf_cp_issue #(
     select_valid = 1'b0;
     select_unit  = rr_reg;
     for (u = U - 1; u >= 0; u = u - 1) begin
-      if (candidate[rotate(rr_reg, u)]) begin
+      if (candidate[rotate(rr_reg, u[UNIT_W-1:0])]) begin
         select_valid = 1'b1;
-        select_unit  = rotate(rr_reg, u);
+        select_unit  = rotate(rr_reg, u[UNIT_W-1:0]);
       end
     end
   end
@@ -201,7 +201,7 @@ module dbf_cp_issue #(
   always @(*) begin
     pop_mask = {W{1'b0}};
     for (u = 0; u < U; u = u + 1) begin
-      pop[u] = dead[u] || (select_valid && (select_unit == u || (select_pair && select_unit2 == u)));
+      pop[u] = dead[u] || (select_valid && (select_unit == u[UNIT_W-1:0] || (select_pair && select_unit2 == u[UNIT_W-1:0])));
       if (pop[u]) begin
         pop_mask = pop_mask | ({{(W - 1) {1'b0}}, 1'b1} << head[u]);
       end
@@ -209,6 +209,11 @@ module dbf_cp_issue #(
   end
 
   assign head_pop = pop;
+
+  // unit 0 is the command processor itself and has no queue or port
+  wire [SLOT_W+2:0] unit_zero_unused = {
+    queue_push[0], queue_push_slot[SLOT_W-1:0], m_issue_ready[0], head_pop[0]
+  };
   assign queue_pop = pop_mask;
   assign mark_valid = select_valid;
   assign mark_slot = select_slot;
@@ -359,8 +364,8 @@ module dbf_cp_issue #(
   always @(*) begin
     for (u = 0; u < U; u = u + 1) begin
       committed = {1'b0, issue_count[u]}
-          + {{ISSUE_COUNT_W{1'b0}}, s1_valid_reg && (s1_unit_reg == u || (s1_pair_reg && s1_unit2_reg == u))}
-          + {{ISSUE_COUNT_W{1'b0}}, s2_valid_reg && (s2_unit_reg == u || (s2_pair_reg && s2_unit2_reg == u))};
+          + {{ISSUE_COUNT_W{1'b0}}, s1_valid_reg && (s1_unit_reg == u[UNIT_W-1:0] || (s1_pair_reg && s1_unit2_reg == u[UNIT_W-1:0]))}
+          + {{ISSUE_COUNT_W{1'b0}}, s2_valid_reg && (s2_unit_reg == u[UNIT_W-1:0] || (s2_pair_reg && s2_unit2_reg == u[UNIT_W-1:0]))};
       credit_ok[u] = (committed < ISSUE_DEPTH);
     end
   end
@@ -379,8 +384,8 @@ module dbf_cp_issue #(
     grant = {U{1'b0}};
     grant_unit = done_rr_reg;
     for (u = U - 1; u >= 0; u = u - 1) begin
-      if (done_request[rotate(done_rr_reg, u)]) begin
-        grant_unit = rotate(done_rr_reg, u);
+      if (done_request[rotate(done_rr_reg, u[UNIT_W-1:0])]) begin
+        grant_unit = rotate(done_rr_reg, u[UNIT_W-1:0]);
       end
     end
     if (done_request != {U{1'b0}}) begin
@@ -423,8 +428,8 @@ module dbf_cp_issue #(
     end else begin
       for (u = 0; u < U; u = u + 1) begin
         busy_reg[u] <= busy_reg[u]
-            + {{(BUSY_W - 1) {1'b0}}, push_ok && (s2_unit_reg == u || (s2_pair_reg && s2_unit2_reg == u))}
-            - {{(BUSY_W - 1) {1'b0}}, done_valid_reg && done_unit_reg == u};
+            + {{(BUSY_W - 1) {1'b0}}, push_ok && (s2_unit_reg == u[UNIT_W-1:0] || (s2_pair_reg && s2_unit2_reg == u[UNIT_W-1:0]))}
+            - {{(BUSY_W - 1) {1'b0}}, done_valid_reg && done_unit_reg == u[UNIT_W-1:0]};
       end
     end
   end

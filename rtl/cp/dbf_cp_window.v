@@ -362,7 +362,7 @@ module dbf_cp_window #(
         status_reg[i] <= poison_status[2*`DBF_STATUS_W-1:`DBF_STATUS_W];
       end else if (cancel_mask[i]) begin
         status_reg[i] <= `DBF_ST_CANCELLED;
-      end else if (leave_valid_reg && leave_pair && leave_failing && i == leave_partner
+      end else if (leave_valid_reg && leave_pair && leave_failing && i[SLOT_W-1:0] == leave_partner
                    && status_reg[i] == `DBF_ST_OK) begin
         status_reg[i] <= `DBF_ST_CHAIN_PARTNER;
       end
@@ -542,10 +542,12 @@ module dbf_cp_window #(
   assign modload_left = leave_valid_reg && modload_reg[leave_slot];
 
   wire [RANGES_W-1:0] leave_ranges = ranges_reg[leave_slot];
+  wire [4*RANGE_W-1:0] leave_writes = leave_ranges[RANGES_W-1:6*RANGE_W];
+  wire [6*RANGE_W-1:0] leave_reads_unused = leave_ranges[6*RANGE_W-1:0];
   assign update_valid = leave_valid_reg && ((leave_status == `DBF_ST_OK)
       || (leave_failing && poisonable_reg[leave_slot] && issued_reg[leave_slot]));
   assign update_set = (leave_status != `DBF_ST_OK);
-  assign update_ranges = leave_ranges[RANGES_W-1:6*RANGE_W];
+  assign update_ranges = leave_writes;
 
   assign rec_valid = leave_valid_reg;
   assign {rec_tag, rec_index, rec_opcode, rec_seq} = leave_record;
