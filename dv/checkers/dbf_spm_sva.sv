@@ -27,10 +27,12 @@ module dbf_spm_sva #(
     input logic [ CLIENTS*LOG_L-1:0] s_wr_req_c,
     input logic [ CLIENTS*LANES-1:0] s_wr_req_mask,
     input logic [CLIENTS*DATA_W-1:0] s_wr_req_data,
+    input logic [       CLIENTS-1:0] s_wake,
     input logic [         LANES-1:0] bank_asleep,
     input logic [         LANES-1:0] bank_ready,
     input logic                      rd_bank_en,
-    input logic [         LANES-1:0] wr_bank_en
+    input logic [         LANES-1:0] wr_bank_en,
+    input logic [         LANES-1:0] forward_hit
 );
 
   localparam int LATENCY = `DBF_SPM_RD_LATENCY;
@@ -137,6 +139,16 @@ module dbf_spm_sva #(
   assert property (@(posedge clk) disable iff (rst) !sleep_enable |=> bank_asleep == '0)
   else $error("bank asleep with sleep disabled");
 
+  // cover points
+  cover property (@(posedge clk) disable iff (rst) forward_hit != '0);
+  cover property (@(posedge clk) disable iff (rst) (s_rd_req_ready & s_rd_req_mode) != '0);
+  cover property (@(posedge clk) disable iff (rst) (s_wr_req_ready & s_wr_req_mode) != '0);
+  cover property (@(posedge clk) disable iff (rst) (s_rd_req_ready & s_rd_req_boost) != '0);
+  cover property (@(posedge clk) disable iff (rst) s_wr_req_ready == '1);
+  cover property (@(posedge clk) disable iff (rst) s_rd_req_valid != '0 && bank_asleep != '0);
+  cover property (@(posedge clk) disable iff (rst) s_wr_req_valid != '0 && bank_asleep != '0);
+  cover property (@(posedge clk) disable iff (rst) s_wake != '0 && bank_asleep != '0);
+
 endmodule
 
 bind dbf_spm dbf_spm_sva #(
@@ -166,8 +178,10 @@ bind dbf_spm dbf_spm_sva #(
     .s_wr_req_c    (s_wr_req_c),
     .s_wr_req_mask (s_wr_req_mask),
     .s_wr_req_data (s_wr_req_data),
+    .s_wake        (s_wake),
     .bank_asleep   (bank_asleep),
     .bank_ready    (bank_ready),
     .rd_bank_en    (rd_bank_en),
-    .wr_bank_en    (wr_bank_en)
+    .wr_bank_en    (wr_bank_en),
+    .forward_hit   (forward_hit)
 );
