@@ -2,57 +2,74 @@ module dbf_cp_sva #(
     parameter int WINDOW_DEPTH = 64,
     parameter logic [8:0] UNITS_PRESENT = 9'h1ff
 ) (
-    input logic         clk,
-    input logic         rst,
-    input logic         m_fetch_req_valid,
-    input logic         m_fetch_req_ready,
-    input logic [ 63:0] m_fetch_req_addr,
-    input logic [  3:0] m_fetch_req_beats,
-    input logic         s_fetch_rsp_ready,
-    input logic         m_cpl_req_valid,
-    input logic         m_cpl_req_ready,
-    input logic [ 63:0] m_cpl_req_addr,
-    input logic [127:0] m_cpl_req_data,
-    input logic [  8:0] m_issue_valid,
-    input logic [  8:0] m_issue_ready,
+    input logic          clk,
+    input logic          rst,
+    input logic          m_fetch_req_valid,
+    input logic          m_fetch_req_ready,
+    input logic [  63:0] m_fetch_req_addr,
+    input logic [   3:0] m_fetch_req_beats,
+    input logic          s_fetch_rsp_ready,
+    input logic          m_cpl_req_valid,
+    input logic          m_cpl_req_ready,
+    input logic [  63:0] m_cpl_req_addr,
+    input logic [ 127:0] m_cpl_req_data,
+    input logic [   8:0] m_issue_valid,
+    input logic [   8:0] m_issue_ready,
     input logic [2303:0] m_issue_instr,
-    input logic [ 53:0] m_issue_slot,
-    input logic [  8:0] m_issue_chain_in,
-    input logic [  8:0] m_issue_chain_out,
-    input logic [  8:0] s_done_valid,
-    input logic [  8:0] s_done_ready,
-    input logic         chain_route_valid,
-    input logic [  3:0] chain_route_producer,
-    input logic [  3:0] chain_route_consumer,
-    input logic [  6:0] window_count,
-    input logic         cp_idle
+    input logic [  53:0] m_issue_slot,
+    input logic [   8:0] m_issue_chain_in,
+    input logic [   8:0] m_issue_chain_out,
+    input logic [   8:0] s_done_valid,
+    input logic [   8:0] s_done_ready,
+    input logic          chain_route_valid,
+    input logic [   3:0] chain_route_producer,
+    input logic [   3:0] chain_route_consumer,
+    input logic [   6:0] window_count,
+    input logic          cp_idle
 );
 
   // request handshakes
   assert property (@(posedge clk) disable iff (rst)
       m_fetch_req_valid && !m_fetch_req_ready |=> m_fetch_req_valid
-      && $stable(m_fetch_req_addr) && $stable(m_fetch_req_beats));
+      && $stable(
+      m_fetch_req_addr
+  ) && $stable(
+      m_fetch_req_beats
+  ));
   assert property (@(posedge clk) disable iff (rst)
       m_fetch_req_valid |-> m_fetch_req_beats >= 4'd1 && m_fetch_req_beats <= 4'd8);
   assert property (@(posedge clk) disable iff (rst)
       m_cpl_req_valid && !m_cpl_req_ready |=> m_cpl_req_valid
-      && $stable(m_cpl_req_addr) && $stable(m_cpl_req_data));
+      && $stable(
+      m_cpl_req_addr
+  ) && $stable(
+      m_cpl_req_data
+  ));
 
   // issue ports
   for (genvar u = 0; u < 9; u++) begin : g_unit
     assert property (@(posedge clk) disable iff (rst)
         m_issue_valid[u] && !m_issue_ready[u] |=> m_issue_valid[u]
-        && $stable(m_issue_instr[u*256+:256]) && $stable(m_issue_slot[u*6+:6])
-        && $stable(m_issue_chain_in[u]) && $stable(m_issue_chain_out[u]));
+        && $stable(
+        m_issue_instr[u*256+:256]
+    ) && $stable(
+        m_issue_slot[u*6+:6]
+    ) && $stable(
+        m_issue_chain_in[u]
+    ) && $stable(
+        m_issue_chain_out[u]
+    ));
     assert property (@(posedge clk) disable iff (rst) m_issue_valid[u] |-> UNITS_PRESENT[u]);
     assert property (@(posedge clk) disable iff (rst)
         m_issue_valid[u] |-> !(m_issue_chain_in[u] && m_issue_chain_out[u]));
   end
 
   // a producer and its consumer are offered in the same cycle
-  assert property (@(posedge clk) disable iff (rst)
-      (|(m_issue_valid & m_issue_chain_out & ~$past(m_issue_valid)))
-      |-> (|(m_issue_valid & m_issue_chain_in & ~$past(m_issue_valid))));
+  assert property (@(posedge clk) disable iff (rst) (|(m_issue_valid & m_issue_chain_out & ~$past(
+      m_issue_valid
+  ))) |-> (|(m_issue_valid & m_issue_chain_in & ~$past(
+      m_issue_valid
+  ))));
 
   // done ports take at most one report a cycle
   assert property (@(posedge clk) disable iff (rst) $onehot0(s_done_ready));
@@ -69,8 +86,9 @@ module dbf_cp_sva #(
 
   // nothing is accepted in reset, and nothing is offered once reset has been seen
   assert property (@(posedge clk) rst |-> !s_fetch_rsp_ready && s_done_ready == 9'd0);
-  assert property (@(posedge clk) $past(rst) && rst |-> !m_fetch_req_valid && !m_cpl_req_valid
-      && m_issue_valid == 9'd0);
+  assert property (@(posedge clk) $past(
+      rst
+  ) && rst |-> !m_fetch_req_valid && !m_cpl_req_valid && m_issue_valid == 9'd0);
 
 endmodule
 

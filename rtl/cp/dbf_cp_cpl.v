@@ -5,19 +5,19 @@ module dbf_cp_cpl (
     input wire rst,
     input wire retained_rst,
 
-    input wire [     `DBF_ADDR_W-1:0] cfg_cpl_base,
-    input wire [                 4:0] cfg_cpl_size,
+    input wire [      `DBF_ADDR_W-1:0] cfg_cpl_base,
+    input wire [                  4:0] cfg_cpl_size,
     input wire [`DBF_RING_INDEX_W-1:0] cfg_cpl_head,
-    input wire                        cfg_cpl_size_write,
+    input wire                         cfg_cpl_size_write,
 
-    input wire                         rec_valid,
-    input wire [        `DBF_TAG_W-1:0] rec_tag,
-    input wire [                  1:0] rec_ring,
-    input wire [     `DBF_STATUS_W-1:0] rec_status,
-    input wire [`DBF_RING_INDEX_W-1:0] rec_index,
-    input wire [         `DBF_OP_W-1:0] rec_opcode,
-    input wire [                 31:0] rec_seq,
-    output wire [                 1:0] room,
+    input  wire                         rec_valid,
+    input  wire [       `DBF_TAG_W-1:0] rec_tag,
+    input  wire [                  1:0] rec_ring,
+    input  wire [    `DBF_STATUS_W-1:0] rec_status,
+    input  wire [`DBF_RING_INDEX_W-1:0] rec_index,
+    input  wire [        `DBF_OP_W-1:0] rec_opcode,
+    input  wire [                 31:0] rec_seq,
+    output wire [                  1:0] room,
 
     output wire                   m_cpl_req_valid,
     input  wire                   m_cpl_req_ready,
@@ -116,8 +116,8 @@ module dbf_cp_cpl (
   );
 
   assign m_cpl_req_valid = req_valid && wait_ready;
-  assign m_cpl_req_addr = req_data[REQ_W-1-:`DBF_ADDR_W];
-  assign m_cpl_req_data = req_data[`DBF_CPL_W-1:0];
+  assign m_cpl_req_addr  = req_data[REQ_W-1-:`DBF_ADDR_W];
+  assign m_cpl_req_data  = req_data[`DBF_CPL_W-1:0];
 
   // response events
   reg written_reg;

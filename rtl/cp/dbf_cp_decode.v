@@ -29,7 +29,7 @@ module dbf_cp_decode #(
     output wire [                 31:0] out_seq,
     output wire                         out_consumer,
     output wire                         out_producer,
-    output wire [     `DBF_UNIT_W-1:0] out_unit,
+    output wire [      `DBF_UNIT_W-1:0] out_unit,
     output wire [    `DBF_STATUS_W-1:0] out_status,
     output wire                         out_absent,
     output wire                         out_fence,
@@ -117,7 +117,7 @@ module dbf_cp_decode #(
 
   wire [15:0] k_count = imm[15:0];
   wire [15:0] m_count = imm[31:16];
-  reg  [16:0] mod_count;
+  reg [16:0] mod_count;
 
   always @(*) begin
     mod_count = 17'd1;
@@ -256,9 +256,13 @@ module dbf_cp_decode #(
   wire [END_W-1:0] src2_end = {5'd0, d1_src2} + {1'b0, d1_limb_span_reg};
   wire [END_W-1:0] dst0_end = {5'd0, d1_dst0} + {1'b0, d1_dst0_span_reg};
   wire [END_W-1:0] dst1_end = {5'd0, d1_dst1} + {1'b0, d1_limb_span_reg};
-  wire [4:0] over_limit = {dst1_end > BUFFER_LIMIT, dst0_end > BUFFER_LIMIT,
-                           src2_end > BUFFER_LIMIT, src1_end > BUFFER_LIMIT,
-                           src0_end > BUFFER_LIMIT};
+  wire [4:0] over_limit = {
+    dst1_end > BUFFER_LIMIT,
+    dst0_end > BUFFER_LIMIT,
+    src2_end > BUFFER_LIMIT,
+    src1_end > BUFFER_LIMIT,
+    src0_end > BUFFER_LIMIT
+  };
   wire range_bad = d1_spans_valid_reg && ((over_limit & d1_use_reg) != 5'd0);
   wire d1_src0_empty = (d1_src0_span_reg == {SPAN_W{1'b0}});
   wire d1_dst0_empty = (d1_dst0_span_reg == {SPAN_W{1'b0}});

@@ -34,7 +34,7 @@ module dbf_cp_fetch #(
 
     input wire                         halt_valid,
     input wire [                  1:0] halt_ring,
-    input wire [     `DBF_STATUS_W-1:0] halt_status,
+    input wire [    `DBF_STATUS_W-1:0] halt_status,
     input wire [`DBF_RING_INDEX_W-1:0] halt_index,
     input wire                         modload_left,
 
@@ -50,7 +50,7 @@ module dbf_cp_fetch #(
     input  wire [                1:0] s_fetch_rsp_resp,
 
     output wire                         dec_valid,
-    output wire [    `DBF_INSTR_W-1:0] dec_instr,
+    output wire [     `DBF_INSTR_W-1:0] dec_instr,
     output wire [                  1:0] dec_ring,
     output wire [`DBF_RING_INDEX_W-1:0] dec_index,
     output wire [                 31:0] dec_seq,
@@ -402,12 +402,12 @@ module dbf_cp_fetch #(
     end
   end
 
-  assign buf_pop = pop_instr;
+  assign buf_pop   = pop_instr;
   assign burst_pop = pop_instr && split_last;
 
   always @(posedge clk) begin
     if (rst) begin
-      split_pos_reg <= {COUNT_W{1'b0}};
+      split_pos_reg  <= {COUNT_W{1'b0}};
       error_sent_reg <= 1'b0;
       pop_toggle_reg <= 1'b0;
     end else begin
@@ -619,7 +619,7 @@ module dbf_cp_fetch #(
       end
       for (r = 0; r < RINGS; r = r + 1) begin
         if (resume_accept[r]) begin
-          head_reg[r] <= resume_index[r] & ring_mask[r];
+          head_reg[r]   <= resume_index[r] & ring_mask[r];
           halted_reg[r] <= 1'b0;
         end else if (cfg_ring_size_write[r]) begin
           head_reg[r] <= {IDX_W{1'b0}};

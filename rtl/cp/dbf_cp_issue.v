@@ -8,9 +8,9 @@ module dbf_cp_issue #(
     input wire clk,
     input wire rst,
 
-    input  wire [               `DBF_NUM_UNITS-1:0] queue_push,
+    input  wire [            `DBF_NUM_UNITS-1:0] queue_push,
     input  wire [`DBF_NUM_UNITS*`DBF_SLOT_W-1:0] queue_push_slot,
-    output wire [                 WINDOW_DEPTH-1:0] queue_pop,
+    output wire [              WINDOW_DEPTH-1:0] queue_pop,
 
     input wire                    ram_a_write,
     input wire [ `DBF_SLOT_W-1:0] ram_a_slot,
@@ -19,41 +19,41 @@ module dbf_cp_issue #(
     input wire [ `DBF_SLOT_W-1:0] ram_b_slot,
     input wire [`DBF_INSTR_W-1:0] ram_b_instr,
 
-    input wire [             WINDOW_DEPTH-1:0] slot_ready,
-    input wire [             WINDOW_DEPTH-1:0] slot_finished,
-    input wire [             WINDOW_DEPTH-1:0] slot_pair,
-    input wire [             WINDOW_DEPTH-1:0] slot_producer,
+    input wire [            WINDOW_DEPTH-1:0] slot_ready,
+    input wire [            WINDOW_DEPTH-1:0] slot_finished,
+    input wire [            WINDOW_DEPTH-1:0] slot_pair,
+    input wire [            WINDOW_DEPTH-1:0] slot_producer,
     input wire [WINDOW_DEPTH*`DBF_SLOT_W-1:0] slot_partner,
     input wire [WINDOW_DEPTH*`DBF_UNIT_W-1:0] slot_unit,
-    input wire [           WINDOW_DEPTH*2-1:0] slot_ring,
-    input wire [   WINDOW_DEPTH*6*RANGE_W-1:0] slot_reads,
-    input wire [           `DBF_NUM_RINGS-1:0] ring_block,
+    input wire [          WINDOW_DEPTH*2-1:0] slot_ring,
+    input wire [  WINDOW_DEPTH*6*RANGE_W-1:0] slot_reads,
+    input wire [          `DBF_NUM_RINGS-1:0] ring_block,
 
-    output wire                    mark_valid,
+    output wire                   mark_valid,
     output wire [`DBF_SLOT_W-1:0] mark_slot,
-    output wire                    mark_pair_valid,
+    output wire                   mark_pair_valid,
     output wire [`DBF_SLOT_W-1:0] mark_pair_slot,
 
     output wire [12*RANGE_W-1:0] check_ranges,
     input  wire [           5:0] check_hit,
 
     output wire [                1:0] poison_valid,
-    output wire [ 2*`DBF_SLOT_W-1:0] poison_slot,
+    output wire [  2*`DBF_SLOT_W-1:0] poison_slot,
     output wire [2*`DBF_STATUS_W-1:0] poison_status,
 
-    output wire                      done_valid,
-    output wire [   `DBF_SLOT_W-1:0] done_slot,
-    output wire [ `DBF_STATUS_W-1:0] done_status,
+    output wire                     done_valid,
+    output wire [  `DBF_SLOT_W-1:0] done_slot,
+    output wire [`DBF_STATUS_W-1:0] done_status,
 
-    output wire [                 `DBF_NUM_UNITS-1:0] m_issue_valid,
-    input  wire [                 `DBF_NUM_UNITS-1:0] m_issue_ready,
+    output wire [             `DBF_NUM_UNITS-1:0] m_issue_valid,
+    input  wire [             `DBF_NUM_UNITS-1:0] m_issue_ready,
     output wire [`DBF_NUM_UNITS*`DBF_INSTR_W-1:0] m_issue_instr,
     output wire [ `DBF_NUM_UNITS*`DBF_SLOT_W-1:0] m_issue_slot,
-    output wire [                 `DBF_NUM_UNITS-1:0] m_issue_chain_in,
-    output wire [                 `DBF_NUM_UNITS-1:0] m_issue_chain_out,
+    output wire [             `DBF_NUM_UNITS-1:0] m_issue_chain_in,
+    output wire [             `DBF_NUM_UNITS-1:0] m_issue_chain_out,
 
-    input  wire [                  `DBF_NUM_UNITS-1:0] s_done_valid,
-    output wire [                  `DBF_NUM_UNITS-1:0] s_done_ready,
+    input  wire [              `DBF_NUM_UNITS-1:0] s_done_valid,
+    output wire [              `DBF_NUM_UNITS-1:0] s_done_ready,
     input  wire [  `DBF_NUM_UNITS*`DBF_SLOT_W-1:0] s_done_slot,
     input  wire [`DBF_NUM_UNITS*`DBF_STATUS_W-1:0] s_done_status,
 
@@ -235,17 +235,17 @@ module dbf_cp_issue #(
   end
 
   always @(posedge clk) begin
-    s1_pair_reg <= select_pair;
-    s1_unit_reg <= select_unit;
-    s1_unit2_reg <= select_unit2;
-    s1_slot_reg <= select_slot;
-    s1_slot2_reg <= select_slot2;
-    s2_pair_reg <= s1_pair_reg;
-    s2_unit_reg <= s1_unit_reg;
-    s2_unit2_reg <= s1_unit2_reg;
-    s2_slot_reg <= s1_slot_reg;
-    s2_slot2_reg <= s1_slot2_reg;
-    s2_reads_reg <= slot_reads[s1_slot_reg*6*RANGE_W+:6*RANGE_W];
+    s1_pair_reg   <= select_pair;
+    s1_unit_reg   <= select_unit;
+    s1_unit2_reg  <= select_unit2;
+    s1_slot_reg   <= select_slot;
+    s1_slot2_reg  <= select_slot2;
+    s2_pair_reg   <= s1_pair_reg;
+    s2_unit_reg   <= s1_unit_reg;
+    s2_unit2_reg  <= s1_unit2_reg;
+    s2_slot_reg   <= s1_slot_reg;
+    s2_slot2_reg  <= s1_slot2_reg;
+    s2_reads_reg  <= slot_reads[s1_slot_reg*6*RANGE_W+:6*RANGE_W];
     s2_reads2_reg <= slot_reads[s1_slot2_reg*6*RANGE_W+:6*RANGE_W];
   end
 
@@ -291,7 +291,8 @@ module dbf_cp_issue #(
   assign poison_valid = {s2_valid_reg && s2_pair_reg && poisoned, s2_valid_reg && poisoned};
   assign poison_slot = {s2_slot2_reg, s2_slot_reg};
   assign poison_status = {
-    hit_b ? `DBF_ST_POISONED : `DBF_ST_CHAIN_PARTNER, hit_a ? `DBF_ST_POISONED : `DBF_ST_CHAIN_PARTNER
+    hit_b ? `DBF_ST_POISONED : `DBF_ST_CHAIN_PARTNER,
+    hit_a ? `DBF_ST_POISONED : `DBF_ST_CHAIN_PARTNER
   };
 
   reg chain_valid_reg;
@@ -408,13 +409,13 @@ module dbf_cp_issue #(
   end
 
   always @(posedge clk) begin
-    done_slot_reg <= s_done_slot[grant_unit*SLOT_W+:SLOT_W];
+    done_slot_reg   <= s_done_slot[grant_unit*SLOT_W+:SLOT_W];
     done_status_reg <= s_done_status[grant_unit*`DBF_STATUS_W+:`DBF_STATUS_W];
-    done_unit_reg <= grant_unit;
+    done_unit_reg   <= grant_unit;
   end
 
-  assign done_valid = done_valid_reg;
-  assign done_slot = done_slot_reg;
+  assign done_valid  = done_valid_reg;
+  assign done_slot   = done_slot_reg;
   assign done_status = done_status_reg;
 
   // unit activity

@@ -13,7 +13,7 @@ module dbf_cp_pair #(
     input wire [                 31:0] in_seq,
     input wire                         in_consumer,
     input wire                         in_producer,
-    input wire [     `DBF_UNIT_W-1:0] in_unit,
+    input wire [      `DBF_UNIT_W-1:0] in_unit,
     input wire [    `DBF_STATUS_W-1:0] in_status,
     input wire                         in_absent,
     input wire                         in_fence,
@@ -29,7 +29,7 @@ module dbf_cp_pair #(
     output wire [     `DBF_INSTR_W-1:0] ent_a_instr,
     output wire [`DBF_RING_INDEX_W-1:0] ent_a_index,
     output wire [                 31:0] ent_a_seq,
-    output wire [     `DBF_UNIT_W-1:0] ent_a_unit,
+    output wire [      `DBF_UNIT_W-1:0] ent_a_unit,
     output wire [    `DBF_STATUS_W-1:0] ent_a_status,
     output wire                         ent_a_fence,
     output wire                         ent_a_modload,
@@ -38,7 +38,7 @@ module dbf_cp_pair #(
     output wire [     `DBF_INSTR_W-1:0] ent_b_instr,
     output wire [`DBF_RING_INDEX_W-1:0] ent_b_index,
     output wire [                 31:0] ent_b_seq,
-    output wire [     `DBF_UNIT_W-1:0] ent_b_unit,
+    output wire [      `DBF_UNIT_W-1:0] ent_b_unit,
     output wire [    `DBF_STATUS_W-1:0] ent_b_status,
     output wire [       10*RANGE_W-1:0] ent_b_ranges,
     output wire                         busy
@@ -116,7 +116,8 @@ module dbf_cp_pair #(
   always @(*) begin
     c_sources = 2'd0;
     if (c_transform || c_recover || c_op == `DBF_OP_SMUL) c_sources = 2'd1;
-    if (c_op == `DBF_OP_ADD || c_op == `DBF_OP_SUB || c_op == `DBF_OP_MUL
+    if (c_op == `DBF_OP_ADD || c_op == `DBF_OP_SUB || c_op ==
+        `DBF_OP_MUL
         || c_op == `DBF_OP_RESCALE)
       c_sources = 2'd2;
     if (c_op == `DBF_OP_MAC || c_op == `DBF_OP_KSIP) c_sources = 2'd3;

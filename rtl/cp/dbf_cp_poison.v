@@ -10,7 +10,7 @@ module dbf_cp_poison #(
     input wire [4*RANGE_W-1:0] update_ranges,
 
     input  wire [12*RANGE_W-1:0] check_ranges,
-    output wire [          5:0] check_hit
+    output wire [           5:0] check_hit
 );
 
   reg [NUM_BUFFERS-1:0] poison_reg;

@@ -15,7 +15,7 @@ module dbf_cp_window #(
     input wire [     `DBF_INSTR_W-1:0] ent_a_instr,
     input wire [`DBF_RING_INDEX_W-1:0] ent_a_index,
     input wire [                 31:0] ent_a_seq,
-    input wire [     `DBF_UNIT_W-1:0] ent_a_unit,
+    input wire [      `DBF_UNIT_W-1:0] ent_a_unit,
     input wire [    `DBF_STATUS_W-1:0] ent_a_status,
     input wire                         ent_a_fence,
     input wire                         ent_a_modload,
@@ -24,7 +24,7 @@ module dbf_cp_window #(
     input wire [     `DBF_INSTR_W-1:0] ent_b_instr,
     input wire [`DBF_RING_INDEX_W-1:0] ent_b_index,
     input wire [                 31:0] ent_b_seq,
-    input wire [     `DBF_UNIT_W-1:0] ent_b_unit,
+    input wire [      `DBF_UNIT_W-1:0] ent_b_unit,
     input wire [    `DBF_STATUS_W-1:0] ent_b_status,
     input wire [       10*RANGE_W-1:0] ent_b_ranges,
 
@@ -42,53 +42,53 @@ module dbf_cp_window #(
     output wire [`DBF_RING_INDEX_W-1:0] halt_index,
     output wire                         modload_left,
 
-    output wire [               `DBF_NUM_UNITS-1:0] queue_push,
+    output wire [            `DBF_NUM_UNITS-1:0] queue_push,
     output wire [`DBF_NUM_UNITS*`DBF_SLOT_W-1:0] queue_push_slot,
-    input  wire [                 WINDOW_DEPTH-1:0] queue_pop,
+    input  wire [              WINDOW_DEPTH-1:0] queue_pop,
 
-    output wire                     ram_a_write,
-    output wire [  `DBF_SLOT_W-1:0] ram_a_slot,
-    output wire [ `DBF_INSTR_W-1:0] ram_a_instr,
-    output wire                     ram_b_write,
-    output wire [  `DBF_SLOT_W-1:0] ram_b_slot,
-    output wire [ `DBF_INSTR_W-1:0] ram_b_instr,
+    output wire                    ram_a_write,
+    output wire [ `DBF_SLOT_W-1:0] ram_a_slot,
+    output wire [`DBF_INSTR_W-1:0] ram_a_instr,
+    output wire                    ram_b_write,
+    output wire [ `DBF_SLOT_W-1:0] ram_b_slot,
+    output wire [`DBF_INSTR_W-1:0] ram_b_instr,
 
-    output wire [                WINDOW_DEPTH-1:0] slot_ready,
-    output wire [                WINDOW_DEPTH-1:0] slot_finished,
-    output wire [                WINDOW_DEPTH-1:0] slot_pair,
-    output wire [                WINDOW_DEPTH-1:0] slot_producer,
-    output wire [   WINDOW_DEPTH*`DBF_SLOT_W-1:0] slot_partner,
-    output wire [   WINDOW_DEPTH*`DBF_UNIT_W-1:0] slot_unit,
-    output wire [              WINDOW_DEPTH*2-1:0] slot_ring,
-    output wire [      WINDOW_DEPTH*6*RANGE_W-1:0] slot_reads,
-    output wire [              `DBF_NUM_RINGS-1:0] ring_block,
+    output wire [            WINDOW_DEPTH-1:0] slot_ready,
+    output wire [            WINDOW_DEPTH-1:0] slot_finished,
+    output wire [            WINDOW_DEPTH-1:0] slot_pair,
+    output wire [            WINDOW_DEPTH-1:0] slot_producer,
+    output wire [WINDOW_DEPTH*`DBF_SLOT_W-1:0] slot_partner,
+    output wire [WINDOW_DEPTH*`DBF_UNIT_W-1:0] slot_unit,
+    output wire [          WINDOW_DEPTH*2-1:0] slot_ring,
+    output wire [  WINDOW_DEPTH*6*RANGE_W-1:0] slot_reads,
+    output wire [          `DBF_NUM_RINGS-1:0] ring_block,
 
-    input wire                    mark_valid,
+    input wire                   mark_valid,
     input wire [`DBF_SLOT_W-1:0] mark_slot,
-    input wire                    mark_pair_valid,
+    input wire                   mark_pair_valid,
     input wire [`DBF_SLOT_W-1:0] mark_pair_slot,
 
-    input wire                      done_valid,
-    input wire [   `DBF_SLOT_W-1:0] done_slot,
-    input wire [ `DBF_STATUS_W-1:0] done_status,
-    input wire [               1:0] poison_valid,
-    input wire [ 2*`DBF_SLOT_W-1:0] poison_slot,
+    input wire                       done_valid,
+    input wire [    `DBF_SLOT_W-1:0] done_slot,
+    input wire [  `DBF_STATUS_W-1:0] done_status,
+    input wire [                1:0] poison_valid,
+    input wire [  2*`DBF_SLOT_W-1:0] poison_slot,
     input wire [2*`DBF_STATUS_W-1:0] poison_status,
 
     output wire                 update_valid,
     output wire                 update_set,
     output wire [4*RANGE_W-1:0] update_ranges,
 
-    input  wire [1:0] cpl_room,
-    output wire       rec_valid,
-    output wire [`DBF_TAG_W-1:0] rec_tag,
-    output wire [1:0] rec_ring,
-    output wire [`DBF_STATUS_W-1:0] rec_status,
+    input  wire [                  1:0] cpl_room,
+    output wire                         rec_valid,
+    output wire [       `DBF_TAG_W-1:0] rec_tag,
+    output wire [                  1:0] rec_ring,
+    output wire [    `DBF_STATUS_W-1:0] rec_status,
     output wire [`DBF_RING_INDEX_W-1:0] rec_index,
-    output wire [`DBF_OP_W-1:0] rec_opcode,
-    output wire [31:0] rec_seq,
+    output wire [        `DBF_OP_W-1:0] rec_opcode,
+    output wire [                 31:0] rec_seq,
 
-    output wire [                6:0] window_count,
+    output wire [               6:0] window_count,
     output wire [`DBF_NUM_RINGS-1:0] ring_in_window
 );
 
@@ -239,7 +239,7 @@ module dbf_cp_window #(
   reg [W-1:0] cancel_mask;
   reg [W-1:0] fence_done;
   reg [W-1:0] done_mask;
-  reg [W-1:0] poison_mask[0:1];
+  reg [W-1:0] poison_mask [0:1];
   reg [W-1:0] mark_mask;
 
   always @(*) begin
@@ -541,7 +541,7 @@ module dbf_cp_window #(
   assign halt_index = leave_record[32+`DBF_OP_W+:`DBF_RING_INDEX_W];
   assign modload_left = leave_valid_reg && modload_reg[leave_slot];
 
-  wire [RANGES_W-1:0] leave_ranges = ranges_reg[leave_slot];
+  wire [ RANGES_W-1:0] leave_ranges = ranges_reg[leave_slot];
   wire [4*RANGE_W-1:0] leave_writes = leave_ranges[RANGES_W-1:6*RANGE_W];
   wire [6*RANGE_W-1:0] leave_reads_unused = leave_ranges[6*RANGE_W-1:0];
   assign update_valid = leave_valid_reg && ((leave_status == `DBF_ST_OK)

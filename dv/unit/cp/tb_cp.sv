@@ -17,8 +17,8 @@ module tb_cp;
   logic clk = 1'b0;
   always #5 clk = ~clk;
 
-  logic rst;
-  logic retained_rst;
+  logic   rst;
+  logic   retained_rst;
   longint cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -273,8 +273,11 @@ module tb_cp;
         f.beats = m_fetch_req_beats;
         f.ready_at = cycle + 2 + $urandom_range(latency_max);
         f.error_beat = -1;
-        if (fetch_error_permille > 0 && !fetch_failed.exists(f.addr)
-            && $urandom_range(999) < fetch_error_permille) begin
+        if (fetch_error_permille > 0 && !fetch_failed.exists(
+                f.addr
+            ) && $urandom_range(
+                999
+            ) < fetch_error_permille) begin
           f.error_beat = $urandom_range(f.beats - 1);
           fetch_failed[f.addr] = 1;
         end
@@ -291,7 +294,9 @@ module tb_cp;
         end
       end
       if ((!s_fetch_rsp_valid || s_fetch_rsp_ready) && fetch_q.size() > 0
-          && fetch_q[0].ready_at <= cycle && $urandom_range(99) < 80) begin
+          && fetch_q[0].ready_at <= cycle && $urandom_range(
+              99
+          ) < 80) begin
         automatic fetch_t f = fetch_q[0];
         automatic int beat = fetch_beat;
         if (s_fetch_rsp_valid && s_fetch_rsp_ready && s_fetch_rsp_last) begin
@@ -301,7 +306,8 @@ module tb_cp;
           automatic longint unsigned a = f.addr + 64 * beat;
           s_fetch_rsp_valid <= 1'b1;
           s_fetch_rsp_data <= {
-            ring_mem.exists(a + 32) ? ring_mem[a+32] : 256'd0, ring_mem.exists(a) ? ring_mem[a] : 256'd0
+            ring_mem.exists(a + 32) ? ring_mem[a+32] : 256'd0,
+            ring_mem.exists(a) ? ring_mem[a] : 256'd0
           };
           s_fetch_rsp_last <= (beat == f.beats - 1);
           s_fetch_rsp_resp <= (beat == f.error_beat) ? 2'b10 : 2'b00;
@@ -327,22 +333,29 @@ module tb_cp;
       s_cpl_rsp_valid <= 1'b0;
       if (m_cpl_req_valid && m_cpl_req_ready) begin
         automatic rec_t rec;
-        automatic int size = 1 << cfg_cpl_size;
-        automatic int position = cpl_written % size;
+        automatic int   size = 1 << cfg_cpl_size;
+        automatic int   position = cpl_written % size;
         check(m_cpl_req_addr == cfg_cpl_base + 16 * position, $sformatf(
               "record %0d written at %h", cpl_written, m_cpl_req_addr));
-        check(m_cpl_req_data[63] == ((cpl_written / size) % 2 == 0),
-              $sformatf("record %0d phase", cpl_written));
-        check(cpl_written + 1 - consumed <= size - 1,
-              $sformatf("record %0d written into a full completion ring", cpl_written));
+        check(m_cpl_req_data[63] == ((cpl_written / size) % 2 == 0), $sformatf(
+              "record %0d phase", cpl_written));
+        check(cpl_written + 1 - consumed <= size - 1, $sformatf(
+              "record %0d written into a full completion ring", cpl_written));
         if (cpl_written + 1 - consumed > max_outstanding)
           max_outstanding = cpl_written + 1 - consumed;
         if ($test$plusargs("records"))
-          $display("[%0d] record seq %0d ring %0d index %0d tag %0d op %h status %h", cycle,
-                   m_cpl_req_data[95:64], m_cpl_req_data[17:16], m_cpl_req_data[47:32],
-                   m_cpl_req_data[15:0], m_cpl_req_data[55:48], m_cpl_req_data[31:24]);
+          $display(
+              "[%0d] record seq %0d ring %0d index %0d tag %0d op %h status %h",
+              cycle,
+              m_cpl_req_data[95:64],
+              m_cpl_req_data[17:16],
+              m_cpl_req_data[47:32],
+              m_cpl_req_data[15:0],
+              m_cpl_req_data[55:48],
+              m_cpl_req_data[31:24]
+          );
         rec.data = m_cpl_req_data;
-        rec.at = cycle;
+        rec.at   = cycle;
         records.push_back(rec);
         cpl_written++;
         cpl_resp_at.push_back(cycle + 1 + $urandom_range(latency_max));
@@ -387,7 +400,7 @@ module tb_cp;
     always @(posedge clk) begin
       if (rst) begin
         m_issue_ready[u] <= 1'b0;
-        s_done_valid[u] <= 1'b0;
+        s_done_valid[u]  <= 1'b0;
         jobs[u].delete();
         offered_at[u] = -1;
       end else begin
@@ -426,7 +439,7 @@ module tb_cp;
         m_issue_ready[u] <= ($urandom_range(99) < ready_percent);
         if (s_done_valid[u] && s_done_ready[u]) begin
           automatic job_t job = jobs[u].pop_front();
-          runs[job.run].done = cycle;
+          runs[job.run].done   = cycle;
           runs[job.run].status = job.status;
           run_of_slot.delete(job.slot);
           s_done_valid[u] <= 1'b0;
@@ -485,12 +498,15 @@ module tb_cp;
   always @(posedge clk) begin
     if (!rst) begin
       for (int r = 0; r < RINGS; r++) begin
-        while (oldest_open[r] < ring_written[r]
-               && finals.exists(written_tag_at(r, oldest_open[r])))
-          oldest_open[r]++;
+        while (oldest_open[r] < ring_written[r] && finals.exists(
+            written_tag_at(r, oldest_open[r])
+        ))
+        oldest_open[r]++;
         if (queued_instrs[r].size() > 0 && ring_written[r] - oldest_open[r] < (1 << ring_log[r]) - 1
             && (ring_written[r] + 1) % (1 << ring_log[r]) != int'(ring_head[r*16+:16])
-            && $urandom_range(99) < 60) begin
+            && $urandom_range(
+                99
+            ) < 60) begin
           automatic instr_t bits = queued_instrs[r].pop_front();
           automatic int tag = queued_tags[r].pop_front();
           automatic int index = ring_written[r] % (1 << ring_log[r]);
@@ -529,11 +545,14 @@ module tb_cp;
     if (!rst) begin
       for (int r = 0; r < RINGS; r++) begin
         if (ring_halted[r] && !ring_in_window[r] && !ring_resume_valid[r]
-            && consumed == records.size() && !m_cpl_req_valid && $urandom_range(9) == 0) begin
+            && consumed == records.size() && !m_cpl_req_valid && $urandom_range(
+                9
+            ) == 0) begin
           automatic int index;
-          while (oldest_open[r] < ring_written[r]
-                 && finals.exists(written_tag_at(r, oldest_open[r])))
-            oldest_open[r]++;
+          while (oldest_open[r] < ring_written[r] && finals.exists(
+              written_tag_at(r, oldest_open[r])
+          ))
+          oldest_open[r]++;
           index = oldest_open[r] % (1 << ring_log[r]);
           ring_resume_valid[r] <= 1'b1;
           ring_resume_index[r*16+:16] <= 16'(index);
@@ -581,8 +600,8 @@ module tb_cp;
       by_seq[s] = k;
       if (s > max_seq) max_seq = s;
     end
-    check(max_seq + 1 == records.size(), $sformatf("%0d records for SEQ 0 to %0d", records.size(),
-                                                   max_seq));
+    check(max_seq + 1 == records.size(), $sformatf(
+          "%0d records for SEQ 0 to %0d", records.size(), max_seq));
 
     // executions to their records
     seq_of_run.delete();
@@ -624,7 +643,11 @@ module tb_cp;
         if (barrier || ranges_conflict(run_ranges[x], run_ranges[y]))
           check(runs[y].done < runs[x].issued, $sformatf(
                 "SEQ %0d issued at %0d before older conflicting SEQ %0d finished at %0d",
-                seq_of_run[x], runs[x].issued, seq_of_run[y], runs[y].done));
+                seq_of_run[x],
+                runs[x].issued,
+                seq_of_run[y],
+                runs[y].done
+                ));
       end
     end
 
@@ -650,9 +673,9 @@ module tb_cp;
       valuation[n] = initial_valuation[n];
     end
     for (int r = 0; r < RINGS; r++) begin
-      last_index[r] = -1;
-      resume_pos[r] = 0;
-      ring_failed[r] = 0;
+      last_index[r]   = -1;
+      resume_pos[r]   = 0;
+      ring_failed[r]  = 0;
       producer_tag[r] = -1;
     end
     for (int s = 0; s <= max_seq; s++) begin
@@ -677,23 +700,23 @@ module tb_cp;
         for (int p = resume_pos[ring]; p < resume_list[ring].size() && found < 0; p++) begin
           if (resume_list[ring][p] == index) found = p;
         end
-        check(found >= 0, $sformatf("ring %0d index %0d follows %0d", ring, index,
-                                    last_index[ring]));
+        check(found >= 0, $sformatf("ring %0d index %0d follows %0d", ring, index, last_index[ring]
+              ));
         if (found >= 0) resume_pos[ring] = found + 1;
-        ring_failed[ring] = 0;
+        ring_failed[ring]  = 0;
         producer_tag[ring] = -1;
       end
       last_index[ring] = index;
 
       if (status == 'h14) begin
         check(tag == 0 && op == 0, "fetch error record has tag and opcode zero");
-        ring_failed[ring] = 1;
+        ring_failed[ring]  = 1;
         producer_tag[ring] = -1;
-        last_index[ring] = index - 1;
+        last_index[ring]   = index - 1;
         continue;
       end
-      check(written.exists(tag) && tag_ring[tag] == ring && tag_index[tag] == index,
-            $sformatf("record SEQ %0d names tag %0d at ring %0d index %0d", s, tag, ring, index));
+      check(written.exists(tag) && tag_ring[tag] == ring && tag_index[tag] == index, $sformatf(
+            "record SEQ %0d names tag %0d at ring %0d index %0d", s, tag, ring, index));
       if (!written.exists(tag)) continue;
       bits = written[tag];
       check(op == f_op(bits), "record opcode");
@@ -729,7 +752,8 @@ module tb_cp;
         end
         if (expect_own > 0) begin
           check(status == expect_own, $sformatf(
-                "SEQ %0d tag %0d op %h status %h, contract gives %h", s, tag, op, status, expect_own));
+                "SEQ %0d tag %0d op %h status %h, contract gives %h", s, tag, op, status, expect_own
+                ));
           check(!ran, $sformatf("SEQ %0d ran although it fails decode", s));
         end else if (expect_own == 0) begin
           bit hit = reads_poisoned(bits, consumer, producer, poison);
@@ -755,7 +779,7 @@ module tb_cp;
       if (status == 0 && !producer) begin
         ranges_t wr = named_ranges(bits, consumer, producer);
         for (int n = 0; n < 2; n++)
-          for (int b = wr.start[n]; b < wr.start[n] + wr.length[n]; b++) poison.delete(b);
+        for (int b = wr.start[n]; b < wr.start[n] + wr.length[n]; b++) poison.delete(b);
       end
       if (ran && status != 0 && status != 'h12 && op inside {'h02, 'h04, 'h71}) begin
         ranges_t wr = named_ranges(bits, 0, 0);
@@ -800,8 +824,7 @@ module tb_cp;
   function automatic bit reads_poisoned(instr_t bits, bit consumer, bit producer, bit poison[int]);
     ranges_t rr = named_ranges(bits, consumer, producer);
     for (int n = 2; n < 5; n++)
-      for (int b = rr.start[n]; b < rr.start[n] + rr.length[n]; b++)
-        if (poison.exists(b)) return 1;
+    for (int b = rr.start[n]; b < rr.start[n] + rr.length[n]; b++) if (poison.exists(b)) return 1;
     return 0;
   endfunction
 
@@ -815,8 +838,9 @@ module tb_cp;
     foreach (written_order[r][n]) begin
       if (written_order[r][n] == tag) begin
         int other = consumer ? n - 1 : n + 1;
-        if (other >= 0 && other < written_order[r].size()
-            && tag_status.exists(written_order[r][other]))
+        if (other >= 0 && other < written_order[r].size() && tag_status.exists(
+                written_order[r][other]
+            ))
           return tag_status[written_order[r][other]];
       end
     end
@@ -859,8 +883,9 @@ module tb_cp;
     end
     run_test(test, count);
     check(checks > 0, "no checks ran");
-    $display("cp %s seed %0d: %0d records, %0d runs, %0d pairs, %0d resumes, %0d checks, %0d errors",
-             test, seed, records.size(), runs.size(), pairs_seen, resumes, checks, errors);
+    $display(
+        "cp %s seed %0d: %0d records, %0d runs, %0d pairs, %0d resumes, %0d checks, %0d errors",
+        test, seed, records.size(), runs.size(), pairs_seen, resumes, checks, errors);
     if (errors != 0 || checks == 0) $fatal(1, "tb_cp failed");
     $finish;
   end
@@ -883,14 +908,21 @@ module tb_cp;
       @(posedge clk);
       done = cp_idle && (records.size() == consumed || !host_consume);
       for (int r = 0; r < RINGS; r++) begin
-        if (queued_instrs[r].size() > 0 || oldest_open[r] < ring_written[r] || ring_halted[r]) done = 0;
+        if (queued_instrs[r].size() > 0 || oldest_open[r] < ring_written[r] || ring_halted[r])
+          done = 0;
       end
       if (cycle - start > limit) begin
         check(0, "run did not drain");
         for (int r = 0; r < RINGS; r++)
-          $display("ring %0d: left %0d open %0d written %0d halted %0b head %0d", r,
-                   queued_instrs[r].size(), oldest_open[r], ring_written[r], ring_halted[r],
-                   ring_head[r*16+:16]);
+        $display(
+            "ring %0d: left %0d open %0d written %0d halted %0b head %0d",
+            r,
+            queued_instrs[r].size(),
+            oldest_open[r],
+            ring_written[r],
+            ring_halted[r],
+            ring_head[r*16+:16]
+        );
         $display("window %0d idle %0b records %0d consumed %0d", window_count, cp_idle,
                  records.size(), consumed);
         done = 1;

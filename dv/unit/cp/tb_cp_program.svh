@@ -1,7 +1,7 @@
 function automatic instr_t mk(int op, int logn = 0, int md = 0, int dst0 = 0, int dst1 = 0,
-                             int src0 = 0, int src1 = 0, int src2 = 0,
-                             longint unsigned addr = 0, longint unsigned imm = 0,
-                             longint unsigned aux = 0, bit chain = 0, int csel = 0, bit acc = 0);
+                              int src0 = 0, int src1 = 0, int src2 = 0, longint unsigned addr = 0,
+                              longint unsigned imm = 0, longint unsigned aux = 0, bit chain = 0,
+                              int csel = 0, bit acc = 0);
   instr_t i = '0;
   i[7:0] = 8'(op);
   i[8] = chain;
@@ -32,9 +32,29 @@ endfunction
 function automatic instr_t random_elementwise(int op, int logn, bit consumer_of_chain);
   int d0 = any_buffer();
   int d1 = d0 + 8 + $urandom_range(20);
-  return mk(op, logn, $urandom_range(7), d0, op == 'h26 ? d1 : 0, any_buffer(), any_buffer(),
-            any_buffer(), 0, $urandom_range(1000), $urandom_range(7), 0, 0,
-            op == 'h26 && $urandom_range(1));
+  return mk(
+      op,
+      logn,
+      $urandom_range(
+          7
+      ),
+      d0,
+      op == 'h26 ? d1 : 0,
+      any_buffer(),
+      any_buffer(),
+      any_buffer(),
+      0,
+      $urandom_range(
+          1000
+      ),
+      $urandom_range(
+          7
+      ),
+      0,
+      0,
+      op == 'h26 && $urandom_range(
+          1)
+  );
 endfunction
 
 function automatic instr_t random_single();
@@ -43,38 +63,167 @@ function automatic instr_t random_single();
   int ew[7] = '{'h20, 'h21, 'h22, 'h23, 'h24, 'h25, 'h26};
   instr_t i;
   if (pick < 12) i = mk('h02, logn, 0, any_buffer(), 0, 0, 0, 0, 64'h1000 * $urandom_range(99));
-  else if (pick < 20) i = mk('h03, logn, 0, 0, 0, any_buffer(), 0, 0, 64'h1000 * $urandom_range(99));
+  else if (pick < 20)
+    i = mk('h03, logn, 0, 0, 0, any_buffer(), 0, 0, 64'h1000 * $urandom_range(99));
   else if (pick < 23)
-    i = mk('h04, 0, 0, any_buffer(), 0, 0, 0, 0, 64'h400 * $urandom_range(99),
-           1 + $urandom_range(15), 64'h400);
+    i = mk(
+        'h04,
+        0,
+        0,
+        any_buffer(),
+        0,
+        0,
+        0,
+        0,
+        64'h400 * $urandom_range(
+            99
+        ),
+        1 + $urandom_range(
+            15
+        ),
+        64'h400
+    );
   else if (pick < 25)
-    i = mk('h05, 0, 0, 0, 0, any_buffer(), 0, 0, 64'h400 * $urandom_range(99),
-           1 + $urandom_range(15), 64'h800);
-  else if (pick < 27) i = mk('h08, 0, 8 + $urandom_range(7), 0, 0, 0, 0, 0, 64 * $urandom_range(99));
+    i = mk(
+        'h05,
+        0,
+        0,
+        0,
+        0,
+        any_buffer(),
+        0,
+        0,
+        64'h400 * $urandom_range(
+            99
+        ),
+        1 + $urandom_range(
+            15
+        ),
+        64'h800
+    );
+  else if (pick < 27)
+    i = mk('h08, 0, 8 + $urandom_range(7), 0, 0, 0, 0, 0, 64 * $urandom_range(99));
   else if (pick < 42) begin
     int src = any_buffer();
-    i = mk($urandom_range(1) ? 'h10 : 'h11, logn, $urandom_range(9), $urandom_range(1) ? src
-           : any_buffer(), 0, src);
+    i = mk(
+        $urandom_range(
+            1
+        ) ? 'h10 : 'h11,
+        logn,
+        $urandom_range(
+            9
+        ),
+        $urandom_range(
+            1
+        ) ? src : any_buffer(),
+        0,
+        src
+    );
   end else if (pick < 67) i = random_elementwise(ew[$urandom_range(6)], logn, 0);
   else if (pick < 69) i = mk('h30, 0, 0, 0, 0, any_buffer(), 0, 0, 0, 1 + $urandom_range(15), 0);
   else if (pick < 72)
-    i = mk('h31, logn, $urandom_range(5), 50 + $urandom_range(20), 0, $urandom_range(20), 0, 0,
-           {32'(1 + $urandom_range(1000)), 32'(1 + $urandom_range(1000))},
-           {16'(1 + $urandom_range(2)), 16'($urandom_range(16))});
+    i = mk(
+        'h31,
+        logn,
+        $urandom_range(
+            5
+        ),
+        50 + $urandom_range(
+            20
+        ),
+        0,
+        $urandom_range(
+            20
+        ),
+        0,
+        0,
+        {
+          32'(1 + $urandom_range(1000)), 32'(1 + $urandom_range(1000))
+        },
+        {
+          16'(1 + $urandom_range(2)), 16'($urandom_range(16))
+        }
+    );
   else if (pick < 74)
-    i = mk('h32, logn, $urandom_range(7), 60 + $urandom_range(10), 0, 0, 0, 0,
-           {32'($urandom), 32'($urandom)}, {16'(1 + $urandom_range(7)), 16'(64 + $urandom_range(64))});
+    i = mk(
+        'h32,
+        logn,
+        $urandom_range(
+            7
+        ),
+        60 + $urandom_range(
+            10
+        ),
+        0,
+        0,
+        0,
+        0,
+        {
+          32'($urandom), 32'($urandom)
+        },
+        {
+          16'(1 + $urandom_range(7)), 16'(64 + $urandom_range(64))
+        }
+    );
   else if (pick < 77)
-    i = mk('h40, logn, $urandom_range(7), 20 + $urandom_range(10), 0, $urandom_range(10), 0, 0, 0,
-           2 * $urandom_range(100) + 1);
+    i = mk(
+        'h40,
+        logn,
+        $urandom_range(
+            7
+        ),
+        20 + $urandom_range(
+            10
+        ),
+        0,
+        $urandom_range(
+            10
+        ),
+        0,
+        0,
+        0,
+        2 * $urandom_range(
+            100) + 1
+    );
   else if (pick < 80)
     i = mk('h50, logn, $urandom_range(7), any_buffer(), 0, any_buffer(), 0, 0, 0, $urandom);
   else if (pick < 84)
-    i = mk($urandom_range(1) ? 'h60 : 'h61, logn, $urandom_range(4), any_buffer(), 0,
-           any_buffer(), 0, 0, 0, $urandom_range(31));
+    i = mk(
+        $urandom_range(
+            1
+        ) ? 'h60 : 'h61,
+        logn,
+        $urandom_range(
+            4
+        ),
+        any_buffer(),
+        0,
+        any_buffer(),
+        0,
+        0,
+        0,
+        $urandom_range(
+            31)
+    );
   else if (pick < 90)
-    i = mk($urandom_range(1) ? 'h70 : 'h71, logn, 0, any_buffer(), 0, any_buffer(), 0, 0, 0,
-           $urandom_range(99), $urandom_range(3));
+    i = mk(
+        $urandom_range(
+            1
+        ) ? 'h70 : 'h71,
+        logn,
+        0,
+        any_buffer(),
+        0,
+        any_buffer(),
+        0,
+        0,
+        0,
+        $urandom_range(
+            99
+        ),
+        $urandom_range(
+            3)
+    );
   else if (pick < 93) i = mk('h01);
   else i = random_elementwise(ew[$urandom_range(6)], logn, 0);
   return i;
@@ -82,7 +231,9 @@ endfunction
 
 // one field made illegal, for a few percent of the stream
 function automatic instr_t corrupt(instr_t i);
-  case ($urandom_range(7))
+  case ($urandom_range(
+      7
+  ))
     0: i[7:0] = 8'h0f;
     1: i[14] = 1'b1;
     2: i[36:32] = 5'(LOGN_HI + 1);
@@ -129,7 +280,9 @@ task automatic random_pair(int r, bit errors);
   endcase
   p[8] = 1'b1;
   if ($urandom_range(99) < 15) begin
-    case ($urandom_range(2))
+    case ($urandom_range(
+        2
+    ))
       0: c[36:32] = 5'(f_logn(c) == LOGN_LO ? LOGN_LO + 1 : LOGN_LO);
       1: c[8] = 1'b1;
       default: c[13:12] = 2'd3;
@@ -194,8 +347,8 @@ task automatic decode_table();
                'h09);
   expect_write(0, mk('h32, lo, 0, 0, 0, 0, 0, 0, {32'hffffffff, 32'hffffffff}, {16'd1, 16'd128}),
                'h0b);
-  expect_write(0, mk('h32, lo, 0, 100, 0, 0, 0, 0, {32'hffffffff, 32'hffffffff},
-                     {16'd2, 16'd128}), 'h00);
+  expect_write(0, mk('h32, lo, 0, 100, 0, 0, 0, 0, {32'hffffffff, 32'hffffffff}, {16'd2, 16'd128}),
+               'h00);
   expect_write(0, mk('h60, lo, 0, 1, 0, 20, 0, 0, 0, 32), 'h0a);
   expect_write(0, mk('h60, lo, 0, 1, 0, 20, 0, 0, 0, 31), 'h00);
   expect_write(0, mk('h26, lo, 0, 5, 5, 1, 2, 3), 'h0b);
@@ -266,8 +419,8 @@ task automatic full_ring_case();
     expect_write(n % 4, mk('h24, LOGN_LO, 0, n, 0, 90 + n % 20, 0, 0, 0, 3), 0);
   end
   repeat (3000) @(posedge clk);
-  check(records.size() - consumed == 15, $sformatf("%0d records outstanding in a 16-record ring",
-                                                   records.size() - consumed));
+  check(records.size() - consumed == 15, $sformatf(
+        "%0d records outstanding in a 16-record ring", records.size() - consumed));
   check(window_count != 0, "window holds finished instructions while the ring is full");
   host_consume = 1;
   drain(100000);
@@ -300,7 +453,7 @@ task automatic reset_all();
   retained_rst <= 1'b0;
   @(posedge clk);
   cfg_fetch_enable <= 1'b1;
-  cfg_ring_enable <= '1;
+  cfg_ring_enable  <= '1;
 endtask
 
 task automatic run_test(string test, int count);
@@ -308,7 +461,7 @@ task automatic run_test(string test, int count);
   void'($value$plusargs("errors=%d", errors_on));
   if (errors_on != 0) begin
     fetch_error_permille = 60;
-    cpl_error_permille = 20;
+    cpl_error_permille   = 20;
   end
   reset_all();
   if (test == "random") begin
@@ -321,7 +474,7 @@ task automatic run_test(string test, int count);
     cfg_cpl_size_write <= 1'b1;
     @(posedge clk);
     cfg_cpl_size_write <= 1'b0;
-    cfg_fetch_enable <= 1'b1;
+    cfg_fetch_enable   <= 1'b1;
     decode_table();
     ordering_cases();
     drain(100000);
@@ -338,8 +491,8 @@ task automatic run_test(string test, int count);
         if (first < 0 && int'(records[k].data[15:0]) == t && records[k].data[31:24] != 8'h01)
           first = int'(records[k].data[31:24]);
       end
-      check(first == expected[t], $sformatf("directed tag %0d ended with %h, expected %h", t,
-                                            first, expected[t]));
+      check(first == expected[t], $sformatf(
+            "directed tag %0d ended with %h, expected %h", t, first, expected[t]));
     end
     check(max_outstanding == 15, "completion ring filled to 15 records");
   end

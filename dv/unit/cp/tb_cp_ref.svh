@@ -218,8 +218,7 @@ function automatic int own_status(instr_t i, bit consumer, bit producer, bit loa
     if (product >= (96'd1 << 71)) return 'h09;
   end
   if (op inside {'h60, 'h61} && i[197:192] > 31) return 'h0a;
-  if (op inside {'h40, 'h31, 'h32}
-      && spans_meet(r.start[0], r.length[0], r.start[2], r.length[2]))
+  if (op inside {'h40, 'h31, 'h32} && spans_meet(r.start[0], r.length[0], r.start[2], r.length[2]))
     return 'h0b;
   if (op == 'h26 && spans_meet(r.start[0], r.length[0], r.start[1], r.length[1])) return 'h0b;
   return 'h00;
