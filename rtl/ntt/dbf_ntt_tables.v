@@ -13,7 +13,10 @@ module dbf_ntt_tables #(
     input  wire                           rst,
     input  wire                           s_mod_valid,
     output wire                           s_mod_ready,
+    // decode keeps the index below the table size, so builds with fewer moduli ignore the top bits
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [   `DBF_MOD_INDEX_W-1:0] s_mod_index,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [        `DBF_WORD_W-1:0] s_mod_q,
     input  wire [        `DBF_WORD_W-1:0] s_mod_q_inv_neg,
     input  wire [        `DBF_WORD_W-1:0] s_mod_r2,
