@@ -216,16 +216,17 @@ Table build
 -----------
 
 A modulus push is taken when the builder is idle. The builder computes
-``2^32 mod q`` and the Montgomery form of ``psi``, fills a scratch table of
-``psi^k`` for ``k < L`` and one of ``psi^(L k)`` for ``k < 2L``, and then
-computes every table entry as the product of two scratch words, one entry
-per cycle. The exponent of each entry is taken modulo ``2^w``, where
-``w = min(v, 2 log2 L + 1)`` and ``v`` is the valuation pushed with the
-modulus, and sizes with ``log2 N + 1 > w`` get unused entries. The scratch
-tables are filled one multiplication at a time, so ``s_issue_ready`` is low
-for about 8,400 cycles at full size and 1,100 at reduced size after each
-push. ``psi^-1`` is not needed, because inverse powers are read as
-``psi^(2^w - e)``.
+``2^32 mod q`` and the Montgomery form of ``psi``, and fills a scratch table of
+``psi^k`` for ``k < L`` and one of ``psi^(L k)`` for ``k < 2L`` by doubling.
+Round ``j`` multiplies entries ``0`` to ``2^j - 1`` by ``base^(2^j)`` into
+entries ``2^j`` to ``2^(j+1) - 1``, one product per cycle, while the same
+multiplier squares the base for the next round. It then computes every table
+entry as the product of two scratch words, one entry per cycle. The exponent of
+each entry is taken modulo ``2^w``, where ``w = min(v, 2 log2 L + 1)`` and ``v``
+is the valuation pushed with the modulus, and sizes with ``log2 N + 1 > w`` get
+unused entries. ``s_issue_ready`` is low while the builder is busy, 807 cycles
+at reduced size and about 2,400 at full size. ``psi^-1`` is not needed, because
+inverse powers are read as ``psi^(2^w - e)``.
 
 Frames
 ------

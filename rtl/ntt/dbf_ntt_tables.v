@@ -48,10 +48,13 @@ module dbf_ntt_tables #(
   localparam LAYER_W = (LOG_L > 1) ? $clog2(LOG_L) : 1;
   localparam LOG_N_MIN = 2 * LOG_L - 3;
   localparam CLASSES = CONFIGS / 2;
-  localparam integer LOW_LAST_VALUE = LANES - 1;
-  localparam [LOG_L+1:0] LOW_LAST = LOW_LAST_VALUE[LOG_L+1:0];
-  localparam integer HIGH_LAST_VALUE = 2 * LANES - 1;
-  localparam [LOG_L+1:0] HIGH_LAST = HIGH_LAST_VALUE[LOG_L+1:0];
+  localparam ROUND_W = $clog2(LOG_L + 1);
+  localparam integer LOW_ROUNDS_VALUE = LOG_L - 1;
+  localparam [ROUND_W-1:0] LOW_LAST_ROUND = LOW_ROUNDS_VALUE[ROUND_W-1:0];
+  localparam integer HIGH_ROUNDS_VALUE = LOG_L;
+  localparam [ROUND_W-1:0] HIGH_LAST_ROUND = HIGH_ROUNDS_VALUE[ROUND_W-1:0];
+  localparam integer DRAIN_WAIT_VALUE = MONT + 1;
+  localparam [3:0] DRAIN_WAIT = DRAIN_WAIT_VALUE[3:0];
   localparam [LOG_L+1:0] DRAIN_COUNT = PIPE + 1;
   localparam [IDX_W-1:0] SEED_LAST = SEED_ENTRIES - 1;
   localparam integer ROW_LAST_VALUE = HALF - 1;
@@ -67,10 +70,13 @@ module dbf_ntt_tables #(
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_ONE = 3'd1;
   localparam [2:0] ST_ROOT = 3'd2;
-  localparam [2:0] ST_LOW = 3'd3;
-  localparam [2:0] ST_HIGH = 3'd4;
+  localparam [2:0] ST_POWER = 3'd3;
   localparam [2:0] ST_FACTOR = 3'd5;
   localparam [2:0] ST_DRAIN = 3'd6;
+
+  localparam [1:0] PH_ONE = 2'd0;
+  localparam [1:0] PH_ISSUE = 2'd1;
+  localparam [1:0] PH_DRAIN = 2'd2;
 
   localparam [1:0] KIND_POS = 2'd0;
   localparam [1:0] KIND_SEED = 2'd2;
@@ -97,8 +103,14 @@ module dbf_ntt_tables #(
   reg  [ WORD_W-1:0] root_reg;
   reg  [        4:0] order_reg;
   reg  [ WORD_W-1:0] one_reg;
-  reg  [ WORD_W-1:0] current_reg;
   reg  [ WORD_W-1:0] ratio_reg;
+  reg  [ WORD_W-1:0] ratio_square_reg;
+  reg  [        1:0] phase_reg;
+  reg  [        1:0] phase_next;
+  reg                high_reg;
+  reg                high_next;
+  reg  [ROUND_W-1:0] round_reg;
+  reg  [ROUND_W-1:0] round_next;
 
   wire [ WORD_W-1:0] product;
   wire               capture = (wait_reg == 4'd1);
@@ -120,10 +132,47 @@ module dbf_ntt_tables #(
   assign lookup_q_inv_neg = q_inv_table[lookup_index];
   assign lookup_one = one_table[lookup_index];
 
-  // power tables psi^k and psi^(L k)
+  // power tables psi^k and psi^(L k), doubled each round: round j multiplies
+  // entries 0 .. 2^j - 1 by the base^(2^j) into entries 2^j .. 2^(j+1) - 1
   wire [WORD_W-1:0] low_data;
   wire [WORD_W-1:0] high_data;
-  reg  [ EXP_W-1:0] exp_reg;
+  reg [EXP_W-1:0] exp_reg;
+  wire power = (state_reg == ST_POWER);
+  wire power_read = power && (phase_reg == PH_ISSUE);
+  wire square_launch = power_read && (count_reg == 0);
+  wire [LOG_L+1:0] round_size = {{LOG_L + 1{1'b0}}, 1'b1} << round_reg;
+  wire factor_read = (state_reg == ST_FACTOR) || (state_reg == ST_DRAIN);
+
+  reg entry_launch_reg;
+  reg [LOG_L:0] entry_addr_reg;
+  reg [MONT-1:0] power_valid_reg;
+  reg [MONT-1:0] power_square_reg;
+  reg [LOG_L:0] power_addr_reg[0:MONT-1];
+  integer p;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      entry_launch_reg <= 1'b0;
+      power_valid_reg  <= {MONT{1'b0}};
+    end else begin
+      entry_launch_reg <= power_read;
+      power_valid_reg  <= {power_valid_reg[MONT-2:0], square_launch || entry_launch_reg};
+    end
+  end
+
+  always @(posedge clk) begin
+    entry_addr_reg <= round_size[LOG_L:0] + count_reg[LOG_L:0];
+    power_square_reg <= {power_square_reg[MONT-2:0], square_launch};
+    power_addr_reg[0] <= entry_addr_reg;
+    for (p = 1; p < MONT; p = p + 1) begin
+      power_addr_reg[p] <= power_addr_reg[p-1];
+    end
+  end
+
+  wire power_emerge = power_valid_reg[MONT-1] && !power_square_reg[MONT-1];
+  wire power_first = power && (phase_reg == PH_ONE);
+  wire [LOG_L:0] power_wr_addr = power_first ? {LOG_L + 1{1'b0}} : power_addr_reg[MONT-1];
+  wire [WORD_W-1:0] power_wr_data = power_first ? one_reg : product;
 
   dbf_ram_1r1w #(
       .WIDTH(WORD_W),
@@ -131,12 +180,12 @@ module dbf_ntt_tables #(
   ) u_low (
       .clk    (clk),
       .sleep  (1'b0),
-      .rd_en  (state_reg == ST_FACTOR || state_reg == ST_DRAIN),
-      .rd_addr(exp_reg[LOG_L-1:0]),
+      .rd_en  (factor_read || (power_read && !high_reg)),
+      .rd_addr(power ? count_reg[LOG_L-1:0] : exp_reg[LOG_L-1:0]),
       .rd_data(low_data),
-      .wr_en  (state_reg == ST_LOW && launch_reg),
-      .wr_addr(count_reg[LOG_L-1:0]),
-      .wr_data(current_reg)
+      .wr_en  (power && !high_reg && (power_first || power_emerge)),
+      .wr_addr(power_wr_addr[LOG_L-1:0]),
+      .wr_data(power_wr_data)
   );
 
   dbf_ram_1r1w #(
@@ -145,12 +194,12 @@ module dbf_ntt_tables #(
   ) u_high (
       .clk    (clk),
       .sleep  (1'b0),
-      .rd_en  (state_reg == ST_FACTOR || state_reg == ST_DRAIN),
-      .rd_addr(exp_reg[EXP_W-1:LOG_L]),
+      .rd_en  (factor_read || (power_read && high_reg)),
+      .rd_addr(power ? count_reg[LOG_L:0] : exp_reg[EXP_W-1:LOG_L]),
       .rd_data(high_data),
-      .wr_en  (state_reg == ST_HIGH && launch_reg),
-      .wr_addr(count_reg[LOG_L:0]),
-      .wr_data(current_reg)
+      .wr_en  (power && high_reg && (power_first || power_emerge)),
+      .wr_addr(power_wr_addr),
+      .wr_data(power_wr_data)
   );
 
   // shared multiplier
@@ -167,8 +216,8 @@ module dbf_ntt_tables #(
         mul_a = root_reg;
         mul_b = r2_reg;
       end
-      ST_LOW, ST_HIGH: begin
-        mul_a = current_reg;
+      ST_POWER: begin
+        mul_a = square_launch ? ratio_reg : high_reg ? high_data : low_data;
         mul_b = ratio_reg;
       end
       default: begin
@@ -200,6 +249,9 @@ module dbf_ntt_tables #(
     layer_next  = layer_reg;
     kind_next   = kind_reg;
     index_next  = index_reg;
+    phase_next  = phase_reg;
+    high_next   = high_reg;
+    round_next  = round_reg;
     if (launch_reg) begin
       wait_next = MONT;
     end
@@ -218,34 +270,47 @@ module dbf_ntt_tables #(
       end
       ST_ROOT: begin
         if (capture) begin
-          state_next  = ST_LOW;
-          launch_next = 1'b1;
-          count_next  = 0;
+          state_next = ST_POWER;
+          phase_next = PH_ONE;
+          high_next  = 1'b0;
+          round_next = 0;
         end
       end
-      ST_LOW: begin
-        if (capture) begin
-          launch_next = 1'b1;
-          if (count_reg == LOW_LAST) begin
-            state_next = ST_HIGH;
+      ST_POWER: begin
+        case (phase_reg)
+          PH_ONE: begin
+            phase_next = PH_ISSUE;
             count_next = 0;
-          end else begin
-            count_next = count_reg + 1'b1;
           end
-        end
-      end
-      ST_HIGH: begin
-        if (capture) begin
-          if (count_reg == HIGH_LAST) begin
-            state_next = ST_FACTOR;
-            layer_next = 0;
-            kind_next  = KIND_POS;
-            index_next = 0;
-          end else begin
-            launch_next = 1'b1;
-            count_next  = count_reg + 1'b1;
+          PH_ISSUE: begin
+            if (count_reg == round_size - 1'b1) begin
+              phase_next = PH_DRAIN;
+              wait_next  = DRAIN_WAIT;
+            end else begin
+              count_next = count_reg + 1'b1;
+            end
           end
-        end
+          default: begin
+            if (wait_reg == 4'd1) begin
+              count_next = 0;
+              if (round_reg == (high_reg ? HIGH_LAST_ROUND : LOW_LAST_ROUND)) begin
+                round_next = 0;
+                if (high_reg) begin
+                  state_next = ST_FACTOR;
+                  layer_next = 0;
+                  kind_next  = KIND_POS;
+                  index_next = 0;
+                end else begin
+                  high_next  = 1'b1;
+                  phase_next = PH_ONE;
+                end
+              end else begin
+                round_next = round_reg + 1'b1;
+                phase_next = PH_ISSUE;
+              end
+            end
+          end
+        endcase
       end
       ST_FACTOR: begin
         if (last_entry) begin
@@ -281,6 +346,9 @@ module dbf_ntt_tables #(
       layer_reg  <= 0;
       kind_reg   <= KIND_POS;
       index_reg  <= 0;
+      phase_reg  <= PH_ONE;
+      high_reg   <= 1'b0;
+      round_reg  <= 0;
     end else begin
       state_reg  <= state_next;
       wait_reg   <= wait_next;
@@ -289,6 +357,9 @@ module dbf_ntt_tables #(
       layer_reg  <= layer_next;
       kind_reg   <= kind_next;
       index_reg  <= index_next;
+      phase_reg  <= phase_next;
+      high_reg   <= high_next;
+      round_reg  <= round_next;
     end
   end
 
@@ -305,19 +376,13 @@ module dbf_ntt_tables #(
       one_reg <= product;
     end
     if (state_reg == ST_ROOT && capture) begin
-      ratio_reg   <= product;
-      current_reg <= one_reg;
+      ratio_reg <= product;
     end
-    if (state_reg == ST_LOW && capture) begin
-      if (count_reg == LOW_LAST) begin
-        ratio_reg   <= product;
-        current_reg <= one_reg;
-      end else begin
-        current_reg <= product;
-      end
+    if (power_valid_reg[MONT-1] && power_square_reg[MONT-1]) begin
+      ratio_square_reg <= product;
     end
-    if (state_reg == ST_HIGH && capture) begin
-      current_reg <= product;
+    if (power && phase_reg == PH_DRAIN && wait_reg == 4'd1) begin
+      ratio_reg <= ratio_square_reg;
     end
   end
 

@@ -479,8 +479,11 @@ module tb_ntt #(
 
   // returns once the unit has built its tables for the last modulus
   task automatic push_all();
+    longint start;
     for (int i = 0; i < 4; i++) push_modulus(i, test_moduli[i]);
+    start = cycle;
     do @(posedge clk); while (!s_ntt_mod_ready);
+    $display("table build of one modulus: %0d cycles", cycle - start);
   endtask
 
   // direction and modulus change on every limb, size at random
