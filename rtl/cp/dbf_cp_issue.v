@@ -117,6 +117,10 @@ module dbf_cp_issue #(
             .count(queue_count_unused)
         );
       end else begin : g_absent
+        // unit 0 and absent units have no queue, and their port bits are constant
+        wire [SLOT_W+2:0] port_unused = {
+          queue_push[g], queue_push_slot[g*SLOT_W+:SLOT_W], m_issue_ready[g], head_pop[g]
+        };
         assign head_valid[g] = 1'b0;
         assign head[g] = {SLOT_W{1'b0}};
       end
@@ -209,11 +213,6 @@ module dbf_cp_issue #(
   end
 
   assign head_pop = pop;
-
-  // unit 0 is the command processor itself and has no queue or port
-  wire [SLOT_W+2:0] unit_zero_unused = {
-    queue_push[0], queue_push_slot[SLOT_W-1:0], m_issue_ready[0], head_pop[0]
-  };
   assign queue_pop = pop_mask;
   assign mark_valid = select_valid;
   assign mark_slot = select_slot;
