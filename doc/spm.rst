@@ -154,8 +154,8 @@ its lanes in the same cycle.
 A request that has waited 64 cycles is therefore granted in the next cycle in
 which its banks are awake, unless other aged requests rank ahead of it. When
 several requests age together each cycle grants at least one of them, so no
-request waits more than ``64 + 8 + DBF_WAKE_CYCLES`` cycles. A single
-low-rank request under constant traffic from higher ranks is granted after
+request waits more than ``64 + 8 + DBF_WAKE_CYCLES`` cycles. A low-rank
+request under constant traffic from one higher-ranked client is granted after
 exactly 64 cycles of waiting.
 
 Pipelines
