@@ -225,7 +225,7 @@ entry as the product of two scratch words, one entry per cycle. The exponent of
 each entry is taken modulo ``2^w``, where ``w = min(v, 2 log2 L + 1)`` and ``v``
 is the valuation pushed with the modulus, and sizes with ``log2 N + 1 > w`` get
 unused entries. ``s_issue_ready`` is low while the builder is busy, 807 cycles
-at reduced size and about 2,400 at full size. ``psi^-1`` is not needed, because
+at reduced size and 2,359 at full size. ``psi^-1`` is not needed, because
 inverse powers are read as ``psi^(2^w - e)``.
 
 Frames
