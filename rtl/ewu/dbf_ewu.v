@@ -438,8 +438,21 @@ module dbf_ewu #(
       || (fire_instr_end && (operand_id == fire_id_reg + 1'b1)));
   wire chain_take = s_chain_valid && s_chain_ready;
 
+  // a KSIP row frees its chained slot before its second beat, so the rows
+  // taken are counted to keep the next instruction's stream out
+  reg [LOG_L:0] chain_rows_reg;
+  wire chain_rows_left = (chain_rows_reg <= {1'b0, entry_last_row[fire_id_reg]});
+
   assign s_chain_ready = running_reg && fire_active && entry_chain_in[fire_id_reg]
-      && ((filled_kept & chain_slot_mask) == {SLOTS{1'b0}}) && !fire_instr_end;
+      && chain_rows_left && ((filled_kept & chain_slot_mask) == {SLOTS{1'b0}}) && !fire_instr_end;
+
+  always @(posedge clk) begin
+    if (rst || fire_instr_end) begin
+      chain_rows_reg <= {LOG_L + 1{1'b0}};
+    end else if (chain_take) begin
+      chain_rows_reg <= chain_rows_reg + 1'b1;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin

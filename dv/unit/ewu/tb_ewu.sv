@@ -513,6 +513,10 @@ module tb_ewu #(
   int error_count = 0;
   int rescale_negative = 0;
 
+  function automatic word_t slot_bound(instr_t instr, int slot, word_t p, word_t q);
+    return (instr.opcode == `DBF_OP_RESCALE && slot == SLOT_B) ? p : q;
+  endfunction
+
   // fill the sources, compute the expected rows and note the destinations
   task automatic prepare(instr_t instr, int slot);
     int rows = 1 << (instr.logn - LOG_L);
@@ -541,9 +545,11 @@ module tb_ewu #(
       row_t operand [5];
       row_t result0;
       row_t result1;
+      bit   filled  [5];
+      for (int s = 0; s < 5; s++) filled[s] = 0;
       for (int s = 0; s < 5; s++) begin
         int row = instr.buffer[s] * ROWS_PER_BUFFER + r;
-        word_t bound = (instr.opcode == `DBF_OP_RESCALE && s == SLOT_B) ? p : q;
+        word_t bound = slot_bound(instr, s, p, q);
         if (!instr.reads[s]) continue;
         if (instr.chain_in && s == chain_slot) begin
           chain_row_t chain_row;
@@ -551,23 +557,25 @@ module tb_ewu #(
           chain_row.last = (r == rows - 1);
           chain_in_rows.push_back(chain_row);
           operand[s] = chain_row.data;
-        end else begin
-          // a source shared with an earlier slot keeps its words
-          bit shared = 0;
-          for (int t = 0; t < s; t++)
-          if (instr.reads[t] && !(instr.chain_in && t == chain_slot)
-                && instr.buffer[t] == instr.buffer[s] && bound == ((instr.opcode ==
-              `DBF_OP_RESCALE
-              && t == SLOT_B) ? p : q))
-            shared = 1;
-          for (int b = 0; b < LANES; b++) begin
-            if (!shared) begin
-              spm[row][b] = $urandom() % bound;
-              expected_mem[row][b] = spm[row][b];
+        end else if (!filled[s]) begin
+          // sources sharing a buffer get words below every bound of theirs
+          for (int t = s + 1; t < 5; t++) begin
+            if (instr.reads[t] && !(instr.chain_in && t == chain_slot)
+                && instr.buffer[t] == instr.buffer[s]) begin
+              if (slot_bound(instr, t, p, q) < bound) bound = slot_bound(instr, t, p, q);
+              filled[t] = 1;
             end
-            operand[s][b] = spm[row][b];
+          end
+          for (int b = 0; b < LANES; b++) begin
+            spm[row][b] = $urandom() % bound;
+            expected_mem[row][b] = spm[row][b];
           end
         end
+      end
+      for (int s = 0; s < 5; s++) begin
+        int row = instr.buffer[s] * ROWS_PER_BUFFER + r;
+        if (instr.reads[s] && !(instr.chain_in && s == chain_slot))
+          for (int b = 0; b < LANES; b++) operand[s][b] = spm[row][b];
       end
 
       for (int b = 0; b < LANES; b++) begin
@@ -686,7 +694,6 @@ module tb_ewu #(
       for (int s = 0; s < 5; s++) instr.buffer[s] = ((n % groups) * 5 + s) * span;
       pending.push_back(instr);
     end
-    wait (pending.size() == 0);
     wait_idle(100000);
     busy = real'(read_grants - reads_before) / real'(last_read_cycle - first_read_cycle + 1);
     $display("FIGURE ewu %s reads per cycle, back to back: measured %0.3f, target 1.000", name,
@@ -714,7 +721,9 @@ module tb_ewu #(
   endtask
 
   initial begin
-    void'($urandom(SEED));
+    int seed = SEED;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
     fill_moduli();
     rst = 1'b1;
     repeat (4) @(posedge clk);
@@ -739,6 +748,21 @@ module tb_ewu #(
     for (int n = 0; n < 20; n++) pending.push_back(random_instr(1));
     wait_idle(400000);
 
+    // chained KSIP whose slot frees before its last beat, then a chained SMUL
+    set_pressure(70);
+    for (int n = 0; n < 8; n++) begin
+      instr_t instr;
+      do instr = random_instr(0); while (instr.opcode != `DBF_OP_KSIP);
+      instr.chain_in = 1;
+      instr.csel = n % 3;
+      pending.push_back(instr);
+      do instr = random_instr(0); while (instr.opcode != `DBF_OP_SMUL);
+      instr.chain_in = 1;
+      instr.csel = 0;
+      pending.push_back(instr);
+    end
+    wait_idle(100000);
+
     measure(`DBF_OP_ADD, 1'b0, "ADD", 0.5);
     measure(`DBF_OP_KSIP, 1'b1, "KSIP accumulate", 0.2);
     measure(`DBF_OP_KSIP, 1'b0, "KSIP", 1.0 / 3.0);
@@ -760,7 +784,7 @@ module tb_ewu #(
   end
 
   initial begin
-    #(400ms);
+    repeat (2000000) @(posedge clk);
     $fatal(1, "ewu test timed out");
   end
 

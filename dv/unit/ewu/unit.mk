@@ -4,7 +4,7 @@ EWU_SRCS := $(shell grep -hv '^+' rtl/common/common.f rtl/ewu/ewu.f 2>/dev/null)
 EWU_TB_DEPS := rtl/common/common.f rtl/ewu/ewu.f $(EWU_SRCS) dv/checkers/dbf_lib_sva.sv \
 	dv/checkers/dbf_ewu_sva.sv dv/unit/ewu/tb_ewu.sv dv/unit/ewu/ewu.vlt
 
-# ewu_<size>: lanes, bank depth, random instructions
+# ewu_<size>: lanes, bank depth, random instructions, seeds
 define ewu_unit_test
 $(BUILD)/$(1)/sim: $(EWU_TB_DEPS)
 	mkdir -p $(BUILD)
@@ -16,8 +16,8 @@ $(BUILD)/$(1)/sim: $(EWU_TB_DEPS)
 
 .PHONY: test-$(1)
 test-$(1): $(BUILD)/$(1)/sim
-	$(BUILD)/$(1)/sim
+	set -e; for seed in $(5); do $(BUILD)/$(1)/sim +seed=$$$$seed; done
 endef
 
-$(eval $(call ewu_unit_test,ewu_reduced,16,256,400))
-$(eval $(call ewu_unit_test,ewu_full,256,32768,100))
+$(eval $(call ewu_unit_test,ewu_reduced,16,256,400,1 2 3 4 5 6 7 8))
+$(eval $(call ewu_unit_test,ewu_full,256,32768,100,1))
