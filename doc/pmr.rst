@@ -248,6 +248,14 @@ instruction, and falls with the enable. The command processor must keep
 ``unit_lookahead[u]`` set in every cycle in which it offers unit ``u`` an
 instruction, which keeps the gate from closing under an issue.
 
+The NTT gate also follows the memory unit's look-ahead and busy bits. The
+modulus table pushes each new entry to the NTT unit during a MODLOAD, which
+runs on the memory unit, and the NTT unit must be clocked to take it and to
+build its own tables. The push comes at least 65 cycles after the MODLOAD
+issues, when the gate has long been open. A table build that outlasts the
+MODLOAD is frozen while the gate is closed and resumes when the next NTT
+instruction opens it.
+
 With GATE_ENABLE clear, and in every cycle after a compute-domain reset has
 been seen, every present unit's enable is high. A unit absent from
 ``UNITS_PRESENT`` is never enabled. Bit 0 belongs to the command processor,

@@ -28,10 +28,21 @@ module dbf_pmr_gate #(
 
   integer                        u;
 
+  // The NTT takes its copy of a modulus entry during a MODLOAD, which runs on
+  // the memory unit, so its gate also follows the memory unit. The table
+  // pushes the entry at least 65 cycles after the MODLOAD issues, long after
+  // the gate has opened.
+  reg     [       NUM_UNITS-1:0] active;
+
+  always @* begin
+    active = unit_lookahead | unit_busy;
+    active[`DBF_UNIT_NTT] = active[`DBF_UNIT_NTT] || active[`DBF_UNIT_MEM];
+  end
+
   // idle counters
   always @* begin
     for (u = 0; u < NUM_UNITS; u = u + 1) begin
-      if (unit_lookahead[u] || unit_busy[u]) begin
+      if (active[u]) begin
         idle_count_next[u*IDLE_W+:IDLE_W] = {IDLE_W{1'b0}};
       end else if (idle_count_reg[u*IDLE_W+:IDLE_W] != IDLE_LIMIT) begin
         idle_count_next[u*IDLE_W+:IDLE_W] = idle_count_reg[u*IDLE_W+:IDLE_W] + 1'b1;

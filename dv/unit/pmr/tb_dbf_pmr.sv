@@ -1265,6 +1265,9 @@ module tb_dbf_pmr;
       @(negedge clk);
       #1;
       check(unit_clock_ready[unit], "ready one cycle after the gate opens");
+      if (unit == `DBF_UNIT_MEM) begin
+        check(unit_clock_enable[`DBF_UNIT_NTT], "the NTT gate follows the memory unit");
+      end
       repeat ($urandom_range(0, 5)) @(negedge clk);
       unit_busy[unit] = 1'b1;
       @(negedge clk);
