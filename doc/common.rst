@@ -135,6 +135,14 @@ While ``sleep`` is high the contents are kept and both ports must be idle. An
 access while asleep is ignored by the model and fails an assertion of its
 bound checker.
 
+With ``DBF_RAM_MACROS`` defined, as in the synthesis targets, an array of
+more than 4,096 bits is built from the platform's 128 by 64 two-port register
+file macro (``fakeregfile_128x64``), tiled over the depth and the width, and
+smaller arrays stay in flops. The macro has no simulation model, so
+simulation always uses the model above. The read-during-write behavior of the
+macro is not characterized, and callers must not rely on the old word there
+in a macro build.
+
 ``dbf_clock_gate`` opens ``clk_out`` for a cycle when ``enable`` or
 ``test_enable`` is high at the falling edge before it. The model is a latch
 transparent while ``clk_in`` is low followed by an AND gate. It is not yet
@@ -168,8 +176,12 @@ run by these targets, so wire delays are not included.
      - 18,210
    * - ``make synth-butterfly``
      - ``dbf_ntt_butterfly``
-     - 536.6 ps
-     - 22,801
+     - 632.0 ps
+     - 23,231
+   * - ``make synth-ram``
+     - ``dbf_ram_1r1w``, 256 by 32 bits
+     - 1,720.4 ps
+     - 84 and two macros
 
 The worst path of ``dbf_mont_mul`` runs from the ``b`` input through the
 first 16 by 16 partial product into stage 1.

@@ -6,12 +6,14 @@ SYN_BUILD = $(abspath $(BUILD))/syn
 define syn_block
 .PHONY: synth-$(1)
 synth-$(1):
-	$$(MAKE) --no-print-directory synth-block SYN_NAME=$(1) SYN_TOP=$(2) SYN_FILELIST="$(3)"
+	$$(MAKE) --no-print-directory synth-block SYN_NAME=$(1) SYN_TOP=$(2) SYN_FILELIST="$(3)" \
+		SYN_PARAMS="$(4)"
 endef
 
 SYN_NAME ?= $(SYN_TOP)
+SYN_MACRO_LIBS = $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib
 SYN_WORK = $(SYN_BUILD)/$(SYN_NAME)
-SYN_SOURCES = $(foreach list,$(SYN_FILELIST),$(shell grep -v '^+' $(list)))
+SYN_SOURCES = $(sort $(foreach list,$(SYN_FILELIST),$(shell grep -v "^+" $(list))))
 
 .PHONY: synth-block
 synth-block:
@@ -19,15 +21,17 @@ synth-block:
 	mkdir -p $(SYN_WORK)
 	TMPDIR=/tmp SYN_TOP=$(SYN_TOP) SYN_DIR=$(CURDIR)/syn \
 		SYN_FILES="$(abspath $(SYN_SOURCES))" SYN_INCLUDE=$(CURDIR)/rtl/include \
+		SYN_PARAMS="$(SYN_PARAMS)" \
 		$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 		WORK_HOME=$(SYN_WORK) synth > $(SYN_WORK)/flow.log 2>&1 \
 		|| (tail -n 40 $(SYN_WORK)/flow.log; exit 1)
 	SYN_TOP=$(SYN_TOP) SYN_DIR=$(CURDIR)/syn \
 		SYN_NETLIST=$(SYN_WORK)/results/asap7/$(SYN_TOP)/base/1_2_yosys.v \
-		SYN_LIBS="$(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/*_RVT_SS_*.lib*)" \
+		SYN_LIBS="$(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/*_RVT_SS_*.lib*) $(SYN_MACRO_LIBS)" \
 		sta -no_splash -exit syn/report_slack.tcl > $(SYN_WORK)/timing.rpt 2>&1 \
 		|| (tail -n 40 $(SYN_WORK)/timing.rpt; exit 1)
 	@grep -E "^worst slack|^tns|^cells" $(SYN_WORK)/timing.rpt
 
 $(eval $(call syn_block,mont,dbf_mont_mul,rtl/common/common.f))
 $(eval $(call syn_block,butterfly,dbf_ntt_butterfly,rtl/common/common.f rtl/ntt/ntt.f))
+$(eval $(call syn_block,ram,dbf_ram_1r1w,rtl/common/common.f,WIDTH 32 DEPTH 256))
