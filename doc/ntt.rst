@@ -130,7 +130,7 @@ inputs.
 Pass-one rows read from the scratchpad return ``DBF_SPM_RD_LATENCY`` cycles
 after the grant and are placed in a ten-entry join queue. A beat is sent down
 the pipe in the cycle its read is granted, so its data is in the queue before
-the beat reaches stage 8 and the queue never holds more than eight rows. A
+the beat reaches stage 8 and the queue never holds more than nine rows. A
 chained row is moved into the same queue when its beat enters. A pass that
 reads the chain starts a beat only when no scratchpad read is still
 outstanding, which keeps the queue in beat order.
