@@ -316,7 +316,7 @@ module dbf_ewu #(
 
   // buffer bits above the row space are zero after decode
   /* verilator lint_off UNUSEDSIGNAL */
-  function [ROW_W-1:0] buffer_row;
+  function automatic [ROW_W-1:0] buffer_row;
     input [`DBF_BUF_W-1:0] buffer;
     begin
       buffer_row = {buffer[ROW_W-BUF_SHIFT-1:0], {BUF_SHIFT{1'b0}}};
