@@ -150,7 +150,9 @@ Operands are gathered per row into five slots (``a``, ``b``, ``c``, ``d0``,
 KSIP fires twice per row, first ``a b`` (with ``d0``) for DST0 and then
 ``a c`` (with ``d1``) for DST1, and keeps ``a`` between the two. The first
 word of the next instruction is taken in the cycle the last row of the
-current one fires.
+current one fires. Chained rows are counted per instruction, and no more
+than ``R`` are taken, because a KSIP row frees its chained slot before its
+second beat.
 
 Each lane has two Montgomery multiplier chains of two multipliers each and a
 modular adder. The first multiplier of a chain forms ``x y 2^-32`` and the
@@ -248,8 +250,9 @@ Choices where the contract is silent
 Verification
 ------------
 
-``test-ewu_reduced`` (16 lanes, 256-row banks) and ``test-ewu_full`` (256
-lanes, 32,768-row banks) run the same testbench with a behavioral scratchpad
+``test-ewu_reduced`` (16 lanes, 256-row banks, 400 random instructions,
+seeds 1 to 8) and ``test-ewu_full`` (256 lanes, 32,768-row banks, 100
+random instructions, seed 1) run the same testbench with a behavioral scratchpad
 of fixed read latency and random read and write grants, a modulus table of 64
 odd moduli (786,433, 1,179,649, 65,537, ``2^31 - 1`` and random ones from
 ``2^16`` to ``2^31``), a random chained producer and consumer, and random
@@ -272,6 +275,9 @@ instruction only when no instruction in flight shares a buffer with it.
    * - reset
      - a reset with instructions in flight, then a new instruction offered in
        the first cycle after it
+   * - chained KSIP
+     - a chained KSIP on each CSEL followed at once by a chained SMUL, so the
+       SMUL rows wait behind the last beat of the KSIP
    * - throughput
      - back-to-back ADD, KSIP with ACC and KSIP without ACC at full grant
        rate, which must keep the read port busy on 97% of the cycles or
