@@ -20,7 +20,10 @@ module dbf_ntt_sva #(
     input logic                s_issue_ready,
     input logic                tables_busy,
     input logic                s_rd_rsp_valid,
+    input logic                chain_push,
     input logic                join_ready,
+    input logic [        15:0] frame_used,
+    input logic [        15:0] frame_rows,
     input logic                join_missing,
     input logic                out_push,
     input logic                out_ready,
@@ -67,6 +70,8 @@ module dbf_ntt_sva #(
 
   // internal queues never overflow, row data is always there in time
   assert property (@(posedge clk) disable iff (rst) s_rd_rsp_valid |-> join_ready);
+  assert property (@(posedge clk) disable iff (rst) chain_push |-> join_ready && !s_rd_rsp_valid);
+  assert property (@(posedge clk) disable iff (rst) frame_used <= frame_rows);
   assert property (@(posedge clk) disable iff (rst) out_push |-> out_ready);
   assert property (@(posedge clk) disable iff (rst) !join_missing);
 
@@ -141,7 +146,10 @@ bind dbf_ntt dbf_ntt_sva #(
     .s_issue_ready (s_issue_ready),
     .tables_busy   (tables_busy),
     .s_rd_rsp_valid(s_rd_rsp_valid),
+    .chain_push    (chain_pop),
     .join_ready    (u_join.s_ready),
+    .frame_used    (16'(u_sched.frame_used_reg)),
+    .frame_rows    (16'(FRAME_ROWS)),
     .join_missing  (join_missing),
     .out_push      (out_push),
     .out_ready     (u_out.s_ready),
