@@ -94,7 +94,7 @@ module dbf_mont_mul (
   end
 
   // stage 5: partial products of m q
-  // The low halves of mq00 and of the middle column only cancel the low
+  // the low halves of mq00 and of the middle column only cancel the low
   // word of t, so they are left unused.
   /* verilator lint_off UNUSEDSIGNAL */
   reg [PROD_W-1:0] mq00_reg;
@@ -119,7 +119,7 @@ module dbf_mont_mul (
   end
 
   // stage 6: middle column of m q, high words summed
-  // The low word of t + m q is zero by construction, so its carry out is
+  // the low word of t + m q is zero by construction, so its carry out is
   // exactly one whenever the low word of t is non-zero.
   /* verilator lint_off UNUSEDSIGNAL */
   reg [ SUM_W-1:0] mq_mid_reg;

@@ -14,7 +14,7 @@ module dbf_ram_1r1w #(
 );
 
 `ifdef DBF_RAM_MACROS
-  // The layout flow takes no array over 4,096 bits, so such arrays are
+  // the layout flow takes no array over 4,096 bits, so such arrays are
   // tiled from the platform's 128 x 64 two-port register-file macro.
   localparam MACRO_DEPTH = 128;
   localparam MACRO_WIDTH = 64;

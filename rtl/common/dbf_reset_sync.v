@@ -6,8 +6,9 @@ module dbf_reset_sync (
 
   reg [1:0] stage_reg;
 
-  // The only asynchronous flops of the design: assertion must not wait for
-  // a clock edge, and release is retimed through both stages.
+  // these are the only flops with an asynchronous set, because assertion
+  // must not wait for a clock edge
+  // release is retimed through both stages
   always @(posedge clk or posedge rst_in) begin
     if (rst_in) begin
       stage_reg <= 2'b11;

@@ -47,7 +47,7 @@ module dbf_ewu #(
     output wire              s_chain_ready,
     input  wire [DATA_W-1:0] s_chain_data,
     /* verilator lint_off UNUSEDSIGNAL */
-    // rows are counted from LOGN, and the bound checker compares last
+    // rows are counted from LOGN, so last is not needed
     input  wire              s_chain_last,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire              m_chain_valid,
@@ -529,7 +529,7 @@ module dbf_ewu #(
   reg stage_last_reg[0:PIPE_STAGES-1];
   reg stage_use_m1_reg[0:PIPE_STAGES-1];
 
-  // The lane enable fans out to every multiplier stage, so it is formed from
+  // the lane enable fans out to every multiplier stage, so it is formed from
   // a registered superset of the cycles with a row to fire or move.
   reg pipe_busy_reg;
   wire pipe_enable = advance && pipe_busy_reg;
