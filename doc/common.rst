@@ -52,9 +52,9 @@ While ``enable`` is low every register holds, so the internal product logic
 does not toggle. The first stage multiplies ``a`` and ``b`` directly, and the
 caller must hold them while ``enable`` is low to keep that stage quiet too.
 
-Each 32 by 32 product is split into four 16 by 16 partial products, and no
-stage holds more than one 16 by 16 product or one carry-propagate addition of
-at most three operands.
+Each 32 by 32 product is split into four 16 by 16 partial products. No path
+through a stage passes more than one 16 by 16 multiplier or one
+carry-propagate addition of at most three operands.
 
 .. list-table::
    :header-rows: 1
