@@ -324,8 +324,9 @@ The unit testbench keeps its own memory model, which applies each granted
 write and computes each granted read directly from the lane map, taking reads
 before the writes of the same cycle. Every response is compared with it at
 exactly 6 cycles after its grant, and at the end every word of every bank is
-compared through the RAM model's ``mem`` array. After a reset the model takes
-over the bank contents, which are undefined. In random traffic the testbench
+compared through the RAM model's ``mem`` array. At a reset the model takes
+back the writes granted in the three cycles before it, and every bank is
+compared with it in the same way. In random traffic the testbench
 also recomputes each cycle's grants from the arbitration rules above and
 compares them with ``ready``. Every register starts from a random value.
 

@@ -259,12 +259,28 @@ module tb_spm;
     return value;
   endfunction
 
+  // recent writes, so that the ones a reset drops can be taken back
+  typedef struct {
+    int bank;
+    int row;
+    logic [WORD_W-1:0] old;
+    int cycle;
+  } undo_t;
+
+  undo_t undo_log[$];
+
   function automatic void apply_write(req_t r);
     int unsigned k = r.mode ? r.k : 1;
     int unsigned c = r.mode ? r.c : 0;
+    int bank;
     for (int b = 0; b < LANES; b++) begin
-      if (r.mask[b]) model[lane_map(k, c, b)][r.row] = r.data[b*WORD_W+:WORD_W];
+      if (r.mask[b]) begin
+        bank = lane_map(k, c, b);
+        undo_log.push_back('{bank, r.row, model[bank][r.row], cycle});
+        model[bank][r.row] = r.data[b*WORD_W+:WORD_W];
+      end
     end
+    while (undo_log.size() != 0 && undo_log[0].cycle < cycle - 8) void'(undo_log.pop_front());
   endfunction
 
   function automatic logic [LANES-1:0] write_banks(req_t r);
@@ -427,8 +443,6 @@ module tb_spm;
   event compare_now;
   int   compare_words = 0;
 
-  event resync_now;
-
   for (genvar b = 0; b < LANES; b++) begin : g_backdoor
     logic [WORD_W-1:0] value;
 
@@ -438,11 +452,6 @@ module tb_spm;
         dut.g_bank[b].u_bank.mem[r] = value;
         model[b][r] = value;
       end
-    end
-
-    // contents are undefined after a reset, so the model takes them over
-    always @(resync_now) begin
-      for (int r = 0; r < BANK_DEPTH; r++) model[b][r] = dut.g_bank[b].u_bank.mem[r];
     end
 
     always @(compare_now) begin
@@ -681,6 +690,8 @@ module tb_spm;
   // reset under traffic, with requests held through it
   task automatic test_reset(int traffic_cycles);
     int   released;
+    int   reset_cycle;
+    int   dropped;
     req_t r;
     req_t w;
     rd_rate   = 70;
@@ -690,6 +701,7 @@ module tb_spm;
     random_on = 1'b0;
     wake = '0;
     rst = 1'b1;
+    reset_cycle = cycle;
     for (int c = 0; c < CLIENTS; c++) begin
       rd_queue[c].delete();
       wr_queue[c].delete();
@@ -697,7 +709,15 @@ module tb_spm;
     end
     wait_cycles(LATENCY + 2);
     check(bank_asleep == '0, "bank asleep in reset");
-    ->resync_now;
+    // writes granted in the three cycles before the reset never reach a bank
+    dropped = 0;
+    while (undo_log.size() != 0 && undo_log[$].cycle >= reset_cycle - 3) begin
+      model[undo_log[$].bank][undo_log[$].row] = undo_log[$].old;
+      void'(undo_log.pop_back());
+      dropped++;
+    end
+    check(dropped > 0, "reset met no write in flight");
+    ->compare_now;
     wait_cycles(1);
 
     // requests presented with the release are granted at once
@@ -785,7 +805,7 @@ module tb_spm;
 
     ->compare_now;
     wait_cycles(2);
-    check(compare_words == LANES * BANK_DEPTH, "backdoor comparison incomplete");
+    check(compare_words == 2 * LANES * BANK_DEPTH, "backdoor comparison incomplete");
     check(read_checks > 0 && arb_checks > 0, "no reads checked");
 
     $display("FIGURE spm low-rank wait under top-rank traffic: measured %0d cycles, target %0d",
