@@ -329,6 +329,9 @@ module tb_cp;
     if (rst) begin
       m_cpl_req_ready <= 1'b0;
       s_cpl_rsp_valid <= 1'b0;
+      cpl_resp_at.delete();
+      cpl_resp_addr.delete();
+      cpl_resp_err.delete();
     end else begin
       s_cpl_rsp_valid <= 1'b0;
       if (m_cpl_req_valid && m_cpl_req_ready) begin
@@ -401,6 +404,7 @@ module tb_cp;
       if (rst) begin
         m_issue_ready[u] <= 1'b0;
         s_done_valid[u]  <= 1'b0;
+        foreach (jobs[u][n]) run_of_slot.delete(jobs[u][n].slot);
         jobs[u].delete();
         offered_at[u] = -1;
       end else begin
@@ -527,9 +531,9 @@ module tb_cp;
 
   // completion ring reader
   always @(posedge clk) begin
-    if (rst) begin
+    if (retained_rst) begin
       cfg_cpl_head <= 16'd0;
-    end else if (host_consume && consumed < records.size() && $urandom_range(99) < 50) begin
+    end else if (!rst && host_consume && consumed < records.size() && $urandom_range(99) < 50) begin
       automatic logic [127:0] d = records[consumed].data;
       automatic int tag = int'(d[15:0]);
       if (d[31:24] != 8'h01 && d[31:24] != 8'h14) finals[tag] = 1;

@@ -437,6 +437,71 @@ task automatic fetch_error_case();
   check(fetch_failed.size() > 0, "no fetch error was injected");
 endtask
 
+// a soft reset in mid-traffic drops the window without records, and a compute
+// reset of a drained cluster keeps ring positions, SEQ, poison and the record ring
+task automatic reset_cases(int count);
+  logic [RINGS*16-1:0] heads;
+  logic [15:0] tail;
+  for (int r = 0; r < RINGS; r++) random_program(r, count, 1);
+  repeat (1500) @(posedge clk);
+  for (int n = 0; n < 2000 && window_count == 0; n++) @(posedge clk);
+  check(records.size() > 0 && window_count != 0, $sformatf(
+        "soft reset lands in mid-traffic: %0d records, %0d in the window", records.size(),
+        window_count));
+  rst <= 1'b1;
+  retained_rst <= 1'b1;
+  @(posedge clk);
+  forget_all();
+  repeat (15) @(posedge clk);
+  cfg_ring_tail <= '0;
+  for (int r = 0; r < RINGS; r++) random_program(r, count, 1);
+  rst <= 1'b0;
+  retained_rst <= 1'b0;
+  @(posedge clk);
+  check(ring_head == '0 && ring_halted == '0 && cpl_tail == '0 && window_count == 0,
+        "soft reset clears ring positions, halts, the record ring and the window");
+  drain(400000);
+  heads = ring_head;
+  tail = cpl_tail;
+  rst <= 1'b1;
+  repeat (16) @(posedge clk);
+  rst <= 1'b0;
+  @(posedge clk);
+  check(ring_head == heads && cpl_tail == tail, "compute reset keeps ring and record positions");
+  for (int r = 0; r < RINGS; r++) random_program(r, count / 2, 1);
+  drain(400000);
+endtask
+
+// the host's view after a soft reset: empty rings, no records, tables unloaded
+task automatic forget_all();
+  records.delete();
+  runs.delete();
+  written.delete();
+  tag_ring.delete();
+  tag_index.delete();
+  tag_status.delete();
+  finals.delete();
+  ring_mem.delete();
+  fetch_failed.delete();
+  expected.delete();
+  consumed = 0;
+  cpl_written = 0;
+  routes = 0;
+  max_outstanding = 0;
+  for (int r = 0; r < RINGS; r++) begin
+    queued_instrs[r].delete();
+    queued_tags[r].delete();
+    written_order[r].delete();
+    resume_list[r].delete();
+    ring_written[r] = 0;
+    oldest_open[r] = 0;
+  end
+  for (int n = 0; n < NUM_MODULI; n++) begin
+    loaded_model[n] = initial_loaded[n];
+    valuation_model[n] = initial_valuation[n];
+  end
+endtask
+
 task automatic wait_quiet(int r);
   @(posedge clk);
   while (queued_instrs[r].size() > 0 || oldest_open[r] < ring_written[r] || ring_halted[r]
@@ -464,7 +529,9 @@ task automatic run_test(string test, int count);
     cpl_error_permille   = 20;
   end
   reset_all();
-  if (test == "random") begin
+  if (test == "reset") begin
+    reset_cases(count);
+  end else if (test == "random") begin
     for (int r = 0; r < RINGS; r++) random_program(r, count, errors_on != 0);
     drain(400000);
   end else begin
@@ -484,7 +551,7 @@ task automatic run_test(string test, int count);
     fetch_error_case();
   end
   score();
-  if (test != "random") begin
+  if (test == "directed") begin
     foreach (expected[t]) begin
       int first = -1;
       foreach (records[k]) begin
