@@ -326,9 +326,9 @@ before the writes of the same cycle. Every response is compared with it at
 exactly 6 cycles after its grant, and at the end every word of every bank is
 compared through the RAM model's ``mem`` array. At a reset the model takes
 back the writes granted in the three cycles before it, and every bank is
-compared with it in the same way. In random traffic the testbench
-also recomputes each cycle's grants from the arbitration rules above and
-compares them with ``ready``. Every register starts from a random value.
+compared with it in the same way. In random traffic the testbench also
+recomputes each cycle's grants from the arbitration rules above and compares
+them with ``ready``. Every register starts from a random value.
 
 .. list-table::
    :header-rows: 1
@@ -351,7 +351,7 @@ compares them with ``ready``. Every register starts from a random value.
        the first cycle after it, followed by 5,000 random cycles
    * - ``spm_full``
      - full size
-     - the same sequence with 4,000, 1,000, 2,000 and 1,000 random cycles
+     - the same sequence, with all 32,768 affine maps and 4,000, 1,000, 2,000 and 1,000 random cycles
 
 The checker ``dbf_spm_sva`` is bound into every ``dbf_spm`` and asserts:
 
@@ -365,3 +365,7 @@ The checker ``dbf_spm_sva`` is bound into every ``dbf_spm`` and asserts:
 * no request waits more than ``64 + 8 + DBF_WAKE_CYCLES`` cycles;
 * no RAM port is enabled on a sleeping bank or in reset, and no bank sleeps
   while ``sleep_enable`` is low.
+
+Its cover points record a forwarded word, granted affine reads and writes, a
+granted boosted read, all eight writes granted in one cycle, and reads,
+writes and wake pulses that meet a sleeping bank.

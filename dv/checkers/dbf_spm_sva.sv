@@ -134,7 +134,8 @@ module dbf_spm_sva #(
   // banks
   assert property (@(posedge clk) rst |-> !rd_bank_en && wr_bank_en == '0)
   else $error("bank enabled in reset");
-  assert property (@(posedge clk) disable iff (rst) ((wr_bank_en | {LANES{rd_bank_en}}) & bank_asleep) == '0)
+  assert property (@(posedge clk) disable iff (rst)
+      ((wr_bank_en | {LANES{rd_bank_en}}) & bank_asleep) == '0)
   else $error("bank accessed in light sleep");
   assert property (@(posedge clk) disable iff (rst) !sleep_enable |=> bank_asleep == '0)
   else $error("bank asleep with sleep disabled");

@@ -236,7 +236,8 @@ module dbf_spm #(
           if (wr_banks[wr_client*LANES+wr_lane]) begin
             wr_data[wr_lane*WORD_W+:WORD_W] = wr_data[wr_lane*WORD_W+:WORD_W] |
                 s_wr_req_data[wr_client*DATA_W+wr_lane*WORD_W+:WORD_W];
-            wr_row[wr_lane*ROW_W+:ROW_W] = wr_row[wr_lane*ROW_W+:ROW_W] | s_wr_req_row[wr_client*ROW_W+:ROW_W];
+            wr_row[wr_lane*ROW_W+:ROW_W] = wr_row[wr_lane*ROW_W+:ROW_W] |
+                s_wr_req_row[wr_client*ROW_W+:ROW_W];
           end
         end
         if (s_wr_req_mode[wr_client] == `DBF_SPM_MODE_AFFINE) begin
@@ -267,7 +268,7 @@ module dbf_spm #(
 
   wire [LANE_W*LANES-1:0] wr_net_in;
   wire [LANE_W*LANES-1:0] wr_net_mid;
-  wire [LANE_W*LANES-1:0] wr_net_mid_reg;
+  wire [LANE_W*LANES-1:0] wr_net_low_in;
   wire [LANE_W*LANES-1:0] wr_net_out;
   wire [       LANES-1:0] wr_mid_mask;
   wire [      DATA_W-1:0] wr_mid_data;
@@ -280,7 +281,7 @@ module dbf_spm #(
       assign wr_net_in[b*LANE_W+:LANE_W] = {wr_mask_1_reg[b], wr_data_1_reg[b*WORD_W+:WORD_W]};
       assign wr_mid_mask[b] = wr_net_mid[b*LANE_W+WORD_W];
       assign wr_mid_data[b*WORD_W+:WORD_W] = wr_net_mid[b*LANE_W+:WORD_W];
-      assign wr_net_mid_reg[b*LANE_W+:LANE_W] = {wr_mask_2_reg[b], wr_data_2_reg[b*WORD_W+:WORD_W]};
+      assign wr_net_low_in[b*LANE_W+:LANE_W] = {wr_mask_2_reg[b], wr_data_2_reg[b*WORD_W+:WORD_W]};
       assign wr_out_mask[b] = wr_net_out[b*LANE_W+WORD_W];
       assign wr_out_data[b*WORD_W+:WORD_W] = wr_net_out[b*LANE_W+:WORD_W];
     end
@@ -346,7 +347,7 @@ module dbf_spm #(
   ) u_wr_net_low (
       .k       (wr_k_2_reg),
       .c       (wr_c_2_reg),
-      .in_data (wr_net_mid_reg),
+      .in_data (wr_net_low_in),
       .out_data(wr_net_out)
   );
 

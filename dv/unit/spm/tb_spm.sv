@@ -390,8 +390,10 @@ module tb_spm;
 
       // ages as the arbiter counts them
       for (int c = 0; c < CLIENTS; c++) begin
-        rd_age[c] = (rd_valid[c] && !rd_ready[c]) ? ((rd_age[c] < AGE_LIMIT) ? rd_age[c] + 1 : AGE_LIMIT) : 0;
-        wr_age[c] = (wr_valid[c] && !wr_ready[c]) ? ((wr_age[c] < AGE_LIMIT) ? wr_age[c] + 1 : AGE_LIMIT) : 0;
+        if (!rd_valid[c] || rd_ready[c]) rd_age[c] = 0;
+        else if (rd_age[c] < AGE_LIMIT) rd_age[c]++;
+        if (!wr_valid[c] || wr_ready[c]) wr_age[c] = 0;
+        else if (wr_age[c] < AGE_LIMIT) wr_age[c]++;
       end
 
       // next requests
