@@ -241,7 +241,8 @@ is also its fixed priority (``DBF_CLIENT_*``).
      - wake every bank ahead of use
 
 Read responses have no back-pressure, so a client requests a read only when
-it has room for the data. A write granted in cycle ``t`` is seen by every read
+it has room for the data. The arbiter decides afresh every cycle, so a client
+may withdraw a request that has not been granted. A write granted in cycle ``t`` is seen by every read
 granted after ``t``. Each cycle the arbiter grants, separately for reads and
 writes, every request in rank order whose banks are still free and awake. A
 request that has waited ``DBF_SPM_AGE_LIMIT`` cycles moves ahead of every
