@@ -242,7 +242,13 @@ is also its fixed priority (``DBF_CLIENT_*``).
 
 Read responses have no back-pressure, so a client requests a read only when
 it has room for the data. The arbiter decides afresh every cycle, so a client
-may withdraw a request that has not been granted. A write granted in cycle ``t`` is seen by every read
+may withdraw a request that has not been granted.
+
+A read claims every bank, so at most one read is granted per cycle. A row
+write claims the banks of its mask, and an affine write claims every bank,
+because the write network is shared. A read granted in the same cycle as a
+write to the same word returns the old word, and a read granted in any later
+cycle returns the new one. The low bit of ``k`` is taken as 1. A write granted in cycle ``t`` is seen by every read
 granted after ``t``. Each cycle the arbiter grants, separately for reads and
 writes, every request in rank order whose banks are still free and awake. A
 request that has waited ``DBF_SPM_AGE_LIMIT`` cycles moves ahead of every
