@@ -1119,6 +1119,7 @@ module tb_dbf_pmr;
     int reset_end;
     int held_at;
     logic [31:0] tail_value = $urandom() & 32'hffff;
+    int resumes_before;
 
     write_reg(12'h080, 32'h1, 4'hf);
     write_reg(12'h010, 32'h0000000d, 4'hf);
@@ -1160,6 +1161,14 @@ module tb_dbf_pmr;
     check(qactive == (tail_value[15:0] != 0), "qactive follows the doorbell");
     check(!compute_rst, "no compute reset while off");
 
+    // a resume while off waits for the compute domain
+    resumes_before = resume_seen[2];
+    write_reg(12'h15c, 32'h0000_0042, 4'hf);
+    repeat (4) @(negedge clk);
+    #1;
+    check(resume_seen[2] == resumes_before, "no resume pulse while off");
+    check(qactive, "a waiting resume raises qactive");
+
     raise_qreqn(wake);
     wait_for(SIG_DOWN, 1'b0, at, 10);
     check(at == wake + 1, "power-off request drops first");
@@ -1197,6 +1206,9 @@ module tb_dbf_pmr;
     @(negedge clk);
     #1;
     check(cfg_fetch_enable, "fetching resumes after power-up");
+    repeat (2) @(negedge clk);
+    check(resume_seen[2] == resumes_before + 1, "the held resume is sent after power-up");
+    check(resume_value[2] == 16'h0042, "held resume index");
     expect_read(12'h084, 32'h0, "PM_STATUS run after power-up");
     foreach (regs[i]) begin
       if (regs[i].access == RW) begin
