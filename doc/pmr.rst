@@ -279,8 +279,9 @@ different shim drain times and a held write accepted in the first cycle after
 each, a cluster reset in the middle of a write with an access in the first
 cycle after it, deny with Q_ENABLE 0, deny on time-out, three full power-down
 and power-up sequences with a behavioral power switch (one with reads in
-flight at the request), a held write across the power-up reset, ``qactive``
-and the clock-gate enables. The register header is compiled into the
+flight at the request), a doorbell and a ring resume written while the
+cluster is off, a held write across the power-up reset, ``qactive`` and the
+clock-gate enables. The register header is compiled into the
 testbench, and its offsets, reset values, fields and status codes are compared
 with the register map and with the shared definitions.
 
