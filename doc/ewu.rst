@@ -224,6 +224,28 @@ row of the limb. The done report of an instruction is raised after the grant
 of its last write, or after its last chained row has entered the skid
 buffer.
 
+Synthesis
+---------
+
+``make synth-ewu_lane`` synthesizes one lane (``dbf_ewu_lane``) with the flow
+and constraints given in the common library section. The control logic of
+``dbf_ewu`` has not been synthesized on its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Worst setup slack
+     - Cells
+   * - ``dbf_ewu_lane``
+     - 418.9 ps
+     - 72,641
+
+The worst path runs from the ``l2_r2`` broadcast input, with 500 ps of input
+delay standing for its fan-out, into the first partial product of the second
+multiplier. At 256 lanes the lanes alone come to about 18.6 million cells,
+mostly the four multipliers of each lane.
+
 Errors
 ------
 
