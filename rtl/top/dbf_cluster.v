@@ -166,6 +166,44 @@ module dbf_cluster #(
       .rst_out(rst_sync)
   );
 
+  // port handshakes held off while the cluster reset is asserted, because the
+  // synchronizer asserts at once but the flops behind it clear one edge later
+  wire pmr_s_axil_awready;
+  wire pmr_s_axil_wready;
+  wire pmr_s_axil_bvalid;
+  wire pmr_s_axil_arready;
+  wire pmr_s_axil_rvalid;
+  wire shim0_awvalid;
+  wire shim0_wvalid;
+  wire shim0_arvalid;
+  wire shim0_bready;
+  wire shim0_rready;
+  wire shim1_awvalid;
+  wire shim1_wvalid;
+  wire shim1_arvalid;
+  wire shim1_bready;
+  wire shim1_rready;
+  wire fwd_s_xch_tready;
+  wire fwd_m_xch_tvalid;
+
+  assign s_axil_awready = pmr_s_axil_awready && !rst_sync;
+  assign s_axil_wready  = pmr_s_axil_wready && !rst_sync;
+  assign s_axil_bvalid  = pmr_s_axil_bvalid && !rst_sync;
+  assign s_axil_arready = pmr_s_axil_arready && !rst_sync;
+  assign s_axil_rvalid  = pmr_s_axil_rvalid && !rst_sync;
+  assign m0_axi_awvalid = shim0_awvalid && !rst_sync;
+  assign m0_axi_wvalid  = shim0_wvalid && !rst_sync;
+  assign m0_axi_arvalid = shim0_arvalid && !rst_sync;
+  assign m0_axi_bready  = shim0_bready && !rst_sync;
+  assign m0_axi_rready  = shim0_rready && !rst_sync;
+  assign m1_axi_awvalid = shim1_awvalid && !rst_sync;
+  assign m1_axi_wvalid  = shim1_wvalid && !rst_sync;
+  assign m1_axi_arvalid = shim1_arvalid && !rst_sync;
+  assign m1_axi_bready  = shim1_bready && !rst_sync;
+  assign m1_axi_rready  = shim1_rready && !rst_sync;
+  assign s_xch_tready   = fwd_s_xch_tready && !rst_sync;
+  assign m_xch_tvalid   = fwd_m_xch_tvalid && !rst_sync;
+
   // register file to command processor
   wire                                        cfg_fetch_enable;
   wire [      `DBF_NUM_RINGS*`DBF_ADDR_W-1:0] cfg_ring_base;
@@ -218,21 +256,21 @@ module dbf_cluster #(
       .rst                 (rst_sync),
       .cluster_id          (cluster_id),
       .s_axil_awvalid      (s_axil_awvalid),
-      .s_axil_awready      (s_axil_awready),
+      .s_axil_awready      (pmr_s_axil_awready),
       .s_axil_awaddr       (s_axil_awaddr),
       .s_axil_awprot       (s_axil_awprot),
       .s_axil_wvalid       (s_axil_wvalid),
-      .s_axil_wready       (s_axil_wready),
+      .s_axil_wready       (pmr_s_axil_wready),
       .s_axil_wdata        (s_axil_wdata),
       .s_axil_wstrb        (s_axil_wstrb),
-      .s_axil_bvalid       (s_axil_bvalid),
+      .s_axil_bvalid       (pmr_s_axil_bvalid),
       .s_axil_bready       (s_axil_bready),
       .s_axil_bresp        (s_axil_bresp),
       .s_axil_arvalid      (s_axil_arvalid),
-      .s_axil_arready      (s_axil_arready),
+      .s_axil_arready      (pmr_s_axil_arready),
       .s_axil_araddr       (s_axil_araddr),
       .s_axil_arprot       (s_axil_arprot),
-      .s_axil_rvalid       (s_axil_rvalid),
+      .s_axil_rvalid       (pmr_s_axil_rvalid),
       .s_axil_rready       (s_axil_rready),
       .s_axil_rdata        (s_axil_rdata),
       .s_axil_rresp        (s_axil_rresp),
@@ -558,6 +596,9 @@ module dbf_cluster #(
 
   assign lookup_index[LOOKUPS*MOD_W-1:MOD_W] = {(LOOKUPS - 1) * MOD_W{1'b0}};
 
+  // The NTT's ready counts only while its gate is open, so an entry pushed to
+  // a gated NTT waits instead of being lost. The register file keeps the NTT
+  // gate open while the memory unit runs a MODLOAD.
   dbf_tcu #(
       .NUM_MODULI(NUM_MODULI)
   ) u_tcu (
@@ -573,7 +614,7 @@ module dbf_cluster #(
       .m_mod_done         (mod_done),
       .m_mod_status       (mod_status),
       .m_ntt_mod_valid    (ntt_mod_valid),
-      .m_ntt_mod_ready    (ntt_mod_ready),
+      .m_ntt_mod_ready    (ntt_mod_ready && unit_clock_ready[`DBF_UNIT_NTT]),
       .m_ntt_mod_index    (ntt_mod_index),
       .m_ntt_mod_q        (ntt_mod_q),
       .m_ntt_mod_q_inv_neg(ntt_mod_q_inv_neg),
@@ -780,27 +821,27 @@ module dbf_cluster #(
       .s_axi_rdata  (mem0_rdata),
       .s_axi_rresp  (mem0_rresp),
       .s_axi_rlast  (mem0_rlast),
-      .m_axi_awvalid(m0_axi_awvalid),
+      .m_axi_awvalid(shim0_awvalid),
       .m_axi_awready(m0_axi_awready),
       .m_axi_awid   (m0_axi_awid),
       .m_axi_awaddr (m0_axi_awaddr),
       .m_axi_awlen  (m0_axi_awlen),
-      .m_axi_wvalid (m0_axi_wvalid),
+      .m_axi_wvalid (shim0_wvalid),
       .m_axi_wready (m0_axi_wready),
       .m_axi_wdata  (m0_axi_wdata),
       .m_axi_wstrb  (m0_axi_wstrb),
       .m_axi_wlast  (m0_axi_wlast),
       .m_axi_bvalid (m0_axi_bvalid),
-      .m_axi_bready (m0_axi_bready),
+      .m_axi_bready (shim0_bready),
       .m_axi_bid    (m0_axi_bid),
       .m_axi_bresp  (m0_axi_bresp),
-      .m_axi_arvalid(m0_axi_arvalid),
+      .m_axi_arvalid(shim0_arvalid),
       .m_axi_arready(m0_axi_arready),
       .m_axi_arid   (m0_axi_arid),
       .m_axi_araddr (m0_axi_araddr),
       .m_axi_arlen  (m0_axi_arlen),
       .m_axi_rvalid (m0_axi_rvalid),
-      .m_axi_rready (m0_axi_rready),
+      .m_axi_rready (shim0_rready),
       .m_axi_rid    (m0_axi_rid),
       .m_axi_rdata  (m0_axi_rdata),
       .m_axi_rresp  (m0_axi_rresp),
@@ -838,27 +879,27 @@ module dbf_cluster #(
       .s_axi_rdata  (mem1_rdata),
       .s_axi_rresp  (mem1_rresp),
       .s_axi_rlast  (mem1_rlast),
-      .m_axi_awvalid(m1_axi_awvalid),
+      .m_axi_awvalid(shim1_awvalid),
       .m_axi_awready(m1_axi_awready),
       .m_axi_awid   (m1_axi_awid),
       .m_axi_awaddr (m1_axi_awaddr),
       .m_axi_awlen  (m1_axi_awlen),
-      .m_axi_wvalid (m1_axi_wvalid),
+      .m_axi_wvalid (shim1_wvalid),
       .m_axi_wready (m1_axi_wready),
       .m_axi_wdata  (m1_axi_wdata),
       .m_axi_wstrb  (m1_axi_wstrb),
       .m_axi_wlast  (m1_axi_wlast),
       .m_axi_bvalid (m1_axi_bvalid),
-      .m_axi_bready (m1_axi_bready),
+      .m_axi_bready (shim1_bready),
       .m_axi_bid    (m1_axi_bid),
       .m_axi_bresp  (m1_axi_bresp),
-      .m_axi_arvalid(m1_axi_arvalid),
+      .m_axi_arvalid(shim1_arvalid),
       .m_axi_arready(m1_axi_arready),
       .m_axi_arid   (m1_axi_arid),
       .m_axi_araddr (m1_axi_araddr),
       .m_axi_arlen  (m1_axi_arlen),
       .m_axi_rvalid (m1_axi_rvalid),
-      .m_axi_rready (m1_axi_rready),
+      .m_axi_rready (shim1_rready),
       .m_axi_rid    (m1_axi_rid),
       .m_axi_rdata  (m1_axi_rdata),
       .m_axi_rresp  (m1_axi_rresp),
@@ -1051,13 +1092,13 @@ module dbf_cluster #(
       .rst           (rst_sync),
       .cluster_id    (cluster_id),
       .s_xch_tvalid  (s_xch_tvalid),
-      .s_xch_tready  (s_xch_tready),
+      .s_xch_tready  (fwd_s_xch_tready),
       .s_xch_tdata   (s_xch_tdata),
       .s_xch_tlast   (s_xch_tlast),
       .s_xch_tid     (s_xch_tid),
       .s_xch_tdest   (s_xch_tdest),
       .s_xch_tuser   (s_xch_tuser),
-      .m_xch_tvalid  (m_xch_tvalid),
+      .m_xch_tvalid  (fwd_m_xch_tvalid),
       .m_xch_tready  (m_xch_tready),
       .m_xch_tdata   (m_xch_tdata),
       .m_xch_tlast   (m_xch_tlast),
