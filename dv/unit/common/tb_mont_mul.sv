@@ -121,6 +121,9 @@ module tb_mont_mul;
 
     // operands from successive moduli overlap in the pipe
     foreach (moduli[i]) run_modulus(moduli[i], OPERANDS_PER_MODULUS);
+
+    // a new modulus on every operand
+    repeat (OPERANDS_PER_MODULUS) run_modulus(moduli[$urandom_range(0, moduli.size() - 1)], 1);
     enable = 1'b1;
     repeat (LATENCY) clock_edge();
 
