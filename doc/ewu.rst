@@ -300,6 +300,9 @@ instruction only when no instruction in flight shares a buffer with it.
    * - chained KSIP
      - a chained KSIP on each CSEL followed at once by a chained SMUL, so the
        SMUL rows wait behind the last beat of the KSIP
+   * - unloaded modulus
+     - instructions naming an entry whose ``lookup_loaded`` is low finish with
+       MOD_NOT_LOADED, write nothing and still move their chained rows
    * - throughput
      - back-to-back ADD, KSIP with ACC and KSIP without ACC at full grant
        rate, which must keep the read port busy on 97% of the cycles or

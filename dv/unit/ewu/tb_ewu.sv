@@ -16,6 +16,7 @@ module tb_ewu #(
   localparam int LOGN_MIN = LOGN_MAX - 3;
   localparam int RD_LATENCY = `DBF_SPM_RD_LATENCY;
   localparam int MODULI = 64;
+  localparam int UNLOADED = MODULI - 1;
 
   typedef bit [31:0] word_t;
   typedef word_t row_t[LANES];
@@ -174,7 +175,7 @@ module tb_ewu #(
         word_t'((64'd1 << 32) % 64'(modulus[lookup_index])),
         modulus[lookup_index]
     );
-    lookup_loaded <= 1'b1;
+    lookup_loaded <= (lookup_index != UNLOADED);
   end
 
   // scratchpad model: reads and writes granted at random
@@ -414,8 +415,8 @@ module tb_ewu #(
       default: instr.opcode = `DBF_OP_KSIP;
     endcase
     instr.logn = $urandom_range(LOGN_MIN, LOGN_MAX);
-    instr.mod_index = $urandom_range(0, MODULI - 1);
-    instr.drop_index = $urandom_range(0, MODULI - 1);
+    instr.mod_index = $urandom_range(0, UNLOADED - 1);
+    instr.drop_index = $urandom_range(0, UNLOADED - 1);
     instr.acc = $urandom_range(0, 1);
     instr.imm = $urandom() % modulus[instr.mod_index];
     if ((instr.opcode == `DBF_OP_SMUL || instr.opcode == `DBF_OP_RESCALE) && $urandom_range(
@@ -522,7 +523,9 @@ module tb_ewu #(
     int rows = 1 << (instr.logn - LOG_L);
     word_t q = modulus[instr.mod_index];
     word_t p = modulus[instr.drop_index];
-    bit error = (instr.opcode == `DBF_OP_SMUL || instr.opcode == `DBF_OP_RESCALE) && instr.imm >= q;
+    bit unloaded = (instr.mod_index == UNLOADED);
+    bit error = unloaded
+        || ((instr.opcode == `DBF_OP_SMUL || instr.opcode == `DBF_OP_RESCALE) && instr.imm >= q);
     int chain_slot = (instr.csel == 2) ? SLOT_C : instr.csel;
     flight_t flight;
     done_t done;
@@ -623,7 +626,7 @@ module tb_ewu #(
     end
     flights.push_back(flight);
     done.slot   = slot;
-    done.status = error ? `DBF_ST_ILLEGAL_FIELD : `DBF_ST_OK;
+    done.status = unloaded ? `DBF_ST_MOD_NOT_LOADED : error ? `DBF_ST_ILLEGAL_FIELD : `DBF_ST_OK;
     done_expected.push_back(done);
   endtask
 
@@ -759,6 +762,15 @@ module tb_ewu #(
       do instr = random_instr(0); while (instr.opcode != `DBF_OP_SMUL);
       instr.chain_in = 1;
       instr.csel = 0;
+      pending.push_back(instr);
+    end
+    wait_idle(100000);
+
+    // a modulus that is not loaded, which decode normally catches first
+    for (int n = 0; n < 6; n++) begin
+      instr_t instr;
+      instr = random_instr(1);
+      instr.mod_index = UNLOADED;
       pending.push_back(instr);
     end
     wait_idle(100000);
