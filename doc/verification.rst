@@ -53,9 +53,12 @@ does not predict the record stream. At the end of each phase of a test the
 host waits until every ring has drained or halted and the window is empty,
 then checks the records it collected:
 
-* Each record of a ring matches the next instruction written to that ring,
-  with equal TAG and OPCODE, so none is lost, repeated or reordered within
-  its ring. A halted ring has a record for every instruction before HEAD.
+* Each record matches, by ring and INDEX, one instruction written to that ring
+  and not yet answered, with equal TAG and OPCODE, so none is lost or
+  repeated. A halted ring has a record for every instruction before HEAD.
+* Sorted by SEQ, the records of each ring follow ring order, because
+  instructions of one ring enter the window in ring order. Records
+  themselves arrive in completion order.
 * SEQ values are unique and dense.
 * CANCELLED appears only after an older failure of the same ring.
 * Sorted by SEQ and without the CANCELLED records, the instructions are run
@@ -99,19 +102,22 @@ Bound checkers
        the accept is held
    * - ``dbf_invariants_sva``
      - the issue and done ports of ``dbf_cp``
-     - two conflicting instructions (RAW, WAR or WAW on a buffer, or a store
-       against an overlapping load or store) are never issued and unfinished
-       at once, a MODLOAD runs alone, no slot is issued twice, every report
-       matches an issued slot, and each unit reports in issue order
+     - two instructions with a RAW, WAR or WAW conflict on a buffer are never
+       issued and unfinished at once, a MODLOAD runs alone, no slot is issued
+       twice, every report matches an issued slot, and each unit reports in
+       issue order
    * - ``dbf_residue_sva``
      - ``dbf_ewu`` and ``dbf_ntt``
      - every word written to the scratchpad or streamed to a chained consumer
        lies in ``[0, q)`` of the instruction's modulus
 
 Two halves of a chained pair are recognised as the producer and consumer
-offered in the same cycle, and they are not checked against each other. The
-memory-order property covers LOAD, STORE and MODLOAD. It leaves out the 2-D
-transfers, whose strided ranges it would over-approximate. The 72-bit
+offered in the same cycle, and they are not checked against each other.
+Memory order is not part of this checker, because a load may issue once the
+older store has received its last response, before the store reports. It is
+checked by data instead: the memory model applies a write only when its
+response is sent, so a load that overtakes an overlapping store reads old
+data and differs from the model. The 72-bit
 accumulator bound has no checker yet, because the systolic array is not in
 the build, and it is listed as not run.
 

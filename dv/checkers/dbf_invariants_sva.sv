@@ -31,10 +31,6 @@ module dbf_invariants_sva #(
     int read_count[$];
     int write_first[$];
     int write_count[$];
-    bit mem_read;
-    bit mem_write;
-    longint unsigned mem_first;
-    longint unsigned mem_last;
   } flight_t;
 
   flight_t flight[$];
@@ -65,20 +61,14 @@ module dbf_invariants_sva #(
     f.slot = slot;
     f.pair = -1;
     f.opcode = instr[`DBF_F_OPCODE];
-    f.mem_read = 0;
-    f.mem_write = 0;
-    f.mem_first = instr[`DBF_F_ADDR];
-    f.mem_last = f.mem_first + (64'd4 << instr[`DBF_F_LOGN]) - 1;
     case (f.opcode)
       `DBF_OP_LOAD: begin
         f.write_first.push_back(int'(instr[`DBF_F_DST0]));
         f.write_count.push_back(span);
-        f.mem_read = 1;
       end
       `DBF_OP_STORE: begin
         f.read_first.push_back(int'(instr[`DBF_F_SRC0]));
         f.read_count.push_back(span);
-        f.mem_write = 1;
       end
       `DBF_OP_LOAD2D: begin
         f.write_first.push_back(int'(instr[`DBF_F_DST0]));
@@ -87,10 +77,6 @@ module dbf_invariants_sva #(
       `DBF_OP_STORE2D: begin
         f.read_first.push_back(int'(instr[`DBF_F_SRC0]));
         f.read_count.push_back((int'(instr[207:192]) + LANES / 8 - 1) / (LANES / 8));
-      end
-      `DBF_OP_MODLOAD: begin
-        f.mem_read = 1;
-        f.mem_last = f.mem_first + 63;
       end
       `DBF_OP_NTT, `DBF_OP_INTT, `DBF_OP_SMUL: sources = '{0};
       `DBF_OP_ADD, `DBF_OP_SUB, `DBF_OP_MUL, `DBF_OP_RESCALE: sources = '{0, 1};
@@ -139,9 +125,6 @@ module dbf_invariants_sva #(
     if (ranges_meet(a.write_first, a.write_count, b.read_first, b.read_count)) return 1;
     if (ranges_meet(a.read_first, a.read_count, b.write_first, b.write_count)) return 1;
     if (ranges_meet(a.write_first, a.write_count, b.write_first, b.write_count)) return 1;
-    if ((a.mem_write && (b.mem_read || b.mem_write)) || (b.mem_write && a.mem_read)) begin
-      if (a.mem_first <= b.mem_last && b.mem_first <= a.mem_last) return 1;
-    end
     return 0;
   endfunction
 
@@ -155,14 +138,19 @@ module dbf_invariants_sva #(
       flight.delete();
     end else begin
       flight_t arriving[$];
-      int producer = -1;
-      int consumer = -1;
+      int producer;
+      int consumer;
+      arriving.delete();
+      producer = -1;
+      consumer = -1;
 
       // reports, in issue order per unit
       for (int u = 1; u < UNITS; u++) begin
         if (s_done_valid[u] && s_done_ready[u]) begin
-          int slot = int'(s_done_slot[u*`DBF_SLOT_W+:`DBF_SLOT_W]);
-          int found = -1;
+          int slot;
+          int found;
+          slot = int'(s_done_slot[u*`DBF_SLOT_W+:`DBF_SLOT_W]);
+          found = -1;
           foreach (flight[i]) begin
             if (flight[i].unit_index == u) begin
               found = i;
@@ -185,7 +173,8 @@ module dbf_invariants_sva #(
       // offers taken this cycle
       for (int u = 1; u < UNITS; u++) begin
         if (m_issue_valid[u] && m_issue_ready[u]) begin
-          flight_t f = describe(m_issue_instr[u*`DBF_INSTR_W+:`DBF_INSTR_W], u,
+          flight_t f;
+          f = describe(m_issue_instr[u*`DBF_INSTR_W+:`DBF_INSTR_W], u,
                                 int'(m_issue_slot[u*`DBF_SLOT_W+:`DBF_SLOT_W]), m_issue_chain_in[u],
                                 m_issue_chain_out[u]);
           if (m_issue_chain_out[u]) producer = arriving.size();
@@ -196,7 +185,8 @@ module dbf_invariants_sva #(
       if (producer >= 0 || consumer >= 0) begin
         if (producer < 0 || consumer < 0) begin
           hazard_error <= 1'b1;
-          $error("a chained half issued without its partner");
+          $error("a chained half issued without its partner (producer %0d, consumer %0d, %0d offers)", producer,
+                 consumer, arriving.size());
         end else begin
           arriving[producer].pair = pair_next;
           arriving[consumer].pair = pair_next;
@@ -311,7 +301,8 @@ module dbf_residue_sva #(
       jobs.delete();
     end else begin
       if (m_wr_req_valid && m_wr_req_ready) begin
-        int target = -1;
+        int target;
+        target = -1;
         foreach (jobs[i]) begin
           if (!jobs[i].chain_out && jobs[i].seen < jobs[i].rows) begin
             target = i;
@@ -333,7 +324,8 @@ module dbf_residue_sva #(
         end
       end
       if (m_chain_valid && m_chain_ready) begin
-        int target = -1;
+        int target;
+        target = -1;
         foreach (jobs[i]) begin
           if (jobs[i].chain_out && jobs[i].seen < jobs[i].rows) begin
             target = i;

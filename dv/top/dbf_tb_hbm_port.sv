@@ -161,11 +161,12 @@ module dbf_tb_hbm_port #(
         rvalid <= 1'b0;
       end
       if (!(rvalid && !rready)) begin
-        int pick = -1;
+        int pick;
         if (r_busy && !hbm_interleave) pick = current_read;
         else pick = pick_read();
         if (pick >= 0 && chance(hbm_valid_pct)) begin
-          longint unsigned beat_addr = reads[pick].addr + 64 * reads[pick].sent;
+          longint unsigned beat_addr;
+          beat_addr = reads[pick].addr + 64 * reads[pick].sent;
           current_read = pick;
           r_busy = 1;
           rvalid <= 1'b1;
@@ -204,6 +205,8 @@ module dbf_tb_hbm_port #(
       // pair a burst's beats with its address
       while (writes_waiting.size() != 0 && wbeats.size() >= writes_waiting[0].beats) begin
         wburst_t done;
+        done.data.delete();
+        done.strobe.delete();
         done.id = writes_waiting[0].id;
         done.addr = writes_waiting[0].addr;
         done.beats = writes_waiting[0].beats;
@@ -224,9 +227,11 @@ module dbf_tb_hbm_port #(
         writes_outstanding--;
       end
       if (!(bvalid && !bready) && !b_busy) begin
-        int pick = pick_write();
+        int pick;
+        pick = pick_write();
         if (pick >= 0 && chance(hbm_valid_pct)) begin
-          bit [1:0] resp = burst_resp(writes_done[pick].addr, writes_done[pick].beats);
+          bit [1:0] resp;
+          resp = burst_resp(writes_done[pick].addr, writes_done[pick].beats);
           if (verbose && writes_done[pick].beats == 1)
             $display("[%0t] port %0d write 0x%0x strobe 0x%016x data 0x%0128x", $time, PORT, writes_done[pick].addr,
                      writes_done[pick].strobe[0], writes_done[pick].data[0]);

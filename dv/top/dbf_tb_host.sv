@@ -6,6 +6,7 @@ package dbf_tb_env_pkg;
 
   typedef struct {
     int index;
+    int order;
     instr_t instr;
   } posted_t;
 
@@ -38,6 +39,7 @@ package dbf_tb_env_pkg;
     bit collect_enable = 1;
     int unsigned tag_next;
     int unsigned records_total;
+    int post_order;
 
     modulus_t moduli[int];
     semaphore bus_lock = new(1);
@@ -102,6 +104,7 @@ package dbf_tb_env_pkg;
 
     // memory image, kept equal in the memory model and the reference model
     function void mem_write_line(longint unsigned addr, line_t value);
+      addr = addr & ~64'h3f;
       hbm_poke(addr, value);
       for (int w = 0; w < 16; w++) dbf_tb_mem_write_word(model, addr + 4 * w, value[32*w+:32]);
     endfunction
@@ -233,6 +236,7 @@ package dbf_tb_env_pkg;
       mem_write_line(addr, value);
       ring_copy[ring][ring_tail[ring]] = instr;
       entry.index = ring_tail[ring];
+      entry.order = post_order++;
       entry.instr = instr;
       pending[ring].push_back(entry);
       ring_tail[ring] = (ring_tail[ring] + 1) & ((1 << ring_log2[ring]) - 1);
@@ -269,6 +273,7 @@ package dbf_tb_env_pkg;
       int ring = record[`DBF_C_RING];
       int index = record[`DBF_C_INDEX];
       bit [7:0] status = record[`DBF_C_STATUS];
+      int found = -1;
       records_total++;
       if (verbose)
         $display("[%0t] cluster %0d record ring %0d index %0d seq %0d opcode 0x%02x status 0x%02x", $time, cluster,
@@ -285,17 +290,22 @@ package dbf_tb_env_pkg;
         results.push_back(result);
         return;
       end
-      if (pending[ring].size() == 0) begin
+      // records leave in completion order, so match by index and check ring order by SEQ later
+      foreach (pending[ring][i]) begin
+        if (pending[ring][i].index == index) begin
+          found = i;
+          break;
+        end
+      end
+      if (found < 0) begin
         check(0, $sformatf("cluster %0d ring %0d record index %0d seq %0d matches a posted instruction",
                            cluster, ring, index, rec_seq(record)));
         return;
       end
-      check(pending[ring][0].index == index,
-            $sformatf("cluster %0d ring %0d record index %0d is the next in ring order (%0d)", cluster,
-                      ring, index, pending[ring][0].index));
-      result.instr = pending[ring][0].instr;
+      result.instr = pending[ring][found].instr;
+      result.order = pending[ring][found].order;
       result.matched = 1;
-      pending[ring].pop_front();
+      pending[ring].delete(found);
       check(record[`DBF_C_TAG] == result.instr[`DBF_F_TAG] &&
             record[`DBF_C_OPCODE] == result.instr[`DBF_F_OPCODE],
             $sformatf("cluster %0d ring %0d index %0d record TAG and OPCODE match the instruction",
@@ -386,6 +396,7 @@ package dbf_tb_env_pkg;
       fail_seq[ring] = -1;
       for (int i = index; i != ring_tail[ring]; i = (i + 1) & ((1 << ring_log2[ring]) - 1)) begin
         entry.index = i;
+        entry.order = post_order++;
         entry.instr = ring_copy[ring][i];
         pending[ring].push_back(entry);
       end
@@ -411,6 +422,16 @@ package dbf_tb_env_pkg;
           expected_seq = rec_seq(ordered[i].record) + 1;
         end
         seq_base = expected_seq;
+      end
+      for (int r = 0; r < 4; r++) begin
+        int last_order = -1;
+        foreach (ordered[i]) begin
+          if (ordered[i].ring != r) continue;
+          check(ordered[i].order > last_order,
+                $sformatf("cluster %0d ring %0d index %0d entered the window in ring order", cluster, r,
+                          ordered[i].record[`DBF_C_INDEX]));
+          last_order = ordered[i].order;
+        end
       end
       foreach (ordered[i]) begin
         int ring = ordered[i].ring;
@@ -465,22 +486,21 @@ package dbf_tb_env_pkg;
       int mismatches = 0;
       int compared = 0;
       check(peek_present[cluster] != 0, $sformatf("cluster %0d scratchpad backdoor present", cluster));
-      peek_cluster = cluster;
-      peek_row_first = first_row;
-      peek_row_count = row_count;
-      peek_words.delete();
-      ->peek_request;
+      peek_row_first[cluster] = first_row;
+      peek_row_count[cluster] = row_count;
+      peek_words[cluster].delete();
+      ->peek_request[cluster];
       #0;
       @(posedge bus.clk);
       for (int row = first_row; row < first_row + row_count; row++) begin
         for (int lane = 0; lane < lanes; lane++) begin
           if (dbf_model_spm_word_defined(model, row, lane) == 0) continue;
           compared++;
-          if (!peek_words.exists(row * lanes + lane) ||
-              peek_words[row*lanes+lane] != dbf_model_spm_read(model, row, lane)) begin
+          if (!peek_words[cluster].exists(row * lanes + lane) ||
+              peek_words[cluster][row*lanes+lane] != dbf_model_spm_read(model, row, lane)) begin
             if (mismatches < 8)
               $display("cluster %0d %s row %0d lane %0d: seen 0x%08x, model 0x%08x", cluster, what,
-                       row, lane, peek_words[row*lanes+lane], dbf_model_spm_read(model, row, lane));
+                       row, lane, peek_words[cluster][row*lanes+lane], dbf_model_spm_read(model, row, lane));
             mismatches++;
           end
         end
@@ -508,7 +528,9 @@ package dbf_tb_env_pkg;
         for (int w = 0; w < 16; w++) expected[32*w+:32] = dbf_tb_mem_word(model, addr + 4 * w);
         compared++;
         if (expected != hbm_line[index]) begin
-          if (mismatches < 4) $display("cluster %0d %s line 0x%0x differs", cluster, what, addr);
+          if (mismatches < 4)
+            $display("cluster %0d %s line 0x%0x differs: seen 0x%0128x, model 0x%0128x", cluster, what, addr,
+                     hbm_line[index], expected);
           mismatches++;
         end
       end

@@ -128,12 +128,10 @@ package dbf_tb_pkg;
   endfunction
 
   // scratchpad backdoor, filled by the bound peek modules on request
-  int peek_cluster;
-  int peek_row_first;
-  int peek_row_count;
-  int peek_lanes;
-  bit [31:0] peek_words[int];
-  event peek_request;
+  int peek_row_first[NUM_CLUSTERS];
+  int peek_row_count[NUM_CLUSTERS];
+  bit [31:0] peek_words[NUM_CLUSTERS][int];
+  event peek_request[NUM_CLUSTERS];
   int peek_present[NUM_CLUSTERS];
 
   // which cluster instance a bound module sits in
@@ -300,6 +298,7 @@ package dbf_tb_pkg;
     cpl_t record;
     instr_t instr;
     int ring;
+    int order;
     bit matched;
   } result_t;
 

@@ -12,11 +12,9 @@ module dbf_tb_spm_peek #(
   end
 
   for (genvar b = 0; b < LANES; b++) begin : g_lane
-    always @(peek_request) begin
-      if (peek_cluster == cluster) begin
-        for (int row = peek_row_first; row < peek_row_first + peek_row_count; row++)
-          peek_words[row*LANES+b] = g_bank[b].u_bank.mem[row];
-      end
+    always @(peek_request[cluster]) begin
+      for (int row = peek_row_first[cluster]; row < peek_row_first[cluster] + peek_row_count[cluster]; row++)
+        peek_words[cluster][row*LANES+b] = g_bank[b].u_bank.mem[row];
     end
   end
 

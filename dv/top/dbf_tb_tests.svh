@@ -331,6 +331,30 @@
     host[c].resume(ring, (index + 1) & ((1 << host[c].ring_log2[ring]) - 1));
   endtask
 
+  // an illegal pair: both halves fail, one with CHAIN and the other with CHAIN_PARTNER
+  task automatic expect_pair_failure(int c, int ring, instr_t producer, instr_t consumer, string what);
+    bit [31:0] value;
+    bit [7:0] first;
+    bit [7:0] second;
+    int index = host[c].ring_tail[ring];
+    host[c].post(ring, producer);
+    host[c].submit(ring, consumer);
+    host[c].wait_quiet();
+    foreach (host[c].results[i]) begin
+      if (host[c].results[i].ring != ring) continue;
+      if (int'(host[c].results[i].record[`DBF_C_INDEX]) == index) first = rec_status(host[c].results[i].record);
+      else second = rec_status(host[c].results[i].record);
+    end
+    host[c].replay();
+    check((first == `DBF_ST_CHAIN && second == `DBF_ST_CHAIN_PARTNER) ||
+          (first == `DBF_ST_CHAIN_PARTNER && second == `DBF_ST_CHAIN),
+          $sformatf("cluster %0d %s fails as CHAIN and CHAIN_PARTNER (0x%02x, 0x%02x)", c, what, first, second));
+    host[c].read_reg(host[c].ring_reg(ring, `DBF_RR_STATUS), value);
+    check(value[0] == 1, $sformatf("cluster %0d %s halts ring %0d", c, what, ring));
+    host[c].write_reg(`DBF_R_IRQ_STATUS, 32'h2);
+    host[c].resume(ring, (index + 2) & ((1 << host[c].ring_log2[ring]) - 1));
+  endtask
+
   // every decode error code
   task automatic test_decode_errors(int c);
     int logn = LOGN_MAX;
@@ -400,8 +424,11 @@
                    8'hff, "beta of 32");
     expect_failure(c, 1, make_instr(`DBF_OP_AUTO, .logn(logn), .src0(0), .dst0(0), .imm(5)), 8'hff,
                    "AUTO in place");
-    expect_failure(c, 1, make_instr(`DBF_OP_NTT, .logn(logn), .src0(0), .dst0(4 * span), .chain(1)),
-                   `DBF_ST_CHAIN, "NTT chained into itself");
+    expect_pair_failure(c, 1, make_instr(`DBF_OP_NTT, .logn(logn), .src0(0), .dst0(4 * span), .chain(1)),
+                        make_instr(`DBF_OP_NTT, .logn(logn), .src0(0), .dst0(5 * span)), "NTT chained into NTT");
+    expect_pair_failure(c, 1, make_instr(`DBF_OP_NTT, .logn(logn), .src0(0), .dst0(4 * span), .chain(1)),
+                        make_instr(`DBF_OP_ADD, .logn(logn - 1), .src0(0), .src1(span), .dst0(5 * span)),
+                        "pair with unequal sizes");
     expect_failure(c, 1, make_instr(`DBF_OP_AUTO, .logn(logn), .src0(0), .dst0(4 * span), .imm(5)),
                    8'hff, "AUTO out of place");
     expect_failure(c, 1, make_instr(`DBF_OP_SEND, .logn(logn), .src0(0), .aux(1), .imm(7)), 8'hff,

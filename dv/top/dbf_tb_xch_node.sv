@@ -70,7 +70,8 @@ module dbf_tb_xch_node #(
       end
       if (!(m_tvalid && !m_tready)) begin
         xch_beat_t beat;
-        bit offer = 0;
+        bit offer;
+        offer = 0;
         if (source == 0) begin
           if (through.size() != 0) source = 1;
           else if (injected.size() != 0) source = 2;
