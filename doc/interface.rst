@@ -701,7 +701,10 @@ Element-wise operations
 -----------------------
 
 ADD, SUB, MUL and MAC follow the opcode table. SMUL takes IMM in ``[0, q)``,
-and a larger IMM fails with ILLEGAL_FIELD. Destinations may equal sources.
+and a larger IMM fails with ILLEGAL_FIELD. A destination may equal a source.
+A destination that overlaps a source without being equal to it leaves the
+destination undefined, for the element-wise operations and the transforms
+alike.
 
 RESCALE divides by a dropped modulus ``p``, the entry named by AUX[5:0]. SRC0
 is a limb mod ``q`` and SRC1 the limb mod ``p`` of the same size. The word

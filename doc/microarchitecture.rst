@@ -67,7 +67,7 @@ Common library
      - Behaviour
    * - ``dbf_mont_mul``
      - ``clk``, ``enable``, ``a[31:0]``, ``b[31:0]``, ``q[31:0]``, ``q_inv_neg[31:0]``, ``p[31:0]``
-     - ``p = a b 2^-32 mod q`` in ``[0, q)`` after ``DBF_MONT_LATENCY`` enabled cycles; needs odd ``q < 2^31``, ``b < q`` and any ``a < 2^32``; all stages hold while ``enable`` is low
+     - ``p = a b 2^-32 mod q`` in ``[0, q)`` after ``DBF_MONT_LATENCY`` enabled cycles; needs odd ``q < 2^31``, ``b < q`` and any ``a < 2^32``; ``q`` and ``q_inv_neg`` travel down the pipe with ``a`` and ``b``, so the modulus may change every cycle; all stages hold while ``enable`` is low
    * - ``dbf_mod_add``
      - ``clk``, ``enable``, ``a``, ``b``, ``q``, ``s``
      - ``s = a + b mod q`` one cycle later, inputs in ``[0, q)``
@@ -82,7 +82,7 @@ Common library
      - full-rate register slice with registered ``s_ready``, parameter ``WIDTH``
    * - ``dbf_ram_1r1w``
      - ``clk``, ``sleep``, ``rd_en``, ``rd_addr``, ``rd_data``, ``wr_en``, ``wr_addr``, ``wr_data``
-     - RAM wrapper, parameters ``WIDTH`` and ``DEPTH``, read data one cycle after ``rd_en``; a read and a write of one address in one cycle return the old word
+     - RAM wrapper, parameters ``WIDTH`` and ``DEPTH``, read data one cycle after ``rd_en``; a read and a write of one address in one cycle return the old word; with ``DBF_RAM_MACROS`` defined, as in synthesis, arrays over 4,096 bits map to the ASAP7 ``fakeregfile_128x64`` macro
    * - ``dbf_clock_gate``
      - ``clk_in``, ``enable``, ``test_enable``, ``clk_out``
      - clock-gate wrapper, latch-based in the simulation model
@@ -238,7 +238,7 @@ is also its fixed priority (``DBF_CLIENT_*``).
    * - ``m_wake``
      - out
      - 1
-     - wake every bank ahead of use
+     - wake every bank ahead of use; a unit may hold it high while it has work
 
 Read responses have no back-pressure, so a client requests a read only when
 it has room for the data. The arbiter decides afresh every cycle, so a client
@@ -260,7 +260,8 @@ Chain streams
 A chained producer drives ``m_chain_valid``, ``m_chain_data[32L-1:0]`` and
 ``m_chain_last`` and takes ``m_chain_ready``. A consumer has the matching
 ``s_chain_*`` ports. Rows go in limb row order, ``R`` rows per instruction,
-with ``last`` on the final row. ``dbf_stream_switch`` keeps, for every
+with ``last`` on the final row. A consumer may count rows from LOGN instead
+of using ``last``, and the switch uses ``last`` to pop its routes. ``dbf_stream_switch`` keeps, for every
 producer and every consumer, a queue of routes in issue order, loaded by the
 command processor's ``chain_route_valid``, ``chain_route_producer`` and
 ``chain_route_consumer`` in the cycle a pair issues, and pops a route on the
