@@ -176,6 +176,7 @@ module tb_cp;
   int tag_ring[int];
   int tag_index[int];
   int tag_status[int];
+  int tag_latency[int];
   int next_tag = 1;
 
   // host rings
@@ -432,7 +433,8 @@ module tb_cp;
           job.slot = run.slot;
           job.tag = tag;
           job.status = tag_status.exists(tag) ? tag_status[tag] : 0;
-          job.done_at = cycle + 1 + $urandom_range(latency_max);
+          job.done_at = cycle + 1 +
+              (tag_latency.exists(tag) ? tag_latency[tag] : $urandom_range(latency_max));
           job.run = runs.size() - 1;
           run_of_slot[run.slot] = job.run;
           if (jobs[u].size() > 0 && jobs[u][$].done_at > job.done_at)

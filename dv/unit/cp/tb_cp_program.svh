@@ -446,8 +446,10 @@ task automatic reset_cases(int count);
   repeat (1500) @(posedge clk);
   for (int n = 0; n < 2000 && window_count == 0; n++) @(posedge clk);
   check(records.size() > 0 && window_count != 0, $sformatf(
-        "soft reset lands in mid-traffic: %0d records, %0d in the window", records.size(),
-        window_count));
+        "soft reset lands in mid-traffic: %0d records, %0d in the window",
+        records.size(),
+        window_count
+        ));
   rst <= 1'b1;
   retained_rst <= 1'b1;
   @(posedge clk);
@@ -462,7 +464,7 @@ task automatic reset_cases(int count);
         "soft reset clears ring positions, halts, the record ring and the window");
   drain(400000);
   heads = ring_head;
-  tail = cpl_tail;
+  tail  = cpl_tail;
   rst <= 1'b1;
   repeat (16) @(posedge clk);
   rst <= 1'b0;
@@ -494,12 +496,58 @@ task automatic forget_all();
     written_order[r].delete();
     resume_list[r].delete();
     ring_written[r] = 0;
-    oldest_open[r] = 0;
+    oldest_open[r]  = 0;
   end
   for (int n = 0; n < NUM_MODULI; n++) begin
     loaded_model[n] = initial_loaded[n];
     valuation_model[n] = initial_valuation[n];
   end
+endtask
+
+// a fence behind a slow load releases 56 independent instructions at once, so
+// the issue rate is that of the issue stage alone
+task automatic issue_rate_case();
+  int ops[7] = '{'h03, 'h10, 'h24, 'h30, 'h50, 'h60, 'h70};
+  int first_tag;
+  int count = 56;
+  longint first = -1;
+  longint last = -1;
+  int seen = 0;
+  int saved_ready = ready_percent;
+  ready_percent = 100;
+  tag_latency[next_tag] = 600;
+  write_ring(0, mk('h02, LOGN_LO, 0, 120, 0, 0, 0, 0, 64'h4000));
+  write_ring(0, mk('h01));
+  first_tag = next_tag;
+  for (int n = 0; n < count; n++) begin
+    int op = ops[n%7];
+    int b = n / 7;
+    tag_latency[next_tag] = 1;
+    case (op)
+      'h03: write_ring(0, mk(op, LOGN_LO, 0, 0, 0, b, 0, 0, 64'h400 * n));
+      'h30: write_ring(0, mk(op, 0, 0, 0, 0, 8 + b, 0, 0, 0, 1));
+      'h50: write_ring(0, mk(op, LOGN_LO, 0, 16 + b, 0, 24 + b));
+      'h60: write_ring(0, mk(op, LOGN_LO, 0, 32 + 3 * b, 0, 56 + b, 0, 0, 0, 1));
+      'h70: write_ring(0, mk(op, LOGN_LO, 0, 0, 0, 104 + b, 0, 0, 0, n, 1));
+      'h10: write_ring(0, mk(op, LOGN_LO, 0, 72 + b, 0, 80 + b));
+      default: write_ring(0, mk(op, LOGN_LO, 0, 88 + b, 0, 96 + b, 0, 0, 0, 3));
+    endcase
+  end
+  drain(100000);
+  foreach (runs[n]) begin
+    if (runs[n].tag >= first_tag && runs[n].tag < first_tag + count) begin
+      seen++;
+      if (first < 0 || runs[n].issued < first) first = runs[n].issued;
+      if (runs[n].issued > last) last = runs[n].issued;
+    end
+  end
+  check(seen == count, $sformatf("%0d of %0d released instructions issued", seen, count));
+  if (last > first)
+    $display(
+        "FIGURE cp issue rate after a fence (instructions per cycle): measured %0.2f, target 1.00",
+        real'(count - 1) / real'(last - first)
+    );
+  ready_percent = saved_ready;
 endtask
 
 task automatic wait_quiet(int r);
@@ -547,6 +595,7 @@ task automatic run_test(string test, int count);
     drain(100000);
     poison_cases();
     drain(100000);
+    issue_rate_case();
     full_ring_case();
     fetch_error_case();
   end
