@@ -177,6 +177,9 @@ module dbf_invariants_sva #(
           f = describe(m_issue_instr[u*`DBF_INSTR_W+:`DBF_INSTR_W], u,
                                 int'(m_issue_slot[u*`DBF_SLOT_W+:`DBF_SLOT_W]), m_issue_chain_in[u],
                                 m_issue_chain_out[u]);
+          if (dbf_tb_pkg::verbose)
+            $display("[%0t] %m: unit %0d slot %0d opcode 0x%02x chain in %0d out %0d", $time, u, f.slot, f.opcode,
+                     m_issue_chain_in[u], m_issue_chain_out[u]);
           if (m_issue_chain_out[u]) producer = arriving.size();
           if (m_issue_chain_in[u]) consumer = arriving.size();
           arriving.push_back(f);

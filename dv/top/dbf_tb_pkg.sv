@@ -98,10 +98,11 @@ package dbf_tb_pkg;
     return value[32*addr[5:2]+:32];
   endfunction
 
+  // response of the 64-byte beat at addr
   function automatic bit [1:0] hbm_resp(longint unsigned addr);
     bit [1:0] resp = 2'b00;
     foreach (hbm_errors[i]) begin
-      if (addr >= hbm_errors[i].base && addr < hbm_errors[i].base + hbm_errors[i].len) begin
+      if (addr < hbm_errors[i].base + hbm_errors[i].len && hbm_errors[i].base < addr + 64) begin
         if (hbm_errors[i].resp == 2'b10 || resp == 2'b00) resp = hbm_errors[i].resp;
       end
     end

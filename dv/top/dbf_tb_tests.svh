@@ -19,6 +19,9 @@
       host[c].load_modulus(ring, first + i, m, status);
       group_q[c][first+i] = m.q;
     end
+    // other rings may overtake the MODLOADs, so they finish before any user is written
+    host[c].wait_quiet();
+    host[c].replay();
   endtask
 
   task automatic load_given_modulus(int c, int ring, int index, int unsigned q);
@@ -26,6 +29,8 @@
     modulus_t m = make_modulus(q, root_log2());
     host[c].load_modulus(ring, index, m, status);
     group_q[c][index] = q;
+    host[c].wait_quiet();
+    host[c].replay();
   endtask
 
   // a limb of random words below q copied into the scratchpad
