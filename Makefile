@@ -18,8 +18,8 @@ UNIT_MUTANT_TESTS :=
 all: lint test elab
 
 # the CI checks, with the test count last
-ci: lint elab mutants
-	$(MAKE) test
+ci:
+	scripts/ci.sh
 
 include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard dv/top/top.mk)

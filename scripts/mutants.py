@@ -83,6 +83,15 @@ def shuf(items, count, label):
     return [line for line in result.stdout.splitlines() if line]
 
 
+def test_for(tests, path):
+    """tests is one test name, or name=test pairs by file stem with * as default"""
+    if "=" not in tests:
+        return tests
+    table = dict(pair.split("=") for pair in tests.split(","))
+    stem = os.path.splitext(os.path.basename(path))[0]
+    return table.get(stem, table.get("*"))
+
+
 def read_table():
     if not os.path.exists(TABLE):
         return []
@@ -107,14 +116,15 @@ def draw(args):
     drawn_units = {row["unit"] for row in rows}
     next_id = max([int(row["id"]) for row in rows], default=0) + 1
     for spec in args.units:
-        unit, share, test = spec.split(":")
+        unit, share, tests = spec.split(":")[:3]
+        pattern = re.compile(spec.split(":")[3] if spec.count(":") >= 3 else r".*")
         if unit in drawn_units:
             print(f"{unit}: already drawn, rows are only added for new units")
             continue
         files = sorted(
             os.path.join("rtl", unit, name)
             for name in os.listdir(os.path.join(ROOT, "rtl", unit))
-            if name.endswith(".v"))
+            if name.endswith(".v") and pattern.search(name))
         pools = {"control": [], "data": []}
         for path in files:
             for number, text in candidate_lines(path):
@@ -132,6 +142,7 @@ def draw(args):
             with open(os.path.join(ROOT, path)) as handle:
                 text = handle.read().splitlines()[int(number) - 1]
             mutated, _ = pick_operator(int(number), text)
+            test = test_for(tests, path)
             rows.append({
                 "id": str(next_id), "unit": unit, "kind": kind, "file": path,
                 "line": number, "old": text.strip(), "new": mutated.strip(),
@@ -210,7 +221,7 @@ def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
-    draw_parser.add_argument("units", nargs="+", help="unit:share:test")
+    draw_parser.add_argument("units", nargs="+", help="unit:share:tests[:file-regex]")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("units", nargs="+")
