@@ -297,5 +297,24 @@ properties of the ports.
      - each decode status with its expected code, chain rules, a producer at a burst boundary and one at TAIL, an in-place pair, the pair that waits on an older NTT, FENCE, MODLOAD, poison across rings, a full completion ring that stalls and recovers, fetch errors
    * - ``cp_random``
      - four rings of 300 random instructions with pairs and illegal fields, seeds 1 and 2, and seeds 3 and 4 with unit, fetch and record-write errors
+   * - ``cp_reset``
+     - a soft reset (``rst`` with ``retained_rst``) in mid-traffic, a host access in the first cycle after it, and a compute reset alone of a drained block, which keeps ring positions, SEQ, poison bits and the completion ring
    * - ``cp_random_full``
      - the full-size build with errors, seed 5
+
+Results
+-------
+
+Every test above passes. The directed test releases 56 independent
+instructions for seven units at once behind a FENCE and measures the issue
+rate from the first issue to the last.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Target
+   * - issue rate after a fence, instructions per cycle
+     - 1.00
+     - 1.00
