@@ -745,9 +745,9 @@ fetch bursts, and is checked as one.
 
 A pair fails with CHAIN when its path is not listed, when the consumer has
 CHAIN set too, when LOGN differs, when CSEL names a source the consumer does
-not read, or when a P2LIFT or P2RECOVER half has beta 0. A half that fails
-any check gets its own status and the other half CHAIN_PARTNER, and neither
-runs. A producer with CHAIN set that is the last instruction before TAIL
+not read, or when a P2LIFT or P2RECOVER half has beta 0. These checks belong
+to the pair, and the producer takes CHAIN. A half that fails any check gets
+its own status and the other half CHAIN_PARTNER, and neither runs. A producer with CHAIN set that is the last instruction before TAIL
 waits in the fetcher until its consumer is written.
 
 For hazards a pair counts as one instruction that reads the sources of both
@@ -914,7 +914,9 @@ already issued run to the end and report their own status. Other rings go on.
 
 A FETCH_ERROR writes one record with TAG 0, the opcode 0 and the ring index
 of the first instruction of the failed burst, and halts the ring. None of the
-burst's instructions enter the window.
+burst's instructions enter the window. The record is not an instruction, so
+its SEQ field holds the count at that time and the next instruction to enter
+the window takes the same value.
 
 A LOAD, LOAD2D or RECV that fails with an AXI or exchange error leaves its
 destination rows undefined and sets the poison bit of each buffer it was to
