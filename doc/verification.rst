@@ -103,16 +103,18 @@ Bound checkers
    * - ``dbf_invariants_sva``
      - the issue and done ports of ``dbf_cp``
      - two instructions with a RAW, WAR or WAW conflict on a buffer are never
-       issued and unfinished at once, a MODLOAD runs alone, no slot is issued
-       twice, every report matches an issued slot, and each unit reports in
-       issue order
+       issued and unfinished at once, both halves of a chained pair are taken
+       in the same cycle, a MODLOAD runs alone, no slot is issued twice, every
+       report matches an issued slot, and each unit reports in issue order
    * - ``dbf_residue_sva``
      - ``dbf_ewu`` and ``dbf_ntt``
      - every word written to the scratchpad or streamed to a chained consumer
        lies in ``[0, q)`` of the instruction's modulus
 
-Two halves of a chained pair are recognised as the producer and consumer
-offered in the same cycle, and they are not checked against each other.
+The two halves of a chained pair are the producer (``chain_out``) and the
+consumer (``chain_in``) taken in the same cycle, and they are not checked
+against each other. A half taken alone is an error, and it is then paired
+with the next opposite half so that later checks stay meaningful.
 Memory order is not part of this checker, because a load may issue once the
 older store has received its last response, before the store reports. It is
 checked by data instead: the memory model applies a write only when its
@@ -284,8 +286,9 @@ Cover points
 Choices where the specification is silent
 -----------------------------------------
 
-* A FETCH_ERROR record is left out of the SEQ density check, because the
-  specification does not say whether it takes a sequence number.
+* A FETCH_ERROR record is left out of the SEQ density check. SEQ counts the
+  instructions that entered the window, and a fetch error lets none enter, so
+  the next instruction takes the next number.
 * Instructions that reach the window from a fetch that was in flight when
   their ring halted may appear with any status, and are matched to the ring
   in order like any other.

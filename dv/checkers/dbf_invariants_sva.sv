@@ -35,6 +35,8 @@ module dbf_invariants_sva #(
 
   flight_t flight[$];
   int pair_next;
+  int lone_pair = -1;
+  bit pair_error;
   bit hazard_error;
   bit lost_error;
   bit repeat_error;
@@ -130,12 +132,14 @@ module dbf_invariants_sva #(
 
   always @(posedge clk) begin
     hazard_error <= 1'b0;
+    pair_error <= 1'b0;
     lost_error <= 1'b0;
     repeat_error <= 1'b0;
     order_error <= 1'b0;
     serial_error <= 1'b0;
     if (rst) begin
       flight.delete();
+      lone_pair = -1;
     end else begin
       flight_t arriving[$];
       int producer;
@@ -187,9 +191,18 @@ module dbf_invariants_sva #(
       end
       if (producer >= 0 || consumer >= 0) begin
         if (producer < 0 || consumer < 0) begin
-          hazard_error <= 1'b1;
+          // pair it with the other half when that arrives, so the halves are not checked against each other
+          pair_error <= 1'b1;
           $error("a chained half issued without its partner (producer %0d, consumer %0d, %0d offers)", producer,
                  consumer, arriving.size());
+          if (lone_pair >= 0) begin
+            arriving[producer >= 0 ? producer : consumer].pair = lone_pair;
+            lone_pair = -1;
+          end else begin
+            lone_pair = pair_next;
+            arriving[producer >= 0 ? producer : consumer].pair = pair_next;
+            pair_next++;
+          end
         end else begin
           arriving[producer].pair = pair_next;
           arriving[consumer].pair = pair_next;
@@ -232,6 +245,8 @@ module dbf_invariants_sva #(
 
   a_no_hazard :
   assert property (@(posedge clk) disable iff (rst) !hazard_error);
+  a_pair_together :
+  assert property (@(posedge clk) disable iff (rst) !pair_error);
   a_none_lost :
   assert property (@(posedge clk) disable iff (rst) !lost_error);
   a_none_repeated :

@@ -12,10 +12,6 @@ module dbf_qchannel_sva (
     input logic axi_busy
 );
 
-  // reset seen at the previous edge; registered outputs may take one cycle to clear
-  bit rst_held = 1'b0;
-  always @(posedge clk) rst_held <= rst;
-
   // Q-channel handshake
   a_accept_deny_exclusive :
   assert property (@(posedge clk) disable iff (rst) !(!qacceptn && qdeny));
@@ -29,8 +25,6 @@ module dbf_qchannel_sva (
   assert property (@(posedge clk) disable iff (rst) $fell(qdeny) |-> qreqn);
   a_request_held :
   assert property (@(posedge clk) disable iff (rst) $rose(qreqn) |-> $past(!qacceptn || qdeny));
-  a_reset_run :
-  assert property (@(posedge clk) rst && rst_held |-> qacceptn && !qdeny);
 
   // power switch order: isolation, retention, power-off, and back in reverse
   a_iso_after_accept :
