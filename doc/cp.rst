@@ -141,9 +141,10 @@ source of a consumer and the destinations of a producer are not named.
 
 A pair is checked as one. A half whose own checks fail keeps its status. A pair
 that breaks a pair rule (path, CHAIN on the consumer, LOGN, CSEL, beta 0) gives
-``CHAIN`` to each half that passed its own checks. Otherwise a half whose
-partner failed gets ``CHAIN_PARTNER``, and then ``UNIT_ABSENT`` is applied. A
-consumer with CHAIN set ends its pair and does not start another.
+``CHAIN`` to the producer and ``CHAIN_PARTNER`` to the consumer, unless a half
+failed its own checks. Otherwise a half whose partner failed gets
+``CHAIN_PARTNER``, and then ``UNIT_ABSENT`` is applied. A consumer with CHAIN
+set ends its pair and does not start another.
 
 Window and scoreboard
 ---------------------
@@ -174,8 +175,11 @@ a queue is that unit's oldest waiting instruction, so ``unit_lookahead`` is
 the queue's valid. A head is offered when it is ready, its ring is not
 blocked, its unit's clock is ready and its issue queue has room. A pair is
 offered from its producer's unit when the consumer is also at the head of its
-unit's queue and both issue queues are empty, so both halves are offered in
-the same cycle. Older instructions of either unit are ahead of the pair in
+unit's queue and both issue queues are empty. The two halves then sit at the
+heads of their issue queues together, and each half's ``m_issue_valid`` is
+held low until the other half's unit shows ``m_issue_ready``, so both halves
+transfer in the same cycle. A unit must therefore drive ``s_issue_ready``
+without regard to ``s_issue_valid``, or the two ports would form a loop. Older instructions of either unit are ahead of the pair in
 their queues and issue first, so the pair never holds back an instruction it
 waits for. A cancelled head is dropped from its queue without issue. A slot
 cannot leave the window while it is still in a queue.
@@ -236,11 +240,11 @@ still advances.
 Records
 -------
 
-The ``FETCH_ERROR`` record of a failed burst takes a slot and a SEQ value like
-an instruction, so SEQ stays unique and contiguous. It carries TAG 0, opcode
-0 and the index of the first instruction of the burst, or of the held
-producer when one was waiting for that burst, so a resume at that index
-fetches the producer again.
+The ``FETCH_ERROR`` record of a failed burst takes a window slot but no SEQ
+value, since no instruction of the burst enters the window. It carries the
+SEQ of the next instruction to enter, TAG 0, opcode 0 and the index of the
+first instruction of the burst, or of the held producer when one was waiting
+for that burst, so a resume at that index fetches the producer again.
 
 Resets and restart
 ------------------
@@ -277,13 +281,13 @@ reports in order and sets a modulus table entry when it finishes a MODLOAD,
 a host that writes rings, consumes records and resumes halted rings, and a
 unit clock gate that opens after look-ahead. A scoreboard written from the
 interface specification checks, after each run, that SEQ is unique and
-contiguous, that each ring's records follow ring order with jumps only to a
+contiguous over instruction records, that each ring's records follow ring order with jumps only to a
 resume index, that every record's TAG, INDEX and opcode name the instruction
 in the ring, that each status is the one the specification gives (walked in
 SEQ order with its own decode rules, poison bits and modulus table), that no
 instruction issues before an older conflicting one or an older FENCE or
 MODLOAD has finished, that each unit receives its instructions in window
-order, that pair halves are offered in the same cycle, that no record is
+order, that pair halves transfer in the same cycle, that no record is
 written into a full ring, and that every instruction written has a final
 record. The bound checker ``dbf_cp_sva`` holds the handshake and reset
 properties of the ports.

@@ -46,30 +46,24 @@ module dbf_cp_sva #(
       m_cpl_req_data
   ));
 
-  // issue ports
+  // issue ports; a pair half may withdraw its offer until the other half's unit is ready
   for (genvar u = 0; u < 9; u++) begin : g_unit
     assert property (@(posedge clk) disable iff (rst)
-        m_issue_valid[u] && !m_issue_ready[u] |=> m_issue_valid[u]
-        && $stable(
+        m_issue_valid[u] && !m_issue_ready[u] && !m_issue_chain_in[u] && !m_issue_chain_out[u]
+        |=> m_issue_valid[u] && $stable(
         m_issue_instr[u*256+:256]
     ) && $stable(
         m_issue_slot[u*6+:6]
-    ) && $stable(
-        m_issue_chain_in[u]
-    ) && $stable(
-        m_issue_chain_out[u]
     ));
     assert property (@(posedge clk) disable iff (rst) m_issue_valid[u] |-> UNITS_PRESENT[u]);
     assert property (@(posedge clk) disable iff (rst)
         m_issue_valid[u] |-> !(m_issue_chain_in[u] && m_issue_chain_out[u]));
   end
 
-  // a producer and its consumer are offered in the same cycle
-  assert property (@(posedge clk) disable iff (rst) (|(m_issue_valid & m_issue_chain_out & ~$past(
-      m_issue_valid
-  ))) |-> (|(m_issue_valid & m_issue_chain_in & ~$past(
-      m_issue_valid
-  ))));
+  // a producer and its consumer transfer in the same cycle
+  assert property (@(posedge clk) disable iff (rst)
+      (|(m_issue_valid & m_issue_ready & m_issue_chain_out))
+      == (|(m_issue_valid & m_issue_ready & m_issue_chain_in)));
 
   // done ports take at most one report a cycle
   assert property (@(posedge clk) disable iff (rst) $onehot0(s_done_ready));

@@ -614,7 +614,7 @@ module dbf_cp_fetch #(
         fail_index_reg[r] <= {IDX_W{1'b0}};
       end
     end else begin
-      if (emit) begin
+      if (emit && !emit_error) begin
         seq_reg <= seq_reg + 32'd1;
       end
       for (r = 0; r < RINGS; r = r + 1) begin

@@ -73,7 +73,7 @@ module dbf_cp_issue #(
   localparam UNIT_W = `DBF_UNIT_W;
   localparam ISSUE_DEPTH = 4;
   localparam ISSUE_COUNT_W = 3;
-  localparam ISSUE_W = `DBF_INSTR_W + SLOT_W + 2;
+  localparam ISSUE_W = `DBF_INSTR_W + SLOT_W + UNIT_W + 2;
   localparam QUEUE_COUNT_W = $clog2(W + 1);
   localparam BUSY_W = 7;
 
@@ -317,16 +317,31 @@ module dbf_cp_issue #(
 
   // issue queues toward the units
   wire [ISSUE_COUNT_W-1:0] issue_count[0:U-1];
+  wire [U-1:0] queued;
+  wire [U-1:0] half;
+  wire [UNIT_W-1:0] partner_of[0:U-1];
+  reg [U-1:0] partner_ready;
+
+  // the halves of a pair transfer together, so each waits for the other unit's ready
+  always @(*) begin
+    for (u = 0; u < U; u = u + 1) begin
+      partner_ready[u] = 1'b0;
+      if (partner_of[u] < U) begin
+        partner_ready[u] = queued[partner_of[u]] && m_issue_ready[partner_of[u]];
+      end
+    end
+  end
 
   generate
     for (g = 0; g < U; g = g + 1) begin : g_issue
       if (g != 0 && UNITS_PRESENT[g]) begin : g_present
         wire push_first = push_ok && s2_unit_reg == g;
         wire push_second = push_ok && s2_pair_reg && s2_unit2_reg == g;
-        wire [ISSUE_W-1:0] push_data = push_second ? {instr_b, s2_slot2_reg, 2'b01}
-            : {instr_a, s2_slot_reg, s2_pair_reg, 1'b0};
+        wire [ISSUE_W-1:0] push_data = push_second ? {instr_b, s2_slot2_reg, s2_unit_reg, 2'b01}
+            : {instr_a, s2_slot_reg, s2_unit2_reg, s2_pair_reg, 1'b0};
         wire push_ready_unused;
         wire [ISSUE_W-1:0] issue_data;
+        wire offer = queued[g] && (!half[g] || partner_ready[g]);
 
         dbf_fifo #(
             .WIDTH(ISSUE_W),
@@ -337,17 +352,24 @@ module dbf_cp_issue #(
             .s_valid(push_first || push_second),
             .s_ready(push_ready_unused),
             .s_data(push_data),
-            .m_valid(m_issue_valid[g]),
-            .m_ready(m_issue_ready[g]),
+            .m_valid(queued[g]),
+            .m_ready(m_issue_ready[g] && offer),
             .m_data(issue_data),
             .count(issue_count[g])
         );
 
+        assign m_issue_valid[g] = offer;
         assign m_issue_instr[g*`DBF_INSTR_W+:`DBF_INSTR_W] = issue_data[ISSUE_W-1-:`DBF_INSTR_W];
-        assign m_issue_slot[g*SLOT_W+:SLOT_W] = issue_data[2+:SLOT_W];
+        assign m_issue_slot[g*SLOT_W+:SLOT_W] = issue_data[2+UNIT_W+:SLOT_W];
+        assign partner_of[g] = issue_data[2+:UNIT_W];
+        assign half[g] = issue_data[1] || issue_data[0];
         assign m_issue_chain_out[g] = issue_data[1];
         assign m_issue_chain_in[g] = issue_data[0];
       end else begin : g_absent
+        wire pair_unused = half[g] || partner_ready[g];
+        assign queued[g] = 1'b0;
+        assign half[g] = 1'b0;
+        assign partner_of[g] = {UNIT_W{1'b0}};
         assign m_issue_valid[g] = 1'b0;
         assign m_issue_instr[g*`DBF_INSTR_W+:`DBF_INSTR_W] = {`DBF_INSTR_W{1'b0}};
         assign m_issue_slot[g*SLOT_W+:SLOT_W] = {SLOT_W{1'b0}};

@@ -144,8 +144,7 @@ module dbf_cp_pair #(
       if (in_status != `DBF_ST_OK) a_status = in_status;
     end
     b_status = in_absent ? `DBF_ST_UNIT_ABSENT : `DBF_ST_OK;
-    if (p_failed) b_status = `DBF_ST_CHAIN_PARTNER;
-    if (pair_bad) b_status = `DBF_ST_CHAIN;
+    if (p_failed || pair_bad) b_status = `DBF_ST_CHAIN_PARTNER;
     if (in_status != `DBF_ST_OK) b_status = in_status;
   end
 

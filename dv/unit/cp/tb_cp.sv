@@ -596,18 +596,33 @@ module tb_cp;
     int producer_tag[RINGS];
     int producer_seq[RINGS];
     int status_count[int];
+    int fetch_errors_at[int][$];
+    int fetch_error_records = 0;
+    int walk[$];
     ranges_t run_ranges[$];
     int fences[$];
 
-    // every record has its own SEQ and every SEQ up to the last has a record
+    // every instruction record has its own SEQ and every SEQ up to the last has one, and a
+    // fetch error record carries the SEQ of the next instruction to enter
     foreach (records[k]) begin
       int s = int'(records[k].data[95:64]);
+      if (records[k].data[31:24] == 8'h14) begin
+        fetch_errors_at[s].push_back(k);
+        fetch_error_records++;
+        continue;
+      end
       check(!by_seq.exists(s), $sformatf("SEQ %0d repeated", s));
       by_seq[s] = k;
       if (s > max_seq) max_seq = s;
     end
-    check(max_seq + 1 == records.size(), $sformatf(
+    check(max_seq + 1 + fetch_error_records == records.size(), $sformatf(
           "%0d records for SEQ 0 to %0d", records.size(), max_seq));
+    for (int s = 0; s <= max_seq + 1; s++) begin
+      if (fetch_errors_at.exists(s)) begin
+        foreach (fetch_errors_at[s][n]) walk.push_back(fetch_errors_at[s][n]);
+      end
+      if (by_seq.exists(s)) walk.push_back(by_seq[s]);
+    end
 
     // executions to their records
     seq_of_run.delete();
@@ -657,14 +672,14 @@ module tb_cp;
       end
     end
 
-    // both halves of a pair are offered together
+    // both halves of a pair transfer together
     foreach (runs[x]) begin
       if (runs[x].chain_in) begin
         bit found = 0;
         foreach (runs[y]) begin
           if (runs[y].chain_out && seq_of_run[y] + 1 == seq_of_run[x]) begin
             found = 1;
-            check(runs[y].offered == runs[x].offered, "pair halves offered in different cycles");
+            check(runs[y].issued == runs[x].issued, "pair halves issued in different cycles");
           end
         end
         check(found, "consumer issued without its producer");
@@ -684,14 +699,14 @@ module tb_cp;
       ring_failed[r]  = 0;
       producer_tag[r] = -1;
     end
-    for (int s = 0; s <= max_seq; s++) begin
+    foreach (walk[w]) begin
       logic [127:0] d;
-      int ring, index, status, tag, op;
+      int ring, index, status, tag, op, s;
       instr_t bits;
       bit consumer, producer, ran;
       int expect_own;
-      if (!by_seq.exists(s)) continue;
-      d = records[by_seq[s]].data;
+      d = records[walk[w]].data;
+      s = int'(d[95:64]);
       ring = int'(d[17:16]);
       index = int'(d[47:32]);
       status = int'(d[31:24]);
@@ -726,7 +741,7 @@ module tb_cp;
       if (!written.exists(tag)) continue;
       bits = written[tag];
       check(op == f_op(bits), "record opcode");
-      ran = by_seq_ran(by_seq[s], record_run);
+      ran = by_seq_ran(walk[w], record_run);
       consumer = (producer_tag[ring] >= 0);
       producer = bits[8] && !consumer;
 
@@ -740,8 +755,7 @@ module tb_cp;
           int p_own = own_status(pb, 0, 1, loaded, valuation);
           int expect_c = expect_own;
           if (expect_c == 0) begin
-            if (!pair_legal(pb, bits)) expect_c = 'h11;
-            else if (p_own != 0 || absent(f_op(pb))) expect_c = 'h12;
+            if (!pair_legal(pb, bits) || p_own != 0 || absent(f_op(pb))) expect_c = 'h12;
             else if (absent(op)) expect_c = 'h13;
           end
           expect_own = expect_c;
