@@ -257,6 +257,25 @@ feeds the NTT and a pair fed by it cannot wait on each other. An instruction
 is reported done, always with status OK, after the write grant or chain
 transfer of its last row.
 
+Resets
+------
+
+``rst`` is the compute-domain reset. It clears the scheduler, the pipe, the
+queues and the builder, and instructions still in the unit are dropped without
+a done report. The constants and factor tables are derived from the modulus
+table and are retained with it, so they are kept through ``rst`` and serve
+new instructions with no new push.
+
+The builder keeps the entry it was last pushed and a pending flag in retained
+registers. The flag is set when a push is taken and cleared when its build
+ends. When ``rst`` alone ends with the flag set, the builder starts that build
+again from the beginning, and ``s_issue_ready`` and ``s_ntt_mod_ready`` stay
+low until it ends. This completes a build that a power-down froze or cut
+short, because the modulus table does not push the entry again after
+power-up. ``retained_rst`` always comes with ``rst`` and also clears the flag,
+so the unit is idle when both end. It leaves the tables as they are, because
+every modulus must be loaded again before it is used.
+
 Performance
 -----------
 
@@ -300,7 +319,10 @@ direction with each legal modulus among 786,433, 1,179,649, 65,537 and
 modulus on every limb and size at random, with chained inputs and outputs
 and in-place transforms, a chained limb whose rows are held back until the
 limb before it has finished, and a reset in mid-transform followed by a
-modulus push in the first cycle after reset and clean transforms.
+modulus push in the first cycle after reset and clean transforms. ``rst``
+alone is then raised once with every table built and once 200 cycles into the
+build of a new modulus, and each time transforms follow with no new push.
+Both resets together in the middle of a build must leave the unit idle.
 ``dbf_ntt_sva`` checks that
 every result word lies below ``q``, that every tag leaves the pipe as it
 entered, that the beats of a pass enter in order, the output handshakes and

@@ -18,6 +18,7 @@ module dbf_ntt_sva #(
     input logic [ QUEUE_W-1:0] first_queue,
     input logic [   LOG_L-1:0] first_index,
     input logic                s_issue_ready,
+    input logic                mod_ready,
     input logic                tables_busy,
     input logic                s_rd_rsp_valid,
     input logic                chain_push,
@@ -65,8 +66,9 @@ module dbf_ntt_sva #(
       m_done_slot
   ));
 
-  // no instruction taken while tables are being built
+  // no instruction or entry taken while tables are being built
   assert property (@(posedge clk) disable iff (rst) s_issue_ready |-> !tables_busy);
+  assert property (@(posedge clk) disable iff (rst) mod_ready |-> !tables_busy);
 
   // internal queues never overflow, row data is always there in time
   assert property (@(posedge clk) disable iff (rst) s_rd_rsp_valid |-> join_ready);
@@ -144,6 +146,7 @@ bind dbf_ntt dbf_ntt_sva #(
     .first_queue   (beat_tag[T_QUEUE+:QUEUE_W]),
     .first_index   (beat_tag[T_BEAT+:LOG_L]),
     .s_issue_ready (s_issue_ready),
+    .mod_ready     (s_ntt_mod_ready),
     .tables_busy   (tables_busy),
     .s_rd_rsp_valid(s_rd_rsp_valid),
     .chain_push    (chain_pop),

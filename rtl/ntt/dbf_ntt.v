@@ -9,6 +9,7 @@ module dbf_ntt #(
 ) (
     input  wire                         clk,
     input  wire                         rst,
+    input  wire                         retained_rst,
     input  wire                         s_issue_valid,
     output wire                         s_issue_ready,
     input  wire [     `DBF_INSTR_W-1:0] s_issue_instr,
@@ -127,6 +128,7 @@ module dbf_ntt #(
   ) u_tables (
       .clk             (clk),
       .rst             (rst),
+      .retained_rst    (retained_rst),
       .s_mod_valid     (s_ntt_mod_valid),
       .s_mod_ready     (s_ntt_mod_ready),
       .s_mod_index     (s_ntt_mod_index),

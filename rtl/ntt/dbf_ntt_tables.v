@@ -11,6 +11,7 @@ module dbf_ntt_tables #(
 ) (
     input  wire                           clk,
     input  wire                           rst,
+    input  wire                           retained_rst,
     input  wire                           s_mod_valid,
     output wire                           s_mod_ready,
     // decode keeps the index below the table size, so builds with fewer moduli ignore the top bits
@@ -131,6 +132,23 @@ module dbf_ntt_tables #(
   assign lookup_q = q_table[lookup_index];
   assign lookup_q_inv_neg = q_inv_table[lookup_index];
   assign lookup_one = one_table[lookup_index];
+
+  // The held entry and the pending flag are retained, so a compute-domain
+  // reset in mid-build restarts the build rather than leave the tables half
+  // written. The modulus table never pushes the entry again.
+  reg  pending_reg;
+  wire mod_take = s_mod_valid && s_mod_ready;
+  wire build_end = (state_reg == ST_DRAIN) && (count_reg == 0);
+
+  always @(posedge clk) begin
+    if (retained_rst) begin
+      pending_reg <= 1'b0;
+    end else if (!rst && mod_take) begin
+      pending_reg <= 1'b1;
+    end else if (!rst && build_end) begin
+      pending_reg <= 1'b0;
+    end
+  end
 
   // power tables psi^k and psi^(L k), doubled each round: round j multiplies
   // entries 0 .. 2^j - 1 by the base^(2^j) into entries 2^j .. 2^(j+1) - 1
@@ -257,7 +275,7 @@ module dbf_ntt_tables #(
     end
     case (state_reg)
       ST_IDLE: begin
-        if (s_mod_valid) begin
+        if (s_mod_valid || pending_reg) begin
           state_next  = ST_ONE;
           launch_next = 1'b1;
         end
@@ -364,7 +382,7 @@ module dbf_ntt_tables #(
   end
 
   always @(posedge clk) begin
-    if (state_reg == ST_IDLE && s_mod_valid) begin
+    if (mod_take) begin
       mod_reg   <= s_mod_index[MOD_W-1:0];
       q_reg     <= s_mod_q;
       q_inv_reg <= s_mod_q_inv_neg;
@@ -521,7 +539,7 @@ module dbf_ntt_tables #(
   assign wr_slot = done_slot;
   assign factor_wr_data = (done_inverse && done_slot < SLOT_STEP) ? product_half : product;
 
-  assign s_mod_ready = (state_reg == ST_IDLE);
-  assign busy = (state_reg != ST_IDLE);
+  assign s_mod_ready = (state_reg == ST_IDLE) && !pending_reg;
+  assign busy = (state_reg != ST_IDLE) || pending_reg;
 
 endmodule

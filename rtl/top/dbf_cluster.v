@@ -983,6 +983,7 @@ module dbf_cluster #(
   ) u_ntt (
       .clk                (clk_ntt),
       .rst                (compute_rst),
+      .retained_rst       (retained_rst),
       .s_issue_valid      (issue_valid[`DBF_UNIT_NTT]),
       .s_issue_ready      (issue_ready[`DBF_UNIT_NTT]),
       .s_issue_instr      (issue_instr[`DBF_UNIT_NTT*`DBF_INSTR_W+:`DBF_INSTR_W]),

@@ -33,6 +33,7 @@ module tb_ntt #(
 
   logic clk = 1'b0;
   logic rst = 1'b1;
+  logic retained_rst = 1'b1;
   always #1 clk = ~clk;
 
   // ports
@@ -89,6 +90,7 @@ module tb_ntt #(
   ) dut (
       .clk                (clk),
       .rst                (rst),
+      .retained_rst       (retained_rst),
       .s_issue_valid      (s_issue_valid),
       .s_issue_ready      (s_issue_ready),
       .s_issue_instr      (s_issue_instr),
@@ -459,9 +461,10 @@ module tb_ntt #(
     repeat (4) @(posedge clk);
   endtask
 
-  task automatic reset_unit();
+  task automatic reset_unit(input bit retained = 1'b1);
     @(negedge clk);
     rst = 1'b1;
+    retained_rst = retained;
     s_issue_valid = 1'b0;
     s_ntt_mod_valid = 1'b0;
     repeat (5) @(posedge clk);
@@ -473,6 +476,7 @@ module tb_ntt #(
     foreach (region_busy[r]) region_busy[r] = 0;
     @(negedge clk);
     rst = 1'b0;
+    retained_rst = 1'b0;
   endtask
 
   int unsigned test_moduli[4] = '{786433, 1179649, 65537, 2013265921};
@@ -547,6 +551,7 @@ module tb_ntt #(
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst = 1'b0;
+    retained_rst = 1'b0;
     push_all();
 
     // every size, both directions, every legal modulus, one at a time
@@ -625,6 +630,28 @@ module tb_ntt #(
     wait_idle(200000);
     push_all();
     $display("reset in mid-transform done, %0d checks", checks);
+
+    // compute reset alone keeps built tables and reruns a build it cuts short
+    reset_unit(1'b0);
+    check(s_issue_ready && s_ntt_mod_ready, "idle after a compute reset with tables built");
+    run_job(make_job(LOG_N_MAX, 1'b0, 0, 1'b0, 1'b0, 1'b0), 1'b0);
+    run_job(make_job(LOG_N_MAX, 1'b1, 3, 1'b0, 1'b0, 1'b0), 1'b0);
+    wait_idle(200000);
+    push_modulus(1, test_moduli[3]);
+    repeat (200) @(posedge clk);
+    check(!s_ntt_mod_ready, "build still running at the compute reset");
+    reset_unit(1'b0);
+    check(!s_issue_ready && !s_ntt_mod_ready, "build restarts after a compute reset");
+    run_job(make_job(LOG_N_MAX, 1'b0, 1, 1'b0, 1'b0, 1'b0), 1'b0);
+    run_job(make_job(LOG_N_MAX, 1'b1, 1, 1'b0, 1'b0, 1'b0), 1'b0);
+    run_job(make_job(LOG_N_MIN, 1'b0, 2, 1'b0, 1'b0, 1'b0), 1'b0);
+    wait_idle(200000);
+    push_modulus(1, test_moduli[1]);
+    repeat (200) @(posedge clk);
+    reset_unit(1'b1);
+    check(s_issue_ready && s_ntt_mod_ready, "retained reset abandons the build");
+    push_all();
+    $display("compute reset with retained tables done, %0d checks", checks);
 
     if (FIGURES != 0) begin
       longint cycles_uniform;
