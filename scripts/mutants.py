@@ -33,11 +33,14 @@ OPERATORS = [
 
 CONTROL = re.compile(
     r"valid|ready|state|count|full|empty|grant|busy|done|halt|issue|pending|"
-    r"last|owner|sleep|wake|enable|age|head|tail|ptr|cancel|poison|fence")
+    r"last|owner|sleep|wake|enable|age|head|tail|ptr|cancel|poison|fence|"
+    r"accept|deny|req|ack|iter|select|pop|push|hold|stall|advance")
+# a sum inside a replication count only pads a constant, so it is never mutated
+REPLICATION = re.compile(r"\s*[\w()]+\s*\{")
 SKIP = re.compile(
     r"^\s*(//|input|output|inout|wire|reg|integer|genvar|localparam|parameter|"
     r"module|endmodule|`|function|endfunction|end|begin|else\s*$|\.|\)|\(|assert|"
-    r"cover|property|endproperty|\$)")
+    r"cover|property|endproperty|for\s*\(|\$)")
 
 
 def candidate_lines(path):
@@ -64,8 +67,11 @@ def pick_operator(number, text):
             return body[:index] + body[index + 1:], text
         if old == "!":
             continue
-        if token in body:
-            mutated = body.replace(token, new, 1)
+        index = body.find(token)
+        while index >= 0 and REPLICATION.match(body[index + len(token):]):
+            index = body.find(token, index + 1)
+        if index >= 0:
+            mutated = body[:index] + new + body[index + len(token):]
             return mutated, text
     return None, text
 
