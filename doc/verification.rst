@@ -234,6 +234,11 @@ program and different data.
      - full
      - 16 LOADs and 16 STOREs of 2^16 limbs with no back-pressure, and the
        peak number of outstanding bursts per master
+   * - ``top_outstanding_reduced``
+     - reduced
+     - 64 LOADs and 64 STOREs of the smallest limbs with no back-pressure,
+       checked against the model, with the peak outstanding bursts per master
+       printed but not checked, because the target is set for the full size
 
 Stated targets
 --------------
@@ -282,6 +287,25 @@ Cover points
      - ``top_decode_errors``, ``top_axi_errors``, ``top_chain``
    * - every element-wise opcode and both transforms at every size
      - ``top_ewise``, ``top_ntt``
+
+Build cost
+----------
+
+The reduced-size two-cluster simulator takes about 7 minutes to build with
+two compile jobs, and each reduced-size test then runs in seconds. The
+full-size two-cluster simulator spends about 11 minutes in Verilator itself
+and produces about 205 MB of C++ in 232 files, even with the per-lane
+modules kept out of line, so its compile takes well over the ten-minute
+budget of the test target.
+
+Results
+-------
+
+At this landing every reduced-size test passes on its fixed seed. The
+full-size tests (``top_smoke``, ``top_corner_moduli``,
+``top_ntt_throughput``, ``top_size_change`` and ``top_outstanding``) have
+not run, because their simulator has not been built to completion, so the
+three stated targets are not yet measured at the full size.
 
 Choices where the specification is silent
 -----------------------------------------

@@ -806,6 +806,35 @@
     end
   endtask
 
+  // the same peak counts from many short transfers at the reduced size, where the target is not checked
+  task automatic test_outstanding_reduced(int c);
+    int transfers = host[c].num_buffers() / 2;
+    longint unsigned addr;
+    hbm_read_ready_pct = 100;
+    hbm_write_ready_pct = 100;
+    hbm_valid_pct = 100;
+    host[c].setup();
+    load_moduli(c, 0, 0, 1);
+    for (int i = 0; i < transfers; i++) load_random(c, i % 4, i, LOGN_MIN, 0, 0);
+    for (int r = 0; r < 4; r++) host[c].doorbell(r);
+    host[c].wait_quiet();
+    for (int i = 0; i < transfers; i++) begin
+      addr = alloc(c, 64'd4 << LOGN_MIN, 1024);
+      host[c].post(i % 4, make_instr(`DBF_OP_STORE, .logn(LOGN_MIN), .src0(i), .addr(addr)));
+    end
+    for (int r = 0; r < 4; r++) host[c].doorbell(r);
+    host[c].wait_quiet();
+    host[c].replay();
+    host[c].compare_rows(0, transfers * host[c].rows_per_buffer(), "outstanding");
+    host[c].compare_memory("outstanding");
+    if (c == 0) begin
+      figure("reads outstanding on master 0 at the reduced size", g_cluster[0].u_hbm0.reads_outstanding_max, 32);
+      figure("reads outstanding on master 1 at the reduced size", g_cluster[0].u_hbm1.reads_outstanding_max, 32);
+      figure("writes outstanding on master 0 at the reduced size", g_cluster[0].u_hbm0.writes_outstanding_max, 16);
+      figure("writes outstanding on master 1 at the reduced size", g_cluster[0].u_hbm1.writes_outstanding_max, 16);
+    end
+  endtask
+
   // forwarding for the neighbor clusters, also through a soft reset and quiescence
   task automatic test_exchange_forwarding();
     xch_beat_t beat;
@@ -931,6 +960,7 @@
       "ntt_throughput": test_ntt_throughput(c);
       "size_change": test_size_change(c);
       "outstanding": test_outstanding(c);
+      "outstanding_reduced": test_outstanding_reduced(c);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
