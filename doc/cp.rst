@@ -298,7 +298,7 @@ properties of the ports.
    * - Test
      - Contents
    * - ``cp_directed``
-     - each decode status with its expected code, chain rules, a producer at a burst boundary and one at TAIL, an in-place pair, the pair that waits on an older NTT, FENCE, MODLOAD, poison across rings, a full completion ring that stalls and recovers, fetch errors
+     - each decode status with its expected code, chain rules, a producer at a burst boundary and one at TAIL, an in-place pair, the pair that waits on an older NTT, FENCE, MODLOAD, a reader held behind a failing load that must be cancelled, poison across rings, a full completion ring that stalls and recovers, fetch errors
    * - ``cp_random``
      - four rings of 300 random instructions with pairs and illegal fields, seeds 1 and 2, and seeds 3 and 4 with unit, fetch and record-write errors
    * - ``cp_reset``

@@ -312,6 +312,7 @@ endtask
 
 // directed cases with the status each one must end with
 int expected[int];
+int first_status[int];
 
 task automatic expect_write(int r, instr_t i, int status, int unit_status = 0);
   expected[next_tag] = status;
@@ -399,6 +400,12 @@ endtask
 
 task automatic poison_cases();
   int lo = LOGN_LO;
+  // a reader held back by a failing load is cancelled when the load leaves
+  tag_latency[next_tag] = 300;
+  expect_write(3, mk('h02, lo, 0, 126, 0, 0, 0, 0, 64'hc000), 'h0d, 'h0d);
+  first_status[next_tag] = 'h01;
+  expect_write(3, mk('h10, lo, 0, 127, 0, 126), 'h0c);
+  wait_quiet(3);
   expect_write(0, mk('h02, lo + 1, 0, 70, 0, 0, 0, 0, 64'h8000), 'h0d, 'h0d);
   wait_quiet(0);
   expect_write(1, mk('h10, lo, 0, 80, 0, 71), 'h0c);
@@ -486,6 +493,7 @@ task automatic forget_all();
   ring_mem.delete();
   fetch_failed.delete();
   expected.delete();
+  first_status.delete();
   consumed = 0;
   cpl_written = 0;
   routes = 0;
@@ -611,5 +619,13 @@ task automatic run_test(string test, int count);
             "directed tag %0d ended with %h, expected %h", t, first, expected[t]));
     end
     check(max_outstanding == 15, "completion ring filled to 15 records");
+    foreach (first_status[t]) begin
+      int first = -1;
+      foreach (records[k]) begin
+        if (first < 0 && int'(records[k].data[15:0]) == t) first = int'(records[k].data[31:24]);
+      end
+      check(first == first_status[t], $sformatf(
+            "directed tag %0d first record %h, expected %h", t, first, first_status[t]));
+    end
   end
 endtask
