@@ -914,7 +914,10 @@ already issued run to the end and report their own status. Other rings go on.
 
 A FETCH_ERROR writes one record with TAG 0, the opcode 0 and the ring index
 of the first instruction of the failed burst, and halts the ring. None of the
-burst's instructions enter the window. The record is not an instruction, so
+burst's instructions enter the window. When a chained producer was waiting
+for the failed burst, the record names the producer's index instead, so a
+resume at that index fetches the pair again. The record is not an
+instruction, so
 its SEQ field holds the count at that time and the next instruction to enter
 the window takes the same value.
 
@@ -927,7 +930,9 @@ reset.
 
 Writing RING_RESUME of a halted ring sets HEAD to the value written and
 clears HALTED, and fetching resumes. The write is ignored while the ring is
-not halted or still has instructions in the window. The host may resume at
+not halted or still has instructions in the window or in a fetch. An
+instruction of a halted ring whose fetch was already under way enters the
+window as CANCELLED. The host may resume at
 the failed index, after it, or anywhere else.
 
 Memory transfers

@@ -157,6 +157,12 @@ On ``dbf_cp`` these ports are flattened by unit number (``DBF_UNIT_*``):
 pair are offered in the same cycle. The parameter ``UNITS_PRESENT`` (9 bits)
 names the units of the build.
 
+A unit drives ``s_issue_ready`` without regard to ``s_issue_valid``, because
+each half of a pair is offered only when the other half's unit is ready.
+Memory order between loads and stores that overlap in memory is kept by the
+memory unit, which receives its instructions in window order, while the
+command processor compares buffers only.
+
 A unit may take a new instruction before the previous one has finished and
 reports instructions in the order it took them. It reports an instruction
 only after its last scratchpad write has been granted. The command processor
