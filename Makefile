@@ -56,7 +56,7 @@ elab-full elab-reduced: elab-%:
 	$(YOSYS) -q -l $(BUILD)/elab/$*.log -c scripts/elab.tcl -- $*
 
 # mutants: the table's rows of every unit whose own tests pass
-MUTANT_UNITS :=
+MUTANT_UNITS := common spm ntt cp mem ewu tcu pmr top
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) $(MUTANT_UNITS)
 
