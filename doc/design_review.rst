@@ -20,77 +20,77 @@ added the rows from DR-20 on. A row whose test does not exist yet says so.
      - A chained NTT is the last instruction of a fetch burst. Other rings fill the window before its consumer arrives, and the producer blocks every younger NTT. The same pair also hangs when one half fails decode, the halves disagree on size, or a beta 0 lift feeds an NTT.
      - serious
      - The fetcher holds a producer that ends a burst until its consumer arrives, so the pair enters the window in one step. Decode checks the pair as one and fails both halves. The oldest waiting pair reserves both units. An error after issue still moves every row of the stream.
-     - not yet covered
+     - ``top_chain`` (a producer ending a fetch burst, an illegal pair), ``cp_directed`` (pairs split across bursts and rings, pairs waiting at TAIL)
    * - DR-02
      - An in-place pair (scalar multiply of X chained into an inverse NTT writing X) has a WAR hazard on its own producer, so neither half can issue.
      - serious
      - A pair counts as one instruction reading both halves' sources and writing the consumer's destinations.
-     - not yet covered
+     - ``top_chain`` (SMUL into INTT in place), ``cp_directed``
    * - DR-03
      - A load fails on burst 40 while a younger inner product of its ring has issued and a younger NTT waits on the loaded buffer. Cancelling the issued one corrupts or repeats it, and the NTT reads half-loaded data.
      - serious
      - Only younger unissued instructions of the ring are cancelled, in the cycle the failed one leaves the window. A failed load poisons its buffers, and later readers fail until they are rewritten. RING_RESUME restarts the ring.
-     - not yet covered
+     - ``top_axi_errors``, ``cp_directed``, ``cp_random`` (seeds with errors)
    * - DR-04
      - A reset in mid-transform clears the AXI masters while memory still owes read bursts and W beats, so stale data is taken as the next fetch.
      - serious
      - A port shim in the always-on slice finishes started write bursts with WSTRB zero and absorbs owed responses before it forwards new requests.
-     - not yet covered
+     - ``top_reset``, ``top_soft_reset``, ``mem_reduced`` and ``mem_full`` (compute resets through the shims)
    * - DR-05
      - A quiesced, reset or gated cluster stops forwarding exchange packets, and the ring deadlocks.
      - serious
      - Forwarding sits in the always-on slice. Exchange waits have a programmable time-out.
-     - not yet covered
+     - ``top_exchange`` (forwarding through SOFT_RESET and quiescence); the exchange time-outs wait for the exchange unit
    * - DR-06
      - A send waits 20,000 cycles for clear-to-send, its banks sleep after 1,024 idle cycles, and its first read waits for ever.
      - serious
      - A request that meets a sleeping bank wakes it and waits the wake time. Units also pulse a wake ahead of use.
-     - not yet covered
+     - ``spm`` (requests meeting sleeping banks, wake pulses)
    * - DR-07
      - An automorphism with k = 5 at 2^16 in place overwrites row 255 in cycle 51 and reads it in cycle 255. Base conversion and matrix products in place fail alike.
      - serious
      - Decode rejects these with OVERLAP when the destination overlaps a source.
-     - not yet covered
+     - decode rule in ``dbf_cp``; ``top_decode_errors`` sends the array and automorphism opcodes, which end with UNIT_ABSENT before the units exist, so OVERLAP on them is not yet exercised at the top level
    * - DR-08
      - The reduced-size cluster is about 800,000 cells flat, against about 80,000 that one layout run can hold.
      - serious
      - Layout hardens the modular multiplier, PE, edge reducer and Keccak round as macros from one SDC, and the layout build shrinks the window and moduli to 16.
-     - not yet run
+     - not yet run (make pnr)
    * - DR-09
      - Quiesced power keeps the 64-entry window clocked, which alone is 10 to 20% of NTT-busy power.
      - serious
      - After the Q-channel accept one cluster clock gate stops everything but the always-on slice.
-     - not yet run
+     - ``pmr`` (cluster gate closed after the accept); quiesced power not yet measured
    * - DR-10
      - With transpose frames in the main banks, a load during an NTT stream gets 0.25 words a cycle and a chained NTT drops to 67%.
      - serious
      - Transpose-frame banks of 3 N_max / L words sit beside the main banks, inside the NTT unit.
-     - not yet covered
+     - ``ntt_full`` (99.0% with frames inside the NTT unit), ``top_ntt_throughput``
    * - DR-11
      - Key expansion masked to the bit length of q keeps only q / 2^b of its candidates, 21 words a cycle for some moduli.
      - serious
      - Candidates of b + 3 bits are kept below the largest multiple kq that fits and reduced, so at least 8/9 are kept.
-     - not yet covered (key expansion not built)
+     - ``model_check`` (sampling rule of the reference model); the key-expansion unit is not built
    * - DR-12
      - The evaluation order left to the NTT made the automorphism non-affine at 2^13.
      - serious
      - Evaluation index E sits at row E mod R and lane E div R, so automorphisms are affine in both forms.
-     - not yet covered
+     - ``model_check`` (automorphisms in both forms), ``spm`` (every affine map at the reduced size)
    * - DR-13
      - 16-lane DMA writes take a whole grant each, so a key switch streaming from memory runs at two thirds of the memory rate.
      - minor
      - The memory unit writes each burst as one row, one grant.
-     - not yet covered
+     - ``mem_full`` (one scratchpad write grant per loaded row)
    * - DR-14
      - Eight-beat store bursts with 16 writes outstanding cover 128 of 208 cycles of latency.
      - minor
      - Loads and stores use 16-beat bursts.
-     - not yet covered
+     - ``mem_full``, ``top_outstanding`` (16-beat bursts, 32 reads and 16 writes outstanding)
    * - DR-15
      - The modular multiplier needs 7 to 8 stages, so a pass takes 80 to 100 cycles, near the 16-cycle size-change allowance under one-deep interleave.
      - minor
      - The NTT scheduler starts a further pass one when the next pass two is not drained.
-     - not yet covered
+     - ``ntt_full``, ``top_size_change`` (cycles lost per size change)
    * - DR-16
      - A base conversion with K below 8 finishes tiles faster than the 8-row drain, so tile t + 2 overwrites tile t.
      - minor
@@ -105,34 +105,34 @@ added the rows from DR-20 on. A row whose test does not exist yet says so.
      - Weights pre-scaled by R mod m are full residues, so at K = 4,608 the bound admits them only for small moduli.
      - minor
      - The operations manual states the limit and the unscaled alternative.
-     - not yet covered (array not built)
+     - the limit and the alternative are stated in the operations manual; no test (array not built)
    * - DR-19
      - A unit clock gate opened at window entry can stay open 32,000 cycles before issue.
      - minor
      - The gate opens when an instruction becomes the unit's oldest in the window, and issue waits out the opening.
-     - not yet covered
+     - ``pmr`` (gate opens on look-ahead, issue waits for the gate)
    * - DR-20
      - A store to address A is followed by a load of A. The hazard rules compare only buffers, and AXI does not order the load behind the outstanding write, so the load returns old data and both report success.
      - serious
      - The memory unit holds a load or store that overlaps an older unfinished store (or a store that overlaps an older load) until the older one has its last response.
-     - not yet covered
+     - ``top_memory_order``, ``mem_reduced`` (memory model applies writes at the response)
    * - DR-21
      - A Q-channel power-down between "load X" and "NTT X" loses the scratchpad if its SRAM is not retained, and the NTT reports success on random data.
      - serious
      - The scratchpad, modulus table and row register file are retained, and so are poison bits and ring positions.
-     - not yet covered
+     - ``top_qchannel`` (retained scratchpad and modulus table used without reload), ``ntt`` (table build restarted after a compute reset)
    * - DR-22
      - A pair that is the oldest waiting instruction of the element-wise unit reserves the NTT, while the older NTT that produces the pair's operand waits behind the reservation. Nothing issues again.
      - serious
      - A pair's reservation holds back only younger instructions of either unit.
-     - not yet covered
+     - ``cp_directed`` (the pair waiting on an older NTT held back by a slow load)
    * - DR-23
      - An NTT-to-element-wise pair and an element-wise-to-NTT pair are both issued. The NTT starts pass one of the second pair, whose rows come from an element-wise operation queued behind the first pair's consumer, which waits for the first pair's pass two.
      - serious
      - A chained pass one starts only when its producer's first row is valid, and until then any ready pass two runs.
-     - not yet covered
+     - ``ntt`` (a chained pass one waits for its first row while an earlier limb finishes)
    * - DR-24
      - A receive times out after sending clear-to-send. Its retry sends a second one, the first releases the send, and the stale second one later releases the next send before a buffer is posted.
      - serious
      - Clear-to-send and data carry a transfer tag and a receive number. A send takes only the newest clear-to-send with its tag, and a receiver discards data that matches no posted receive.
-     - not yet covered (exchange unit not built)
+     - not yet covered (exchange unit not built); the rule is in the interface specification
