@@ -50,7 +50,7 @@ added the rows from DR-20 on. A row whose test does not exist yet says so.
      - An automorphism with k = 5 at 2^16 in place overwrites row 255 in cycle 51 and reads it in cycle 255. Base conversion and matrix products in place fail alike.
      - serious
      - Decode rejects these with OVERLAP when the destination overlaps a source.
-     - decode rule in ``dbf_cp``; ``top_decode_errors`` sends the array and automorphism opcodes, which end with UNIT_ABSENT before the units exist, so OVERLAP on them is not yet exercised at the top level
+     - ``cp_directed`` and ``cp_random`` (every decode status in table order, with the array and automorphism opcodes); not yet exercised at the top level, where those units are absent
    * - DR-08
      - The reduced-size cluster is about 800,000 cells flat, against about 80,000 that one layout run can hold.
      - serious
