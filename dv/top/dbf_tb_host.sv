@@ -280,7 +280,6 @@ package dbf_tb_env_pkg;
                  ring, index, rec_seq(record), record[`DBF_C_OPCODE], status);
       result.record = record;
       result.ring = ring;
-      result.matched = 0;
       check(record[`DBF_C_RSVD0] == 0 && record[`DBF_C_RSVD1] == 0 && record[`DBF_C_RSVD2] == 0,
             $sformatf("cluster %0d record reserved bits are zero", cluster));
       if (status == `DBF_ST_FETCH_ERROR) begin
@@ -304,7 +303,6 @@ package dbf_tb_env_pkg;
       end
       result.instr = pending[ring][found].instr;
       result.order = pending[ring][found].order;
-      result.matched = 1;
       pending[ring].delete(found);
       check(record[`DBF_C_TAG] == result.instr[`DBF_F_TAG] &&
             record[`DBF_C_OPCODE] == result.instr[`DBF_F_OPCODE],
@@ -539,7 +537,7 @@ package dbf_tb_env_pkg;
     endfunction
 
     // common sequences
-    task load_modulus(int ring, int index, modulus_t m, output bit [7:0] status);
+    task load_modulus(int ring, int index, modulus_t m);
       longint unsigned addr = modulus_record(m);
       moduli[index] = m;
       tb_mod_q[cluster][index] = m.q;

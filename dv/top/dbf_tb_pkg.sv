@@ -300,7 +300,6 @@ package dbf_tb_pkg;
     instr_t instr;
     int ring;
     int order;
-    bit matched;
   } result_t;
 
   function automatic int unsigned rec_seq(cpl_t record);

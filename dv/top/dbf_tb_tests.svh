@@ -1,5 +1,4 @@
   // per-cluster test state
-  int mod_count[NUM_CLUSTERS];
   int unsigned group_q[NUM_CLUSTERS][64];
 
   function automatic int root_log2();
@@ -12,11 +11,10 @@
 
   // loads count random moduli from index first, waits and checks them
   task automatic load_moduli(int c, int ring, int first, int count, int min_log2 = 0);
-    bit [7:0] status;
     if (min_log2 == 0) min_log2 = root_log2();
     for (int i = 0; i < count; i++) begin
       modulus_t m = make_modulus(random_prime(min_log2), root_log2());
-      host[c].load_modulus(ring, first + i, m, status);
+      host[c].load_modulus(ring, first + i, m);
       group_q[c][first+i] = m.q;
     end
     // other rings may overtake the MODLOADs, so they finish before any user is written
@@ -25,9 +23,8 @@
   endtask
 
   task automatic load_given_modulus(int c, int ring, int index, int unsigned q);
-    bit [7:0] status;
     modulus_t m = make_modulus(q, root_log2());
-    host[c].load_modulus(ring, index, m, status);
+    host[c].load_modulus(ring, index, m);
     group_q[c][index] = q;
     host[c].wait_quiet();
     host[c].replay();
@@ -113,10 +110,10 @@
           `DBF_OP_RESCALE:
           instr = make_instr(ops[k], .logn(logn), .modulus(modulus), .src0(0), .src1(3 * span), .dst0(dst),
                              .imm(1 + $urandom() % (group_q[c][modulus] - 1)), .aux(3));
+          // the second KSIP accumulates onto the first one's outputs
           `DBF_OP_KSIP:
           instr = make_instr(ops[k], .logn(logn), .modulus(modulus), .src0(0), .src1(span), .src2(2 * span),
                              .dst0(dst), .dst1(dst + span), .acc(k == ops.size() - 1));
-          // the second KSIP accumulates onto the first one's outputs
           default:
           instr = make_instr(ops[k], .logn(logn), .modulus(modulus), .src0(0), .src1(span), .src2(2 * span),
                              .dst0(dst));
