@@ -179,9 +179,11 @@ program and different data.
        MODLOAD, an even modulus, SMUL immediate equal to q), BUFFER_RANGE,
        LOGN_RANGE above and below, MOD_NOT_LOADED for MOD and for RESCALE's
        AUX, MOD_ROOT at one size beyond the modulus, OVERLAP of KSIP
-       destinations, CHAIN, and the array, power-of-two, automorphism and
-       exchange opcodes; each halts its ring with the code and index in
-       RING_STATUS and raises IRQ_STATUS.ERROR, and the ring resumes after it
+       destinations, the array, power-of-two, automorphism and exchange
+       opcodes, and two illegal pairs (NTT into NTT, unequal sizes) that must
+       end as CHAIN and CHAIN_PARTNER; each halts its ring with the code and
+       index in RING_STATUS and raises IRQ_STATUS.ERROR, and the ring resumes
+       after it
    * - ``top_axi_errors``
      - reduced
      - SLVERR on the last burst of a LOAD with a younger independent
@@ -292,7 +294,8 @@ Build cost
 ----------
 
 The reduced-size two-cluster simulator takes about 7 minutes to build with
-two compile jobs, and each reduced-size test then runs in seconds. The
+two compile jobs on a shared machine, and each reduced-size test then runs
+in seconds. The
 full-size two-cluster simulator spends about 11 minutes in Verilator itself
 and produces about 205 MB of C++ in 232 files, even with the per-lane
 modules kept out of line, so its compile takes well over the ten-minute
@@ -301,8 +304,11 @@ budget of the test target.
 Results
 -------
 
-At this landing every reduced-size test passes on its fixed seed. The
-full-size tests (``top_smoke``, ``top_corner_moduli``,
+At this landing all 17 reduced-size tests pass on their fixed seeds, and
+together they simulate in about 13 seconds. At the reduced size the peak
+outstanding bursts are 5 reads and 6 writes on master 0 and 2 of each on
+master 1, because short transfers leave little to overlap. The full-size
+tests (``top_smoke``, ``top_corner_moduli``,
 ``top_ntt_throughput``, ``top_size_change`` and ``top_outstanding``) have
 not run, because their simulator has not been built to completion, so the
 three stated targets are not yet measured at the full size.
