@@ -1,7 +1,6 @@
 TB_TOP_RTL_LISTS := rtl/common/common.f \
 	$(filter-out rtl/common/common.f rtl/top/top.f,$(sort $(wildcard rtl/*/*.f))) rtl/top/top.f
 TB_TOP_MODEL_SRCS := dv/model/dbf_model.c dv/model/dbf_keccak.c dv/top/dbf_tb_dpi.c
-TB_TOP_MODEL_LIB := $(BUILD)/top_model/libdbf_tb_model.a
 TB_TOP_SRCS := dv/top/dbf_tb_pkg.sv dv/top/dbf_tb_axil_if.sv dv/top/dbf_tb_host.sv \
 	dv/top/dbf_tb_hbm_port.sv dv/top/dbf_tb_xch_node.sv dv/top/dbf_tb_power.sv \
 	dv/top/dbf_tb_spm_peek.sv dv/top/dbf_tb_unit_monitor.sv \
@@ -12,20 +11,21 @@ TB_TOP_DEPS := $(TB_TOP_RTL_LISTS) $(shell cat $(TB_TOP_RTL_LISTS) 2>/dev/null |
 	$(TB_TOP_SRCS) dv/top/dbf_tb_tests.svh dv/top/dbf_tb.vlt $(TB_TOP_MODEL_SRCS) $(wildcard dv/model/*.h)
 TB_TOP_RUN := +verilator+rand+reset+2
 
-# the reference model is C, which the simulator build would compile as C++
-$(TB_TOP_MODEL_LIB): $(TB_TOP_MODEL_SRCS) $(wildcard dv/model/*.h)
-	@mkdir -p $(BUILD)/top_model
-	cd $(BUILD)/top_model && for source in $(TB_TOP_MODEL_SRCS); do \
-		$(CC) -O2 -I$(CURDIR)/dv/model -c $(CURDIR)/$$source || exit 1; done
-	rm -f $@
-	ar rcs $@ $(BUILD)/top_model/*.o
-
-# one simulator per size, shared by every test of that size
+# one simulator per size, shared by every test of that size; the reference model is C, which the
+# simulator build would compile as C++, so it is archived first
 define tb_top_build
-$(BUILD)/top_$(1)/sim: $(TB_TOP_DEPS) $(TB_TOP_MODEL_LIB)
+$(BUILD)/top_$(1)_model/libdbf_tb_model.a: $(TB_TOP_MODEL_SRCS) $(wildcard dv/model/*.h)
+	@mkdir -p $(BUILD)/top_$(1)_model
+	cd $(BUILD)/top_$(1)_model && for source in $(TB_TOP_MODEL_SRCS); do \
+		$(CC) -O2 -I$(CURDIR)/dv/model -c $(CURDIR)/$$$$source || exit 1; done
+	rm -f $$@
+	ar rcs $$@ $(BUILD)/top_$(1)_model/*.o
+
+$(BUILD)/top_$(1)/sim: $(TB_TOP_DEPS) $(BUILD)/top_$(1)_model/libdbf_tb_model.a
 	@mkdir -p $(BUILD)/top_$(1)
 	$$(VERILATOR_SIM) -j 2 --top-module dbf_tb_top $(2) -Idv/top --timescale 1ps/1ps -Wno-lint -Wno-style \
-		dv/top/dbf_tb.vlt $(addprefix -f ,$(TB_TOP_RTL_LISTS)) $(TB_TOP_SRCS) $(abspath $(TB_TOP_MODEL_LIB)) \
+		dv/top/dbf_tb.vlt $(addprefix -f ,$(TB_TOP_RTL_LISTS)) $(TB_TOP_SRCS) \
+		$(abspath $(BUILD)/top_$(1)_model/libdbf_tb_model.a) \
 		--Mdir $(BUILD)/top_$(1) -o sim >$(BUILD)/top_$(1).build.log 2>&1 \
 		|| (tail -n 40 $(BUILD)/top_$(1).build.log; exit 1)
 endef
