@@ -5,7 +5,8 @@ module tb_ntt #(
     parameter int BANK_DEPTH = 256,
     parameter int NUM_MODULI = 64,
     parameter int STREAM_JOBS = 60,
-    parameter int FIGURES = 0
+    parameter int FIGURES = 0,
+    parameter int WATCHDOG_CYCLES = 2000000
 );
 
   import "DPI-C" function void ntt_ref_put(
@@ -35,6 +36,12 @@ module tb_ntt #(
   logic rst = 1'b1;
   logic retained_rst = 1'b1;
   always #1 clk = ~clk;
+
+  // cycle watchdog
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "watchdog: no finish within %0d cycles", WATCHDOG_CYCLES);
+  end
 
   // ports
   logic s_issue_valid;
