@@ -307,8 +307,9 @@ Reset
 -----
 
 ``rst`` clears the arbiters' ages, the pipeline valid and write-enable bits,
-the forwarding flags and every bank's sleep state, so every bank is awake
-after reset. No request is granted while ``rst`` is high, and a request
+the forwarding flags and every bank's sleep state and idle counter, so every
+bank is awake after reset and the last cycle with ``rst`` high counts as a
+claim. No request is granted while ``rst`` is high, and a request
 presented in the first cycle after it can be granted in that cycle. Let cycle
 ``R`` be the first with ``rst`` high. Reads granted in cycles ``R - 5`` to
 ``R - 1`` get no response, and writes granted in cycles ``R - 3`` to ``R - 1``
@@ -344,6 +345,10 @@ them with ``ready``. Every register starts from a random value.
        a rank-7 request under constant rank-0 traffic, for reads and writes;
        sleep after 1,024 idle cycles, requests meeting sleeping banks, a masked write that wakes only its banks,
        a wake pulse, sleep disabled;
+       a rank-0 and a rank-7 read presented as a reset ends, with rank 0 granted first and rank 7 after
+       exactly 64 cycles of waiting under rank-0 traffic;
+       a reset with sleep enabled, with every bank awake for the next 1,024 cycles and masked writes in
+       the first two cycles granted without a wake;
        20,000 cycles of random traffic from all eight clients with the grant check,
        5,000 cycles of saturating traffic with the grant check,
        10,000 cycles of light traffic with sleep and wake pulses;
@@ -352,6 +357,11 @@ them with ``ready``. Every register starts from a random value.
    * - ``spm_full``
      - full size
      - the same sequence, with all 32,768 affine maps and 4,000, 1,000, 2,000 and 1,000 random cycles
+
+The mutant that sets every bit of the aged-grant default in
+``dbf_spm_wr_arb`` cannot change a grant, because the loop after the default
+assigns every bit before reading it. ``make eqy-spm-row4`` proves it equal to
+the real arbiter with eqy at the reduced size.
 
 The checker ``dbf_spm_sva`` is bound into every ``dbf_spm`` and asserts:
 

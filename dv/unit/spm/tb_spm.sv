@@ -751,6 +751,84 @@ module tb_spm;
     check(grant_cycle(wr_log[`DBF_CLIENT_EWU], w.tag) == released, "write after reset delayed");
   endtask
 
+  // a row read from a client, driven in the cycle the reset ends
+  task automatic present_read(int client, req_t r);
+    rd_current[client] = r;
+    rd_valid[client] = 1'b1;
+    rd_row[client*ROW_W+:ROW_W] = ROW_W'(r.row);
+    rd_mode[client] = r.mode;
+    rd_k[client*LOG_L+:LOG_L] = LOG_L'(r.k);
+    rd_c[client*LOG_L+:LOG_L] = LOG_L'(r.c);
+    rd_boost[client] = r.boost;
+  endtask
+
+  // ages start from zero after a reset
+  task automatic test_reset_ages();
+    int   released;
+    int   waited;
+    req_t first;
+    req_t late;
+    rst = 1'b1;
+    wait_cycles(4);
+
+    released = cycle;
+    first = make_read(0, 1'b0, 1, 0, 1'b0, released);
+    late = make_read(9, 1'b0, 1, 0, 1'b0, released);
+    present_read(`DBF_CLIENT_NTT, first);
+    present_read(`DBF_CLIENT_MEM, late);
+    for (int n = 1; n < 2 * AGE_LIMIT; n++)
+      rd_queue[`DBF_CLIENT_NTT].push_back(make_read(n % 8, 1'b0, 1, 0, 1'b0, released));
+    rst = 1'b0;
+    drain();
+
+    check(grant_cycle(rd_log[`DBF_CLIENT_NTT], first.tag) == released,
+          "rank 0 not first after reset");
+    waited = grant_cycle(rd_log[`DBF_CLIENT_MEM], late.tag) - released;
+    check(waited == AGE_LIMIT, $sformatf("read held from reset waited %0d cycles", waited));
+  endtask
+
+  // every bank awake after a reset until its idle time has passed
+  task automatic test_reset_sleep();
+    int   released;
+    int   early_sleep;
+    req_t w;
+    req_t v;
+    logic [LANES-1:0] mask;
+    sleep_enable = 1'b1;
+    rst = 1'b1;
+    wait_cycles(4);
+    released = cycle;
+    rst = 1'b0;
+
+    // masked writes in the first cycles, none of them waiting for a wake
+    mask = '0;
+    mask[2] = 1'b1;
+    w = make_write(12, 1'b0, 1, 0, mask, released + 1);
+    wr_queue[`DBF_CLIENT_MSA].push_back(w);
+    mask = '0;
+    mask[5] = 1'b1;
+    v = make_write(13, 1'b0, 1, 0, mask, released + 2);
+    wr_queue[`DBF_CLIENT_XCH].push_back(v);
+    mask[2] = 1'b1;
+
+    // the last reset cycle counts as a claim
+    early_sleep = -1;
+    while (cycle < released + IDLE_CYCLES) begin
+      if (bank_asleep != '0 && early_sleep < 0) early_sleep = cycle - released;
+      wait_cycles(1);
+    end
+    check(early_sleep < 0, $sformatf("bank asleep %0d cycles after reset", early_sleep));
+    check(bank_asleep == ~mask, "unclaimed banks awake after their idle time");
+    check(grant_cycle(wr_log[`DBF_CLIENT_MSA], w.tag) == released + 1,
+          "write after reset waited for a wake");
+    check(grant_cycle(wr_log[`DBF_CLIENT_XCH], v.tag) == released + 2,
+          "second write after reset waited for a wake");
+
+    sleep_enable = 1'b0;
+    wait_cycles(WAKE_CYCLES + 2);
+    check(bank_asleep == '0, "banks asleep with sleep disabled");
+  endtask
+
   task automatic run_random(int cycles, bit with_sleep);
     int stop = cycle + cycles;
     random_on = 1'b1;
@@ -779,6 +857,8 @@ module tb_spm;
     test_aging();
     test_sleep();
     wait_cycles(WAKE_CYCLES + 2);
+    test_reset_ages();
+    test_reset_sleep();
 
     // random traffic from every client
     rd_rate = 60;
