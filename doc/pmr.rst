@@ -281,7 +281,10 @@ cycle after it, deny with Q_ENABLE 0, deny on time-out, three full power-down
 and power-up sequences with a behavioral power switch (one with reads in
 flight at the request), a doorbell and a ring resume written while the
 cluster is off, a held write across the power-up reset, ``qactive`` and the
-clock-gate enables. The register header is compiled into the
+clock-gate enables. A monitor checks that every present unit's enable is high
+in each cycle that follows a clock edge at which ``compute_rst`` was asserted.
+This covers the cluster reset, every soft reset and every power-up reset, and
+the first cycle after each. The register header is compiled into the
 testbench, and its offsets, reset values, fields and status codes are compared
 with the register map and with the shared definitions.
 

@@ -459,6 +459,19 @@ module tb_dbf_pmr;
     end
   end
 
+  // gates open through every compute reset and the cycle after it
+  logic reset_at_edge = 1'b0;
+
+  always @(posedge clk) reset_at_edge <= compute_rst;
+
+  always @(negedge clk) begin
+    #1;
+    if (reset_at_edge) begin
+      check((unit_clock_enable & UNITS_PRESENT) == UNITS_PRESENT, $sformatf(
+            "present gates open in and after a compute reset, enables %b", unit_clock_enable));
+    end
+  end
+
   // power switch, which follows its request after a few cycles
   int switch_delay;
 
