@@ -293,13 +293,13 @@ Cover points
 Build cost
 ----------
 
-The reduced-size two-cluster simulator takes about 7 minutes to build with
+The reduced-size two-cluster simulator takes 4 to 7 minutes to build with
 two compile jobs on a shared machine, and each reduced-size test then runs
-in seconds. The
-full-size two-cluster simulator spends about 11 minutes in Verilator itself
-and produces about 205 MB of C++ in 232 files, even with the per-lane
-modules kept out of line, so its compile takes well over the ten-minute
-budget of the test target.
+in seconds. The full-size two-cluster simulator spends 5 to 11 minutes in
+Verilator itself and produces about 205 MB of C++ in 232 files, even with
+the per-lane modules kept out of line. Its C++ compiled at about seven
+files in five minutes with two jobs, which puts the whole build near two
+hours, far over the ten-minute budget of the test target.
 
 Results
 -------
