@@ -237,6 +237,8 @@ its own row address. They form a ring of ``3 L`` frame rows in which a limb of
 freed when the last beat of its pass two enters the pipe. Pass one of a later
 limb writes into the freed rows only after those reads, because all stages
 move together and frame writes happen more than 80 stages after frame reads.
+The ring head always names one of the ``3 L`` rows, so a limb that ends on
+the last row returns the head to row 0.
 
 Scheduler
 ---------

@@ -25,6 +25,7 @@ module dbf_ntt_sva #(
     input logic                join_ready,
     input logic [        15:0] frame_used,
     input logic [        15:0] frame_rows,
+    input logic [        15:0] frame_head,
     input logic                join_missing,
     input logic                out_push,
     input logic                out_ready,
@@ -74,6 +75,7 @@ module dbf_ntt_sva #(
   assert property (@(posedge clk) disable iff (rst) s_rd_rsp_valid |-> join_ready);
   assert property (@(posedge clk) disable iff (rst) chain_push |-> join_ready && !s_rd_rsp_valid);
   assert property (@(posedge clk) disable iff (rst) frame_used <= frame_rows);
+  assert property (@(posedge clk) disable iff (rst) frame_head < frame_rows);
   assert property (@(posedge clk) disable iff (rst) out_push |-> out_ready);
   assert property (@(posedge clk) disable iff (rst) !join_missing);
 
@@ -153,6 +155,7 @@ bind dbf_ntt dbf_ntt_sva #(
     .join_ready    (u_join.s_ready),
     .frame_used    (16'(u_sched.frame_used_reg)),
     .frame_rows    (16'(FRAME_ROWS)),
+    .frame_head    (16'(u_sched.frame_head_reg)),
     .join_missing  (join_missing),
     .out_push      (out_push),
     .out_ready     (u_out.s_ready),

@@ -517,6 +517,18 @@ module tb_ntt #(
                  $urandom_range(4) == 0);
   endtask
 
+  // limb sizes whose rows add up to the frame ring, then wrap past it
+  int ring_mix[8] = '{
+      LOG_N_MAX,
+      LOG_N_MAX - 1,
+      LOG_N_MAX - 2,
+      LOG_N_MIN,
+      LOG_N_MIN,
+      LOG_N_MAX,
+      LOG_N_MAX - 1,
+      LOG_N_MIN
+  };
+
   // throughput of a stream of limbs issued back to back
   task automatic stream_cycles(input int count, input bit alternate, output longint cycles,
                                output int beats);
@@ -659,6 +671,19 @@ module tb_ntt #(
     check(s_issue_ready && s_ntt_mod_ready, "retained reset abandons the build");
     push_all();
     $display("compute reset with retained tables done, %0d checks", checks);
+
+    // frame ring filled to exactly its 3 L rows, by full-size limbs and then by a mix
+    reset_unit(1'b0);
+    for (int k = 0; k < 4; k++) begin
+      run_job(make_job(LOG_N_MAX, k[0], (k % 3 == 2) ? 3 : k % 3, 1'b0, 1'b0, 1'b0), 1'b0);
+    end
+    wait_idle(200000);
+    reset_unit(1'b0);
+    foreach (ring_mix[k]) begin
+      run_job(make_job(ring_mix[k], !k[0], (k % 3 == 2) ? 3 : k % 3, 1'b0, 1'b0, 1'b0), 1'b0);
+    end
+    wait_idle(200000);
+    $display("frame ring end done, %0d checks", checks);
 
     if (FIGURES != 0) begin
       longint cycles_uniform;
