@@ -228,6 +228,10 @@ unused entries. ``s_issue_ready`` is low while the builder is busy, 807 cycles
 at reduced size and 2,359 at full size. ``psi^-1`` is not needed, because
 inverse powers are read as ``psi^(2^w - e)``.
 
+A push must not name an index that an instruction still in the unit uses,
+because the tables of that index are undefined until its build ends. The
+command processor meets this rule by running MODLOAD alone.
+
 Frames
 ------
 
