@@ -25,6 +25,7 @@ include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard dv/top/top.mk)
 include $(wildcard dv/model/model.mk)
 include $(wildcard syn/syn.mk)
+include $(wildcard syn/eqy/eqy.mk)
 
 test:
 	@JOBS=$(JOBS) scripts/run_tests.sh $(TESTS)

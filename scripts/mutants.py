@@ -159,6 +159,13 @@ def draw(args):
 
 
 def run_one(row, build):
+    if row["waiver"].startswith("equivalent: make "):
+        target = row["waiver"].split("make ", 1)[1].split()[0]
+        proof = subprocess.run(["make", "-s", target], cwd=ROOT,
+                               stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
+        if proof.returncode == 0:
+            return row, "equivalent", f"proved by make {target}"
+        return row, "survived", f"equivalence proof make {target} failed"
     work = os.path.join(build, "mutants", row["id"])
     os.makedirs(os.path.join(build, "mutants"), exist_ok=True)
     shutil.rmtree(work, ignore_errors=True)
@@ -210,16 +217,17 @@ def run(args):
     bad = 0
     killed = 0
     for row, verdict, note in results:
-        waived = bool(row["waiver"])
+        waived = bool(row["waiver"]) and verdict != "equivalent"
         listed = f"mutant-{row['id']}" in known
-        if verdict == "killed":
-            killed += 1
+        if verdict in ("killed", "equivalent"):
+            killed += verdict == "killed"
         elif not waived and not listed:
             bad += 1
         flag = " (waived)" if waived else (" (known issue)" if listed else "")
         print(f"mutant {row['id']:>3} {row['unit']:<6} {row['file']}:{row['line']} "
               f"{verdict}{flag} {note}".rstrip())
-    print(f"mutants: {killed} of {len(results)} killed")
+    equivalent = sum(1 for _, verdict, _ in results if verdict == "equivalent")
+    print(f"mutants: {killed} of {len(results)} killed, {equivalent} proved equivalent")
     return 1 if bad else 0
 
 
