@@ -23,15 +23,17 @@ $(BUILD)/top_$(1)_model/libdbf_tb_model.a: $(TB_TOP_MODEL_SRCS) $(wildcard dv/mo
 
 $(BUILD)/top_$(1)/sim: $(TB_TOP_DEPS) $(BUILD)/top_$(1)_model/libdbf_tb_model.a
 	@mkdir -p $(BUILD)/top_$(1)
-	$$(VERILATOR_SIM) -j 2 --top-module dbf_tb_top $(2) -Idv/top --timescale 1ps/1ps -Wno-lint -Wno-style \
+	$$(VERILATOR_SIM) $(3) --top-module dbf_tb_top $(2) -Idv/top --timescale 1ps/1ps -Wno-lint -Wno-style \
 		dv/top/dbf_tb.vlt $(addprefix -f ,$(TB_TOP_RTL_LISTS)) $(TB_TOP_SRCS) \
 		$(abspath $(BUILD)/top_$(1)_model/libdbf_tb_model.a) \
 		--Mdir $(BUILD)/top_$(1) -o sim >$(BUILD)/top_$(1).build.log 2>&1 \
 		|| (tail -n 40 $(BUILD)/top_$(1).build.log; exit 1)
 endef
 
-$(eval $(call tb_top_build,reduced,$(RTL_REDUCED_PARAMS)))
-$(eval $(call tb_top_build,full,$(RTL_FULL_PARAMS)))
+# The full-size simulator is compiled without C++ optimization, which cuts
+# its build from hours to minutes for a slower but still short run.
+$(eval $(call tb_top_build,reduced,$(RTL_REDUCED_PARAMS),-j 2))
+$(eval $(call tb_top_build,full,$(RTL_FULL_PARAMS),-O1 -CFLAGS -O0 -j 6))
 
 # test name, size, test argument, seed
 define tb_top_test
