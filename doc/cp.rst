@@ -289,7 +289,10 @@ instruction issues before an older conflicting one or an older FENCE or
 MODLOAD has finished, that each unit receives its instructions in window
 order, that pair halves transfer in the same cycle, that no record is
 written into a full ring, and that every instruction written has a final
-record. The bound checker ``dbf_cp_sva`` holds the handshake and reset
+record. A further check takes, for every instruction, the last fetch beat
+without an error that delivered it before its first record, and requires
+``cp_idle`` to be low from the cycle after that beat to the record, unless a
+reset falls in between. The bound checker ``dbf_cp_sva`` holds the handshake and reset
 properties of the ports.
 
 .. list-table::

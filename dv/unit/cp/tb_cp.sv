@@ -317,6 +317,52 @@ module tb_cp;
     end
   end
 
+  // cp_idle history and instruction deliveries
+  bit idle_history[$];
+  bit reset_history[$];
+  longint delivered_at[int][$];
+
+  always @(posedge clk) begin
+    idle_history.push_back(cp_idle);
+    reset_history.push_back(rst);
+    if (!rst && s_fetch_rsp_valid && s_fetch_rsp_ready && s_fetch_rsp_resp == 2'b00) begin
+      for (int h = 0; h < 2; h++) begin
+        automatic instr_t bits = s_fetch_rsp_data[h*256+:256];
+        automatic int tag = int'(bits[31:16]);
+        if (written.exists(tag) && written[tag] == bits) delivered_at[tag].push_back(cycle);
+      end
+    end
+  end
+
+  // An instruction is inside the block from the beat that delivers it until its first
+  // record, so cp_idle must stay low over that span. Spans that contain a reset are skipped.
+  task automatic check_idle_spans();
+    bit seen[int];
+    foreach (records[k]) begin
+      int tag = int'(records[k].data[15:0]);
+      longint finish = records[k].at;
+      longint start = -1;
+      bit idle = 0;
+      bit reset = 0;
+      longint idle_cycle = -1;
+      if (records[k].data[31:24] == 8'h14 || seen.exists(tag) || !delivered_at.exists(tag))
+        continue;
+      seen[tag] = 1;
+      foreach (delivered_at[tag][n]) if (delivered_at[tag][n] < finish) start = delivered_at[tag][n];
+      if (start < 0) continue;
+      for (longint c = start; c <= finish; c++) if (reset_history[c]) reset = 1;
+      if (reset) continue;
+      for (longint c = start + 1; c <= finish && !idle; c++) begin
+        if (idle_history[c]) begin
+          idle = 1;
+          idle_cycle = c;
+        end
+      end
+      check(!idle, $sformatf("cp_idle in cycle %0d while tag %0d was in flight (%0d to %0d)",
+                             idle_cycle, tag, start, finish));
+    end
+  endtask
+
   // completion memory
   longint cpl_resp_at[$];
   bit cpl_resp_err[$];

@@ -608,6 +608,7 @@ task automatic run_test(string test, int count);
     fetch_error_case();
   end
   score();
+  check_idle_spans();
   if (test == "directed") begin
     foreach (expected[t]) begin
       int first = -1;
