@@ -53,6 +53,18 @@ Missed or unmeasured targets
    * - CI time
      - The CI run takes longer than the ten minutes aimed at, mostly in full-size simulator builds and the full-size elaboration.
 
+Mutants
+-------
+
+The table ``dv/mutants.tsv`` holds 30 deliberate test bugs. Row 4 is proved
+equivalent by ``make eqy-spm-row4``. Row 9 survives and is waived, because
+every spurious write of the NTT position row repeats the row of the index
+being built and the build's final write leaves the same table, so only a
+reader of an index still being rebuilt could see it, which the serializing
+MODLOAD rules out. No proof was run for row 9. Row 8 is caught only by a
+bound assertion on the frame-ring head, because the frame RAM addressing
+wraps the out-of-range head back onto the same rows.
+
 Weaknesses
 ----------
 
