@@ -70,12 +70,38 @@ it.
 | `make test` | unit and top-level tests, printing each stated target beside its measured figure |
 | `make mutants` | runs the mutant table (dv/mutants.tsv) of every unit whose own tests pass |
 | `make ci` | lint, elab, mutants, then test |
+| `make eqy-spm-row4` | equivalence proof of one mutant row |
+| `make synth-mont`, `synth-butterfly`, `synth-ewu_lane`, `synth-block` | ASAP7 synthesis and timing of one block |
+
+A CI run takes about 45 minutes on eight cores, most of it in full-size
+simulator builds, the full-size elaboration and the full-size top-level
+tests. The reduced-size suite alone runs in a few minutes.
 
 ## Measured results
 
-Results are filled in from the make target that measured them.
+Every figure below was printed by the make target named beside it, as a
+`FIGURE` line of `make test` or as the report of a synthesis target. Timing
+comes from synthesis alone, without placement, at the ASAP7 slow corner and
+2.5 ns.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| NTT throughput, 32 back-to-back 2^16 limbs | 95% of one limb per 512 cycles | not yet measured | |
-| cycles lost per size change, 2^13 and 2^16 alternating | at most 16 | not yet measured | |
+| NTT throughput, 32 back-to-back 2^16 limbs, mixed direction over three moduli, two clusters | 95% of one limb per 512 cycles | 99.05% | `make test-top_ntt_throughput` |
+| NTT throughput, same stream, NTT unit alone | 95% | 99.0% | `make test-ntt_full` |
+| cycles lost per size change, 2^13 and 2^16 alternating, NTT unit alone | at most 16 | -0.9 | `make test-ntt_full` |
+| read and write bursts outstanding per master, memory unit | 32 and 16 | 32 and 16 on both masters | `make test-mem_full` |
+| scratchpad write grants per loaded row | 1 | 1.00 | `make test-mem_full` |
+| element-wise rows per cycle, ADD, KSIP, KSIP with ACC | 0.5, 0.333, 0.2 | 0.500, 0.333, 0.200 | `make test-ewu_full` |
+| command processor issue rate | 1 per cycle | 1.00 | `make test-cp_directed` |
+| worst setup slack, Montgomery multiplier | 0 ps or more | 675 ps | `make synth-mont` |
+| worst setup slack, NTT butterfly | 0 ps or more | 632 ps | `make synth-butterfly` |
+| worst setup slack, one element-wise lane | 0 ps or more | 419 ps | `make synth-ewu_lane` |
+
+The top-level test `top_outstanding_reduced` also prints the outstanding
+bursts it reaches at the reduced size, where limbs are too short to fill the
+masters. Those lines are recorded, not checked. The check of 32 reads and 16
+writes at the top level is in `make test-top_outstanding` at full size.
+
+Not yet measured: the array utilization targets, the clock-enable share of
+absent units during an NTT stream, quiesced power, whole-cluster layout and
+full-size synthesis. See doc/known_issues.rst.
