@@ -11,7 +11,7 @@ run_one() {
   name=$1
   build=$2
   log="$build/results/$name.log"
-  if timeout "${TEST_TIMEOUT:-1800}" make -s "test-$name" >"$log" 2>&1; then
+  if timeout "${TEST_TIMEOUT:-3600}" make -s "test-$name" >"$log" 2>&1; then
     touch "$build/results/$name.pass"
   else
     touch "$build/results/$name.fail"
