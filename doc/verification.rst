@@ -234,7 +234,7 @@ program and different data.
      - stated target, see below
    * - ``top_outstanding``
      - full
-     - 16 LOADs and 16 STOREs of 2^16 limbs with no back-pressure, and the
+     - four LOADs and four STOREs of 2^16 limbs with no back-pressure, and the
        peak number of outstanding bursts per master
    * - ``top_outstanding_reduced``
      - reduced

@@ -778,7 +778,7 @@
     int span = buffers_of(logn);
     int limbs = host[c].num_buffers() / span / 2;
     longint unsigned addr;
-    if (limbs > 16) limbs = 16;
+    if (limbs > 4) limbs = 4;
     hbm_read_latency = 200;
     hbm_read_ready_pct = 100;
     hbm_write_ready_pct = 100;
