@@ -51,7 +51,7 @@ Missed or unmeasured targets
    * - Timing at 2.5 ns
      - Met in synthesis for the Montgomery multiplier, the NTT butterfly, one element-wise lane, the scratchpad write arbiter and a RAM macro, without placement. The control paths of the NTT, element-wise unit and command processor are not timed.
    * - CI time
-     - The CI run takes longer than the ten minutes aimed at, mostly in full-size simulator builds and the full-size elaboration.
+     - A CI run took about 50 minutes on eight cores, against the ten minutes aimed at. Most of it goes to the full-size simulator builds, the full-size elaboration (about nine minutes) and the full-size top-level tests, whose simulator is built without C++ optimization.
 
 Mutants
 -------

@@ -73,7 +73,7 @@ it.
 | `make eqy-spm-row4` | equivalence proof of one mutant row |
 | `make synth-mont`, `synth-butterfly`, `synth-ewu_lane`, `synth-block` | ASAP7 synthesis and timing of one block |
 
-A CI run takes about 45 minutes on eight cores, most of it in full-size
+A CI run takes about 50 minutes on eight cores, most of it in full-size
 simulator builds, the full-size elaboration and the full-size top-level
 tests. The reduced-size suite alone runs in a few minutes.
 
