@@ -89,7 +89,9 @@ comes from synthesis alone, without placement, at the ASAP7 slow corner and
 | NTT throughput, 32 back-to-back 2^16 limbs, mixed direction over three moduli, two clusters | 95% of one limb per 512 cycles | 99.05% | `make test-top_ntt_throughput` |
 | NTT throughput, same stream, NTT unit alone | 95% | 99.0% | `make test-ntt_full` |
 | cycles lost per size change, 2^13 and 2^16 alternating, NTT unit alone | at most 16 | -0.9 | `make test-ntt_full` |
+| read and write bursts outstanding per master, two clusters | 32 and 16 | 32 and 16 on both masters | `make test-top_outstanding` |
 | read and write bursts outstanding per master, memory unit | 32 and 16 | 32 and 16 on both masters | `make test-mem_full` |
+| cycles lost per size change, 2^13 and 2^16 alternating, two clusters | at most 16 | 0 | `make test-top_size_change` |
 | scratchpad write grants per loaded row | 1 | 1.00 | `make test-mem_full` |
 | element-wise rows per cycle, ADD, KSIP, KSIP with ACC | 0.5, 0.333, 0.2 | 0.500, 0.333, 0.200 | `make test-ewu_full` |
 | command processor issue rate | 1 per cycle | 1.00 | `make test-cp_directed` |
