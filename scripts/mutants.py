@@ -61,19 +61,16 @@ def pick_operator(number, text):
     start = number % len(OPERATORS)
     for step in range(len(OPERATORS)):
         old, new = OPERATORS[(start + step) % len(OPERATORS)]
-        token = old
-        if old == "!" and "!" in body.replace("!=", ""):
-            index = body.replace("!=", "  ").index("!")
-            return body[:index] + body[index + 1:], text
         if old == "!":
-            continue
-        index = body.find(token)
-        while index >= 0 and REPLICATION.match(body[index + len(token):]):
-            index = body.find(token, index + 1)
+            # a lone negation, never the one inside !=
+            index = body.replace("!=", "  ").find("!")
+        else:
+            index = body.find(old)
+            while index >= 0 and REPLICATION.match(body[index + len(old):]):
+                index = body.find(old, index + 1)
         if index >= 0:
-            mutated = body[:index] + new + body[index + len(token):]
-            return mutated, text
-    return None, text
+            return body[:index] + new + body[index + len(old):]
+    return None
 
 
 def shuf(items, count, label):
@@ -134,8 +131,7 @@ def draw(args):
         pools = {"control": [], "data": []}
         for path in files:
             for number, text in candidate_lines(path):
-                mutated, _ = pick_operator(number, text)
-                if mutated is None:
+                if pick_operator(number, text) is None:
                     continue
                 kind = "control" if CONTROL.search(text.split("//")[0]) else "data"
                 pools[kind].append(f"{path}:{number}")
@@ -147,7 +143,7 @@ def draw(args):
             path, number = key.rsplit(":", 1)
             with open(os.path.join(ROOT, path)) as handle:
                 text = handle.read().splitlines()[int(number) - 1]
-            mutated, _ = pick_operator(int(number), text)
+            mutated = pick_operator(int(number), text)
             test = test_for(tests, path)
             rows.append({
                 "id": str(next_id), "unit": unit, "kind": kind, "file": path,
@@ -215,19 +211,19 @@ def run(args):
     if os.path.exists(known_path):
         known = {line.strip() for line in open(known_path)}
     bad = 0
-    killed = 0
+    counts = {"killed": 0, "equivalent": 0}
     for row, verdict, note in results:
         waived = bool(row["waiver"]) and verdict != "equivalent"
         listed = f"mutant-{row['id']}" in known
-        if verdict in ("killed", "equivalent"):
-            killed += verdict == "killed"
+        if verdict in counts:
+            counts[verdict] += 1
         elif not waived and not listed:
             bad += 1
         flag = " (waived)" if waived else (" (known issue)" if listed else "")
         print(f"mutant {row['id']:>3} {row['unit']:<6} {row['file']}:{row['line']} "
               f"{verdict}{flag} {note}".rstrip())
-    equivalent = sum(1 for _, verdict, _ in results if verdict == "equivalent")
-    print(f"mutants: {killed} of {len(results)} killed, {equivalent} proved equivalent")
+    print(f"mutants: {counts['killed']} of {len(results)} killed, "
+          f"{counts['equivalent']} proved equivalent")
     return 1 if bad else 0
 
 
