@@ -291,7 +291,8 @@ and the memory unit then reports the MODLOAD.
 
 For decode it drives ``mod_loaded[NUM_MODULI-1:0]`` and
 ``mod_valuation[5 NUM_MODULI-1:0]``. Lookup port ``p`` (0 element-wise, 1
-array, 2 power-of-two, 3 key expansion) takes ``lookup_index`` and returns
+array, 2 power-of-two, 3 key expansion, 4 automorphism) takes
+``lookup_index`` and returns
 ``lookup_q``, ``lookup_q_inv_neg``, ``lookup_r2`` (``2^64 mod q``) and
 ``lookup_loaded`` one cycle later. ``q_inv_neg`` is ``-q^-1 mod 2^32``.
 

@@ -144,7 +144,7 @@ module dbf_cluster #(
   localparam DATA_W = 32 * LANES;
   localparam NUM_UNITS = `DBF_NUM_UNITS;
   localparam CLIENTS = `DBF_SPM_CLIENTS;
-  localparam LOOKUPS = 4;
+  localparam LOOKUPS = 5;
   localparam MOD_W = `DBF_MOD_INDEX_W;
 
   // Buses are sized for every unit and client, and the slices of units
@@ -152,8 +152,19 @@ module dbf_cluster #(
   // lint waiver.
 
   // units built in this release
-  localparam [NUM_UNITS-1:0] UNITS_PRESENT = (1 << `DBF_UNIT_CP) | (1 << `DBF_UNIT_MEM)
-      | (1 << `DBF_UNIT_NTT) | (1 << `DBF_UNIT_EWU);
+  localparam [NUM_UNITS-1:0] UNITS_PRESENT =
+      (1 << `DBF_UNIT_CP) |
+      (1 << `DBF_UNIT_MEM) |
+      (1 << `DBF_UNIT_NTT) |
+      (1 << `DBF_UNIT_EWU);
+
+  // scratchpad ranks and modulus lookups with a unit behind them
+  localparam [`DBF_SPM_CLIENTS-1:0] CLIENTS_WIRED =
+      (1 << `DBF_CLIENT_NTT) |
+      (1 << `DBF_CLIENT_EWU) |
+      (1 << `DBF_CLIENT_MEM);
+  localparam [4:0] LOOKUPS_WIRED =
+      (1 << 0);
 
   // resets
   wire rst_sync;
@@ -515,7 +526,7 @@ module dbf_cluster #(
   generate
     genvar c;
     for (c = 0; c < CLIENTS; c = c + 1) begin : g_idle_client
-      if (c != `DBF_CLIENT_NTT && c != `DBF_CLIENT_EWU && c != `DBF_CLIENT_MEM) begin : g_tie
+      if (!CLIENTS_WIRED[c]) begin : g_tie
         assign rd_req_valid[c] = 1'b0;
         assign rd_req_row[c*ROW_W+:ROW_W] = {ROW_W{1'b0}};
         assign rd_req_mode[c] = `DBF_SPM_MODE_ROW;
@@ -594,13 +605,21 @@ module dbf_cluster #(
   wire [            LOOKUPS-1:0] lookup_loaded;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign lookup_index[LOOKUPS*MOD_W-1:MOD_W] = {(LOOKUPS - 1) * MOD_W{1'b0}};
+  genvar p;
+  generate
+    for (p = 0; p < LOOKUPS; p = p + 1) begin : g_idle_lookup
+      if (!LOOKUPS_WIRED[p]) begin : g_tie
+        assign lookup_index[p*MOD_W+:MOD_W] = {MOD_W{1'b0}};
+      end
+    end
+  endgenerate
 
   // The NTT's ready counts only while its gate is open, so an entry pushed to
   // a gated NTT waits instead of being lost. The register file keeps the NTT
   // gate open while the memory unit runs a MODLOAD.
   dbf_tcu #(
-      .NUM_MODULI(NUM_MODULI)
+      .NUM_MODULI (NUM_MODULI),
+      .NUM_LOOKUPS(LOOKUPS)
   ) u_tcu (
       .clk                (clk_compute),
       .rst                (compute_rst),
