@@ -6,6 +6,10 @@ PYTHON ?= python3
 JOBS ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
+# compiler cache for the many simulator builds that share most of their code
+export OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+
 RTL_FULL_PARAMS :=
 RTL_REDUCED_PARAMS := -GLANES=16 -GBANK_DEPTH=256 -GARRAY_ROWS=4 -GARRAY_COLS=16 -GROWREG_DEPTH=512
 VERILATOR_SIM := $(VERILATOR) --binary --timing --assert -Wno-fatal -Irtl/include -O2 \

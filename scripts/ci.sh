@@ -1,18 +1,30 @@
 #!/usr/bin/env bash
-# the CI checks: the full-size elaboration runs beside the others, and the
-# test count is printed last
+# the CI checks with each stage's wall time; the full-size elaboration runs
+# beside the others, and the test count is printed last
 set -u
 cd "$(dirname "$0")/.."
 build=${BUILD:-build}
 mkdir -p "$build"
+start=$(date +%s)
 
-make -s elab-full >"$build/elab-full.out" 2>&1 &
+stage() {
+  local name=$1
+  shift
+  local begin
+  begin=$(date +%s)
+  "$@"
+  local result=$?
+  echo "STAGE $name $(( $(date +%s) - begin )) s, status $result"
+  return "$result"
+}
+
+(stage elab-full make -s elab-full >"$build/elab-full.out" 2>&1) &
 elab_pid=$!
 
 status=0
-make lint || status=1
-make elab-reduced || status=1
-make mutants || status=1
+stage lint make lint || status=1
+stage elab-reduced make elab-reduced || status=1
+stage mutants make mutants || status=1
 
 wait "$elab_pid"
 elab_status=$?
@@ -22,5 +34,10 @@ if [ "$elab_status" -ne 0 ]; then
   status=1
 fi
 
-make -s test || status=1
+stage test make -s test 2>&1 | tee "$build/test.out"
+[ "${PIPESTATUS[0]}" -eq 0 ] || status=1
+echo "STAGE total $(( $(date +%s) - start )) s"
+
+# the runner's count closes the output
+grep -E '^[0-9]+ passed, [0-9]+ failed' "$build/test.out" | tail -n 1
 exit "$status"
