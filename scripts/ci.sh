@@ -21,6 +21,13 @@ stage() {
 (stage elab-full make -s elab-full >"$build/elab-full.out" 2>&1) &
 elab_pid=$!
 
+# the top-level simulators take longest to build, so they start at once and
+# the tests that need them wait on the same lock
+for size in full reduced; do
+  (stage "build-top-$size" flock "$build/top_$size.lock" make -s "$build/top_$size/sim" \
+    >"$build/build-top-$size.out" 2>&1) &
+done
+
 status=0
 stage lint make lint || status=1
 stage elab-reduced make elab-reduced || status=1
@@ -36,6 +43,7 @@ fi
 
 stage test make -s test 2>&1 | tee "$build/test.out"
 [ "${PIPESTATUS[0]}" -eq 0 ] || status=1
+grep -h '^STAGE' "$build"/build-top-*.out
 echo "STAGE total $(( $(date +%s) - start )) s"
 
 # the runner's count closes the output
