@@ -4,6 +4,8 @@ module dbf_cp_decode #(
     parameter LANES = `DBF_LANES_FULL,
     parameter BANK_DEPTH = `DBF_BANK_DEPTH_FULL,
     parameter NUM_MODULI = `DBF_NUM_MODULI_FULL,
+    parameter ARRAY_ROWS = `DBF_ARRAY_ROWS_FULL,
+    parameter ROWREG_DEPTH = `DBF_ROWREG_DEPTH_FULL,
     parameter [`DBF_NUM_UNITS-1:0] UNITS_PRESENT = {`DBF_NUM_UNITS{1'b1}},
     parameter RANGE_W = 11
 ) (
@@ -49,6 +51,9 @@ module dbf_cp_decode #(
   localparam [END_W-1:0] BUFFER_LIMIT = NUM_BUFFERS[END_W-1:0];
   localparam [16:0] MODULI_LIMIT = NUM_MODULI;
   localparam [16:0] ROWS_ROUND = (1 << ROWS_LOG) - 1;
+  localparam LOG_AR = $clog2(ARRAY_ROWS);
+  localparam GROUP_LOG = LOG_L - LOG_AR;
+  localparam [31:0] FILE_WORDS = ROWREG_DEPTH;
 
   wire [7:0] opcode = in_instr[`DBF_F_OPCODE];
   wire [4:0] logn = in_instr[`DBF_F_LOGN];
@@ -106,7 +111,8 @@ module dbf_cp_decode #(
       || op_keyexp || op_p2 || op_xch;
   wire uses_mod = op_modload || op_ntt || op_ew || op_bconv || op_matmul || op_auto || op_keyexp
       || op_p2;
-  wire logn_bad = uses_logn && ((logn < LOGN_MIN[4:0]) || (logn > LOGN_MAX[4:0]));
+  // MATMUL works on whole rows and ignores LOGN
+  wire logn_bad = uses_logn && !op_matmul && ((logn < LOGN_MIN[4:0]) || (logn > LOGN_MAX[4:0]));
   wire [1:0] shift = logn[1:0] - LOGN_MIN[1:0];
 
   // scratch moduli for power-of-two limbs: smallest m with 31 m > 2 beta + log2 N + 1
@@ -137,9 +143,18 @@ module dbf_cp_decode #(
   wire table_bad = (uses_mod && ({11'd0, mod_index} + mod_count > MODULI_LIMIT))
       || (op_rescale && ({11'd0, aux_low[5:0]} >= MODULI_LIMIT));
   wire rows_bad = (op_load2d || op_store2d || op_rowload) && (k_count == 16'd0);
+  wire [31:0] file_end = {16'd0, in_instr[224+15:224]} + ({16'd0, k_count} << GROUP_LOG);
+  wire file_bad = op_rowload && (file_end > FILE_WORDS);
+  wire outputs_bad = (op_bconv || op_matmul) && (m_count == 16'd0);
   wire [32:0] two_n = 33'd1 << ({1'b0, logn} + 6'd1);
   wire auto_bad = op_auto && (!imm[0] || ({1'b0, imm} >= two_n));
-  wire field_bad = reserved_set || unused_set || align_bad || table_bad || rows_bad || auto_bad;
+  wire field_bad = reserved_set || unused_set || align_bad || table_bad || rows_bad || auto_bad
+      || file_bad || outputs_bad;
+
+  // weight rows per array row: ceil(M / P) with P array rows, or half of them in split mode
+  wire [4:0] tile_log = in_instr[`DBF_F_SPLIT] ? LOG_AR[4:0] - 5'd1 : LOG_AR[4:0];
+  wire [16:0] tile_round = (17'd1 << tile_log) - 17'd1;
+  wire [16:0] weight_rows = ({1'b0, m_count} + tile_round) >> tile_log;
 
   wire k_bad = (op_bconv && ((k_count == 16'd0) || (k_count > 16'd15)))
       || (op_matmul && ((k_count < 16'd64) || (k_count > 16'd4608)));
@@ -191,6 +206,7 @@ module dbf_cp_decode #(
   reg d1_k_bad_reg;
   reg d1_beta_bad_reg;
   reg d1_array_reg;
+  reg [16:0] d1_weight_rows_reg;
   reg d1_overlap_src_reg;
   reg d1_overlap_dst_reg;
   reg d1_needs_mod_reg;
@@ -229,6 +245,7 @@ module dbf_cp_decode #(
     d1_k_bad_reg <= k_bad;
     d1_beta_bad_reg <= beta_bad;
     d1_array_reg <= op_bconv || op_matmul;
+    d1_weight_rows_reg <= weight_rows;
     d1_overlap_src_reg <= op_auto || op_bconv || op_matmul;
     d1_overlap_dst_reg <= op_ksip;
     d1_needs_mod_reg <= uses_mod && !op_modload;
@@ -306,6 +323,10 @@ module dbf_cp_decode #(
     end
   end
 
+  // row register file words that the weights need
+  wire [32:0] weight_words = d1_weight_rows_reg * d1_instr_reg[207:192];
+  wire file_short = d1_array_reg && (weight_words > {1'b0, FILE_WORDS});
+
   // delay to the bound result
   localparam META_W = `DBF_INSTR_W + 2 + `DBF_RING_INDEX_W + 32 + 3 + `DBF_UNIT_W + 3;
   localparam CHECK_W = 10;
@@ -332,7 +353,7 @@ module dbf_cp_decode #(
     d1_logn_bad_reg,
     mod_missing,
     root_bad,
-    d1_k_bad_reg,
+    d1_k_bad_reg || file_short,
     d1_array_reg,
     d1_beta_bad_reg,
     overlap_src || overlap_dst

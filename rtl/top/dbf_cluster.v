@@ -426,6 +426,8 @@ module dbf_cluster #(
       .LANES        (LANES),
       .BANK_DEPTH   (BANK_DEPTH),
       .NUM_MODULI   (NUM_MODULI),
+      .ARRAY_ROWS   (ARRAY_ROWS),
+      .ROWREG_DEPTH (ROWREG_DEPTH),
       .UNITS_PRESENT(UNITS_PRESENT)
   ) u_cp (
       .clk                 (clk_compute),

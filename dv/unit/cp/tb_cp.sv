@@ -6,6 +6,8 @@ module tb_cp;
   parameter int BANK_DEPTH = 256;
   parameter int WINDOW_DEPTH = 64;
   parameter int NUM_MODULI = 64;
+  parameter int ARRAY_ROWS = 4;
+  parameter int ROWREG_DEPTH = 512;
   parameter logic [8:0] UNITS_PRESENT = 9'h1df;
 
   `include "tb_cp_ref.svh"
@@ -98,6 +100,8 @@ module tb_cp;
       .LANES(LANES),
       .BANK_DEPTH(BANK_DEPTH),
       .NUM_MODULI(NUM_MODULI),
+      .ARRAY_ROWS(ARRAY_ROWS),
+      .ROWREG_DEPTH(ROWREG_DEPTH),
       .UNITS_PRESENT(UNITS_PRESENT)
   ) dut (
       .clk(clk),

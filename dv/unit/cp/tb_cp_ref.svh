@@ -4,6 +4,7 @@ localparam int LOGN_HI = 2 * LOG_L;
 localparam int LOGN_LO = LOGN_HI - 3;
 localparam int NBUF = 8 * BANK_DEPTH / LANES;
 localparam int ROWS_PER_BUF = LANES / 8;
+localparam int FILE_GROUP = LANES / ARRAY_ROWS;
 
 typedef logic [255:0] instr_t;
 
@@ -191,9 +192,12 @@ function automatic int own_status(instr_t i, bit consumer, bit producer, bit loa
   if (has_mod(op) && md + count > NUM_MODULI) return 'h03;
   if (op == 'h25 && int'(i[229:224]) >= NUM_MODULI) return 'h03;
   if (op inside {'h04, 'h05, 'h30} && i[207:192] == 0) return 'h03;
+  if (op == 'h30 && longint'(i[239:224]) + longint'(i[207:192]) * FILE_GROUP > ROWREG_DEPTH)
+    return 'h03;
+  if (op inside {'h31, 'h32} && i[223:208] == 0) return 'h03;
   if (op == 'h40 && (i[192] == 0 || f_imm(i) >= (64'd1 << (logn + 1)))) return 'h03;
   // buffer range
-  logn_ok = !has_logn(op) || (logn >= LOGN_LO && logn <= LOGN_HI);
+  logn_ok = !has_logn(op) || op == 'h32 || (logn >= LOGN_LO && logn <= LOGN_HI);
   r = named_ranges(i, consumer, producer);
   if (logn_ok) begin
     for (int n = 0; n < 5; n++) begin
@@ -213,6 +217,11 @@ function automatic int own_status(instr_t i, bit consumer, bit producer, bit loa
   k_val = longint'(i[207:192]);
   if (op == 'h31 && (k_val < 1 || k_val > 15)) return 'h08;
   if (op == 'h32 && (k_val < 64 || k_val > 4608)) return 'h08;
+  if (op inside {'h31, 'h32}) begin
+    int per_tile = i[11] ? ARRAY_ROWS / 2 : ARRAY_ROWS;
+    longint unsigned weight_rows = (longint'(i[223:208]) + per_tile - 1) / per_tile;
+    if (weight_rows * k_val > ROWREG_DEPTH) return 'h08;
+  end
   if (op inside {'h31, 'h32}) begin
     product = 96'(k_val) * 96'(i[159:128]) * 96'(i[191:160]);
     if (product >= (96'd1 << 71)) return 'h09;

@@ -2,7 +2,7 @@ CP_SRCS := $(shell cat rtl/common/common.f rtl/cp/cp.f 2>/dev/null | grep -v '^+
 CP_TB := dv/unit/cp/tb_cp.sv dv/unit/cp/tb_cp_ref.svh dv/unit/cp/tb_cp_program.svh \
 	dv/checkers/dbf_cp_sva.sv
 CP_REDUCED := -GLANES=16 -GBANK_DEPTH=256
-CP_FULL := -GLANES=256 -GBANK_DEPTH=32768
+CP_FULL := -GLANES=256 -GBANK_DEPTH=32768 -GARRAY_ROWS=16 -GROWREG_DEPTH=8192
 
 # cp_unit_build: build name, parameters
 define cp_unit_build
