@@ -74,8 +74,9 @@ module dbf_ewu #(
   localparam OUT_DEPTH = 2;
   localparam PIPE_STAGES = 2 + 2 * `DBF_MONT_LATENCY;
   localparam FINAL_STAGE = PIPE_STAGES - 1;
-  localparam L2_LOAD_STAGE = `DBF_MONT_LATENCY - 1;
-  localparam FINAL_LOAD_STAGE = PIPE_STAGES - 3;
+  localparam CORRECT_STAGE = `DBF_MONT_LATENCY;
+  localparam CONSTANT_STAGES = `DBF_MONT_LATENCY + 1;
+  localparam [`DBF_WORD_W-1:0] CONSTANT_ONE = 1;
   localparam BUF_SHIFT = LOG_L - 3;
 
   // operand slots, in scratchpad read order
@@ -106,18 +107,17 @@ module dbf_ewu #(
   localparam [OP_W-1:0] OP_KSIP = 3'd6;
 
   // lane operand selects
-  localparam [1:0] Y0_ONE = 2'd0;
-  localparam [1:0] Y0_IMM = 2'd1;
-  localparam [1:0] Y0_B = 2'd2;
-  localparam [1:0] Y0_C = 2'd3;
-  localparam [2:0] X1_B = 3'd0;
-  localparam [2:0] X1_C = 3'd1;
-  localparam [2:0] X1_D0 = 3'd2;
-  localparam [2:0] X1_D1 = 3'd3;
-  localparam [2:0] X1_CENTERED = 3'd4;
-  localparam [1:0] Y1_ONE = 2'd0;
-  localparam [1:0] Y1_MINUS_ONE = 2'd1;
-  localparam [1:0] Y1_CENTERED = 2'd3;
+  localparam X_A = 1'b0;
+  localparam X_SUM = 1'b1;
+
+  localparam [1:0] Y_B = 2'd0;
+  localparam [1:0] Y_C = 2'd1;
+  localparam [1:0] Y_CONSTANT = 2'd2;
+
+  localparam [1:0] Z_ZERO = 2'd0;
+  localparam [1:0] Z_C = 2'd1;
+  localparam [1:0] Z_D0 = 2'd2;
+  localparam [1:0] Z_D1 = 2'd3;
 
   integer i;
 
@@ -143,10 +143,9 @@ module dbf_ewu #(
   reg [WORD_W-1:0] entry_q[0:INSTR_DEPTH-1];
   reg [WORD_W-1:0] entry_q_inv_neg[0:INSTR_DEPTH-1];
   reg [WORD_W-1:0] entry_r2[0:INSTR_DEPTH-1];
-  reg [WORD_W-1:0] entry_imm[0:INSTR_DEPTH-1];
-  reg [WORD_W-1:0] entry_imm_neg[0:INSTR_DEPTH-1];
-  reg [WORD_W-1:0] entry_minus_one[0:INSTR_DEPTH-1];
-  reg [WORD_W-1:0] entry_drop_modulus[0:INSTR_DEPTH-1];
+  reg [WORD_W-1:0] entry_constant[0:INSTR_DEPTH-1];
+  reg [WORD_W-1:0] entry_offset_low[0:INSTR_DEPTH-1];
+  reg [WORD_W-1:0] entry_offset_high[0:INSTR_DEPTH-1];
 
   reg [ID_W-1:0] alloc_id_reg;
   reg [ID_W-1:0] done_id_reg;
@@ -252,6 +251,9 @@ module dbf_ewu #(
   reg [SLOTS-1:0] i1_need0;
   reg [SLOTS-1:0] i1_need1;
   reg [LOG_L-1:0] i1_last_row;
+  reg [WORD_W-1:0] i1_q_multiple;
+  reg [WORD_W-1:0] i1_offset_low;
+  reg [WORD_W-1:0] i1_offset_high;
 
   always @(*) begin
     i1_known = 1'b1;
@@ -349,10 +351,8 @@ module dbf_ewu #(
       entry_q[i1_id_reg] <= lookup_q;
       entry_q_inv_neg[i1_id_reg] <= lookup_q_inv_neg;
       entry_r2[i1_id_reg] <= lookup_r2;
-      entry_imm[i1_id_reg] <= i1_imm;
-      entry_imm_neg[i1_id_reg] <= (i1_imm == {WORD_W{1'b0}}) ? {WORD_W{1'b0}} : lookup_q - i1_imm;
-      entry_minus_one[i1_id_reg] <= lookup_q - 1'b1;
-      entry_drop_modulus[i1_id_reg] <= drop_modulus_reg;
+      entry_offset_low[i1_id_reg] <= i1_offset_low;
+      entry_offset_high[i1_id_reg] <= i1_offset_high;
     end
   end
 
@@ -476,47 +476,134 @@ module dbf_ewu #(
     end
   end
 
+  // front sum offsets
+  always @(*) begin
+    // q shifted up to bit 30, a multiple of q in [2^30, 2^31)
+    i1_q_multiple = lookup_q;
+    if (i1_q_multiple[WORD_W-2-:16] == 16'd0) begin
+      i1_q_multiple = i1_q_multiple << 16;
+    end
+    if (i1_q_multiple[WORD_W-2-:8] == 8'd0) begin
+      i1_q_multiple = i1_q_multiple << 8;
+    end
+    if (i1_q_multiple[WORD_W-2-:4] == 4'd0) begin
+      i1_q_multiple = i1_q_multiple << 4;
+    end
+    if (i1_q_multiple[WORD_W-2-:2] == 2'd0) begin
+      i1_q_multiple = i1_q_multiple << 2;
+    end
+    if (!i1_q_multiple[WORD_W-2]) begin
+      i1_q_multiple = i1_q_multiple << 1;
+    end
+
+    // the low offset serves b up to (p - 1) / 2, the high one b above it
+    i1_offset_low  = {WORD_W{1'b0}};
+    i1_offset_high = {WORD_W{1'b0}};
+    if (i1_op == OP_SUB) begin
+      i1_offset_low  = lookup_q;
+      i1_offset_high = lookup_q;
+    end else if (i1_op == OP_RESCALE) begin
+      i1_offset_low  = i1_q_multiple;
+      i1_offset_high = drop_modulus_reg;
+    end
+  end
+
+  // pre-scaled constant k 2^32 mod q
+  // ADD and SUB take k = 1, SMUL and RESCALE take IMM. Rows of an instruction
+  // fire only once its constant is written, nine cycles after decode, which
+  // delays only an instruction whose operands are all chained.
+  reg [WORD_W-1:0] constant_k_reg;
+  reg [WORD_W-1:0] constant_r2_reg;
+  reg [WORD_W-1:0] constant_q_reg;
+  reg [WORD_W-1:0] constant_q_inv_reg;
+  reg [CONSTANT_STAGES-1:0] constant_valid_reg;
+  reg [ID_W-1:0] constant_id_reg[0:CONSTANT_STAGES-1];
+
+  wire constant_busy = (constant_valid_reg != {CONSTANT_STAGES{1'b0}});
+  wire constant_done = constant_valid_reg[CONSTANT_STAGES-1];
+  wire [ID_W-1:0] constant_id = constant_id_reg[CONSTANT_STAGES-1];
+  wire [WORD_W-1:0] constant_product;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      constant_valid_reg <= {CONSTANT_STAGES{1'b0}};
+    end else begin
+      constant_valid_reg <= {constant_valid_reg[CONSTANT_STAGES-2:0], i1_valid_reg};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (i1_valid_reg) begin
+      constant_k_reg <= ((i1_op == OP_ADD) || (i1_op == OP_SUB)) ? CONSTANT_ONE : i1_imm;
+      constant_r2_reg <= lookup_r2;
+      constant_q_reg <= lookup_q;
+      constant_q_inv_reg <= lookup_q_inv_neg;
+    end
+    constant_id_reg[0] <= i1_id_reg;
+    for (i = 1; i < CONSTANT_STAGES; i = i + 1) begin
+      constant_id_reg[i] <= constant_id_reg[i-1];
+    end
+    if (constant_done) begin
+      entry_constant[constant_id] <= constant_product;
+    end
+  end
+
+  dbf_mont_mul u_constant (
+      .clk(clk),
+      .enable(constant_busy),
+      .a(constant_k_reg),
+      .b(constant_r2_reg),
+      .q(constant_q_reg),
+      .q_inv_neg(constant_q_inv_reg),
+      .p(constant_product)
+  );
+
   // lane operand selects of the row being fired
-  reg [1:0] fire_m0_y;
-  reg [2:0] fire_m1_x;
-  reg [1:0] fire_m1_y;
-  reg fire_use_m1;
+  reg fire_x;
+  reg fire_subtract;
+  reg [1:0] fire_y;
+  reg [1:0] fire_z;
+  reg fire_corrected;
 
   always @(*) begin
-    fire_m0_y   = Y0_B;
-    fire_m1_x   = X1_B;
-    fire_m1_y   = Y1_ONE;
-    fire_use_m1 = 1'b0;
+    fire_x = X_A;
+    fire_subtract = 1'b0;
+    fire_y = Y_B;
+    fire_z = Z_ZERO;
+    fire_corrected = 1'b1;
     case (fire_op)
       OP_ADD: begin
-        fire_m0_y   = Y0_ONE;
-        fire_use_m1 = 1'b1;
+        fire_x = X_SUM;
+        fire_y = Y_CONSTANT;
+        fire_corrected = 1'b0;
       end
       OP_SUB: begin
-        fire_m0_y   = Y0_ONE;
-        fire_m1_y   = Y1_MINUS_ONE;
-        fire_use_m1 = 1'b1;
+        fire_x = X_SUM;
+        fire_subtract = 1'b1;
+        fire_y = Y_CONSTANT;
+        fire_corrected = 1'b0;
       end
       OP_MAC: begin
-        fire_m1_x   = X1_C;
-        fire_use_m1 = 1'b1;
+        fire_z = Z_C;
       end
       OP_SMUL: begin
-        fire_m0_y = Y0_IMM;
+        fire_y = Y_CONSTANT;
+        fire_corrected = 1'b0;
       end
       OP_RESCALE: begin
-        fire_m0_y   = Y0_IMM;
-        fire_m1_x   = X1_CENTERED;
-        fire_m1_y   = Y1_CENTERED;
-        fire_use_m1 = 1'b1;
+        fire_x = X_SUM;
+        fire_subtract = 1'b1;
+        fire_y = Y_CONSTANT;
+        fire_corrected = 1'b0;
       end
       OP_KSIP: begin
-        fire_m0_y   = fire_beat_reg ? Y0_C : Y0_B;
-        fire_m1_x   = fire_beat_reg ? X1_D1 : X1_D0;
-        fire_use_m1 = fire_acc;
+        fire_y = fire_beat_reg ? Y_C : Y_B;
+        if (fire_acc) begin
+          fire_z = fire_beat_reg ? Z_D1 : Z_D0;
+        end
       end
       default: begin
-        fire_m0_y = Y0_B;
+        fire_y = Y_B;
       end
     endcase
   end
@@ -527,7 +614,7 @@ module dbf_ewu #(
   reg [LOG_L-1:0] stage_row_reg[0:PIPE_STAGES-1];
   reg stage_beat_reg[0:PIPE_STAGES-1];
   reg stage_last_reg[0:PIPE_STAGES-1];
-  reg stage_use_m1_reg[0:PIPE_STAGES-1];
+  reg stage_corrected_reg[0:PIPE_STAGES-1];
 
   // the lane enable fans out to every multiplier stage, so it is formed from
   // a registered superset of the cycles with a row to fire or move.
@@ -539,7 +626,7 @@ module dbf_ewu #(
       pipe_busy_reg <= 1'b0;
     end else begin
       pipe_busy_reg <= (entry_fire_todo_reg != {INSTR_DEPTH{1'b0}})
-          || (stage_valid_reg != {PIPE_STAGES{1'b0}}) || i1_valid_reg;
+          || (stage_valid_reg != {PIPE_STAGES{1'b0}}) || i1_valid_reg || constant_done;
     end
   end
 
@@ -557,35 +644,38 @@ module dbf_ewu #(
       stage_row_reg[0] <= fire_row_reg;
       stage_beat_reg[0] <= fire_beat_reg;
       stage_last_reg[0] <= fire_instr_end;
-      stage_use_m1_reg[0] <= fire_use_m1;
+      stage_corrected_reg[0] <= fire_corrected;
       for (i = 1; i < PIPE_STAGES; i = i + 1) begin
         stage_id_reg[i] <= stage_id_reg[i-1];
         stage_row_reg[i] <= stage_row_reg[i-1];
         stage_beat_reg[i] <= stage_beat_reg[i-1];
         stage_last_reg[i] <= stage_last_reg[i-1];
-        stage_use_m1_reg[i] <= stage_use_m1_reg[i-1];
+        stage_corrected_reg[i] <= stage_corrected_reg[i-1];
       end
     end
   end
 
-  // moduli broadcast to the lanes one stage ahead of their use
-  reg [WORD_W-1:0] l1_q_reg;
-  reg [WORD_W-1:0] l1_q_inv_reg;
-  reg [WORD_W-1:0] l2_r2_reg;
-  reg [WORD_W-1:0] l2_q_reg;
-  reg [WORD_W-1:0] l2_q_inv_reg;
-  reg [WORD_W-1:0] final_q_reg;
+  // moduli broadcast to the lanes with the row that uses them
+  reg [WORD_W-1:0] product_q_reg;
+  reg [WORD_W-1:0] product_q_inv_reg;
+  reg [WORD_W-1:0] correct_r2_reg;
+  reg [WORD_W-1:0] correct_q_reg;
+  reg [WORD_W-1:0] correct_q_inv_reg;
+
+  wire correct_row = stage_valid_reg[CORRECT_STAGE] && stage_corrected_reg[CORRECT_STAGE];
+  wire correct_load = pipe_enable && correct_row;
+  wire skip_load = pipe_enable && stage_valid_reg[CORRECT_STAGE] && !correct_row;
+  wire [ID_W-1:0] correct_id = stage_id_reg[CORRECT_STAGE];
 
   always @(posedge clk) begin
     if (fire) begin
-      l1_q_reg <= entry_q[fire_id_reg];
-      l1_q_inv_reg <= entry_q_inv_neg[fire_id_reg];
+      product_q_reg <= entry_q[fire_id_reg];
+      product_q_inv_reg <= entry_q_inv_neg[fire_id_reg];
     end
-    if (pipe_enable) begin
-      l2_r2_reg <= entry_r2[stage_id_reg[L2_LOAD_STAGE]];
-      l2_q_reg <= entry_q[stage_id_reg[L2_LOAD_STAGE]];
-      l2_q_inv_reg <= entry_q_inv_neg[stage_id_reg[L2_LOAD_STAGE]];
-      final_q_reg <= entry_q[stage_id_reg[FINAL_LOAD_STAGE]];
+    if (correct_load) begin
+      correct_r2_reg <= entry_r2[correct_id];
+      correct_q_reg <= entry_q[correct_id];
+      correct_q_inv_reg <= entry_q_inv_neg[correct_id];
     end
   end
 
@@ -593,7 +683,7 @@ module dbf_ewu #(
   wire [ SLOTS-1:0] load_scratch = operand_pop ? operand_slot_mask : {SLOTS{1'b0}};
   wire [ SLOTS-1:0] load_chain = chain_take ? chain_slot_mask : {SLOTS{1'b0}};
   wire [DATA_W-1:0] lane_result;
-  wire [WORD_W-1:0] drop_modulus = entry_drop_modulus[fire_id_reg];
+  wire [WORD_W-1:0] fire_offset_high = entry_offset_high[fire_id_reg];
 
   genvar lane;
   generate
@@ -606,22 +696,22 @@ module dbf_ewu #(
           .load_chain(load_chain),
           .chain_word(s_chain_data[lane*WORD_W+:WORD_W]),
           .fire(fire),
-          .m0_y_select(fire_m0_y),
-          .m1_x_select(fire_m1_x),
-          .m1_y_select(fire_m1_y),
-          .m1_load(fire_use_m1),
-          .immediate(entry_imm[fire_id_reg]),
-          .immediate_neg(entry_imm_neg[fire_id_reg]),
-          .minus_one(entry_minus_one[fire_id_reg]),
-          .drop_modulus(drop_modulus),
-          .drop_half({1'b0, drop_modulus[WORD_W-1:1]}),
-          .l1_q(l1_q_reg),
-          .l1_q_inv_neg(l1_q_inv_reg),
-          .l2_r2(l2_r2_reg),
-          .l2_q(l2_q_reg),
-          .l2_q_inv_neg(l2_q_inv_reg),
-          .final_q(final_q_reg),
-          .final_use_m1(stage_use_m1_reg[FINAL_STAGE-1]),
+          .x_select(fire_x),
+          .sum_subtract(fire_subtract),
+          .y_select(fire_y),
+          .z_select(fire_z),
+          .constant(entry_constant[fire_id_reg]),
+          .offset_low(entry_offset_low[fire_id_reg]),
+          .offset_high(fire_offset_high),
+          .drop_half({1'b0, fire_offset_high[WORD_W-1:1]}),
+          .product_q(product_q_reg),
+          .product_q_inv_neg(product_q_inv_reg),
+          .correct_load(correct_load),
+          .skip_load(skip_load),
+          .correct_r2(correct_r2_reg),
+          .correct_q(correct_q_reg),
+          .correct_q_inv_neg(correct_q_inv_reg),
+          .result_corrected(stage_corrected_reg[FINAL_STAGE]),
           .result(lane_result[lane*WORD_W+:WORD_W])
       );
     end
@@ -712,7 +802,9 @@ module dbf_ewu #(
     end else begin
       if (i1_valid_reg) begin
         entry_read_todo_reg[i1_id_reg] <= 1'b1;
-        entry_fire_todo_reg[i1_id_reg] <= 1'b1;
+      end
+      if (constant_done) begin
+        entry_fire_todo_reg[constant_id] <= 1'b1;
       end
       if (read_instr_done) begin
         entry_read_todo_reg[read_id] <= 1'b0;

@@ -8,26 +8,27 @@ module dbf_ewu_lane (
     input  wire [            4:0] load_chain,
     input  wire [`DBF_WORD_W-1:0] chain_word,
     input  wire                   fire,
-    input  wire [            1:0] m0_y_select,
-    input  wire [            2:0] m1_x_select,
-    input  wire [            1:0] m1_y_select,
-    input  wire                   m1_load,
-    input  wire [`DBF_WORD_W-1:0] immediate,
-    input  wire [`DBF_WORD_W-1:0] immediate_neg,
-    input  wire [`DBF_WORD_W-1:0] minus_one,
-    input  wire [`DBF_WORD_W-1:0] drop_modulus,
+    input  wire                   x_select,
+    input  wire                   sum_subtract,
+    input  wire [            1:0] y_select,
+    input  wire [            1:0] z_select,
+    input  wire [`DBF_WORD_W-1:0] constant,
+    input  wire [`DBF_WORD_W-1:0] offset_low,
+    input  wire [`DBF_WORD_W-1:0] offset_high,
     input  wire [`DBF_WORD_W-1:0] drop_half,
-    input  wire [`DBF_WORD_W-1:0] l1_q,
-    input  wire [`DBF_WORD_W-1:0] l1_q_inv_neg,
-    input  wire [`DBF_WORD_W-1:0] l2_r2,
-    input  wire [`DBF_WORD_W-1:0] l2_q,
-    input  wire [`DBF_WORD_W-1:0] l2_q_inv_neg,
-    input  wire [`DBF_WORD_W-1:0] final_q,
-    input  wire                   final_use_m1,
+    input  wire [`DBF_WORD_W-1:0] product_q,
+    input  wire [`DBF_WORD_W-1:0] product_q_inv_neg,
+    input  wire                   correct_load,
+    input  wire                   skip_load,
+    input  wire [`DBF_WORD_W-1:0] correct_r2,
+    input  wire [`DBF_WORD_W-1:0] correct_q,
+    input  wire [`DBF_WORD_W-1:0] correct_q_inv_neg,
+    input  wire                   result_corrected,
     output wire [`DBF_WORD_W-1:0] result
 );
 
   localparam WORD_W = `DBF_WORD_W;
+  localparam SKIP_STAGES = `DBF_MONT_LATENCY + 1;
 
   localparam SLOT_A = 0;
   localparam SLOT_B = 1;
@@ -35,21 +36,18 @@ module dbf_ewu_lane (
   localparam SLOT_C = 3;
   localparam SLOT_D1 = 4;
 
-  localparam [1:0] Y0_ONE = 2'd0;
-  localparam [1:0] Y0_IMM = 2'd1;
-  localparam [1:0] Y0_B = 2'd2;
-  localparam [1:0] Y0_C = 2'd3;
+  localparam X_A = 1'b0;
 
-  localparam [2:0] X1_B = 3'd0;
-  localparam [2:0] X1_C = 3'd1;
-  localparam [2:0] X1_D0 = 3'd2;
-  localparam [2:0] X1_D1 = 3'd3;
-  localparam [2:0] X1_CENTERED = 3'd4;
+  localparam [1:0] Y_B = 2'd0;
+  localparam [1:0] Y_C = 2'd1;
+  localparam [1:0] Y_CONSTANT = 2'd2;
 
-  localparam [1:0] Y1_ONE = 2'd0;
-  localparam [1:0] Y1_MINUS_ONE = 2'd1;
-  localparam [1:0] Y1_IMM = 2'd2;
-  localparam [1:0] Y1_CENTERED = 2'd3;
+  localparam [1:0] Z_ZERO = 2'd0;
+  localparam [1:0] Z_C = 2'd1;
+  localparam [1:0] Z_D0 = 2'd2;
+  localparam [1:0] Z_D1 = 2'd3;
+
+  integer i;
 
   // operand assembly
   reg [WORD_W-1:0] operand_a_reg;
@@ -82,112 +80,96 @@ module dbf_ewu_lane (
     end
   end
 
-  // rescale centering: [b] = b - p above (p - 1) / 2
+  // front sum a + offset +/- b
+  // the sum is formed for both offsets while b is compared, and its true
+  // value always lies in [0, 2^32), so the adders may wrap.
+  wire [WORD_W-1:0] b_term = sum_subtract ? ~operand_b_reg : operand_b_reg;
+  wire [WORD_W-1:0] carry_in = {{WORD_W - 1{1'b0}}, sum_subtract};
+  wire [WORD_W-1:0] sum_low = operand_a_reg + offset_low + b_term + carry_in;
+  wire [WORD_W-1:0] sum_high = operand_a_reg + offset_high + b_term + carry_in;
   wire above_half = (operand_b_reg > drop_half);
-  wire [WORD_W-1:0] centered_magnitude = drop_modulus - operand_b_reg;
 
-  reg [WORD_W-1:0] m0_y_next;
-  reg [WORD_W-1:0] m1_x_next;
-  reg [WORD_W-1:0] m1_y_next;
+  reg [WORD_W-1:0] product_x_next;
+  reg [WORD_W-1:0] product_y_next;
+  reg [WORD_W-1:0] product_z_next;
 
   always @(*) begin
-    case (m0_y_select)
-      Y0_ONE:  m0_y_next = {{WORD_W - 1{1'b0}}, 1'b1};
-      Y0_IMM:  m0_y_next = immediate;
-      Y0_B:    m0_y_next = operand_b_reg;
-      Y0_C:    m0_y_next = operand_c_reg;
-      default: m0_y_next = operand_b_reg;
+    case (x_select)
+      X_A: product_x_next = operand_a_reg;
+      default: product_x_next = above_half ? sum_high : sum_low;
     endcase
-    case (m1_x_select)
-      X1_B: m1_x_next = operand_b_reg;
-      X1_C: m1_x_next = operand_c_reg;
-      X1_D0: m1_x_next = operand_d0_reg;
-      X1_D1: m1_x_next = operand_d1_reg;
-      X1_CENTERED: m1_x_next = above_half ? centered_magnitude : operand_b_reg;
-      default: m1_x_next = operand_b_reg;
+    case (y_select)
+      Y_B: product_y_next = operand_b_reg;
+      Y_C: product_y_next = operand_c_reg;
+      Y_CONSTANT: product_y_next = constant;
+      default: product_y_next = constant;
     endcase
-    case (m1_y_select)
-      Y1_ONE: m1_y_next = {{WORD_W - 1{1'b0}}, 1'b1};
-      Y1_MINUS_ONE: m1_y_next = minus_one;
-      Y1_IMM: m1_y_next = immediate;
-      Y1_CENTERED: m1_y_next = above_half ? immediate : immediate_neg;
-      default: m1_y_next = {{WORD_W - 1{1'b0}}, 1'b1};
+    product_z_next = {WORD_W{1'b0}};
+    case (z_select)
+      Z_ZERO: product_z_next = {WORD_W{1'b0}};
+      Z_C: product_z_next = operand_c_reg;
+      Z_D0: product_z_next = operand_d0_reg;
+      Z_D1: product_z_next = operand_d1_reg;
     endcase
   end
 
-  // multiplier inputs, held between rows
-  reg [WORD_W-1:0] m0_x_reg;
-  reg [WORD_W-1:0] m0_y_reg;
-  reg [WORD_W-1:0] m1_x_reg;
-  reg [WORD_W-1:0] m1_y_reg;
+  // product inputs, held between rows
+  reg [WORD_W-1:0] product_x_reg;
+  reg [WORD_W-1:0] product_y_reg;
+  reg [WORD_W-1:0] product_z_reg;
 
   always @(posedge clk) begin
     if (fire) begin
-      m0_x_reg <= operand_a_reg;
-      m0_y_reg <= m0_y_next;
-    end
-    if (fire && m1_load) begin
-      m1_x_reg <= m1_x_next;
-      m1_y_reg <= m1_y_next;
+      product_x_reg <= product_x_next;
+      product_y_reg <= product_y_next;
+      product_z_reg <= product_z_next;
     end
   end
 
-  // x y 2^-32, then times 2^64 back to normal form
-  wire [WORD_W-1:0] m0_product;
-  wire [WORD_W-1:0] m1_product;
-  wire [WORD_W-1:0] m0_normal;
-  wire [WORD_W-1:0] m1_normal;
+  // (x y + z) 2^-32
+  wire [WORD_W-1:0] product;
 
-  dbf_mont_mul u_m0 (
+  dbf_mont_mul_add u_product (
       .clk(clk),
       .enable(enable),
-      .a(m0_x_reg),
-      .b(m0_y_reg),
-      .q(l1_q),
-      .q_inv_neg(l1_q_inv_neg),
-      .p(m0_product)
+      .a(product_x_reg),
+      .b(product_y_reg),
+      .c(product_z_reg),
+      .q(product_q),
+      .q_inv_neg(product_q_inv_neg),
+      .p(product)
   );
 
-  dbf_mont_mul u_m1 (
+  // correction by 2^64, or a skip line of the same length
+  reg [WORD_W-1:0] correct_x_reg;
+  reg [WORD_W-1:0] skip_reg[0:SKIP_STAGES-1];
+
+  always @(posedge clk) begin
+    if (correct_load) begin
+      correct_x_reg <= product;
+    end
+    if (skip_load) begin
+      skip_reg[0] <= product;
+    end
+    if (enable) begin
+      for (i = 1; i < SKIP_STAGES; i = i + 1) begin
+        skip_reg[i] <= skip_reg[i-1];
+      end
+    end
+  end
+
+  wire [WORD_W-1:0] corrected;
+
+  dbf_mont_mul u_correct (
       .clk(clk),
       .enable(enable),
-      .a(m1_x_reg),
-      .b(m1_y_reg),
-      .q(l1_q),
-      .q_inv_neg(l1_q_inv_neg),
-      .p(m1_product)
+      .a(correct_x_reg),
+      .b(correct_r2),
+      .q(correct_q),
+      .q_inv_neg(correct_q_inv_neg),
+      .p(corrected)
   );
 
-  dbf_mont_mul u_m2 (
-      .clk(clk),
-      .enable(enable),
-      .a(m0_product),
-      .b(l2_r2),
-      .q(l2_q),
-      .q_inv_neg(l2_q_inv_neg),
-      .p(m0_normal)
-  );
-
-  dbf_mont_mul u_m3 (
-      .clk(clk),
-      .enable(enable),
-      .a(m1_product),
-      .b(l2_r2),
-      .q(l2_q),
-      .q_inv_neg(l2_q_inv_neg),
-      .p(m1_normal)
-  );
-
-  // final sum
-  wire [WORD_W-1:0] addend = final_use_m1 ? m1_normal : {WORD_W{1'b0}};
-
-  dbf_mod_add u_sum (
-      .clk(clk),
-      .enable(enable),
-      .a(m0_normal),
-      .b(addend),
-      .q(final_q),
-      .s(result)
-  );
+  assign result = result_corrected ? corrected : skip_reg[SKIP_STAGES-1];
 
 endmodule
