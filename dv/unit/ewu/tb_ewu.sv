@@ -513,6 +513,22 @@ module tb_ewu #(
   int chain_out_count = 0;
   int error_count = 0;
   int rescale_negative = 0;
+  int corner_percent = 0;
+  int corner_words = 0;
+
+  // extreme words: zero, one, the top of the range and both sides of (p - 1) / 2
+  function automatic word_t operand_word(word_t bound);
+    if ($urandom_range(1, 100) > corner_percent) return $urandom() % bound;
+    corner_words++;
+    case ($urandom_range(0, 5))
+      0: return 32'd0;
+      1: return 32'd1;
+      2: return bound - 32'd1;
+      3: return bound - 32'd2;
+      4: return (bound - 32'd1) / 2;
+      default: return (bound + 32'd1) / 2;
+    endcase
+  endfunction
 
   function automatic word_t slot_bound(instr_t instr, int slot, word_t p, word_t q);
     return (instr.opcode == `DBF_OP_RESCALE && slot == SLOT_B) ? p : q;
@@ -556,7 +572,7 @@ module tb_ewu #(
         if (!instr.reads[s]) continue;
         if (instr.chain_in && s == chain_slot) begin
           chain_row_t chain_row;
-          for (int b = 0; b < LANES; b++) chain_row.data[b] = $urandom() % bound;
+          for (int b = 0; b < LANES; b++) chain_row.data[b] = operand_word(bound);
           chain_row.last = (r == rows - 1);
           chain_in_rows.push_back(chain_row);
           operand[s] = chain_row.data;
@@ -570,7 +586,7 @@ module tb_ewu #(
             end
           end
           for (int b = 0; b < LANES; b++) begin
-            spm[row][b] = $urandom() % bound;
+            spm[row][b] = operand_word(bound);
             expected_mem[row][b] = spm[row][b];
           end
         end
@@ -713,6 +729,28 @@ module tb_ewu #(
     wait_idle(400000);
   endtask
 
+  // moduli at both ends of the range, extreme words and IMM of 0, 1 and q - 1
+  task automatic corner_phase(input int count);
+    int ends[3] = '{2, 3, 6};
+    set_pressure(70);
+    error_percent = 0;
+    corner_percent = 60;
+    for (int n = 0; n < count; n++) begin
+      instr_t instr;
+      instr = random_instr(1);
+      instr.mod_index = ends[n%3];
+      instr.drop_index = ends[(n/3)%3];
+      case ($urandom_range(0, 2))
+        0: instr.imm = 32'd0;
+        1: instr.imm = 32'd1;
+        default: instr.imm = modulus[instr.mod_index] - 32'd1;
+      endcase
+      pending.push_back(instr);
+    end
+    wait_idle(400000);
+    corner_percent = 0;
+  endtask
+
   task automatic clear_books();
     pending.delete();
     flights.delete();
@@ -735,6 +773,7 @@ module tb_ewu #(
     random_phase(RANDOM_INSTRUCTIONS / 2, 70);
     random_phase(RANDOM_INSTRUCTIONS / 4, 35);
     random_phase(RANDOM_INSTRUCTIONS / 4, 100);
+    corner_phase(RANDOM_INSTRUCTIONS / 4);
 
     // reset in mid-traffic, then an instruction in the first cycle after it
     set_pressure(70);
@@ -787,6 +826,7 @@ module tb_ewu #(
     check(chain_in_count > 0 && chain_out_count > 0 && error_count > 0,
           "chaining or the immediate check was never reached");
     check(rescale_negative > 0, "no rescale word above (p - 1) / 2");
+    check(corner_words > 0, "no extreme operand word was drawn");
     check(writes_seen == writes_expected, $sformatf(
           "%0d writes seen, %0d expected", writes_seen, writes_expected));
     $display("ewu L=%0d: %0d checks, %0d errors, %0d instructions done", LANES, checks, errors,
