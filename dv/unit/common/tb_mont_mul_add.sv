@@ -35,8 +35,7 @@ module tb_mont_mul_add;
   endfunction
 
   function automatic logic [31:0] mont_reference(input logic [31:0] x, input logic [31:0] y,
-                                                 input logic [31:0] z,
-                                                 input logic [31:0] modulus);
+                                                 input logic [31:0] z, input logic [31:0] modulus);
     longint unsigned value = (64'(x) * 64'(y) + 64'(z)) % 64'(modulus);
     repeat (32) begin
       if (value[0]) value = value + 64'(modulus);
@@ -134,7 +133,7 @@ module tb_mont_mul_add;
     foreach (moduli[i]) run_modulus(moduli[i], OPERANDS_PER_MODULUS);
 
     // a new modulus on every operand
-    repeat (OPERANDS_PER_MODULUS) run_modulus(moduli[$urandom_range(0, moduli.size() - 1)], 1);
+    repeat (OPERANDS_PER_MODULUS) run_modulus(moduli[$urandom_range(0, moduli.size()-1)], 1);
     enable = 1'b1;
     repeat (LATENCY) clock_edge();
 

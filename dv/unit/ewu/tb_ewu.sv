@@ -520,7 +520,9 @@ module tb_ewu #(
   function automatic word_t operand_word(word_t bound);
     if ($urandom_range(1, 100) > corner_percent) return $urandom() % bound;
     corner_words++;
-    case ($urandom_range(0, 5))
+    case ($urandom_range(
+        0, 5
+    ))
       0: return 32'd0;
       1: return 32'd1;
       2: return bound - 32'd1;
@@ -733,14 +735,16 @@ module tb_ewu #(
   task automatic corner_phase(input int count);
     int ends[3] = '{2, 3, 6};
     set_pressure(70);
-    error_percent = 0;
+    error_percent  = 0;
     corner_percent = 60;
     for (int n = 0; n < count; n++) begin
       instr_t instr;
       instr = random_instr(1);
       instr.mod_index = ends[n%3];
       instr.drop_index = ends[(n/3)%3];
-      case ($urandom_range(0, 2))
+      case ($urandom_range(
+          0, 2
+      ))
         0: instr.imm = 32'd0;
         1: instr.imm = 32'd1;
         default: instr.imm = modulus[instr.mod_index] - 32'd1;
