@@ -82,6 +82,19 @@ The low word of ``t + m q`` is zero, so its carry into the high word is one
 exactly when the low word of ``t`` is non-zero. Stage 6 uses this instead of
 adding the low words.
 
+Montgomery multiply-add
+-----------------------
+
+``dbf_mont_mul_add`` has the ports of ``dbf_mont_mul`` and one more input,
+``c[31:0]``, and returns ``p = (a b + c) 2^-32 mod q`` after the same
+``DBF_MONT_LATENCY`` enabled cycles. The result lies in ``[0, q)`` whenever
+``a b + c < q 2^32``, which holds for any 32-bit ``a`` with ``b`` and ``c``
+in ``[0, q)``. The halves of ``c`` are added in stage 1 into the partial
+products ``a[15:0] b[15:0]`` and ``a[31:16] b[15:0]``, neither of which can
+then exceed ``2^32 - 2^16``, so the other stages are those of
+``dbf_mont_mul``. The element-wise lanes use it to fold an addend into a
+product before its one reduction.
+
 Modular adder and subtractor
 ----------------------------
 
@@ -200,6 +213,10 @@ Verification
        each with corner values, ``enable`` low on a quarter of the cycles,
        against a testbench computation of ``a b mod q`` followed by 32 modular
        halvings
+   * - ``test-mont_mul_add``
+     - the moduli and operands of ``test-mont_mul`` with an addend ``c`` of
+       0, ``q - 1`` or a random word below ``q``, against ``(a b + c) mod q``
+       followed by 32 modular halvings
    * - ``test-mod_arith``
      - adder and subtractor over four moduli with random enable
    * - ``test-fifo``

@@ -6,8 +6,8 @@ and KSIP over whole limbs, one row of ``L`` words at a time, with the
 arithmetic defined in the interface specification. It reads its operands from
 the scratchpad one row per cycle, or takes one of them from a chained
 producer, and writes each result row to the scratchpad or sends it to a
-chained consumer. Every result word lies in ``[0, q)``, and data stays in
-normal form throughout.
+chained consumer. Operands and results are plain residues in ``[0, q)``,
+except the RESCALE operand from SRC1, which is a residue mod ``p``.
 
 Parameters
 ----------
@@ -154,69 +154,108 @@ current one fires. Chained rows are counted per instruction, and no more
 than ``R`` are taken, because a KSIP row frees its chained slot before its
 second beat.
 
-Each lane has two Montgomery multiplier chains of two multipliers each and a
-modular adder. The first multiplier of a chain forms ``x y 2^-32`` and the
-second multiplies by ``R^2 = 2^64 mod q``, which returns ``x y mod q`` in
-normal form. A word passes through a chain unchanged with ``y = 1``. The adder
-sums the two chains, or passes the first.
+Lane arithmetic
+---------------
+
+Each lane holds a front adder, a Montgomery multiply-add
+(``dbf_mont_mul_add``), a correction multiplier (``dbf_mont_mul``) and a skip
+line. The multiply-add forms ``(x y + z) 2^-32 mod q``, and its result lies in
+``[0, q)`` whenever ``x y + z < q 2^32``. The correction multiplier multiplies
+that result by ``r2 = 2^64 mod q``, which returns ``(x y + z) mod q``. An
+operation with a constant factor uses the pre-scaled constant
+``K = k 2^32 mod q`` as ``y`` instead, so the multiply-add alone returns the
+result in normal form, and the row takes the skip line, a register line as
+long as the correction, in its place.
 
 .. list-table::
    :header-rows: 1
 
    * - Operation
-     - First chain ``(x, y)``
-     - Second chain ``(x, y)``
-     - Result
+     - ``x``
+     - ``y``
+     - ``z``
+     - Correction
    * - ADD
-     - ``(a, 1)``
-     - ``(b, 1)``
-     - sum
+     - ``a + b``
+     - ``K``, ``k = 1``
+     - 0
+     - skipped
    * - SUB
-     - ``(a, 1)``
-     - ``(b, q - 1)``
-     - sum
+     - ``a + q - b``
+     - ``K``, ``k = 1``
+     - 0
+     - skipped
    * - MUL
-     - ``(a, b)``
-     - held
-     - first chain
+     - ``a``
+     - ``b``
+     - 0
+     - applied
    * - MAC
-     - ``(a, b)``
-     - ``(c, 1)``
-     - sum
+     - ``a``
+     - ``b``
+     - ``c``
+     - applied
    * - SMUL
-     - ``(a, IMM)``
-     - held
-     - first chain
+     - ``a``
+     - ``K``, ``k = IMM``
+     - 0
+     - skipped
    * - RESCALE, ``b <= (p - 1)/2``
-     - ``(a, IMM)``
-     - ``(b, q - IMM)``
-     - sum
+     - ``a + M - b``
+     - ``K``, ``k = IMM``
+     - 0
+     - skipped
    * - RESCALE, ``b > (p - 1)/2``
-     - ``(a, IMM)``
-     - ``(p - b, IMM)``
-     - sum
-   * - KSIP, first result
-     - ``(a, b)``
-     - ``(d0, 1)`` with ACC, otherwise held
-     - sum or first chain
-   * - KSIP, second result
-     - ``(a, c)``
-     - ``(d1, 1)`` with ACC, otherwise held
-     - sum or first chain
+     - ``a + p - b``
+     - ``K``, ``k = IMM``
+     - 0
+     - skipped
+   * - KSIP, first beat
+     - ``a``
+     - ``b``
+     - ``d0`` with ACC, otherwise 0
+     - applied
+   * - KSIP, second beat
+     - ``a``
+     - ``c``
+     - ``d1`` with ACC, otherwise 0
+     - applied
 
-The first multiplier accepts any 32-bit ``x``, so the RESCALE word of SRC1,
-which may exceed ``q``, needs no reduction before it. Its centered value
-``[b]`` is folded into the sign of the second chain.
+``M`` is ``q`` shifted left until bit 30 is set, the multiple of ``q`` in
+``[2^30, 2^31)``. Since ``p < 2^31`` and ``a < q``, the RESCALE sum lies in
+``[0, 2^32)`` and is congruent to ``a - [b]`` mod ``q``, so the centered word
+needs no reduction before the multiply-add. The front adder forms the sum
+with both offsets while ``b`` is compared with ``(p - 1)/2``. In every row
+``x`` is below ``2^32`` and ``y`` and ``z`` are below ``q``, which keeps
+``x y + z`` below ``q 2^32``.
 
-A held chain keeps its operand registers, so its multipliers do not toggle.
-While no row is in flight or waiting to fire, the lane enable is low and
-every lane register holds.
+A product of two data words has no constant factor to pre-scale, so MUL, MAC
+and KSIP keep the correction. Each of their products costs one multiply-add
+and one correction, and the addend of MAC and KSIP with ACC rides in the
+multiply-add at no extra cost. ADD, SUB, SMUL and RESCALE cost one
+multiply-add per result word. A lane starts at most one row, or one KSIP
+beat, per cycle, and the scratchpad and chain never supply more, so the two
+multipliers sustain every rate in the table above.
+
+The constant ``K`` is computed once per instruction, at decode, by a
+multiplier shared by all lanes, as the Montgomery product of ``k`` and
+``r2`` (``k = 1`` for ADD and SUB, ``k = IMM`` for SMUL and RESCALE). The rows
+of an instruction fire only after its ``K`` is written, nine cycles after
+decode. Only an instruction whose operands are all chained, reaching an idle
+unit, waits for it.
+
+The multiply-add inputs load only when a row fires, the correction inputs
+only when a row needs the correction, and the skip line input only when a row
+skips it, so an unused multiplier does not toggle. While no row is in flight
+or waiting to fire, the lane enable is low and every lane register holds.
 
 Latency and results
 -------------------
 
-A row reaches the result queue 18 cycles after it fires: one operand stage,
-two multipliers of ``DBF_MONT_LATENCY`` stages and the adder. The whole lane
+A row reaches the result queue 18 cycles after it fires. It spends one cycle
+in the operand stage, ``DBF_MONT_LATENCY`` cycles in the multiply-add, one
+at the correction input and ``DBF_MONT_LATENCY`` in the correction
+multiplier or the skip line. The whole lane
 pipeline stalls while the two-row result queue is full. A result row goes to
 ``m_chain_*`` through a skid buffer when the instruction is a chained
 producer, and otherwise becomes a write request to DST0 or DST1 at the same
@@ -238,13 +277,13 @@ and constraints given in the common library section. The control logic of
      - Worst setup slack
      - Cells
    * - ``dbf_ewu_lane``
-     - 418.9 ps
-     - 72,641
+     - 449.7 ps
+     - 39,623
 
-The worst path runs from the ``l2_r2`` broadcast input, with 500 ps of input
-delay standing for its fan-out, into the first partial product of the second
-multiplier. At 256 lanes the lanes alone come to about 18.6 million cells,
-mostly the four multipliers of each lane.
+The worst path runs from the ``correct_r2`` broadcast input, with 500 ps of
+input delay standing for its fan-out, into the first partial product of the
+correction multiplier. At 256 lanes the lanes come to about 10.1 million
+cells, nearly all in the two multipliers of each lane.
 
 Errors
 ------
@@ -272,9 +311,9 @@ Choices where the contract is silent
 Verification
 ------------
 
-``test-ewu_reduced`` (16 lanes, 256-row banks, 400 random instructions,
-seeds 1 to 8) and ``test-ewu_full`` (256 lanes, 32,768-row banks, 100
-random instructions, seed 1) run the same testbench with a behavioral scratchpad
+``test-ewu_reduced`` (16 lanes, 256-row banks, 400 random and 100 corner
+instructions, seeds 1 to 8) and ``test-ewu_full`` (256 lanes, 32,768-row
+banks, 100 random and 25 corner instructions, seed 1) run the same testbench with a behavioral scratchpad
 of fixed read latency and random read and write grants, a modulus table of 64
 odd moduli (786,433, 1,179,649, 65,537, ``2^31 - 1`` and random ones from
 ``2^16`` to ``2^31``), a random chained producer and consumer, and random
@@ -294,6 +333,12 @@ instruction only when no instruction in flight shares a buffer with it.
        grant and handshake rates, with every write row, chained row, last
        flag, done slot and status compared, and no done report before the
        last write
+   * - corners
+     - ``q`` and ``p`` drawn from 65,537, ``2^31 - 1`` and a modulus just
+       below ``2^31``, IMM of 0, 1 and ``q - 1``, and 60% of the operand
+       words drawn from 0, 1, the two largest words of their range and the
+       two middle ones, which for SRC1 of RESCALE are ``(p - 1)/2`` and
+       ``(p + 1)/2``
    * - reset
      - a reset with instructions in flight, then a new instruction offered in
        the first cycle after it

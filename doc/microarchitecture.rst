@@ -68,6 +68,9 @@ Common library
    * - ``dbf_mont_mul``
      - ``clk``, ``enable``, ``a[31:0]``, ``b[31:0]``, ``q[31:0]``, ``q_inv_neg[31:0]``, ``p[31:0]``
      - ``p = a b 2^-32 mod q`` in ``[0, q)`` after ``DBF_MONT_LATENCY`` enabled cycles; needs odd ``q < 2^31``, ``b < q`` and any ``a < 2^32``; ``q`` and ``q_inv_neg`` travel down the pipe with ``a`` and ``b``, so the modulus may change every cycle; all stages hold while ``enable`` is low
+   * - ``dbf_mont_mul_add``
+     - the ports of ``dbf_mont_mul`` and ``c[31:0]``
+     - ``p = (a b + c) 2^-32 mod q`` in ``[0, q)`` with the latency of ``dbf_mont_mul``; needs ``a b + c < q 2^32``, which ``b, c < q`` ensure
    * - ``dbf_mod_add``
      - ``clk``, ``enable``, ``a``, ``b``, ``q``, ``s``
      - ``s = a + b mod q`` one cycle later, inputs in ``[0, q)``

@@ -7,6 +7,8 @@ export SDC_FILE = $(SYN_DIR)/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = $(or $(SYN_HIERARCHICAL),0)
+export SYNTH_MEMORY_MAX_BITS = $(or $(SYN_MEMORY_MAX_BITS),4096)
 export ADDER_MAP_FILE =
 
 export CORNER = WC

@@ -11,6 +11,9 @@ synth-$(1):
 endef
 
 SYN_NAME ?= $(SYN_TOP)
+SYN_HIERARCHICAL ?= 0
+SYN_MEMORY_MAX_BITS ?= 4096
+SYN_REPORT ?= report_slack.tcl
 SYN_MACRO_LIBS = $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib
 SYN_WORK = $(SYN_BUILD)/$(SYN_NAME)
 SYN_SOURCES = $(sort $(foreach list,$(SYN_FILELIST),$(shell grep -v "^+" $(list))))
@@ -21,18 +24,33 @@ synth-block:
 	mkdir -p $(SYN_WORK)
 	TMPDIR=/tmp SYN_TOP=$(SYN_TOP) SYN_DIR=$(CURDIR)/syn \
 		SYN_FILES="$(abspath $(SYN_SOURCES))" SYN_INCLUDE=$(CURDIR)/rtl/include \
-		SYN_PARAMS="$(SYN_PARAMS)" \
+		SYN_PARAMS="$(SYN_PARAMS)" SYN_HIERARCHICAL=$(SYN_HIERARCHICAL) \
+		SYN_MEMORY_MAX_BITS=$(SYN_MEMORY_MAX_BITS) \
 		$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 		WORK_HOME=$(SYN_WORK) synth > $(SYN_WORK)/flow.log 2>&1 \
 		|| (tail -n 40 $(SYN_WORK)/flow.log; exit 1)
 	SYN_TOP=$(SYN_TOP) SYN_DIR=$(CURDIR)/syn \
 		SYN_NETLIST=$(SYN_WORK)/results/asap7/$(SYN_TOP)/base/1_2_yosys.v \
 		SYN_LIBS="$(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/*_RVT_SS_*.lib*) $(SYN_MACRO_LIBS)" \
-		sta -no_splash -exit syn/report_slack.tcl > $(SYN_WORK)/timing.rpt 2>&1 \
+		sta -no_splash -exit syn/$(SYN_REPORT) > $(SYN_WORK)/timing.rpt 2>&1 \
 		|| (tail -n 40 $(SYN_WORK)/timing.rpt; exit 1)
-	@grep -E "^worst slack|^tns|^cells" $(SYN_WORK)/timing.rpt
+	@grep -E "^unit|^worst slack|^tns|^cells" $(SYN_WORK)/timing.rpt
 
 $(eval $(call syn_block,mont,dbf_mont_mul,rtl/common/common.f))
 $(eval $(call syn_block,butterfly,dbf_ntt_butterfly,rtl/common/common.f rtl/ntt/ntt.f))
 $(eval $(call syn_block,ram,dbf_ram_1r1w,rtl/common/common.f,WIDTH 32 DEPTH 256))
 $(eval $(call syn_block,ewu_lane,dbf_ewu_lane,rtl/common/common.f rtl/ewu/ewu.f))
+
+# the whole cluster at the reduced size, with the window and modulus table of
+# the layout build, kept hierarchical so that each repeated module is built once
+# flop FIFOs of up to 8,768 bits stay as flops, so the flow's memory limit is
+# raised here rather than mapping them to macros for a synthesis estimate.
+CLUSTER_FILELISTS = $(shell sed -n 's/^-f //p' rtl/dbf_cluster.f)
+CLUSTER_REDUCED_PARAMS = LANES 16 BANK_DEPTH 256 ARRAY_ROWS 4 ARRAY_COLS 16 ROWREG_DEPTH 512 \
+	NUM_MODULI 16 WINDOW_DEPTH 16
+
+.PHONY: synth-cluster-reduced
+synth-cluster-reduced:
+	$(MAKE) --no-print-directory synth-block SYN_NAME=cluster_reduced SYN_TOP=dbf_cluster \
+		SYN_FILELIST="$(CLUSTER_FILELISTS)" SYN_PARAMS="$(CLUSTER_REDUCED_PARAMS)" \
+		SYN_HIERARCHICAL=1 SYN_MEMORY_MAX_BITS=16384 SYN_REPORT=report_units.tcl

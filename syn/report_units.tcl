@@ -1,0 +1,40 @@
+foreach lib $::env(SYN_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(SYN_NETLIST)
+link_design $::env(SYN_TOP)
+read_sdc $::env(SYN_DIR)/constraint.sdc
+
+# resets are not buffered before placement, so only data pins are timed
+set reset_ports [get_ports -quiet {rst rst_in}]
+if {[llength $reset_ports] > 0} {
+  set_false_path -from $reset_ports
+}
+
+# leaf cells per instance of the top level
+set total 0
+array set unit_cells {}
+foreach cell [get_cells -hierarchical *] {
+  if {[get_property $cell is_hierarchical]} {
+    continue
+  }
+  set path [get_full_name $cell]
+  set unit [lindex [split $path /] 0]
+  if {$unit eq $path} {
+    set unit "(top level)"
+  }
+  if {![info exists unit_cells($unit)]} {
+    set unit_cells($unit) 0
+  }
+  incr unit_cells($unit)
+  incr total
+}
+foreach unit [lsort [array names unit_cells]] {
+  puts [format "unit %-32s %9d cells" $unit $unit_cells($unit)]
+}
+
+report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -format end -digits 1
+report_checks -path_delay max -format full_clock_expanded -digits 1
+report_worst_slack -max -digits 1
+report_tns -digits 1
+puts "cells: $total"
