@@ -240,9 +240,10 @@ multipliers sustain every rate in the table above.
 The constant ``K`` is computed once per instruction, at decode, by a
 multiplier shared by all lanes, as the Montgomery product of ``k`` and
 ``r2`` (``k = 1`` for ADD and SUB, ``k = IMM`` for SMUL and RESCALE). The rows
-of an instruction fire only after its ``K`` is written, nine cycles after
-decode. Only an instruction whose operands are all chained, reaching an idle
-unit, waits for it.
+of an instruction fire at the earliest ten cycles after its decode, once its
+``K`` is written. This delays only an instruction that reaches the unit less
+than ten cycles before its first row could fire, such as one whose operands
+are all chained arriving at an idle unit.
 
 The multiply-add inputs load only when a row fires, the correction inputs
 only when a row needs the correction, and the skip line input only when a row
@@ -255,8 +256,8 @@ Latency and results
 A row reaches the result queue 18 cycles after it fires. It spends one cycle
 in the operand stage, ``DBF_MONT_LATENCY`` cycles in the multiply-add, one
 at the correction input and ``DBF_MONT_LATENCY`` in the correction
-multiplier or the skip line. The whole lane
-pipeline stalls while the two-row result queue is full. A result row goes to
+multiplier or the skip line. The whole lane pipeline stalls while the
+two-row result queue is full. A result row goes to
 ``m_chain_*`` through a skid buffer when the instruction is a chained
 producer, and otherwise becomes a write request to DST0 or DST1 at the same
 row of the limb. The done report of an instruction is raised after the grant

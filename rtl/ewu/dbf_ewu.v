@@ -510,8 +510,8 @@ module dbf_ewu #(
 
   // pre-scaled constant k 2^32 mod q
   // ADD and SUB take k = 1, SMUL and RESCALE take IMM. Rows of an instruction
-  // fire only once its constant is written, nine cycles after decode, which
-  // delays only an instruction whose operands are all chained.
+  // fire only once its constant is written, ten cycles after decode, which is
+  // about when its first scratchpad operand arrives anyway.
   reg [WORD_W-1:0] constant_k_reg;
   reg [WORD_W-1:0] constant_r2_reg;
   reg [WORD_W-1:0] constant_q_reg;
