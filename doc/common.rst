@@ -199,6 +199,16 @@ run by these targets, so wire delays are not included.
 The worst path of ``dbf_mont_mul`` runs from the ``b`` input through the
 first 16 by 16 partial product into stage 1.
 
+``make synth-cluster-reduced`` synthesizes the whole cluster at the reduced
+size (16 lanes, 256-row banks, a 4 by 16 array, 512-word row registers) with
+the 16-entry window and modulus table of the layout build. Every module keeps
+its hierarchy, so each parameter set of a module is mapped once, and the
+timing report lists the leaf cells under each instance of ``dbf_cluster`` and
+the ten worst endpoints. The flop FIFOs of the memory unit, the NTT unit and
+the element-wise reader hold up to 8,768 bits at this size, above the flow's
+default limit of 4,096 bits for an inferred memory, so this target raises the
+limit to 16,384 bits and keeps them as flops.
+
 Verification
 ------------
 
