@@ -209,6 +209,10 @@ the element-wise reader hold up to 8,768 bits at this size, above the flow's
 default limit of 4,096 bits for an inferred memory, so this target raises the
 limit to 16,384 bits and keeps them as flops.
 
+The target has not yet completed a run. Its one attempt was ended by the
+operating system for lack of memory after 51 minutes, at a peak of 6.4 GB,
+before technology mapping, so it has no figures yet.
+
 Verification
 ------------
 
