@@ -1,0 +1,155 @@
+module dbf_msa_sva #(
+    parameter int LANES = 256,
+    parameter int ROW_W = 15,
+    parameter int ROWS = 16,
+    parameter int COLS = 128,
+    parameter int ID_W = 3,
+    parameter int OUT_DEPTH = 128,
+    parameter int GROUP_ROWS = ROWS / 2,
+    parameter int ROW_IDX_W = (GROUP_ROWS > 1) ? $clog2(GROUP_ROWS) : 1
+) (
+    input logic                     clk,
+    input logic                     rst,
+    input logic                     s_issue_valid,
+    input logic                     s_issue_ready,
+    input logic [            255:0] s_issue_instr,
+    input logic                     m_done_valid,
+    input logic                     m_done_ready,
+    input logic [              5:0] m_done_slot,
+    input logic [              7:0] m_done_status,
+    input logic                     m_rd_req_valid,
+    input logic                     m_rd_req_ready,
+    input logic [        ROW_W-1:0] m_rd_req_row,
+    input logic                     s_rd_rsp_valid,
+    input logic                     m_wr_req_valid,
+    input logic                     m_wr_req_ready,
+    input logic [        ROW_W-1:0] m_wr_req_row,
+    input logic [        LANES-1:0] m_wr_req_mask,
+    input logic [     32*LANES-1:0] m_wr_req_data,
+    input logic                     tag_oldest_valid,
+    input logic                     row_in_ready,
+    input logic                     decode_valid,
+    input logic [         ID_W-1:0] decode_id,
+    input logic                     decode_rowload,
+    input logic                     load_done,
+    input logic [         ID_W-1:0] load_done_id,
+    input logic                     weight_read,
+    input logic [         ID_W-1:0] weight_read_id,
+    input logic                     step_valid,
+    input logic                     step_last,
+    input logic [    2*COLS*32-1:0] step_data,
+    input logic [      ROWS*32-1:0] step_mod_q,
+    input logic [              1:0] out_valid,
+    input logic [  2*ROW_IDX_W-1:0] out_row,
+    input logic [    2*COLS*32-1:0] out_data,
+    input logic [              1:0] buffer_push,
+    input logic [             15:0] buffer_used0,
+    input logic [             15:0] buffer_used1
+);
+
+  localparam int IDS = 1 << ID_W;
+
+  // requests hold until granted
+  assert property (@(posedge clk) disable iff (rst)
+      m_rd_req_valid && !m_rd_req_ready |=> m_rd_req_valid && $stable(
+      m_rd_req_row
+  ));
+  assert property (@(posedge clk) disable iff (rst)
+      m_wr_req_valid && !m_wr_req_ready |=> m_wr_req_valid && $stable(
+      m_wr_req_row
+  ) && $stable(
+      m_wr_req_mask
+  ) && $stable(
+      m_wr_req_data
+  ));
+  assert property (@(posedge clk) disable iff (rst)
+      m_done_valid && !m_done_ready |=> m_done_valid && $stable(
+      m_done_slot
+  ) && $stable(
+      m_done_status
+  ));
+
+  // read data arrives exactly for a granted read and always has room
+  assert property (@(posedge clk) disable iff (rst) s_rd_rsp_valid == tag_oldest_valid);
+  assert property (@(posedge clk) disable iff (rst) s_rd_rsp_valid |-> row_in_ready);
+
+  // nothing is taken in reset or in the cycle after it
+  assert property (@(posedge clk) rst |=> !s_issue_ready);
+
+  // every write touches at least one lane
+  assert property (@(posedge clk) disable iff (rst) m_wr_req_valid |-> m_wr_req_mask != '0);
+
+  // a product reads weights only after every older row load has written its last word
+  int unsigned loads_issued;
+  int unsigned loads_finished;
+  int unsigned loads_before[IDS];
+  bit load_order_error;
+
+  always @(posedge clk) begin
+    load_order_error <= 1'b0;
+    if (rst) begin
+      loads_issued   <= 0;
+      loads_finished <= 0;
+    end else begin
+      if (decode_valid) begin
+        loads_before[decode_id] <= loads_issued;
+        if (decode_rowload) loads_issued <= loads_issued + 1;
+      end
+      if (load_done) loads_finished <= loads_finished + 1;
+      if (weight_read && loads_finished < loads_before[weight_read_id]) load_order_error <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (rst) !load_order_error);
+
+  // last steps keep the drain time apart, and idle steps hold the operands
+  int since_last;
+
+  always @(posedge clk) begin
+    if (rst) since_last <= GROUP_ROWS;
+    else if (step_valid && step_last) since_last <= 1;
+    else if (since_last < GROUP_ROWS) since_last <= since_last + 1;
+  end
+
+  assert property (@(posedge clk) disable iff (rst) step_valid && step_last |-> since_last >= GROUP_ROWS);
+  assert property (@(posedge clk) disable iff (rst) !step_valid && !$past(
+      rst
+  ) |-> $stable(
+      step_data
+  ));
+
+  // every drained residue lies below the modulus of its array row
+  typedef logic [ROWS*32-1:0] moduli_t;
+  moduli_t tile_moduli[2][$];
+  bit residue_error;
+
+  always @(posedge clk) begin
+    residue_error <= 1'b0;
+    if (rst) begin
+      tile_moduli[0].delete();
+      tile_moduli[1].delete();
+    end else begin
+      for (int g = 0; g < 2; g++) begin
+        if (out_valid[g]) begin
+          automatic int k = int'(out_row[g*ROW_IDX_W+:ROW_IDX_W]);
+          if (tile_moduli[g].size() == 0) begin
+            residue_error <= 1'b1;
+          end else begin
+            automatic logic [31:0] q = tile_moduli[g][0][32*(g*GROUP_ROWS+k)+:32];
+            for (int c = 0; c < COLS; c++)
+            if (out_data[32*(g*COLS+c)+:32] >= q) residue_error <= 1'b1;
+            if (k == GROUP_ROWS - 1) void'(tile_moduli[g].pop_front());
+          end
+        end
+        if (step_valid && step_last) tile_moduli[g].push_back(step_mod_q);
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (rst) !residue_error);
+
+  // the output buffers never overflow, because every tile reserved its rows
+  assert property (@(posedge clk) disable iff (rst) buffer_push[0] |-> buffer_used0 < OUT_DEPTH);
+  assert property (@(posedge clk) disable iff (rst) buffer_push[1] |-> buffer_used1 < OUT_DEPTH);
+
+endmodule

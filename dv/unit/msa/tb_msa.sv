@@ -1,0 +1,753 @@
+`include "dbf_defs.vh"
+
+module tb_msa #(
+    parameter int LANES = 16,
+    parameter int BANK_DEPTH = 256,
+    parameter int ARRAY_ROWS = 4,
+    parameter int ARRAY_COLS = 16,
+    parameter int ROWREG_DEPTH = 512,
+    parameter int SEED = 1,
+    parameter int RANDOM_INSTRUCTIONS = 200,
+    parameter int STREAM_INSTRUCTIONS = 8
+);
+
+  localparam int LOG_L = $clog2(LANES);
+  localparam int ROW_W = $clog2(BANK_DEPTH);
+  localparam int DATA_W = 32 * LANES;
+  localparam int ROWS_PER_BUFFER = LANES / 8;
+  localparam int LOGN_MAX = 2 * LOG_L;
+  localparam int LOGN_MIN = LOGN_MAX - 3;
+  localparam int RD_LATENCY = `DBF_SPM_RD_LATENCY;
+  localparam int MODULI = 64;
+  localparam int GROUP_ROWS = ARRAY_ROWS / 2;
+  localparam int GROUP_W = LANES / ARRAY_ROWS;
+  localparam int FULL = (LANES == 256);
+  localparam int WATCHDOG_CYCLES = FULL ? 400000 : 200000;
+
+  typedef bit [31:0] word_t;
+  typedef logic signed [79:0] sum_t;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+  logic rst;
+
+  logic s_issue_valid;
+  logic s_issue_ready;
+  logic [`DBF_INSTR_W-1:0] s_issue_instr;
+  logic [5:0] s_issue_slot;
+  logic m_done_valid;
+  logic m_done_ready;
+  logic [5:0] m_done_slot;
+  logic [7:0] m_done_status;
+  logic m_rd_req_valid;
+  logic m_rd_req_ready;
+  logic [ROW_W-1:0] m_rd_req_row;
+  logic m_rd_req_mode;
+  logic [LOG_L-1:0] m_rd_req_k;
+  logic [LOG_L-1:0] m_rd_req_c;
+  logic m_rd_req_boost;
+  logic s_rd_rsp_valid;
+  logic [DATA_W-1:0] s_rd_rsp_data;
+  logic m_wr_req_valid;
+  logic m_wr_req_ready;
+  logic [ROW_W-1:0] m_wr_req_row;
+  logic m_wr_req_mode;
+  logic [LOG_L-1:0] m_wr_req_k;
+  logic [LOG_L-1:0] m_wr_req_c;
+  logic [LANES-1:0] m_wr_req_mask;
+  logic [DATA_W-1:0] m_wr_req_data;
+  logic m_wake;
+  logic [5:0] lookup_index;
+  logic [31:0] lookup_q;
+  logic [31:0] lookup_q_inv_neg;
+  logic [31:0] lookup_r2;
+  logic lookup_loaded;
+
+  dbf_msa #(
+      .LANES(LANES),
+      .BANK_DEPTH(BANK_DEPTH),
+      .ARRAY_ROWS(ARRAY_ROWS),
+      .ARRAY_COLS(ARRAY_COLS),
+      .ROWREG_DEPTH(ROWREG_DEPTH)
+  ) u_dut (
+      .clk(clk),
+      .rst(rst),
+      .s_issue_valid(s_issue_valid),
+      .s_issue_ready(s_issue_ready),
+      .s_issue_instr(s_issue_instr),
+      .s_issue_slot(s_issue_slot),
+      .s_issue_chain_in(1'b0),
+      .s_issue_chain_out(1'b0),
+      .m_done_valid(m_done_valid),
+      .m_done_ready(m_done_ready),
+      .m_done_slot(m_done_slot),
+      .m_done_status(m_done_status),
+      .m_rd_req_valid(m_rd_req_valid),
+      .m_rd_req_ready(m_rd_req_ready),
+      .m_rd_req_row(m_rd_req_row),
+      .m_rd_req_mode(m_rd_req_mode),
+      .m_rd_req_k(m_rd_req_k),
+      .m_rd_req_c(m_rd_req_c),
+      .m_rd_req_boost(m_rd_req_boost),
+      .s_rd_rsp_valid(s_rd_rsp_valid),
+      .s_rd_rsp_data(s_rd_rsp_data),
+      .m_wr_req_valid(m_wr_req_valid),
+      .m_wr_req_ready(m_wr_req_ready),
+      .m_wr_req_row(m_wr_req_row),
+      .m_wr_req_mode(m_wr_req_mode),
+      .m_wr_req_k(m_wr_req_k),
+      .m_wr_req_c(m_wr_req_c),
+      .m_wr_req_mask(m_wr_req_mask),
+      .m_wr_req_data(m_wr_req_data),
+      .m_wake(m_wake),
+      .lookup_index(lookup_index),
+      .lookup_q(lookup_q),
+      .lookup_q_inv_neg(lookup_q_inv_neg),
+      .lookup_r2(lookup_r2),
+      .lookup_loaded(lookup_loaded)
+  );
+
+  int checks = 0;
+  int errors = 0;
+
+  task automatic check(input bit condition, input string what);
+    checks++;
+    if (!condition) begin
+      errors++;
+      if (errors < 20) $display("[%0t] %s", $time, what);
+    end
+  endtask
+
+  // reference arithmetic: the exact sum, reduced and divided by 2^64
+  word_t modulus[MODULI];
+  word_t r_inverse[MODULI];
+
+  function automatic word_t halve_times(word_t value, word_t q, int times);
+    bit [32:0] x = 33'(value);
+    repeat (times) x = x[0] ? (x + 33'(q)) >> 1 : x >> 1;
+    return word_t'(x);
+  endfunction
+
+  function automatic word_t reduce(sum_t sum, int index);
+    word_t q = modulus[index];
+    sum_t residue = sum % sum_t'(q);
+    if (residue < 0) residue += sum_t'(q);
+    return word_t'((64'(residue) * 64'(r_inverse[index])) % 64'(q));
+  endfunction
+
+  function automatic word_t inverse_neg(word_t q);
+    word_t inverse = q;
+    repeat (5) inverse = inverse * (32'd2 - q * inverse);
+    return -inverse;
+  endfunction
+
+  function automatic word_t random_odd(word_t low, word_t high);
+    return (word_t'($urandom_range(low, high)) | 32'd1);
+  endfunction
+
+  task automatic fill_moduli();
+    modulus[0] = 32'd786433;
+    modulus[1] = 32'd1179649;
+    modulus[2] = 32'd65537;
+    modulus[3] = 32'h7fff_ffff;
+    for (int i = 4; i < MODULI; i++) begin
+      case (i % 3)
+        0: modulus[i] = random_odd(32'h7ff0_0000, 32'h7fff_fffd);
+        1: modulus[i] = random_odd(32'h0001_0001, 32'h0003_ffff);
+        default: modulus[i] = random_odd(32'h0001_0001, 32'h7fff_fffd);
+      endcase
+    end
+    for (int i = 0; i < MODULI; i++) r_inverse[i] = halve_times(32'd1, modulus[i], 64);
+  endtask
+
+  // modulus table, one cycle behind the index
+  int lookups = 0;
+
+  always @(posedge clk) begin
+    lookup_q <= modulus[lookup_index];
+    lookup_q_inv_neg <= inverse_neg(modulus[lookup_index]);
+    lookup_r2 <= 32'hdead_beef;
+    lookup_loaded <= 1'b1;
+  end
+
+  // scratchpad model: reads and writes granted at random
+  word_t spm[BANK_DEPTH][LANES];
+  word_t expected_mem[BANK_DEPTH][LANES];
+  bit [LANES-1:0] lanes_written[BANK_DEPTH];
+  bit row_checked[BANK_DEPTH];
+  int read_grant_percent = 70;
+  int write_grant_percent = 70;
+  logic [DATA_W-1:0] read_pipe[RD_LATENCY];
+  bit read_pipe_valid[RD_LATENCY];
+  int read_grants = 0;
+  int write_grants = 0;
+  longint cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk) begin
+    logic [DATA_W-1:0] row_data;
+    if (m_rd_req_valid && m_rd_req_ready) begin
+      for (int b = 0; b < LANES; b++) row_data[32*b+:32] = spm[m_rd_req_row][b];
+      check(m_rd_req_mode == 1'b0 && m_rd_req_k == '0 && m_rd_req_c == '0 && !m_rd_req_boost,
+            "read not a plain row access");
+      read_grants++;
+    end
+    for (int s = RD_LATENCY - 1; s > 0; s--) begin
+      read_pipe[s] <= read_pipe[s-1];
+      read_pipe_valid[s] <= read_pipe_valid[s-1] && !rst;
+    end
+    read_pipe[0] <= row_data;
+    read_pipe_valid[0] <= m_rd_req_valid && m_rd_req_ready && !rst;
+    m_rd_req_ready <= ($urandom_range(1, 100) <= read_grant_percent);
+    m_wr_req_ready <= ($urandom_range(1, 100) <= write_grant_percent);
+  end
+
+  assign s_rd_rsp_valid = read_pipe_valid[RD_LATENCY-1];
+  assign s_rd_rsp_data  = read_pipe[RD_LATENCY-1];
+
+  // instructions and their footprints in the row space
+  typedef struct {
+    bit [7:0] opcode;
+    int logn;
+    int k;
+    int m;
+    bit split;
+    int mod_index;
+    int src;
+    int dst;
+    int count;
+    int word;
+    bit fill;
+  } instr_t;
+
+  typedef struct {
+    int slot;
+    bit product;
+    int read_first;
+    int read_rows;
+    int write_first;
+    int write_rows;
+    longint lanes_left;
+  } flight_t;
+
+  flight_t flights[$];
+  int owner[int];
+  int done_expected[$];
+  int next_slot = 0;
+
+  function automatic int find_flight(int slot);
+    foreach (flights[i]) if (flights[i].slot == slot) return i;
+    return -1;
+  endfunction
+
+  function automatic int limb_rows(instr_t instr);
+    return (instr.opcode == `DBF_OP_BCONV) ? (1 << (instr.logn - LOG_L)) : 1;
+  endfunction
+
+  function automatic int read_rows(instr_t instr);
+    return (instr.opcode == `DBF_OP_ROWLOAD) ? instr.count : instr.k * limb_rows(instr);
+  endfunction
+
+  function automatic int write_rows(instr_t instr);
+    return (instr.opcode == `DBF_OP_ROWLOAD) ? 0 : instr.m * limb_rows(instr);
+  endfunction
+
+  function automatic bit overlaps(int first0, int rows0, int first1, int rows1);
+    return (rows0 > 0) && (rows1 > 0) && (first0 < first1 + rows1) && (first1 < first0 + rows0);
+  endfunction
+
+  // hazards as the command processor sees them, and no refill under a reader
+  function automatic bit conflicts(instr_t instr);
+    int read_first = instr.src * ROWS_PER_BUFFER;
+    int write_first = instr.dst * ROWS_PER_BUFFER;
+    foreach (flights[f]) begin
+      if (overlaps(
+              read_first, read_rows(instr), flights[f].write_first, flights[f].write_rows
+          ))
+        return 1;
+      if (overlaps(
+              write_first, write_rows(instr), flights[f].write_first, flights[f].write_rows
+          ))
+        return 1;
+      if (overlaps(write_first, write_rows(instr), flights[f].read_first, flights[f].read_rows))
+        return 1;
+      if (instr.fill && overlaps(
+              read_first, read_rows(instr), flights[f].read_first, flights[f].read_rows
+          ))
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // row register file as the unit must hold it
+  int rowreg[ARRAY_ROWS][ROWREG_DEPTH];
+  bit rowreg_known[ARRAY_ROWS][ROWREG_DEPTH];
+  int weight_limit = FULL ? (1 << 27) : 32'h7fff_ffff;
+
+  function automatic word_t random_weight();
+    int magnitude = $urandom_range(0, 3) == 0 ? weight_limit : $urandom_range(0, weight_limit);
+    if (!FULL && $urandom_range(0, 15) == 0) return 32'h8000_0000;
+    return $urandom_range(0, 1) ? word_t'(magnitude) : word_t'(-magnitude);
+  endfunction
+
+  int products_checked = 0;
+  int products_unchecked = 0;
+  int split_count = 0;
+  int opcode_count[int];
+
+  task automatic prepare(instr_t instr, int slot);
+    flight_t flight;
+    int rows = limb_rows(instr);
+    int stride = rows;
+    int p = instr.split ? GROUP_ROWS : ARRAY_ROWS;
+    int src_row = instr.src * ROWS_PER_BUFFER;
+    int dst_row = instr.dst * ROWS_PER_BUFFER;
+    bit known = 1;
+
+    if (!opcode_count.exists(instr.opcode)) opcode_count[instr.opcode] = 0;
+    opcode_count[instr.opcode]++;
+    flight.slot = slot;
+    flight.product = (instr.opcode != `DBF_OP_ROWLOAD);
+    flight.read_first = src_row;
+    flight.read_rows = read_rows(instr);
+    flight.write_first = dst_row;
+    flight.write_rows = write_rows(instr);
+    flight.lanes_left = 0;
+
+    if (instr.opcode == `DBF_OP_ROWLOAD) begin
+      for (int i = 0; i < instr.count; i++) begin
+        if (instr.fill) for (int b = 0; b < LANES; b++) spm[src_row+i][b] = random_weight();
+        for (int b = 0; b < LANES; b++) begin
+          int word = instr.word + i * GROUP_W + (b % GROUP_W);
+          rowreg[b/GROUP_W][word] = int'(spm[src_row+i][b]);
+          rowreg_known[b/GROUP_W][word] = 1;
+        end
+      end
+    end else begin
+      if (instr.split) split_count++;
+      if (instr.fill) begin
+        for (int r = 0; r < read_rows(instr); r++)
+        for (int b = 0; b < LANES; b++) spm[src_row+r][b] = $urandom() & 32'h7fff_ffff;
+      end
+      for (int i = 0; i < instr.m; i++)
+      for (int j = 0; j < instr.k; j++)
+      known &= rowreg_known[i%p][(i/p)*instr.k+j];
+      if (known) products_checked++;
+      else products_unchecked++;
+      for (int i = 0; i < instr.m; i++) begin
+        int index = (instr.opcode == `DBF_OP_BCONV) ? instr.mod_index + i : instr.mod_index;
+        for (int r = 0; r < rows; r++) begin
+          int row = dst_row + i * stride + r;
+          for (int b = 0; b < LANES; b++) begin
+            sum_t sum = 0;
+            for (int j = 0; j < instr.k; j++)
+            sum += sum_t'(rowreg[i%p][(i/p)*instr.k+j]) * sum_t'(spm[src_row+j*stride+r][b]);
+            expected_mem[row][b] = reduce(sum, index);
+          end
+          owner[row] = slot;
+          lanes_written[row] = '0;
+          row_checked[row] = known;
+          flight.lanes_left += LANES;
+        end
+      end
+    end
+    flights.push_back(flight);
+    done_expected.push_back(slot);
+  endtask
+
+  function automatic logic [`DBF_INSTR_W-1:0] encode(instr_t instr);
+    logic [`DBF_INSTR_W-1:0] bits = '0;
+    longint bound_b;
+    bits[`DBF_F_OPCODE] = instr.opcode;
+    bits[`DBF_F_SPLIT] = instr.split;
+    bits[`DBF_F_TAG] = 16'($urandom());
+    bits[`DBF_F_SRC0] = 16'(instr.src);
+    case (instr.opcode)
+      `DBF_OP_ROWLOAD: begin
+        bits[`DBF_F_IMM] = 32'(instr.count);
+        bits[`DBF_F_AUX] = 32'(instr.word);
+      end
+      default: begin
+        if (instr.opcode == `DBF_OP_BCONV) bits[`DBF_F_LOGN] = 5'(instr.logn);
+        bits[`DBF_F_MOD] = 6'(instr.mod_index);
+        bits[`DBF_F_DST0] = 16'(instr.dst);
+        bits[`DBF_F_IMM] = {16'(instr.m), 16'(instr.k)};
+        bound_b = (longint'(1) << 40) / longint'(instr.k);
+        bits[`DBF_F_ADDR] = {32'(bound_b > 32'hffff_ffff ? 32'hffff_ffff : bound_b), 32'h7fff_ffff};
+      end
+    endcase
+    return bits;
+  endfunction
+
+  // completion reports
+  int done_ready_percent = 70;
+  int dones = 0;
+  longint last_done_cycle = 0;
+
+  always @(posedge clk) begin
+    m_done_ready <= ($urandom_range(1, 100) <= done_ready_percent);
+    if (!rst && m_done_valid && m_done_ready) begin
+      dones++;
+      last_done_cycle = cycle;
+      if (done_expected.size() == 0) begin
+        check(0, "done report with nothing in flight");
+      end else begin
+        automatic int slot = done_expected.pop_front();
+        automatic int index = find_flight(m_done_slot);
+        check(m_done_slot == 6'(slot), $sformatf("done slot %0d, expected %0d", m_done_slot, slot));
+        check(m_done_status == `DBF_ST_OK, $sformatf("done status %0h", m_done_status));
+        if (index >= 0) begin
+          check(flights[index].lanes_left == 0, $sformatf(
+                "slot %0d done with %0d result words unwritten", slot, flights[index].lanes_left));
+          for (int r = 0; r < flights[index].write_rows; r++)
+          owner.delete(flights[index].write_first + r);
+          flights.delete(index);
+        end
+      end
+    end
+  end
+
+  // result writes
+  int writes_seen = 0;
+  int words_checked = 0;
+
+  always @(posedge clk) begin
+    if (!rst && m_wr_req_valid && m_wr_req_ready) begin
+      automatic int row = int'(m_wr_req_row);
+      writes_seen++;
+      check(m_wr_req_mode == 1'b0 && m_wr_req_k == '0 && m_wr_req_c == '0, "write not a row access");
+      if (!owner.exists(row)) begin
+        check(0, $sformatf("write to row %0d that no instruction in flight owns", row));
+      end else begin
+        automatic int index = find_flight(owner[row]);
+        for (int b = 0; b < LANES; b++) begin
+          if (!m_wr_req_mask[b]) continue;
+          check(!lanes_written[row][b], $sformatf("row %0d lane %0d written twice", row, b));
+          lanes_written[row][b] = 1'b1;
+          if (index >= 0) flights[index].lanes_left--;
+          if (row_checked[row]) begin
+            words_checked++;
+            check(m_wr_req_data[32*b+:32] == expected_mem[row][b], $sformatf(
+                  "row %0d lane %0d: seen %0d expected %0d",
+                  row,
+                  b,
+                  m_wr_req_data[32*b+:32],
+                  expected_mem[row][b]
+                  ));
+          end
+          spm[row][b] = m_wr_req_data[32*b+:32];
+        end
+      end
+    end
+  end
+
+  bit debug = 0;
+  initial debug = $test$plusargs("debug");
+
+  always @(posedge clk) begin
+    if (debug && !rst && cycle < 3000) begin
+      if (s_issue_valid && s_issue_ready) $display("%0d issue slot %0d op %h", cycle, s_issue_slot, s_issue_instr[7:0]);
+      if (m_rd_req_valid && m_rd_req_ready) $display("%0d read row %0d", cycle, m_rd_req_row);
+      if (s_rd_rsp_valid) $display("%0d read data", cycle);
+      if (u_dut.row_valid && u_dut.row_ready) $display("%0d row pop rowload %0d last %0d", cycle, u_dut.row_rowload, u_dut.row_last);
+      if (u_dut.load_done) $display("%0d load done %0d", cycle, u_dut.load_done_id);
+      if (m_done_valid) $display("%0d done valid slot %0d", cycle, m_done_slot);
+    end
+  end
+
+  // issue driver: offers an instruction once nothing in flight shares its rows
+  instr_t pending[$];
+  longint first_issue_cycle = -1;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s_issue_valid <= 1'b0;
+    end else if (!s_issue_valid || s_issue_ready) begin
+      s_issue_valid <= 1'b0;
+      if (pending.size() != 0 && !conflicts(pending[0])) begin
+        instr_t instr;
+        instr = pending.pop_front();
+        prepare(instr, next_slot);
+        if (first_issue_cycle < 0) first_issue_cycle = cycle;
+        s_issue_valid <= 1'b1;
+        s_issue_instr <= encode(instr);
+        s_issue_slot <= 6'(next_slot);
+        next_slot = (next_slot + 1) % 64;
+      end
+    end
+  end
+
+  // random instructions within the limits that decode enforces
+  function automatic instr_t random_rowload(bit whole);
+    instr_t instr;
+    int rows_max = ROWREG_DEPTH / GROUP_W;
+    instr.opcode = `DBF_OP_ROWLOAD;
+    instr.split = 0;
+    instr.fill = 1;
+    instr.count = whole ? rows_max : $urandom_range(1, rows_max);
+    instr.word = $urandom_range(0, ROWREG_DEPTH - instr.count * GROUP_W);
+    if (instr.count > BANK_DEPTH / 2) instr.count = BANK_DEPTH / 2;
+    instr.src = $urandom_range(0, (BANK_DEPTH - instr.count) / ROWS_PER_BUFFER);
+    while ((instr.src * ROWS_PER_BUFFER) + instr.count > BANK_DEPTH) instr.src--;
+    return instr;
+  endfunction
+
+  function automatic instr_t random_product(bit matmul);
+    instr_t instr;
+    int p;
+    int rows;
+    int span_in;
+    int span_out;
+    int buffers = BANK_DEPTH / ROWS_PER_BUFFER;
+    instr.fill = 1;
+    instr.split = $urandom_range(0, 1);
+    p = instr.split ? GROUP_ROWS : ARRAY_ROWS;
+    if (matmul) begin
+      instr.opcode = `DBF_OP_MATMUL;
+      instr.logn = 0;
+      do begin
+        instr.k = $urandom_range(64, FULL ? 1024 : 256);
+        instr.m = $urandom_range(1, FULL ? 40 : 24);
+      end while (((instr.m + p - 1) / p) * instr.k > ROWREG_DEPTH
+                 || instr.k + instr.m + 2 * ROWS_PER_BUFFER > BANK_DEPTH);
+      instr.mod_index = $urandom_range(0, MODULI - 1);
+      rows = 1;
+    end else begin
+      instr.opcode = `DBF_OP_BCONV;
+      do begin
+        instr.logn = $urandom_range(LOGN_MIN, FULL ? LOGN_MIN + 1 : LOGN_MAX);
+        rows = 1 << (instr.logn - LOG_L);
+        instr.k = $urandom_range(1, 15);
+        instr.m = $urandom_range(1, 2 * ARRAY_ROWS + 3);
+      end while ((instr.k + instr.m) * rows > BANK_DEPTH
+                 || ((instr.m + p - 1) / p) * instr.k > ROWREG_DEPTH);
+      instr.mod_index = $urandom_range(0, MODULI - instr.m);
+    end
+    span_in = (instr.k * rows + ROWS_PER_BUFFER - 1) / ROWS_PER_BUFFER;
+    span_out = (instr.m * rows + ROWS_PER_BUFFER - 1) / ROWS_PER_BUFFER;
+    do begin
+      instr.src = $urandom_range(0, buffers - span_in);
+      instr.dst = $urandom_range(0, buffers - span_out);
+      if (!matmul) begin
+        instr.src -= instr.src % (rows / ROWS_PER_BUFFER > 0 ? rows / ROWS_PER_BUFFER : 1);
+        instr.dst -= instr.dst % (rows / ROWS_PER_BUFFER > 0 ? rows / ROWS_PER_BUFFER : 1);
+      end
+    end while (overlaps(instr.src, span_in, instr.dst, span_out));
+    return instr;
+  endfunction
+
+  task automatic wait_idle(input int limit);
+    int waited = 0;
+    while ((pending.size() != 0 || flights.size() != 0 || s_issue_valid) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < limit, "unit did not drain");
+  endtask
+
+  task automatic set_pressure(int percent);
+    read_grant_percent  = percent;
+    write_grant_percent = percent;
+    done_ready_percent  = percent;
+  endtask
+
+  task automatic load_all_weights();
+    instr_t instr;
+    int rows_max = ROWREG_DEPTH / GROUP_W;
+    int chunk = (rows_max > BANK_DEPTH / 2) ? BANK_DEPTH / 2 : rows_max;
+    for (int first = 0; first < rows_max; first += chunk) begin
+      instr = random_rowload(0);
+      instr.count = chunk;
+      instr.word = first * GROUP_W;
+      instr.src = 0;
+      pending.push_back(instr);
+    end
+  endtask
+
+  task automatic random_phase(input int count, input int pressure);
+    set_pressure(pressure);
+    for (int n = 0; n < count; n++) begin
+      case ($urandom_range(0, 5))
+        0: pending.push_back(random_rowload(0));
+        1, 2: pending.push_back(random_product(1));
+        default: pending.push_back(random_product(0));
+      endcase
+    end
+    wait_idle(WATCHDOG_CYCLES);
+  endtask
+
+  // utilization of a back-to-back product stream with every grant given
+  task automatic measure(input string name, input instr_t product, input int count,
+                         input int dst_slots, input real target);
+    longint macs;
+    real utilization;
+    int rows = limb_rows(product);
+    int words_per_row = ((product.m + (product.split ? GROUP_ROWS : ARRAY_ROWS) - 1)
+        / (product.split ? GROUP_ROWS : ARRAY_ROWS)) * product.k;
+    instr_t load;
+    set_pressure(100);
+    wait_idle(WATCHDOG_CYCLES);
+    load = random_rowload(0);
+    load.count = (words_per_row + GROUP_W - 1) / GROUP_W;
+    load.word = 0;
+    load.src = 0;
+    pending.push_back(load);
+    wait_idle(WATCHDOG_CYCLES);
+    first_issue_cycle = -1;
+    for (int n = 0; n < count; n++) begin
+      instr_t instr = product;
+      instr.fill = (n == 0);
+      instr.dst = product.dst + (n % dst_slots) * ((product.m * rows + ROWS_PER_BUFFER - 1)
+          / ROWS_PER_BUFFER);
+      pending.push_back(instr);
+    end
+    wait_idle(WATCHDOG_CYCLES);
+    macs = longint'(count) * product.m * product.k * rows * LANES;
+    utilization = real'(macs) / (real'(ARRAY_ROWS * ARRAY_COLS) * real'(last_done_cycle
+        - first_issue_cycle + 1));
+    $display("FIGURE msa %0dx%0d %s: %0d cycles, MAC utilization %0.3f, target %0.2f",
+             ARRAY_ROWS, ARRAY_COLS, name, last_done_cycle - first_issue_cycle + 1, utilization,
+             target);
+  endtask
+
+  task automatic clear_books();
+    pending.delete();
+    flights.delete();
+    owner.delete();
+    done_expected.delete();
+    foreach (rowreg_known[a, w]) rowreg_known[a][w] = 0;
+  endtask
+
+  initial begin
+    int seed = SEED;
+    instr_t product;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    fill_moduli();
+    foreach (rowreg_known[a, w]) rowreg_known[a][w] = 0;
+    rst = 1'b1;
+    repeat (4) @(posedge clk);
+    rst <= 1'b0;
+
+    // whole file, then random traffic under three grant rates
+    set_pressure(70);
+    load_all_weights();
+    wait_idle(WATCHDOG_CYCLES);
+    random_phase(RANDOM_INSTRUCTIONS / 2, 70);
+    random_phase(RANDOM_INSTRUCTIONS / 4, 30);
+    random_phase(RANDOM_INSTRUCTIONS / 4, 100);
+
+    // reset in mid-tile, then a row load in the first cycle after it
+    set_pressure(70);
+    for (int n = 0; n < 6; n++) pending.push_back(random_product(n % 2));
+    repeat (150) @(posedge clk);
+    rst <= 1'b1;
+    repeat (3) @(posedge clk);
+    clear_books();
+    load_all_weights();
+    rst <= 1'b0;
+    @(posedge clk);
+    wait_idle(WATCHDOG_CYCLES);
+    random_phase(RANDOM_INSTRUCTIONS / 4, 70);
+
+    // small K back to back, where the drain time sets the pace
+    set_pressure(100);
+    for (int n = 0; n < 12; n++) begin
+      product = random_product(0);
+      product.k = $urandom_range(1, GROUP_ROWS);
+      pending.push_back(product);
+    end
+    wait_idle(WATCHDOG_CYCLES);
+
+    // the stated streams, scaled to this size where the row space is short
+    product.opcode = `DBF_OP_MATMUL;
+    product.logn = 0;
+    product.split = 0;
+    product.mod_index = 5;
+    product.k = FULL ? 256 : 64;
+    product.m = FULL ? 128 : 32;
+    product.src = 0;
+    product.dst = (product.k + ROWS_PER_BUFFER - 1) / ROWS_PER_BUFFER;
+    measure(FULL ? "MATMUL K=256 M=128" : "MATMUL K=64 M=32", product, STREAM_INSTRUCTIONS,
+            FULL ? STREAM_INSTRUCTIONS : 4, 0.85);
+
+    product.opcode = `DBF_OP_BCONV;
+    product.logn = LOGN_MAX;
+    product.split = 1;
+    product.mod_index = 8;
+    product.k = FULL ? 12 : 6;
+    product.m = FULL ? 24 : 8;
+    product.src = 0;
+    product.dst = product.k * (1 << (LOGN_MAX - LOG_L)) / ROWS_PER_BUFFER;
+    measure(FULL ? "BCONV 12 to 24 limbs split" : "BCONV 6 to 8 limbs split", product, 1, 1,
+            0.70);
+    product.split = 0;
+    measure(FULL ? "BCONV 12 to 24 limbs" : "BCONV 6 to 8 limbs", product, 1, 1, 0.70);
+
+    repeat (20) @(posedge clk);
+    foreach (opcode_count[op]) $display("opcode %02h: %0d instructions", op, opcode_count[op]);
+    $display("split %0d, products checked %0d, unchecked after reset %0d", split_count,
+             products_checked, products_unchecked);
+    check(opcode_count.num() == 3, "an opcode was never issued");
+    check(split_count > 0 && products_checked > 0, "split mode or a checked product never ran");
+    check(words_checked > 0, "no result word was compared");
+    $display("msa %0dx%0d L=%0d: %0d checks, %0d errors, %0d instructions done", ARRAY_ROWS,
+             ARRAY_COLS, LANES, checks, errors, dones);
+    if (errors != 0 || checks == 0) $fatal(1, "msa test failed");
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES * 20) @(posedge clk);
+    $fatal(1, "msa test timed out");
+  end
+
+endmodule
+
+bind dbf_msa dbf_msa_sva #(
+    .LANES(LANES),
+    .ROW_W(ROW_W),
+    .ROWS(ARRAY_ROWS),
+    .COLS(ARRAY_COLS),
+    .ID_W(ID_W),
+    .OUT_DEPTH(OUT_DEPTH)
+) u_msa_sva (
+    .clk(clk),
+    .rst(rst),
+    .s_issue_valid(s_issue_valid),
+    .s_issue_ready(s_issue_ready),
+    .s_issue_instr(s_issue_instr),
+    .m_done_valid(m_done_valid),
+    .m_done_ready(m_done_ready),
+    .m_done_slot(m_done_slot),
+    .m_done_status(m_done_status),
+    .m_rd_req_valid(m_rd_req_valid),
+    .m_rd_req_ready(m_rd_req_ready),
+    .m_rd_req_row(m_rd_req_row),
+    .s_rd_rsp_valid(s_rd_rsp_valid),
+    .m_wr_req_valid(m_wr_req_valid),
+    .m_wr_req_ready(m_wr_req_ready),
+    .m_wr_req_row(m_wr_req_row),
+    .m_wr_req_mask(m_wr_req_mask),
+    .m_wr_req_data(m_wr_req_data),
+    .tag_oldest_valid(tag_oldest_valid),
+    .row_in_ready(row_in_ready),
+    .decode_valid(decode_valid_reg),
+    .decode_id(decode_id_reg),
+    .decode_rowload(decode_rowload),
+    .load_done(load_done),
+    .load_done_id(load_done_id),
+    .weight_read(weight_read),
+    .weight_read_id(weight_read_id),
+    .step_valid(step_valid),
+    .step_last(step_last),
+    .step_data(step_data),
+    .step_mod_q(step_mod_q),
+    .out_valid(core_out_valid),
+    .out_row(core_out_row),
+    .out_data(core_out_data),
+    .buffer_push(core_out_valid),
+    .buffer_used0(16'(u_out.g_group[0].stored_reg) + 16'(u_out.g_group[0].head_loaded_reg)),
+    .buffer_used1(16'(u_out.g_group[1].stored_reg) + 16'(u_out.g_group[1].head_loaded_reg))
+);

@@ -1,0 +1,25 @@
+TESTS += msa_reduced
+
+MSA_SRCS := $(shell grep -hv '^[+-]' rtl/common/common.f rtl/msa/msa.f 2>/dev/null)
+MSA_TB_DEPS := rtl/common/common.f rtl/msa/msa.f $(MSA_SRCS) dv/checkers/dbf_msa_sva.sv \
+	dv/unit/msa/tb_msa.sv dv/unit/msa/msa.vlt dv/unit/msa/tb_msa_array_model.sv
+
+# msa_<size>: lanes, bank depth, array rows, array columns, row register depth, random
+# instructions, stream instructions, seeds
+define msa_unit_test
+$(BUILD)/$(1)/sim: $(MSA_TB_DEPS)
+	mkdir -p $(BUILD)
+	$$(VERILATOR_SIM) -j 2 --top-module tb_msa -GLANES=$(2) -GBANK_DEPTH=$(3) -GARRAY_ROWS=$(4) \
+		-GARRAY_COLS=$(5) -GROWREG_DEPTH=$(6) -GRANDOM_INSTRUCTIONS=$(7) \
+		-GSTREAM_INSTRUCTIONS=$(8) dv/unit/msa/msa.vlt -f rtl/common/common.f -f rtl/msa/msa.f \
+		dv/unit/msa/tb_msa_array_model.sv dv/checkers/dbf_msa_sva.sv dv/unit/msa/tb_msa.sv \
+		--Mdir $(BUILD)/$(1) -o sim >$(BUILD)/$(1).build.log 2>&1 \
+		|| (tail -n 40 $(BUILD)/$(1).build.log; exit 1)
+
+.PHONY: test-$(1)
+test-$(1): $(BUILD)/$(1)/sim
+	set -e; for seed in $(9); do $(BUILD)/$(1)/sim +seed=$$$$seed; done
+endef
+
+$(eval $(call msa_unit_test,msa_reduced,16,256,4,16,512,200,8,1 2 3))
+$(eval $(call msa_unit_test,msa_full,256,32768,16,128,8192,12,4,1))
