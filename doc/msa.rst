@@ -1,0 +1,392 @@
+Modular systolic array
+======================
+
+The array unit (``dbf_msa``) runs ROWLOAD, BCONV and MATMUL with the
+arithmetic of the operations manual, sections "Row register file" and
+"Modular matrix product". It keeps the weights in a row register file, reads
+column operands straight from scratchpad rows, streams them as steps into the
+array core (``dbf_msa_array``) and writes the reduced output rows back to the
+scratchpad. The unit runs its instructions in issue order, one after the
+other, and streams the tiles of consecutive products without emptying the
+array between them.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Full size
+     - Reduced size
+     - Use
+   * - ``LANES``
+     - 256
+     - 16
+     - words per scratchpad row (``L``)
+   * - ``BANK_DEPTH``
+     - 32,768
+     - 256
+     - rows in the scratchpad, which sets ``ROW_W``
+   * - ``ARRAY_ROWS``
+     - 16
+     - 4
+     - array rows (``AR``), two groups of ``GR = AR / 2``
+   * - ``ARRAY_COLS``
+     - 128
+     - 16
+     - array columns per group (``C``)
+   * - ``ROWREG_DEPTH``
+     - 8,192
+     - 512
+     - words per array row in the row register file (``RD``)
+
+``L`` must be ``C`` or ``2 C``. The two shipped builds give ``L = 2 C`` at
+full size and ``L = C`` at the reduced size.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``, ``rst``
+     - in
+     - 1
+     - clock and synchronous reset
+   * - ``s_issue_valid``, ``s_issue_ready``
+     - in, out
+     - 1
+     - issue handshake
+   * - ``s_issue_instr``, ``s_issue_slot``
+     - in
+     - 256, 6
+     - instruction and window slot
+   * - ``s_issue_chain_in``, ``s_issue_chain_out``
+     - in
+     - 1
+     - unused, the array is in no chained pair
+   * - ``m_done_valid``, ``m_done_ready``
+     - out, in
+     - 1
+     - done handshake
+   * - ``m_done_slot``, ``m_done_status``
+     - out
+     - 6, 8
+     - slot and status (always OK) of the finished instruction
+   * - ``m_rd_req_*``, ``s_rd_rsp_*``
+     - 
+     - 
+     - scratchpad read client, rank ``DBF_CLIENT_MSA``, whole-row reads
+   * - ``m_wr_req_*``
+     - 
+     - 
+     - scratchpad write client, row writes with lane masks
+   * - ``m_wake``
+     - out
+     - 1
+     - high while the unit holds any instruction
+   * - ``lookup_index``
+     - out
+     - 6
+     - modulus table lookup port 1
+   * - ``lookup_q``, ``lookup_q_inv_neg``
+     - in
+     - 32
+     - entry named by ``lookup_index`` in the cycle before
+   * - ``lookup_r2``, ``lookup_loaded``
+     - in
+     - 32, 1
+     - unused
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``dbf_msa``
+     - issue, instruction table of eight entries, done reports
+   * - ``dbf_msa_feed``
+     - walks each instruction's reads and queues the returned rows with the
+       step each belongs to
+   * - ``dbf_msa_moduli``
+     - looks up the moduli of each row block ahead of use
+   * - ``dbf_msa_seq``
+     - writes row loads into the row register file, forms steps, keeps the
+       drain spacing and the output reservation
+   * - ``dbf_msa_rowreg``
+     - ``AR`` RAMs of ``RD`` x 32 bits behind ``dbf_ram_1r1w``
+   * - ``dbf_msa_array``
+     - the array core
+   * - ``dbf_msa_out``
+     - one output buffer per group, the write selection and the done flags
+
+An issued instruction is decoded into the table one cycle after issue. The
+feeder, the modulus fetch and the done logic each walk the table in issue
+order with their own pointer, so a later instruction can be read while an
+earlier one still drains. Issue stalls while the table is full.
+
+Schedule of a product
+---------------------
+
+A product is cut into tiles. A tile is ``K`` steps, one per index ``j``,
+and gives one output row per array row and group. With ``P`` the number of
+output rows per row block (``AR``, or ``GR`` with SPLIT), the outputs fall
+into ``T = ceil(M / P)`` row blocks, and block ``t`` holds outputs
+``i = t P`` to ``t P + P - 1``. Array row ``a`` of block ``t`` reads word
+``t K + j`` of the row register file at step ``j``, from array row ``a``
+without SPLIT and from array row ``a mod GR`` with SPLIT, which follows
+the weight placement of the operations manual.
+
+BCONV has ``R = N / L`` row positions per limb and MATMUL has one. Input
+``j`` of position ``r`` is scratchpad row ``SRC + j S + r`` and output ``i``
+goes to row ``DST + i S + r``, with ``S = R`` for BCONV and ``S = 1`` for
+MATMUL. The column pass of a tile decides which lanes of those rows it
+covers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Column pass
+     - Reads per step
+     - Tiles per row block
+   * - full size, SPLIT clear
+     - one position, one half of 128 lanes, both groups on that half
+     - 1
+     - ``2 R`` (BCONV), 2 (MATMUL)
+   * - full size, SPLIT set
+     - one position, group 0 on lanes 0 to 127, group 1 on lanes 128 to 255
+     - 1
+     - ``R`` (BCONV), 1 (MATMUL)
+   * - reduced size, SPLIT clear
+     - one position, all 16 lanes
+     - 1
+     - ``R`` (BCONV), 1 (MATMUL)
+   * - reduced size, SPLIT set
+     - positions ``r`` (group 0) and ``r + 1`` (group 1)
+     - 2
+     - ``R / 2`` (BCONV), 1 (MATMUL)
+
+Tiles run block by block. Within a block the positions run in order, and at
+full size without SPLIT the two halves of a position run one after the
+other. A reduced-size MATMUL with SPLIT has one position, so group 1 has no
+columns of its own. It is fed the group 0 operands and its rows are dropped.
+
+Row register file
+-----------------
+
+ROWLOAD reads its ``n`` rows in order. Each row is written into the file in
+``G = L / AR`` cycles, one word into every array row per cycle (16 cycles per
+row at full size, 4 at the reduced size), because each array row is one RAM
+with one write port. The row queue holds the rows that are waiting. A product
+reads the file through the same queue of rows in issue order, so it sees
+every ROWLOAD issued before it, and a ROWLOAD issued after a product writes
+only once the last step of that product has read its weights. The file is not
+reset.
+
+Steps
+-----
+
+The feeder requests a read only while the ten-row queue has room for its
+data, counting the reads in flight, and tags each read with its step. A read
+that is not granted delays the step, and an empty queue sends a bubble (step
+valid low). In split mode at the reduced size the first of the two reads of a
+step is held in a register until the second arrives.
+
+A step is sent once its row is at the head of the queue and:
+
+* the first step of a tile finds room for the whole tile in both output
+  buffers (``GR`` rows each), which it then reserves;
+* a last step comes at least ``GR`` cycles after the previous last step, so
+  the core has drained the previous tile (this delays tiles only when
+  ``K < GR``);
+* a last step finds the moduli of its row block loaded.
+
+The weights are read from the file in the cycle the step is taken and reach
+the core with it one cycle later. The step registers and the weight RAMs hold
+while no step is sent, so the array sees no operand change while it idles.
+
+Moduli
+------
+
+For each row block the modulus fetch looks up the ``AR`` entries of the
+array rows through lookup port 1, one per cycle. A BCONV row with output
+``i < M`` takes entry ``MOD + i``, and MATMUL takes MOD for every row. Rows of
+a partial last block take MOD, since their results are dropped. Two sets of
+``AR`` moduli are held, so the next block's set is loaded while the current
+block runs. The set is sampled into the step registers with every last step
+and released with the last step of its block.
+
+Output writer
+-------------
+
+Each group of the core returns one deskewed row of ``C`` residues per cycle
+with the tag of its tile. The writer turns the tag and row number into a
+scratchpad row, a half and a write enable, and stores the row in its group's
+buffer, a RAM of ``OUT_DEPTH`` entries (128 at full size, 64 at the reduced
+size). Rows of outputs ``i >= M`` and rows of an unused group 1 are stored
+with the write enable clear and dropped when they reach the head.
+
+At full size in split mode both groups return halves of the same output row.
+The writer waits for both heads and writes the whole row in one request. Any
+other row is written on its own, as a whole row at the reduced size or as a
+masked half row at full size, and the two groups take turns. A request holds
+its row and data until it is granted, however long the grant is withheld,
+and the buffers absorb the rows still draining from the core. A reservation
+is released as each row leaves its buffer.
+
+The table entry of a product is finished when both groups have passed the
+last row of its last tile, which for a written row means its write was
+granted. A ROWLOAD is finished when its last word is written into the file.
+Done reports leave in issue order and always carry OK, since decode performs
+every check of these instructions.
+
+Reset
+-----
+
+``rst`` clears the table, the feeder and sequencer state, the modulus sets,
+the output buffer pointers and the core's control state. Instructions in
+flight are dropped without a done report, and the row register file is
+undefined afterwards. ``s_issue_ready`` is low during reset and in the cycle
+after it.
+
+Throughput
+----------
+
+Each step feeds ``AR C`` multiply-accumulates. Utilization is counted as the
+useful products ``M K N`` (``N = L`` for MATMUL) over ``AR C`` times the
+cycles from the first issue to the last done report. At full grant rate the
+unit sends one step per cycle except in these cases:
+
+* a tile with ``K < GR`` takes ``GR`` cycles;
+* reduced-size split mode takes two cycles per step;
+* the output buffers are full, which at full grant rate happens only when
+  the rows in flight (``GR`` per tile, from its first step until its last
+  row is written) exceed ``OUT_DEPTH``.
+
+A product stream then takes ``sum of tiles x max(K, GR)`` cycles plus the
+fill of its first read and the drain of its last tile. The first read
+reaches the core 11 cycles after issue (decode, feeder start, request
+register, read latency, queue and step register), and the last rows are
+written ``F + GR + 2`` cycles after the last step, where ``F`` is the core
+latency from a last step to the first output row of group 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Size
+     - Steps
+     - Expected cycles
+     - Expected utilization
+     - Target
+   * - MATMUL ``K = 256``, ``M = 128``, one instruction per 256 columns
+     - full
+     - 4,096 per instruction
+     - ``4,096 n + 13 + F + GR`` for ``n`` instructions
+     - 0.99 for 4 instructions, above 0.999 for all 256
+     - 0.85
+   * - BCONV 12 to 24 limbs at ``2^16``, SPLIT set
+     - full
+     - 9,216
+     - ``9,216 + 13 + F + GR``
+     - 0.98
+     - 0.70
+
+The output buffers hold the rows of every tile in flight for the BCONV
+stream as long as ``F`` stays below about 160 cycles (``8`` rows per
+12-cycle tile against 128 entries).
+
+Choices where the contract is silent
+------------------------------------
+
+* ROWLOAD writes ``G`` cycles per source row. Its rate is not specified, and
+  one write port per array row keeps the file in ``AR`` plain RAMs.
+* Decode has checked every field, so the unit has no error status of its
+  own. It reads neither the declared bounds nor ``lookup_loaded``.
+* Outputs of a partial last row block are computed with modulus MOD and
+  dropped, so no row outside the destination is written.
+* A reduced-size MATMUL with SPLIT runs its blocks of ``GR`` outputs on
+  group 0 only, at half the array.
+* ``m_wake`` is a level, high while the unit holds an instruction.
+
+Verification
+------------
+
+``test-msa_reduced`` (16 lanes, 256-row banks, a 4 x 16 array, 512-word row
+register file, 200 random instructions, seeds 1 to 3) runs the unit
+testbench in ``dv/unit/msa``. It has a scratchpad model with the fixed read
+latency and random read and write grants, a modulus table model of 64 odd
+moduli (786,433, 1,179,649, 65,537, ``2^31 - 1`` and random ones from
+``2^16`` to ``2^31``) with one cycle of latency, and random done
+back-pressure. The expected rows are computed in the testbench from the
+operations manual with exact integer sums (80 bits), reduced mod ``m_i`` and
+multiplied by ``2^-64 mod m_i``. The testbench keeps its own copy of the row
+register file, updated by each ROWLOAD in issue order, and issues an
+instruction only when no instruction in flight writes a row that it reads or
+writes, or reads a row that it writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Checks
+   * - row register file
+     - ROWLOADs that fill the whole file
+   * - random traffic
+     - ROWLOAD at random words and counts, BCONV at every size with ``K``
+       from 1 to 15, MATMUL with ``K`` from 64 to 256, random ``M`` up to the
+       file limit, SPLIT set and clear, signed weights up to ``2^31`` in
+       magnitude, under 70%, 30% and 100% grant rates. Every written lane is
+       compared, no lane may be written twice or outside a destination in
+       flight, and no done report may come before the last write.
+   * - reset
+     - a reset 150 cycles into a stream of products, then a ROWLOAD offered in
+       the first cycle after it, then random traffic
+   * - small ``K``
+     - BCONV with ``K`` up to ``GR`` back to back, paced by the drain time
+   * - throughput
+     - the streams below at full grant rate
+
+The throughput phase prints these figures (``FIGURE`` lines).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Size
+     - Measured utilization
+     - Target
+   * - MATMUL ``K = 64``, ``M = 32``, 8 instructions
+     - reduced
+     - 0.984
+     - 0.85 at full size
+   * - BCONV 6 to 8 limbs at ``2^8``, SPLIT set
+     - reduced
+     - 0.432
+     - 0.70 at full size
+   * - BCONV 6 to 8 limbs at ``2^8``, SPLIT clear
+     - reduced
+     - 0.762
+     - 
+
+The reduced size has no room in its 256-row scratchpad for the stated
+streams, so these are scaled down. Split mode at the reduced size is bounded
+by 0.5, because each step needs two reads.
+
+The checker in ``dv/checkers/dbf_msa_sva.sv`` is bound to every ``dbf_msa``.
+It checks that read, write and done requests hold until taken, that read
+data arrives only for a granted read and always finds room, that nothing is
+issued in reset or the cycle after it, that every write enables at least one
+lane, that no weight is read while an older ROWLOAD still has words to write,
+that last steps are at least ``GR`` cycles apart, that the step operands hold
+while no step is sent, that every residue the core returns is below the
+modulus of its array row, and that no output buffer overflows.
