@@ -79,6 +79,7 @@ module dbf_msa_feed #(
   integer i;
 
   // walk state
+  reg [ID_W-1:0] feed_id_reg;
   reg running_reg;
   reg [K_W-1:0] step_reg;
   reg [POS_W-1:0] position_reg;
@@ -148,7 +149,6 @@ module dbf_msa_feed #(
     rows_valid
   };
 
-  reg [ID_W-1:0] feed_id_reg;
   assign feed_id = feed_id_reg;
 
   always @(posedge clk) begin
