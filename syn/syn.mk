@@ -36,4 +36,8 @@ $(eval $(call syn_block,mont,dbf_mont_mul,rtl/common/common.f))
 $(eval $(call syn_block,butterfly,dbf_ntt_butterfly,rtl/common/common.f rtl/ntt/ntt.f))
 $(eval $(call syn_block,ram,dbf_ram_1r1w,rtl/common/common.f,WIDTH 32 DEPTH 256))
 $(eval $(call syn_block,ewu_lane,dbf_ewu_lane,rtl/common/common.f rtl/ewu/ewu.f))
-$(eval $(call syn_block,msa_seq,dbf_msa_seq,rtl/common/common.f rtl/msa/msa.f))
+# The array sequencer is synthesized at the reduced size. At full size the
+# unbuffered fan-out of the row register file address to its 1,024 macros
+# hides every other path before placement.
+MSA_SEQ_SYN_PARAMS := LANES 16 BANK_DEPTH 256 ARRAY_ROWS 4 ARRAY_COLS 16 ROWREG_DEPTH 512
+$(eval $(call syn_block,msa_seq,dbf_msa_seq,rtl/common/common.f rtl/msa/msa.f,$(MSA_SEQ_SYN_PARAMS)))

@@ -185,7 +185,7 @@ module dbf_msa_out #(
 
   // write selection: split rows at full size pair up into one whole row,
   // every other row is written on its own
-  wire merge_ready = head_loaded[0] && head_loaded[1] && head_merge[0];
+  wire merge_ready = (head_loaded == 2'b11) && (head_merge == 2'b11);
   wire merge_write = merge_ready && head_wen[0];
   wire merge_drop = merge_ready && !head_wen[0];
   wire [1:0] single = head_loaded & ~head_merge;
