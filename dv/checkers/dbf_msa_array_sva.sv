@@ -1,0 +1,262 @@
+module dbf_msa_pe_sva (
+    input logic        clk,
+    input logic        rst,
+    input logic        step_valid_in,
+    input logic        valid0_reg,
+    input logic        valid2_reg,
+    input logic        first2_reg,
+    input logic [31:0] weight_reg,
+    input logic [31:0] operand_reg,
+    input logic [31:0] pp_low_low_reg,
+    input logic [31:0] pp_high_high_reg,
+    input logic [39:0] sum_high_reg,
+    input logic [31:0] product_high_reg,
+    input logic [ 1:0] carry_reg
+);
+
+  // the high part of each accumulating add, with one bit to spare
+  logic signed [41:0] exact_high;
+  assign exact_high = (first2_reg ? 42'sd0 : 42'(signed'(sum_high_reg)))
+      + 42'(signed'(product_high_reg)) + 42'(carry_reg);
+
+  // no accumulator leaves the signed 72-bit range
+  assert property (@(posedge clk) disable iff (rst)
+      valid2_reg |-> exact_high >= -(42'sd1 <<< 39) && exact_high < (42'sd1 <<< 39))
+  else $error("dbf_msa_pe %m: accumulator overflow");
+
+  // operand isolation
+  assert property (@(posedge clk) disable iff (rst)
+      !step_valid_in |=> $stable(weight_reg) && $stable(operand_reg));
+  assert property (@(posedge clk) disable iff (rst)
+      !valid0_reg |=> $stable(pp_low_low_reg) && $stable(pp_high_high_reg));
+
+endmodule
+
+module dbf_msa_reducer_sva (
+    input logic        clk,
+    input logic        rst,
+    input logic [10:0] valid_reg,
+    input logic [33:0] t2_reg,
+    input logic [31:0] q_stage10,
+    input logic        residue_valid,
+    input logic [31:0] residue
+);
+
+  // t2 lies in (-q, 2q) and the mapped residue in [0, q)
+  assert property (@(posedge clk) disable iff (rst)
+      valid_reg[9] |-> signed'(t2_reg) > -signed'(34'(q_stage10))
+      && signed'(t2_reg) < signed'(34'(q_stage10) << 1))
+  else $error("dbf_msa_reducer %m: t2 out of range");
+  assert property (@(posedge clk) disable iff (rst)
+      residue_valid |-> residue < $past(q_stage10))
+  else $error("dbf_msa_reducer %m: residue not below q");
+
+endmodule
+
+module dbf_msa_array_sva #(
+    parameter int ROWS = 4,
+    parameter int COLS = 16,
+    parameter int TAG_W = 16,
+    parameter int ROW_IDX_W = 1
+) (
+    input logic                      clk,
+    input logic                      rst,
+    input logic                      s_step_valid,
+    input logic                      s_step_first,
+    input logic                      s_step_last,
+    input logic                      s_step_split,
+    input logic [       ROWS*32-1:0] s_step_mod_q,
+    input logic [               1:0] m_out_valid,
+    input logic [   2*ROW_IDX_W-1:0] m_out_row,
+    input logic [     2*COLS*32-1:0] m_out_data,
+    input logic [         2*TAG_W-1:0] m_out_tag,
+    input logic                      busy,
+    input logic                      moduli_ready,
+    input logic                      moduli_valid,
+    input logic                      moduli_pop,
+    input logic                      tag_valid,
+    input logic                      tag_ready,
+    input logic                      tag_pop,
+    input logic [               1:0] residue_valid_first,
+    input logic [          2*COLS-1:0] sum_valid_all,
+    input logic [          2*COLS-1:0] stream_valid_all
+);
+
+  localparam int G = ROWS / 2;
+
+  // sender rules: last steps at least G cycles apart, split fixed within a
+  // tile, first only outside a tile and other steps only inside one
+  int since_last;
+  bit tile_open;
+  bit tile_split;
+  int since_reset;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      since_last <= G;
+      tile_open <= 1'b0;
+      since_reset <= 0;
+    end else begin
+      if (since_reset < 1000) since_reset <= since_reset + 1;
+      if (s_step_valid && s_step_last) since_last <= 1;
+      else if (since_last < G) since_last <= since_last + 1;
+      if (s_step_valid) begin
+        tile_open <= !s_step_last;
+        if (s_step_first) tile_split <= s_step_split;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (rst)
+      s_step_valid && s_step_last |-> since_last >= G)
+  else $error("dbf_msa_array: last steps closer than %0d cycles", G);
+  assert property (@(posedge clk) disable iff (rst) s_step_valid |-> s_step_first == !tile_open)
+  else $error("dbf_msa_array: first step inside a tile or step outside one");
+  assert property (@(posedge clk) disable iff (rst)
+      s_step_valid && !s_step_first |-> s_step_split == tile_split)
+  else $error("dbf_msa_array: split changed within a tile");
+
+  // moduli per tile and group, for the output range check
+  typedef bit [31:0] moduli_t[G];
+  moduli_t moduli_queue[2][$];
+  bit [1:0] rows_below;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      moduli_queue[0].delete();
+      moduli_queue[1].delete();
+    end else begin
+      if (s_step_valid && s_step_last) begin
+        for (int g = 0; g < 2; g++) begin
+          moduli_t moduli;
+          for (int i = 0; i < G; i++) moduli[i] = s_step_mod_q[32*(g*G+i)+:32];
+          moduli_queue[g].push_back(moduli);
+        end
+      end
+      for (int g = 0; g < 2; g++) begin
+        if (m_out_valid[g] && moduli_queue[g].size() > 0
+            && int'(m_out_row[g*ROW_IDX_W+:ROW_IDX_W]) == G - 1) begin
+          void'(moduli_queue[g].pop_front());
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < 2; g++) begin
+      rows_below[g] = 1'b1;
+      if (moduli_queue[g].size() == 0) begin
+        rows_below[g] = 1'b0;
+      end else begin
+        for (int c = 0; c < COLS; c++) begin
+          if (m_out_data[32*(g*COLS+c)+:32]
+              >= moduli_queue[g][0][m_out_row[g*ROW_IDX_W+:ROW_IDX_W]]) begin
+            rows_below[g] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // every output residue below its modulus
+  for (genvar g = 0; g < 2; g++) begin : g_group
+    int next_row;
+
+    always @(posedge clk) begin
+      if (rst) next_row <= 0;
+      else if (m_out_valid[g]) next_row <= (next_row == G - 1) ? 0 : next_row + 1;
+    end
+
+    assert property (@(posedge clk) disable iff (rst) m_out_valid[g] |-> rows_below[g])
+    else $error("dbf_msa_array: group %0d row not below its moduli or not expected", g);
+
+    // rows of a group leave in order, one per cycle
+    assert property (@(posedge clk) disable iff (rst)
+        m_out_valid[g] |-> int'(m_out_row[g*ROW_IDX_W+:ROW_IDX_W]) == next_row)
+    else $error("dbf_msa_array: group %0d row out of order", g);
+    assert property (@(posedge clk) disable iff (rst)
+        m_out_valid[g] && int'(m_out_row[g*ROW_IDX_W+:ROW_IDX_W]) != G - 1 |=> m_out_valid[g])
+    else $error("dbf_msa_array: group %0d rows not consecutive", g);
+
+    // each reducer takes a sum exactly when its modulus chain holds a row
+    assert property (@(posedge clk) disable iff (rst)
+        sum_valid_all[g*COLS+:COLS] == stream_valid_all[g*COLS+:COLS])
+    else $error("dbf_msa_array: group %0d sums and moduli out of step", g);
+    assert property (@(posedge clk) disable iff (rst)
+        since_reset > 11 |-> residue_valid_first[g] == $past(sum_valid_all[g*COLS], 11))
+    else $error("dbf_msa_array: group %0d reducer latency is not 11", g);
+  end
+
+  // group 1 follows group 0 by exactly G cycles, with the same tag
+  assert property (@(posedge clk) disable iff (rst)
+      since_reset > G |-> m_out_valid[1] == $past(m_out_valid[0], G))
+  else $error("dbf_msa_array: group 1 not G cycles behind group 0");
+  assert property (@(posedge clk) disable iff (rst)
+      m_out_valid[1] && since_reset > G |-> m_out_tag[TAG_W+:TAG_W] == $past(
+      m_out_tag[TAG_W-1:0], G
+  ));
+
+  // queues never overflow or underflow
+  assert property (@(posedge clk) disable iff (rst)
+      s_step_valid && s_step_last |-> moduli_ready && tag_ready);
+  assert property (@(posedge clk) disable iff (rst) moduli_pop |-> moduli_valid);
+  assert property (@(posedge clk) disable iff (rst) tag_pop |-> tag_valid);
+
+  assert property (@(posedge clk) disable iff (rst) m_out_valid != 2'b00 |-> busy);
+
+endmodule
+
+bind dbf_msa_pe dbf_msa_pe_sva u_pe_sva (
+    .clk(clk),
+    .rst(rst),
+    .step_valid_in(step_valid_in),
+    .valid0_reg(valid0_reg),
+    .valid2_reg(valid2_reg),
+    .first2_reg(first2_reg),
+    .weight_reg(weight_reg),
+    .operand_reg(operand_reg),
+    .pp_low_low_reg(pp_low_low_reg),
+    .pp_high_high_reg(pp_high_high_reg),
+    .sum_high_reg(sum_high_reg),
+    .product_high_reg(product_high_reg),
+    .carry_reg(carry_reg)
+);
+
+bind dbf_msa_reducer dbf_msa_reducer_sva u_reducer_sva (
+    .clk(clk),
+    .rst(rst),
+    .valid_reg(valid_reg),
+    .t2_reg(t2_reg),
+    .q_stage10(q_stage10),
+    .residue_valid(residue_valid),
+    .residue(residue)
+);
+
+bind dbf_msa_array dbf_msa_array_sva #(
+    .ROWS(ROWS),
+    .COLS(COLS),
+    .TAG_W(TAG_W),
+    .ROW_IDX_W(ROW_IDX_W)
+) u_array_sva (
+    .clk(clk),
+    .rst(rst),
+    .s_step_valid(s_step_valid),
+    .s_step_first(s_step_first),
+    .s_step_last(s_step_last),
+    .s_step_split(s_step_split),
+    .s_step_mod_q(s_step_mod_q),
+    .m_out_valid(m_out_valid),
+    .m_out_row(m_out_row),
+    .m_out_data(m_out_data),
+    .m_out_tag(m_out_tag),
+    .busy(busy),
+    .moduli_ready(moduli_ready),
+    .moduli_valid(moduli_valid),
+    .moduli_pop(moduli_pop),
+    .tag_valid(tag_valid),
+    .tag_ready(tag_ready),
+    .tag_pop(tag_pop),
+    .residue_valid_first(residue_valid_first),
+    .sum_valid_all(sum_valid_all),
+    .stream_valid_all(stream_valid_all)
+);

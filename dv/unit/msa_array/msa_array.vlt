@@ -1,0 +1,3 @@
+`verilator_config
+no_inline -module "dbf_msa_pe"
+no_inline -module "dbf_msa_reducer"
