@@ -371,7 +371,7 @@ module tb_msa_array #(
 
     // sums just inside the signed 72-bit range, both signs
     for (int n = 0; n < 4; n++) begin
-      tile = new((n < 2) ? 511 : 300, (n % 2 == 1), 0);
+      tile = new(511, (n % 2 == 1), 0);
       tile.make_extreme(n >= 2);
       send_tile(tile, tile.k);
     end
