@@ -291,6 +291,9 @@ module tb_msa #(
     return $urandom_range(0, 1) ? word_t'(magnitude) : word_t'(-magnitude);
   endfunction
 
+  bit debug = 0;
+  initial debug = $test$plusargs("debug");
+
   int products_checked = 0;
   int products_unchecked = 0;
   int split_count = 0;
@@ -305,6 +308,10 @@ module tb_msa #(
     int dst_row = instr.dst * ROWS_PER_BUFFER;
     bit known = 1;
 
+    if (debug)
+      $display("%0d slot %0d op %h logn %0d k %0d m %0d split %0d mod %0d src %0d dst %0d count %0d word %0d",
+               cycle, slot, instr.opcode, instr.logn, instr.k, instr.m, instr.split,
+               instr.mod_index, instr.src, instr.dst, instr.count, instr.word);
     if (!opcode_count.exists(instr.opcode)) opcode_count[instr.opcode] = 0;
     opcode_count[instr.opcode]++;
     flight.slot = slot;
@@ -439,20 +446,6 @@ module tb_msa #(
           spm[row][b] = m_wr_req_data[32*b+:32];
         end
       end
-    end
-  end
-
-  bit debug = 0;
-  initial debug = $test$plusargs("debug");
-
-  always @(posedge clk) begin
-    if (debug && !rst && cycle < 3000) begin
-      if (s_issue_valid && s_issue_ready) $display("%0d issue slot %0d op %h", cycle, s_issue_slot, s_issue_instr[7:0]);
-      if (m_rd_req_valid && m_rd_req_ready) $display("%0d read row %0d", cycle, m_rd_req_row);
-      if (s_rd_rsp_valid) $display("%0d read data", cycle);
-      if (u_dut.row_valid && u_dut.row_ready) $display("%0d row pop rowload %0d last %0d", cycle, u_dut.row_rowload, u_dut.row_last);
-      if (u_dut.load_done) $display("%0d load done %0d", cycle, u_dut.load_done_id);
-      if (m_done_valid) $display("%0d done valid slot %0d", cycle, m_done_slot);
     end
   end
 
@@ -654,8 +647,7 @@ module tb_msa #(
     // small K back to back, where the drain time sets the pace
     set_pressure(100);
     for (int n = 0; n < 12; n++) begin
-      product = random_product(0);
-      product.k = $urandom_range(1, GROUP_ROWS);
+      do product = random_product(0); while (product.k > GROUP_ROWS);
       pending.push_back(product);
     end
     wait_idle(WATCHDOG_CYCLES);
