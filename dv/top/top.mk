@@ -1,11 +1,12 @@
 TB_TOP_RTL_LISTS := rtl/common/common.f \
-	$(filter-out rtl/common/common.f rtl/top/top.f,$(sort $(wildcard rtl/*/*.f))) rtl/top/top.f
+	$(filter-out rtl/common/common.f rtl/msa/msa_array.f rtl/top/top.f,$(sort $(wildcard rtl/*/*.f))) \
+	rtl/top/top.f
 TB_TOP_MODEL_SRCS := dv/model/dbf_model.c dv/model/dbf_keccak.c dv/top/dbf_tb_dpi.c
 TB_TOP_SRCS := dv/top/dbf_tb_pkg.sv dv/top/dbf_tb_axil_if.sv dv/top/dbf_tb_host.sv \
 	dv/top/dbf_tb_hbm_port.sv dv/top/dbf_tb_xch_node.sv dv/top/dbf_tb_power.sv \
 	dv/top/dbf_tb_spm_peek.sv dv/top/dbf_tb_unit_monitor.sv \
 	dv/checkers/dbf_axi4_sva.sv dv/checkers/dbf_axil_sva.sv dv/checkers/dbf_axis_sva.sv \
-	dv/checkers/dbf_qchannel_sva.sv dv/checkers/dbf_invariants_sva.sv \
+	dv/checkers/dbf_qchannel_sva.sv dv/checkers/dbf_invariants_sva.sv dv/checkers/dbf_msa_sva.sv \
 	dv/top/dbf_tb_binds.sv dv/top/dbf_tb_unit_binds.sv dv/top/dbf_tb_top.sv
 TB_TOP_DEPS := $(TB_TOP_RTL_LISTS) $(shell cat $(TB_TOP_RTL_LISTS) 2>/dev/null | grep -v '^[+-]') \
 	$(TB_TOP_SRCS) dv/top/dbf_tb_tests.svh dv/top/dbf_tb.vlt $(TB_TOP_MODEL_SRCS) $(wildcard dv/model/*.h)
