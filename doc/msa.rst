@@ -269,15 +269,16 @@ unit sends one step per cycle except in these cases:
 * a tile with ``K < GR`` takes ``GR`` cycles;
 * reduced-size split mode takes two cycles per step;
 * the output buffers are full, which at full grant rate happens only when
-  the rows in flight (``GR`` per tile, from its first step until its last
-  row is written) exceed ``OUT_DEPTH``.
+  the rows in flight (``GR`` per group and tile, from its first step until its
+  last row is written) exceed ``OUT_DEPTH``.
 
 A product stream then takes ``sum of tiles x max(K, GR)`` cycles plus the
-fill of its first read and the drain of its last tile. The first read
-reaches the core 11 cycles after issue (decode, feeder start, request
-register, read latency, queue and step register), and the last rows are
-written ``F + GR + 2`` cycles after the last step, where ``F`` is the core
-latency from a last step to the first output row of group 1.
+fill of its first read and the drain of its last tile. The first step reaches
+the core 11 cycles after issue (decode, feeder start, request register, read
+latency, queue and step register). The last row of a tile leaves group 1 of
+the core ``COLS + 3 GR + 12`` cycles after its last step (see "Output
+timing" below) and is written about 3 cycles later, so the drain is about
+``COLS + 3 GR + 15`` cycles (167 at full size, 37 at the reduced size).
 
 .. list-table::
    :header-rows: 1
@@ -291,19 +292,21 @@ latency from a last step to the first output row of group 1.
    * - MATMUL ``K = 256``, ``M = 128``, one instruction per 256 columns
      - full
      - 4,096 per instruction
-     - ``4,096 n + 13 + F + GR`` for ``n`` instructions
-     - 0.99 for 4 instructions, above 0.999 for all 256
+     - ``4,096 n + 178`` for ``n`` instructions
+     - 0.989 for 4 instructions, above 0.999 for all 256
      - 0.85
    * - BCONV 12 to 24 limbs at ``2^16``, SPLIT set
      - full
      - 9,216
-     - ``9,216 + 13 + F + GR``
-     - 0.98
+     - 9,394
+     - 0.981
      - 0.70
 
-The output buffers hold the rows of every tile in flight for the BCONV
-stream as long as ``F`` stays below about 160 cycles (``8`` rows per
-12-cycle tile against 128 entries).
+A tile holds its reservation for about ``K + COLS + 3 GR + 15`` cycles, 179
+at full size with ``K = 12``. At one tile per 12 cycles that is about 120 rows
+per group, which the 128 entries cover, so the BCONV stream keeps one step
+per cycle. At full size a stream of tiles with ``K`` below about 11 is
+limited by the buffers to 16 tiles in ``K + 167`` cycles.
 
 Choices where the contract is silent
 ------------------------------------
@@ -318,21 +321,55 @@ Choices where the contract is silent
   group 0 only, at half the array.
 * ``m_wake`` is a level, high while the unit holds an instruction.
 
+Synthesis
+---------
+
+``make synth-msa_seq`` synthesizes the sequencer (``dbf_msa_seq`` with its
+row register file) at the reduced size, with the flow and constraints of the
+common library section.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Size
+     - Worst setup slack
+     - Cells
+   * - ``dbf_msa_seq``
+     - reduced
+     - 1,265.9 ps
+     - 9,535
+
+The worst path runs from the head of the row queue through the step decision
+to ``moduli_pop``. At full size the same target reports a slack of about
+-14.7 ns, all of it on the write address of the row register file, which one
+gate drives into the 1,024 ``fakeregfile_128x64`` macros of the file without
+buffering, because synthesis does not buffer macro pins. The full-size
+sequencer is therefore not timed. ``dbf_msa_feed``, ``dbf_msa_out`` and
+``dbf_msa`` have not been synthesized on their own.
+
 Verification
 ------------
 
 ``test-msa_reduced`` (16 lanes, 256-row banks, a 4 x 16 array, 512-word row
 register file, 200 random instructions, seeds 1 to 3) runs the unit
-testbench in ``dv/unit/msa``. It has a scratchpad model with the fixed read
-latency and random read and write grants, a modulus table model of 64 odd
-moduli (786,433, 1,179,649, 65,537, ``2^31 - 1`` and random ones from
-``2^16`` to ``2^31``) with one cycle of latency, and random done
-back-pressure. The expected rows are computed in the testbench from the
-operations manual with exact integer sums (80 bits), reduced mod ``m_i`` and
-multiplied by ``2^-64 mod m_i``. The testbench keeps its own copy of the row
-register file, updated by each ROWLOAD in issue order, and issues an
-instruction only when no instruction in flight writes a row that it reads or
-writes, or reads a row that it writes.
+testbench in ``dv/unit/msa`` with the array core and its bound checker.
+``test-msa_full`` runs the same testbench at full size with 12 random
+instructions and seed 1. It is not part of ``make test``, because its
+simulator takes about 9 minutes to build and its run about 7 minutes of CPU
+time.
+
+The testbench has a scratchpad model with the fixed read latency and random
+read and write grants, a modulus table model of 64 odd moduli (786,433,
+1,179,649, 65,537, ``2^31 - 1`` and random ones from ``2^16`` to ``2^31``)
+with one cycle of latency, and random done back-pressure. The expected rows
+are computed in the testbench from the operations manual with exact integer
+sums (80 bits), reduced mod ``m_i`` and multiplied by ``2^-64 mod m_i``. The
+testbench keeps its own copy of the row register file, updated by each
+ROWLOAD in issue order, and issues an instruction only when no instruction
+in flight writes a row that it reads or writes, or reads a row that it
+writes. It offers only instructions that pass decode, with sources and
+destination apart.
 
 .. list-table::
    :header-rows: 1
@@ -342,10 +379,11 @@ writes, or reads a row that it writes.
    * - row register file
      - ROWLOADs that fill the whole file
    * - random traffic
-     - ROWLOAD at random words and counts, BCONV at every size with ``K``
-       from 1 to 15, MATMUL with ``K`` from 64 to 256, random ``M`` up to the
-       file limit, SPLIT set and clear, signed weights up to ``2^31`` in
-       magnitude, under 70%, 30% and 100% grant rates. Every written lane is
+     - ROWLOAD at random words and counts, BCONV with ``K`` from 1 to 15,
+       MATMUL with ``K`` from 64 (to 256 at the reduced size, 1,024 at full
+       size), random ``M`` up to the file limit, SPLIT set and clear, signed
+       weights up to ``2^31`` in magnitude (``2^27`` at full size, where ``K``
+       is larger), under 70%, 30% and 100% grant rates. Every written lane is
        compared, no lane may be written twice or outside a destination in
        flight, and no done report may come before the last write.
    * - reset
@@ -354,33 +392,57 @@ writes, or reads a row that it writes.
    * - small ``K``
      - BCONV with ``K`` up to ``GR`` back to back, paced by the drain time
    * - throughput
-     - the streams below at full grant rate
+     - the streams below at full grant rate, after a ROWLOAD of their weights
 
-The throughput phase prints these figures (``FIGURE`` lines).
+The throughput phase prints these figures (``FIGURE`` lines). Cycles run from
+the issue of the first product to its last done report.
 
 .. list-table::
    :header-rows: 1
 
    * - Stream
      - Size
+     - Cycles
      - Measured utilization
      - Target
+   * - MATMUL ``K = 256``, ``M = 128``, 4 instructions
+     - full
+     - 16,567
+     - 0.989
+     - 0.85
+   * - BCONV 12 to 24 limbs at ``2^16``, SPLIT set
+     - full
+     - 9,396
+     - 0.981
+     - 0.70
+   * - BCONV 12 to 24 limbs at ``2^16``, SPLIT clear
+     - full
+     - 14,503
+     - 0.635
+     - none
    * - MATMUL ``K = 64``, ``M = 32``, 8 instructions
      - reduced
-     - 0.984
-     - 0.85 at full size
+     - 4,153
+     - 0.986
+     - none
    * - BCONV 6 to 8 limbs at ``2^8``, SPLIT set
      - reduced
-     - 0.432
-     - 0.70 at full size
+     - 434
+     - 0.442
+     - none
    * - BCONV 6 to 8 limbs at ``2^8``, SPLIT clear
      - reduced
-     - 0.762
-     - 
+     - 242
+     - 0.793
+     - none
 
-The reduced size has no room in its 256-row scratchpad for the stated
-streams, so these are scaled down. Split mode at the reduced size is bounded
-by 0.5, because each step needs two reads.
+The full-size MATMUL stream runs 4 of the 256 instructions of the stated
+product, which all have the same schedule. Without SPLIT the full-size
+BCONV is limited by the write port, because each 12-step tile returns 16
+half rows, and its second row block holds only 8 outputs. The reduced size
+has no room in its 256-row scratchpad for the stated streams, so these are
+scaled down. Split mode at the reduced size is bounded by 0.5, because each
+step needs two reads.
 
 The checker in ``dv/checkers/dbf_msa_sva.sv`` is bound to every ``dbf_msa``.
 It checks that read, write and done requests hold until taken, that read

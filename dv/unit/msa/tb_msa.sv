@@ -599,9 +599,13 @@ module tb_msa #(
     macs = longint'(count) * product.m * product.k * rows * LANES;
     utilization = real'(macs) / (real'(ARRAY_ROWS * ARRAY_COLS) * real'(last_done_cycle
         - first_issue_cycle + 1));
-    $display("FIGURE msa %0dx%0d %s: %0d cycles, MAC utilization %0.3f, target %0.2f",
-             ARRAY_ROWS, ARRAY_COLS, name, last_done_cycle - first_issue_cycle + 1, utilization,
-             target);
+    if (FULL && target > 0.0)
+      $display("FIGURE msa %0dx%0d %s: %0d cycles, MAC utilization %0.3f, target %0.2f", ARRAY_ROWS,
+               ARRAY_COLS, name, last_done_cycle - first_issue_cycle + 1, utilization, target);
+    else
+      $display("FIGURE msa %0dx%0d %s: %0d cycles, MAC utilization %0.3f, no target", ARRAY_ROWS,
+               ARRAY_COLS, name, last_done_cycle - first_issue_cycle + 1, utilization);
+    if (FULL && target > 0.0) check(utilization >= target, $sformatf("%s below its target", name));
   endtask
 
   task automatic clear_books();
@@ -675,7 +679,7 @@ module tb_msa #(
     measure(FULL ? "BCONV 12 to 24 limbs split" : "BCONV 6 to 8 limbs split", product, 1, 1,
             0.70);
     product.split = 0;
-    measure(FULL ? "BCONV 12 to 24 limbs" : "BCONV 6 to 8 limbs", product, 1, 1, 0.70);
+    measure(FULL ? "BCONV 12 to 24 limbs" : "BCONV 6 to 8 limbs", product, 1, 1, 0.0);
 
     repeat (20) @(posedge clk);
     foreach (opcode_count[op]) $display("opcode %02h: %0d instructions", op, opcode_count[op]);
