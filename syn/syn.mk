@@ -54,3 +54,10 @@ synth-cluster-reduced:
 	$(MAKE) --no-print-directory synth-block SYN_NAME=cluster_reduced SYN_TOP=dbf_cluster \
 		SYN_FILELIST="$(CLUSTER_FILELISTS)" SYN_PARAMS="$(CLUSTER_REDUCED_PARAMS)" \
 		SYN_HIERARCHICAL=1 SYN_MEMORY_MAX_BITS=16384 SYN_REPORT=report_units.tcl
+$(eval $(call syn_block,msa_pe,dbf_msa_pe,rtl/common/common.f rtl/msa/msa_array.f))
+$(eval $(call syn_block,msa_reducer,dbf_msa_reducer,rtl/common/common.f rtl/msa/msa_array.f))
+# The array sequencer is synthesized at the reduced size. At full size the
+# unbuffered fan-out of the row register file address to its 1,024 macros
+# hides every other path before placement.
+MSA_SEQ_SYN_PARAMS := LANES 16 BANK_DEPTH 256 ARRAY_ROWS 4 ARRAY_COLS 16 ROWREG_DEPTH 512
+$(eval $(call syn_block,msa_seq,dbf_msa_seq,rtl/common/common.f rtl/msa/msa.f,$(MSA_SEQ_SYN_PARAMS)))
