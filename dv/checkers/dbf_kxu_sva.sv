@@ -1,0 +1,101 @@
+module dbf_kxu_sva #(
+    parameter int LANES = 256,
+    parameter int ROW_W = 15,
+    parameter int DATA_W = 32 * LANES,
+    parameter int OUT_SLOTS = 68,
+    parameter int ROW_SLOTS = 16,
+    parameter int SEQ_W = 5
+) (
+    input logic                    clk,
+    input logic                    rst,
+    input logic                    s_issue_ready,
+    input logic                    m_done_valid,
+    input logic                    m_done_ready,
+    input logic [             5:0] m_done_slot,
+    input logic [             7:0] m_done_status,
+    input logic                    m_rd_req_valid,
+    input logic                    m_rd_req_ready,
+    input logic [       ROW_W-1:0] m_rd_req_row,
+    input logic                    m_wr_req_valid,
+    input logic                    m_wr_req_ready,
+    input logic [       ROW_W-1:0] m_wr_req_row,
+    input logic [      DATA_W-1:0] m_wr_req_data,
+    input logic                    m_chain_valid,
+    input logic                    m_chain_ready,
+    input logic [      DATA_W-1:0] m_chain_data,
+    input logic                    m_chain_last,
+    input logic                    out_valid,
+    input logic                    out_checked,
+    input logic [      DATA_W-1:0] out_data,
+    input logic [            30:0] out_q,
+    input logic                    sample_valid,
+    input logic [   OUT_SLOTS-1:0] sample_slot_valid,
+    input logic [OUT_SLOTS*31-1:0] sample_words,
+    input logic [            30:0] sample_q,
+    input logic                    return_valid,
+    input logic                    return_final,
+    input logic                    count_valid,
+    input logic [       SEQ_W-1:0] rows_held,
+    input logic                    seeds_outstanding,
+    input logic                    s_rd_rsp_valid,
+    input logic                    ring_enable,
+    input logic [            63:0] ring_probe
+);
+
+  function automatic bit row_below(logic [DATA_W-1:0] data, logic [30:0] q);
+    for (int b = 0; b < LANES; b++) if (data[32*b+:32] >= {1'b0, q}) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit slots_below(logic [OUT_SLOTS-1:0] valid, logic [OUT_SLOTS*31-1:0] words,
+                                     logic [30:0] q);
+    for (int s = 0; s < OUT_SLOTS; s++) if (valid[s] && words[31*s+:31] >= q) return 0;
+    return 1;
+  endfunction
+
+  // every word of a row that leaves, and every kept word, lies in [0, q)
+  assert property (@(posedge clk) disable iff (rst) out_valid && out_checked |-> row_below(
+      out_data, out_q
+  ));
+  assert property (@(posedge clk) disable iff (rst) sample_valid |-> slots_below(
+      sample_slot_valid, sample_words, sample_q
+  ));
+
+  // requests and streams hold until taken
+  assert property (@(posedge clk) disable iff (rst)
+      m_rd_req_valid && !m_rd_req_ready |=> m_rd_req_valid && $stable(
+      m_rd_req_row
+  ));
+  assert property (@(posedge clk) disable iff (rst)
+      m_wr_req_valid && !m_wr_req_ready |=> m_wr_req_valid && $stable(
+      m_wr_req_row
+  ) && $stable(
+      m_wr_req_data
+  ));
+  assert property (@(posedge clk) disable iff (rst)
+      m_chain_valid && !m_chain_ready |=> m_chain_valid && $stable(
+      m_chain_data
+  ) && $stable(
+      m_chain_last
+  ));
+  assert property (@(posedge clk) disable iff (rst)
+      m_done_valid && !m_done_ready |=> m_done_valid && $stable(
+      m_done_slot
+  ) && $stable(
+      m_done_status
+  ));
+
+  // a context that finished a permutation meets its sampled count
+  assert property (@(posedge clk) disable iff (rst) return_valid && return_final |-> count_valid);
+
+  // row slots never overfill, and seed data comes only for a granted read
+  assert property (@(posedge clk) disable iff (rst) rows_held <= SEQ_W'(ROW_SLOTS));
+  assert property (@(posedge clk) disable iff (rst) s_rd_rsp_valid |-> seeds_outstanding);
+
+  // an idle ring holds its state
+  assert property (@(posedge clk) disable iff (rst) !ring_enable |=> $stable(ring_probe));
+
+  // nothing is taken in reset or in the cycle after it
+  assert property (@(posedge clk) rst |=> !s_issue_ready);
+
+endmodule
