@@ -37,3 +37,4 @@ $(eval $(call syn_block,butterfly,dbf_ntt_butterfly,rtl/common/common.f rtl/ntt/
 $(eval $(call syn_block,ram,dbf_ram_1r1w,rtl/common/common.f,WIDTH 32 DEPTH 256))
 $(eval $(call syn_block,ewu_lane,dbf_ewu_lane,rtl/common/common.f rtl/ewu/ewu.f))
 $(eval $(call syn_block,keccak_round,dbf_kxu_stage,rtl/kxu/kxu.f,ROUNDS 4))
+$(eval $(call syn_block,kxu_sampler,dbf_kxu_sampler,rtl/kxu/kxu.f,LANES 256))

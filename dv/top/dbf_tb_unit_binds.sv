@@ -68,3 +68,47 @@ bind dbf_ntt dbf_tb_unit_monitor u_tb_monitor (
 bind dbf_spm dbf_tb_spm_peek #(
     .LANES(LANES)
 ) u_tb_peek ();
+
+bind dbf_kxu dbf_kxu_sva #(
+    .LANES(LANES),
+    .ROW_W(ROW_W),
+    .DATA_W(DATA_W),
+    .OUT_SLOTS(OUT_SLOTS),
+    .ROW_SLOTS(ROW_SLOTS),
+    .SEQ_W(SEQ_W)
+) u_kxu_sva (
+    .clk(clk),
+    .rst(rst),
+    .s_issue_ready(s_issue_ready),
+    .m_done_valid(m_done_valid),
+    .m_done_ready(m_done_ready),
+    .m_done_slot(m_done_slot),
+    .m_done_status(m_done_status),
+    .m_rd_req_valid(m_rd_req_valid),
+    .m_rd_req_ready(m_rd_req_ready),
+    .m_rd_req_row(m_rd_req_row),
+    .m_wr_req_valid(m_wr_req_valid),
+    .m_wr_req_ready(m_wr_req_ready),
+    .m_wr_req_row(m_wr_req_row),
+    .m_wr_req_data(m_wr_req_data),
+    .m_chain_valid(m_chain_valid),
+    .m_chain_ready(m_chain_ready),
+    .m_chain_data(m_chain_data),
+    .m_chain_last(m_chain_last),
+    .out_valid(out_valid_reg),
+    .out_checked(!out_error),
+    .out_data(row_data),
+    .out_q(entry_q[out_id_reg]),
+    .sample_valid(sample_valid),
+    .sample_slot_valid(sample_slot_valid),
+    .sample_words(sample_words),
+    .sample_q(u_sampler.reduce_q[4]),
+    .return_valid(ctx_valid_reg[RETURN_POS]),
+    .return_final(return_final),
+    .count_valid(count_valid),
+    .rows_held(rows_held),
+    .seeds_outstanding((entry_requested_reg & ~entry_seeded_reg) != 0),
+    .s_rd_rsp_valid(s_rd_rsp_valid),
+    .ring_enable(ring_enable),
+    .ring_probe(ring_in_reg[63:0])
+);

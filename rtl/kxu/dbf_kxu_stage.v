@@ -40,37 +40,39 @@ module dbf_kxu_stage #(
     end
   endfunction
 
-  wire [1599:0] round_out[0:ROUNDS-1];
-  reg [1599:0] chain[0:ROUNDS];
   reg [1599:0] state_reg;
-  integer step;
 
-  // The rounds are joined in a procedural block. Joined by continuous
-  // assignments, Verilator merges four rounds into one expression tree and
-  // emits tens of megabytes of C++.
-  always @(*) begin
-    chain[0] = state_in;
-    for (step = 0; step < ROUNDS; step = step + 1) begin
-      chain[step+1] = round_out[step];
-    end
-  end
-
+  // Each round takes its input through its own procedural block. Joined by
+  // continuous assignments, Verilator merges the rounds into one expression
+  // tree and emits tens of megabytes of C++.
   genvar round;
   generate
     for (round = 0; round < ROUNDS; round = round + 1) begin : g_round
       localparam [4:0] STEP = round;
+      reg [1599:0] round_input;
+      wire [1599:0] round_result;
+
+      if (round == 0) begin : g_first
+        always @(*) begin
+          round_input = state_in;
+        end
+      end else begin : g_next
+        always @(*) begin
+          round_input = g_round[round-1].round_result;
+        end
+      end
 
       dbf_kxu_round u_round (
-          .state_in      (chain[round]),
+          .state_in      (round_input),
           .round_constant(round_constant(round_base + STEP)),
-          .state_out     (round_out[round])
+          .state_out     (round_result)
       );
     end
   endgenerate
 
   always @(posedge clk) begin
     if (enable) begin
-      state_reg <= chain[ROUNDS];
+      state_reg <= g_round[ROUNDS-1].round_result;
     end
   end
 
