@@ -216,10 +216,11 @@ The core yields one block of 1,344 bits per permutation. A modulus of bit
 length ``b`` gives ``1344 / (b + 3)`` candidates per block, of which the
 fraction ``k q / 2^(b+3)`` is kept, at least 8/9. The lowest yield is about
 35 words per block, for ``b = 31`` and ``q`` just above ``2^34 / 9``. Each
-row ends with part of its last block unused, on average half a block.
+row ends with part of its last block unused.
 
-At full size one permutation finishes per cycle, so the unit produces about
-32.8 words per cycle at the lowest yield and more for every other modulus.
+At full size one permutation finishes per cycle. A row of 256 words at the
+lowest yield needs eight blocks, so the unit produces 32 words per cycle at
+the lowest yield and more for moduli that keep more of their candidates.
 At reduced size a row of 16 words nearly always needs one block, and one
 permutation finishes every three cycles, so the unit produces at most about
 5.3 words per cycle whatever the modulus. The measured figures are in the
@@ -323,19 +324,26 @@ instruction fails the test.
      - Full size
    * - ``q`` = 65,537
      - 4.25
-     - 
+     - 52.28
    * - ``q = 2^31 - 1``
      - 4.25
-     - 
+     - 36.43
    * - ``q = 2^30 + 3``
      - 4.25
-     - 
+     - 35.35
    * - ``q`` = 1,908,874,355
      - 4.25
-     - 
+     - 31.97
 
 The figures count from the first issue to the last done report, so they
 include the decode, seed read and pipeline latency of the first instruction.
+At full size the target is 32 words per cycle. For ``q`` = 1,908,874,355 a
+row almost always needs eight blocks, which gives exactly 32 words per
+permutation in steady state, and the start-up of the first instruction takes
+the measured figure just below it. The same holds for every 31-bit modulus
+that keeps less than about 92% of its candidates. The estimate of at least 34
+words per cycle in the plan leaves out the unused end of the last block of
+each row.
 
 The checker in ``dv/checkers/dbf_kxu_sva.sv`` is bound to every ``dbf_kxu``
 by the unit testbench and by the top-level binds. It checks that every word

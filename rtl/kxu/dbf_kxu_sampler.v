@@ -327,7 +327,7 @@ module dbf_kxu_sampler #(
     end
   end
 
-  // stages 6 to 10: reduce the packed words, subtracting 8q, 4q, 2q and q
+  // stages 7 to 10: reduce the packed words, subtracting 8q, 4q, 2q and q
   reg [CAND_W-1:0] reduce_word[0:REDUCE_STEPS][0:OUT_SLOTS-1];
   reg [OUT_SLOTS-1:0] reduce_valid[0:REDUCE_STEPS];
   reg [FILL_W-1:0] reduce_fill[0:REDUCE_STEPS];

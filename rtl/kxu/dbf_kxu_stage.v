@@ -42,9 +42,9 @@ module dbf_kxu_stage #(
 
   reg [1599:0] state_reg;
 
-  // Each round takes its input through its own procedural block. Joined by
-  // continuous assignments, Verilator merges the rounds into one expression
-  // tree and emits tens of megabytes of C++.
+  // each round reads its input through its own procedural block, because
+  // with continuous assignments verilator merges the rounds into one
+  // expression tree and emits tens of megabytes of c++
   genvar round;
   generate
     for (round = 0; round < ROUNDS; round = round + 1) begin : g_round

@@ -468,8 +468,12 @@ module tb_kxu #(
     for (int n = 0; n < count; n++) issue_queue.push_back(make_instr(LOGN_MAX, mod_index, n % 2));
     wait_idle(400000);
     rate = real'(count * (1 << LOGN_MAX)) / real'(last_done_cycle - first_take_cycle + 1);
-    $display("FIGURE kxu words per cycle, %s q = %0d (%0d lanes): measured %0.2f", name,
-             mod_q[mod_index], LANES, rate);
+    if (LANES >= 256)
+      $display("FIGURE kxu words per cycle, %s q = %0d (%0d lanes): measured %0.2f, target 32.00",
+               name, mod_q[mod_index], LANES, rate);
+    else
+      $display("FIGURE kxu words per cycle, %s q = %0d (%0d lanes): measured %0.2f", name,
+               mod_q[mod_index], LANES, rate);
   endtask
 
   initial begin
