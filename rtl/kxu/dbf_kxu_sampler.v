@@ -165,22 +165,38 @@ module dbf_kxu_sampler #(
   end
 
   // stage 3: count per group and advance the fill
+  localparam TREE = 16;
+
   reg [3:0] group_dropped[0:GROUPS-1];
   reg [2:0] local_dropped[0:CANDIDATES-1];
-  reg [INDEX_W-1:0] kept_count;
+  reg [INDEX_W-1:0] kept_tree[0:TREE-1];
   reg [SUM_W-1:0] fill_sum;
+  integer span;
 
   always @(*) begin
-    kept_count = {INDEX_W{1'b0}};
     for (g = 0; g < GROUPS; g = g + 1) begin
       group_dropped[g] = 4'd0;
       for (j = g * GROUP; j < (g + 1) * GROUP && j < CANDIDATES; j = j + 1) begin
         local_dropped[j] = group_dropped[g][2:0];
         group_dropped[g] = group_dropped[g] + {3'd0, !s2_kept[j]};
-        kept_count = kept_count + {{INDEX_W - 1{1'b0}}, s2_kept[j]};
       end
     end
-    fill_sum = {{SUM_W - FILL_W{1'b0}}, s2_fill} + {{SUM_W - INDEX_W{1'b0}}, kept_count};
+
+    // kept candidates summed as a balanced tree over the groups
+    for (g = 0; g < TREE; g = g + 1) begin
+      kept_tree[g] = {INDEX_W{1'b0}};
+      if (g < GROUPS) begin
+        for (j = g * GROUP; j < (g + 1) * GROUP && j < CANDIDATES; j = j + 1) begin
+          kept_tree[g] = kept_tree[g] + {{INDEX_W - 1{1'b0}}, s2_kept[j]};
+        end
+      end
+    end
+    for (span = TREE / 2; span >= 1; span = span / 2) begin
+      for (g = 0; g < span; g = g + 1) begin
+        kept_tree[g] = kept_tree[2*g] + kept_tree[2*g+1];
+      end
+    end
+    fill_sum = {{SUM_W - FILL_W{1'b0}}, s2_fill} + {{SUM_W - INDEX_W{1'b0}}, kept_tree[0]};
   end
 
   wire fill_done = (fill_sum >= LANES[SUM_W-1:0]);
@@ -220,14 +236,19 @@ module dbf_kxu_sampler #(
   assign count_tail_count = s3_tail_count;
   assign count_row_done = s3_done;
 
-  // stage 4: distance of each kept candidate from its packed slot
-  reg [INDEX_W-1:0] group_offset[0:GROUPS-1];
+  // stage 4: distance of each kept candidate from its packed slot, with the
+  // group offsets formed as a log-depth prefix sum
+  reg [INDEX_W-1:0] group_offset[0:TREE-1];
   reg [INDEX_W-1:0] distance[0:CANDIDATES-1];
 
   always @(*) begin
-    group_offset[0] = {INDEX_W{1'b0}};
-    for (g = 1; g < GROUPS; g = g + 1) begin
-      group_offset[g] = group_offset[g-1] + {3'd0, s3_group[g-1]};
+    for (g = 0; g < TREE; g = g + 1) begin
+      group_offset[g] = (g > 0 && g <= GROUPS) ? {3'd0, s3_group[g-1]} : {INDEX_W{1'b0}};
+    end
+    for (span = 1; span < TREE; span = span * 2) begin
+      for (g = TREE - 1; g >= span; g = g - 1) begin
+        group_offset[g] = group_offset[g] + group_offset[g-span];
+      end
     end
     for (j = 0; j < CANDIDATES; j = j + 1) begin
       distance[j] = group_offset[j/GROUP] + {4'd0, s3_local[j]};
