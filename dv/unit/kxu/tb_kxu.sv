@@ -529,7 +529,7 @@ module tb_kxu #(
       present(x);
       rst <= 1'b0;
     end
-    @(posedge clk);
+    @(negedge clk);
     check(s_issue_valid && !s_issue_ready, "first cycle after reset has no offer or takes it");
     wait_idle(100000);
     for (int n = 0; n < 20; n++) issue_queue.push_back(random_instr());
