@@ -8,4 +8,5 @@
 -f rtl/ntt/ntt.f
 -f rtl/ewu/ewu.f
 -f rtl/msa/msa.f
+-f rtl/kxu/kxu.f
 -f rtl/top/top.f
