@@ -36,3 +36,8 @@ $(eval $(call syn_block,mont,dbf_mont_mul,rtl/common/common.f))
 $(eval $(call syn_block,butterfly,dbf_ntt_butterfly,rtl/common/common.f rtl/ntt/ntt.f))
 $(eval $(call syn_block,ram,dbf_ram_1r1w,rtl/common/common.f,WIDTH 32 DEPTH 256))
 $(eval $(call syn_block,ewu_lane,dbf_ewu_lane,rtl/common/common.f rtl/ewu/ewu.f))
+$(eval $(call syn_block,aut,dbf_aut,rtl/common/common.f rtl/aut/aut.f,LANES 16 BANK_DEPTH 256))
+
+# the 11-row write queue of dbf_aut is built from flops by design, and at 16 lanes it is
+# 5,808 bits, above the flow's default limit for an inferred memory
+synth-aut: export SYNTH_MEMORY_MAX_BITS = 8192

@@ -8,4 +8,5 @@ no_inline -module "dbf_ram_1r1w"
 no_inline -module "dbf_ntt_bfly*"
 no_inline -module "dbf_ntt_butterfly*"
 no_inline -module "dbf_ewu_lane*"
+no_inline -module "dbf_aut_lane"
 no_inline -module "dbf_spm_butterfly*"

@@ -156,15 +156,18 @@ module dbf_cluster #(
       (1 << `DBF_UNIT_CP) |
       (1 << `DBF_UNIT_MEM) |
       (1 << `DBF_UNIT_NTT) |
-      (1 << `DBF_UNIT_EWU);
+      (1 << `DBF_UNIT_EWU) |
+      (1 << `DBF_UNIT_AUT);
 
   // scratchpad ranks and modulus lookups with a unit behind them
   localparam [`DBF_SPM_CLIENTS-1:0] CLIENTS_WIRED =
       (1 << `DBF_CLIENT_NTT) |
       (1 << `DBF_CLIENT_EWU) |
+      (1 << `DBF_CLIENT_AUT) |
       (1 << `DBF_CLIENT_MEM);
   localparam [4:0] LOOKUPS_WIRED =
-      (1 << 0);
+      (1 << 0) |
+      (1 << 4);
 
   // resets
   wire rst_sync;
@@ -337,6 +340,7 @@ module dbf_cluster #(
   wire clk_compute;
   wire clk_ntt;
   wire clk_ewu;
+  wire clk_aut;
 
   dbf_clock_gate u_cluster_gate (
       .clk_in     (clk),
@@ -357,6 +361,13 @@ module dbf_cluster #(
       .enable     (unit_clock_enable[`DBF_UNIT_EWU]),
       .test_enable(1'b0),
       .clk_out    (clk_ewu)
+  );
+
+  dbf_clock_gate u_aut_gate (
+      .clk_in     (clk_compute),
+      .enable     (unit_clock_enable[`DBF_UNIT_AUT]),
+      .test_enable(1'b0),
+      .clk_out    (clk_aut)
   );
 
   // issue and done buses, by unit number
@@ -1098,6 +1109,48 @@ module dbf_cluster #(
       .lookup_q_inv_neg (lookup_q_inv_neg[0+:`DBF_WORD_W]),
       .lookup_r2        (lookup_r2[0+:`DBF_WORD_W]),
       .lookup_loaded    (lookup_loaded[0])
+  );
+
+  // automorphism unit
+  dbf_aut #(
+      .LANES     (LANES),
+      .BANK_DEPTH(BANK_DEPTH)
+  ) u_aut (
+      .clk              (clk_aut),
+      .rst              (compute_rst),
+      .s_issue_valid    (issue_valid[`DBF_UNIT_AUT]),
+      .s_issue_ready    (issue_ready[`DBF_UNIT_AUT]),
+      .s_issue_instr    (issue_instr[`DBF_UNIT_AUT*`DBF_INSTR_W+:`DBF_INSTR_W]),
+      .s_issue_slot     (issue_slot[`DBF_UNIT_AUT*`DBF_SLOT_W+:`DBF_SLOT_W]),
+      .s_issue_chain_in (issue_chain_in[`DBF_UNIT_AUT]),
+      .s_issue_chain_out(issue_chain_out[`DBF_UNIT_AUT]),
+      .m_done_valid     (done_valid[`DBF_UNIT_AUT]),
+      .m_done_ready     (done_ready[`DBF_UNIT_AUT]),
+      .m_done_slot      (done_slot[`DBF_UNIT_AUT*`DBF_SLOT_W+:`DBF_SLOT_W]),
+      .m_done_status    (done_status[`DBF_UNIT_AUT*`DBF_STATUS_W+:`DBF_STATUS_W]),
+      .m_rd_req_valid   (rd_req_valid[`DBF_CLIENT_AUT]),
+      .m_rd_req_ready   (rd_req_ready[`DBF_CLIENT_AUT]),
+      .m_rd_req_row     (rd_req_row[`DBF_CLIENT_AUT*ROW_W+:ROW_W]),
+      .m_rd_req_mode    (rd_req_mode[`DBF_CLIENT_AUT]),
+      .m_rd_req_k       (rd_req_k[`DBF_CLIENT_AUT*LOG_L+:LOG_L]),
+      .m_rd_req_c       (rd_req_c[`DBF_CLIENT_AUT*LOG_L+:LOG_L]),
+      .m_rd_req_boost   (rd_req_boost[`DBF_CLIENT_AUT]),
+      .s_rd_rsp_valid   (rd_rsp_valid[`DBF_CLIENT_AUT]),
+      .s_rd_rsp_data    (rd_rsp_data[`DBF_CLIENT_AUT*DATA_W+:DATA_W]),
+      .m_wr_req_valid   (wr_req_valid[`DBF_CLIENT_AUT]),
+      .m_wr_req_ready   (wr_req_ready[`DBF_CLIENT_AUT]),
+      .m_wr_req_row     (wr_req_row[`DBF_CLIENT_AUT*ROW_W+:ROW_W]),
+      .m_wr_req_mode    (wr_req_mode[`DBF_CLIENT_AUT]),
+      .m_wr_req_k       (wr_req_k[`DBF_CLIENT_AUT*LOG_L+:LOG_L]),
+      .m_wr_req_c       (wr_req_c[`DBF_CLIENT_AUT*LOG_L+:LOG_L]),
+      .m_wr_req_mask    (wr_req_mask[`DBF_CLIENT_AUT*LANES+:LANES]),
+      .m_wr_req_data    (wr_req_data[`DBF_CLIENT_AUT*DATA_W+:DATA_W]),
+      .m_wake           (wake[`DBF_CLIENT_AUT]),
+      .lookup_index     (lookup_index[4*MOD_W+:MOD_W]),
+      .lookup_q         (lookup_q[4*`DBF_WORD_W+:`DBF_WORD_W]),
+      .lookup_q_inv_neg (lookup_q_inv_neg[4*`DBF_WORD_W+:`DBF_WORD_W]),
+      .lookup_r2        (lookup_r2[4*`DBF_WORD_W+:`DBF_WORD_W]),
+      .lookup_loaded    (lookup_loaded[4])
   );
 
   // exchange forwarding, always on

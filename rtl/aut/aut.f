@@ -1,0 +1,2 @@
+rtl/aut/dbf_aut_lane.v
+rtl/aut/dbf_aut.v
