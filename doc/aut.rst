@@ -202,7 +202,19 @@ Synthesis
 
 ``make synth-aut`` synthesizes ``dbf_aut`` at the reduced size (16 lanes,
 256-row banks) with the flow and constraints given in the common library
-section.
+section. The 11-row write queue is built from flops, so the target raises the
+flow's limit on inferred memories to 8,192 bits. The full size has not been
+synthesized.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Worst setup slack
+     - Cells
+   * - ``dbf_aut``, reduced size
+     - 989.0 ps
+     - 39,941
 
 Verification
 ------------
