@@ -156,10 +156,10 @@ an 11-row write queue, whose head is the write request.
 
 The sequencer loads a request only while fewer than 11 rows are requested,
 in flight or queued, so read data always finds room. The first read is
-requested three cycles after issue, a row reaches the write request 8 cycles
-after its read grant, and the done report is raised in the cycle after the
-grant of the last write. With every request granted at once the unit moves
-one row per cycle, also across instruction boundaries.
+requested in the fourth cycle after the issue handshake. A row reaches the
+write request 8 cycles after its read grant, and the done report is raised
+in the cycle after the grant of the last write. With every request granted at
+once the unit moves one row per cycle, also across instruction boundaries.
 
 The write queue and the tag pipeline are the only storage on the data path.
 The lane stage loads only in cycles with read data, so it holds its value

@@ -8,4 +8,5 @@
 -f rtl/ntt/ntt.f
 -f rtl/ewu/ewu.f
 -f rtl/aut/aut.f
+-f rtl/p2u/p2u.f
 -f rtl/top/top.f

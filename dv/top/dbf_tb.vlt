@@ -9,4 +9,5 @@ no_inline -module "dbf_ntt_bfly*"
 no_inline -module "dbf_ntt_butterfly*"
 no_inline -module "dbf_ewu_lane*"
 no_inline -module "dbf_aut_lane"
+no_inline -module "dbf_p2u_lane"
 no_inline -module "dbf_spm_butterfly*"

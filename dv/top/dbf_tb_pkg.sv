@@ -7,8 +7,8 @@ package dbf_tb_pkg;
   typedef bit [511:0] line_t;
 
   localparam int NUM_CLUSTERS = 2;
-  // command processor, memory, NTT, element-wise and automorphism units
-  localparam bit [31:0] BUILD_UNITS = 32'h0000_002f;
+  // command processor, memory, NTT, element-wise, automorphism and power-of-two units
+  localparam bit [31:0] BUILD_UNITS = 32'h0000_00af;
   localparam longint unsigned CLUSTER_REGION = 64'h1_0000_0000;
 
   // reference model

@@ -113,6 +113,45 @@ bind dbf_aut dbf_aut_sva #(
     .m_wake(m_wake)
 );
 
+bind dbf_p2u dbf_p2u_sva #(
+    .LANES(LANES),
+    .ROW_W(ROW_W),
+    .DATA_W(DATA_W)
+) u_p2u_sva (
+    .clk(clk),
+    .rst(rst),
+    .s_issue_ready(s_issue_ready),
+    .m_done_valid(m_done_valid),
+    .m_done_ready(m_done_ready),
+    .m_done_slot(m_done_slot),
+    .m_done_status(m_done_status),
+    .m_rd_req_valid(m_rd_req_valid),
+    .m_rd_req_ready(m_rd_req_ready),
+    .m_rd_req_row(m_rd_req_row),
+    .s_rd_rsp_valid(s_rd_rsp_valid),
+    .m_wr_req_valid(m_wr_req_valid),
+    .m_wr_req_ready(m_wr_req_ready),
+    .m_wr_req_row(m_wr_req_row),
+    .m_wr_req_data(m_wr_req_data),
+    .s_chain_ready(s_chain_ready),
+    .m_chain_valid(m_chain_valid),
+    .m_chain_ready(m_chain_ready),
+    .m_chain_data(m_chain_data),
+    .m_chain_last(m_chain_last),
+    .out_valid(out_valid),
+    .out_checked(!entry_error[out_id]),
+    .out_data(out_data),
+    .out_bound(entry_recover[out_id] ? (33'd1 << entry_beta[out_id]) :
+                                       {1'b0, entry_q[3*out_id+out_limb]}),
+    .tag_oldest_valid(tag_valid_reg[RD_LATENCY-1]),
+    .operand_push(s_rd_rsp_valid || element_direct),
+    .operand_in_ready(operand_in_ready),
+    .direct_push(element_direct),
+    .unit_idle(used_reg == '0),
+    .lane_enable(pipe_enable),
+    .setup_idle(setup_idle)
+);
+
 bind dbf_ntt dbf_tb_unit_monitor u_tb_monitor (
     .clk(clk),
     .s_issue_valid(s_issue_valid),

@@ -157,16 +157,19 @@ module dbf_cluster #(
       (1 << `DBF_UNIT_MEM) |
       (1 << `DBF_UNIT_NTT) |
       (1 << `DBF_UNIT_EWU) |
-      (1 << `DBF_UNIT_AUT);
+      (1 << `DBF_UNIT_AUT) |
+      (1 << `DBF_UNIT_P2U);
 
   // scratchpad ranks and modulus lookups with a unit behind them
   localparam [`DBF_SPM_CLIENTS-1:0] CLIENTS_WIRED =
       (1 << `DBF_CLIENT_NTT) |
       (1 << `DBF_CLIENT_EWU) |
       (1 << `DBF_CLIENT_AUT) |
+      (1 << `DBF_CLIENT_P2U) |
       (1 << `DBF_CLIENT_MEM);
   localparam [4:0] LOOKUPS_WIRED =
       (1 << 0) |
+      (1 << 2) |
       (1 << 4);
 
   // resets
@@ -341,6 +344,7 @@ module dbf_cluster #(
   wire clk_ntt;
   wire clk_ewu;
   wire clk_aut;
+  wire clk_p2u;
 
   dbf_clock_gate u_cluster_gate (
       .clk_in     (clk),
@@ -368,6 +372,13 @@ module dbf_cluster #(
       .enable     (unit_clock_enable[`DBF_UNIT_AUT]),
       .test_enable(1'b0),
       .clk_out    (clk_aut)
+  );
+
+  dbf_clock_gate u_p2u_gate (
+      .clk_in     (clk_compute),
+      .enable     (unit_clock_enable[`DBF_UNIT_P2U]),
+      .test_enable(1'b0),
+      .clk_out    (clk_p2u)
   );
 
   // issue and done buses, by unit number
@@ -981,10 +992,9 @@ module dbf_cluster #(
   wire                route_overflow;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign prod_valid[3:2] = 2'b00;
-  assign prod_data[4*DATA_W-1:2*DATA_W] = 0;
-  assign prod_last[3:2] = 2'b00;
-  assign cons_ready[2] = 1'b1;
+  assign prod_valid[2] = 1'b0;
+  assign prod_data[3*DATA_W-1:2*DATA_W] = 0;
+  assign prod_last[2] = 1'b0;
 
   dbf_stream_switch #(
       .LANES(LANES)
@@ -1151,6 +1161,56 @@ module dbf_cluster #(
       .lookup_q_inv_neg (lookup_q_inv_neg[4*`DBF_WORD_W+:`DBF_WORD_W]),
       .lookup_r2        (lookup_r2[4*`DBF_WORD_W+:`DBF_WORD_W]),
       .lookup_loaded    (lookup_loaded[4])
+  );
+
+  // power-of-two limb unit
+  dbf_p2u #(
+      .LANES     (LANES),
+      .BANK_DEPTH(BANK_DEPTH)
+  ) u_p2u (
+      .clk              (clk_p2u),
+      .rst              (compute_rst),
+      .s_issue_valid    (issue_valid[`DBF_UNIT_P2U]),
+      .s_issue_ready    (issue_ready[`DBF_UNIT_P2U]),
+      .s_issue_instr    (issue_instr[`DBF_UNIT_P2U*`DBF_INSTR_W+:`DBF_INSTR_W]),
+      .s_issue_slot     (issue_slot[`DBF_UNIT_P2U*`DBF_SLOT_W+:`DBF_SLOT_W]),
+      .s_issue_chain_in (issue_chain_in[`DBF_UNIT_P2U]),
+      .s_issue_chain_out(issue_chain_out[`DBF_UNIT_P2U]),
+      .m_done_valid     (done_valid[`DBF_UNIT_P2U]),
+      .m_done_ready     (done_ready[`DBF_UNIT_P2U]),
+      .m_done_slot      (done_slot[`DBF_UNIT_P2U*`DBF_SLOT_W+:`DBF_SLOT_W]),
+      .m_done_status    (done_status[`DBF_UNIT_P2U*`DBF_STATUS_W+:`DBF_STATUS_W]),
+      .m_rd_req_valid   (rd_req_valid[`DBF_CLIENT_P2U]),
+      .m_rd_req_ready   (rd_req_ready[`DBF_CLIENT_P2U]),
+      .m_rd_req_row     (rd_req_row[`DBF_CLIENT_P2U*ROW_W+:ROW_W]),
+      .m_rd_req_mode    (rd_req_mode[`DBF_CLIENT_P2U]),
+      .m_rd_req_k       (rd_req_k[`DBF_CLIENT_P2U*LOG_L+:LOG_L]),
+      .m_rd_req_c       (rd_req_c[`DBF_CLIENT_P2U*LOG_L+:LOG_L]),
+      .m_rd_req_boost   (rd_req_boost[`DBF_CLIENT_P2U]),
+      .s_rd_rsp_valid   (rd_rsp_valid[`DBF_CLIENT_P2U]),
+      .s_rd_rsp_data    (rd_rsp_data[`DBF_CLIENT_P2U*DATA_W+:DATA_W]),
+      .m_wr_req_valid   (wr_req_valid[`DBF_CLIENT_P2U]),
+      .m_wr_req_ready   (wr_req_ready[`DBF_CLIENT_P2U]),
+      .m_wr_req_row     (wr_req_row[`DBF_CLIENT_P2U*ROW_W+:ROW_W]),
+      .m_wr_req_mode    (wr_req_mode[`DBF_CLIENT_P2U]),
+      .m_wr_req_k       (wr_req_k[`DBF_CLIENT_P2U*LOG_L+:LOG_L]),
+      .m_wr_req_c       (wr_req_c[`DBF_CLIENT_P2U*LOG_L+:LOG_L]),
+      .m_wr_req_mask    (wr_req_mask[`DBF_CLIENT_P2U*LANES+:LANES]),
+      .m_wr_req_data    (wr_req_data[`DBF_CLIENT_P2U*DATA_W+:DATA_W]),
+      .m_wake           (wake[`DBF_CLIENT_P2U]),
+      .s_chain_valid    (cons_valid[2]),
+      .s_chain_ready    (cons_ready[2]),
+      .s_chain_data     (cons_data[2*DATA_W+:DATA_W]),
+      .s_chain_last     (cons_last[2]),
+      .m_chain_valid    (prod_valid[3]),
+      .m_chain_ready    (prod_ready[3]),
+      .m_chain_data     (prod_data[3*DATA_W+:DATA_W]),
+      .m_chain_last     (prod_last[3]),
+      .lookup_index     (lookup_index[2*MOD_W+:MOD_W]),
+      .lookup_q         (lookup_q[2*`DBF_WORD_W+:`DBF_WORD_W]),
+      .lookup_q_inv_neg (lookup_q_inv_neg[2*`DBF_WORD_W+:`DBF_WORD_W]),
+      .lookup_r2        (lookup_r2[2*`DBF_WORD_W+:`DBF_WORD_W]),
+      .lookup_loaded    (lookup_loaded[2])
   );
 
   // exchange forwarding, always on

@@ -1,0 +1,95 @@
+module dbf_p2u_sva #(
+    parameter int LANES = 256,
+    parameter int ROW_W = 15,
+    parameter int DATA_W = 32 * LANES
+) (
+    input logic              clk,
+    input logic              rst,
+    input logic              s_issue_ready,
+    input logic              m_done_valid,
+    input logic              m_done_ready,
+    input logic [       5:0] m_done_slot,
+    input logic [       7:0] m_done_status,
+    input logic              m_rd_req_valid,
+    input logic              m_rd_req_ready,
+    input logic [ ROW_W-1:0] m_rd_req_row,
+    input logic              s_rd_rsp_valid,
+    input logic              m_wr_req_valid,
+    input logic              m_wr_req_ready,
+    input logic [ ROW_W-1:0] m_wr_req_row,
+    input logic [DATA_W-1:0] m_wr_req_data,
+    input logic              s_chain_ready,
+    input logic              m_chain_valid,
+    input logic              m_chain_ready,
+    input logic [DATA_W-1:0] m_chain_data,
+    input logic              m_chain_last,
+    input logic              out_valid,
+    input logic              out_checked,
+    input logic [DATA_W-1:0] out_data,
+    input logic [      32:0] out_bound,
+    input logic              tag_oldest_valid,
+    input logic              operand_push,
+    input logic              operand_in_ready,
+    input logic              direct_push,
+    input logic              unit_idle,
+    input logic              lane_enable,
+    input logic              setup_idle
+);
+
+  function automatic bit all_below(logic [DATA_W-1:0] data, logic [32:0] bound);
+    for (int b = 0; b < LANES; b++) if ({1'b0, data[32*b+:32]} >= bound) return 0;
+    return 1;
+  endfunction
+
+  // every result word of an instruction that ran lies below its modulus, or below 2^beta
+  a_residue_range :
+  assert property (@(posedge clk) disable iff (rst) out_valid && out_checked |-> all_below(
+      out_data, out_bound
+  ));
+
+  // requests and streams hold until taken
+  a_read_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      m_rd_req_valid && !m_rd_req_ready |=> m_rd_req_valid && $stable(
+      m_rd_req_row
+  ));
+  a_write_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      m_wr_req_valid && !m_wr_req_ready |=> m_wr_req_valid && $stable(
+      m_wr_req_row
+  ) && $stable(
+      m_wr_req_data
+  ));
+  a_chain_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      m_chain_valid && !m_chain_ready |=> m_chain_valid && $stable(
+      m_chain_data
+  ) && $stable(
+      m_chain_last
+  ));
+  a_done_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      m_done_valid && !m_done_ready |=> m_done_valid && $stable(
+      m_done_slot
+  ) && $stable(
+      m_done_status
+  ));
+
+  // read data arrives exactly for a granted read, never beside a chained row, and finds room
+  a_read_tag :
+  assert property (@(posedge clk) disable iff (rst) s_rd_rsp_valid == tag_oldest_valid);
+  a_direct_alone :
+  assert property (@(posedge clk) disable iff (rst) !(s_rd_rsp_valid && direct_push));
+  a_operand_room :
+  assert property (@(posedge clk) disable iff (rst) operand_push |-> operand_in_ready);
+
+  // lanes and the set-up multiplier hold while the unit has no instruction
+  a_idle :
+  assert property (@(posedge clk) disable iff (rst) $past(unit_idle) && unit_idle |-> !lane_enable
+      && setup_idle);
+
+  // nothing is taken in reset or in the cycle after it
+  a_reset_ready :
+  assert property (@(posedge clk) rst |=> !s_issue_ready && !s_chain_ready);
+
+endmodule
