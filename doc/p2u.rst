@@ -250,6 +250,20 @@ Synthesis
 and constraints given in the common library section. The control logic and
 the set-up engine have not been synthesized on their own.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Worst setup slack
+     - Cells
+   * - ``dbf_p2u_lane``
+     - 432.4 ps
+     - 68,052
+
+The worst path runs from the ``a_constant`` broadcast input, with 500 ps of
+input delay, into the first partial product of the first multiplier. At 256
+lanes the lanes come to about 17.4 million cells.
+
 Verification
 ------------
 

@@ -431,8 +431,8 @@
     expect_pair_failure(c, 1, make_instr(`DBF_OP_NTT, .logn(logn), .src0(0), .dst0(4 * span), .chain(1)),
                         make_instr(`DBF_OP_ADD, .logn(logn - 1), .src0(0), .src1(span), .dst0(5 * span)),
                         "pair with unequal sizes");
-    expect_failure(c, 1, make_instr(`DBF_OP_AUTO, .logn(logn), .src0(0), .dst0(4 * span), .imm(5)),
-                   8'hff, "AUTO out of place");
+    expect_failure(c, 1, make_instr(`DBF_OP_AUTO, .logn(logn), .src0(0), .dst0(4 * span), .imm(4)),
+                   `DBF_ST_ILLEGAL_FIELD, "AUTO with even k");
     expect_failure(c, 1, make_instr(`DBF_OP_SEND, .logn(logn), .src0(0), .aux(1), .imm(7)), 8'hff,
                    "SEND");
   endtask
