@@ -43,6 +43,12 @@ Units
    * - ``dbf_ewu``
      - compute
      - element-wise unit
+   * - ``dbf_aut``
+     - compute
+     - automorphism unit
+   * - ``dbf_p2u``
+     - compute
+     - power-of-two limb unit
    * - ``dbf_stream_switch``
      - compute
      - joins unit outputs to unit inputs for chained pairs

@@ -107,9 +107,16 @@ Bound checkers
        in the same cycle, a MODLOAD runs alone, no slot is issued twice, every
        report matches an issued slot, and each unit reports in issue order
    * - ``dbf_residue_sva``
-     - ``dbf_ewu`` and ``dbf_ntt``
+     - ``dbf_ewu``, ``dbf_ntt`` and ``dbf_aut``
      - every word written to the scratchpad or streamed to a chained consumer
        lies in ``[0, q)`` of the instruction's modulus
+   * - ``dbf_aut_sva``
+     - ``dbf_aut``
+     - the unit's own checks, listed in the automorphism unit document
+   * - ``dbf_p2u_sva``
+     - ``dbf_p2u``
+     - the unit's own checks, listed in the power-of-two limb unit document,
+       including every result word below its prime or below ``2^beta``
 
 The two halves of a chained pair are the producer (``chain_out``) and the
 consumer (``chain_in``) taken in the same cycle, and they are not checked
@@ -179,8 +186,8 @@ program and different data.
        MODLOAD, an even modulus, SMUL immediate equal to q), BUFFER_RANGE,
        LOGN_RANGE above and below, MOD_NOT_LOADED for MOD and for RESCALE's
        AUX, MOD_ROOT at one size beyond the modulus, OVERLAP of KSIP
-       destinations, the array, power-of-two, automorphism and exchange
-       opcodes, and two illegal pairs (NTT into NTT, unequal sizes) that must
+       destinations and of AUTO in place, ILLEGAL_FIELD for AUTO with an even
+       ``k``, BETA_RANGE, the array and exchange opcodes, and two illegal pairs (NTT into NTT, unequal sizes) that must
        end as CHAIN and CHAIN_PARTNER; each halts its ring with the code and
        index in RING_STATUS and raises IRQ_STATUS.ERROR, and the ring resumes
        after it
@@ -333,7 +340,9 @@ Choices where the specification is silent
 Not run
 -------
 
-* The 72-bit accumulator invariant, the array, key-expansion, power-of-two,
-  automorphism and exchange instructions, because those units are not in the
-  build. Their opcodes are checked only for the status they end with.
+* The 72-bit accumulator invariant, the array, key-expansion and exchange
+  instructions, because those units are not in the build. Their opcodes are
+  checked only for the status they end with.
+* Power-of-two and automorphism instructions run in their own unit
+  testbenches. At the top level they are checked only for decode errors.
 * The coverage, formal and mutant targets are outside this plan.
