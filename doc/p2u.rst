@@ -128,7 +128,7 @@ constants, all formed by the set-up engine.
      - ``P mod 2^32``
      - P2RECOVER
 
-P2LIFT centers word ``a`` to ``c`` and forms ``|c| mod p_i`` as the Montgomery
+P2LIFT takes word ``a`` mod ``2^beta``, centers it to ``c`` and forms ``|c| mod p_i`` as the Montgomery
 product of ``|c|`` and ``r_i``, then replaces a non-zero result ``y`` by
 ``p_i - y`` when ``c`` is negative. One lane output row is one row of limb
 ``i``.
@@ -237,8 +237,8 @@ Choices where the contract is silent
   entries are found loaded, and moves no data.
 * Entry numbers MOD + ``i`` wrap at 64. The check that the set lies inside the
   table belongs to the command processor.
-* A lift source word at or above ``2^beta`` or a recovery residue at or above
-  its prime gives an undefined word.
+* A lift source word at or above ``2^beta`` is taken mod ``2^beta``. A
+  recovery residue at or above its prime gives an undefined word.
 * The number of rows of a chained stream follows from LOGN, and
   ``s_chain_last`` is not used.
 * ``m_wake`` is a level, high while the unit holds an instruction.
@@ -291,7 +291,8 @@ report every destination row is compared.
        and 31 at every log2 N
    * - random
      - both opcodes, random beta (so ``m`` = 1, 2 and 3), chained producers
-       and consumers, at 70% and 35% grant and handshake rates
+       and consumers, lift sources with words at or above ``2^beta``, at 70%
+       and 35% grant and handshake rates
    * - errors
      - an unloaded entry among the ``m``, beta above 31, another opcode, and
        a chained half with ``m > 1``, which still moves its chained rows

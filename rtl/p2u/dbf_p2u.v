@@ -481,6 +481,7 @@ module dbf_p2u #(
   reg beat_lift_reg;
   reg [WORD_W-1:0] beat_half_reg;
   reg [WORD_W-1:0] beat_full_reg;
+  reg [WORD_W-1:0] beat_mask_reg;
 
   always @(posedge clk) begin
     if (operand_pop && operand_last_slot) begin
@@ -488,6 +489,7 @@ module dbf_p2u #(
       beat_lift_reg <= !entry_recover[operand_id];
       beat_half_reg <= {1'b0, operand_full[WORD_W-1:1]};
       beat_full_reg <= operand_full;
+      beat_mask_reg <= operand_full - 1'b1;
     end
   end
 
@@ -634,6 +636,7 @@ module dbf_p2u #(
           .lift(beat_lift_reg),
           .half(beat_half_reg),
           .full(beat_full_reg),
+          .low_mask(beat_mask_reg),
           .a_constant(l0_a_constant_reg),
           .a_q(l0_a_q_reg),
           .a_q_inv_neg(l0_a_q_inv_reg),

@@ -13,6 +13,7 @@ module dbf_p2u_lane (
     input wire                   lift,
     input wire [`DBF_WORD_W-1:0] half,
     input wire [`DBF_WORD_W-1:0] full,
+    input wire [`DBF_WORD_W-1:0] low_mask,
     input wire [`DBF_WORD_W-1:0] a_constant,
     input wire [`DBF_WORD_W-1:0] a_q,
     input wire [`DBF_WORD_W-1:0] a_q_inv_neg,
@@ -71,9 +72,10 @@ module dbf_p2u_lane (
     end
   end
 
-  // stage 0: lift centers the word, recovery takes residue differences
-  wire lift_negative = (x0_reg >= half);
-  wire [WORD_W-1:0] lift_magnitude = lift_negative ? full - x0_reg : x0_reg;
+  // stage 0: lift centers the word taken mod 2^beta, recovery takes residue differences
+  wire [WORD_W-1:0] lift_word = x0_reg & low_mask;
+  wire lift_negative = (lift_word >= half);
+  wire [WORD_W-1:0] lift_magnitude = lift_negative ? full - lift_word : lift_word;
   wire below1 = (x1_reg < x0_reg);
   wire below2 = (x2_reg < x0_reg);
   wire [WORD_W-1:0] difference1 = below1 ? x0_reg - x1_reg : x1_reg - x0_reg;

@@ -393,6 +393,7 @@ module tb_p2u #(
     bit chain_in;
     bit chain_out;
     bit keep_source;
+    bit wide_source;
   } instr_t;
 
   function automatic int span_of(int logn);
@@ -462,6 +463,7 @@ module tb_p2u #(
     instr.chain_in = 0;
     instr.chain_out = 0;
     instr.keep_source = 0;
+    instr.wide_source = allow_chain && ($urandom_range(0, 3) == 0);
     if (allow_chain && $urandom_range(0, 4) == 0) begin
       instr.beta = $urandom_range(1, (29 - instr.logn) / 2);
       if (instr.opcode == `DBF_OP_P2LIFT) instr.chain_out = 1;
@@ -508,6 +510,7 @@ module tb_p2u #(
   int chained_count = 0;
   int error_count = 0;
   int roundtrips = 0;
+  int wide_words = 0;
   word_t roundtrip_source[int][LANES];
 
   task automatic prepare(instr_t instr, int slot);
@@ -562,8 +565,10 @@ module tb_p2u #(
         word_t a;
         if (lift) begin
           int row = instr.src * ROWS_PER_BUFFER + r;
-          if (!instr.keep_source) spm[row][b] = $urandom() % limit;
-          a = spm[row][b];
+          // a wide source word is taken mod 2^beta
+          if (!instr.keep_source) spm[row][b] = instr.wide_source ? $urandom() : $urandom() % limit;
+          a = spm[row][b] & (limit - 1);
+          if (runs && spm[row][b] != a) wide_words++;
           if (beta > 0 && beta < 32 && a >= (32'd1 << (beta - 1))) negative_words++;
           if (instr.keep_source) roundtrip_source[r][b] = a;
           for (int i = 0; i < m; i++) result[i][b] = (runs ? lift_ref(a, p[i], beta) : 0);
@@ -858,11 +863,13 @@ module tb_p2u #(
     $display("chained %0d (rows in %0d, out %0d), failed %0d, round trips %0d, negative words %0d",
              chained_count, chain_in_taken, chain_out_seen, error_count, roundtrips,
              negative_words);
+    $display("lift source words at or above 2^beta: %0d", wide_words);
     for (int m = 1; m <= 3; m++) begin
       check(lift_count[m] > 0 && recover_count[m] > 0, $sformatf("m = %0d never ran", m));
     end
     check(beta_seen[1] > 0 && beta_seen[30] > 0 && beta_seen[31] > 0, "a corner beta never ran");
     check(chain_in_taken > 0 && chain_out_seen > 0, "no chained rows moved");
+    check(wide_words > 0, "no lift source word at or above 2^beta");
     check(error_count >= 16, "the failing instructions were not all issued");
     check(writes_seen == writes_expected, $sformatf(
           "%0d writes seen, %0d expected", writes_seen, writes_expected));
