@@ -9,4 +9,6 @@
 -f rtl/ewu/ewu.f
 -f rtl/msa/msa.f
 -f rtl/kxu/kxu.f
+-f rtl/aut/aut.f
+-f rtl/p2u/p2u.f
 -f rtl/top/top.f
