@@ -956,18 +956,43 @@ Exchange ring
 
 A packet is one or more beats with TDEST the target cluster and TID the
 source. TUSER[1:0] is the kind (0 data, 1 clear-to-send), TUSER[17:2] the
-transfer tag from the instruction's IMM[15:0], and TUSER[25:18] the receive
-number. A cluster takes packets whose TDEST is its ``cluster_id`` and
-forwards all others ahead of its own traffic. Forwarding is in the always-on
-slice and works through quiescence, power-down and compute-domain reset.
+transfer tag from the instruction's IMM[15:0], TUSER[25:18] the receive
+number and, in a data packet, TUSER[30:26] the sender's LOGN. Every beat of a
+packet carries the same TUSER. A data packet is one row, ``L / 16`` beats of
+16 words with lane 0 in the low bits of the first beat. A cluster takes
+packets whose TDEST is its ``cluster_id`` and forwards all others ahead of its
+own traffic. Forwarding is in the always-on slice and works through
+quiescence, power-down and compute-domain reset.
 
-RECV from cluster AUX[1:0] with tag IMM[15:0] increments its receive number
-and sends a clear-to-send carrying the tag and number. SEND to cluster
-AUX[1:0] with tag IMM[15:0] waits for a clear-to-send from that cluster with
-the same tag, takes the newest one and discards older ones, then sends the
-limb as ``R`` packets of one row each, with the number of that clear-to-send.
-A receiver discards data packets whose tag or number matches no posted
-receive. Each wait ends with XCH_TIMEOUT after XCH_TIMEOUT cycles.
+Each cluster keeps one 8-bit receive number, which advances on every RECV,
+wraps at 256 and is cleared only by ``rst``. RECV from cluster AUX[1:0] with
+tag IMM[15:0] advances the receive number and sends a clear-to-send carrying
+the tag and the new number. A cluster has at most one receive posted at a
+time. The always-on slice keeps one clear-to-send per source cluster. A newer
+one from that source replaces it whatever its tag, and it survives
+quiescence and compute-domain reset. SEND to cluster AUX[1:0] with tag
+IMM[15:0] waits until the kept clear-to-send of that cluster has the same tag,
+takes it (the entry is then empty) and sends the limb as ``R`` data packets,
+one row each in row order, with the number of that clear-to-send. The
+exchange unit runs one SEND and one RECV side by side. An instruction waits
+while an earlier one of its own kind runs and holds back the later
+instructions of the unit.
+
+A data packet is written only when its source, tag and number match the
+posted receive and the receiving compute domain is running. All other data
+packets, and packets of any other kind, are discarded. A matching data packet
+whose LOGN differs from the RECV's, or which ends on a beat other than its
+last, fails the receive with XCH_PROTOCOL. A SEND waits at most
+XCH_TIMEOUT cycles for its clear-to-send, and a RECV at most XCH_TIMEOUT
+cycles for its first data packet after the clear-to-send has left and for
+each later one. Either ends with XCH_TIMEOUT. Sending rows has no time limit.
+
+A SEND that finishes OK has put all its rows on the ring. Only the RECV's
+status tells that they arrived, because a receive that failed or was retried
+discards rows with an older number. A SEND cut by a compute-domain reset in
+mid-packet has that packet closed by a final beat of zero data. Because the
+receive number wraps, a clear-to-send kept through 256 later RECVs of its
+receiver can match a new receive with the same tag and number.
 
 Resets
 ------
