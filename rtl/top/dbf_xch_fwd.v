@@ -23,6 +23,8 @@ module dbf_xch_fwd #(
     output wire [  `DBF_XCH_ID_W-1:0] m_xch_tdest,
     output wire [`DBF_XCH_USER_W-1:0] m_xch_tuser,
 
+    input wire local_open,
+
     output wire                       m_local_tvalid,
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire                       m_local_tready,
@@ -39,6 +41,15 @@ module dbf_xch_fwd #(
     input  wire [  `DBF_XCH_ID_W-1:0] s_local_tdest,
     input  wire [`DBF_XCH_USER_W-1:0] s_local_tuser,
 
+    // receive number and kept clear-to-send
+    input  wire                           recv_number_step,
+    output wire [`DBF_XCH_RECV_NUM_W-1:0] recv_number,
+    input  wire [      `DBF_XCH_ID_W-1:0] cts_peer,
+    input  wire [         `DBF_TAG_W-1:0] cts_tag,
+    output wire                           cts_hit,
+    output wire [`DBF_XCH_RECV_NUM_W-1:0] cts_number,
+    input  wire                           cts_take,
+
     output wire local_pending,
     output reg  dropped_beat
 );
@@ -48,6 +59,8 @@ module dbf_xch_fwd #(
   localparam [1:0] OWNER_NONE = 2'd0;
   localparam [1:0] OWNER_RING = 2'd1;
   localparam [1:0] OWNER_LOCAL = 2'd2;
+  localparam PEERS = 1 << `DBF_XCH_ID_W;
+  localparam NUM_W = `DBF_XCH_RECV_NUM_W;
 
   // ring input slice
   wire              in_valid;
@@ -78,25 +91,41 @@ module dbf_xch_fwd #(
   wire in_is_local = in_tdest == cluster_id;
 
   // local delivery
+  wire in_is_data = in_tuser[`DBF_XU_KIND] == `DBF_XK_DATA;
+  wire in_is_cts = in_tuser[`DBF_XU_KIND] == `DBF_XK_CTS;
   wire local_ready;
+  wire local_taken;
+  wire cts_write;
 
   generate
     if (LOCAL_PRESENT != 0) begin : g_local
+      wire skid_ready;
+      wire skid_valid;
+
+      // While the compute side is closed, data beats for this cluster and the
+      // beats still held here are discarded, so the ring never waits on it.
       dbf_skid #(
           .WIDTH(`DBF_XCH_DATA_W + 1 + `DBF_XCH_ID_W + `DBF_XCH_USER_W)
       ) u_local (
           .clk    (clk),
           .rst    (rst),
-          .s_valid(in_valid && in_is_local),
-          .s_ready(local_ready),
+          .s_valid(in_valid && in_is_local && in_is_data && local_open),
+          .s_ready(skid_ready),
           .s_data ({in_tuser, in_tid, in_last, in_data}),
-          .m_valid(m_local_tvalid),
-          .m_ready(m_local_tready),
+          .m_valid(skid_valid),
+          .m_ready(m_local_tready || !local_open),
           .m_data ({m_local_tuser, m_local_tid, m_local_tlast, m_local_tdata})
       );
+
+      assign m_local_tvalid = skid_valid && local_open;
+      assign local_ready = !(in_is_data && local_open) || skid_ready;
+      assign local_taken = in_is_cts || (in_is_data && local_open);
+      assign cts_write = in_valid && in_is_local && in_is_cts;
     end else begin : g_no_local
       // without an exchange unit, packets for this cluster are absorbed
       assign local_ready = 1'b1;
+      assign local_taken = 1'b0;
+      assign cts_write = 1'b0;
       assign m_local_tvalid = 1'b0;
       assign m_local_tdata = {`DBF_XCH_DATA_W{1'b0}};
       assign m_local_tlast = 1'b0;
@@ -109,29 +138,79 @@ module dbf_xch_fwd #(
     if (rst) begin
       dropped_beat <= 1'b0;
     end else begin
-      dropped_beat <= (LOCAL_PRESENT == 0) && in_valid && in_is_local;
+      dropped_beat <= in_valid && in_is_local && local_ready && !local_taken;
     end
   end
 
   assign local_pending = in_valid && in_is_local;
+
+  // kept clear-to-send, one per source, and the receive number
+  reg  [      PEERS-1:0] cts_valid_reg;
+  reg  [PEERS*`DBF_TAG_W-1:0] cts_tag_reg;
+  reg  [  PEERS*NUM_W-1:0] cts_number_reg;
+  reg  [      NUM_W-1:0] recv_number_reg;
+  integer peer;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cts_valid_reg   <= {PEERS{1'b0}};
+      recv_number_reg <= {NUM_W{1'b0}};
+    end else begin
+      for (peer = 0; peer < PEERS; peer = peer + 1) begin
+        // an arriving clear-to-send wins over a take of the same entry
+        if (cts_write && in_tid == peer[`DBF_XCH_ID_W-1:0]) begin
+          cts_valid_reg[peer] <= 1'b1;
+        end else if (cts_take && local_open && cts_peer == peer[`DBF_XCH_ID_W-1:0]) begin
+          cts_valid_reg[peer] <= 1'b0;
+        end
+      end
+      if (recv_number_step && local_open) begin
+        recv_number_reg <= recv_number_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (peer = 0; peer < PEERS; peer = peer + 1) begin
+      if (cts_write && in_tid == peer[`DBF_XCH_ID_W-1:0]) begin
+        cts_tag_reg[peer*`DBF_TAG_W+:`DBF_TAG_W] <= in_tuser[`DBF_XU_XTAG];
+        cts_number_reg[peer*NUM_W+:NUM_W] <= in_tuser[`DBF_XU_RECV_NUM];
+      end
+    end
+  end
+
+  assign cts_hit = cts_valid_reg[cts_peer] && cts_tag_reg[cts_peer*`DBF_TAG_W+:`DBF_TAG_W] == cts_tag;
+  assign cts_number = cts_number_reg[cts_peer*NUM_W+:NUM_W];
+  assign recv_number = recv_number_reg;
 
   // output arbitration at packet boundaries, forwarded traffic first
   reg [1:0] owner_reg;
   reg [1:0] owner_next;
   wire out_ready;
 
+  // A local packet cut by a compute-domain reset is closed with one zero beat
+  // that repeats its last TDEST and TUSER.
+  reg [`DBF_XCH_ID_W-1:0] local_dest_reg;
+  reg [`DBF_XCH_USER_W-1:0] local_user_reg;
+  wire local_close = !local_open && owner_reg == OWNER_LOCAL;
+  wire local_valid = local_open ? s_local_tvalid : local_close;
+  wire local_last = local_open ? s_local_tlast : 1'b1;
+  wire [`DBF_XCH_DATA_W-1:0] local_data = local_open ? s_local_tdata : {`DBF_XCH_DATA_W{1'b0}};
+  wire [`DBF_XCH_ID_W-1:0] local_dest = local_open ? s_local_tdest : local_dest_reg;
+  wire [`DBF_XCH_USER_W-1:0] local_user = local_open ? s_local_tuser : local_user_reg;
+
   wire fwd_request = in_valid && !in_is_local;
   wire grant_ring = owner_reg == OWNER_RING || (owner_reg == OWNER_NONE && fwd_request);
   wire       grant_local = owner_reg == OWNER_LOCAL
-      || (owner_reg == OWNER_NONE && !fwd_request && s_local_tvalid);
+      || (owner_reg == OWNER_NONE && !fwd_request && local_valid);
 
-  wire out_valid = (grant_ring && fwd_request) || (grant_local && s_local_tvalid);
-  wire out_last = grant_ring ? in_last : s_local_tlast;
+  wire out_valid = (grant_ring && fwd_request) || (grant_local && local_valid);
+  wire out_last = grant_ring ? in_last : local_last;
   wire [BEAT_W-1:0] out_beat = grant_ring ? in_beat
-      : {s_local_tuser, s_local_tdest, cluster_id, s_local_tlast, s_local_tdata};
+      : {local_user, local_dest, cluster_id, local_last, local_data};
 
   assign in_ready = in_is_local ? local_ready : (grant_ring && out_ready);
-  assign s_local_tready = grant_local && out_ready;
+  assign s_local_tready = grant_local && out_ready && local_open;
 
   always @(*) begin
     owner_next = owner_reg;
@@ -145,6 +224,13 @@ module dbf_xch_fwd #(
       owner_reg <= OWNER_NONE;
     end else begin
       owner_reg <= owner_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_local_tvalid && s_local_tready) begin
+      local_dest_reg <= s_local_tdest;
+      local_user_reg <= s_local_tuser;
     end
   end
 

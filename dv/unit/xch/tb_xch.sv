@@ -1,0 +1,663 @@
+`include "dbf_defs.vh"
+
+module tb_xch #(
+    parameter int LANES = 16,
+    parameter int BANK_DEPTH = 256,
+    parameter int SEED = 1,
+    parameter int RANDOM_TRANSFERS = 40
+);
+
+  localparam int LOG_L = $clog2(LANES);
+  localparam int DATA_W = 32 * LANES;
+  localparam int BUFFERS = 8 * BANK_DEPTH / LANES;
+  localparam int ROWS_PER_BUFFER = LANES / 8;
+  localparam int LOGN_MAX = 2 * LOG_L;
+  localparam int LOGN_MIN = LOGN_MAX - 3;
+  localparam int BEATS = DATA_W / `DBF_XCH_DATA_W;
+  localparam int SOFT_RESET_CYCLES = 16;
+  localparam int LONG_TIMEOUT = 20000 * BEATS;
+  localparam int SHORT_TIMEOUT = 300;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+  logic rst;
+  logic [1:0] soft_rst;
+  logic [1:0] compute_rst;
+
+  assign compute_rst = {rst || soft_rst[1], rst || soft_rst[0]};
+
+  logic [1:0] issue_valid;
+  logic [1:0] issue_ready;
+  logic [1:0][`DBF_INSTR_W-1:0] issue_instr;
+  logic [1:0][`DBF_SLOT_W-1:0] issue_slot;
+  logic [1:0] done_valid;
+  logic [1:0] done_ready;
+  logic [1:0][`DBF_SLOT_W-1:0] done_slot;
+  logic [1:0][`DBF_STATUS_W-1:0] done_status;
+  logic [1:0][31:0] timeout;
+  logic [1:0] wake;
+
+  // ring: side 0, link, side 1, third cluster, side 0
+  typedef struct packed {
+    logic valid;
+    logic [`DBF_XCH_DATA_W-1:0] data;
+    logic last;
+    logic [`DBF_XCH_ID_W-1:0] id;
+    logic [`DBF_XCH_ID_W-1:0] dest;
+    logic [`DBF_XCH_USER_W-1:0] user;
+  } hop_t;
+
+  hop_t [1:0] side_out;
+  logic [1:0] side_out_ready;
+  hop_t [1:0] side_in;
+  logic [1:0] side_in_ready;
+
+  tb_xch_side #(
+      .LANES     (LANES),
+      .BANK_DEPTH(BANK_DEPTH),
+      .ID        (0)
+  ) u_side0 (
+      .clk         (clk),
+      .rst         (rst),
+      .compute_rst (compute_rst[0]),
+      .issue_valid (issue_valid[0]),
+      .issue_ready (issue_ready[0]),
+      .issue_instr (issue_instr[0]),
+      .issue_slot  (issue_slot[0]),
+      .done_valid  (done_valid[0]),
+      .done_ready  (done_ready[0]),
+      .done_slot   (done_slot[0]),
+      .done_status (done_status[0]),
+      .timeout     (timeout[0]),
+      .wake        (wake[0]),
+      .s_xch_tvalid(side_in[0].valid),
+      .s_xch_tready(side_in_ready[0]),
+      .s_xch_tdata (side_in[0].data),
+      .s_xch_tlast (side_in[0].last),
+      .s_xch_tid   (side_in[0].id),
+      .s_xch_tdest (side_in[0].dest),
+      .s_xch_tuser (side_in[0].user),
+      .m_xch_tvalid(side_out[0].valid),
+      .m_xch_tready(side_out_ready[0]),
+      .m_xch_tdata (side_out[0].data),
+      .m_xch_tlast (side_out[0].last),
+      .m_xch_tid   (side_out[0].id),
+      .m_xch_tdest (side_out[0].dest),
+      .m_xch_tuser (side_out[0].user)
+  );
+
+  tb_xch_side #(
+      .LANES     (LANES),
+      .BANK_DEPTH(BANK_DEPTH),
+      .ID        (1)
+  ) u_side1 (
+      .clk         (clk),
+      .rst         (rst),
+      .compute_rst (compute_rst[1]),
+      .issue_valid (issue_valid[1]),
+      .issue_ready (issue_ready[1]),
+      .issue_instr (issue_instr[1]),
+      .issue_slot  (issue_slot[1]),
+      .done_valid  (done_valid[1]),
+      .done_ready  (done_ready[1]),
+      .done_slot   (done_slot[1]),
+      .done_status (done_status[1]),
+      .timeout     (timeout[1]),
+      .wake        (wake[1]),
+      .s_xch_tvalid(side_in[1].valid),
+      .s_xch_tready(side_in_ready[1]),
+      .s_xch_tdata (side_in[1].data),
+      .s_xch_tlast (side_in[1].last),
+      .s_xch_tid   (side_in[1].id),
+      .s_xch_tdest (side_in[1].dest),
+      .s_xch_tuser (side_in[1].user),
+      .m_xch_tvalid(side_out[1].valid),
+      .m_xch_tready(side_out_ready[1]),
+      .m_xch_tdata (side_out[1].data),
+      .m_xch_tlast (side_out[1].last),
+      .m_xch_tid   (side_out[1].id),
+      .m_xch_tdest (side_out[1].dest),
+      .m_xch_tuser (side_out[1].user)
+  );
+
+  tb_xch_link #(
+      .NODE(0)
+  ) u_link (
+      .clk     (clk),
+      .rst     (rst),
+      .s_tvalid(side_out[0].valid),
+      .s_tready(side_out_ready[0]),
+      .s_tdata (side_out[0].data),
+      .s_tlast (side_out[0].last),
+      .s_tid   (side_out[0].id),
+      .s_tdest (side_out[0].dest),
+      .s_tuser (side_out[0].user),
+      .m_tvalid(side_in[1].valid),
+      .m_tready(side_in_ready[1]),
+      .m_tdata (side_in[1].data),
+      .m_tlast (side_in[1].last),
+      .m_tid   (side_in[1].id),
+      .m_tdest (side_in[1].dest),
+      .m_tuser (side_in[1].user)
+  );
+
+  tb_xch_link #(
+      .NODE   (1),
+      .NODE_ID(2)
+  ) u_node (
+      .clk     (clk),
+      .rst     (rst),
+      .s_tvalid(side_out[1].valid),
+      .s_tready(side_out_ready[1]),
+      .s_tdata (side_out[1].data),
+      .s_tlast (side_out[1].last),
+      .s_tid   (side_out[1].id),
+      .s_tdest (side_out[1].dest),
+      .s_tuser (side_out[1].user),
+      .m_tvalid(side_in[0].valid),
+      .m_tready(side_in_ready[0]),
+      .m_tdata (side_in[0].data),
+      .m_tlast (side_in[0].last),
+      .m_tid   (side_in[0].id),
+      .m_tdest (side_in[0].dest),
+      .m_tuser (side_in[0].user)
+  );
+
+  int errors;
+  int checks;
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors < 20) $display("[%0t] ERROR %s", $time, what);
+    end
+  endfunction
+
+  // scratchpads
+  function automatic int first_row(int buffer);
+    return buffer * ROWS_PER_BUFFER;
+  endfunction
+
+  function automatic int limb_rows(int logn);
+    return (1 << logn) / LANES;
+  endfunction
+
+  function automatic logic [DATA_W-1:0] peek(int side, int row);
+    return side == 0 ? u_side0.u_spm.peek(row) : u_side1.u_spm.peek(row);
+  endfunction
+
+  function automatic void poke(int side, int row, logic [DATA_W-1:0] data);
+    if (side == 0) u_side0.u_spm.mem[row] = data;
+    else u_side1.u_spm.mem[row] = data;
+  endfunction
+
+  function automatic int writes_in(int side, int buffer, int logn);
+    return side == 0 ? u_side0.u_spm.writes_in(first_row(buffer), limb_rows(logn))
+        : u_side1.u_spm.writes_in(first_row(buffer), limb_rows(logn));
+  endfunction
+
+  function automatic void fill_limb(int side, int buffer, int logn);
+    for (int r = 0; r < limb_rows(logn); r++) begin
+      logic [DATA_W-1:0] row;
+      for (int w = 0; w < LANES; w++) row[32*w+:32] = $urandom();
+      poke(side, first_row(buffer) + r, row);
+    end
+  endfunction
+
+  function automatic void check_limb(int from, int src, int to, int dst, int logn, string what);
+    int bad = 0;
+    for (int r = 0; r < limb_rows(logn); r++) begin
+      if (peek(to, first_row(dst) + r) !== peek(from, first_row(src) + r)) bad++;
+    end
+    check(bad == 0, $sformatf("%s: %0d of %0d rows differ", what, bad, limb_rows(logn)));
+  endfunction
+
+  // command processor stand-in
+  int next_slot[2];
+  int expected_slots[2][$];
+  bit done_seen[2][64];
+  logic [7:0] status_of[2][64];
+
+  always @(posedge clk) begin
+    for (int c = 0; c < 2; c++) begin
+      done_ready[c] <= ($urandom() % 100) < 70;
+      if (!compute_rst[c] && done_valid[c] && done_ready[c]) begin
+        int slot;
+        slot = int'(done_slot[c]);
+        if (expected_slots[c].size() == 0) begin
+          check(0, $sformatf("side %0d reported slot %0d with nothing issued", c, slot));
+        end else begin
+          check(slot == expected_slots[c][0], $sformatf(
+                "side %0d reported slot %0d out of order, expected %0d", c, slot,
+                expected_slots[c][0]));
+          void'(expected_slots[c].pop_front());
+        end
+        done_seen[c][slot] = 1;
+        status_of[c][slot] = done_status[c];
+      end
+    end
+  end
+
+  function automatic logic [`DBF_INSTR_W-1:0] make_instr(logic [7:0] opcode, int logn, int buffer,
+                                                         int peer, int tag);
+    logic [`DBF_INSTR_W-1:0] instr = '0;
+    instr[`DBF_F_OPCODE] = opcode;
+    instr[`DBF_F_LOGN] = logn[`DBF_LOGN_W-1:0];
+    if (opcode == `DBF_OP_SEND) instr[`DBF_F_SRC0] = buffer[15:0];
+    else instr[`DBF_F_DST0] = buffer[15:0];
+    instr[`DBF_F_IMM] = {16'h0, tag[15:0]};
+    instr[`DBF_F_AUX] = {30'h0, peer[1:0]};
+    return instr;
+  endfunction
+
+  // driven at a falling edge, taken at the first rising edge with ready
+  task automatic issue(int side, logic [7:0] opcode, int logn, int buffer, int peer, int tag,
+                       output int slot);
+    slot = next_slot[side];
+    next_slot[side] = (next_slot[side] + 1) % 64;
+    done_seen[side][slot] = 0;
+    @(negedge clk);
+    expected_slots[side].push_back(slot);
+    issue_valid[side] = 1'b1;
+    issue_instr[side] = make_instr(opcode, logn, buffer, peer, tag);
+    issue_slot[side] = slot[5:0];
+    #1;
+    while (!issue_ready[side]) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    issue_valid[side] = 1'b0;
+  endtask
+
+  task automatic wait_done(int side, int slot, output logic [7:0] status);
+    int cycles = 0;
+    while (!done_seen[side][slot]) begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > 40 * LONG_TIMEOUT) $fatal(1, "side %0d slot %0d never finished", side, slot);
+    end
+    status = status_of[side][slot];
+  endtask
+
+  task automatic soft_reset(int side);
+    @(posedge clk);
+    soft_rst[side] <= 1'b1;
+    repeat (SOFT_RESET_CYCLES) @(posedge clk);
+    expected_slots[side].delete();
+    soft_rst[side] <= 1'b0;
+  endtask
+
+  // clear-to-send numbers seen leaving each side
+  int cts_numbers[2][$];
+
+  always @(posedge clk) begin
+    if (!compute_rst[0] && u_side0.unit_tvalid && u_side0.unit_tready
+        && u_side0.unit_tuser[`DBF_XU_KIND] == `DBF_XK_CTS) begin
+      cts_numbers[0].push_back(int'(u_side0.unit_tuser[`DBF_XU_RECV_NUM]));
+    end
+    if (!compute_rst[1] && u_side1.unit_tvalid && u_side1.unit_tready
+        && u_side1.unit_tuser[`DBF_XU_KIND] == `DBF_XK_CTS) begin
+      cts_numbers[1].push_back(int'(u_side1.unit_tuser[`DBF_XU_RECV_NUM]));
+    end
+  end
+
+  function automatic void set_pressure(int ring_pct, int spm_pct);
+    u_link.ready_pct = ring_pct;
+    u_link.valid_pct = ring_pct;
+    u_node.ready_pct = ring_pct;
+    u_node.valid_pct = ring_pct;
+    u_side0.u_spm.read_pct = spm_pct;
+    u_side0.u_spm.write_pct = spm_pct;
+    u_side1.u_spm.read_pct = spm_pct;
+    u_side1.u_spm.write_pct = spm_pct;
+  endfunction
+
+  function automatic int random_logn();
+    return LOGN_MIN + $urandom() % 4;
+  endfunction
+
+  function automatic int random_buffer(int half);
+    return (half * BUFFERS / 2) + 8 * ($urandom() % (BUFFERS / 16));
+  endfunction
+
+  int transfers_ok;
+
+  // one limb from side `from` to the other, receive or send offered first
+  task automatic transfer(int from, int logn, int tag, bit recv_first, string what);
+    int to = 1 - from;
+    int src = random_buffer(0);
+    int dst = random_buffer(1);
+    int send_slot;
+    int recv_slot;
+    logic [7:0] send_status;
+    logic [7:0] recv_status;
+    fill_limb(from, src, logn);
+    if (recv_first) begin
+      issue(to, `DBF_OP_RECV, logn, dst, from, tag, recv_slot);
+      repeat ($urandom() % 40) @(posedge clk);
+      issue(from, `DBF_OP_SEND, logn, src, to, tag, send_slot);
+    end else begin
+      issue(from, `DBF_OP_SEND, logn, src, to, tag, send_slot);
+      repeat ($urandom() % 40) @(posedge clk);
+      issue(to, `DBF_OP_RECV, logn, dst, from, tag, recv_slot);
+    end
+    wait_done(from, send_slot, send_status);
+    wait_done(to, recv_slot, recv_status);
+    check(send_status == `DBF_ST_OK, $sformatf("%s: SEND status %02h", what, send_status));
+    check(recv_status == `DBF_ST_OK, $sformatf("%s: RECV status %02h", what, recv_status));
+    check_limb(from, src, to, dst, logn, what);
+    transfers_ok++;
+  endtask
+
+  // both sides send and receive at once
+  task automatic swap(int logn, int tag);
+    int src[2];
+    int dst[2];
+    int send_slot[2];
+    int recv_slot[2];
+    logic [7:0] st;
+    for (int s = 0; s < 2; s++) begin
+      src[s] = random_buffer(0);
+      dst[s] = random_buffer(1);
+      fill_limb(s, src[s], logn);
+    end
+    fork
+      begin
+        issue(0, `DBF_OP_SEND, logn, src[0], 1, tag, send_slot[0]);
+        issue(0, `DBF_OP_RECV, logn, dst[0], 1, tag + 1, recv_slot[0]);
+      end
+      begin
+        issue(1, `DBF_OP_SEND, logn, src[1], 0, tag + 1, send_slot[1]);
+        issue(1, `DBF_OP_RECV, logn, dst[1], 0, tag, recv_slot[1]);
+      end
+    join
+    for (int s = 0; s < 2; s++) begin
+      wait_done(s, send_slot[s], st);
+      check(st == `DBF_ST_OK, $sformatf("swap: side %0d SEND status %02h", s, st));
+      wait_done(s, recv_slot[s], st);
+      check(st == `DBF_ST_OK, $sformatf("swap: side %0d RECV status %02h", s, st));
+    end
+    check_limb(0, src[0], 1, dst[1], logn, "swap 0 to 1");
+    check_limb(1, src[1], 0, dst[0], logn, "swap 1 to 0");
+  endtask
+
+  task automatic wait_cts(int side, int count_before);
+    while (cts_numbers[side].size() == count_before) @(posedge clk);
+  endtask
+
+  task automatic quiet(int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  initial begin
+    int seed;
+    int slot;
+    int slot2;
+    int slot3;
+    int src;
+    int src2;
+    int dst;
+    int logn;
+    int writes_before;
+    longint unsigned count_before;
+    int number_before;
+    int cts_count;
+    logic [7:0] st;
+    logic [7:0] st2;
+
+    seed = SEED;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    issue_valid = '0;
+    issue_instr[0] = '0;
+    issue_instr[1] = '0;
+    issue_slot[0] = '0;
+    issue_slot[1] = '0;
+    soft_rst = '0;
+    timeout[0] = LONG_TIMEOUT;
+    timeout[1] = LONG_TIMEOUT;
+    set_pressure(100, 100);
+    rst = 1'b1;
+    repeat (4) @(posedge clk);
+    rst <= 1'b0;
+    @(posedge clk);
+
+    // every size, both offer orders, then random ring and scratchpad stalls
+    for (int n = LOGN_MIN; n <= LOGN_MAX; n++) begin
+      transfer(0, n, 16 + n, n % 2 == 1, $sformatf("size %0d, no stalls", n));
+    end
+    set_pressure(60, 70);
+    u_node.inject_pct = 30;
+    for (int n = LOGN_MIN; n <= LOGN_MAX; n++) begin
+      transfer(n % 2, n, 32 + n, (n / 2) % 2 == 1, $sformatf("size %0d with stalls", n));
+    end
+    swap(LOGN_MAX, 100);
+
+    // a SEND that ends behind an older RECV is reported after it
+    logn = random_logn();
+    dst = random_buffer(1);
+    src = random_buffer(0);
+    fill_limb(0, src, logn);
+    fill_limb(1, src, logn);
+    issue(0, `DBF_OP_RECV, logn, dst, 1, 110, slot);
+    issue(0, `DBF_OP_SEND, logn, src, 1, 111, slot2);
+    issue(1, `DBF_OP_RECV, logn, dst, 0, 111, slot3);
+    wait_done(1, slot3, st);
+    quiet(50);
+    check(!done_seen[0][slot2], "SEND reported ahead of an older RECV");
+    issue(1, `DBF_OP_SEND, logn, src, 0, 110, slot3);
+    wait_done(0, slot, st);
+    wait_done(0, slot2, st2);
+    check(st == `DBF_ST_OK && st2 == `DBF_ST_OK, $sformatf(
+          "RECV then SEND on one side: RECV %02h, SEND %02h", st, st2));
+    check_limb(1, src, 0, dst, logn, "RECV ahead of a SEND");
+    check_limb(0, src, 1, dst, logn, "SEND behind a RECV");
+
+    // a receive that times out leaves its destination unwritten
+    timeout[1] = SHORT_TIMEOUT;
+    dst = random_buffer(1);
+    logn = random_logn();
+    writes_before = writes_in(1, dst, logn);
+    issue(1, `DBF_OP_RECV, logn, dst, 0, 200, slot);
+    wait_done(1, slot, st);
+    check(st == `DBF_ST_XCH_TIMEOUT, $sformatf("lone RECV status %02h", st));
+    check(writes_in(1, dst, logn) == writes_before, "lone RECV wrote its destination");
+
+    // a send with another tag than the kept clear-to-send times out
+    timeout[0] = SHORT_TIMEOUT;
+    issue(0, `DBF_OP_SEND, logn, random_buffer(0), 1, 201, slot);
+    wait_done(0, slot, st);
+    check(st == `DBF_ST_XCH_TIMEOUT, $sformatf("SEND without its clear-to-send status %02h", st));
+    timeout[0] = LONG_TIMEOUT;
+
+    // stale clear-to-send: the retried receive discards the old number's rows
+    logn = random_logn();
+    dst = random_buffer(1);
+    src = random_buffer(0);
+    src2 = src + BUFFERS / 4;
+    fill_limb(0, src, logn);
+    fill_limb(0, src2, logn);
+    issue(1, `DBF_OP_RECV, logn, dst, 0, 300, slot);
+    wait_done(1, slot, st);
+    check(st == `DBF_ST_XCH_TIMEOUT, $sformatf("first RECV of the retry case status %02h", st));
+    number_before = cts_numbers[1][$];
+    writes_before = writes_in(1, dst, logn);
+    timeout[1] = LONG_TIMEOUT;
+    cts_count = cts_numbers[1].size();
+    fork
+      issue(0, `DBF_OP_SEND, logn, src, 1, 300, slot2);
+      issue(1, `DBF_OP_RECV, logn, dst, 0, 300, slot);
+    join
+    wait_cts(1, cts_count);
+    wait_done(0, slot2, st2);
+    check(st2 == `DBF_ST_OK, $sformatf("SEND on the stale clear-to-send status %02h", st2));
+    check(cts_numbers[1][$] == ((number_before + 1) % 256), "retried RECV kept its old number");
+    quiet(200 * BEATS);
+    check(writes_in(1, dst, logn) == writes_before, "rows of the stale number were written");
+    check(!done_seen[1][slot], "retried RECV finished on stale rows");
+    issue(0, `DBF_OP_SEND, logn, src2, 1, 300, slot2);
+    wait_done(0, slot2, st2);
+    wait_done(1, slot, st);
+    check(st2 == `DBF_ST_OK && st == `DBF_ST_OK, $sformatf(
+          "late SEND after the retry: SEND %02h, RECV %02h", st2, st));
+    check_limb(0, src2, 1, dst, logn, "late SEND after the retry");
+
+    // a limb of another size fails the receive
+    logn = LOGN_MIN + 1;
+    dst = random_buffer(1);
+    src = random_buffer(0);
+    fill_limb(0, src, logn + 1);
+    writes_before = writes_in(1, dst, logn + 1);
+    issue(1, `DBF_OP_RECV, logn, dst, 0, 400, slot);
+    issue(0, `DBF_OP_SEND, logn + 1, src, 1, 400, slot2);
+    wait_done(1, slot, st);
+    wait_done(0, slot2, st2);
+    check(st == `DBF_ST_XCH_PROTOCOL, $sformatf("RECV of a wrong-size limb status %02h", st));
+    check(st2 == `DBF_ST_OK, $sformatf("SEND of a wrong-size limb status %02h", st2));
+    check(writes_in(1, dst, logn + 1) == writes_before, "a wrong-size limb was written");
+
+    // receiver reset in mid-transfer, then a RECV offered in the first cycle after it
+    logn = LOGN_MAX;
+    dst = random_buffer(1);
+    src = random_buffer(0);
+    fill_limb(0, src, logn);
+    cts_count = cts_numbers[1].size();
+    issue(1, `DBF_OP_RECV, logn, dst, 0, 500, slot);
+    wait_cts(1, cts_count);
+    number_before = cts_numbers[1][$];
+    issue(0, `DBF_OP_SEND, logn, src, 1, 500, slot2);
+    count_before = u_side1.u_spm.write_count;
+    while (u_side1.u_spm.write_count < count_before + 2) @(posedge clk);
+    soft_reset(1);
+    cts_count = cts_numbers[1].size();
+    fork
+      begin
+        issue(1, `DBF_OP_RECV, logn, dst, 0, 500, slot);
+        wait_cts(1, cts_count);
+      end
+      begin
+        wait_done(0, slot2, st2);
+        check(st2 == `DBF_ST_OK, $sformatf("SEND into a reset receiver status %02h", st2));
+      end
+    join
+    check(cts_numbers[1][$] != number_before, "RECV after the reset reused the cut number");
+    src2 = random_buffer(0);
+    fill_limb(0, src2, logn);
+    issue(0, `DBF_OP_SEND, logn, src2, 1, 500, slot2);
+    wait_done(0, slot2, st2);
+    wait_done(1, slot, st);
+    check(st2 == `DBF_ST_OK && st == `DBF_ST_OK, $sformatf(
+          "transfer after the receiver reset: SEND %02h, RECV %02h", st2, st));
+    check_limb(0, src2, 1, dst, logn, "transfer after the receiver reset");
+
+    // sender reset in mid-transfer, then a SEND offered in the first cycle after it
+    timeout[1] = SHORT_TIMEOUT * BEATS;
+    dst = random_buffer(1);
+    src = random_buffer(0);
+    fill_limb(0, src, logn);
+    issue(1, `DBF_OP_RECV, logn, dst, 0, 600, slot);
+    issue(0, `DBF_OP_SEND, logn, src, 1, 600, slot2);
+    count_before = u_side1.u_spm.write_count;
+    while (u_side1.u_spm.write_count < count_before + 2) @(posedge clk);
+    repeat ($urandom() % BEATS) @(posedge clk);
+    soft_reset(0);
+    wait_done(1, slot, st);
+    check(st == `DBF_ST_XCH_TIMEOUT || st == `DBF_ST_XCH_PROTOCOL, $sformatf(
+          "RECV from a reset sender status %02h", st));
+    $display("RECV from a sender reset in mid-transfer ended with %02h", st);
+    timeout[1] = LONG_TIMEOUT;
+    fork
+      issue(0, `DBF_OP_SEND, logn, src, 1, 600, slot2);
+      begin
+        quiet(1);
+        issue(1, `DBF_OP_RECV, logn, dst, 0, 600, slot);
+      end
+    join
+    wait_done(0, slot2, st2);
+    wait_done(1, slot, st);
+    check(st2 == `DBF_ST_OK && st == `DBF_ST_OK, $sformatf(
+          "transfer after the sender reset: SEND %02h, RECV %02h", st2, st));
+    check_limb(0, src, 1, dst, logn, "transfer after the sender reset");
+
+    // a kept clear-to-send survives the sender's reset
+    logn = random_logn();
+    dst = random_buffer(1);
+    src = random_buffer(0);
+    fill_limb(0, src, logn);
+    issue(1, `DBF_OP_RECV, logn, dst, 0, 700, slot);
+    while (!u_side0.u_fwd.cts_valid_reg[1]) @(posedge clk);
+    soft_reset(0);
+    issue(0, `DBF_OP_SEND, logn, src, 1, 700, slot2);
+    wait_done(0, slot2, st2);
+    wait_done(1, slot, st);
+    check(st2 == `DBF_ST_OK && st == `DBF_ST_OK, $sformatf(
+          "SEND on a clear-to-send kept through reset: SEND %02h, RECV %02h", st2, st));
+    check_limb(0, src, 1, dst, logn, "SEND on a clear-to-send kept through reset");
+
+    // random traffic
+    for (int n = 0; n < RANDOM_TRANSFERS; n++) begin
+      set_pressure(30 + $urandom() % 71, 30 + $urandom() % 71);
+      if ($urandom() % 4 == 0) swap(random_logn(), 1000 + 2 * n);
+      else transfer($urandom() % 2, random_logn(), 1000 + 2 * n, $urandom() % 2 == 1, "random");
+    end
+
+    // the third cluster's packets all came back through both sides
+    u_node.inject_pct = 0;
+    quiet(500);
+    check(u_node.injected_packets > 0, "the third cluster injected nothing");
+    check(u_node.returned_packets == u_node.injected_packets, $sformatf(
+          "%0d of %0d forwarded packets returned", u_node.returned_packets,
+          u_node.injected_packets));
+    check(u_node.errors == 0, "forwarded packets were changed");
+
+    $display("xch L=%0d: %0d transfers, %0d forwarded packets, %0d checks, %0d errors", LANES,
+             transfers_ok, u_node.returned_packets, checks, errors);
+    if (errors != 0 || checks == 0) $fatal(1, "xch test failed");
+    $finish;
+  end
+
+  initial begin
+    repeat (4000000) @(posedge clk);
+    $fatal(1, "xch test timed out");
+  end
+
+endmodule
+
+bind dbf_xch dbf_xch_sva #(
+    .ROW_W  (ROW_W),
+    .DATA_W (DATA_W),
+    .COUNT_W(LOG_L + 1)
+) u_xch_sva (
+    .clk             (clk),
+    .rst             (rst),
+    .s_issue_valid   (s_issue_valid),
+    .s_issue_ready   (s_issue_ready),
+    .s_issue_opcode  (s_issue_instr[7:0]),
+    .m_done_valid    (m_done_valid),
+    .m_done_ready    (m_done_ready),
+    .m_done_slot     (m_done_slot),
+    .m_done_status   (m_done_status),
+    .m_rd_req_valid  (m_rd_req_valid),
+    .m_rd_req_ready  (m_rd_req_ready),
+    .m_rd_req_row    (m_rd_req_row),
+    .s_rd_rsp_valid  (s_rd_rsp_valid),
+    .m_wr_req_valid  (m_wr_req_valid),
+    .m_wr_req_ready  (m_wr_req_ready),
+    .m_wr_req_row    (m_wr_req_row),
+    .m_wr_req_data   (m_wr_req_data),
+    .m_local_tvalid  (m_local_tvalid),
+    .m_local_tready  (m_local_tready),
+    .m_local_tlast   (m_local_tlast),
+    .m_local_tuser   (m_local_tuser),
+    .s_local_tvalid  (s_local_tvalid),
+    .s_local_tready  (s_local_tready),
+    .recv_number_step(recv_number_step),
+    .cts_hit         (cts_hit),
+    .cts_take        (cts_take),
+    .send_idle       (send_idle),
+    .recv_idle       (recv_idle),
+    .recv_row        (u_recv.row_reg),
+    .recv_rows       (u_recv.rows_reg)
+);

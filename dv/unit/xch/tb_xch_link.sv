@@ -1,0 +1,111 @@
+`include "dbf_defs.vh"
+
+module tb_xch_link #(
+    parameter bit NODE = 0,
+    parameter int NODE_ID = 2
+) (
+    input  logic                       clk,
+    input  logic                       rst,
+    input  logic                       s_tvalid,
+    output logic                       s_tready,
+    input  logic [`DBF_XCH_DATA_W-1:0] s_tdata,
+    input  logic                       s_tlast,
+    input  logic [  `DBF_XCH_ID_W-1:0] s_tid,
+    input  logic [  `DBF_XCH_ID_W-1:0] s_tdest,
+    input  logic [`DBF_XCH_USER_W-1:0] s_tuser,
+    output logic                       m_tvalid,
+    input  logic                       m_tready,
+    output logic [`DBF_XCH_DATA_W-1:0] m_tdata,
+    output logic                       m_tlast,
+    output logic [  `DBF_XCH_ID_W-1:0] m_tid,
+    output logic [  `DBF_XCH_ID_W-1:0] m_tdest,
+    output logic [`DBF_XCH_USER_W-1:0] m_tuser
+);
+
+  typedef struct packed {
+    logic [`DBF_XCH_DATA_W-1:0] data;
+    logic last;
+    logic [`DBF_XCH_ID_W-1:0] id;
+    logic [`DBF_XCH_ID_W-1:0] dest;
+    logic [`DBF_XCH_USER_W-1:0] user;
+  } beat_t;
+
+  beat_t partial[$];
+  beat_t out_q[$];
+  beat_t sent[$];
+  int unsigned ready_pct = 100;
+  int unsigned valid_pct = 100;
+  int unsigned inject_pct = 0;
+  longint unsigned injected_packets;
+  longint unsigned returned_packets;
+  int errors;
+
+  function automatic beat_t make_beat(logic last);
+    beat_t beat;
+    for (int w = 0; w < `DBF_XCH_DATA_W / 32; w++) beat.data[32*w+:32] = $urandom();
+    beat.last = last;
+    beat.id = NODE_ID[`DBF_XCH_ID_W-1:0];
+    beat.dest = NODE_ID[`DBF_XCH_ID_W-1:0];
+    beat.user = {$urandom()} & 32'h03ff_fffc;
+    return beat;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      s_tready <= 1'b0;
+      m_tvalid <= 1'b0;
+      partial.delete();
+      out_q.delete();
+      sent.delete();
+    end else begin
+      // a third cluster takes back its own packets
+      if (s_tvalid && s_tready) begin
+        beat_t beat;
+        beat = '{s_tdata, s_tlast, s_tid, s_tdest, s_tuser};
+        if (NODE && s_tdest == NODE_ID[`DBF_XCH_ID_W-1:0]) begin
+          if (sent.size() == 0 || sent[0] != beat) begin
+            errors++;
+            $error("ring node: returned beat differs from the one injected");
+          end
+          if (sent.size() != 0) void'(sent.pop_front());
+          if (s_tlast) returned_packets++;
+        end else begin
+          partial.push_back(beat);
+          if (s_tlast) begin
+            while (partial.size() != 0) out_q.push_back(partial.pop_front());
+          end
+        end
+      end
+      s_tready <= out_q.size() + partial.size() < 8 && ($urandom() % 100) < ready_pct;
+
+      // a new packet only between forwarded ones
+      if (NODE && partial.size() == 0 && out_q.size() < 4 && ($urandom() % 100) < inject_pct) begin
+        int beats;
+        beats = 1 + $urandom() % 3;
+        for (int b = 0; b < beats; b++) begin
+          beat_t beat;
+          beat = make_beat(b == beats - 1);
+          out_q.push_back(beat);
+          sent.push_back(beat);
+        end
+        injected_packets++;
+      end
+
+      if (m_tvalid && m_tready) begin
+        m_tvalid <= 1'b0;
+        void'(out_q.pop_front());
+      end
+      if (!(m_tvalid && !m_tready) && out_q.size() != 0 && ($urandom() % 100) < valid_pct) begin
+        beat_t beat;
+        beat = out_q[0];
+        m_tvalid <= 1'b1;
+        m_tdata <= beat.data;
+        m_tlast <= beat.last;
+        m_tid <= beat.id;
+        m_tdest <= beat.dest;
+        m_tuser <= beat.user;
+      end
+    end
+  end
+
+endmodule
