@@ -960,8 +960,10 @@ transfer tag from the instruction's IMM[15:0], TUSER[25:18] the receive
 number and, in a data packet, TUSER[30:26] the sender's LOGN. Every beat of a
 packet carries the same TUSER. A data packet is one row, ``L / 16`` beats of
 16 words with lane 0 in the low bits of the first beat. A cluster takes
-packets whose TDEST is its ``cluster_id`` and forwards all others ahead of its
-own traffic. Forwarding is in the always-on slice and works through
+packets whose TDEST is its ``cluster_id`` and forwards all others beat by
+beat, ahead of its own traffic. Beats of packets from different sources may
+therefore interleave on the ring, while the beats of one source stay in order
+and its packets do not interleave with each other. Forwarding is in the always-on slice and works through
 quiescence, power-down and compute-domain reset.
 
 Each cluster keeps one 8-bit receive number, which advances on every RECV,

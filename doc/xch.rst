@@ -10,6 +10,169 @@ the always-on slice, which also holds the protocol state that must outlive
 the compute domain: the receive number and one kept clear-to-send per source
 cluster.
 
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Full size
+     - Reduced size
+     - Use
+   * - ``LANES``
+     - 256
+     - 16
+     - words per row (``L``), so a row packet is ``L / 16`` beats
+   * - ``BANK_DEPTH``
+     - 32,768
+     - 256
+     - rows in the scratchpad, which sets ``ROW_W``
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``, ``rst``
+     - in
+     - 1
+     - gated unit clock and compute-domain reset
+   * - ``s_issue_*``, ``m_done_*``
+     - 
+     - 
+     - issue and done ports of the microarchitecture specification
+   * - ``cfg_xch_timeout``
+     - in
+     - 32
+     - the XCH_TIMEOUT register
+   * - ``m_rd_req_*``, ``s_rd_rsp_*``, ``m_wr_req_*``
+     - 
+     - 
+     - scratchpad client, rank ``DBF_CLIENT_XCH``, whole rows only
+   * - ``m_wake``
+     - out
+     - 1
+     - high while either engine holds an instruction
+   * - ``m_local_t*``
+     - out
+     - as the ring
+     - packets to the forwarder (``tvalid``, ``tready``, ``tdata``, ``tlast``, ``tdest``, ``tuser``)
+   * - ``s_local_t*``
+     - in
+     - as the ring
+     - packets for this cluster (``tvalid``, ``tready``, ``tdata``, ``tlast``, ``tid``, ``tuser``)
+   * - ``recv_number``, ``recv_number_step``
+     - in, out
+     - 8, 1
+     - receive number kept in the forwarder, advanced once per RECV
+   * - ``cts_peer``, ``cts_tag``
+     - out
+     - 2, 16
+     - kept clear-to-send looked up by the waiting SEND
+   * - ``cts_hit``, ``cts_number``
+     - in
+     - 1, 8
+     - the entry of ``cts_peer`` is valid with tag ``cts_tag``, and its number
+   * - ``cts_take``
+     - out
+     - 1
+     - empty that entry
+
+The forwarder passes ring traffic beat by beat, and a beat for another
+cluster always goes ahead of a local beat. It holds the output for no packet,
+because a ring whose hops each hold their output for a local packet
+deadlocks once the next hop of every one is full of forwarded beats. The
+receive engine matches each beat on its own, so interleaved packets need no
+reassembly.
+
+``dbf_xch_fwd`` carries the other end of the last five rows and an input
+``local_open``, which the cluster drives high while the unit clock runs and
+the compute domain is out of reset. While ``local_open`` is low the forwarder
+discards data beats for this cluster, including any it still holds, ignores
+``s_local_*``, ``cts_take`` and ``recv_number_step``, and closes a local
+packet that the reset cut. Clear-to-send packets are written to the kept
+entry of their TID whatever ``local_open`` is, and other kinds are discarded.
+
+Operation
+---------
+
+A SEND and a RECV run side by side, each engine on one instruction at a
+time. ``s_issue_ready`` follows the opcode on offer (the send engine is idle
+for a SEND, the receive engine for a RECV). Both report through one done
+port in the order they were taken, so a finished SEND waits behind an older
+RECV that is still running, and the reverse. An engine becomes idle only
+when its report has been taken.
+
+The send engine presents ``AUX[1:0]`` and ``IMM[15:0]`` to the kept
+clear-to-send and waits for ``cts_hit``. It then takes the entry and its
+number in one cycle and reads the limb's ``R`` rows in order. A read is
+requested only while the row buffer has room for every row in flight, so
+read data always has a place. The buffer holds ``DBF_SPM_RD_LATENCY + 2``
+rows at the reduced size, where a row is one beat, and two rows at the full
+size, where a row is 16 beats. Each row leaves as one packet with TUSER
+carrying the kind, tag, number and LOGN. The SEND finishes OK when the last
+beat of its last row has been taken by the forwarder.
+
+The receive engine takes ``recv_number + 1`` as its number and advances the
+forwarder's counter in the same cycle. It sends one clear-to-send, then
+matches every arriving beat against the posted source, tag and number. Beats
+that do not match are taken and dropped at once, so the ring never waits on
+them. Matching beats are assembled into the row register, which is also the
+write request, and a beat is taken only while that register is free or is
+being granted, so a row that waits for its write holds back the next row
+and nothing else. The RECV finishes once the write of its last row has been
+granted.
+
+A clear-to-send is merged into the unit's packet stream only between data
+packets, and both reach the forwarder through one register slice.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status
+     - Cause
+   * - OK
+     - every row sent, or every row received and written
+   * - XCH_TIMEOUT
+     - a SEND saw no matching clear-to-send for XCH_TIMEOUT cycles, or a
+       RECV saw no matching beat for XCH_TIMEOUT cycles since its
+       clear-to-send or its last matching beat, with no row write pending
+   * - XCH_PROTOCOL
+     - a matching beat with another LOGN, or with TLAST on a beat other than
+       the row's last
+
+A matching beat in the cycle the limit is reached still counts. A failed
+RECV reports after any row write already requested has been granted. The
+command processor then poisons the destination buffers, as it does for a
+failed LOAD, so no change was needed there.
+
+Resets and power
+----------------
+
+A compute-domain reset returns both engines to idle and drops their
+instructions without a report. ``m_local_tvalid`` and ``s_local_tready`` are
+held low while ``rst`` is high, because the registers behind them clear
+only at the next edge. The forwarder keeps forwarding, keeps the receive
+number and the kept clear-to-send, and discards data for this cluster until
+``local_open`` rises. A packet that the send engine had started is closed by
+the forwarder with one zero beat that carries TLAST, so the ring stays in
+packet order. The receiver of such a packet fails with XCH_PROTOCOL. At the
+reduced size a row is one beat and no packet can be cut, so the receiver
+fails with XCH_TIMEOUT instead.
+
+The unit clock gate opens for an issued instruction and closes a few cycles
+after the last report, as for every unit. A receive is only posted while
+an instruction runs, so data that arrives while the gate is closed cannot
+match and is discarded by the forwarder. Quiescence waits for the window to
+drain, so a SEND or RECV in flight delays the Q-channel accept until it
+finishes or times out.
+
 Protocol decisions
 ------------------
 
@@ -35,13 +198,20 @@ protocol model below.
   clear-to-send is not needed for safety (variant 3 of the model passes),
   but it spares a time-out on both sides when the sender is reset while the
   receiver waits.
+* The forwarder arbitrates beat by beat and lets packets of different
+  sources interleave. With arbitration per packet, the unit testbench at
+  ``LANES`` 128 (eight beats a packet) deadlocked within the first transfers
+  in both directions with a third cluster forwarding through both sides,
+  each forwarder holding its output for a local packet while its next hop
+  was full of forwarded beats. The protocol model has one-beat packets and
+  no third cluster, so it cannot show this.
 * A SEND that finishes OK has only put its rows on the ring. The receiver's
   status is the one that tells whether the limb arrived.
 * The rows carry the sender's LOGN in TUSER[30:26], so a RECV can fail a
   mismatched limb with XCH_PROTOCOL.
 * The receive time-out runs from the clear-to-send and restarts at every
-  accepted row, and no time-out is taken while a row is being assembled or
-  written. The send time-out covers only the wait for the clear-to-send.
+  matching beat, and no time-out is taken while a row write is pending. The
+  send time-out covers only the wait for the clear-to-send.
 
 Protocol model
 --------------
@@ -138,3 +308,64 @@ Test cases from the model
    * - The sender's compute domain is reset while the receiver waits
      - The receiver keeps forwarding and its RECV ends with XCH_TIMEOUT, or
        with XCH_PROTOCOL when the reset cut a packet.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/xch``, target ``test-xch``) joins two units,
+each with its own ``dbf_xch_fwd`` and a behavioral scratchpad port, on a
+ring that also holds a behavioral third cluster. That cluster injects packets
+addressed to itself, which pass through both forwarders, and checks that they
+return unchanged and in order. Ring hops stall at random, scratchpad grants
+are random, and the done port takes reports at random. Expected limbs are the
+sender's scratchpad rows, and a failed or discarded transfer is checked by
+the absence of writes to the destination rows. The command processor stand-in
+checks that reports arrive in issue order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Section
+     - What it checks
+   * - sizes
+     - every LOGN, RECV or SEND offered first, with and without stalls, and the beat rate without stalls
+   * - swap
+     - both sides SEND and RECV at once
+   * - order
+     - a SEND that ends behind an older RECV on the same side is reported after it
+   * - time-outs
+     - a lone RECV and a SEND whose tag differs from the kept clear-to-send end with XCH_TIMEOUT, with no write
+   * - stale clear-to-send
+     - model counterexample 1 and the late SEND after the retry
+   * - size mismatch
+     - XCH_PROTOCOL with no write
+   * - receiver reset
+     - model counterexample 2, a RECV offered in the first cycle after the reset and a new number for it
+   * - sender reset
+     - a reset in mid-packet, XCH_PROTOCOL at the full size (XCH_TIMEOUT at the reduced size), and a SEND offered in the first cycle after it
+   * - kept clear-to-send
+     - a clear-to-send that reached the sender before its reset releases the SEND issued after it
+   * - random
+     - random transfers and swaps under random stalls
+
+``dbf_xch_sva`` is bound to the unit in this testbench and at the top level.
+It checks that requests and reports hold until taken, that read data only
+follows a granted read, that writes stay inside the posted limb, that the
+local port is closed in reset, that the kept clear-to-send is taken only on a
+hit and that packets have their stated length. ``dbf_axis_sva`` checks both
+local links and the ring output of each side.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``make test-xch_reduced`` (seeds 1 to 4)
+     - pass, 1.000 beats per cycle at 2^8 without stalls
+   * - ``make test-xch_full`` (seed 1)
+     - pass, 1.000 beats per cycle at 2^16 without stalls
+   * - ``make model``
+     - pass, as listed above
+
+The top-level transfer tests between two clusters are written separately
+from this unit's testbench.

@@ -7,4 +7,5 @@
 -f rtl/mem/mem.f
 -f rtl/ntt/ntt.f
 -f rtl/ewu/ewu.f
+-f rtl/xch/xch.f
 -f rtl/top/top.f

@@ -1,8 +1,8 @@
 `include "dbf_defs.vh"
 
 module dbf_xch_sva #(
-    parameter int ROW_W = 15,
-    parameter int DATA_W = 8192,
+    parameter int ROW_W   = 15,
+    parameter int DATA_W  = 8192,
     parameter int COUNT_W = 9
 ) (
     input logic                       clk,
@@ -42,19 +42,26 @@ module dbf_xch_sva #(
   // requests and reports hold until taken
   a_done_hold :
   assert property (@(posedge clk) disable iff (rst)
-    m_done_valid && !m_done_ready |=> m_done_valid && $stable({m_done_slot, m_done_status}));
+    m_done_valid && !m_done_ready |=> m_done_valid && $stable(
+      {m_done_slot, m_done_status}
+  ));
   a_read_hold :
   assert property (@(posedge clk) disable iff (rst)
-    m_rd_req_valid && !m_rd_req_ready |=> m_rd_req_valid && $stable(m_rd_req_row));
+    m_rd_req_valid && !m_rd_req_ready |=> m_rd_req_valid && $stable(
+      m_rd_req_row
+  ));
   a_write_hold :
   assert property (@(posedge clk) disable iff (rst)
-    m_wr_req_valid && !m_wr_req_ready |=> m_wr_req_valid && $stable({m_wr_req_row, m_wr_req_data}));
+    m_wr_req_valid && !m_wr_req_ready |=> m_wr_req_valid && $stable(
+      {m_wr_req_row, m_wr_req_data}
+  ));
 
   // only exchange instructions reach the unit
   a_opcode :
   assert property (@(posedge clk) disable iff (rst)
-    s_issue_valid && s_issue_ready |-> s_issue_opcode == `DBF_OP_SEND
-      || s_issue_opcode == `DBF_OP_RECV);
+    s_issue_valid && s_issue_ready |-> s_issue_opcode ==
+  `DBF_OP_SEND
+  || s_issue_opcode == `DBF_OP_RECV);
 
   // the local port neither offers nor takes a beat in reset
   a_closed_in_reset :

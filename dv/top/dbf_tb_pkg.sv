@@ -8,7 +8,7 @@ package dbf_tb_pkg;
 
   localparam int NUM_CLUSTERS = 2;
   // command processor, memory, NTT and element-wise units
-  localparam bit [31:0] BUILD_UNITS = 32'h0000_000f;
+  localparam bit [31:0] BUILD_UNITS = 32'h0000_010f;
   localparam longint unsigned CLUSTER_REGION = 64'h1_0000_0000;
 
   // reference model
@@ -35,6 +35,7 @@ package dbf_tb_pkg;
   import "DPI-C" function int dbf_tb_exec(chandle m, input bit [255:0] instr, int ring, output int statuses);
   import "DPI-C" function void dbf_model_reset(chandle m, int soft_reset);
   import "DPI-C" function int dbf_model_poisoned(chandle m, int unsigned buffer);
+  import "DPI-C" function void dbf_model_xch_fail(chandle m, int unsigned peer, int unsigned tag, int status);
 
   bit verbose;
 

@@ -433,8 +433,12 @@
                         "pair with unequal sizes");
     expect_failure(c, 1, make_instr(`DBF_OP_AUTO, .logn(logn), .src0(0), .dst0(4 * span), .imm(5)),
                    8'hff, "AUTO out of place");
-    expect_failure(c, 1, make_instr(`DBF_OP_SEND, .logn(logn), .src0(0), .aux(1), .imm(7)), 8'hff,
-                   "SEND");
+    // a SEND that no RECV answers ends with XCH_TIMEOUT
+    host[c].write_reg(`DBF_R_XCH_TIMEOUT, 64);
+    dbf_model_xch_fail(host[c].model, 1, 7, `DBF_ST_XCH_TIMEOUT);
+    expect_failure(c, 1, make_instr(`DBF_OP_SEND, .logn(logn), .src0(0), .aux(1), .imm(7)),
+                   `DBF_ST_XCH_TIMEOUT, "SEND without a clear-to-send");
+    host[c].write_reg(`DBF_R_XCH_TIMEOUT, 32'h0010_0000);
   endtask
 
   // SLVERR and DECERR under traffic, cancellation, poison and restart

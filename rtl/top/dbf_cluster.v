@@ -156,12 +156,14 @@ module dbf_cluster #(
       (1 << `DBF_UNIT_CP) |
       (1 << `DBF_UNIT_MEM) |
       (1 << `DBF_UNIT_NTT) |
-      (1 << `DBF_UNIT_EWU);
+      (1 << `DBF_UNIT_EWU) |
+      (1 << `DBF_UNIT_XCH);
 
   // scratchpad ranks and modulus lookups with a unit behind them
   localparam [`DBF_SPM_CLIENTS-1:0] CLIENTS_WIRED =
       (1 << `DBF_CLIENT_NTT) |
       (1 << `DBF_CLIENT_EWU) |
+      (1 << `DBF_CLIENT_XCH) |
       (1 << `DBF_CLIENT_MEM);
   localparam [4:0] LOOKUPS_WIRED =
       (1 << 0);
@@ -252,9 +254,7 @@ module dbf_cluster #(
   wire [                                 1:0] shim_clear;
   wire [                                 1:0] shim_idle;
   wire                                        xch_pending;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [                                31:0] cfg_xch_timeout;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   dbf_pmr #(
       .LANES        (LANES),
@@ -337,6 +337,7 @@ module dbf_cluster #(
   wire clk_compute;
   wire clk_ntt;
   wire clk_ewu;
+  wire clk_xch;
 
   dbf_clock_gate u_cluster_gate (
       .clk_in     (clk),
@@ -357,6 +358,13 @@ module dbf_cluster #(
       .enable     (unit_clock_enable[`DBF_UNIT_EWU]),
       .test_enable(1'b0),
       .clk_out    (clk_ewu)
+  );
+
+  dbf_clock_gate u_xch_gate (
+      .clk_in     (clk_compute),
+      .enable     (unit_clock_enable[`DBF_UNIT_XCH]),
+      .test_enable(1'b0),
+      .clk_out    (clk_xch)
   );
 
   // issue and done buses, by unit number
@@ -1100,45 +1108,132 @@ module dbf_cluster #(
       .lookup_loaded    (lookup_loaded[0])
   );
 
+  // exchange unit
+  wire                           xch_out_tvalid;
+  wire                           xch_out_tready;
+  wire [    `DBF_XCH_DATA_W-1:0] xch_out_tdata;
+  wire                           xch_out_tlast;
+  wire [      `DBF_XCH_ID_W-1:0] xch_out_tdest;
+  wire [    `DBF_XCH_USER_W-1:0] xch_out_tuser;
+  wire                           xch_in_tvalid;
+  wire                           xch_in_tready;
+  wire [    `DBF_XCH_DATA_W-1:0] xch_in_tdata;
+  wire                           xch_in_tlast;
+  wire [      `DBF_XCH_ID_W-1:0] xch_in_tid;
+  wire [    `DBF_XCH_USER_W-1:0] xch_in_tuser;
+  wire                           xch_recv_number_step;
+  wire [`DBF_XCH_RECV_NUM_W-1:0] xch_recv_number;
+  wire [      `DBF_XCH_ID_W-1:0] xch_cts_peer;
+  wire [         `DBF_TAG_W-1:0] xch_cts_tag;
+  wire                           xch_cts_hit;
+  wire [`DBF_XCH_RECV_NUM_W-1:0] xch_cts_number;
+  wire                           xch_cts_take;
+
+  dbf_xch #(
+      .LANES     (LANES),
+      .BANK_DEPTH(BANK_DEPTH)
+  ) u_xch (
+      .clk             (clk_xch),
+      .rst             (compute_rst),
+      .s_issue_valid   (issue_valid[`DBF_UNIT_XCH]),
+      .s_issue_ready   (issue_ready[`DBF_UNIT_XCH]),
+      .s_issue_instr   (issue_instr[`DBF_UNIT_XCH*`DBF_INSTR_W+:`DBF_INSTR_W]),
+      .s_issue_slot    (issue_slot[`DBF_UNIT_XCH*`DBF_SLOT_W+:`DBF_SLOT_W]),
+      .m_done_valid    (done_valid[`DBF_UNIT_XCH]),
+      .m_done_ready    (done_ready[`DBF_UNIT_XCH]),
+      .m_done_slot     (done_slot[`DBF_UNIT_XCH*`DBF_SLOT_W+:`DBF_SLOT_W]),
+      .m_done_status   (done_status[`DBF_UNIT_XCH*`DBF_STATUS_W+:`DBF_STATUS_W]),
+      .cfg_xch_timeout (cfg_xch_timeout),
+      .m_rd_req_valid  (rd_req_valid[`DBF_CLIENT_XCH]),
+      .m_rd_req_ready  (rd_req_ready[`DBF_CLIENT_XCH]),
+      .m_rd_req_row    (rd_req_row[`DBF_CLIENT_XCH*ROW_W+:ROW_W]),
+      .m_rd_req_mode   (rd_req_mode[`DBF_CLIENT_XCH]),
+      .m_rd_req_k      (rd_req_k[`DBF_CLIENT_XCH*LOG_L+:LOG_L]),
+      .m_rd_req_c      (rd_req_c[`DBF_CLIENT_XCH*LOG_L+:LOG_L]),
+      .m_rd_req_boost  (rd_req_boost[`DBF_CLIENT_XCH]),
+      .s_rd_rsp_valid  (rd_rsp_valid[`DBF_CLIENT_XCH]),
+      .s_rd_rsp_data   (rd_rsp_data[`DBF_CLIENT_XCH*DATA_W+:DATA_W]),
+      .m_wr_req_valid  (wr_req_valid[`DBF_CLIENT_XCH]),
+      .m_wr_req_ready  (wr_req_ready[`DBF_CLIENT_XCH]),
+      .m_wr_req_row    (wr_req_row[`DBF_CLIENT_XCH*ROW_W+:ROW_W]),
+      .m_wr_req_mode   (wr_req_mode[`DBF_CLIENT_XCH]),
+      .m_wr_req_k      (wr_req_k[`DBF_CLIENT_XCH*LOG_L+:LOG_L]),
+      .m_wr_req_c      (wr_req_c[`DBF_CLIENT_XCH*LOG_L+:LOG_L]),
+      .m_wr_req_mask   (wr_req_mask[`DBF_CLIENT_XCH*LANES+:LANES]),
+      .m_wr_req_data   (wr_req_data[`DBF_CLIENT_XCH*DATA_W+:DATA_W]),
+      .m_wake          (wake[`DBF_CLIENT_XCH]),
+      .m_local_tvalid  (xch_out_tvalid),
+      .m_local_tready  (xch_out_tready),
+      .m_local_tdata   (xch_out_tdata),
+      .m_local_tlast   (xch_out_tlast),
+      .m_local_tdest   (xch_out_tdest),
+      .m_local_tuser   (xch_out_tuser),
+      .s_local_tvalid  (xch_in_tvalid),
+      .s_local_tready  (xch_in_tready),
+      .s_local_tdata   (xch_in_tdata),
+      .s_local_tlast   (xch_in_tlast),
+      .s_local_tid     (xch_in_tid),
+      .s_local_tuser   (xch_in_tuser),
+      .recv_number_step(xch_recv_number_step),
+      .recv_number     (xch_recv_number),
+      .cts_peer        (xch_cts_peer),
+      .cts_tag         (xch_cts_tag),
+      .cts_hit         (xch_cts_hit),
+      .cts_number      (xch_cts_number),
+      .cts_take        (xch_cts_take)
+  );
+
   // exchange forwarding, always on
   /* verilator lint_off UNUSEDSIGNAL */
   wire xch_dropped;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The unit takes and offers beats only while its clock runs and its
+  // domain is out of reset. Otherwise the forwarder discards its data.
+  wire xch_local_open = cluster_clock_enable && unit_clock_ready[`DBF_UNIT_XCH] && !compute_rst;
+
   dbf_xch_fwd #(
-      .LOCAL_PRESENT(0)
+      .LOCAL_PRESENT(1)
   ) u_xch_fwd (
-      .clk           (clk),
-      .rst           (rst_sync),
-      .cluster_id    (cluster_id),
-      .s_xch_tvalid  (s_xch_tvalid),
-      .s_xch_tready  (fwd_s_xch_tready),
-      .s_xch_tdata   (s_xch_tdata),
-      .s_xch_tlast   (s_xch_tlast),
-      .s_xch_tid     (s_xch_tid),
-      .s_xch_tdest   (s_xch_tdest),
-      .s_xch_tuser   (s_xch_tuser),
-      .m_xch_tvalid  (fwd_m_xch_tvalid),
-      .m_xch_tready  (m_xch_tready),
-      .m_xch_tdata   (m_xch_tdata),
-      .m_xch_tlast   (m_xch_tlast),
-      .m_xch_tid     (m_xch_tid),
-      .m_xch_tdest   (m_xch_tdest),
-      .m_xch_tuser   (m_xch_tuser),
-      .m_local_tvalid(),
-      .m_local_tready(1'b1),
-      .m_local_tdata (),
-      .m_local_tlast (),
-      .m_local_tid   (),
-      .m_local_tuser (),
-      .s_local_tvalid(1'b0),
-      .s_local_tready(),
-      .s_local_tdata ({`DBF_XCH_DATA_W{1'b0}}),
-      .s_local_tlast (1'b0),
-      .s_local_tdest ({`DBF_XCH_ID_W{1'b0}}),
-      .s_local_tuser ({`DBF_XCH_USER_W{1'b0}}),
-      .local_pending (xch_pending),
-      .dropped_beat  (xch_dropped)
+      .clk             (clk),
+      .rst             (rst_sync),
+      .cluster_id      (cluster_id),
+      .s_xch_tvalid    (s_xch_tvalid),
+      .s_xch_tready    (fwd_s_xch_tready),
+      .s_xch_tdata     (s_xch_tdata),
+      .s_xch_tlast     (s_xch_tlast),
+      .s_xch_tid       (s_xch_tid),
+      .s_xch_tdest     (s_xch_tdest),
+      .s_xch_tuser     (s_xch_tuser),
+      .m_xch_tvalid    (fwd_m_xch_tvalid),
+      .m_xch_tready    (m_xch_tready),
+      .m_xch_tdata     (m_xch_tdata),
+      .m_xch_tlast     (m_xch_tlast),
+      .m_xch_tid       (m_xch_tid),
+      .m_xch_tdest     (m_xch_tdest),
+      .m_xch_tuser     (m_xch_tuser),
+      .local_open      (xch_local_open),
+      .m_local_tvalid  (xch_in_tvalid),
+      .m_local_tready  (xch_in_tready),
+      .m_local_tdata   (xch_in_tdata),
+      .m_local_tlast   (xch_in_tlast),
+      .m_local_tid     (xch_in_tid),
+      .m_local_tuser   (xch_in_tuser),
+      .s_local_tvalid  (xch_out_tvalid),
+      .s_local_tready  (xch_out_tready),
+      .s_local_tdata   (xch_out_tdata),
+      .s_local_tlast   (xch_out_tlast),
+      .s_local_tdest   (xch_out_tdest),
+      .s_local_tuser   (xch_out_tuser),
+      .recv_number_step(xch_recv_number_step),
+      .recv_number     (xch_recv_number),
+      .cts_peer        (xch_cts_peer),
+      .cts_tag         (xch_cts_tag),
+      .cts_hit         (xch_cts_hit),
+      .cts_number      (xch_cts_number),
+      .cts_take        (xch_cts_take),
+      .local_pending   (xch_pending),
+      .dropped_beat    (xch_dropped)
   );
 
 endmodule

@@ -56,9 +56,6 @@ module dbf_xch_fwd #(
 
   localparam BEAT_W = `DBF_XCH_DATA_W + 1 + 2 * `DBF_XCH_ID_W + `DBF_XCH_USER_W;
 
-  localparam [1:0] OWNER_NONE = 2'd0;
-  localparam [1:0] OWNER_RING = 2'd1;
-  localparam [1:0] OWNER_LOCAL = 2'd2;
   localparam PEERS = 1 << `DBF_XCH_ID_W;
   localparam NUM_W = `DBF_XCH_RECV_NUM_W;
 
@@ -145,11 +142,11 @@ module dbf_xch_fwd #(
   assign local_pending = in_valid && in_is_local;
 
   // kept clear-to-send, one per source, and the receive number
-  reg  [      PEERS-1:0] cts_valid_reg;
-  reg  [PEERS*`DBF_TAG_W-1:0] cts_tag_reg;
-  reg  [  PEERS*NUM_W-1:0] cts_number_reg;
-  reg  [      NUM_W-1:0] recv_number_reg;
-  integer peer;
+  reg     [           PEERS-1:0] cts_valid_reg;
+  reg     [PEERS*`DBF_TAG_W-1:0] cts_tag_reg;
+  reg     [     PEERS*NUM_W-1:0] cts_number_reg;
+  reg     [           NUM_W-1:0] recv_number_reg;
+  integer                        peer;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -183,16 +180,17 @@ module dbf_xch_fwd #(
   assign cts_number = cts_number_reg[cts_peer*NUM_W+:NUM_W];
   assign recv_number = recv_number_reg;
 
-  // output arbitration at packet boundaries, forwarded traffic first
-  reg [1:0] owner_reg;
-  reg [1:0] owner_next;
+  // Output arbitration is beat by beat, forwarded traffic first. Holding the
+  // output for a whole packet deadlocks the ring once every hop waits on a
+  // local packet whose next hop is full of forwarded beats.
   wire out_ready;
+  reg local_packet_reg;
 
   // A local packet cut by a compute-domain reset is closed with one zero beat
   // that repeats its last TDEST and TUSER.
   reg [`DBF_XCH_ID_W-1:0] local_dest_reg;
   reg [`DBF_XCH_USER_W-1:0] local_user_reg;
-  wire local_close = !local_open && owner_reg == OWNER_LOCAL;
+  wire local_close = !local_open && local_packet_reg;
   wire local_valid = local_open ? s_local_tvalid : local_close;
   wire local_last = local_open ? s_local_tlast : 1'b1;
   wire [`DBF_XCH_DATA_W-1:0] local_data = local_open ? s_local_tdata : {`DBF_XCH_DATA_W{1'b0}};
@@ -200,30 +198,19 @@ module dbf_xch_fwd #(
   wire [`DBF_XCH_USER_W-1:0] local_user = local_open ? s_local_tuser : local_user_reg;
 
   wire fwd_request = in_valid && !in_is_local;
-  wire grant_ring = owner_reg == OWNER_RING || (owner_reg == OWNER_NONE && fwd_request);
-  wire       grant_local = owner_reg == OWNER_LOCAL
-      || (owner_reg == OWNER_NONE && !fwd_request && local_valid);
-
-  wire out_valid = (grant_ring && fwd_request) || (grant_local && local_valid);
-  wire out_last = grant_ring ? in_last : local_last;
-  wire [BEAT_W-1:0] out_beat = grant_ring ? in_beat
+  wire out_valid = fwd_request || local_valid;
+  wire [BEAT_W-1:0] out_beat = fwd_request ? in_beat
       : {local_user, local_dest, cluster_id, local_last, local_data};
+  wire local_sent = !fwd_request && local_valid && out_ready;
 
-  assign in_ready = in_is_local ? local_ready : (grant_ring && out_ready);
-  assign s_local_tready = grant_local && out_ready && local_open;
-
-  always @(*) begin
-    owner_next = owner_reg;
-    if (out_valid && out_ready) begin
-      owner_next = out_last ? OWNER_NONE : (grant_ring ? OWNER_RING : OWNER_LOCAL);
-    end
-  end
+  assign in_ready = in_is_local ? local_ready : out_ready;
+  assign s_local_tready = !fwd_request && out_ready && local_open;
 
   always @(posedge clk) begin
     if (rst) begin
-      owner_reg <= OWNER_NONE;
-    end else begin
-      owner_reg <= owner_next;
+      local_packet_reg <= 1'b0;
+    end else if (local_sent) begin
+      local_packet_reg <= !local_last;
     end
   end
 

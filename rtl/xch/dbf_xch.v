@@ -132,8 +132,8 @@ module dbf_xch #(
     end
   end
 
-  assign m_done_valid = report_send ? send_finished : recv_finished;
-  assign m_done_slot = report_send ? send_slot_reg : recv_slot_reg;
+  assign m_done_valid  = report_send ? send_finished : recv_finished;
+  assign m_done_slot   = report_send ? send_slot_reg : recv_slot_reg;
   assign m_done_status = report_send ? send_status : recv_status;
 
   // engines
@@ -165,7 +165,7 @@ module dbf_xch #(
       .idle          (send_idle),
       .finished      (send_finished),
       .status        (send_status),
-      .retire       (retire_send),
+      .retire        (retire_send),
       .cts_peer      (cts_peer),
       .cts_tag       (cts_tag),
       .cts_hit       (cts_hit),
@@ -199,7 +199,7 @@ module dbf_xch #(
       .idle            (recv_idle),
       .finished        (recv_finished),
       .status          (recv_status),
-      .retire         (retire_recv),
+      .retire          (retire_recv),
       .recv_number     (recv_number),
       .recv_number_step(recv_number_step),
       .m_cts_valid     (cts_valid),
@@ -219,12 +219,12 @@ module dbf_xch #(
   );
 
   // packet merge, a clear-to-send only between data packets
-  reg send_open_reg;
+  reg  send_open_reg;
   wire pick_cts = cts_valid && !send_open_reg;
   wire merge_valid = pick_cts || send_valid;
   wire merge_ready;
 
-  assign cts_ready = pick_cts && merge_ready;
+  assign cts_ready  = pick_cts && merge_ready;
   assign send_ready = !pick_cts && merge_ready;
 
   always @(posedge clk) begin

@@ -46,7 +46,7 @@ module dbf_xch_recv #(
     // scratchpad writes
     output wire              m_wr_req_valid,
     input  wire              m_wr_req_ready,
-    output wire [ROW_W-1:0]  m_wr_req_row,
+    output wire [ ROW_W-1:0] m_wr_req_row,
     output wire [DATA_W-1:0] m_wr_req_data
 );
 
@@ -86,11 +86,12 @@ module dbf_xch_recv #(
   wire [COUNT_W-1:0] start_rows = {{COUNT_W - 1{1'b0}}, 1'b1} << row_shift;
 
   // match against the posted receive
-  wire match = state_reg == ST_WAIT && s_local_tvalid
-      && s_local_tuser[`DBF_XU_KIND] == `DBF_XK_DATA
-      && s_local_tid == peer_reg
-      && s_local_tuser[`DBF_XU_XTAG] == tag_reg
-      && s_local_tuser[`DBF_XU_RECV_NUM] == number_reg;
+  wire is_data = s_local_tuser[`DBF_XU_KIND] == `DBF_XK_DATA;
+  wire same_source = s_local_tid == peer_reg;
+  wire same_tag = s_local_tuser[`DBF_XU_XTAG] == tag_reg;
+  wire same_number = s_local_tuser[`DBF_XU_RECV_NUM] == number_reg;
+  wire match = state_reg == ST_WAIT && s_local_tvalid && is_data && same_source && same_tag
+      && same_number;
   wire write_free = !write_valid_reg || m_wr_req_ready;
   wire row_end = beat_reg == LAST_BEAT;
   wire bad_logn = s_local_tuser[`DBF_XU_LOGN] != logn_reg;

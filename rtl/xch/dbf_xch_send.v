@@ -32,7 +32,7 @@ module dbf_xch_send #(
     // scratchpad reads
     output wire              m_rd_req_valid,
     input  wire              m_rd_req_ready,
-    output wire [ROW_W-1:0]  m_rd_req_row,
+    output wire [ ROW_W-1:0] m_rd_req_row,
     input  wire              s_rd_rsp_valid,
     input  wire [DATA_W-1:0] s_rd_rsp_data,
 
@@ -50,9 +50,8 @@ module dbf_xch_send #(
   localparam COUNT_W = LOG_L + 1;
   localparam NUM_W = `DBF_XCH_RECV_NUM_W;
 
-  // Rows in flight cover the read latency at one beat a row and two rows
-  // when a row takes many beats.
-  localparam ROW_DEPTH = (BEATS >= 8) ? 2 : `DBF_SPM_RD_LATENCY + 2;
+  // rows in flight cover the read latency at one beat a row
+  localparam ROW_DEPTH = 1 + (`DBF_SPM_RD_LATENCY + 3 + BEATS) / BEATS;
   localparam DEPTH_W = $clog2(ROW_DEPTH + 1);
   localparam [DEPTH_W-1:0] ROW_DEPTH_COUNT = ROW_DEPTH[DEPTH_W-1:0];
   localparam integer LAST_BEAT_INDEX = BEATS - 1;
@@ -111,7 +110,7 @@ module dbf_xch_send #(
   wire read_grant = m_rd_req_valid && m_rd_req_ready;
 
   assign m_rd_req_valid = state_reg == ST_SEND && read_count_reg != rows_reg && room;
-  assign m_rd_req_row = row_reg + {{PAD_W{1'b0}}, read_count_reg};
+  assign m_rd_req_row   = row_reg + {{PAD_W{1'b0}}, read_count_reg};
 
   // clear-to-send wait
   wire expired = timer_reg >= cfg_timeout;
@@ -209,7 +208,7 @@ module dbf_xch_send #(
   end
 
   assign cts_peer = peer_reg;
-  assign cts_tag = tag_reg;
+  assign cts_tag  = tag_reg;
   assign cts_take = take;
 
   // one packet a row

@@ -193,8 +193,8 @@ module tb_xch #(
   endfunction
 
   function automatic int writes_in(int side, int buffer, int logn);
-    return side == 0 ? u_side0.u_spm.writes_in(first_row(buffer), limb_rows(logn))
-        : u_side1.u_spm.writes_in(first_row(buffer), limb_rows(logn));
+    return side == 0 ? u_side0.u_spm.writes_in(first_row(buffer), limb_rows(logn)) :
+        u_side1.u_spm.writes_in(first_row(buffer), limb_rows(logn));
   endfunction
 
   function automatic void fill_limb(int side, int buffer, int logn);
@@ -228,9 +228,10 @@ module tb_xch #(
         if (expected_slots[c].size() == 0) begin
           check(0, $sformatf("side %0d reported slot %0d with nothing issued", c, slot));
         end else begin
-          check(slot == expected_slots[c][0], $sformatf(
-                "side %0d reported slot %0d out of order, expected %0d", c, slot,
-                expected_slots[c][0]));
+          check(
+              slot == expected_slots[c][0], $sformatf(
+              "side %0d reported slot %0d out of order, expected %0d", c, slot, expected_slots[c][0]
+              ));
           void'(expected_slots[c].pop_front());
         end
         done_seen[c][slot] = 1;
@@ -243,7 +244,7 @@ module tb_xch #(
                                                          int peer, int tag);
     logic [`DBF_INSTR_W-1:0] instr = '0;
     instr[`DBF_F_OPCODE] = opcode;
-    instr[`DBF_F_LOGN] = logn[`DBF_LOGN_W-1:0];
+    instr[`DBF_F_LOGN]   = logn[`DBF_LOGN_W-1:0];
     if (opcode == `DBF_OP_SEND) instr[`DBF_F_SRC0] = buffer[15:0];
     else instr[`DBF_F_DST0] = buffer[15:0];
     instr[`DBF_F_IMM] = {16'h0, tag[15:0]};
@@ -261,7 +262,7 @@ module tb_xch #(
     expected_slots[side].push_back(slot);
     issue_valid[side] = 1'b1;
     issue_instr[side] = make_instr(opcode, logn, buffer, peer, tag);
-    issue_slot[side] = slot[5:0];
+    issue_slot[side]  = slot[5:0];
     #1;
     while (!issue_ready[side]) begin
       @(negedge clk);
@@ -301,6 +302,22 @@ module tb_xch #(
         && u_side1.unit_tuser[`DBF_XU_KIND] == `DBF_XK_CTS) begin
       cts_numbers[1].push_back(int'(u_side1.unit_tuser[`DBF_XU_RECV_NUM]));
     end
+  end
+
+  // data beats taken by side 1, for the rate figure
+  longint unsigned cycle;
+  longint unsigned first_beat;
+  longint unsigned last_beat;
+  longint unsigned beats_taken;
+
+  always @(posedge clk) begin
+    if (!compute_rst[1] && u_side1.local_tvalid && u_side1.local_tready
+        && u_side1.local_tuser[`DBF_XU_KIND] == `DBF_XK_DATA) begin
+      if (beats_taken == 0) first_beat = cycle;
+      last_beat = cycle;
+      beats_taken++;
+    end
+    cycle++;
   end
 
   function automatic void set_pressure(int ring_pct, int spm_pct);
@@ -387,6 +404,10 @@ module tb_xch #(
     while (cts_numbers[side].size() == count_before) @(posedge clk);
   endtask
 
+  function automatic void section(string name);
+    $display("[%0t] %s", $time, name);
+  endfunction
+
   task automatic quiet(int cycles);
     repeat (cycles) @(posedge clk);
   endtask
@@ -411,6 +432,8 @@ module tb_xch #(
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     issue_valid = '0;
+    cycle = 0;
+    beats_taken = 0;
     issue_instr[0] = '0;
     issue_instr[1] = '0;
     issue_slot[0] = '0;
@@ -424,10 +447,18 @@ module tb_xch #(
     rst <= 1'b0;
     @(posedge clk);
 
-    // every size, both offer orders, then random ring and scratchpad stalls
+    section("every size, both offer orders, then random ring and scratchpad stalls");
     for (int n = LOGN_MIN; n <= LOGN_MAX; n++) begin
+      beats_taken = 0;
       transfer(0, n, 16 + n, n % 2 == 1, $sformatf("size %0d, no stalls", n));
     end
+    $display(
+        "FIGURE xch L=%0d beats per cycle at 2^%0d without stalls: measured %0.3f, target 1.000",
+        LANES, LOGN_MAX, real'(beats_taken) / real'(last_beat - first_beat + 1));
+    check(beats_taken == longint'(limb_rows(LOGN_MAX) * BEATS), $sformatf(
+          "%0d data beats taken for one limb of %0d", beats_taken, limb_rows(LOGN_MAX) * BEATS));
+    check(real'(beats_taken) / real'(last_beat - first_beat + 1) > 0.95,
+          "a transfer without stalls left the ring idle");
     set_pressure(60, 70);
     u_node.inject_pct = 30;
     for (int n = LOGN_MIN; n <= LOGN_MAX; n++) begin
@@ -435,10 +466,10 @@ module tb_xch #(
     end
     swap(LOGN_MAX, 100);
 
-    // a SEND that ends behind an older RECV is reported after it
+    section("a SEND that ends behind an older RECV is reported after it");
     logn = random_logn();
-    dst = random_buffer(1);
-    src = random_buffer(0);
+    dst  = random_buffer(1);
+    src  = random_buffer(0);
     fill_limb(0, src, logn);
     fill_limb(1, src, logn);
     issue(0, `DBF_OP_RECV, logn, dst, 1, 110, slot);
@@ -455,7 +486,7 @@ module tb_xch #(
     check_limb(1, src, 0, dst, logn, "RECV ahead of a SEND");
     check_limb(0, src, 1, dst, logn, "SEND behind a RECV");
 
-    // a receive that times out leaves its destination unwritten
+    section("a receive that times out leaves its destination unwritten");
     timeout[1] = SHORT_TIMEOUT;
     dst = random_buffer(1);
     logn = random_logn();
@@ -465,17 +496,17 @@ module tb_xch #(
     check(st == `DBF_ST_XCH_TIMEOUT, $sformatf("lone RECV status %02h", st));
     check(writes_in(1, dst, logn) == writes_before, "lone RECV wrote its destination");
 
-    // a send with another tag than the kept clear-to-send times out
+    section("a send with another tag than the kept clear-to-send times out");
     timeout[0] = SHORT_TIMEOUT;
     issue(0, `DBF_OP_SEND, logn, random_buffer(0), 1, 201, slot);
     wait_done(0, slot, st);
     check(st == `DBF_ST_XCH_TIMEOUT, $sformatf("SEND without its clear-to-send status %02h", st));
     timeout[0] = LONG_TIMEOUT;
 
-    // stale clear-to-send: the retried receive discards the old number's rows
+    section("stale clear-to-send: the retried receive discards the old number's rows");
     logn = random_logn();
-    dst = random_buffer(1);
-    src = random_buffer(0);
+    dst  = random_buffer(1);
+    src  = random_buffer(0);
     src2 = src + BUFFERS / 4;
     fill_limb(0, src, logn);
     fill_limb(0, src2, logn);
@@ -504,10 +535,10 @@ module tb_xch #(
           "late SEND after the retry: SEND %02h, RECV %02h", st2, st));
     check_limb(0, src2, 1, dst, logn, "late SEND after the retry");
 
-    // a limb of another size fails the receive
+    section("a limb of another size fails the receive");
     logn = LOGN_MIN + 1;
-    dst = random_buffer(1);
-    src = random_buffer(0);
+    dst  = random_buffer(1);
+    src  = random_buffer(0);
     fill_limb(0, src, logn + 1);
     writes_before = writes_in(1, dst, logn + 1);
     issue(1, `DBF_OP_RECV, logn, dst, 0, 400, slot);
@@ -518,10 +549,10 @@ module tb_xch #(
     check(st2 == `DBF_ST_OK, $sformatf("SEND of a wrong-size limb status %02h", st2));
     check(writes_in(1, dst, logn + 1) == writes_before, "a wrong-size limb was written");
 
-    // receiver reset in mid-transfer, then a RECV offered in the first cycle after it
+    section("receiver reset in mid-transfer, then a RECV offered in the first cycle after it");
     logn = LOGN_MAX;
-    dst = random_buffer(1);
-    src = random_buffer(0);
+    dst  = random_buffer(1);
+    src  = random_buffer(0);
     fill_limb(0, src, logn);
     cts_count = cts_numbers[1].size();
     issue(1, `DBF_OP_RECV, logn, dst, 0, 500, slot);
@@ -552,8 +583,9 @@ module tb_xch #(
           "transfer after the receiver reset: SEND %02h, RECV %02h", st2, st));
     check_limb(0, src2, 1, dst, logn, "transfer after the receiver reset");
 
-    // sender reset in mid-transfer, then a SEND offered in the first cycle after it
-    timeout[1] = SHORT_TIMEOUT * BEATS;
+    section("sender reset in mid-packet, then a SEND offered in the first cycle after it");
+    timeout[1] = 8 * SHORT_TIMEOUT * BEATS;
+    u_node.inject_pct = 0;
     dst = random_buffer(1);
     src = random_buffer(0);
     fill_limb(0, src, logn);
@@ -561,13 +593,18 @@ module tb_xch #(
     issue(0, `DBF_OP_SEND, logn, src, 1, 600, slot2);
     count_before = u_side1.u_spm.write_count;
     while (u_side1.u_spm.write_count < count_before + 2) @(posedge clk);
-    repeat ($urandom() % BEATS) @(posedge clk);
+    if (BEATS > 1) begin
+      while (!(u_side0.u_fwd.local_packet_reg && u_side0.u_xch.u_send.beat_reg >= 4
+               && u_side0.u_xch.u_send.beat_reg <= BEATS - 4)) begin
+        @(posedge clk);
+      end
+    end
     soft_reset(0);
     wait_done(1, slot, st);
-    check(st == `DBF_ST_XCH_TIMEOUT || st == `DBF_ST_XCH_PROTOCOL, $sformatf(
-          "RECV from a reset sender status %02h", st));
-    $display("RECV from a sender reset in mid-transfer ended with %02h", st);
+    check(st == (BEATS > 1 ? `DBF_ST_XCH_PROTOCOL : `DBF_ST_XCH_TIMEOUT), $sformatf(
+          "RECV from a sender reset in mid-packet status %02h", st));
     timeout[1] = LONG_TIMEOUT;
+    u_node.inject_pct = 30;
     fork
       issue(0, `DBF_OP_SEND, logn, src, 1, 600, slot2);
       begin
@@ -581,10 +618,10 @@ module tb_xch #(
           "transfer after the sender reset: SEND %02h, RECV %02h", st2, st));
     check_limb(0, src, 1, dst, logn, "transfer after the sender reset");
 
-    // a kept clear-to-send survives the sender's reset
+    section("a kept clear-to-send survives the sender's reset");
     logn = random_logn();
-    dst = random_buffer(1);
-    src = random_buffer(0);
+    dst  = random_buffer(1);
+    src  = random_buffer(0);
     fill_limb(0, src, logn);
     issue(1, `DBF_OP_RECV, logn, dst, 0, 700, slot);
     while (!u_side0.u_fwd.cts_valid_reg[1]) @(posedge clk);
@@ -596,20 +633,20 @@ module tb_xch #(
           "SEND on a clear-to-send kept through reset: SEND %02h, RECV %02h", st2, st));
     check_limb(0, src, 1, dst, logn, "SEND on a clear-to-send kept through reset");
 
-    // random traffic
+    section("random traffic");
     for (int n = 0; n < RANDOM_TRANSFERS; n++) begin
       set_pressure(30 + $urandom() % 71, 30 + $urandom() % 71);
       if ($urandom() % 4 == 0) swap(random_logn(), 1000 + 2 * n);
       else transfer($urandom() % 2, random_logn(), 1000 + 2 * n, $urandom() % 2 == 1, "random");
     end
 
-    // the third cluster's packets all came back through both sides
+    section("the third cluster's packets all came back through both sides");
     u_node.inject_pct = 0;
     quiet(500);
     check(u_node.injected_packets > 0, "the third cluster injected nothing");
     check(u_node.returned_packets == u_node.injected_packets, $sformatf(
-          "%0d of %0d forwarded packets returned", u_node.returned_packets,
-          u_node.injected_packets));
+          "%0d of %0d forwarded packets returned", u_node.returned_packets, u_node.injected_packets
+          ));
     check(u_node.errors == 0, "forwarded packets were changed");
 
     $display("xch L=%0d: %0d transfers, %0d forwarded packets, %0d checks, %0d errors", LANES,

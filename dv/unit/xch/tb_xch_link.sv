@@ -30,7 +30,6 @@ module tb_xch_link #(
     logic [`DBF_XCH_USER_W-1:0] user;
   } beat_t;
 
-  beat_t partial[$];
   beat_t out_q[$];
   beat_t sent[$];
   int unsigned ready_pct = 100;
@@ -44,7 +43,7 @@ module tb_xch_link #(
     beat_t beat;
     for (int w = 0; w < `DBF_XCH_DATA_W / 32; w++) beat.data[32*w+:32] = $urandom();
     beat.last = last;
-    beat.id = NODE_ID[`DBF_XCH_ID_W-1:0];
+    beat.id   = NODE_ID[`DBF_XCH_ID_W-1:0];
     beat.dest = NODE_ID[`DBF_XCH_ID_W-1:0];
     beat.user = {$urandom()} & 32'h03ff_fffc;
     return beat;
@@ -54,7 +53,6 @@ module tb_xch_link #(
     if (rst) begin
       s_tready <= 1'b0;
       m_tvalid <= 1'b0;
-      partial.delete();
       out_q.delete();
       sent.delete();
     end else begin
@@ -70,16 +68,13 @@ module tb_xch_link #(
           if (sent.size() != 0) void'(sent.pop_front());
           if (s_tlast) returned_packets++;
         end else begin
-          partial.push_back(beat);
-          if (s_tlast) begin
-            while (partial.size() != 0) out_q.push_back(partial.pop_front());
-          end
+          out_q.push_back(beat);
         end
       end
-      s_tready <= out_q.size() + partial.size() < 8 && ($urandom() % 100) < ready_pct;
+      s_tready <= out_q.size() < 8 && ($urandom() % 100) < ready_pct;
 
-      // a new packet only between forwarded ones
-      if (NODE && partial.size() == 0 && out_q.size() < 4 && ($urandom() % 100) < inject_pct) begin
+      // beats of other sources' packets may come between those of a new packet
+      if (NODE && out_q.size() < 4 && ($urandom() % 100) < inject_pct) begin
         int beats;
         beats = 1 + $urandom() % 3;
         for (int b = 0; b < beats; b++) begin

@@ -9,16 +9,16 @@ module tb_xch_side #(
     input logic rst,
     input logic compute_rst,
 
-    input  logic                      issue_valid,
-    output logic                      issue_ready,
-    input  logic [  `DBF_INSTR_W-1:0] issue_instr,
-    input  logic [   `DBF_SLOT_W-1:0] issue_slot,
-    output logic                      done_valid,
-    input  logic                      done_ready,
-    output logic [   `DBF_SLOT_W-1:0] done_slot,
-    output logic [ `DBF_STATUS_W-1:0] done_status,
-    input  logic [              31:0] timeout,
-    output logic                      wake,
+    input  logic                     issue_valid,
+    output logic                     issue_ready,
+    input  logic [ `DBF_INSTR_W-1:0] issue_instr,
+    input  logic [  `DBF_SLOT_W-1:0] issue_slot,
+    output logic                     done_valid,
+    input  logic                     done_ready,
+    output logic [  `DBF_SLOT_W-1:0] done_slot,
+    output logic [`DBF_STATUS_W-1:0] done_status,
+    input  logic [             31:0] timeout,
+    output logic                     wake,
 
     input  logic                       s_xch_tvalid,
     output logic                       s_xch_tready,
@@ -40,23 +40,23 @@ module tb_xch_side #(
   localparam int ROW_W = $clog2(BANK_DEPTH);
   localparam int DATA_W = 32 * LANES;
 
-  logic              rd_req_valid;
-  logic              rd_req_ready;
-  logic [ ROW_W-1:0] rd_req_row;
-  logic              rd_req_mode;
-  logic [ LOG_L-1:0] rd_req_k;
-  logic [ LOG_L-1:0] rd_req_c;
-  logic              rd_req_boost;
-  logic              rd_rsp_valid;
-  logic [DATA_W-1:0] rd_rsp_data;
-  logic              wr_req_valid;
-  logic              wr_req_ready;
-  logic [ ROW_W-1:0] wr_req_row;
-  logic              wr_req_mode;
-  logic [ LOG_L-1:0] wr_req_k;
-  logic [ LOG_L-1:0] wr_req_c;
-  logic [ LANES-1:0] wr_req_mask;
-  logic [DATA_W-1:0] wr_req_data;
+  logic                           rd_req_valid;
+  logic                           rd_req_ready;
+  logic [              ROW_W-1:0] rd_req_row;
+  logic                           rd_req_mode;
+  logic [              LOG_L-1:0] rd_req_k;
+  logic [              LOG_L-1:0] rd_req_c;
+  logic                           rd_req_boost;
+  logic                           rd_rsp_valid;
+  logic [             DATA_W-1:0] rd_rsp_data;
+  logic                           wr_req_valid;
+  logic                           wr_req_ready;
+  logic [              ROW_W-1:0] wr_req_row;
+  logic                           wr_req_mode;
+  logic [              LOG_L-1:0] wr_req_k;
+  logic [              LOG_L-1:0] wr_req_c;
+  logic [              LANES-1:0] wr_req_mask;
+  logic [             DATA_W-1:0] wr_req_data;
 
   logic                           unit_tvalid;
   logic                           unit_tready;
