@@ -43,6 +43,9 @@ Units
    * - ``dbf_ewu``
      - compute
      - element-wise unit
+   * - ``dbf_xch``
+     - compute
+     - exchange send and receive engines
    * - ``dbf_stream_switch``
      - compute
      - joins unit outputs to unit inputs for chained pairs

@@ -113,9 +113,9 @@ The send engine presents ``AUX[1:0]`` and ``IMM[15:0]`` to the kept
 clear-to-send and waits for ``cts_hit``. It then takes the entry and its
 number in one cycle and reads the limb's ``R`` rows in order. A read is
 requested only while the row buffer has room for every row in flight, so
-read data always has a place. The buffer holds ``DBF_SPM_RD_LATENCY + 2``
-rows at the reduced size, where a row is one beat, and two rows at the full
-size, where a row is 16 beats. Each row leaves as one packet with TUSER
+read data always has a place. With ``B`` beats a row, the buffer holds
+``1 + (DBF_SPM_RD_LATENCY + 3 + B) / B`` rows, which is 11 rows at the
+reduced size and two at the full size, enough to send one beat every cycle. Each row leaves as one packet with TUSER
 carrying the kind, tag, number and LOGN. The SEND finishes OK when the last
 beat of its last row has been taken by the forwarder.
 
@@ -149,8 +149,8 @@ packets, and both reach the forwarder through one register slice.
 
 A matching beat in the cycle the limit is reached still counts. A failed
 RECV reports after any row write already requested has been granted. The
-command processor then poisons the destination buffers, as it does for a
-failed LOAD, so no change was needed there.
+command processor then poisons the destination buffers as it does for a
+failed LOAD and needs no change for RECV.
 
 Resets and power
 ----------------
@@ -161,8 +161,8 @@ held low while ``rst`` is high, because the registers behind them clear
 only at the next edge. The forwarder keeps forwarding, keeps the receive
 number and the kept clear-to-send, and discards data for this cluster until
 ``local_open`` rises. A packet that the send engine had started is closed by
-the forwarder with one zero beat that carries TLAST, so the ring stays in
-packet order. The receiver of such a packet fails with XCH_PROTOCOL. At the
+the forwarder with one zero beat that carries TLAST, so every packet on the
+ring ends. The receiver of such a packet fails with XCH_PROTOCOL. At the
 reduced size a row is one beat and no packet can be cut, so the receiver
 fails with XCH_TIMEOUT instead.
 

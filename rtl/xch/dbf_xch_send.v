@@ -83,30 +83,51 @@ module dbf_xch_send #(
   wire [`DBF_LOGN_W-1:0] row_shift = start_logn - LOG_L[`DBF_LOGN_W-1:0];
   wire [COUNT_W-1:0] start_rows = {{COUNT_W - 1{1'b0}}, 1'b1} << row_shift;
 
-  // row buffer
-  wire row_valid;
-  wire [DATA_W-1:0] row_data;
-  wire [DEPTH_W-1:0] row_count;
-  wire row_ready_unused;
+  // Row buffer in flops. A row array this wide would be inferred as a memory,
+  // which the synthesis flow does not take below the macro size.
+  localparam PTR_W = $clog2(ROW_DEPTH);
+  localparam integer LAST_SLOT_INDEX = ROW_DEPTH - 1;
+  localparam [PTR_W-1:0] LAST_SLOT = LAST_SLOT_INDEX[PTR_W-1:0];
+
+  reg [ROW_DEPTH*DATA_W-1:0] buffer_reg;
+  reg [PTR_W-1:0] row_write_reg;
+  reg [PTR_W-1:0] row_read_reg;
+  reg [DEPTH_W-1:0] row_count_reg;
+
+  wire row_valid = row_count_reg != {DEPTH_W{1'b0}};
+  wire [DATA_W-1:0] row_data = buffer_reg[row_read_reg*DATA_W+:DATA_W];
   wire row_pop = m_pkt_valid && m_pkt_ready && m_pkt_last;
 
-  dbf_fifo #(
-      .WIDTH(DATA_W),
-      .DEPTH(ROW_DEPTH)
-  ) u_rows (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(s_rd_rsp_valid),
-      .s_ready(row_ready_unused),
-      .s_data (s_rd_rsp_data),
-      .m_valid(row_valid),
-      .m_ready(row_pop),
-      .m_data (row_data),
-      .count  (row_count)
-  );
+  always @(posedge clk) begin
+    if (rst) begin
+      row_write_reg <= {PTR_W{1'b0}};
+      row_read_reg  <= {PTR_W{1'b0}};
+      row_count_reg <= {DEPTH_W{1'b0}};
+    end else begin
+      if (s_rd_rsp_valid) begin
+        row_write_reg <= (row_write_reg == LAST_SLOT) ? {PTR_W{1'b0}} : row_write_reg + 1'b1;
+      end
+      if (row_pop) begin
+        row_read_reg <= (row_read_reg == LAST_SLOT) ? {PTR_W{1'b0}} : row_read_reg + 1'b1;
+      end
+      case ({
+        s_rd_rsp_valid, row_pop
+      })
+        2'b10:   row_count_reg <= row_count_reg + 1'b1;
+        2'b01:   row_count_reg <= row_count_reg - 1'b1;
+        default: row_count_reg <= row_count_reg;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_rd_rsp_valid) begin
+      buffer_reg[row_write_reg*DATA_W+:DATA_W] <= s_rd_rsp_data;
+    end
+  end
 
   // reads only while the buffer has room for every row in flight
-  wire room = outstanding_reg + row_count < ROW_DEPTH_COUNT;
+  wire room = outstanding_reg + row_count_reg < ROW_DEPTH_COUNT;
   wire read_grant = m_rd_req_valid && m_rd_req_ready;
 
   assign m_rd_req_valid = state_reg == ST_SEND && read_count_reg != rows_reg && room;
