@@ -176,8 +176,8 @@ finishes or times out.
 Protocol decisions
 ------------------
 
-The specification left the following open. Each was settled with the
-protocol model below.
+The specification left the following open. Where a choice was checked, the
+check is named.
 
 * A cluster has one receive posted at a time, so only the newest
   clear-to-send from a given receiver can belong to a live receive. The
@@ -205,6 +205,9 @@ protocol model below.
   each forwarder holding its output for a local packet while its next hop
   was full of forwarded beats. The protocol model has one-beat packets and
   no third cluster, so it cannot show this.
+* Forwarded beats always go first, as the specification asks, so a
+  cluster's own packets can wait as long as through traffic fills its
+  output, and the RECV at the other end can time out meanwhile.
 * A SEND that finishes OK has only put its rows on the ring. The receiver's
   status is the one that tells whether the limb arrived.
 * The rows carry the sender's LOGN in TUSER[30:26], so a RECV can fail a
@@ -366,6 +369,8 @@ local links and the ring output of each side.
      - pass, 1.000 beats per cycle at 2^16 without stalls
    * - ``make model``
      - pass, as listed above
+   * - ``make test-top_exchange``, ``test-top_smoke_reduced``, ``test-top_qchannel``, ``test-top_decode_errors``, ``test-top_reset``, ``test-top_soft_reset``
+     - pass with the unit in the reduced cluster
 
 The top-level transfer tests between two clusters are written separately
 from this unit's testbench.
