@@ -371,6 +371,10 @@ local links and the ring output of each side.
      - pass, as listed above
    * - ``make test-top_exchange``, ``test-top_smoke_reduced``, ``test-top_qchannel``, ``test-top_decode_errors``, ``test-top_reset``, ``test-top_soft_reset``
      - pass with the unit in the reduced cluster
+   * - ``make synth-xch`` (full size, slow corner, before placement)
+     - worst setup slack +1,268 ps at 2.5 ns, 123,784 cells, most of them the row registers and their beat multiplexers
+   * - ``make elab-reduced``, ``make elab-full``
+     - no problem found
 
 The top-level transfer tests between two clusters are written separately
 from this unit's testbench.
