@@ -49,6 +49,9 @@ Units
    * - ``dbf_p2u``
      - compute
      - power-of-two limb unit
+   * - ``dbf_xch``
+     - compute
+     - exchange send and receive engines
    * - ``dbf_stream_switch``
      - compute
      - joins unit outputs to unit inputs for chained pairs
