@@ -43,6 +43,16 @@ Testbench
    * - scratchpad backdoor
      - A module bound into ``dbf_spm`` reads ``g_bank[b].u_bank.mem[row]`` for
        the rows a test compares.
+   * - clock-gate probe
+     - A module bound into every ``dbf_clock_gate`` records, under the name of
+       the gate instance, the cycles in which its ``enable`` input is high
+       while a test asks for it.
+   * - sleep probe
+     - A module bound into ``dbf_spm`` watches ``bank_asleep``, the wake pulses
+       and the request and grant bits. It records the idle cycles before each
+       bank falls asleep, every request presented while a bank it claims is
+       asleep or still waking and the cycles that request waits for its grant,
+       and the wake pulses that find sleeping banks.
 
 Checking by replay
 ~~~~~~~~~~~~~~~~~~
@@ -241,6 +251,67 @@ program and different data.
      - 64 LOADs and 64 STOREs of the smallest limbs with no back-pressure,
        checked against the model, with the peak outstanding bursts per master
        printed but not checked, because the target is set for the full size
+   * - ``top_keyexp``
+     - reduced
+     - KEYEXP with moduli 65,537, 2^31 - 1, 2^30 + 3 and a random prime, keys,
+       digits and limbs of zero, all ones and random, at the smallest and largest
+       size; the first eight words of row 1 of one limb against Python's
+       ``hashlib.shake_128``, computed by ``dv/top/keyexp_shake.py`` before the
+       simulator starts, for both the design and the model; KEYEXP chained into
+       KSIP (CSEL 1) with the other key half loaded from memory, ACC clear then
+       set, at both sizes with memory back-pressure at 50 to 60%
+   * - ``top_auto``
+     - reduced
+     - AUTO with k of 1, 3, 5, 2N - 1 and three random odd values, in both forms,
+       at the smallest and largest size, spread over four rings; even k and k of
+       2N rejected with ILLEGAL_FIELD, a destination equal to or partly over the
+       source rejected with OVERLAP; NTT of AUTO form 0 compared word for word
+       with AUTO form 1 of the NTT at both sizes
+   * - ``top_xch_transfer``
+     - reduced
+     - SEND and RECV between the two clusters at every size in both directions,
+       two transfers in flight, with random ring back-pressure; a
+       redistribution in which each cluster sends two of four limbs to the
+       other at once; the cases of the exchange protocol model: a RECV that
+       times out, a SEND that takes its stale clear-to-send and whose rows the
+       retried RECV ignores, and a later SEND that completes the retry; a retry
+       whose clear-to-send replaces the stale one, and a second SEND of the same
+       tag that waits for a new receive; a newer clear-to-send of another tag
+       replacing the kept one, so that a SEND of the old tag times out; a RECV
+       timing out with XCH_TIMEOUT, its destination poisoned and a reader
+       failing with POISONED until the buffer is reloaded; a SEND timing out; a
+       limb of another size failing the RECV with XCH_PROTOCOL; SOFT_RESET of
+       the receiver after three rows of a transfer, the cut SEND still ending
+       OK and the reissued RECV taking only the rows of a new SEND; SOFT_RESET
+       of the sender after three rows, the RECV timing out, and a second reset
+       of the sender after a clear-to-send has reached it, the kept
+       clear-to-send serving the SEND issued after the reset; a doorbell held
+       through each reset and taken in its first cycle; packets from cluster 2
+       to cluster 3 passing both clusters unchanged and in order throughout
+   * - ``top_gate_share_reduced``
+     - reduced
+     - the gate-share figure below at the reduced size
+   * - ``top_gate_share``
+     - full
+     - stated target, see below
+   * - ``top_qchannel_drain``
+     - reduced
+     - a request made while loads are in flight, accepted only once no burst
+       is outstanding and every record is written; isolation, retention and
+       power-off raised one cycle apart after the accept, and dropped in the
+       reverse order after ``pwr_down_ack`` falls on power-up; ring HEADs,
+       a halted ring's RING_STATUS, a poisoned buffer and scratchpad rows kept
+       through power-down, with the poisoned buffer failing its reader and the
+       retained rows and modulus table serving NTT and MUL without a reload; a
+       drain that outlasts Q_TIMEOUT denied with PM_STATUS reading denied, and
+       the work finishing after the request is withdrawn
+   * - ``top_bank_sleep``
+     - reduced
+     - every bank asleep after 1,300 idle cycles, each one after 1,024 to 1,026
+       cycles without a claim; MUL, NTT and a LOAD after sleep, checked against
+       the model, with no request waiting more than the 4-cycle wake time and
+       at least one wake started by a unit ahead of use; no bank asleep with
+       CTRL.SLEEP_ENABLE clear
 
 Stated targets
 --------------
@@ -264,6 +335,12 @@ Each target is printed as a ``FIGURE`` line and also checked.
    * - 32 reads and 16 writes outstanding per master
      - ``top_outstanding``
      - peak outstanding bursts seen by the memory model on each master
+   * - array, automorphism, key-expansion and power-of-two units clock-enabled
+       on under 1% of cycles during an NTT-only stream
+     - ``top_gate_share``
+     - the ``enable`` inputs of ``u_msa_gate``, ``u_aut_gate``, ``u_kxu_gate``
+       and ``u_p2u_gate`` over 32 limbs of 2^16, NTT and INTT alternating over
+       three moduli, from the doorbell to the last report of the NTT unit
 
 Cover points
 ------------
@@ -289,6 +366,15 @@ Cover points
      - ``top_decode_errors``, ``top_axi_errors``, ``top_chain``
    * - every element-wise opcode and both transforms at every size
      - ``top_ewise``, ``top_ntt``
+   * - AUTO in both forms with k of 1 and 2N - 1, KEYEXP at both ends of the
+       modulus range, KEYEXP chained into KSIP
+     - ``top_auto``, ``top_keyexp``
+   * - XCH_TIMEOUT on a SEND and on a RECV, a stale clear-to-send, a transfer
+       cut by a compute-domain reset
+     - ``top_xch_transfer``
+   * - bank sleep entered, a request meeting a sleeping bank, a wake pulse
+       ahead of use
+     - sleep probe, ``top_bank_sleep``
 
 Build cost
 ----------
@@ -329,6 +415,18 @@ Choices where the specification is silent
   before the clean traffic.
 * SLVERR and DECERR regions are applied per beat. A write burst with an
   error response leaves memory unchanged.
+* A SEND whose receiver is reset in the middle of the transfer may finish
+  with OK, when its clear-to-send arrived before the reset, or with
+  XCH_TIMEOUT. Either is accepted, and the model is told which one happened.
+* Receives are posted before the sends that feed them, so that a one-way
+  transfer does not depend on how the rings interleave. The redistribution
+  posts receive, send, receive, send in one ring of each cluster. The unit
+  runs one SEND and one RECV side by side and holds later instructions
+  behind a waiting one of the same kind, so two receives ahead of two sends
+  on both clusters would wait for each other until they time out.
+* Each transfer tag is used once per receiver, except in the stale
+  clear-to-send case, because a receive that times out leaves its
+  clear-to-send at the sender.
 
 Not run
 -------

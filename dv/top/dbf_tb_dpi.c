@@ -1,4 +1,5 @@
 #include <stdint.h>
+#include <stdlib.h>
 
 #include "dbf_model.h"
 
@@ -19,4 +20,15 @@ int dbf_tb_exec(void *model, const uint32_t *instr, int ring, int *statuses) {
   int count = dbf_model_exec((dbf_model *)model, instr, ring, status);
   *statuses = status[0] | status[1] << 8;
   return count;
+}
+
+/* the rows a SEND reads in one model, offered to the RECV of another */
+void dbf_tb_xch_copy(void *from, void *to, int from_id, int tag, int first_row, int rows, int lanes) {
+  size_t count = (size_t)rows * (size_t)lanes;
+  uint32_t *words = malloc(count * sizeof *words);
+  for (int r = 0; r < rows; r++)
+    for (int b = 0; b < lanes; b++)
+      words[(size_t)r * lanes + b] = dbf_model_spm_read((const dbf_model *)from, (uint32_t)(first_row + r), (uint32_t)b);
+  dbf_model_xch_supply((dbf_model *)to, (uint32_t)from_id, (uint32_t)tag, words, count);
+  free(words);
 }

@@ -938,6 +938,11 @@
     host[c].write_reg(`DBF_R_CTRL, 32'h0000_000c);
   endtask
 
+  `include "dbf_tb_tests_aut.svh"
+  `include "dbf_tb_tests_kxu.svh"
+  `include "dbf_tb_tests_xch.svh"
+  `include "dbf_tb_tests_power.svh"
+
   task automatic both(string name, int c);
     case (name)
       "registers": test_registers(c);
@@ -958,6 +963,11 @@
       "size_change": test_size_change(c);
       "outstanding": test_outstanding(c);
       "outstanding_reduced": test_outstanding_reduced(c);
+      "keyexp": test_keyexp(c);
+      "auto": test_auto(c);
+      "gate_share": test_gate_share(c);
+      "qchannel_drain": test_qchannel_drain(c);
+      "bank_sleep": test_bank_sleep(c);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
@@ -965,6 +975,10 @@
   task automatic run_test(string name);
     if (name == "exchange") begin
       test_exchange_forwarding();
+      return;
+    end
+    if (name == "xch_transfer") begin
+      test_xch_transfer();
       return;
     end
     fork

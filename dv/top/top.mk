@@ -1,14 +1,14 @@
 TB_TOP_RTL_LISTS := rtl/common/common.f \
 	$(filter-out rtl/common/common.f rtl/top/top.f,$(sort $(wildcard rtl/*/*.f))) rtl/top/top.f
 TB_TOP_MODEL_SRCS := dv/model/dbf_model.c dv/model/dbf_keccak.c dv/top/dbf_tb_dpi.c
-TB_TOP_SRCS := dv/top/dbf_tb_pkg.sv dv/top/dbf_tb_axil_if.sv dv/top/dbf_tb_host.sv \
+TB_TOP_SRCS := dv/top/dbf_tb_pkg.sv dv/top/dbf_tb_probe_pkg.sv dv/top/dbf_tb_axil_if.sv dv/top/dbf_tb_host.sv \
 	dv/top/dbf_tb_hbm_port.sv dv/top/dbf_tb_xch_node.sv dv/top/dbf_tb_power.sv \
-	dv/top/dbf_tb_spm_peek.sv dv/top/dbf_tb_unit_monitor.sv \
+	dv/top/dbf_tb_spm_peek.sv dv/top/dbf_tb_unit_monitor.sv dv/top/dbf_tb_gate_probe.sv dv/top/dbf_tb_sleep_probe.sv \
 	dv/checkers/dbf_axi4_sva.sv dv/checkers/dbf_axil_sva.sv dv/checkers/dbf_axis_sva.sv \
 	dv/checkers/dbf_qchannel_sva.sv dv/checkers/dbf_invariants_sva.sv \
-	dv/top/dbf_tb_binds.sv dv/top/dbf_tb_unit_binds.sv dv/top/dbf_tb_top.sv
+	dv/top/dbf_tb_binds.sv dv/top/dbf_tb_unit_binds.sv dv/top/dbf_tb_probe_binds.sv dv/top/dbf_tb_top.sv
 TB_TOP_DEPS := $(TB_TOP_RTL_LISTS) $(shell cat $(TB_TOP_RTL_LISTS) 2>/dev/null | grep -v '^[+-]') \
-	$(TB_TOP_SRCS) dv/top/dbf_tb_tests.svh dv/top/dbf_tb.vlt $(TB_TOP_MODEL_SRCS) $(wildcard dv/model/*.h)
+	$(TB_TOP_SRCS) $(wildcard dv/top/dbf_tb_tests*.svh) dv/top/dbf_tb.vlt $(TB_TOP_MODEL_SRCS) $(wildcard dv/model/*.h)
 TB_TOP_RUN := +verilator+rand+reset+2
 
 # one simulator per size, shared by every test of that size; the reference model is C, which the
@@ -35,14 +35,14 @@ endef
 $(eval $(call tb_top_build,reduced,$(RTL_REDUCED_PARAMS),-j 2))
 $(eval $(call tb_top_build,full,$(RTL_FULL_PARAMS),-O1 -CFLAGS -O0 -j 6))
 
-# test name, size, test argument, seed
+# test name, size, test argument, seed, extra arguments
 define tb_top_test
 TESTS += $(1)
 .PHONY: test-$(1)
 test-$(1):
 	@mkdir -p $(BUILD)
 	flock $(BUILD)/top_$(2).lock $(MAKE) -s $(BUILD)/top_$(2)/sim
-	$(BUILD)/top_$(2)/sim +test=$(3) +verilator+seed+$(4) $(TB_TOP_RUN)
+	$(BUILD)/top_$(2)/sim +test=$(3) +verilator+seed+$(4) $(TB_TOP_RUN) $(5)
 endef
 
 $(eval $(call tb_top_test,top_registers,reduced,registers,1))
@@ -67,3 +67,17 @@ $(eval $(call tb_top_test,top_corner_moduli,full,corner_moduli,22))
 $(eval $(call tb_top_test,top_ntt_throughput,full,ntt_throughput,23))
 $(eval $(call tb_top_test,top_size_change,full,size_change,24))
 $(eval $(call tb_top_test,top_outstanding,full,outstanding,25))
+$(eval $(call tb_top_test,top_keyexp,reduced,keyexp,31,+shake=$(BUILD)/top_keyexp_shake.txt))
+$(eval $(call tb_top_test,top_auto,reduced,auto,32))
+$(eval $(call tb_top_test,top_xch_transfer,reduced,xch_transfer,33))
+$(eval $(call tb_top_test,top_gate_share_reduced,reduced,gate_share,34))
+$(eval $(call tb_top_test,top_qchannel_drain,reduced,qchannel_drain,35))
+$(eval $(call tb_top_test,top_bank_sleep,reduced,bank_sleep,36))
+$(eval $(call tb_top_test,top_gate_share,full,gate_share,26))
+
+# expected SHAKE128 words come from hashlib, not from the reference model
+.PHONY: keyexp-shake
+keyexp-shake:
+	@mkdir -p $(BUILD)
+	$(PYTHON) dv/top/keyexp_shake.py $(BUILD)/top_keyexp_shake.txt
+test-top_keyexp: keyexp-shake

@@ -1,0 +1,289 @@
+  import dbf_tb_probe_pkg::*;
+
+  task automatic power_request(int c, output bit accepted);
+    if (c == 0) g_cluster[0].u_power.request(accepted);
+    else g_cluster[1].u_power.request(accepted);
+  endtask
+
+  task automatic power_release(int c);
+    if (c == 0) g_cluster[0].u_power.release_request();
+    else g_cluster[1].u_power.release_request();
+  endtask
+
+  task automatic power_wait_off(int c);
+    if (c == 0) g_cluster[0].u_power.wait_off();
+    else g_cluster[1].u_power.wait_off();
+  endtask
+
+  function automatic int reads_in_flight(int c);
+    if (c == 0) return g_cluster[0].u_hbm0.reads_outstanding + g_cluster[0].u_hbm1.reads_outstanding;
+    return g_cluster[1].u_hbm0.reads_outstanding + g_cluster[1].u_hbm1.reads_outstanding;
+  endfunction
+
+  function automatic int writes_in_flight(int c);
+    if (c == 0) return g_cluster[0].u_hbm0.writes_outstanding + g_cluster[0].u_hbm1.writes_outstanding;
+    return g_cluster[1].u_hbm0.writes_outstanding + g_cluster[1].u_hbm1.writes_outstanding;
+  endfunction
+
+  localparam int PIN_ACK = 0;
+  localparam int PIN_DOWN = 1;
+  localparam int PIN_RET = 2;
+  localparam int PIN_ISO = 3;
+  localparam int PIN_ACCEPTN = 4;
+
+  function automatic bit [4:0] power_pins(int c);
+    if (c == 0)
+      return {g_cluster[0].qacceptn, g_cluster[0].pwr_iso_req, g_cluster[0].pwr_ret_req, g_cluster[0].pwr_down_req,
+              g_cluster[0].pwr_down_ack};
+    return {g_cluster[1].qacceptn, g_cluster[1].pwr_iso_req, g_cluster[1].pwr_ret_req, g_cluster[1].pwr_down_req,
+            g_cluster[1].pwr_down_ack};
+  endfunction
+
+  // the cycle of every change of the power ports, until stopped
+  longint unsigned pin_rise[NUM_CLUSTERS][5];
+  longint unsigned pin_fall[NUM_CLUSTERS][5];
+  bit pin_watch[NUM_CLUSTERS];
+
+  task automatic watch_power_pins(int c);
+    bit [4:0] previous = power_pins(c);
+    foreach (pin_rise[c][i]) begin
+      pin_rise[c][i] = 0;
+      pin_fall[c][i] = 0;
+    end
+    pin_watch[c] = 1;
+    while (pin_watch[c]) begin
+      bit [4:0] now;
+      @(posedge clk);
+      now = power_pins(c);
+      for (int i = 0; i < 5; i++) begin
+        if (now[i] && !previous[i]) pin_rise[c][i] = cycle;
+        if (!now[i] && previous[i]) pin_fall[c][i] = cycle;
+      end
+      previous = now;
+    end
+  endtask
+
+  function automatic bit cluster_qactive(int c);
+    if (c == 0) return g_cluster[0].qactive;
+    return g_cluster[1].qactive;
+  endfunction
+
+  // clock-gate share of the units an NTT stream does not use
+  task automatic test_gate_share(int c);
+    string idle_gates[4] = '{"u_msa_gate", "u_aut_gate", "u_kxu_gate", "u_p2u_gate"};
+    string unit_names[4] = '{"array", "automorphism", "key-expansion", "power-of-two"};
+    int logn = LOGN_MAX;
+    int span = buffers_of(logn);
+    longint unsigned first;
+    longint unsigned last;
+    real share;
+    host[c].setup();
+    load_moduli(c, 0, 0, 3);
+    for (int m = 0; m < 3; m++) load_random(c, 0, m * span, logn, m);
+    host[c].wait_quiet();
+    host[c].replay();
+
+    gate_record[c] = 1;
+    first = cycle;
+    for (int i = 0; i < 32; i++)
+      host[c].post(0, make_instr(i % 2 ? `DBF_OP_INTT : `DBF_OP_NTT, .logn(logn), .modulus(i % 3),
+                                 .src0((i % 3) * span), .dst0((3 + i % 8) * span)));
+    host[c].doorbell(0);
+    host[c].wait_quiet();
+    last = ntt_last_done[c];
+    gate_record[c] = 0;
+    host[c].replay();
+    expect_all_ok(c);
+    check(last > first, $sformatf("cluster %0d NTT stream spans %0d cycles", c, last - first));
+
+    foreach (idle_gates[g]) begin
+      longint unsigned enabled = enabled_between(c, idle_gates[g], first, last);
+      share = 100.0 * real'(enabled) / real'(last - first);
+      check(gate_present[c].exists(idle_gates[g]), $sformatf("cluster %0d has a clock gate %s", c, idle_gates[g]));
+      if (c == 0)
+        figure($sformatf("%s unit clock-enabled during an NTT-only stream of 32 limbs of 2^%0d, percent of cycles",
+                         unit_names[g], logn), share, 1.0, "%");
+      check(share < 1.0, $sformatf("cluster %0d %s enabled on %0.3f%% of %0d cycles", c, idle_gates[g], share,
+                                   last - first));
+    end
+    share = 100.0 * real'(enabled_between(c, "u_ntt_gate", first, last)) / real'(last - first);
+    check(share > 50.0, $sformatf("cluster %0d NTT gate open on %0.1f%% of the stream", c, share));
+  endtask
+
+  // Q-channel drain, power-down with retention, deny on time-out
+  task automatic test_qchannel_drain(int c);
+    int logn = LOGN_MAX;
+    int span = buffers_of(logn);
+    int unsigned words[];
+    longint unsigned bad_image;
+    bit accepted;
+    bit [31:0] value;
+    bit [31:0] heads[4];
+    bit [31:0] halted_status;
+    int in_flight_at_request;
+    int unfetched;
+    int in_flight_at_accept = -1;
+    int fail_index;
+    host[c].setup();
+    host[c].write_reg(`DBF_R_PM_CTRL, 1);
+    load_moduli(c, 0, 0, 1);
+
+    // a poisoned buffer and good data, both to survive the power-down
+    load_random(c, 0, 0, logn, 0);
+    load_random(c, 0, span, logn, 0);
+    host[c].wait_quiet();
+    host[c].replay();
+    bad_image = host[c].random_limb(logn, group_q[c][0], words);
+    host[c].add_error_region(bad_image, 1024, 2'b10);
+    fail_index = host[c].ring_tail[3];
+    host[c].submit(3, make_instr(`DBF_OP_LOAD, .logn(logn), .dst0(2 * span), .addr(bad_image)));
+    host[c].wait_quiet();
+    host[c].replay();
+    host[c].clear_error_regions();
+    host[c].read_reg(host[c].ring_reg(3, `DBF_RR_STATUS), halted_status);
+    check(halted_status[0] && halted_status[15:8] == `DBF_ST_AXI_SLVERR,
+          $sformatf("cluster %0d failed load halts ring 3 (0x%08x)", c, halted_status));
+    host[c].write_reg(`DBF_R_IRQ_STATUS, 32'h2);
+
+    // a request with loads in flight is accepted only after they finish
+    for (int i = 0; i < 4; i++) load_random(c, i % 3, (3 + i) * span, logn, 0);
+    while (reads_in_flight(c) == 0) @(posedge clk);
+    in_flight_at_request = reads_in_flight(c);
+    fork
+      watch_power_pins(c);
+    join_none
+    power_request(c, accepted);
+    in_flight_at_accept = reads_in_flight(c) + writes_in_flight(c);
+    check(accepted, $sformatf("cluster %0d accepts a request made with %0d reads in flight", c,
+                              in_flight_at_request));
+    check(in_flight_at_accept == 0, $sformatf("cluster %0d has no AXI burst outstanding at the accept (%0d)", c,
+                                              in_flight_at_accept));
+    host[c].collect();
+    host[c].read_reg(`DBF_R_STATUS, value);
+    check(value[2] && value[14:8] == 0, $sformatf("cluster %0d quiesced with an empty window (0x%08x)", c, value));
+    unfetched = 0;
+    for (int r = 0; r < 4; r++) begin
+      int behind;
+      host[c].read_reg(host[c].ring_reg(r, `DBF_RR_HEAD), heads[r]);
+      behind = (host[c].ring_tail[r] - int'(heads[r][15:0])) & ((1 << host[c].ring_log2[r]) - 1);
+      if (r != 3) unfetched += behind;
+      if (r != 3)
+        check(host[c].pending[r].size() == behind,
+              $sformatf("cluster %0d ring %0d has a record for every fetched instruction at the accept (%0d waiting, %0d unfetched)",
+                        c, r, host[c].pending[r].size(), behind));
+    end
+    check(cluster_qactive(c) == (unfetched != 0),
+          $sformatf("cluster %0d qactive is %0d while quiesced with %0d instructions unfetched", c, cluster_qactive(c),
+                    unfetched));
+    host[c].replay();
+
+    // isolation, retention and power-off in that order, one cycle apart
+    power_wait_off(c);
+    host[c].read_reg(`DBF_R_PM_STATUS, value);
+    check(value[2:0] == 3, $sformatf("cluster %0d PM_STATUS reads off (%0d)", c, value[2:0]));
+    check(pin_rise[c][PIN_RET] == pin_rise[c][PIN_ISO] + 1 && pin_rise[c][PIN_DOWN] == pin_rise[c][PIN_RET] + 1,
+          $sformatf("cluster %0d raises isolation, retention, power-off one cycle apart (%0d, %0d, %0d)", c,
+                    pin_rise[c][PIN_ISO], pin_rise[c][PIN_RET], pin_rise[c][PIN_DOWN]));
+    check(pin_fall[c][PIN_ACCEPTN] != 0 && pin_rise[c][PIN_ISO] > pin_fall[c][PIN_ACCEPTN],
+          $sformatf("cluster %0d isolates after the accept (%0d, %0d)", c, pin_fall[c][PIN_ACCEPTN],
+                    pin_rise[c][PIN_ISO]));
+    repeat (300) @(posedge clk);
+    power_release(c);
+    pin_watch[c] = 0;
+    host[c].read_reg(`DBF_R_ID, value);
+    check(value == `DBF_ID_VALUE, $sformatf("cluster %0d register read right after power-up", c));
+    check(pin_fall[c][PIN_DOWN] != 0 && pin_fall[c][PIN_ACK] > pin_fall[c][PIN_DOWN] &&
+          pin_fall[c][PIN_RET] > pin_fall[c][PIN_ACK] && pin_fall[c][PIN_ISO] > pin_fall[c][PIN_RET] &&
+          pin_rise[c][PIN_ACCEPTN] > pin_fall[c][PIN_ISO],
+          $sformatf("cluster %0d powers up in order: down %0d, ack %0d, retention %0d, isolation %0d, accept %0d", c,
+                    pin_fall[c][PIN_DOWN], pin_fall[c][PIN_ACK], pin_fall[c][PIN_RET], pin_fall[c][PIN_ISO],
+                    pin_rise[c][PIN_ACCEPTN]));
+
+    // ring positions, poison and scratchpad data are retained
+    // the other rings may fetch again at once, and replay shows that none of them lost or repeated an instruction
+    host[c].read_reg(host[c].ring_reg(3, `DBF_RR_HEAD), value);
+    check(value == heads[3], $sformatf("cluster %0d halted ring HEAD %0d kept through power-down (%0d)", c, heads[3],
+                                       value));
+    host[c].read_reg(host[c].ring_reg(3, `DBF_RR_STATUS), value);
+    check(value == halted_status, $sformatf("cluster %0d RING_STATUS kept through power-down (0x%08x)", c, value));
+    host[c].compare_rows(0, 2 * span * host[c].rows_per_buffer(), "retained rows");
+    host[c].compare_rows(3 * span * host[c].rows_per_buffer(), 4 * span * host[c].rows_per_buffer(),
+                         "rows loaded before the accept");
+    host[c].resume(3, (fail_index + 1) & ((1 << host[c].ring_log2[3]) - 1));
+    expect_failure(c, 1, make_instr(`DBF_OP_SMUL, .logn(logn), .src0(2 * span), .dst0(7 * span), .imm(9)),
+                   `DBF_ST_POISONED, "reader of a buffer poisoned before power-down");
+    host[c].submit(2, make_instr(`DBF_OP_NTT, .logn(logn), .src0(0), .dst0(8 * span)));
+    host[c].submit(2, make_instr(`DBF_OP_MUL, .logn(logn), .src0(span), .src1(3 * span), .dst0(9 * span)));
+    finish_phase(c, '{8 * span, 9 * span}, '{logn, logn}, "after power-up");
+
+    // a drain that outlasts Q_TIMEOUT is denied and fetching resumes
+    host[c].write_reg(`DBF_R_Q_TIMEOUT, 16);
+    for (int i = 0; i < 4; i++) begin
+      longint unsigned addr = alloc(c, 64'd4 << logn, 1024);
+      host[c].post(i, make_instr(`DBF_OP_INTT, .logn(logn), .src0((3 + i) * span), .dst0((10 + i) * span)));
+      host[c].post(i, make_instr(`DBF_OP_STORE, .logn(logn), .src0((10 + i) * span), .addr(addr)));
+    end
+    for (int r = 0; r < 4; r++) host[c].doorbell(r);
+    power_request(c, accepted);
+    check(!accepted, $sformatf("cluster %0d denies when the drain outlasts Q_TIMEOUT", c));
+    host[c].read_reg(`DBF_R_PM_STATUS, value);
+    check(value[2:0] == 5, $sformatf("cluster %0d PM_STATUS reads denied (%0d)", c, value[2:0]));
+    power_release(c);
+    host[c].write_reg(`DBF_R_Q_TIMEOUT, 32'h0001_0000);
+    finish_phase(c, '{10 * span, 11 * span, 12 * span, 13 * span}, '{logn, logn, logn, logn}, "after deny");
+    expect_all_ok(c);
+  endtask
+
+  // banks sleep after 1,024 idle cycles and are woken ahead of use
+  task automatic test_bank_sleep(int c);
+    int logn = LOGN_MAX;
+    int span = buffers_of(logn);
+    int entries;
+    host[c].setup();
+    load_moduli(c, 0, 0, 1);
+    load_random(c, 0, 0, logn, 0);
+    load_random(c, 0, span, logn, 0);
+    host[c].wait_quiet();
+    host[c].replay();
+
+    // idle, then an element-wise product and a transform
+    sleep_stats_clear(c);
+    repeat (1300) @(posedge clk);
+    check(banks_asleep[c] == LANES, $sformatf("cluster %0d has every bank asleep after 1,300 idle cycles (%0d)", c,
+                                              banks_asleep[c]));
+    host[c].submit(1, make_instr(`DBF_OP_MUL, .logn(logn), .src0(0), .src1(span), .dst0(2 * span)));
+    host[c].submit(1, make_instr(`DBF_OP_NTT, .logn(logn), .src0(2 * span), .dst0(3 * span)));
+    finish_phase(c, '{2 * span, 3 * span}, '{logn, logn}, "after light sleep");
+
+    // idle again, then a load, whose writes meet the sleeping banks
+    repeat (1300) @(posedge clk);
+    check(banks_asleep[c] == LANES, $sformatf("cluster %0d asleep again (%0d banks)", c, banks_asleep[c]));
+    load_random(c, 2, 4 * span, logn, 0);
+    finish_phase(c, '{4 * span}, '{logn}, "load after light sleep");
+    check(sleep_entries[c] >= 2 * LANES, $sformatf("cluster %0d banks entered sleep %0d times", c, sleep_entries[c]));
+    check(sleep_gap_min[c] >= 1024 && sleep_gap_max[c] <= 1026,
+          $sformatf("cluster %0d banks sleep after 1,024 idle cycles (%0d to %0d)", c, sleep_gap_min[c],
+                    sleep_gap_max[c]));
+    check(wake_wait_max[c] <= `DBF_WAKE_CYCLES,
+          $sformatf("cluster %0d no request waits more than %0d cycles for a wake (%0d)", c, `DBF_WAKE_CYCLES,
+                    wake_wait_max[c]));
+    if (c == 0) begin
+      figure("idle cycles before a bank enters light sleep", sleep_gap_min[c], 1024, " cycles");
+      figure("cycles a scratchpad request waited for a bank wake", wake_wait_max[c], `DBF_WAKE_CYCLES, " cycles");
+      figure("wakes started ahead of use by a unit's wake pulse", wakes_by_pulse[c], 1);
+      figure("requests that met a sleeping or waking bank", requests_met_sleep[c], 0);
+    end
+    check(wakes_by_pulse[c] >= 1, $sformatf("cluster %0d units wake the banks ahead of use (%0d pulses)", c,
+                                            wakes_by_pulse[c]));
+
+    // no sleep with SLEEP_ENABLE clear
+    host[c].write_reg(`DBF_R_CTRL, 32'h0000_0009);
+    entries = sleep_entries[c];
+    repeat (1500) @(posedge clk);
+    check(banks_asleep[c] == 0 && sleep_entries[c] == entries,
+          $sformatf("cluster %0d no bank sleeps with SLEEP_ENABLE clear (%0d asleep)", c, banks_asleep[c]));
+    host[c].submit(0, make_instr(`DBF_OP_ADD, .logn(logn), .src0(0), .src1(span), .dst0(5 * span)));
+    finish_phase(c, '{5 * span}, '{logn}, "with sleep disabled");
+    host[c].write_reg(`DBF_R_CTRL, 32'h0000_000d);
+    expect_all_ok(c);
+  endtask
