@@ -187,9 +187,10 @@ package dbf_tb_env_pkg;
       read_reg(`DBF_R_ID, value);
       check(value == `DBF_ID_VALUE, $sformatf("cluster %0d ID reads 0x%08x", cluster, value));
       read_reg(`DBF_R_UNIT_ENABLED, value);
-      check(value == BUILD_UNITS, $sformatf("cluster %0d UNITS reads 0x%03x (expected 0x%03x)", cluster, value,
-                                          BUILD_UNITS));
-      dbf_model_set_units(model, BUILD_UNITS);
+      // optional units join the build one at a time, so the model takes the set the register reports
+      check((value & BUILD_UNITS) == BUILD_UNITS && (value >> `DBF_NUM_UNITS) == 0,
+            $sformatf("cluster %0d UNITS reads 0x%03x (at least 0x%03x)", cluster, value, BUILD_UNITS));
+      dbf_model_set_units(model, value);
       read_reg(`DBF_R_CLUSTER, value);
       check(value[1:0] == 2'(cluster), $sformatf("cluster %0d CLUSTER reads %0d", cluster, value));
       write_reg(`DBF_R_CTRL, 32'h0000_000c);

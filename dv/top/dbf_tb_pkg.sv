@@ -7,7 +7,7 @@ package dbf_tb_pkg;
   typedef bit [511:0] line_t;
 
   localparam int NUM_CLUSTERS = 2;
-  // command processor, memory, NTT and element-wise units
+  // command processor, memory, NTT and element-wise units, present in every build
   localparam bit [31:0] BUILD_UNITS = 32'h0000_000f;
   localparam longint unsigned CLUSTER_REGION = 64'h1_0000_0000;
 

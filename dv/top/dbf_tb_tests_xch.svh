@@ -127,6 +127,20 @@
     host[c].mem_sync_from_hbm();
   endtask
 
+  // the redistributed limbs feed a base conversion of four limbs onto moduli 0 and 1
+  task automatic redistribution_bconv(int c, int logn);
+    int span = buffers_of(logn);
+    int weights = 8 * span;
+    int unsigned words[];
+    longint unsigned addr = host[c].random_limb(LOGN_MIN, 32'h4000_0000, words);
+    host[c].post(0, make_instr(`DBF_OP_LOAD, .logn(LOGN_MIN), .dst0(weights), .addr(addr)));
+    host[c].post(0, make_instr(`DBF_OP_ROWLOAD, .src0(weights), .imm(1)));
+    host[c].post(0, make_instr(`DBF_OP_BCONV, .logn(logn), .modulus(0), .src0(0), .dst0(4 * span),
+                               .imm(32'h0002_0004), .addr({32'h4000_0000, 32'h7fff_ffff})));
+    host[c].doorbell(0);
+    finish_phase(c, '{4 * span, 5 * span}, '{logn, logn}, "base conversion after the redistribution");
+  endtask
+
   task automatic test_xch_transfer();
     int logn = LOGN_MAX;
     int span = buffers_of(logn);
