@@ -7,6 +7,7 @@
 -f rtl/mem/mem.f
 -f rtl/ntt/ntt.f
 -f rtl/ewu/ewu.f
+-f rtl/msa/msa.f
 -f rtl/aut/aut.f
 -f rtl/kxu/kxu.f
 -f rtl/top/top.f

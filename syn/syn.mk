@@ -43,3 +43,10 @@ $(eval $(call syn_block,aut,dbf_aut,rtl/common/common.f rtl/aut/aut.f,LANES 16 B
 synth-aut: export SYNTH_MEMORY_MAX_BITS = 8192
 $(eval $(call syn_block,keccak_round,dbf_kxu_stage,rtl/kxu/kxu.f,ROUNDS 4))
 $(eval $(call syn_block,kxu_sampler,dbf_kxu_sampler,rtl/kxu/kxu.f,LANES 256))
+$(eval $(call syn_block,msa_pe,dbf_msa_pe,rtl/common/common.f rtl/msa/msa_array.f))
+$(eval $(call syn_block,msa_reducer,dbf_msa_reducer,rtl/common/common.f rtl/msa/msa_array.f))
+# The array sequencer is synthesized at the reduced size. At full size the
+# unbuffered fan-out of the row register file address to its 1,024 macros
+# hides every other path before placement.
+MSA_SEQ_SYN_PARAMS := LANES 16 BANK_DEPTH 256 ARRAY_ROWS 4 ARRAY_COLS 16 ROWREG_DEPTH 512
+$(eval $(call syn_block,msa_seq,dbf_msa_seq,rtl/common/common.f rtl/msa/msa.f,$(MSA_SEQ_SYN_PARAMS)))

@@ -11,3 +11,5 @@ no_inline -module "dbf_ewu_lane*"
 no_inline -module "dbf_aut_lane"
 no_inline -module "dbf_kxu_round"
 no_inline -module "dbf_spm_butterfly*"
+no_inline -module "dbf_msa_pe*"
+no_inline -module "dbf_msa_reducer*"
