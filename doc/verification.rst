@@ -272,7 +272,8 @@ program and different data.
      - SEND and RECV between the two clusters at every size in both directions,
        two transfers in flight, with random ring back-pressure; a
        redistribution in which each cluster sends two of four limbs to the
-       other at once; the cases of the exchange protocol model: a RECV that
+       other at once, followed on each cluster by ROWLOAD and a BCONV of the
+       four limbs onto two moduli; the cases of the exchange protocol model: a RECV that
        times out, a SEND that takes its stale clear-to-send and whose rows the
        retried RECV ignores, and a later SEND that completes the retry; a retry
        whose clear-to-send replaces the stale one, and a second SEND of the same

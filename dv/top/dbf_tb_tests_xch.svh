@@ -202,6 +202,14 @@
     host[1].doorbell(1);
     settle_both('{2 * span, 3 * span}, '{logn, logn}, '{0, span}, '{logn, logn}, "redistribution");
     set_link_ready(80, 80);
+    fork
+      redistribution_bconv(0, logn);
+      redistribution_bconv(1, logn);
+    join
+    fork
+      expect_all_ok(0);
+      expect_all_ok(1);
+    join
 
     // a receive times out, a SEND takes its stale clear-to-send, and only a later SEND completes the retry
     load_random(0, 0, 0, logn, 0, 0);
