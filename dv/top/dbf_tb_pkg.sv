@@ -7,7 +7,7 @@ package dbf_tb_pkg;
   typedef bit [511:0] line_t;
 
   localparam int NUM_CLUSTERS = 2;
-  // units every build of this branch has; optional ones may be added to the UNITS register
+  // command processor, memory, NTT, element-wise, array, automorphism and key-expansion units
   localparam bit [31:0] BUILD_UNITS = 32'h0000_007f;
   localparam longint unsigned CLUSTER_REGION = 64'h1_0000_0000;
 
