@@ -10,4 +10,5 @@
 -f rtl/msa/msa.f
 -f rtl/aut/aut.f
 -f rtl/kxu/kxu.f
+-f rtl/p2u/p2u.f
 -f rtl/top/top.f

@@ -50,3 +50,4 @@ $(eval $(call syn_block,msa_reducer,dbf_msa_reducer,rtl/common/common.f rtl/msa/
 # hides every other path before placement.
 MSA_SEQ_SYN_PARAMS := LANES 16 BANK_DEPTH 256 ARRAY_ROWS 4 ARRAY_COLS 16 ROWREG_DEPTH 512
 $(eval $(call syn_block,msa_seq,dbf_msa_seq,rtl/common/common.f rtl/msa/msa.f,$(MSA_SEQ_SYN_PARAMS)))
+$(eval $(call syn_block,p2u_lane,dbf_p2u_lane,rtl/common/common.f rtl/p2u/p2u.f))
