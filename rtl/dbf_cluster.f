@@ -11,4 +11,5 @@
 -f rtl/aut/aut.f
 -f rtl/kxu/kxu.f
 -f rtl/p2u/p2u.f
+-f rtl/xch/xch.f
 -f rtl/top/top.f
