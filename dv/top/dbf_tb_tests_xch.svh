@@ -302,33 +302,9 @@
     expect_failure_seen(0, 2, `DBF_ST_XCH_PROTOCOL, "RECV of a limb of another size");
     check(dbf_model_poisoned(host[0].model, 6 * span) != 0, "model poisons the RECV that saw another size");
 
-    // the receiver's compute domain is reset in mid-transfer, while neighbor traffic passes both clusters
+    // the sender's compute domain is reset while it sends, and then while it waits, with neighbor traffic passing
     g_cluster[1].u_link.absorbed.delete();
     inject_neighbor(16, neighbor);
-    load_random(1, 0, 0, logn, 0, 0);
-    load_random(1, 0, span, logn, 0);
-    host[1].wait_quiet();
-    host[1].replay();
-    set_link_ready(80, 8);
-    host[0].submit(0, recv_instr(logn, 2 * span, 1, 120));
-    host[1].submit(1, send_instr(logn, 0, 0, 120));
-    wait_data_beats(0, 3);
-    inject_neighbor(16, neighbor);
-    soft_reset_mid(0);
-    host[1].wait_quiet();
-    check(host[1].last_status(1) == `DBF_ST_OK,
-          $sformatf("a SEND cut off by the receiver's reset still puts every row on the ring (0x%02x)",
-                    host[1].last_status(1)));
-    host[1].replay();
-    host[0].setup();
-    load_moduli(0, 0, 0, 1);
-    host[0].submit(0, recv_instr(logn, 2 * span, 1, 120));
-    expect_transfer(1, span, logn, 120);
-    host[1].submit(1, send_instr(logn, span, 0, 120));
-    settle_both('{2 * span}, '{logn}, '{}, '{}, "RECV reissued after the receiver's reset");
-    set_link_ready(80, 80);
-
-    // the sender's compute domain is reset while it sends, and then while it waits
     host[0].write_reg(`DBF_R_XCH_TIMEOUT, 3000);
     set_link_ready(80, 8);
     index = host[0].ring_tail[0];
@@ -352,9 +328,37 @@
     host[1].submit(1, send_instr(logn, 0, 0, 131));
     settle_both('{3 * span}, '{logn}, '{}, '{}, "SEND on a clear-to-send kept through the sender's reset");
 
-    // clean transfers both ways, and every neighbor packet through
+    // clean transfers both ways
     xch_one_way(1, logn, 140);
     xch_one_way(0, logn, 142);
+
+    // the receiver's compute domain is reset in mid-transfer, while neighbor traffic passes both clusters
+    load_random(1, 0, 0, logn, 0, 0);
+    load_random(1, 0, span, logn, 0);
+    host[1].wait_quiet();
+    host[1].replay();
+    set_link_ready(80, 8);
+    host[0].submit(0, recv_instr(logn, 2 * span, 1, 120));
+    host[1].submit(1, send_instr(logn, 0, 0, 120));
+    wait_data_beats(0, 3);
+    inject_neighbor(16, neighbor);
+    soft_reset_mid(0);
+    host[1].wait_quiet();
+    check(host[1].last_status(1) == `DBF_ST_OK,
+          $sformatf("a SEND cut off by the receiver's reset still puts every row on the ring (0x%02x)",
+                    host[1].last_status(1)));
+    host[1].replay();
+    host[0].setup();
+    load_moduli(0, 0, 0, 1);
+    host[0].submit(0, recv_instr(logn, 2 * span, 1, 120));
+    expect_transfer(1, span, logn, 120);
+    host[1].submit(1, send_instr(logn, span, 0, 120));
+    settle_both('{2 * span}, '{logn}, '{}, '{}, "RECV reissued after the receiver's reset");
+    set_link_ready(80, 80);
+
+    xch_one_way(0, logn, 144);
+
+    // every neighbor packet came through
     repeat (3000) @(posedge clk);
     differ = 0;
     foreach (neighbor[i]) begin
