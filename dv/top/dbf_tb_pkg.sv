@@ -7,7 +7,7 @@ package dbf_tb_pkg;
   typedef bit [511:0] line_t;
 
   localparam int NUM_CLUSTERS = 2;
-  // every unit
+  // command processor, memory, NTT, element-wise, array, automorphism, key-expansion, power-of-two and exchange units
   localparam bit [31:0] BUILD_UNITS = 32'h0000_01ff;
   localparam longint unsigned CLUSTER_REGION = 64'h1_0000_0000;
 
@@ -35,6 +35,7 @@ package dbf_tb_pkg;
   import "DPI-C" function int dbf_tb_exec(chandle m, input bit [255:0] instr, int ring, output int statuses);
   import "DPI-C" function void dbf_model_reset(chandle m, int soft_reset);
   import "DPI-C" function int dbf_model_poisoned(chandle m, int unsigned buffer);
+  import "DPI-C" function void dbf_model_xch_fail(chandle m, int unsigned peer, int unsigned tag, int status);
 
   bit verbose;
 
