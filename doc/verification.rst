@@ -43,6 +43,11 @@ Testbench
    * - scratchpad backdoor
      - A module bound into ``dbf_spm`` reads ``g_bank[b].u_bank.mem[row]`` for
        the rows a test compares.
+   * - issue monitor
+     - A module bound into ``dbf_cp`` notes, from the issue and done ports of
+       the array and the power-of-two unit, when the first BCONV or MATMUL is
+       taken, when the last one reports, and how many power-of-two
+       instructions have been taken and reported.
 
 Checking by replay
 ~~~~~~~~~~~~~~~~~~
@@ -103,7 +108,9 @@ Bound checkers
    * - ``dbf_invariants_sva``
      - the issue and done ports of ``dbf_cp``
      - two instructions with a RAW, WAR or WAW conflict on a buffer are never
-       issued and unfinished at once, both halves of a chained pair are taken
+       issued and unfinished at once (the spans of ROWLOAD, BCONV and MATMUL
+       follow their K and M, and a power-of-two instruction at beta 0 touches
+       no buffer), both halves of a chained pair are taken
        in the same cycle, a MODLOAD runs alone, no slot is issued twice, every
        report matches an issued slot, and each unit reports in issue order
    * - ``dbf_residue_sva``
@@ -120,8 +127,8 @@ older store has received its last response, before the store reports. It is
 checked by data instead: the memory model applies a write only when its
 response is sent, so a load that overtakes an overlapping store reads old
 data and differs from the model. The 72-bit
-accumulator bound has no checker yet, because the systolic array is not in
-the build, and it is listed as not run.
+accumulator bound is checked inside the array by its own checker, not at
+the top level.
 
 The reset checks allow one cycle after ``rst`` rises for registered outputs
 to clear, because every output is registered and the synchronizer asserts at
@@ -241,6 +248,55 @@ program and different data.
      - 64 LOADs and 64 STOREs of the smallest limbs with no back-pressure,
        checked against the model, with the peak outstanding bursts per master
        printed but not checked, because the target is set for the full size
+   * - ``top_array``
+     - reduced
+     - weights staged by LOAD2D and two ROWLOADs at different AUX offsets,
+       then BCONV at K = 1, 7, 8, 12 and 15 with SPLIT clear and set, each with
+       more outputs than the array has rows (or half rows when split), at the
+       largest size at which its limbs fit; MATMUL at K = 64 and at the largest
+       K whose rows fit (248 at the reduced size, standing for 256 and 4,608)
+       in both modes; signed weights up to the declared Bmax, including
+       -2^31, and data up to Amax
+   * - ``top_array_errors``
+     - reduced
+     - a MATMUL at the largest K that fits, run with ``K Amax Bmax`` one step
+       below 2^71 and rejected with OVERFLOW_BOUND at it; K_RANGE for BCONV K
+       of 0 and 16, MATMUL K of 63 and weights beyond the row register file;
+       MATMUL K of 4,609 (BUFFER_RANGE at this size, because range checks come
+       first); OVERLAP of BCONV and MATMUL results with their sources;
+       ILLEGAL_FIELD for M of 0, moduli past the table and ROWLOAD counts and
+       offsets; MOD_NOT_LOADED and LOGN_RANGE; an SLVERR load whose buffer
+       then makes BCONV, ROWLOAD and MATMUL fail with POISONED; and a BCONV
+       after the load is repeated
+   * - ``top_array_errors_full``
+     - full
+     - the same at the full size, where the bound is met at K = 4,608 and K of
+       4,609 fails with K_RANGE
+   * - ``top_array_order``
+     - reduced
+     - a BCONV of an NTT result over an older ADD result, then a MUL over its
+       source, an SMUL and an INTT of its outputs; a MATMUL over rows written by
+       SUBs, read by an INTT and overwritten by an NTT; a ROWLOAD of a MUL
+       result overwritten by a SUB before the next BCONV; once in one ring and
+       once spread over three rings
+   * - ``top_p2u``
+     - reduced
+     - P2LIFT and P2RECOVER at beta 0, 1, 30 and 31 and at log2 N of 5 and 8,
+       the recovery of the lifted limbs and of random residues, beta 0 leaving
+       loaded destinations unchanged; products of two power-of-two limbs
+       through lift, NTT, MUL, INTT and recovery on one to three scratch
+       primes; BETA_RANGE at beta 32, ILLEGAL_FIELD and MOD_NOT_LOADED for the
+       scratch moduli; P2LIFT into NTT and INTT or NTT into P2RECOVER while
+       loads and stores run at 30 to 40% memory readiness; pairs at beta 0 and
+       on two scratch primes failing as CHAIN and CHAIN_PARTNER; SOFT_RESET
+       while 16 lifts run, a doorbell held to the end of the reset, and lifts
+       after it
+   * - ``top_matmul_util``, ``top_matmul_util_reduced``
+     - full, reduced
+     - stated target, see below
+   * - ``top_bconv_util``, ``top_bconv_util_reduced``
+     - full, reduced
+     - stated target, see below
 
 Stated targets
 --------------
@@ -264,6 +320,28 @@ Each target is printed as a ``FIGURE`` line and also checked.
    * - 32 reads and 16 writes outstanding per master
      - ``top_outstanding``
      - peak outstanding bursts seen by the memory model on each master
+   * - MAC utilization at least 85% on a 128 x 256 by 256 x 65,536 product
+     - ``top_matmul_util`` (8 column blocks), ``util-matmul-full`` (all 256)
+     - weights loaded once by ROWLOAD, then per block of 256 columns one LOAD
+       of the block's 256 x 256 words, one MATMUL (K = 256, M = 128) and one
+       STORE of its 128 result rows, over four buffer sets in one ring
+   * - MAC utilization at least 70% on base conversion from 12 to 24 limbs at
+       2^16 in split mode
+     - ``top_bconv_util``
+     - inputs and weights loaded first, then four BCONVs (K = 12, M = 24,
+       SPLIT) of the same inputs into four sets of outputs
+
+MAC utilization is the useful multiply-accumulates (``M K L`` for a MATMUL,
+``M K N`` for a BCONV) divided by ``ARRAY_ROWS ARRAY_COLS`` times the cycle
+span. The span runs from the cycle in which the array takes the first BCONV
+or MATMUL of the stream to the cycle in which it reports the last one, both
+seen on the command processor's issue and done ports. The ROWLOAD of the
+weights comes before the span. The reduced-size runs use the same shapes
+scaled to the build (a 32 x 64 by 64 x 128 product on 2 buffer sets, and two
+conversions from 12 to 24 limbs at 2^6, the largest size at which 36 limbs
+fit). They print their figure labelled as reduced and do not check it,
+because the targets are set for the full size and split mode runs at half
+rate where one scratchpad row cannot feed both row groups.
 
 Cover points
 ------------
@@ -289,6 +367,17 @@ Cover points
      - ``top_decode_errors``, ``top_axi_errors``, ``top_chain``
    * - every element-wise opcode and both transforms at every size
      - ``top_ewise``, ``top_ntt``
+   * - BCONV at K of 1 and 15, MATMUL at K of 64 and the largest K that fits,
+       each in both modes and with more outputs than row groups
+     - ``top_array``
+   * - K_RANGE, OVERFLOW_BOUND, OVERLAP and POISONED on the array opcodes
+     - ``top_array_errors``
+   * - an array instruction held by each of RAW, WAR and WAW against the NTT
+       and element-wise units
+     - ``top_array_order``, ``dbf_invariants_sva``
+   * - beta of 0, 1, 30 and 31, one and three scratch primes, both power-of-two
+       chain paths, BETA_RANGE and CHAIN at beta 0
+     - ``top_p2u``
 
 Build cost
 ----------
@@ -329,11 +418,19 @@ Choices where the specification is silent
   before the clean traffic.
 * SLVERR and DECERR regions are applied per beat. A write burst with an
   error response leaves memory unchanged.
+* The reduced row space has 256 rows, so MATMUL at K = 256 or 4,608 cannot
+  hold its sources there. The reduced tests use the largest K that fits
+  (248), and the K = 4,608 bound is run by ``top_array_errors_full``.
+* The matrix-product stream keeps B block after block in memory, so each
+  block is one limb image, and cycles through 8 distinct blocks. C is stored
+  to a new address for every block, because a store over an older one waits
+  for it.
 
 Not run
 -------
 
-* The 72-bit accumulator invariant, the array, key-expansion, power-of-two,
-  automorphism and exchange instructions, because those units are not in the
-  build. Their opcodes are checked only for the status they end with.
+* The key-expansion, automorphism and exchange instructions, because those
+  units are not in the build. Their opcodes are checked only for the status
+  they end with. The 72-bit accumulator invariant belongs to the array's own
+  checkers.
 * The coverage, formal and mutant targets are outside this plan.

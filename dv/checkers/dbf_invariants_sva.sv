@@ -53,6 +53,12 @@ module dbf_invariants_sva #(
     return 1 << (logn - LOGN_MIN);
   endfunction
 
+  function automatic int scratch_count(int beta, int logn);
+    int count = 1;
+    while (31 * count <= 2 * beta + logn + 1) count++;
+    return count;
+  endfunction
+
   function automatic flight_t describe(bit [`DBF_INSTR_W-1:0] instr, int unit_index, int slot,
                                        bit chain_in, bit chain_out);
     flight_t f;
@@ -79,6 +85,43 @@ module dbf_invariants_sva #(
       `DBF_OP_STORE2D: begin
         f.read_first.push_back(int'(instr[`DBF_F_SRC0]));
         f.read_count.push_back((int'(instr[207:192]) + LANES / 8 - 1) / (LANES / 8));
+      end
+      `DBF_OP_ROWLOAD: begin
+        f.read_first.push_back(int'(instr[`DBF_F_SRC0]));
+        f.read_count.push_back((int'(instr[207:192]) + LANES / 8 - 1) / (LANES / 8));
+      end
+      `DBF_OP_BCONV: begin
+        f.read_first.push_back(int'(instr[`DBF_F_SRC0]));
+        f.read_count.push_back(int'(instr[207:192]) * span);
+        f.write_first.push_back(int'(instr[`DBF_F_DST0]));
+        f.write_count.push_back(int'(instr[223:208]) * span);
+      end
+      `DBF_OP_MATMUL: begin
+        f.read_first.push_back(int'(instr[`DBF_F_SRC0]));
+        f.read_count.push_back((int'(instr[207:192]) + LANES / 8 - 1) / (LANES / 8));
+        f.write_first.push_back(int'(instr[`DBF_F_DST0]));
+        f.write_count.push_back((int'(instr[223:208]) + LANES / 8 - 1) / (LANES / 8));
+      end
+      // at beta 0 neither half touches the scratchpad
+      `DBF_OP_P2LIFT: begin
+        if (instr[197:192] != 0) begin
+          f.read_first.push_back(int'(instr[`DBF_F_SRC0]));
+          f.read_count.push_back(span);
+          if (!chain_out) begin
+            f.write_first.push_back(int'(instr[`DBF_F_DST0]));
+            f.write_count.push_back(scratch_count(int'(instr[197:192]), int'(instr[`DBF_F_LOGN])) * span);
+          end
+        end
+      end
+      `DBF_OP_P2RECOVER: begin
+        if (instr[197:192] != 0) begin
+          if (!chain_in) begin
+            f.read_first.push_back(int'(instr[`DBF_F_SRC0]));
+            f.read_count.push_back(scratch_count(int'(instr[197:192]), int'(instr[`DBF_F_LOGN])) * span);
+          end
+          f.write_first.push_back(int'(instr[`DBF_F_DST0]));
+          f.write_count.push_back(span);
+        end
       end
       `DBF_OP_NTT, `DBF_OP_INTT, `DBF_OP_SMUL: sources = '{0};
       `DBF_OP_ADD, `DBF_OP_SUB, `DBF_OP_MUL, `DBF_OP_RESCALE: sources = '{0, 1};

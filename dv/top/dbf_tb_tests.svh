@@ -938,6 +938,9 @@
     host[c].write_reg(`DBF_R_CTRL, 32'h0000_000c);
   endtask
 
+  `include "dbf_tb_tests_msa.svh"
+  `include "dbf_tb_tests_p2u.svh"
+
   task automatic both(string name, int c);
     case (name)
       "registers": test_registers(c);
@@ -958,6 +961,12 @@
       "size_change": test_size_change(c);
       "outstanding": test_outstanding(c);
       "outstanding_reduced": test_outstanding_reduced(c);
+      "array": test_array(c);
+      "array_errors": test_array_errors(c);
+      "array_order": test_array_order(c);
+      "matmul_util": test_matmul_util(c);
+      "bconv_util": test_bconv_util(c);
+      "p2u": test_p2u(c);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

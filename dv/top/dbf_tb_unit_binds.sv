@@ -15,6 +15,18 @@ bind dbf_cp dbf_invariants_sva #(
     .s_done_status(s_done_status)
 );
 
+bind dbf_cp dbf_tb_cp_monitor u_tb_cp_monitor (
+    .clk(clk),
+    .rst(rst),
+    .m_issue_valid(m_issue_valid),
+    .m_issue_ready(m_issue_ready),
+    .m_issue_instr(m_issue_instr),
+    .m_issue_slot(m_issue_slot),
+    .s_done_valid(s_done_valid),
+    .s_done_ready(s_done_ready),
+    .s_done_slot(s_done_slot)
+);
+
 bind dbf_ewu dbf_residue_sva #(
     .LANES(LANES),
     .IS_NTT(0)

@@ -3,12 +3,12 @@ TB_TOP_RTL_LISTS := rtl/common/common.f \
 TB_TOP_MODEL_SRCS := dv/model/dbf_model.c dv/model/dbf_keccak.c dv/top/dbf_tb_dpi.c
 TB_TOP_SRCS := dv/top/dbf_tb_pkg.sv dv/top/dbf_tb_axil_if.sv dv/top/dbf_tb_host.sv \
 	dv/top/dbf_tb_hbm_port.sv dv/top/dbf_tb_xch_node.sv dv/top/dbf_tb_power.sv \
-	dv/top/dbf_tb_spm_peek.sv dv/top/dbf_tb_unit_monitor.sv \
+	dv/top/dbf_tb_spm_peek.sv dv/top/dbf_tb_unit_monitor.sv dv/top/dbf_tb_cp_monitor.sv \
 	dv/checkers/dbf_axi4_sva.sv dv/checkers/dbf_axil_sva.sv dv/checkers/dbf_axis_sva.sv \
 	dv/checkers/dbf_qchannel_sva.sv dv/checkers/dbf_invariants_sva.sv \
 	dv/top/dbf_tb_binds.sv dv/top/dbf_tb_unit_binds.sv dv/top/dbf_tb_top.sv
 TB_TOP_DEPS := $(TB_TOP_RTL_LISTS) $(shell cat $(TB_TOP_RTL_LISTS) 2>/dev/null | grep -v '^[+-]') \
-	$(TB_TOP_SRCS) dv/top/dbf_tb_tests.svh dv/top/dbf_tb.vlt $(TB_TOP_MODEL_SRCS) $(wildcard dv/model/*.h)
+	$(TB_TOP_SRCS) $(wildcard dv/top/dbf_tb_tests*.svh) dv/top/dbf_tb.vlt $(TB_TOP_MODEL_SRCS) $(wildcard dv/model/*.h)
 TB_TOP_RUN := +verilator+rand+reset+2
 
 # one simulator per size, shared by every test of that size; the reference model is C, which the
@@ -67,3 +67,19 @@ $(eval $(call tb_top_test,top_corner_moduli,full,corner_moduli,22))
 $(eval $(call tb_top_test,top_ntt_throughput,full,ntt_throughput,23))
 $(eval $(call tb_top_test,top_size_change,full,size_change,24))
 $(eval $(call tb_top_test,top_outstanding,full,outstanding,25))
+$(eval $(call tb_top_test,top_array,reduced,array,31))
+$(eval $(call tb_top_test,top_array_errors,reduced,array_errors,32))
+$(eval $(call tb_top_test,top_array_order,reduced,array_order,33))
+$(eval $(call tb_top_test,top_p2u,reduced,p2u,34))
+$(eval $(call tb_top_test,top_matmul_util_reduced,reduced,matmul_util,35))
+$(eval $(call tb_top_test,top_bconv_util_reduced,reduced,bconv_util,36))
+$(eval $(call tb_top_test,top_array_errors_full,full,array_errors,41))
+$(eval $(call tb_top_test,top_matmul_util,full,matmul_util,42))
+$(eval $(call tb_top_test,top_bconv_util,full,bconv_util,43))
+
+# the whole 128 x 256 by 256 x 65,536 product, too long for the test target
+.PHONY: util-matmul-full
+util-matmul-full:
+	@mkdir -p $(BUILD)
+	flock $(BUILD)/top_full.lock $(MAKE) -s $(BUILD)/top_full/sim
+	$(BUILD)/top_full/sim +test=matmul_util +blocks=256 +verilator+seed+44 $(TB_TOP_RUN)

@@ -329,6 +329,81 @@ def check_array(check, lib, rng):
     model.close()
 
 
+def check_weight_placement(check, lib, rng):
+    """weights of more outputs than array rows in both modes, filled by two ROWLOADs"""
+    model = Model(lib, REDUCED)
+    lanes = model.lanes
+    group = lanes // model.array_rows
+    r = 1 << 64
+    moduli = [1179649, 786433, 2013265921, 1811939329, 2113929217, 65537, 7340033, 13631489,
+              23068673, 104857601, 113246209]
+    for i, q in enumerate(moduli):
+        load_mod(check, model, i, q)
+    amax = (1 << 31) - 1
+    bmax = 1 << 31
+    for opcode, k in (("BCONV", 5), ("BCONV", 13), ("MATMUL", 64)):
+        for split in (0, 1):
+            per_row = model.array_rows // 2 if split else model.array_rows
+            m = 2 * per_row + 3
+            weights = [[rng.randrange(-bmax, bmax) for _ in range(k)] for _ in range(m)]
+            weights[0][0] = -bmax
+            words = -(-m // per_row) * k
+            rows = -(-words // group)
+            rows += rows % model.rows_per_buffer
+            files = [[rng.randrange(1 << 32) for _ in range(rows * group)]
+                     for _ in range(model.array_rows)]
+            for i in range(m):
+                for j in range(k):
+                    files[i % per_row][(i // per_row) * k + j] = weights[i][j] & 0xFFFFFFFF
+            staging = 40
+            for row in range(rows):
+                model.words_write(0x40000000 + 1024 * row,
+                                  [files[b // group][row * group + b % group] for b in range(lanes)])
+            what = "%s K %d M %d split %d" % (opcode, k, m, split)
+            check.equal(model.run("LOAD2D", dst0=staging, addr=0x40000000, aux=1024, imm=rows),
+                        [ST["OK"]], what + " weights LOAD2D")
+            half = rows // 2 // model.rows_per_buffer * model.rows_per_buffer
+            check.equal(model.run("ROWLOAD", src0=staging, imm=half, aux=0), [ST["OK"]],
+                        what + " first ROWLOAD")
+            check.equal(model.run("ROWLOAD", src0=staging + half // model.rows_per_buffer,
+                                  imm=rows - half, aux=half * group), [ST["OK"]],
+                        what + " second ROWLOAD")
+            if opcode == "BCONV":
+                logn = 5
+                n = 1 << logn
+                span = model.buffers(logn)
+                data = [[rng.randrange(amax + 1) for _ in range(n)] for _ in range(k)]
+                for j in range(k):
+                    model.put_limb(j * span, data[j], logn)
+                status = model.run("BCONV", logn=logn, mod=0, src0=0, dst0=k * span,
+                                   imm=k | m << 16, addr=amax | bmax << 32, split=split)
+                check.equal(status, [ST["OK"]], what + " status")
+                for i in range(m):
+                    q = moduli[i]
+                    want = [sum(weights[i][j] * data[j][e] for j in range(k)) * pow(r, -1, q) % q
+                            for e in range(n)]
+                    check.equal(model.get_limb((k + i) * span, logn), want,
+                                what + " output %d" % i)
+            else:
+                q = moduli[2]
+                data = [[rng.randrange(amax + 1) for _ in range(lanes)] for _ in range(k)]
+                for row in range(k):
+                    model.words_write(0x48000000 + 1024 * row, data[row])
+                check.equal(model.run("LOAD2D", dst0=0, addr=0x48000000, aux=1024, imm=k),
+                            [ST["OK"]], what + " data LOAD2D")
+                destination = k // model.rows_per_buffer
+                status = model.run("MATMUL", mod=2, src0=0, dst0=destination, imm=k | m << 16,
+                                   addr=amax | bmax << 32, split=split)
+                check.equal(status, [ST["OK"]], what + " status")
+                for i in range(m):
+                    want = [sum(weights[i][j] * data[j][e] for j in range(k)) * pow(r, -1, q) % q
+                            for e in range(lanes)]
+                    got = [model.spm_read(destination * model.rows_per_buffer + i, lane)
+                           for lane in range(lanes)]
+                    check.equal(got, want, what + " output row %d" % i)
+    model.close()
+
+
 def poly_automorphism(a, k, q):
     n = len(a)
     out = [0] * n
@@ -767,6 +842,7 @@ def main():
     check = Checker()
     for name, step in (("shake", check_shake), ("transforms", check_transforms),
                        ("elementwise", check_elementwise), ("array", check_array),
+                       ("weights", check_weight_placement),
                        ("automorphism", check_automorphism),
                        ("power-of-two", check_power_of_two), ("keyexp", check_keyexp),
                        ("control", check_control), ("chains", check_chains)):

@@ -1,0 +1,54 @@
+`include "dbf_defs.vh"
+
+module dbf_tb_cp_monitor #(
+    parameter int UNITS = `DBF_NUM_UNITS
+) (
+    input logic                              clk,
+    input logic                              rst,
+    input logic [                 UNITS-1:0] m_issue_valid,
+    input logic [                 UNITS-1:0] m_issue_ready,
+    input logic [  UNITS*`DBF_INSTR_W-1:0]   m_issue_instr,
+    input logic [   UNITS*`DBF_SLOT_W-1:0]   m_issue_slot,
+    input logic [                 UNITS-1:0] s_done_valid,
+    input logic [                 UNITS-1:0] s_done_ready,
+    input logic [   UNITS*`DBF_SLOT_W-1:0]   s_done_slot
+);
+
+  import dbf_tb_pkg::*;
+
+  localparam longint unsigned PERIOD = 2500;
+  localparam int MSA = int'(`DBF_UNIT_MSA);
+  localparam int P2U = int'(`DBF_UNIT_P2U);
+
+  int cluster;
+  bit [(1<<`DBF_SLOT_W)-1:0] compute_slot;
+
+  initial cluster = cluster_of_path($sformatf("%m"));
+
+  // the compute clock may be gated, so time comes from the simulator
+  always @(posedge clk) begin
+    if (rst) begin
+      compute_slot <= '0;
+    end else begin
+      if (s_done_valid[MSA] && s_done_ready[MSA]) begin
+        int slot = int'(s_done_slot[MSA*`DBF_SLOT_W+:`DBF_SLOT_W]);
+        if (compute_slot[slot]) begin
+          array_last_done[cluster] = $time / PERIOD;
+          array_done[cluster]++;
+          compute_slot[slot] <= 1'b0;
+        end
+      end
+      if (m_issue_valid[MSA] && m_issue_ready[MSA]) begin
+        bit [7:0] opcode = m_issue_instr[MSA*`DBF_INSTR_W+:8];
+        if (opcode == `DBF_OP_BCONV || opcode == `DBF_OP_MATMUL) begin
+          if (array_issued[cluster] == 0) array_first_issue[cluster] = $time / PERIOD;
+          array_issued[cluster]++;
+          compute_slot[int'(m_issue_slot[MSA*`DBF_SLOT_W+:`DBF_SLOT_W])] <= 1'b1;
+        end
+      end
+      if (m_issue_valid[P2U] && m_issue_ready[P2U]) p2u_issued[cluster]++;
+      if (s_done_valid[P2U] && s_done_ready[P2U]) p2u_done[cluster]++;
+    end
+  end
+
+endmodule
