@@ -7,8 +7,12 @@ package dbf_tb_pkg;
   typedef bit [511:0] line_t;
 
   localparam int NUM_CLUSTERS = 2;
-  // command processor, memory, NTT and element-wise units
+  // command processor, memory, NTT and element-wise units, and those the file list adds
+`ifdef DBF_TB_UNITS
+  localparam bit [31:0] BUILD_UNITS = `DBF_TB_UNITS;
+`else
   localparam bit [31:0] BUILD_UNITS = 32'h0000_000f;
+`endif
   localparam longint unsigned CLUSTER_REGION = 64'h1_0000_0000;
 
   // reference model

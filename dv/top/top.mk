@@ -8,8 +8,16 @@ TB_TOP_SRCS := dv/top/dbf_tb_pkg.sv dv/top/dbf_tb_axil_if.sv dv/top/dbf_tb_host.
 	dv/checkers/dbf_qchannel_sva.sv dv/checkers/dbf_invariants_sva.sv \
 	dv/top/dbf_tb_binds.sv dv/top/dbf_tb_unit_binds.sv dv/top/dbf_tb_top.sv
 TB_TOP_DEPS := $(TB_TOP_RTL_LISTS) $(shell cat $(TB_TOP_RTL_LISTS) 2>/dev/null | grep -v '^[+-]') \
-	$(TB_TOP_SRCS) $(wildcard dv/top/dbf_tb_tests*.svh) dv/top/dbf_tb.vlt $(TB_TOP_MODEL_SRCS) $(wildcard dv/model/*.h)
+	rtl/dbf_cluster.f $(TB_TOP_SRCS) $(wildcard dv/top/dbf_tb_tests*.svh) dv/top/dbf_tb.vlt $(TB_TOP_MODEL_SRCS) $(wildcard dv/model/*.h)
 TB_TOP_RUN := +verilator+rand+reset+2
+
+# the units the cluster file list builds in, as the UNITS register should read them
+TB_TOP_CLUSTER_LISTS := $(shell grep -o 'rtl/[a-z0-9_]*/[a-z0-9_]*\.f' rtl/dbf_cluster.f)
+TB_TOP_UNITS := $(shell echo $$(( 0x00f $(if $(filter rtl/msa/msa.f,$(TB_TOP_CLUSTER_LISTS)),| 0x010) \
+	$(if $(filter rtl/aut/aut.f,$(TB_TOP_CLUSTER_LISTS)),| 0x020) \
+	$(if $(filter rtl/kxu/kxu.f,$(TB_TOP_CLUSTER_LISTS)),| 0x040) \
+	$(if $(filter rtl/p2u/p2u.f,$(TB_TOP_CLUSTER_LISTS)),| 0x080) \
+	$(if $(filter rtl/xch/xch.f,$(TB_TOP_CLUSTER_LISTS)),| 0x100) )))
 
 # one simulator per size, shared by every test of that size; the reference model is C, which the
 # simulator build would compile as C++, so it is archived first
@@ -23,7 +31,7 @@ $(BUILD)/top_$(1)_model/libdbf_tb_model.a: $(TB_TOP_MODEL_SRCS) $(wildcard dv/mo
 
 $(BUILD)/top_$(1)/sim: $(TB_TOP_DEPS) $(BUILD)/top_$(1)_model/libdbf_tb_model.a
 	@mkdir -p $(BUILD)/top_$(1)
-	$$(VERILATOR_SIM) $(3) --top-module dbf_tb_top $(2) -Idv/top --timescale 1ps/1ps -Wno-lint -Wno-style \
+	$$(VERILATOR_SIM) $(3) --top-module dbf_tb_top $(2) +define+DBF_TB_UNITS=$(TB_TOP_UNITS) -Idv/top --timescale 1ps/1ps -Wno-lint -Wno-style \
 		dv/top/dbf_tb.vlt $(addprefix -f ,$(TB_TOP_RTL_LISTS)) $(TB_TOP_SRCS) \
 		$(abspath $(BUILD)/top_$(1)_model/libdbf_tb_model.a) \
 		--Mdir $(BUILD)/top_$(1) -o sim >$(BUILD)/top_$(1).build.log 2>&1 \
