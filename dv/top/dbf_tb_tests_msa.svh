@@ -130,15 +130,15 @@
   endtask
 
   task automatic array_matmul_case(int c, int ring, int k, int m, bit split, longint unsigned amax,
-                                   longint unsigned bmax, int modulus = 0);
+                                   longint unsigned bmax, int modulus = 0, int logn = 0);
     int destination = buffers_of_rows(k);
     int weight[];
-    string what = $sformatf("MATMUL K %0d M %0d split %0d", k, m, split);
+    string what = $sformatf("MATMUL K %0d M %0d split %0d LOGN %0d", k, m, split, logn);
     random_weights(weight, k, m, bmax);
     stage_weights(c, ring, weight, k, m, split, 0);
     load_rows(c, ring, 0, k, data_bound(amax));
-    host[c].post(ring, array_instr(`DBF_OP_MATMUL, .modulus(modulus), .src0(0), .dst0(destination), .k(k),
-                                   .m(m), .amax(amax), .bmax(bmax), .split(split)));
+    host[c].post(ring, array_instr(`DBF_OP_MATMUL, .logn(logn), .modulus(modulus), .src0(0), .dst0(destination),
+                                   .k(k), .m(m), .amax(amax), .bmax(bmax), .split(split)));
     host[c].doorbell(ring);
     host[c].wait_quiet();
     host[c].replay();
@@ -182,7 +182,10 @@
         if (split == 0) done_k.push_back(k);
         if (k != matmul_k[i] && c == 0 && split == 0)
           $display("MATMUL K %0d scaled to %0d for a row space of %0d rows", matmul_k[i], k, rows);
+        // MATMUL ignores LOGN, so each case runs with LOGN 0 and with a size in the range
         array_matmul_case(c, (i + split) % 4, k, m, split[0], 32'h7fff_ffff, bmax_below_bound(k, 32'h7fff_ffff));
+        array_matmul_case(c, (i + split + 1) % 4, k, m, split[0], 32'h7fff_ffff, bmax_below_bound(k, 32'h7fff_ffff),
+                          .logn(LOGN_MAX));
       end
     end
     expect_all_ok(c);
@@ -218,9 +221,12 @@
 
     // K Amax Bmax one below 2^71 runs, and at 2^71 fails
     if (c == 0) $display("overflow bound at K %0d: Amax 0x%0x, Bmax 0x%0x", k, amax, bmax);
-    array_matmul_case(c, 0, k, ARRAY_ROWS, 0, amax, bmax);
-    expect_failure(c, 1, array_instr(`DBF_OP_MATMUL, .src0(0), .dst0(buffers_of_rows(k)), .k(k), .m(ARRAY_ROWS),
-                                     .amax(amax), .bmax(bmax + 1)), `DBF_ST_OVERFLOW_BOUND, "MATMUL at the bound");
+    for (int logn_field = 0; logn_field <= LOGN_MAX; logn_field += LOGN_MAX) begin
+      array_matmul_case(c, 0, k, ARRAY_ROWS, 0, amax, bmax, .logn(logn_field));
+      expect_failure(c, 1, array_instr(`DBF_OP_MATMUL, .logn(logn_field), .src0(0), .dst0(buffers_of_rows(k)), .k(k),
+                                       .m(ARRAY_ROWS), .amax(amax), .bmax(bmax + 1)), `DBF_ST_OVERFLOW_BOUND,
+                     $sformatf("MATMUL at the bound with LOGN %0d", logn_field));
+    end
 
     // K outside its range, and more weights than the row register file holds
     expect_failure(c, 1, array_instr(`DBF_OP_BCONV, .logn(logn), .src0(0), .dst0(20 * span), .k(0), .m(1),
@@ -343,8 +349,8 @@
                                                      .src1(x[(i+3)%4]), .dst0(a + i * span)));
     random_weights(weight, k, m, bound);
     stage_weights(c, order_ring(c, spread), weight, k, m, 0, b + span);
-    host[c].post(order_ring(c, spread), array_instr(`DBF_OP_MATMUL, .modulus(2), .src0(a), .dst0(b), .k(k),
-                                                    .m(m), .amax(bound), .bmax(bound)));
+    host[c].post(order_ring(c, spread), array_instr(`DBF_OP_MATMUL, .logn(logn), .modulus(2), .src0(a), .dst0(b),
+                                                    .k(k), .m(m), .amax(bound), .bmax(bound)));
     host[c].post(order_ring(c, spread), make_instr(`DBF_OP_INTT, .logn(logn), .modulus(2), .src0(b), .dst0(e)));
     host[c].post(order_ring(c, spread), make_instr(`DBF_OP_NTT, .logn(logn), .modulus(2), .src0(x[2]),
                                                    .dst0(a)));
@@ -453,8 +459,8 @@
       for (int l = 0; l < loads; l++)
         host[c].post(0, make_instr(`DBF_OP_LOAD, .logn(load_logn), .dst0(base + l * (1 << load_logn) / LANES / per_buffer),
                                    .addr(image[block%images] + (64'd4 << load_logn) * l)));
-      host[c].post(0, array_instr(`DBF_OP_MATMUL, .src0(base), .dst0(base + source_buffers), .k(k), .m(m),
-                                  .amax(32'h7fff_ffff), .bmax(64'h8000_0000)));
+      host[c].post(0, array_instr(`DBF_OP_MATMUL, .logn(load_logn), .src0(base), .dst0(base + source_buffers), .k(k),
+                                  .m(m), .amax(32'h7fff_ffff), .bmax(64'h8000_0000)));
       for (int s = 0; s < stores; s++)
         host[c].post(0, make_instr(`DBF_OP_STORE, .logn(store_logn),
                                    .src0(base + source_buffers + s * (1 << store_logn) / LANES / per_buffer),
