@@ -75,6 +75,8 @@ then checks the records it collected:
   defined value.
 
 The two clusters use disjoint memory regions, each with its own model.
+The UNITS register must read the units whose file lists ``rtl/dbf_cluster.f``
+includes, which the make flow passes to the testbench as ``DBF_TB_UNITS``.
 
 Bound checkers
 --------------
@@ -255,12 +257,14 @@ program and different data.
        more outputs than the array has rows (or half rows when split), at the
        largest size at which its limbs fit; MATMUL at K = 64 and at the largest
        K whose rows fit (248 at the reduced size, standing for 256 and 4,608)
-       in both modes; signed weights up to the declared Bmax, including
+       in both modes, each once with LOGN 0 and once with LOGN in the range,
+       which MATMUL ignores; signed weights up to the declared Bmax, including
        -2^31, and data up to Amax
    * - ``top_array_errors``
      - reduced
      - a MATMUL at the largest K that fits, run with ``K Amax Bmax`` one step
-       below 2^71 and rejected with OVERFLOW_BOUND at it; K_RANGE for BCONV K
+       below 2^71 and rejected with OVERFLOW_BOUND at it, with LOGN 0 and in
+       the range; K_RANGE for BCONV K
        of 0 and 16, MATMUL K of 63 and weights beyond the row register file;
        MATMUL K of 4,609 (BUFFER_RANGE at this size, because range checks come
        first); OVERLAP of BCONV and MATMUL results with their sources;
