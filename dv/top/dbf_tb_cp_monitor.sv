@@ -31,7 +31,8 @@ module dbf_tb_cp_monitor #(
       compute_slot <= '0;
     end else begin
       if (s_done_valid[MSA] && s_done_ready[MSA]) begin
-        int slot = int'(s_done_slot[MSA*`DBF_SLOT_W+:`DBF_SLOT_W]);
+        int slot;
+        slot = int'(s_done_slot[MSA*`DBF_SLOT_W+:`DBF_SLOT_W]);
         if (compute_slot[slot]) begin
           array_last_done[cluster] = $time / PERIOD;
           array_done[cluster]++;
@@ -39,7 +40,8 @@ module dbf_tb_cp_monitor #(
         end
       end
       if (m_issue_valid[MSA] && m_issue_ready[MSA]) begin
-        bit [7:0] opcode = m_issue_instr[MSA*`DBF_INSTR_W+:8];
+        bit [7:0] opcode;
+        opcode = m_issue_instr[MSA*`DBF_INSTR_W+:8];
         if (opcode == `DBF_OP_BCONV || opcode == `DBF_OP_MATMUL) begin
           if (array_issued[cluster] == 0) array_first_issue[cluster] = $time / PERIOD;
           array_issued[cluster]++;
