@@ -222,7 +222,7 @@
     // K Amax Bmax one below 2^71 runs, and at 2^71 fails
     if (c == 0) $display("overflow bound at K %0d: Amax 0x%0x, Bmax 0x%0x", k, amax, bmax);
     for (int logn_field = 0; logn_field <= LOGN_MAX; logn_field += LOGN_MAX) begin
-      array_matmul_case(c, 0, k, ARRAY_ROWS, 0, amax, bmax, .logn(logn_field));
+      array_matmul_case(c, logn_field == 0 ? 0 : 3, k, ARRAY_ROWS, 0, amax, bmax, .logn(logn_field));
       expect_failure(c, 1, array_instr(`DBF_OP_MATMUL, .logn(logn_field), .src0(0), .dst0(buffers_of_rows(k)), .k(k),
                                        .m(ARRAY_ROWS), .amax(amax), .bmax(bmax + 1)), `DBF_ST_OVERFLOW_BOUND,
                      $sformatf("MATMUL at the bound with LOGN %0d", logn_field));
