@@ -946,6 +946,8 @@
   `include "dbf_tb_tests_kxu.svh"
   `include "dbf_tb_tests_xch.svh"
   `include "dbf_tb_tests_power.svh"
+  `include "dbf_tb_tests_msa.svh"
+  `include "dbf_tb_tests_p2u.svh"
 
   task automatic both(string name, int c);
     case (name)
@@ -972,6 +974,12 @@
       "gate_share": test_gate_share(c);
       "qchannel_drain": test_qchannel_drain(c);
       "bank_sleep": test_bank_sleep(c);
+      "array": test_array(c);
+      "array_errors": test_array_errors(c);
+      "array_order": test_array_order(c);
+      "matmul_util": test_matmul_util(c);
+      "bconv_util": test_bconv_util(c);
+      "p2u": test_p2u(c);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
