@@ -30,6 +30,7 @@ include $(wildcard dv/top/top.mk)
 include $(wildcard dv/model/model.mk)
 include $(wildcard syn/syn.mk)
 include $(wildcard syn/eqy/eqy.mk)
+include $(wildcard dv/formal/sby.mk)
 
 test:
 	@JOBS=$(JOBS) scripts/run_tests.sh $(TESTS)

@@ -1,0 +1,62 @@
+module dbf_spm_rd_arb_formal #(
+    parameter int CLIENTS   = 3,
+    parameter int AGE_LIMIT = 2
+) (
+    input logic               clk,
+    input logic               rst,
+    input logic [CLIENTS-1:0] req_valid,
+    input logic [CLIENTS-1:0] req_boost,
+    input logic               banks_ready
+);
+
+  localparam int WAIT_BOUND = AGE_LIMIT + CLIENTS - 1;
+  localparam int WAIT_W = $clog2(WAIT_BOUND + 2);
+
+  logic [CLIENTS-1:0] grant;
+
+  dbf_spm_rd_arb #(
+      .CLIENTS  (CLIENTS),
+      .AGE_LIMIT(AGE_LIMIT)
+  ) dut (
+      .clk        (clk),
+      .rst        (rst),
+      .req_valid  (req_valid),
+      .req_boost  (req_boost),
+      .banks_ready(banks_ready),
+      .grant      (grant)
+  );
+
+  // start in reset
+  logic started = 1'b0;
+  always_ff @(posedge clk) started <= 1'b1;
+  always_comb if (!started) assume (rst);
+
+  // every read claims all banks, so one grant at most
+  always_comb begin
+    assert ((grant & (grant - 1'b1)) == '0);
+    assert (!rst || grant == '0);
+  end
+
+  for (genvar i = 0; i < CLIENTS; i++) begin : g_client
+    wire eligible = req_valid[i] && banks_ready;
+
+    // cycles waited, and cycles waited with the banks awake
+    logic [WAIT_W-1:0] wait_any;
+    logic [WAIT_W-1:0] wait_ready;
+    always_ff @(posedge clk) begin
+      if (rst || !req_valid[i] || grant[i]) wait_any <= '0;
+      else if (wait_any != WAIT_W'(AGE_LIMIT)) wait_any <= wait_any + 1'b1;
+      if (rst || !eligible || grant[i]) wait_ready <= '0;
+      else if (wait_ready != WAIT_W'(WAIT_BOUND + 1)) wait_ready <= wait_ready + 1'b1;
+    end
+
+    always_comb begin
+      assert (!grant[i] || eligible);
+      if (!rst) begin
+        assert (dut.aged[i] == (wait_any == WAIT_W'(AGE_LIMIT)));
+        assert (wait_ready <= WAIT_W'(WAIT_BOUND));
+      end
+    end
+  end
+
+endmodule
