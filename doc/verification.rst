@@ -290,6 +290,98 @@ Cover points
    * - every element-wise opcode and both transforms at every size
      - ``top_ewise``, ``top_ntt``
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the library FIFO and skid buffer, the two
+scratchpad arbiters and the chain-stream switch, each at the smallest size at
+which requests collide. Each module sits in a small SystemVerilog harness in
+``dv/formal`` that starts in reset, drives every input freely (reset included,
+so it may rise in any later cycle) and compares the module with a reference
+written from its description: a queue of words for the FIFO, the skid buffer
+and the switch outputs, route queues for the switch, and wait counters for the
+arbiters. Registers without reset start at arbitrary values. The harnesses use
+immediate assertions, because the slang front end of Yosys passes only those
+and single-expression property assertions to the prover.
+
+Every proof uses the PDR engine of ABC, so a pass holds in every reachable
+state and has no depth. A proof is stopped after 120 seconds and an undecided
+or failed proof fails the target. The wall times below are from one run of
+``make formal`` on a shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Size
+     - Property
+     - Method
+     - Result
+   * - ``fifo_depth1``, ``fifo_depth3``, ``fifo_depth4``
+     - ``WIDTH`` 2, ``DEPTH`` 1, 3 and 4
+     - The output word is always the oldest word accepted and not yet taken,
+       so no word is lost, repeated or reordered. ``count`` equals the words
+       held, ``s_ready`` is low exactly when ``DEPTH`` words are held and
+       ``m_valid`` is high exactly when one is held.
+     - PDR, unbounded
+     - pass, 0, 2 and 2 s
+   * - ``skid``
+     - ``WIDTH`` 2
+     - The same order rule over two slots. ``s_ready`` is low exactly when
+       both slots are full and in the first cycle after reset.
+     - PDR, unbounded
+     - pass, 1 s
+   * - ``spm_wr_arb``
+     - ``CLIENTS`` 3, ``LANES`` 2, ``AGE_LIMIT`` 2
+     - No grant in reset. A grant goes only to a valid request whose banks
+       are all awake, and no two grants share a bank. A client is aged
+       exactly when it has waited ``AGE_LIMIT`` cycles. A request whose banks
+       stay awake is granted within ``AGE_LIMIT + CLIENTS - 1`` cycles.
+     - PDR, unbounded
+     - pass, 1 s
+   * - ``spm_rd_arb``
+     - ``CLIENTS`` 3, ``AGE_LIMIT`` 2
+     - At most one grant, none in reset, and only to a valid request while
+       every bank is awake. Aging and the wait bound as for writes, with
+       boosted and plain requests mixed freely.
+     - PDR, unbounded
+     - pass, 1 s
+   * - ``stream_switch``
+     - ``LANES`` 1, ``ROUTE_DEPTH`` 2
+     - A producer is ready exactly when its oldest route names a consumer
+       whose oldest route names it back and whose output has room. Each
+       consumer puts out exactly the rows handed to it, in order, with their
+       ``last`` bits, and a row goes to no other consumer. ``route_overflow``
+       is raised exactly when a route meets a full queue.
+     - PDR, unbounded
+     - pass, 15 s
+
+The same rules are written as concurrent assertions for simulation. The
+FIFO and skid rules extend ``dbf_fifo_sva`` and ``dbf_skid_sva``, which every
+unit test that loads the library checker runs. The arbiter rules are in
+``dbf_spm_wr_arb_sva`` and ``dbf_spm_rd_arb_sva``, run by the scratchpad
+tests, and the switch rules are in ``dbf_stream_switch_sva``, run by
+``stream_switch``.
+
+The arbiter bound needs ``AGE_LIMIT`` of at least ``CLIENTS - 1``, because
+otherwise a lower client can be granted, age again and win once more while a
+higher client waits at the aged rank. With ``AGE_LIMIT`` 1 and three clients
+both arbiter proofs fail the wait bound. The shipped values (64 and 8) meet
+the condition.
+
+The following is not proved:
+
+* Any size other than those in the table. The full-size modules are checked
+  only by the concurrent assertions in simulation.
+* The wait of a request whose banks do not wake. That depends on the sleep
+  controller and is bounded in simulation only, by the scratchpad-level wait
+  check of ``dbf_spm_sva``.
+* Progress through the switch. Consumer ``ready`` is free, so only the exact
+  ``s_chain_ready`` rule ties a waiting row to a free output.
+* Routes naming a unit that is not on the switch. The harness excludes them,
+  and the simulation checker flags them as an error.
+* The scratchpad as a whole, the command processor and the datapath units.
+
 Build cost
 ----------
 
@@ -336,4 +428,4 @@ Not run
 * The 72-bit accumulator invariant, the array, key-expansion, power-of-two,
   automorphism and exchange instructions, because those units are not in the
   build. Their opcodes are checked only for the status they end with.
-* The coverage, formal and mutant targets are outside this plan.
+* The coverage and mutant targets are outside this plan.

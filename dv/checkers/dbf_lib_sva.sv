@@ -36,6 +36,43 @@ module dbf_fifo_sva #(
       pop
   )));
 
+  // reference queue
+  localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+
+  logic [WIDTH-1:0] shadow[DEPTH];
+  logic [PTR_W-1:0] shadow_head;
+  logic [PTR_W-1:0] shadow_tail;
+  int shadow_count;
+  bit reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      shadow_head  <= '0;
+      shadow_tail  <= '0;
+      shadow_count <= 0;
+      reset_seen   <= 1'b1;
+    end else begin
+      if (push) begin
+        shadow[shadow_tail] <= s_data;
+        shadow_tail <= (32'(shadow_tail) == DEPTH - 1) ? '0 : shadow_tail + 1'b1;
+      end
+      if (pop) begin
+        shadow_head <= (32'(shadow_head) == DEPTH - 1) ? '0 : shadow_head + 1'b1;
+      end
+      shadow_count <= shadow_count + int'(push) - int'(pop);
+    end
+  end
+
+  // same words in the same order, with exact full and empty
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) int'(count) == shadow_count)
+  else $error("dbf_fifo %m: count differs from the words held");
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      s_ready == (shadow_count != DEPTH) && m_valid == (shadow_count != 0))
+  else $error("dbf_fifo %m: full or empty wrong");
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      m_valid |-> m_data == shadow[shadow_head])
+  else $error("dbf_fifo %m: word lost, repeated or out of order");
+
 endmodule
 
 module dbf_skid_sva #(
@@ -61,6 +98,34 @@ module dbf_skid_sva #(
   assert property (@(posedge clk) disable iff (rst) skid_valid_reg |-> !s_ready);
   assert property (@(posedge clk) disable iff (rst) !$past(rst) && !skid_valid_reg |-> s_ready);
   assert property (@(posedge clk) rst |=> !s_ready && !m_valid);
+
+  // reference queue of the two slots
+  wire push = s_valid && s_ready;
+  wire pop = m_valid && m_ready;
+
+  logic [WIDTH-1:0] shadow[2];
+  int shadow_count;
+  bit reset_seen = 1'b0;
+  bit rst_past = 1'b1;
+
+  always_ff @(posedge clk) begin
+    rst_past <= rst;
+    if (rst) begin
+      shadow_count <= 0;
+      reset_seen   <= 1'b1;
+    end else begin
+      if (pop) shadow[0] <= shadow[1];
+      if (push) shadow[shadow_count-int'(pop)] <= s_data;
+      shadow_count <= shadow_count + int'(push) - int'(pop);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      shadow_count <= 2 && m_valid == (shadow_count != 0)
+      && s_ready == (shadow_count != 2 && !rst_past))
+  else $error("dbf_skid %m: full or empty wrong");
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) m_valid |-> m_data == shadow[0])
+  else $error("dbf_skid %m: word lost, repeated or out of order");
 
 endmodule
 

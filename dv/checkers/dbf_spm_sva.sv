@@ -186,3 +186,128 @@ bind dbf_spm dbf_spm_sva #(
     .wr_bank_en    (wr_bank_en),
     .forward_hit   (forward_hit)
 );
+
+module dbf_spm_wr_arb_sva #(
+    parameter int CLIENTS   = 8,
+    parameter int LANES     = 256,
+    parameter int AGE_LIMIT = 64
+) (
+    input logic                     clk,
+    input logic                     rst,
+    input logic [      CLIENTS-1:0] req_valid,
+    input logic [CLIENTS*LANES-1:0] req_banks,
+    input logic [        LANES-1:0] bank_ready,
+    input logic [      CLIENTS-1:0] grant,
+    input logic [      CLIENTS-1:0] aged
+);
+
+  // holds while AGE_LIMIT >= CLIENTS - 1, so that no client ages twice ahead of one waiter
+  localparam int WAIT_BOUND = AGE_LIMIT + CLIENTS - 1;
+
+  bit reset_seen = 1'b0;
+  always_ff @(posedge clk) if (rst) reset_seen <= 1'b1;
+
+  assert property (@(posedge clk) rst |-> grant == '0)
+  else $error("dbf_spm_wr_arb %m: grant in reset");
+
+  for (genvar i = 0; i < CLIENTS; i++) begin : g_client
+    wire [LANES-1:0] banks = req_banks[i*LANES+:LANES];
+    wire eligible = req_valid[i] && (banks & ~bank_ready) == '0;
+
+    // cycles waited, and cycles waited with every bank awake
+    int wait_any;
+    int wait_ready;
+    always_ff @(posedge clk) begin
+      if (rst || !req_valid[i] || grant[i]) wait_any <= 0;
+      else if (wait_any < AGE_LIMIT) wait_any <= wait_any + 1;
+      if (rst || !eligible || grant[i]) wait_ready <= 0;
+      else wait_ready <= wait_ready + 1;
+    end
+
+    assert property (@(posedge clk) disable iff (rst) grant[i] |-> eligible)
+    else $error("dbf_spm_wr_arb %m: client %0d granted without a request or on a sleeping bank", i);
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        aged[i] == (wait_any == AGE_LIMIT))
+    else $error("dbf_spm_wr_arb %m: client %0d aged at the wrong time", i);
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) wait_ready <= WAIT_BOUND)
+    else $error("dbf_spm_wr_arb %m: client %0d waited past %0d cycles", i, WAIT_BOUND);
+
+    for (genvar j = i + 1; j < CLIENTS; j++) begin : g_pair
+      assert property (@(posedge clk) disable iff (rst)
+          grant[i] && grant[j] |-> (banks & req_banks[j*LANES+:LANES]) == '0)
+      else $error("dbf_spm_wr_arb %m: clients %0d and %0d granted on one bank", i, j);
+    end
+  end
+
+endmodule
+
+module dbf_spm_rd_arb_sva #(
+    parameter int CLIENTS   = 8,
+    parameter int AGE_LIMIT = 64
+) (
+    input logic               clk,
+    input logic               rst,
+    input logic [CLIENTS-1:0] req_valid,
+    input logic               banks_ready,
+    input logic [CLIENTS-1:0] grant,
+    input logic [CLIENTS-1:0] aged
+);
+
+  localparam int WAIT_BOUND = AGE_LIMIT + CLIENTS - 1;
+
+  bit reset_seen = 1'b0;
+  always_ff @(posedge clk) if (rst) reset_seen <= 1'b1;
+
+  assert property (@(posedge clk) rst |-> grant == '0)
+  else $error("dbf_spm_rd_arb %m: grant in reset");
+  assert property (@(posedge clk) $onehot0(grant))
+  else $error("dbf_spm_rd_arb %m: two reads granted");
+
+  for (genvar i = 0; i < CLIENTS; i++) begin : g_client
+    wire eligible = req_valid[i] && banks_ready;
+
+    int wait_any;
+    int wait_ready;
+    always_ff @(posedge clk) begin
+      if (rst || !req_valid[i] || grant[i]) wait_any <= 0;
+      else if (wait_any < AGE_LIMIT) wait_any <= wait_any + 1;
+      if (rst || !eligible || grant[i]) wait_ready <= 0;
+      else wait_ready <= wait_ready + 1;
+    end
+
+    assert property (@(posedge clk) disable iff (rst) grant[i] |-> eligible)
+    else $error("dbf_spm_rd_arb %m: client %0d granted without a request or with banks asleep", i);
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        aged[i] == (wait_any == AGE_LIMIT))
+    else $error("dbf_spm_rd_arb %m: client %0d aged at the wrong time", i);
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) wait_ready <= WAIT_BOUND)
+    else $error("dbf_spm_rd_arb %m: client %0d waited past %0d cycles", i, WAIT_BOUND);
+  end
+
+endmodule
+
+bind dbf_spm_wr_arb dbf_spm_wr_arb_sva #(
+    .CLIENTS  (CLIENTS),
+    .LANES    (LANES),
+    .AGE_LIMIT(AGE_LIMIT)
+) u_wr_arb_sva (
+    .clk       (clk),
+    .rst       (rst),
+    .req_valid (req_valid),
+    .req_banks (req_banks),
+    .bank_ready(bank_ready),
+    .grant     (grant),
+    .aged      (aged)
+);
+
+bind dbf_spm_rd_arb dbf_spm_rd_arb_sva #(
+    .CLIENTS  (CLIENTS),
+    .AGE_LIMIT(AGE_LIMIT)
+) u_rd_arb_sva (
+    .clk        (clk),
+    .rst        (rst),
+    .req_valid  (req_valid),
+    .banks_ready(banks_ready),
+    .grant      (grant),
+    .aged       (aged)
+);

@@ -79,14 +79,11 @@ module dbf_stream_switch_formal #(
   logic [ROW_W-1:0] rows[CONSUMERS][SLOTS];
   logic [1:0] row_count[CONSUMERS];
 
-  // the command processor never loads a full route queue
-  always_comb begin
-    assume (route_consumer < 2'(CONSUMERS));
-    if (chain_route_valid) begin
-      assume (producer_count[route_producer] != ROUTE_COUNT_W'(ROUTE_DEPTH));
-      assume (consumer_count[route_consumer] != ROUTE_COUNT_W'(ROUTE_DEPTH));
-    end
-  end
+  always_comb assume (route_consumer < 2'(CONSUMERS));
+
+  // a route into a full queue is flagged and dropped by that queue alone
+  wire producer_full = producer_count[route_producer] == ROUTE_COUNT_W'(ROUTE_DEPTH);
+  wire consumer_full = consumer_count[route_consumer] == ROUTE_COUNT_W'(ROUTE_DEPTH);
 
   // routes that the reference holds live
   logic [PRODUCERS-1:0] live;
@@ -132,7 +129,7 @@ module dbf_stream_switch_formal #(
     end else begin
       for (int p = 0; p < PRODUCERS; p++) begin
         automatic logic pop = taken[p] && s_chain_last[p];
-        automatic logic push = chain_route_valid && route_producer == 2'(p);
+        automatic logic push = chain_route_valid && route_producer == 2'(p) && !producer_full;
         for (int i = 0; i < ROUTE_DEPTH; i++) begin
           if (pop && i + 1 < ROUTE_DEPTH) producer_route[p][i] <= producer_route[p][i+1];
           if (push && i == int'(producer_count[p]) - int'(pop)) producer_route[p][i] <= route_consumer;
@@ -142,7 +139,7 @@ module dbf_stream_switch_formal #(
 
       for (int c = 0; c < CONSUMERS; c++) begin
         automatic logic pop = route_done[c];
-        automatic logic push = chain_route_valid && route_consumer == 2'(c);
+        automatic logic push = chain_route_valid && route_consumer == 2'(c) && !consumer_full;
         for (int i = 0; i < ROUTE_DEPTH; i++) begin
           if (pop && i + 1 < ROUTE_DEPTH) consumer_route[c][i] <= consumer_route[c][i+1];
           if (push && i == int'(consumer_count[c]) - int'(pop)) consumer_route[c][i] <= route_producer;
@@ -158,7 +155,7 @@ module dbf_stream_switch_formal #(
 
   always_comb begin
     if (!rst) begin
-      assert (!route_overflow);
+      assert (route_overflow == (chain_route_valid && (producer_full || consumer_full)));
 
       // a producer moves only on its live route, while the consumer side has room
       for (int p = 0; p < PRODUCERS; p++) begin
