@@ -266,8 +266,8 @@ module dbf_spm_rd_arb_sva #(
   for (genvar i = 0; i < CLIENTS; i++) begin : g_client
     wire eligible = req_valid[i] && banks_ready;
 
-    int wait_any;
-    int wait_ready;
+    int  wait_any;
+    int  wait_ready;
     always_ff @(posedge clk) begin
       if (rst || !req_valid[i] || grant[i]) wait_any <= 0;
       else if (wait_any < AGE_LIMIT) wait_any <= wait_any + 1;

@@ -103,7 +103,7 @@ module dbf_stream_switch_formal #(
   logic [CONSUMERS-1:0] route_done;
   logic [CONSUMERS-1:0] row_out;
   always_comb begin
-    taken = s_chain_valid & s_chain_ready;
+    taken   = s_chain_valid & s_chain_ready;
     row_out = m_chain_valid & m_chain_ready;
     for (int c = 0; c < CONSUMERS; c++) begin
       row_in[c] = 1'b0;
@@ -132,7 +132,8 @@ module dbf_stream_switch_formal #(
         automatic logic push = chain_route_valid && route_producer == 2'(p) && !producer_full;
         for (int i = 0; i < ROUTE_DEPTH; i++) begin
           if (pop && i + 1 < ROUTE_DEPTH) producer_route[p][i] <= producer_route[p][i+1];
-          if (push && i == int'(producer_count[p]) - int'(pop)) producer_route[p][i] <= route_consumer;
+          if (push && i == int'(producer_count[p]) - int'(pop))
+            producer_route[p][i] <= route_consumer;
         end
         producer_count[p] <= producer_count[p] + ROUTE_COUNT_W'(push) - ROUTE_COUNT_W'(pop);
       end
@@ -142,7 +143,8 @@ module dbf_stream_switch_formal #(
         automatic logic push = chain_route_valid && route_consumer == 2'(c) && !consumer_full;
         for (int i = 0; i < ROUTE_DEPTH; i++) begin
           if (pop && i + 1 < ROUTE_DEPTH) consumer_route[c][i] <= consumer_route[c][i+1];
-          if (push && i == int'(consumer_count[c]) - int'(pop)) consumer_route[c][i] <= route_producer;
+          if (push && i == int'(consumer_count[c]) - int'(pop))
+            consumer_route[c][i] <= route_producer;
         end
         consumer_count[c] <= consumer_count[c] + ROUTE_COUNT_W'(push) - ROUTE_COUNT_W'(pop);
 
