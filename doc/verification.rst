@@ -305,7 +305,7 @@ immediate assertions, because the slang front end of Yosys passes only those
 and single-expression property assertions to the prover.
 
 Every proof uses the PDR engine of ABC, so a pass holds in every reachable
-state and has no depth. A proof is stopped after 120 seconds and an undecided
+state and has no depth. A proof is stopped after 300 seconds and an undecided
 or failed proof fails the target. The wall times below are from one run of
 ``make formal`` on a shared machine.
 

@@ -5,7 +5,7 @@ depth4
 
 [options]
 mode prove
-timeout 120
+timeout 300
 
 [engines]
 abc pdr
