@@ -307,7 +307,7 @@ and single-expression property assertions to the prover.
 Every proof uses the PDR engine of ABC, so a pass holds in every reachable
 state and has no depth. A proof is stopped after 300 seconds and an undecided
 or failed proof fails the target. The wall times below are from one run of
-``make formal`` on a shared machine.
+``make formal`` on a shared machine, which took 26 seconds in all.
 
 .. list-table::
    :header-rows: 1
@@ -324,7 +324,7 @@ or failed proof fails the target. The wall times below are from one run of
        held, ``s_ready`` is low exactly when ``DEPTH`` words are held and
        ``m_valid`` is high exactly when one is held.
      - PDR, unbounded
-     - pass, 0, 2 and 2 s
+     - pass, 1, 2 and 2 s
    * - ``skid``
      - ``WIDTH`` 2
      - The same order rule over two slots. ``s_ready`` is low exactly when
@@ -338,7 +338,7 @@ or failed proof fails the target. The wall times below are from one run of
        exactly when it has waited ``AGE_LIMIT`` cycles. A request whose banks
        stay awake is granted within ``AGE_LIMIT + CLIENTS - 1`` cycles.
      - PDR, unbounded
-     - pass, 1 s
+     - pass, 2 s
    * - ``spm_rd_arb``
      - ``CLIENTS`` 3, ``AGE_LIMIT`` 2
      - At most one grant, none in reset, and only to a valid request while
@@ -354,7 +354,7 @@ or failed proof fails the target. The wall times below are from one run of
        ``last`` bits, and a row goes to no other consumer. ``route_overflow``
        is raised exactly when a route meets a full queue.
      - PDR, unbounded
-     - pass, 15 s
+     - pass, 16 s
 
 The same rules are written as concurrent assertions for simulation. The
 FIFO and skid rules extend ``dbf_fifo_sva`` and ``dbf_skid_sva``, which every
