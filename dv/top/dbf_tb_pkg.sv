@@ -148,6 +148,14 @@ package dbf_tb_pkg;
   longint unsigned ntt_first_issue[NUM_CLUSTERS];
   longint unsigned ntt_last_done[NUM_CLUSTERS];
 
+  // array products and power-of-two instructions, seen on the command processor's ports
+  longint unsigned array_first_issue[NUM_CLUSTERS];
+  longint unsigned array_last_done[NUM_CLUSTERS];
+  int unsigned array_issued[NUM_CLUSTERS];
+  int unsigned array_done[NUM_CLUSTERS];
+  int unsigned p2u_issued[NUM_CLUSTERS];
+  int unsigned p2u_done[NUM_CLUSTERS];
+
   // moduli the host has loaded, for the bound residue checkers
   int unsigned tb_mod_q[NUM_CLUSTERS][64];
 
