@@ -19,7 +19,7 @@ TESTS :=
 UNIT_MUTANT_TESTS :=
 
 .PHONY: all ci lint test elab mutants clean
-all: lint test elab
+all: lint test elab formal
 
 # the CI checks, with the test count last
 ci:

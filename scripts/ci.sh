@@ -31,6 +31,7 @@ done
 status=0
 stage lint make lint || status=1
 stage elab-reduced make elab-reduced || status=1
+stage formal make formal || status=1
 stage mutants make mutants || status=1
 
 wait "$elab_pid"
