@@ -257,12 +257,12 @@ the set-up engine have not been synthesized on their own.
      - Worst setup slack
      - Cells
    * - ``dbf_p2u_lane``
-     - 432.4 ps
-     - 68,052
+     - 513.7 ps
+     - 67,513
 
-The worst path runs from the ``a_constant`` broadcast input, with 500 ps of
-input delay, into the first partial product of the first multiplier. At 256
-lanes the lanes come to about 17.4 million cells.
+The worst path runs from the ``b_constant`` broadcast input, with 500 ps of
+input delay, into the first partial product of the second multiplier. At 256
+lanes the lanes come to about 17.3 million cells.
 
 Verification
 ------------
