@@ -16,9 +16,10 @@ VERILATOR_SIM := $(VERILATOR) --binary --timing --assert -Wno-fatal -Irtl/includ
 	-CFLAGS -O1 --x-assign unique --x-initial unique
 
 TESTS :=
+LONG_TESTS :=
 UNIT_MUTANT_TESTS :=
 
-.PHONY: all ci lint test elab mutants clean
+.PHONY: all ci lint test long elab mutants clean
 all: lint test elab formal
 
 # the CI checks, with the test count last
@@ -35,6 +36,10 @@ include $(wildcard dv/formal/sby.mk)
 
 test:
 	@JOBS=$(JOBS) scripts/run_tests.sh $(TESTS)
+
+# full-size measurements outside CI
+long:
+	@JOBS=$(JOBS) scripts/run_tests.sh $(LONG_TESTS)
 
 # lint: every shipped build through Verilator and slang
 LINT_BUILDS := full reduced

@@ -41,6 +41,16 @@ $(eval $(call tb_top_build,full,$(RTL_FULL_PARAMS),-O1 -CFLAGS -O0 -j 6))
 # test name, size, test argument, seed, extra arguments
 define tb_top_test
 TESTS += $(1)
+$(call tb_top_rule,$(1),$(2),$(3),$(4),$(5))
+endef
+
+# full-size measurements too long for CI, run by make long and recorded in the README
+define tb_top_long
+LONG_TESTS += $(1)
+$(call tb_top_rule,$(1),$(2),$(3),$(4),$(5))
+endef
+
+define tb_top_rule
 .PHONY: test-$(1)
 test-$(1):
 	@mkdir -p $(BUILD)
@@ -76,7 +86,7 @@ $(eval $(call tb_top_test,top_xch_transfer,reduced,xch_transfer,33))
 $(eval $(call tb_top_test,top_gate_share_reduced,reduced,gate_share,34))
 $(eval $(call tb_top_test,top_qchannel_drain,reduced,qchannel_drain,35))
 $(eval $(call tb_top_test,top_bank_sleep,reduced,bank_sleep,36))
-$(eval $(call tb_top_test,top_gate_share,full,gate_share,26))
+$(eval $(call tb_top_long,top_gate_share,full,gate_share,26))
 
 # expected SHAKE128 words come from hashlib, not from the reference model
 .PHONY: keyexp-shake
@@ -91,9 +101,9 @@ $(eval $(call tb_top_test,top_array_order,reduced,array_order,33))
 $(eval $(call tb_top_test,top_p2u,reduced,p2u,34))
 $(eval $(call tb_top_test,top_matmul_util_reduced,reduced,matmul_util,35))
 $(eval $(call tb_top_test,top_bconv_util_reduced,reduced,bconv_util,36))
-$(eval $(call tb_top_test,top_array_errors_full,full,array_errors,41))
-$(eval $(call tb_top_test,top_matmul_util,full,matmul_util,42))
-$(eval $(call tb_top_test,top_bconv_util,full,bconv_util,43))
+$(eval $(call tb_top_long,top_array_errors_full,full,array_errors,41))
+$(eval $(call tb_top_long,top_matmul_util,full,matmul_util,42))
+$(eval $(call tb_top_long,top_bconv_util,full,bconv_util,43))
 
 # the whole 128 x 256 by 256 x 65,536 product, too long for the test target
 .PHONY: util-matmul-full
