@@ -263,3 +263,39 @@ that the sender keeps its rules.
      - 8 x 32
      - 2, 120 random tiles each
      - pass
+
+Only the reduced and the 8 x 32 size are simulated. The 8 x 32 size is the
+smallest at which the skew lines use RAMs. The full-size core has been
+linted and elaborated but not simulated.
+
+Synthesis
+~~~~~~~~~
+
+The PE and the reducer are synthesized alone at 2.5 ns (Yosys and OpenSTA,
+ASAP7 slow corner, data pins timed, inputs and outputs with 20% of the
+period as external delay).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Cells
+     - Flops
+     - Area (um^2)
+     - Worst slack (ps)
+     - Worst path
+   * - ``make synth-msa_pe``
+     - 9,278
+     - 382
+     - 1,129
+     - 1,057
+     - stage 1 cross product
+   * - ``make synth-msa_reducer``
+     - 21,044
+     - 758
+     - 2,592
+     - 687
+     - ``q_stage7`` input to an ``m2 q`` partial product
+
+At full size the 2,048 PEs and 256 reducers come to about 24.4 million cells
+and 2.98 mm^2 before the skew RAMs.
