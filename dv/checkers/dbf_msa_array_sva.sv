@@ -25,10 +25,16 @@ module dbf_msa_pe_sva (
   else $error("dbf_msa_pe %m: accumulator overflow");
 
   // operand isolation
-  assert property (@(posedge clk) disable iff (rst)
-      !step_valid_in |=> $stable(weight_reg) && $stable(operand_reg));
-  assert property (@(posedge clk) disable iff (rst)
-      !valid0_reg |=> $stable(pp_low_low_reg) && $stable(pp_high_high_reg));
+  assert property (@(posedge clk) disable iff (rst) !step_valid_in |=> $stable(
+      weight_reg
+  ) && $stable(
+      operand_reg
+  ));
+  assert property (@(posedge clk) disable iff (rst) !valid0_reg |=> $stable(
+      pp_low_low_reg
+  ) && $stable(
+      pp_high_high_reg
+  ));
 
 endmodule
 
@@ -47,8 +53,7 @@ module dbf_msa_reducer_sva (
       valid_reg[9] |-> signed'(t2_reg) > -signed'(34'(q_stage10))
       && signed'(t2_reg) < signed'(34'(q_stage10) << 1))
   else $error("dbf_msa_reducer %m: t2 out of range");
-  assert property (@(posedge clk) disable iff (rst)
-      residue_valid |-> residue < $past(q_stage10))
+  assert property (@(posedge clk) disable iff (rst) residue_valid |-> residue < $past(q_stage10))
   else $error("dbf_msa_reducer %m: residue not below q");
 
 endmodule
@@ -59,27 +64,27 @@ module dbf_msa_array_sva #(
     parameter int TAG_W = 16,
     parameter int ROW_IDX_W = 1
 ) (
-    input logic                      clk,
-    input logic                      rst,
-    input logic                      s_step_valid,
-    input logic                      s_step_first,
-    input logic                      s_step_last,
-    input logic                      s_step_split,
-    input logic [       ROWS*32-1:0] s_step_mod_q,
-    input logic [               1:0] m_out_valid,
-    input logic [   2*ROW_IDX_W-1:0] m_out_row,
-    input logic [     2*COLS*32-1:0] m_out_data,
-    input logic [         2*TAG_W-1:0] m_out_tag,
-    input logic                      busy,
-    input logic                      moduli_ready,
-    input logic                      moduli_valid,
-    input logic                      moduli_pop,
-    input logic                      tag_valid,
-    input logic                      tag_ready,
-    input logic                      tag_pop,
-    input logic [               1:0] residue_valid_first,
-    input logic [          2*COLS-1:0] sum_valid_all,
-    input logic [          2*COLS-1:0] stream_valid_all
+    input logic                   clk,
+    input logic                   rst,
+    input logic                   s_step_valid,
+    input logic                   s_step_first,
+    input logic                   s_step_last,
+    input logic                   s_step_split,
+    input logic [    ROWS*32-1:0] s_step_mod_q,
+    input logic [            1:0] m_out_valid,
+    input logic [2*ROW_IDX_W-1:0] m_out_row,
+    input logic [  2*COLS*32-1:0] m_out_data,
+    input logic [    2*TAG_W-1:0] m_out_tag,
+    input logic                   busy,
+    input logic                   moduli_ready,
+    input logic                   moduli_valid,
+    input logic                   moduli_pop,
+    input logic                   tag_valid,
+    input logic                   tag_ready,
+    input logic                   tag_pop,
+    input logic [            1:0] residue_valid_first,
+    input logic [     2*COLS-1:0] sum_valid_all,
+    input logic [     2*COLS-1:0] stream_valid_all
 );
 
   localparam int G = ROWS / 2;
@@ -93,8 +98,8 @@ module dbf_msa_array_sva #(
 
   always @(posedge clk) begin
     if (rst) begin
-      since_last <= G;
-      tile_open <= 1'b0;
+      since_last  <= G;
+      tile_open   <= 1'b0;
       since_reset <= 0;
     end else begin
       if (since_reset < 1000) since_reset <= since_reset + 1;
@@ -107,8 +112,7 @@ module dbf_msa_array_sva #(
     end
   end
 
-  assert property (@(posedge clk) disable iff (rst)
-      s_step_valid && s_step_last |-> since_last >= G)
+  assert property (@(posedge clk) disable iff (rst) s_step_valid && s_step_last |-> since_last >= G)
   else $error("dbf_msa_array: last steps closer than %0d cycles", G);
   assert property (@(posedge clk) disable iff (rst) s_step_valid |-> s_step_first == !tile_open)
   else $error("dbf_msa_array: first step inside a tile or step outside one");
@@ -183,13 +187,16 @@ module dbf_msa_array_sva #(
         sum_valid_all[g*COLS+:COLS] == stream_valid_all[g*COLS+:COLS])
     else $error("dbf_msa_array: group %0d sums and moduli out of step", g);
     assert property (@(posedge clk) disable iff (rst)
-        since_reset > 11 |-> residue_valid_first[g] == $past(sum_valid_all[g*COLS], 11))
+        since_reset > 11 |-> residue_valid_first[g] == $past(
+        sum_valid_all[g*COLS], 11
+    ))
     else $error("dbf_msa_array: group %0d reducer latency is not 11", g);
   end
 
   // group 1 follows group 0 by exactly G cycles, with the same tag
-  assert property (@(posedge clk) disable iff (rst)
-      since_reset > G |-> m_out_valid[1] == $past(m_out_valid[0], G))
+  assert property (@(posedge clk) disable iff (rst) since_reset > G |-> m_out_valid[1] == $past(
+      m_out_valid[0], G
+  ))
   else $error("dbf_msa_array: group 1 not G cycles behind group 0");
   assert property (@(posedge clk) disable iff (rst)
       m_out_valid[1] && since_reset > G |-> m_out_tag[TAG_W+:TAG_W] == $past(

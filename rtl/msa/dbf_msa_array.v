@@ -15,17 +15,17 @@ module dbf_msa_array #(
     input wire                          s_step_first,
     input wire                          s_step_last,
     input wire                          s_step_split,
-    input wire [ ROWS*`DBF_WORD_W-1:0] s_step_weight,
+    input wire [  ROWS*`DBF_WORD_W-1:0] s_step_weight,
     input wire [2*COLS*`DBF_WORD_W-1:0] s_step_data,
     input wire [             TAG_W-1:0] s_step_tag,
-    input wire [ ROWS*`DBF_WORD_W-1:0] s_step_mod_q,
-    input wire [ ROWS*`DBF_WORD_W-1:0] s_step_mod_q_inv_neg,
+    input wire [  ROWS*`DBF_WORD_W-1:0] s_step_mod_q,
+    input wire [  ROWS*`DBF_WORD_W-1:0] s_step_mod_q_inv_neg,
 
     // reduced rows
     output wire [                   1:0] m_out_valid,
-    output wire [         2*ROW_IDX_W-1:0] m_out_row,
+    output wire [       2*ROW_IDX_W-1:0] m_out_row,
     output wire [2*COLS*`DBF_WORD_W-1:0] m_out_data,
-    output wire [             2*TAG_W-1:0] m_out_tag,
+    output wire [           2*TAG_W-1:0] m_out_tag,
 
     output wire busy
 );
@@ -73,15 +73,15 @@ module dbf_msa_array #(
   genvar group;
 
   // step timeline
-  reg [VALID_LINE_W-1:1] valid_pipe_reg;
-  reg [SPLIT_LINE_W-1:1] split_pipe_reg;
-  reg [FIRST_LINE_W-1:1] first_pipe_reg;
-  reg [LAST_LINE_W-1:1] last_pipe_reg;
+  reg  [VALID_LINE_W-1:1] valid_pipe_reg;
+  reg  [SPLIT_LINE_W-1:1] split_pipe_reg;
+  reg  [FIRST_LINE_W-1:1] first_pipe_reg;
+  reg  [ LAST_LINE_W-1:1] last_pipe_reg;
 
   wire [VALID_LINE_W-1:0] valid_line = {valid_pipe_reg, s_step_valid};
   wire [SPLIT_LINE_W-1:0] split_line = {split_pipe_reg, s_step_valid && s_step_split};
   wire [FIRST_LINE_W-1:0] first_line = {first_pipe_reg, s_step_valid && s_step_first};
-  wire [LAST_LINE_W-1:0] last_line = {last_pipe_reg, s_step_valid && s_step_last};
+  wire [ LAST_LINE_W-1:0] last_line = {last_pipe_reg, s_step_valid && s_step_last};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -113,10 +113,10 @@ module dbf_msa_array #(
   wire [ROW_DATA_W-1:0] operand_split;
 
   dbf_msa_skew #(
-      .COLS(COLS),
-      .BASE(0),
+      .COLS  (COLS),
+      .BASE  (0),
       .DESKEW(0),
-      .PTR_W(PTR_W)
+      .PTR_W (PTR_W)
   ) u_operand_skew (
       .clk(clk),
       .time_ptr(time_reg),
@@ -127,10 +127,10 @@ module dbf_msa_array #(
 
   // split operands enter group 1 directly, so they wait G cycles more
   dbf_msa_skew #(
-      .COLS(COLS),
-      .BASE(G),
+      .COLS  (COLS),
+      .BASE  (G),
       .DESKEW(0),
-      .PTR_W(PTR_W)
+      .PTR_W (PTR_W)
   ) u_split_skew (
       .clk(clk),
       .time_ptr(time_reg),
@@ -421,7 +421,7 @@ module dbf_msa_array #(
       end
 
       // output deskew, timed from column 0
-      reg [COLS-1:1] out_pipe_reg;
+      reg  [COLS-1:1] out_pipe_reg;
       wire [COLS-1:0] out_line = {out_pipe_reg, residue_valid[0]};
 
       always @(posedge clk) begin
@@ -433,10 +433,10 @@ module dbf_msa_array #(
       end
 
       dbf_msa_skew #(
-          .COLS(COLS),
-          .BASE(0),
+          .COLS  (COLS),
+          .BASE  (0),
           .DESKEW(1),
-          .PTR_W(PTR_W)
+          .PTR_W (PTR_W)
       ) u_deskew (
           .clk(clk),
           .time_ptr(time_reg),

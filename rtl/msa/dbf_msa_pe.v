@@ -19,13 +19,13 @@ module dbf_msa_pe (
     output wire [`DBF_WORD_W-1:0] operand_out,
 
     // drain chain down the group column
-    input  wire                                drain_start,
-    input  wire                                drain_in,
-    output wire                                drain_out,
-    output wire                                tile_done,
-    input  wire [                 `DBF_WORD_W-1:0] sum_low_in,
+    input  wire                              drain_start,
+    input  wire                              drain_in,
+    output wire                              drain_out,
+    output wire                              tile_done,
+    input  wire [           `DBF_WORD_W-1:0] sum_low_in,
     input  wire [`DBF_ACC_W-`DBF_WORD_W-1:0] sum_high_in,
-    output wire [                 `DBF_WORD_W-1:0] sum_low_out,
+    output wire [           `DBF_WORD_W-1:0] sum_low_out,
     output wire [`DBF_ACC_W-`DBF_WORD_W-1:0] sum_high_out
 );
 

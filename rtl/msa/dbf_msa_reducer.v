@@ -5,8 +5,8 @@ module dbf_msa_reducer (
     input wire rst,
 
     // sum t, low word in the cycle of sum_valid, high part one cycle later
-    input wire                                sum_valid,
-    input wire [                 `DBF_WORD_W-1:0] sum_low,
+    input wire                              sum_valid,
+    input wire [           `DBF_WORD_W-1:0] sum_low,
     input wire [`DBF_ACC_W-`DBF_WORD_W-1:0] sum_high,
 
     // modulus of the row, each in the cycle its stage needs it

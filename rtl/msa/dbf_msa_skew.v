@@ -1,10 +1,10 @@
 `include "dbf_defs.vh"
 
 module dbf_msa_skew #(
-    parameter COLS = 16,
-    parameter BASE = 0,
+    parameter COLS   = 16,
+    parameter BASE   = 0,
     parameter DESKEW = 0,
-    parameter PTR_W = 8,
+    parameter PTR_W  = 8,
     parameter LINE_W = DESKEW ? COLS - 1 : BASE + COLS - 1,
     parameter DATA_W = `DBF_WORD_W * COLS
 ) (

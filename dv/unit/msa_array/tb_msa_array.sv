@@ -1,10 +1,10 @@
 `include "dbf_defs.vh"
 
 module tb_msa_array #(
-    parameter int ROWS = 4,
-    parameter int COLS = 16,
+    parameter int ROWS  = 4,
+    parameter int COLS  = 16,
     parameter int TILES = 240,
-    parameter int SEED = 1
+    parameter int SEED  = 1
 );
 
   localparam int G = ROWS / 2;
@@ -38,8 +38,8 @@ module tb_msa_array #(
   logic busy;
 
   dbf_msa_array #(
-      .ROWS(ROWS),
-      .COLS(COLS),
+      .ROWS (ROWS),
+      .COLS (COLS),
       .TAG_W(TAG_W)
   ) u_dut (
       .clk(clk),
@@ -81,7 +81,9 @@ module tb_msa_array #(
   endfunction
 
   function automatic bit [31:0] random_modulus();
-    case ($urandom_range(0, 7))
+    case ($urandom_range(
+        0, 7
+    ))
       0: return 32'd65537;
       1: return 32'd786433;
       2: return 32'd1179649;
@@ -94,14 +96,18 @@ module tb_msa_array #(
 
   function automatic word_t random_operand(int extreme_percent);
     if ($urandom_range(1, 100) <= extreme_percent) begin
-      case ($urandom_range(0, 3))
+      case ($urandom_range(
+          0, 3
+      ))
         0: return word_t'(32'h8000_0000);
         1: return word_t'(32'h7fff_ffff);
         2: return word_t'(32'hffff_ffff);
         default: return word_t'(0);
       endcase
     end
-    case ($urandom_range(0, 2))
+    case ($urandom_range(
+        0, 2
+    ))
       0: return word_t'($urandom_range(0, 65535)) - 32768;
       default: return word_t'($urandom());
     endcase
@@ -192,7 +198,8 @@ module tb_msa_array #(
       entry.tag = tile.tag;
       entry.last_edge = last_edge;
       for (int i = 0; i < G; i++) begin
-        for (int c = 0; c < COLS; c++) entry.residue[i][c] = tile.residue(g, i, c, max_extreme_sum_bits);
+        for (int c = 0; c < COLS; c++)
+        entry.residue[i][c] = tile.residue(g, i, c, max_extreme_sum_bits);
       end
       expected[g].push_back(entry);
     end
@@ -213,14 +220,23 @@ module tb_msa_array #(
             check(row == rows_seen[g], $sformatf(
                   "group %0d row %0d, expected row %0d", g, row, rows_seen[g]));
             check(edge_count - entry.last_edge == LATENCY + g * G + rows_seen[g], $sformatf(
-                  "group %0d row %0d after %0d cycles, expected %0d", g, row,
-                  edge_count - entry.last_edge, LATENCY + g * G + rows_seen[g]));
+                  "group %0d row %0d after %0d cycles, expected %0d",
+                  g,
+                  row,
+                  edge_count - entry.last_edge,
+                  LATENCY + g * G + rows_seen[g]
+                  ));
             check(m_out_tag[g*TAG_W+:TAG_W] == entry.tag, $sformatf(
                   "group %0d tag %0h, expected %0h", g, m_out_tag[g*TAG_W+:TAG_W], entry.tag));
             for (int c = 0; c < COLS; c++) begin
               check(m_out_data[32*(g*COLS+c)+:32] == entry.residue[rows_seen[g]][c], $sformatf(
-                    "group %0d row %0d column %0d: seen %0d expected %0d", g, rows_seen[g], c,
-                    m_out_data[32*(g*COLS+c)+:32], entry.residue[rows_seen[g]][c]));
+                    "group %0d row %0d column %0d: seen %0d expected %0d",
+                    g,
+                    rows_seen[g],
+                    c,
+                    m_out_data[32*(g*COLS+c)+:32],
+                    entry.residue[rows_seen[g]][c]
+                    ));
             end
             if (rows_seen[g] == G - 1) begin
               rows_seen[g] = 0;
@@ -296,8 +312,9 @@ module tb_msa_array #(
   // most, because Verilator may commit two writes of one edge out of order.
   task automatic send_tile(tile_t tile, int stop);
     for (int j = 0; j < stop; j++) begin
-      while ($urandom_range(1, 100) <= bubble_percent
-             || (j == tile.k - 1 && edge_count + 1 - last_step_edge < G)) begin
+      while ($urandom_range(
+          1, 100
+      ) <= bubble_percent || (j == tile.k - 1 && edge_count + 1 - last_step_edge < G)) begin
         drive_idle();
         @(posedge clk);
       end
@@ -314,7 +331,9 @@ module tb_msa_array #(
   function automatic tile_t random_tile();
     tile_t tile;
     int k;
-    case ($urandom_range(0, 9))
+    case ($urandom_range(
+        0, 9
+    ))
       0, 1, 2: k = $urandom_range(1, G + 1);
       3, 4: k = $urandom_range(2, 16);
       5, 6: k = $urandom_range(17, 64);
@@ -340,8 +359,8 @@ module tb_msa_array #(
     repeat (cycles) @(posedge clk);
     expected[0].delete();
     expected[1].delete();
-    rows_seen[0] = 0;
-    rows_seen[1] = 0;
+    rows_seen[0]   = 0;
+    rows_seen[1]   = 0;
     last_step_edge = -1000;
   endtask
 
