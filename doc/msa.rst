@@ -263,9 +263,15 @@ that the sender keeps its rules.
      - 8 x 32
      - 2, 120 random tiles each
      - pass
+   * - ``make test-msa_array_wide``
+     - 4 x 128
+     - 1, 40 random tiles
+     - pass
 
-Only the reduced and the 8 x 32 size are simulated. The 8 x 32 size is the
-smallest at which the skew lines use RAMs. The full-size core has been
+The 8 x 32 size is the smallest at which the skew lines use RAMs, and the
+4 x 128 size has the full column count, at which the split line needs RAMs
+of 256 words. The wide test is left out of the regular test list because
+its simulator takes about 2.5 minutes to build. The full-size core has been
 linted and elaborated but not simulated.
 
 Synthesis

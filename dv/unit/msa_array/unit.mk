@@ -22,3 +22,7 @@ endef
 
 $(eval $(call msa_array_test,msa_array,4,16,240,1 2 3 4))
 $(eval $(call msa_array_test,msa_array_mid,8,32,120,1 2))
+
+# full column count, whose split line needs RAMs deeper than 128 words;
+# outside TESTS because its build takes several minutes
+$(eval $(call msa_array_test,msa_array_wide,4,128,40,1))
