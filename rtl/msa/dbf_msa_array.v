@@ -44,8 +44,12 @@ module dbf_msa_array #(
   localparam Q_CHAIN = COLS + Q_TAP2;
   localparam Q_INV_CHAIN = COLS + Q_INV_TAP1;
 
-  // cycles from a step at the port to the first load of each modulus stream
-  localparam STREAM_START = G + 2;
+  // cycles from a last step at the port to the first drain of group 0 in
+  // column 0, and to its first output row
+  localparam DRAIN_START = G + 3;
+  localparam STREAM_START = DRAIN_START - 1;
+  localparam REDUCER_LATENCY = 11;
+  localparam OUT_LATENCY = DRAIN_START + REDUCER_LATENCY + COLS - 1;
 
   // timeline lengths
   localparam VALID_LINE_W = (COLS - 1 > ROWS) ? COLS - 1 : ROWS;
@@ -59,10 +63,10 @@ module dbf_msa_array #(
   // a tile stays in the modulus queue until its group-0 stream ends, and
   // in the tag queue until its group-0 row G-1 leaves
   localparam MOD_DEPTH = (2 * G + 1) / G + 1;
-  localparam TAG_DEPTH = (2 * G + COLS + 13) / G + 1;
+  localparam TAG_DEPTH = (OUT_LATENCY + G) / G + 1;
   localparam MOD_W = 2 * ROWS * WORD_W;
 
-  localparam BUSY_CYCLES = COLS + 3 * G + 12;
+  localparam BUSY_CYCLES = OUT_LATENCY + 2 * G - 1;
   localparam BUSY_W = $clog2(BUSY_CYCLES + 1);
 
   localparam integer LAST_ROW_INDEX = G - 1;
