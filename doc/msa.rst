@@ -192,7 +192,7 @@ shared time counter, and only for valid entries.
    * - Line
      - Flops
      - RAMs
-   * - weights (rows 1 to 15)
+   * - weights (physical rows 1 to 15)
      - 3,840
      - none
    * - operands, group 0
@@ -209,9 +209,9 @@ shared time counter, and only for valid entries.
      - 228 RAMs, 231 macros
 
 The other state of the core at full size is 382 flops per PE (782,336 in
-all), at most 822 per reducer before synthesis removes unused bits, about
-21,000 in the modulus queue, chains and held rows, and a few hundred in the
-step timeline, tag queue and output lines.
+all), 758 per reducer after synthesis (194,048 in all), about 21,000 in the
+modulus queue, chains and held rows, and a few hundred in the step timeline,
+tag queue and output lines.
 
 Reset
 ~~~~~
