@@ -267,12 +267,16 @@ that the sender keeps its rules.
      - 4 x 128
      - 1, 40 random tiles
      - pass
+   * - ``make test-msa_array_full``
+     - 16 x 128
+     - 1, 12 random tiles
+     - pass
 
 The 8 x 32 size is the smallest at which the skew lines use RAMs, and the
-4 x 128 size has the full column count, at which the split line needs RAMs
-of 256 words. The wide test is left out of the regular test list because
-its simulator takes about 2.5 minutes to build. The full-size core has been
-linted and elaborated but not simulated.
+full column count needs split-line RAMs of 256 words. The wide and
+full-size tests are left out of the regular test list because their
+simulators take about 2.5 and 8 minutes to build (at ``-j 2``). Every run
+starts from random register contents.
 
 Synthesis
 ~~~~~~~~~
