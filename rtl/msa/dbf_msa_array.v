@@ -15,17 +15,17 @@ module dbf_msa_array #(
     input wire                          s_step_first,
     input wire                          s_step_last,
     input wire                          s_step_split,
-    input wire [ ROWS*`DBF_WORD_W-1:0] s_step_weight,
+    input wire [  ROWS*`DBF_WORD_W-1:0] s_step_weight,
     input wire [2*COLS*`DBF_WORD_W-1:0] s_step_data,
     input wire [             TAG_W-1:0] s_step_tag,
-    input wire [ ROWS*`DBF_WORD_W-1:0] s_step_mod_q,
-    input wire [ ROWS*`DBF_WORD_W-1:0] s_step_mod_q_inv_neg,
+    input wire [  ROWS*`DBF_WORD_W-1:0] s_step_mod_q,
+    input wire [  ROWS*`DBF_WORD_W-1:0] s_step_mod_q_inv_neg,
 
     // reduced rows
     output wire [                   1:0] m_out_valid,
-    output wire [         2*ROW_IDX_W-1:0] m_out_row,
+    output wire [       2*ROW_IDX_W-1:0] m_out_row,
     output wire [2*COLS*`DBF_WORD_W-1:0] m_out_data,
-    output wire [             2*TAG_W-1:0] m_out_tag,
+    output wire [           2*TAG_W-1:0] m_out_tag,
 
     output wire busy
 );
@@ -44,8 +44,12 @@ module dbf_msa_array #(
   localparam Q_CHAIN = COLS + Q_TAP2;
   localparam Q_INV_CHAIN = COLS + Q_INV_TAP1;
 
-  // cycles from a step at the port to the first load of each modulus stream
-  localparam STREAM_START = G + 2;
+  // cycles from a last step at the port to the first drain of group 0 in
+  // column 0, and to its first output row
+  localparam DRAIN_START = G + 3;
+  localparam STREAM_START = DRAIN_START - 1;
+  localparam REDUCER_LATENCY = 11;
+  localparam OUT_LATENCY = DRAIN_START + REDUCER_LATENCY + COLS - 1;
 
   // timeline lengths
   localparam VALID_LINE_W = (COLS - 1 > ROWS) ? COLS - 1 : ROWS;
@@ -59,10 +63,10 @@ module dbf_msa_array #(
   // a tile stays in the modulus queue until its group-0 stream ends, and
   // in the tag queue until its group-0 row G-1 leaves
   localparam MOD_DEPTH = (2 * G + 1) / G + 1;
-  localparam TAG_DEPTH = (2 * G + COLS + 13) / G + 1;
+  localparam TAG_DEPTH = (OUT_LATENCY + G) / G + 1;
   localparam MOD_W = 2 * ROWS * WORD_W;
 
-  localparam BUSY_CYCLES = COLS + 3 * G + 12;
+  localparam BUSY_CYCLES = OUT_LATENCY + 2 * G - 1;
   localparam BUSY_W = $clog2(BUSY_CYCLES + 1);
 
   localparam integer LAST_ROW_INDEX = G - 1;
@@ -73,15 +77,15 @@ module dbf_msa_array #(
   genvar group;
 
   // step timeline
-  reg [VALID_LINE_W-1:1] valid_pipe_reg;
-  reg [SPLIT_LINE_W-1:1] split_pipe_reg;
-  reg [FIRST_LINE_W-1:1] first_pipe_reg;
-  reg [LAST_LINE_W-1:1] last_pipe_reg;
+  reg  [VALID_LINE_W-1:1] valid_pipe_reg;
+  reg  [SPLIT_LINE_W-1:1] split_pipe_reg;
+  reg  [FIRST_LINE_W-1:1] first_pipe_reg;
+  reg  [ LAST_LINE_W-1:1] last_pipe_reg;
 
   wire [VALID_LINE_W-1:0] valid_line = {valid_pipe_reg, s_step_valid};
   wire [SPLIT_LINE_W-1:0] split_line = {split_pipe_reg, s_step_valid && s_step_split};
   wire [FIRST_LINE_W-1:0] first_line = {first_pipe_reg, s_step_valid && s_step_first};
-  wire [LAST_LINE_W-1:0] last_line = {last_pipe_reg, s_step_valid && s_step_last};
+  wire [ LAST_LINE_W-1:0] last_line = {last_pipe_reg, s_step_valid && s_step_last};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -113,10 +117,10 @@ module dbf_msa_array #(
   wire [ROW_DATA_W-1:0] operand_split;
 
   dbf_msa_skew #(
-      .COLS(COLS),
-      .BASE(0),
+      .COLS  (COLS),
+      .BASE  (0),
       .DESKEW(0),
-      .PTR_W(PTR_W)
+      .PTR_W (PTR_W)
   ) u_operand_skew (
       .clk(clk),
       .time_ptr(time_reg),
@@ -127,10 +131,10 @@ module dbf_msa_array #(
 
   // split operands enter group 1 directly, so they wait G cycles more
   dbf_msa_skew #(
-      .COLS(COLS),
-      .BASE(G),
+      .COLS  (COLS),
+      .BASE  (G),
       .DESKEW(0),
-      .PTR_W(PTR_W)
+      .PTR_W (PTR_W)
   ) u_split_skew (
       .clk(clk),
       .time_ptr(time_reg),
@@ -421,7 +425,7 @@ module dbf_msa_array #(
       end
 
       // output deskew, timed from column 0
-      reg [COLS-1:1] out_pipe_reg;
+      reg  [COLS-1:1] out_pipe_reg;
       wire [COLS-1:0] out_line = {out_pipe_reg, residue_valid[0]};
 
       always @(posedge clk) begin
@@ -433,10 +437,10 @@ module dbf_msa_array #(
       end
 
       dbf_msa_skew #(
-          .COLS(COLS),
-          .BASE(0),
+          .COLS  (COLS),
+          .BASE  (0),
           .DESKEW(1),
-          .PTR_W(PTR_W)
+          .PTR_W (PTR_W)
       ) u_deskew (
           .clk(clk),
           .time_ptr(time_reg),
