@@ -292,13 +292,13 @@ timing" below) and is written about 3 cycles later, so the drain is about
    * - MATMUL ``K = 256``, ``M = 128``, one instruction per 256 columns
      - full
      - 4,096 per instruction
-     - ``4,096 n + 178`` for ``n`` instructions
+     - about ``4,096 n + 180`` for ``n`` instructions
      - 0.989 for 4 instructions, above 0.999 for all 256
      - 0.85
    * - BCONV 12 to 24 limbs at ``2^16``, SPLIT set
      - full
      - 9,216
-     - 9,394
+     - about 9,395
      - 0.981
      - 0.70
 
