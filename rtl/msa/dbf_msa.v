@@ -386,8 +386,8 @@ module dbf_msa #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   dbf_msa_array #(
-      .ROWS(ARRAY_ROWS),
-      .COLS(ARRAY_COLS),
+      .ROWS (ARRAY_ROWS),
+      .COLS (ARRAY_COLS),
       .TAG_W(TAG_W)
   ) u_array (
       .clk(clk),
@@ -464,8 +464,8 @@ module dbf_msa #(
   wire [ID_W-1:0] group1_done_id = group_done_id[ID_W+:ID_W];
   wire [INSTR_DEPTH-1:0] entry_finished = entry_group0_done_reg & entry_group1_done_reg;
 
-  assign m_done_valid = entry_finished[done_id_reg];
-  assign m_done_slot = entry_slot[done_id_reg];
+  assign m_done_valid  = entry_finished[done_id_reg];
+  assign m_done_slot   = entry_slot[done_id_reg];
   assign m_done_status = `DBF_ST_OK;
 
   always @(posedge clk) begin

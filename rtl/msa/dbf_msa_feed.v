@@ -21,17 +21,17 @@ module dbf_msa_feed #(
     input wire rst,
 
     // table entry of the instruction being read
-    output wire [         ID_W-1:0] feed_id,
-    input  wire                     feed_active,
-    input  wire                     feed_rowload,
-    input  wire                     feed_split,
-    input  wire [          K_W-1:0] feed_k,
-    input  wire [          M_W-1:0] feed_m,
-    input  wire [      SHIFT_W-1:0] feed_shift,
-    input  wire [        ROW_W-1:0] feed_src,
-    input  wire [        ROW_W-1:0] feed_dst,
+    output wire [       ID_W-1:0] feed_id,
+    input  wire                   feed_active,
+    input  wire                   feed_rowload,
+    input  wire                   feed_split,
+    input  wire [        K_W-1:0] feed_k,
+    input  wire [        M_W-1:0] feed_m,
+    input  wire [    SHIFT_W-1:0] feed_shift,
+    input  wire [      ROW_W-1:0] feed_src,
+    input  wire [      ROW_W-1:0] feed_dst,
     input  wire [WORD_ADDR_W-1:0] feed_word,
-    output wire                     feed_instr_done,
+    output wire                   feed_instr_done,
 
     // scratchpad read port
     output wire              m_rd_req_valid,
@@ -188,9 +188,9 @@ module dbf_msa_feed #(
       read_src_reg <= feed_src;
       load_left_reg <= feed_m;
     end else if (request_load && feed_rowload) begin
-      read_src_reg <= read_src_reg + 1'b1;
+      read_src_reg   <= read_src_reg + 1'b1;
       block_word_reg <= block_word_reg + GROUP_W[WORD_ADDR_W-1:0];
-      load_left_reg <= load_left_reg - 1'b1;
+      load_left_reg  <= load_left_reg - 1'b1;
     end else if (request_load && !step_end) begin
       second_reg <= 1'b1;
     end else if (product_step_end) begin

@@ -10,14 +10,14 @@ module dbf_msa_moduli #(
     input wire rst,
 
     // table entry of the instruction whose moduli are fetched
-    output wire [               ID_W-1:0] fetch_id,
-    input  wire                           fetch_active,
-    input  wire                           fetch_rowload,
-    input  wire                           fetch_bconv,
-    input  wire                           fetch_split,
-    input  wire [                M_W-1:0] fetch_m,
+    output wire [            ID_W-1:0] fetch_id,
+    input  wire                        fetch_active,
+    input  wire                        fetch_rowload,
+    input  wire                        fetch_bconv,
+    input  wire                        fetch_split,
+    input  wire [             M_W-1:0] fetch_m,
     input  wire [`DBF_MOD_INDEX_W-1:0] fetch_mod,
-    output wire                           fetch_instr_done,
+    output wire                        fetch_instr_done,
 
     // modulus table lookup port
     output wire [`DBF_MOD_INDEX_W-1:0] lookup_index,
@@ -94,7 +94,7 @@ module dbf_msa_moduli #(
       if (block_end) begin
         fill_set_reg <= !fill_set_reg;
       end
-      lookup_valid_reg <= {lookup_valid_reg[0], lookup_go};
+      lookup_valid_reg   <= {lookup_valid_reg[0], lookup_go};
       lookup_set_end_reg <= {lookup_set_end_reg[0], block_end};
       if (land && lookup_set_end_reg[1]) begin
         set_valid_reg[land_set] <= 1'b1;

@@ -24,10 +24,10 @@ module dbf_msa_out #(
     input  wire out_reserve,
 
     // deskewed rows from the array core
-    input wire [                      1:0] s_out_valid,
-    input wire [            2*ROW_IDX_W-1:0] s_out_row,
+    input wire [                         1:0] s_out_valid,
+    input wire [             2*ROW_IDX_W-1:0] s_out_row,
     input wire [2*`DBF_WORD_W*ARRAY_COLS-1:0] s_out_data,
-    input wire [                2*TAG_W-1:0] s_out_tag,
+    input wire [                 2*TAG_W-1:0] s_out_tag,
 
     // scratchpad write port
     output wire              m_wr_req_valid,
@@ -44,10 +44,10 @@ module dbf_msa_out #(
     output wire [2*ID_W-1:0] group_done_id,
 
     // observed by the bound checker
-    output wire [            1:0] head_valid,
-    output wire [            1:0] head_write,
-    output wire [ 2*(ID_W)-1:0] head_id,
-    output wire [        2*ROW_W-1:0] head_row
+    output wire [         1:0] head_valid,
+    output wire [         1:0] head_write,
+    output wire [2*(ID_W)-1:0] head_id,
+    output wire [ 2*ROW_W-1:0] head_row
 );
 
   localparam WORD_W = `DBF_WORD_W;
@@ -126,7 +126,7 @@ module dbf_msa_out #(
       wire load = (stored_reg != {COUNT_W{1'b0}}) && (!head_loaded_reg || pop[group]);
 
       assign head_loaded[group] = head_loaded_reg;
-      assign group_room[group] = (reserved_reg <= ROOM_LIMIT);
+      assign group_room[group]  = (reserved_reg <= ROOM_LIMIT);
 
       always @(posedge clk) begin
         if (rst) begin
@@ -161,7 +161,9 @@ module dbf_msa_out #(
           .rd_data(head_entry[group]),
           .wr_en(push),
           .wr_addr(wr_ptr_reg),
-          .wr_data({tag_id, last, merge, half, write_on, write_row, s_out_data[group*COLUMNS_W+:COLUMNS_W]})
+          .wr_data({
+            tag_id, last, merge, half, write_on, write_row, s_out_data[group*COLUMNS_W+:COLUMNS_W]
+          })
       );
 
       assign {

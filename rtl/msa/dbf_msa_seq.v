@@ -127,7 +127,7 @@ module dbf_msa_seq #(
 
   // weights, read one cycle ahead of the step
   wire [ARRAY_ROWS-1:0] weight_rd_en;
-  wire [WEIGHTS_W-1:0] weight_rd_data;
+  wire [ WEIGHTS_W-1:0] weight_rd_data;
 
   generate
     for (array_row = 0; array_row < ARRAY_ROWS; array_row = array_row + 1) begin : g_weight_en
@@ -197,9 +197,9 @@ module dbf_msa_seq #(
   always @(posedge clk) begin
     if (step_go) begin
       step_first_reg <= s_row_first;
-      step_last_reg <= s_row_last;
+      step_last_reg  <= s_row_last;
       step_split_reg <= s_row_split;
-      step_data_reg <= step_data;
+      step_data_reg  <= step_data;
     end
     if (step_go && s_row_last) begin
       step_tag_reg <= {

@@ -119,7 +119,7 @@ module tb_msa #(
   endtask
 
   // reference arithmetic: the exact sum, reduced and divided by 2^64
-  word_t modulus[MODULI];
+  word_t modulus  [MODULI];
   word_t r_inverse[MODULI];
 
   function automatic word_t halve_times(word_t value, word_t q, int times);
@@ -130,7 +130,7 @@ module tb_msa #(
 
   function automatic word_t reduce(sum_t sum, int index);
     word_t q = modulus[index];
-    sum_t residue = sum % sum_t'(q);
+    sum_t  residue = sum % sum_t'(q);
     if (residue < 0) residue += sum_t'(q);
     return word_t'((64'(residue) * 64'(r_inverse[index])) % 64'(q));
   endfunction
@@ -262,13 +262,9 @@ module tb_msa #(
     int read_first = instr.src * ROWS_PER_BUFFER;
     int write_first = instr.dst * ROWS_PER_BUFFER;
     foreach (flights[f]) begin
-      if (overlaps(
-              read_first, read_rows(instr), flights[f].write_first, flights[f].write_rows
-          ))
+      if (overlaps(read_first, read_rows(instr), flights[f].write_first, flights[f].write_rows))
         return 1;
-      if (overlaps(
-              write_first, write_rows(instr), flights[f].write_first, flights[f].write_rows
-          ))
+      if (overlaps(write_first, write_rows(instr), flights[f].write_first, flights[f].write_rows))
         return 1;
       if (overlaps(write_first, write_rows(instr), flights[f].read_first, flights[f].read_rows))
         return 1;
@@ -309,9 +305,21 @@ module tb_msa #(
     bit known = 1;
 
     if (debug)
-      $display("%0d slot %0d op %h logn %0d k %0d m %0d split %0d mod %0d src %0d dst %0d count %0d word %0d",
-               cycle, slot, instr.opcode, instr.logn, instr.k, instr.m, instr.split,
-               instr.mod_index, instr.src, instr.dst, instr.count, instr.word);
+      $display(
+          "%0d slot %0d op %h logn %0d k %0d m %0d split %0d mod %0d src %0d dst %0d count %0d word %0d",
+          cycle,
+          slot,
+          instr.opcode,
+          instr.logn,
+          instr.k,
+          instr.m,
+          instr.split,
+          instr.mod_index,
+          instr.src,
+          instr.dst,
+          instr.count,
+          instr.word
+      );
     if (!opcode_count.exists(instr.opcode)) opcode_count[instr.opcode] = 0;
     opcode_count[instr.opcode]++;
     flight.slot = slot;
@@ -338,8 +346,7 @@ module tb_msa #(
         for (int b = 0; b < LANES; b++) spm[src_row+r][b] = $urandom() & 32'h7fff_ffff;
       end
       for (int i = 0; i < instr.m; i++)
-      for (int j = 0; j < instr.k; j++)
-      known &= rowreg_known[i%p][(i/p)*instr.k+j];
+      for (int j = 0; j < instr.k; j++) known &= rowreg_known[i%p][(i/p)*instr.k+j];
       if (known) products_checked++;
       else products_unchecked++;
       for (int i = 0; i < instr.m; i++) begin
@@ -423,7 +430,8 @@ module tb_msa #(
     if (!rst && m_wr_req_valid && m_wr_req_ready) begin
       automatic int row = int'(m_wr_req_row);
       writes_seen++;
-      check(m_wr_req_mode == 1'b0 && m_wr_req_k == '0 && m_wr_req_c == '0, "write not a row access");
+      check(m_wr_req_mode == 1'b0 && m_wr_req_k == '0 && m_wr_req_c == '0,
+            "write not a row access");
       if (!owner.exists(row)) begin
         check(0, $sformatf("write to row %0d that no instruction in flight owns", row));
       end else begin
@@ -465,7 +473,7 @@ module tb_msa #(
         if (first_issue_cycle < 0) first_issue_cycle = cycle;
         s_issue_valid <= 1'b1;
         s_issue_instr <= encode(instr);
-        s_issue_slot <= 6'(next_slot);
+        s_issue_slot  <= 6'(next_slot);
         next_slot = (next_slot + 1) % 64;
       end
     end
@@ -476,10 +484,10 @@ module tb_msa #(
     instr_t instr;
     int rows_max = ROWREG_DEPTH / GROUP_W;
     instr.opcode = `DBF_OP_ROWLOAD;
-    instr.split = 0;
-    instr.fill = 1;
-    instr.count = whole ? rows_max : $urandom_range(1, rows_max);
-    instr.word = $urandom_range(0, ROWREG_DEPTH - instr.count * GROUP_W);
+    instr.split  = 0;
+    instr.fill   = 1;
+    instr.count  = whole ? rows_max : $urandom_range(1, rows_max);
+    instr.word   = $urandom_range(0, ROWREG_DEPTH - instr.count * GROUP_W);
     if (instr.count > BANK_DEPTH / 2) instr.count = BANK_DEPTH / 2;
     instr.src = $urandom_range(0, (BANK_DEPTH - instr.count) / ROWS_PER_BUFFER);
     while ((instr.src * ROWS_PER_BUFFER) + instr.count > BANK_DEPTH) instr.src--;
@@ -498,12 +506,12 @@ module tb_msa #(
     p = instr.split ? GROUP_ROWS : ARRAY_ROWS;
     if (matmul) begin
       instr.opcode = `DBF_OP_MATMUL;
-      instr.logn = 0;
+      instr.logn   = 0;
       do begin
         instr.k = $urandom_range(64, FULL ? 1024 : 256);
         instr.m = $urandom_range(1, FULL ? 40 : 24);
-      end while (((instr.m + p - 1) / p) * instr.k > ROWREG_DEPTH
-                 || instr.k + instr.m + 2 * ROWS_PER_BUFFER > BANK_DEPTH);
+      end while (((instr.m + p - 1) / p) * instr.k > ROWREG_DEPTH ||
+                 instr.k + instr.m + 2 * ROWS_PER_BUFFER > BANK_DEPTH);
       instr.mod_index = $urandom_range(0, MODULI - 1);
       rows = 1;
     end else begin
@@ -513,11 +521,11 @@ module tb_msa #(
         rows = 1 << (instr.logn - LOG_L);
         instr.k = $urandom_range(1, 15);
         instr.m = $urandom_range(1, 2 * ARRAY_ROWS + 3);
-      end while ((instr.k + instr.m) * rows > BANK_DEPTH
-                 || ((instr.m + p - 1) / p) * instr.k > ROWREG_DEPTH);
+      end while ((instr.k + instr.m) * rows > BANK_DEPTH ||
+                 ((instr.m + p - 1) / p) * instr.k > ROWREG_DEPTH);
       instr.mod_index = $urandom_range(0, MODULI - instr.m);
     end
-    span_in = (instr.k * rows + ROWS_PER_BUFFER - 1) / ROWS_PER_BUFFER;
+    span_in  = (instr.k * rows + ROWS_PER_BUFFER - 1) / ROWS_PER_BUFFER;
     span_out = (instr.m * rows + ROWS_PER_BUFFER - 1) / ROWS_PER_BUFFER;
     do begin
       instr.src = $urandom_range(0, buffers - span_in);
@@ -526,7 +534,9 @@ module tb_msa #(
         instr.src -= instr.src % (rows / ROWS_PER_BUFFER > 0 ? rows / ROWS_PER_BUFFER : 1);
         instr.dst -= instr.dst % (rows / ROWS_PER_BUFFER > 0 ? rows / ROWS_PER_BUFFER : 1);
       end
-    end while (overlaps(instr.src, span_in, instr.dst, span_out));
+    end while (overlaps(
+        instr.src, span_in, instr.dst, span_out
+    ));
     return instr;
   endfunction
 
@@ -561,7 +571,9 @@ module tb_msa #(
   task automatic random_phase(input int count, input int pressure);
     set_pressure(pressure);
     for (int n = 0; n < count; n++) begin
-      case ($urandom_range(0, 5))
+      case ($urandom_range(
+          0, 5
+      ))
         0: pending.push_back(random_rowload(0));
         1, 2: pending.push_back(random_product(1));
         default: pending.push_back(random_product(0));
@@ -600,11 +612,24 @@ module tb_msa #(
     utilization = real'(macs) / (real'(ARRAY_ROWS * ARRAY_COLS) * real'(last_done_cycle
         - first_issue_cycle + 1));
     if (FULL && target > 0.0)
-      $display("FIGURE msa %0dx%0d %s: %0d cycles, MAC utilization %0.3f, target %0.2f", ARRAY_ROWS,
-               ARRAY_COLS, name, last_done_cycle - first_issue_cycle + 1, utilization, target);
+      $display(
+          "FIGURE msa %0dx%0d %s: %0d cycles, MAC utilization %0.3f, target %0.2f",
+          ARRAY_ROWS,
+          ARRAY_COLS,
+          name,
+          last_done_cycle - first_issue_cycle + 1,
+          utilization,
+          target
+      );
     else
-      $display("FIGURE msa %0dx%0d %s: %0d cycles, MAC utilization %0.3f, no target", ARRAY_ROWS,
-               ARRAY_COLS, name, last_done_cycle - first_issue_cycle + 1, utilization);
+      $display(
+          "FIGURE msa %0dx%0d %s: %0d cycles, MAC utilization %0.3f, no target",
+          ARRAY_ROWS,
+          ARRAY_COLS,
+          name,
+          last_done_cycle - first_issue_cycle + 1,
+          utilization
+      );
     if (FULL && target > 0.0) check(utilization >= target, $sformatf("%s below its target", name));
   endtask
 
@@ -676,8 +701,7 @@ module tb_msa #(
     product.m = FULL ? 24 : 8;
     product.src = 0;
     product.dst = product.k * (1 << (LOGN_MAX - LOG_L)) / ROWS_PER_BUFFER;
-    measure(FULL ? "BCONV 12 to 24 limbs split" : "BCONV 6 to 8 limbs split", product, 1, 1,
-            0.70);
+    measure(FULL ? "BCONV 12 to 24 limbs split" : "BCONV 6 to 8 limbs split", product, 1, 1, 0.70);
     product.split = 0;
     measure(FULL ? "BCONV 12 to 24 limbs" : "BCONV 6 to 8 limbs", product, 1, 1, 0.0);
 
