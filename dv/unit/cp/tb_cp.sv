@@ -7,8 +7,6 @@ module tb_cp;
   parameter int WINDOW_DEPTH = 64;
   parameter int NUM_MODULI = 64;
   parameter logic [8:0] UNITS_PRESENT = 9'h1df;
-  localparam int ARRAY_ROWS = (LANES == 256) ? 16 : 4;
-  localparam int ROWREG_DEPTH = (LANES == 256) ? 8192 : 512;
 
   `include "tb_cp_ref.svh"
 
@@ -99,8 +97,6 @@ module tb_cp;
       .WINDOW_DEPTH(WINDOW_DEPTH),
       .LANES(LANES),
       .BANK_DEPTH(BANK_DEPTH),
-      .ARRAY_ROWS(ARRAY_ROWS),
-      .ROWREG_DEPTH(ROWREG_DEPTH),
       .NUM_MODULI(NUM_MODULI),
       .UNITS_PRESENT(UNITS_PRESENT)
   ) dut (

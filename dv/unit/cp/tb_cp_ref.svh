@@ -191,13 +191,9 @@ function automatic int own_status(instr_t i, bit consumer, bit producer, bit loa
   if (has_mod(op) && md + count > NUM_MODULI) return 'h03;
   if (op == 'h25 && int'(i[229:224]) >= NUM_MODULI) return 'h03;
   if (op inside {'h04, 'h05, 'h30} && i[207:192] == 0) return 'h03;
-  if (op inside {'h31, 'h32} && i[223:208] == 0) return 'h03;
-  if (op == 'h30 && longint'(i[239:224]) + longint'(i[207:192]) * (LANES / ARRAY_ROWS) > ROWREG_DEPTH)
-    return 'h03;
   if (op == 'h40 && (i[192] == 0 || f_imm(i) >= (64'd1 << (logn + 1)))) return 'h03;
   // buffer range
-  // MATMUL ignores LOGN
-  logn_ok = !has_logn(op) || op == 'h32 || (logn >= LOGN_LO && logn <= LOGN_HI);
+  logn_ok = !has_logn(op) || (logn >= LOGN_LO && logn <= LOGN_HI);
   r = named_ranges(i, consumer, producer);
   if (logn_ok) begin
     for (int n = 0; n < 5; n++) begin
@@ -217,10 +213,6 @@ function automatic int own_status(instr_t i, bit consumer, bit producer, bit loa
   k_val = longint'(i[207:192]);
   if (op == 'h31 && (k_val < 1 || k_val > 15)) return 'h08;
   if (op == 'h32 && (k_val < 64 || k_val > 4608)) return 'h08;
-  if (op inside {'h31, 'h32}) begin
-    longint unsigned per_block = i[11] ? ARRAY_ROWS / 2 : ARRAY_ROWS;
-    if ((longint'(i[223:208]) + per_block - 1) / per_block * k_val > ROWREG_DEPTH) return 'h08;
-  end
   if (op inside {'h31, 'h32}) begin
     product = 96'(k_val) * 96'(i[159:128]) * 96'(i[191:160]);
     if (product >= (96'd1 << 71)) return 'h09;
