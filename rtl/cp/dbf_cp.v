@@ -4,8 +4,6 @@ module dbf_cp #(
     parameter WINDOW_DEPTH = `DBF_WINDOW_DEPTH_FULL,
     parameter LANES = `DBF_LANES_FULL,
     parameter BANK_DEPTH = `DBF_BANK_DEPTH_FULL,
-    parameter ARRAY_ROWS = `DBF_ARRAY_ROWS_FULL,
-    parameter ROWREG_DEPTH = `DBF_ROWREG_DEPTH_FULL,
     parameter NUM_MODULI = `DBF_NUM_MODULI_FULL,
     parameter [`DBF_NUM_UNITS-1:0] UNITS_PRESENT = {`DBF_NUM_UNITS{1'b1}}
 ) (
@@ -180,8 +178,6 @@ module dbf_cp #(
   dbf_cp_decode #(
       .LANES(LANES),
       .BANK_DEPTH(BANK_DEPTH),
-      .ARRAY_ROWS(ARRAY_ROWS),
-      .ROWREG_DEPTH(ROWREG_DEPTH),
       .NUM_MODULI(NUM_MODULI),
       .UNITS_PRESENT(UNITS_PRESENT),
       .RANGE_W(RANGE_W)

@@ -3,8 +3,6 @@
 module dbf_cp_decode #(
     parameter LANES = `DBF_LANES_FULL,
     parameter BANK_DEPTH = `DBF_BANK_DEPTH_FULL,
-    parameter ARRAY_ROWS = `DBF_ARRAY_ROWS_FULL,
-    parameter ROWREG_DEPTH = `DBF_ROWREG_DEPTH_FULL,
     parameter NUM_MODULI = `DBF_NUM_MODULI_FULL,
     parameter [`DBF_NUM_UNITS-1:0] UNITS_PRESENT = {`DBF_NUM_UNITS{1'b1}},
     parameter RANGE_W = 11
@@ -51,20 +49,12 @@ module dbf_cp_decode #(
   localparam [END_W-1:0] BUFFER_LIMIT = NUM_BUFFERS[END_W-1:0];
   localparam [16:0] MODULI_LIMIT = NUM_MODULI;
   localparam [16:0] ROWS_ROUND = (1 << ROWS_LOG) - 1;
-  localparam GROUP_LOG = $clog2(LANES / ARRAY_ROWS);
-  localparam ARRAY_LOG = $clog2(ARRAY_ROWS);
-  localparam integer GROUP_ROWS = ARRAY_ROWS / 2;
-  localparam [20:0] FILE_WORDS = ROWREG_DEPTH[20:0];
-  localparam [26:0] FILE_WORDS_WIDE = ROWREG_DEPTH[26:0];
-  localparam [16:0] BLOCK_ROUND = ARRAY_ROWS[16:0] - 1'b1;
-  localparam [16:0] SPLIT_BLOCK_ROUND = GROUP_ROWS[16:0] - 1'b1;
 
   wire [7:0] opcode = in_instr[`DBF_F_OPCODE];
   wire [4:0] logn = in_instr[`DBF_F_LOGN];
   wire [5:0] mod_index = in_instr[`DBF_F_MOD];
   wire [31:0] imm = in_instr[`DBF_F_IMM];
   wire [9:0] aux_low = in_instr[224+9:224];
-  wire [15:0] aux_word = in_instr[224+15:224];
   wire [63:0] addr = in_instr[`DBF_F_ADDR];
   wire [1:0] csel = in_instr[`DBF_F_CSEL];
 
@@ -116,8 +106,7 @@ module dbf_cp_decode #(
       || op_keyexp || op_p2 || op_xch;
   wire uses_mod = op_modload || op_ntt || op_ew || op_bconv || op_matmul || op_auto || op_keyexp
       || op_p2;
-  // MATMUL ignores LOGN
-  wire logn_bad = uses_logn && !op_matmul && ((logn < LOGN_MIN[4:0]) || (logn > LOGN_MAX[4:0]));
+  wire logn_bad = uses_logn && ((logn < LOGN_MIN[4:0]) || (logn > LOGN_MAX[4:0]));
   wire [1:0] shift = logn[1:0] - LOGN_MIN[1:0];
 
   // scratch moduli for power-of-two limbs: smallest m with 31 m > 2 beta + log2 N + 1
@@ -148,23 +137,13 @@ module dbf_cp_decode #(
   wire table_bad = (uses_mod && ({11'd0, mod_index} + mod_count > MODULI_LIMIT))
       || (op_rescale && ({11'd0, aux_low[5:0]} >= MODULI_LIMIT));
   wire rows_bad = (op_load2d || op_store2d || op_rowload) && (k_count == 16'd0);
-  wire [20:0] rowload_end = {5'd0, aux_word} + ({5'd0, k_count} << GROUP_LOG);
-  wire rowload_bad = op_rowload && (rowload_end > FILE_WORDS);
-  wire outputs_bad = (op_bconv || op_matmul) && (m_count == 16'd0);
   wire [32:0] two_n = 33'd1 << ({1'b0, logn} + 6'd1);
   wire auto_bad = op_auto && (!imm[0] || ({1'b0, imm} >= two_n));
-  wire field_bad = reserved_set || unused_set || align_bad || table_bad || rows_bad || auto_bad
-      || rowload_bad || outputs_bad;
+  wire field_bad = reserved_set || unused_set || align_bad || table_bad || rows_bad || auto_bad;
 
   wire k_bad = (op_bconv && ((k_count == 16'd0) || (k_count > 16'd15)))
       || (op_matmul && ((k_count < 16'd64) || (k_count > 16'd4608)));
   wire beta_bad = op_p2 && (beta > 6'd31);
-
-  // row blocks of a product, whose weights must fit the row register file
-  wire [16:0] blocks = in_instr[`DBF_F_SPLIT] ?
-      ({1'b0, m_count} + SPLIT_BLOCK_ROUND) >> (ARRAY_LOG - 1) :
-      ({1'b0, m_count} + BLOCK_ROUND) >> ARRAY_LOG;
-  wire [13:0] blocks_capped = (blocks > 17'h3fff) ? 14'h3fff : blocks[13:0];
 
   // buffer spans
   wire [16:0] row_buffers = ({1'b0, k_count} + ROWS_ROUND) >> ROWS_LOG;
@@ -226,8 +205,6 @@ module dbf_cp_decode #(
   reg d1_modload_reg;
   reg d1_poisonable_reg;
   reg d1_spans_valid_reg;
-  reg [13:0] d1_blocks_reg;
-  reg [12:0] d1_k_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -266,8 +243,6 @@ module dbf_cp_decode #(
     d1_modload_reg <= op_modload;
     d1_poisonable_reg <= op_load || op_load2d || op_recv;
     d1_spans_valid_reg <= !logn_bad;
-    d1_blocks_reg <= blocks_capped;
-    d1_k_reg <= k_count[12:0];
   end
 
   // stage 2: range ends, overlap and modulus table
@@ -307,9 +282,6 @@ module dbf_cp_decode #(
   wire mod_in_table = ({26'd0, d1_mod} < NUM_MODULI);
   wire [4:0] valuation = mod_in_table ? mod_valuation[5*d1_mod+:5] : 5'd0;
   wire root_bad = d1_root_reg && ({1'b0, valuation} < {1'b0, d1_logn} + 6'd1);
-
-  wire [26:0] file_words_used = d1_blocks_reg * d1_k_reg;
-  wire file_bad = d1_array_reg && (file_words_used > FILE_WORDS_WIDE);
 
   reg [RANGE_W-1:0] range_start[0:4];
   reg [RANGE_W-1:0] range_end[0:4];
@@ -360,7 +332,7 @@ module dbf_cp_decode #(
     d1_logn_bad_reg,
     mod_missing,
     root_bad,
-    d1_k_bad_reg || file_bad,
+    d1_k_bad_reg,
     d1_array_reg,
     d1_beta_bad_reg,
     overlap_src || overlap_dst

@@ -433,8 +433,6 @@ module dbf_cluster #(
       .WINDOW_DEPTH (WINDOW_DEPTH),
       .LANES        (LANES),
       .BANK_DEPTH   (BANK_DEPTH),
-      .ARRAY_ROWS   (ARRAY_ROWS),
-      .ROWREG_DEPTH (ROWREG_DEPTH),
       .NUM_MODULI   (NUM_MODULI),
       .UNITS_PRESENT(UNITS_PRESENT)
   ) u_cp (
