@@ -292,13 +292,13 @@ timing" below) and is written about 3 cycles later, so the drain is about
    * - MATMUL ``K = 256``, ``M = 128``, one instruction per 256 columns
      - full
      - 4,096 per instruction
-     - ``4,096 n + 178`` for ``n`` instructions
+     - about ``4,096 n + 180`` for ``n`` instructions
      - 0.989 for 4 instructions, above 0.999 for all 256
      - 0.85
    * - BCONV 12 to 24 limbs at ``2^16``, SPLIT set
      - full
      - 9,216
-     - 9,394
+     - about 9,395
      - 0.981
      - 0.70
 
@@ -647,7 +647,7 @@ shared time counter, and only for valid entries.
    * - Line
      - Flops
      - RAMs
-   * - weights (rows 1 to 15)
+   * - weights (physical rows 1 to 15)
      - 3,840
      - none
    * - operands, group 0
@@ -664,9 +664,9 @@ shared time counter, and only for valid entries.
      - 228 RAMs, 231 macros
 
 The other state of the core at full size is 382 flops per PE (782,336 in
-all), at most 822 per reducer before synthesis removes unused bits, about
-21,000 in the modulus queue, chains and held rows, and a few hundred in the
-step timeline, tag queue and output lines.
+all), 758 per reducer after synthesis (194,048 in all), about 21,000 in the
+modulus queue, chains and held rows, and a few hundred in the step timeline,
+tag queue and output lines.
 
 Reset
 ~~~~~
@@ -718,3 +718,49 @@ that the sender keeps its rules.
      - 8 x 32
      - 2, 120 random tiles each
      - pass
+   * - ``make test-msa_array_wide``
+     - 4 x 128
+     - 1, 40 random tiles
+     - pass
+   * - ``make test-msa_array_full``
+     - 16 x 128
+     - 1, 12 random tiles
+     - pass
+
+The 8 x 32 size is the smallest at which the skew lines use RAMs, and the
+full column count needs split-line RAMs of 256 words. The wide and
+full-size tests are left out of the regular test list because their
+simulators take about 2.5 and 8 minutes to build (at ``-j 2``). Every run
+starts from random register contents.
+
+Synthesis
+~~~~~~~~~
+
+The PE and the reducer are synthesized alone at 2.5 ns (Yosys and OpenSTA,
+ASAP7 slow corner, data pins timed, inputs and outputs with 20% of the
+period as external delay).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Cells
+     - Flops
+     - Area (um^2)
+     - Worst slack (ps)
+     - Worst path
+   * - ``make synth-msa_pe``
+     - 9,278
+     - 382
+     - 1,129
+     - 1,057
+     - stage 1 cross product
+   * - ``make synth-msa_reducer``
+     - 21,044
+     - 758
+     - 2,592
+     - 687
+     - ``q_stage7`` input to an ``m2 q`` partial product
+
+At full size the 2,048 PEs and 256 reducers come to about 24.4 million cells
+and 2.98 mm^2 before the skew RAMs.

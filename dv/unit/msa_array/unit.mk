@@ -17,8 +17,14 @@ $(BUILD)/$(1)/sim: $(MSA_ARRAY_TB_DEPS)
 
 .PHONY: test-$(1)
 test-$(1): $(BUILD)/$(1)/sim
-	set -e; for seed in $(5); do $(BUILD)/$(1)/sim +seed=$$$$seed; done
+	set -e; for seed in $(5); do \
+		$(BUILD)/$(1)/sim +seed=$$$$seed +verilator+seed+$$$$seed +verilator+rand+reset+2; done
 endef
 
 $(eval $(call msa_array_test,msa_array,4,16,240,1 2 3 4))
 $(eval $(call msa_array_test,msa_array_mid,8,32,120,1 2))
+
+# the full column count needs split-line RAMs deeper than 128 words; these
+# two stay outside TESTS because their builds take minutes
+$(eval $(call msa_array_test,msa_array_wide,4,128,40,1))
+$(eval $(call msa_array_test,msa_array_full,16,128,12,1))
