@@ -40,7 +40,7 @@ added the rows from DR-20 on. A row whose test does not exist yet says so.
      - A quiesced, reset or gated cluster stops forwarding exchange packets, and the ring deadlocks.
      - serious
      - Forwarding sits in the always-on slice. Exchange waits have a programmable time-out.
-     - ``top_exchange`` (forwarding through SOFT_RESET and quiescence); the exchange time-outs wait for the exchange unit
+     - ``top_exchange`` (forwarding through SOFT_RESET and quiescence), ``xch_reduced`` and ``xch_full`` (time-outs, a reset of one side in mid-transfer while the other forwards), ``top_xch_transfer`` (time-outs and a compute reset of one cluster at the top level)
    * - DR-06
      - A send waits 20,000 cycles for clear-to-send, its banks sleep after 1,024 idle cycles, and its first read waits for ever.
      - serious
@@ -50,7 +50,7 @@ added the rows from DR-20 on. A row whose test does not exist yet says so.
      - An automorphism with k = 5 at 2^16 in place overwrites row 255 in cycle 51 and reads it in cycle 255. Base conversion and matrix products in place fail alike.
      - serious
      - Decode rejects these with OVERLAP when the destination overlaps a source.
-     - ``cp_directed`` and ``cp_random`` (every decode status in table order, with the array and automorphism opcodes); not yet exercised at the top level, where those units are absent
+     - ``cp_directed`` and ``cp_random`` (every decode status in table order), ``top_array_errors`` (array products with overlapping spans), ``top_auto`` (an automorphism in place)
    * - DR-08
      - The reduced-size cluster is about 800,000 cells flat, against about 80,000 that one layout run can hold.
      - serious
@@ -70,12 +70,12 @@ added the rows from DR-20 on. A row whose test does not exist yet says so.
      - Key expansion masked to the bit length of q keeps only q / 2^b of its candidates, 21 words a cycle for some moduli.
      - serious
      - Candidates of b + 3 bits are kept below the largest multiple kq that fits and reduced, so at least 8/9 are kept.
-     - ``model_check`` (sampling rule of the reference model); the key-expansion unit is not built
+     - ``model_check`` (sampling rule of the reference model), ``kxu_reduced`` and ``kxu_full`` (words per cycle for the smallest, largest and just-above-a-power-of-two moduli), ``top_keyexp``
    * - DR-12
      - The evaluation order left to the NTT made the automorphism non-affine at 2^13.
      - serious
      - Evaluation index E sits at row E mod R and lane E div R, so automorphisms are affine in both forms.
-     - ``model_check`` (automorphisms in both forms), ``spm`` (every affine map at the reduced size)
+     - ``model_check`` (automorphisms in both forms), ``spm`` (every affine map at the reduced size), ``aut_reduced`` and ``aut_full`` (one row a cycle in both forms), ``top_auto`` (NTT of a coefficient-form automorphism equals the evaluation-form automorphism of the NTT)
    * - DR-13
      - 16-lane DMA writes take a whole grant each, so a key switch streaming from memory runs at two thirds of the memory rate.
      - minor
@@ -95,17 +95,17 @@ added the rows from DR-20 on. A row whose test does not exist yet says so.
      - A base conversion with K below 8 finishes tiles faster than the 8-row drain, so tile t + 2 overwrites tile t.
      - minor
      - The array sequencer spaces tiles at least one drain time apart.
-     - not yet covered (array not built)
+     - ``msa_array`` (tiles at the minimum spacing), ``msa_reduced`` (random base conversions down to K = 1), ``top_array`` (K = 1 and 7)
    * - DR-17
      - At the reduced size split mode needs 32 column words a cycle from 16 banks.
      - minor
      - The feeder takes two reads per step, and split mode runs at half rate there.
-     - not yet covered (array not built)
+     - ``msa_reduced`` (split mode at the reduced size), ``top_bconv_util_reduced`` (split mode at half rate, 48%)
    * - DR-18
      - Weights pre-scaled by R mod m are full residues, so at K = 4,608 the bound admits them only for small moduli.
      - minor
      - The operations manual states the limit and the unscaled alternative.
-     - the limit and the alternative are stated in the operations manual; no test (array not built)
+     - the limit and the alternative are stated in the operations manual; ``top_array_errors`` (K = 4,608 accepted with bounds one below the limit and rejected at it)
    * - DR-19
      - A unit clock gate opened at window entry can stay open 32,000 cycles before issue.
      - minor
@@ -120,7 +120,7 @@ added the rows from DR-20 on. A row whose test does not exist yet says so.
      - A Q-channel power-down between "load X" and "NTT X" loses the scratchpad if its SRAM is not retained, and the NTT reports success on random data.
      - serious
      - The scratchpad, modulus table and row register file are retained, and so are poison bits and ring positions.
-     - ``top_qchannel`` (retained scratchpad and modulus table used without reload), ``ntt`` (table build restarted after a compute reset)
+     - ``top_qchannel`` (retained scratchpad and modulus table used without reload), ``top_qchannel_drain`` (scratchpad data and poison bits after power-down and power-up), ``ntt`` (table build restarted after a compute reset)
    * - DR-22
      - A pair that is the oldest waiting instruction of the element-wise unit reserves the NTT, while the older NTT that produces the pair's operand waits behind the reservation. Nothing issues again.
      - serious
@@ -135,4 +135,4 @@ added the rows from DR-20 on. A row whose test does not exist yet says so.
      - A receive times out after sending clear-to-send. Its retry sends a second one, the first releases the send, and the stale second one later releases the next send before a buffer is posted.
      - serious
      - Clear-to-send and data carry a transfer tag and a receive number. A send takes only the newest clear-to-send with its tag, and a receiver discards data that matches no posted receive.
-     - not yet covered (exchange unit not built); the rule is in the interface specification
+     - ``make model`` (the protocol model and its counterexample variants), ``xch_reduced`` (stale clear-to-send after a retry), ``top_xch_transfer`` (both stale clear-to-send cases at the top level)
