@@ -246,12 +246,18 @@ from the stage result.
      - 513.7 ps
      - 60,986
    * - ``dbf_kxu_sampler``, 256 lanes
-     - not run
+     - not measured
      - 
 
 The stage path runs from the state input, with 500 ps of input delay, through
 the four rounds into the output register. At full size the six stages come to
 about 366,000 cells.
+
+The one sampler run so far stopped at the flow's memory check, because its
+pipeline registers were then unpacked arrays, which the slang front end turns
+into memories (the largest of 18,496 bits). The wide registers of the sampler
+and the holding positions of the ring are now packed vectors, and the run has
+not been repeated.
 
 Errors and reset
 ----------------

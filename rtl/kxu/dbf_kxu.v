@@ -364,7 +364,7 @@ module dbf_kxu #(
   reg [TAIL_W-1:0] ctx_tail[0:RING-1];
 
   reg [STATE_W-1:0] ring_in_reg;
-  reg [STATE_W-1:0] delay_reg[BLOCK_POS+1:RETURN_POS];
+  reg [(DELAY-1)*STATE_W-1:0] delay_reg;
   wire [STATE_W-1:0] stage_state[0:KECCAK_STAGES];
 
   // observed by the bound checker
@@ -378,7 +378,7 @@ module dbf_kxu #(
   wire ring_enable = (ctx_valid_reg != {RING{1'b0}}) || start_ring;
   wire return_final = (ctx_pass[RETURN_POS] == PASSES[PASS_W-1:0] - 1'b1);
   wire return_continue = ctx_valid_reg[RETURN_POS] && (!return_final || !count_row_done);
-  wire [STATE_W-1:0] return_state = delay_reg[RETURN_POS];
+  wire [STATE_W-1:0] return_state = delay_reg[(DELAY-1)*STATE_W-1-:STATE_W];
 
   assign ring_slot_free = !return_continue;
 
@@ -400,10 +400,7 @@ module dbf_kxu #(
         ctx_tail_count[i] <= ctx_tail_count[i-1];
         ctx_tail[i] <= ctx_tail[i-1];
       end
-      delay_reg[BLOCK_POS+1] <= stage_state[KECCAK_STAGES];
-      for (i = BLOCK_POS + 2; i <= RETURN_POS; i = i + 1) begin
-        delay_reg[i] <= delay_reg[i-1];
-      end
+      delay_reg <= {delay_reg[(DELAY-2)*STATE_W-1:0], stage_state[KECCAK_STAGES]};
       if (return_continue) begin
         ring_in_reg <= return_state;
         ctx_pass[0] <= return_final ? {PASS_W{1'b0}} : ctx_pass[RETURN_POS] + 1'b1;

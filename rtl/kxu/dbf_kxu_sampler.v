@@ -121,7 +121,7 @@ module dbf_kxu_sampler #(
   localparam STAGES = 10;
 
   reg [STAGES-1:0] valid_reg;
-  reg [CAND_W-1:0] s1_candidate[0:CANDIDATES-1];
+  reg [CANDIDATES*CAND_W-1:0] s1_candidate;
   reg [CANDIDATES-1:0] s1_valid;
   reg [5:0] s1_tail_count;
   reg [FILL_W-1:0] s1_fill;
@@ -132,7 +132,7 @@ module dbf_kxu_sampler #(
   always @(posedge clk) begin
     if (s_valid) begin
       for (j = 0; j < CANDIDATES; j = j + 1) begin
-        s1_candidate[j] <= cut[j];
+        s1_candidate[j*CAND_W+:CAND_W] <= cut[j];
       end
       s1_valid <= cut_valid;
       s1_tail_count <= leftover_next;
@@ -144,7 +144,7 @@ module dbf_kxu_sampler #(
   end
 
   // stage 2: keep candidates below k q
-  reg [CAND_W-1:0] s2_candidate[0:CANDIDATES-1];
+  reg [CANDIDATES*CAND_W-1:0] s2_candidate;
   reg [CANDIDATES-1:0] s2_kept;
   reg [5:0] s2_tail_count;
   reg [FILL_W-1:0] s2_fill;
@@ -154,8 +154,8 @@ module dbf_kxu_sampler #(
   always @(posedge clk) begin
     if (valid_reg[0]) begin
       for (j = 0; j < CANDIDATES; j = j + 1) begin
-        s2_candidate[j] <= s1_candidate[j];
-        s2_kept[j] <= s1_valid[j] && (s1_candidate[j] < s1_limit);
+        s2_candidate[j*CAND_W+:CAND_W] <= s1_candidate[j*CAND_W+:CAND_W];
+        s2_kept[j] <= s1_valid[j] && (s1_candidate[j*CAND_W+:CAND_W] < s1_limit);
       end
       s2_tail_count <= s1_tail_count;
       s2_fill <= s1_fill;
@@ -201,7 +201,7 @@ module dbf_kxu_sampler #(
 
   wire fill_done = (fill_sum >= LANES[SUM_W-1:0]);
 
-  reg [CAND_W-1:0] s3_candidate[0:CANDIDATES-1];
+  reg [CANDIDATES*CAND_W-1:0] s3_candidate;
   reg [CANDIDATES-1:0] s3_kept;
   reg [2:0] s3_local[0:CANDIDATES-1];
   reg [3:0] s3_group[0:GROUPS-1];
@@ -215,7 +215,7 @@ module dbf_kxu_sampler #(
   always @(posedge clk) begin
     if (valid_reg[1]) begin
       for (j = 0; j < CANDIDATES; j = j + 1) begin
-        s3_candidate[j] <= s2_candidate[j];
+        s3_candidate[j*CAND_W+:CAND_W] <= s2_candidate[j*CAND_W+:CAND_W];
         s3_local[j] <= local_dropped[j];
       end
       for (g = 0; g < GROUPS; g = g + 1) begin
@@ -255,7 +255,7 @@ module dbf_kxu_sampler #(
     end
   end
 
-  reg [CAND_W-1:0] s4_candidate[0:CANDIDATES-1];
+  reg [CANDIDATES*CAND_W-1:0] s4_candidate;
   reg [CANDIDATES-1:0] s4_kept;
   reg [INDEX_W-1:0] s4_distance[0:CANDIDATES-1];
   reg [FILL_W-1:0] s4_fill;
@@ -266,7 +266,7 @@ module dbf_kxu_sampler #(
   always @(posedge clk) begin
     if (valid_reg[2]) begin
       for (j = 0; j < CANDIDATES; j = j + 1) begin
-        s4_candidate[j] <= s3_candidate[j];
+        s4_candidate[j*CAND_W+:CAND_W] <= s3_candidate[j*CAND_W+:CAND_W];
         s4_distance[j] <= distance[j];
       end
       s4_kept <= s3_kept;
@@ -288,7 +288,7 @@ module dbf_kxu_sampler #(
   reg [INDEX_W-1:0] high_distance[0:CANDIDATES-1];
   reg [CANDIDATES-1:0] high_valid;
 
-  reg [CAND_W-1:0] s5_word[0:CANDIDATES-1];
+  reg [CANDIDATES*CAND_W-1:0] s5_word;
   reg [INDEX_W-1:0] s5_distance[0:CANDIDATES-1];
   reg [CANDIDATES-1:0] s5_valid;
   reg [FILL_W-1:0] s5_fill;
@@ -298,7 +298,7 @@ module dbf_kxu_sampler #(
 
   always @(*) begin
     for (j = 0; j < CANDIDATES; j = j + 1) begin
-      low_word[j] = s4_candidate[j];
+      low_word[j] = s4_candidate[j*CAND_W+:CAND_W];
       low_distance[j] = s4_distance[j];
       low_valid[j] = s4_kept[j];
     end
@@ -316,7 +316,7 @@ module dbf_kxu_sampler #(
     end
 
     for (j = 0; j < CANDIDATES; j = j + 1) begin
-      high_word[j] = s5_word[j];
+      high_word[j] = s5_word[j*CAND_W+:CAND_W];
       high_distance[j] = s5_distance[j];
       high_valid[j] = s5_valid[j];
     end
@@ -337,7 +337,7 @@ module dbf_kxu_sampler #(
   always @(posedge clk) begin
     if (valid_reg[3]) begin
       for (j = 0; j < CANDIDATES; j = j + 1) begin
-        s5_word[j] <= low_word[j];
+        s5_word[j*CAND_W+:CAND_W] <= low_word[j];
         s5_distance[j] <= low_distance[j];
       end
       s5_valid <= low_valid;
@@ -349,7 +349,7 @@ module dbf_kxu_sampler #(
   end
 
   // stages 7 to 10: reduce the packed words, subtracting 8q, 4q, 2q and q
-  reg [CAND_W-1:0] reduce_word[0:REDUCE_STEPS][0:OUT_SLOTS-1];
+  reg [(REDUCE_STEPS+1)*OUT_SLOTS*CAND_W-1:0] reduce_word;
   reg [OUT_SLOTS-1:0] reduce_valid[0:REDUCE_STEPS];
   reg [FILL_W-1:0] reduce_fill[0:REDUCE_STEPS];
   reg reduce_done[0:REDUCE_STEPS];
@@ -360,7 +360,7 @@ module dbf_kxu_sampler #(
   always @(posedge clk) begin
     if (valid_reg[4]) begin
       for (j = 0; j < OUT_SLOTS; j = j + 1) begin
-        reduce_word[0][j] <= high_word[j];
+        reduce_word[j*CAND_W+:CAND_W] <= high_word[j];
         reduce_valid[0][j] <= high_valid[j];
       end
       reduce_fill[0] <= s5_fill;
@@ -371,11 +371,11 @@ module dbf_kxu_sampler #(
     for (step = 0; step < REDUCE_STEPS; step = step + 1) begin
       if (valid_reg[5+step]) begin
         for (j = 0; j < OUT_SLOTS; j = j + 1) begin
-          if (reduce_word[step][j] >= ({3'd0, reduce_q[step]} << (REDUCE_STEPS - 1 - step))) begin
-            reduce_word[step+1][j] <= reduce_word[step][j]
+          if (reduce_word[(step*OUT_SLOTS+j)*CAND_W+:CAND_W] >= ({3'd0, reduce_q[step]} << (REDUCE_STEPS - 1 - step))) begin
+            reduce_word[((step+1)*OUT_SLOTS+j)*CAND_W+:CAND_W] <= reduce_word[(step*OUT_SLOTS+j)*CAND_W+:CAND_W]
                 - ({3'd0, reduce_q[step]} << (REDUCE_STEPS - 1 - step));
           end else begin
-            reduce_word[step+1][j] <= reduce_word[step][j];
+            reduce_word[((step+1)*OUT_SLOTS+j)*CAND_W+:CAND_W] <= reduce_word[(step*OUT_SLOTS+j)*CAND_W+:CAND_W];
           end
         end
         reduce_valid[step+1] <= reduce_valid[step];
@@ -404,7 +404,7 @@ module dbf_kxu_sampler #(
   genvar slot;
   generate
     for (slot = 0; slot < OUT_SLOTS; slot = slot + 1) begin : g_slot
-      assign m_words[slot*31+:31] = reduce_word[REDUCE_STEPS][slot][30:0];
+      assign m_words[slot*31+:31] = reduce_word[(REDUCE_STEPS*OUT_SLOTS+slot)*CAND_W+:31];
     end
   endgenerate
 
