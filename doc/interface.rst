@@ -532,7 +532,7 @@ Opcodes
    * - 0x50
      - KEYEXP
      - key expansion
-     - 
+     - SRC0 (seed row)
      - DST0
      - uniform key limb from a seed
    * - 0x60
@@ -594,7 +594,7 @@ Field use by opcode
      - LOGN, MOD first output modulus, SRC0 first of K input limbs, DST0 first of M output limbs, IMM[15:0] K, IMM[31:16] M, ADDR[31:0] Amax, ADDR[63:32] Bmax
      - K from 1 to 15, bound, buffer ranges, overlap, moduli loaded
    * - MATMUL
-     - MOD, SRC0 first of K rows, DST0 first of M rows, IMM[15:0] K, IMM[31:16] M, ADDR[31:0] Amax, ADDR[63:32] Bmax
+     - LOGN (ignored, any value), MOD, SRC0 first of K rows, DST0 first of M rows, IMM[15:0] K, IMM[31:16] M, ADDR[31:0] Amax, ADDR[63:32] Bmax
      - K from 64 to 4,608, bound, row ranges, overlap, MOD loaded
    * - AUTO
      - LOGN, MOD, FORM, SRC0, DST0, IMM ``k``

@@ -270,7 +270,10 @@ cycle returns the new one. The low bit of ``k`` is taken as 1. A write granted i
 granted after ``t``. Each cycle the arbiter grants, separately for reads and
 writes, every request in rank order whose banks are still free and awake. A
 request that has waited ``DBF_SPM_AGE_LIMIT`` cycles moves ahead of every
-other, and boosted reads rank ahead of unboosted ones.
+request that has not, and aged requests keep rank order among themselves.
+Boosted reads rank ahead of unboosted ones. Every waiting request is granted
+within a bound only while ``DBF_SPM_AGE_LIMIT`` is at least the client count
+less one, which the shipped values (64 and 8) meet.
 
 Chain streams
 -------------

@@ -182,12 +182,17 @@ integer with ``31 m > 2 beta + log2 N + 1``. ``m`` is at most 3 for every
 supported size. Every entry used must lie in the table (ILLEGAL_FIELD) and be
 loaded (MOD_NOT_LOADED).
 
-P2LIFT reads the limb at SRC0 and writes ``m`` limbs from DST0. Word ``a`` is
-centered to ``c = a`` when ``a < 2^(beta-1)`` and ``c = a - 2^beta`` otherwise,
+Limb ``i`` of the ``m`` scratch limbs sits at buffer DST0 (for P2LIFT) or
+SRC0 (for P2RECOVER) plus ``i N / N_min``.
+
+P2LIFT reads the limb at SRC0 and writes ``m`` limbs from DST0. A source word
+is first taken mod ``2^beta``. Word ``a`` is centered to ``c = a`` when ``a < 2^(beta-1)`` and ``c = a - 2^beta`` otherwise,
 and limb ``i`` receives ``c mod p_i``.
 
 P2RECOVER reads ``m`` limbs from SRC0 with residues ``x_i`` mod ``p_i`` and
-writes one limb at DST0. Garner's method gives the unique ``x`` in
+writes one limb at DST0. A residue at or above its prime leaves the word
+undefined, and the primes must be prime, because the unit inverts them by
+Fermat's theorem. Garner's method gives the unique ``x`` in
 ``[0, P)``, ``P = p_0 ... p_(m-1)``, with ``x = x_i mod p_i``. ``x`` is centered
 to ``x - P`` when ``2 x > P``, and the word written is the centered value mod
 ``2^beta``.
