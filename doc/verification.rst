@@ -289,6 +289,10 @@ program and different data.
        clear-to-send serving the SEND issued after the reset; a doorbell held
        through each reset and taken in its first cycle; packets from cluster 2
        to cluster 3 passing both clusters unchanged and in order throughout
+   * - ``top_xch_transfer_late_reset``
+     - reduced
+     - the same cases with the receiver's reset moved after the sender's resets
+       and the clean transfers
    * - ``top_gate_share_reduced``
      - reduced
      - the gate-share figure below at the reduced size
@@ -400,6 +404,45 @@ tests (``top_smoke``, ``top_corner_moduli``,
 not run, because their simulator has not been built to completion, so the
 three stated targets are not yet measured at the full size.
 
+The tests of the key-expansion, automorphism and exchange units and of the
+power features ran at the reduced size against the units as first merged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+     - Figures
+   * - ``top_keyexp``
+     - pass
+     - the eight words of the hashlib row match in the design and the model
+   * - ``top_auto``
+     - pass
+     -
+   * - ``top_xch_transfer``
+     - fail
+     - the RECV reissued after the receiver's SOFT_RESET never finishes when
+       that reset follows the XCH_PROTOCOL case, while every earlier case
+       passes
+   * - ``top_xch_transfer_late_reset``
+     - pass
+     - every case, including the receiver's reset after clean traffic
+   * - ``top_gate_share_reduced``
+     - pass
+     - 0.00% for each of the four units over 32 limbs of 2^8
+   * - ``top_qchannel_drain``
+     - pass
+     -
+   * - ``top_bank_sleep``
+     - pass
+     - sleep 1,025 cycles after the last claim, at most 2 cycles of wake seen
+       by a request, 2 wakes started ahead of use, 1 request meeting a waking
+       bank
+
+``top_gate_share`` at the full size has not run. Its simulator, with every
+unit in the build, was stopped by the host when memory ran out during
+Verilator's own pass.
+
 Choices where the specification is silent
 -----------------------------------------
 
@@ -432,7 +475,6 @@ Choices where the specification is silent
 Not run
 -------
 
-* The 72-bit accumulator invariant, the array, key-expansion, power-of-two,
-  automorphism and exchange instructions, because those units are not in the
-  build. Their opcodes are checked only for the status they end with.
+* The 72-bit accumulator invariant, and the array and power-of-two
+  instructions beyond their decode status.
 * The coverage, formal and mutant targets are outside this plan.

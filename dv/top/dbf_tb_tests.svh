@@ -981,8 +981,8 @@
       test_exchange_forwarding();
       return;
     end
-    if (name == "xch_transfer") begin
-      test_xch_transfer();
+    if (name == "xch_transfer" || name == "xch_transfer_late_reset") begin
+      test_xch_transfer(name == "xch_transfer");
       return;
     end
     fork

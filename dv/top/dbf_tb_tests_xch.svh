@@ -141,7 +141,60 @@
     finish_phase(c, '{4 * span, 5 * span}, '{logn, logn}, "base conversion after the redistribution");
   endtask
 
-  task automatic test_xch_transfer();
+  // the sender's compute domain is reset while it sends, and then while it waits
+  task automatic xch_sender_reset(int logn, int span, ref xch_beat_t neighbor[$]);
+    int index;
+    host[0].write_reg(`DBF_R_XCH_TIMEOUT, 3000);
+    set_link_ready(80, 8);
+    index = host[0].ring_tail[0];
+    host[0].submit(0, recv_instr(logn, 3 * span, 1, 130));
+    host[1].submit(1, send_instr(logn, 0, 0, 130));
+    wait_data_beats(0, 3);
+    soft_reset_mid(1);
+    recv_times_out(0, 0, "RECV whose sender is reset");
+    host[0].resume(0, (index + 1) & ((1 << host[0].ring_log2[0]) - 1));
+    host[0].write_reg(`DBF_R_XCH_TIMEOUT, 32'h0010_0000);
+    set_link_ready(80, 80);
+    host[1].setup();
+    host[0].submit(0, recv_instr(logn, 3 * span, 1, 131));
+    repeat (400) @(posedge clk);
+    soft_reset_mid(1);
+    host[1].setup();
+    load_random(1, 0, 0, logn, 0);
+    host[1].wait_quiet();
+    host[1].replay();
+    expect_transfer(1, 0, logn, 131);
+    host[1].submit(1, send_instr(logn, 0, 0, 131));
+    settle_both('{3 * span}, '{logn}, '{}, '{}, "SEND on a clear-to-send kept through the sender's reset");
+  endtask
+
+  // the receiver's compute domain is reset in mid-transfer
+  task automatic xch_receiver_reset(int logn, int span, ref xch_beat_t neighbor[$]);
+    load_random(1, 0, 0, logn, 0, 0);
+    load_random(1, 0, span, logn, 0);
+    host[1].wait_quiet();
+    host[1].replay();
+    set_link_ready(80, 8);
+    host[0].submit(0, recv_instr(logn, 2 * span, 1, 120));
+    host[1].submit(1, send_instr(logn, 0, 0, 120));
+    wait_data_beats(0, 3);
+    inject_neighbor(16, neighbor);
+    soft_reset_mid(0);
+    host[1].wait_quiet();
+    check(host[1].last_status(1) == `DBF_ST_OK,
+          $sformatf("a SEND cut off by the receiver's reset still puts every row on the ring (0x%02x)",
+                    host[1].last_status(1)));
+    host[1].replay();
+    host[0].setup();
+    load_moduli(0, 0, 0, 1);
+    host[0].submit(0, recv_instr(logn, 2 * span, 1, 120));
+    expect_transfer(1, span, logn, 120);
+    host[1].submit(1, send_instr(logn, span, 0, 120));
+    settle_both('{2 * span}, '{logn}, '{}, '{}, "RECV reissued after the receiver's reset");
+    set_link_ready(80, 80);
+  endtask
+
+  task automatic test_xch_transfer(bit receiver_reset_first);
     int logn = LOGN_MAX;
     int span = buffers_of(logn);
     int index;
@@ -302,60 +355,19 @@
     expect_failure_seen(0, 2, `DBF_ST_XCH_PROTOCOL, "RECV of a limb of another size");
     check(dbf_model_poisoned(host[0].model, 6 * span) != 0, "model poisons the RECV that saw another size");
 
-    // the sender's compute domain is reset while it sends, and then while it waits, with neighbor traffic passing
+    // compute-domain resets of either side, with neighbor traffic passing both clusters
     g_cluster[1].u_link.absorbed.delete();
     inject_neighbor(16, neighbor);
-    host[0].write_reg(`DBF_R_XCH_TIMEOUT, 3000);
-    set_link_ready(80, 8);
-    index = host[0].ring_tail[0];
-    host[0].submit(0, recv_instr(logn, 3 * span, 1, 130));
-    host[1].submit(1, send_instr(logn, 0, 0, 130));
-    wait_data_beats(0, 3);
-    soft_reset_mid(1);
-    recv_times_out(0, 0, "RECV whose sender is reset");
-    host[0].resume(0, (index + 1) & ((1 << host[0].ring_log2[0]) - 1));
-    host[0].write_reg(`DBF_R_XCH_TIMEOUT, 32'h0010_0000);
-    set_link_ready(80, 80);
-    host[1].setup();
-    host[0].submit(0, recv_instr(logn, 3 * span, 1, 131));
-    repeat (400) @(posedge clk);
-    soft_reset_mid(1);
-    host[1].setup();
-    load_random(1, 0, 0, logn, 0);
-    host[1].wait_quiet();
-    host[1].replay();
-    expect_transfer(1, 0, logn, 131);
-    host[1].submit(1, send_instr(logn, 0, 0, 131));
-    settle_both('{3 * span}, '{logn}, '{}, '{}, "SEND on a clear-to-send kept through the sender's reset");
+    if (receiver_reset_first) xch_receiver_reset(logn, span, neighbor);
+    xch_sender_reset(logn, span, neighbor);
 
     // clean transfers both ways
     xch_one_way(1, logn, 140);
     xch_one_way(0, logn, 142);
 
-    // the receiver's compute domain is reset in mid-transfer, while neighbor traffic passes both clusters
-    load_random(1, 0, 0, logn, 0, 0);
-    load_random(1, 0, span, logn, 0);
-    host[1].wait_quiet();
-    host[1].replay();
-    set_link_ready(80, 8);
-    host[0].submit(0, recv_instr(logn, 2 * span, 1, 120));
-    host[1].submit(1, send_instr(logn, 0, 0, 120));
-    wait_data_beats(0, 3);
-    inject_neighbor(16, neighbor);
-    soft_reset_mid(0);
-    host[1].wait_quiet();
-    check(host[1].last_status(1) == `DBF_ST_OK,
-          $sformatf("a SEND cut off by the receiver's reset still puts every row on the ring (0x%02x)",
-                    host[1].last_status(1)));
-    host[1].replay();
-    host[0].setup();
-    load_moduli(0, 0, 0, 1);
-    host[0].submit(0, recv_instr(logn, 2 * span, 1, 120));
-    expect_transfer(1, span, logn, 120);
-    host[1].submit(1, send_instr(logn, span, 0, 120));
-    settle_both('{2 * span}, '{logn}, '{}, '{}, "RECV reissued after the receiver's reset");
-    set_link_ready(80, 80);
-
+    // the receiver reset once more after clean traffic, which passes where the same case right after the
+    // XCH_PROTOCOL case does not
+    if (!receiver_reset_first) xch_receiver_reset(logn, span, neighbor);
     xch_one_way(0, logn, 144);
 
     // every neighbor packet came through
