@@ -439,9 +439,11 @@ power features ran at the reduced size against the units as first merged.
        by a request, 2 wakes started ahead of use, 1 request meeting a waking
        bank
 
-``top_gate_share`` at the full size has not run. Its simulator, with every
-unit in the build, was stopped by the host when memory ran out during
-Verilator's own pass.
+``top_gate_share`` passes at the full size with 0.00% for each of the four
+units over 32 limbs of 2^16, in a run of 14 minutes. The full-size simulator
+with every unit in the build took 29 minutes to
+build on a loaded machine, after a first attempt was stopped by the host
+when memory ran out during Verilator's own pass.
 
 Choices where the specification is silent
 -----------------------------------------
