@@ -35,7 +35,7 @@ endef
 
 # The full-size simulator is compiled without C++ optimization, which cuts
 # its build from hours to minutes for a slower but still short run.
-$(eval $(call tb_top_build,reduced,$(RTL_REDUCED_PARAMS),-j 2))
+$(eval $(call tb_top_build,reduced,$(RTL_REDUCED_PARAMS),-j 4))
 $(eval $(call tb_top_build,full,$(RTL_FULL_PARAMS),-O1 -CFLAGS -O0 -j 6))
 
 # test name, size, test argument, seed, extra arguments

@@ -13,13 +13,18 @@ schedules and runs them and reports each one in a completion ring.
    +-----------------v----------------------v---------------------v------|---+
    | always-on slice: dbf_pmr (registers, interrupt, gates)   dbf_xch_fwd    |
    |                  dbf_mem_shim x 2                                       |
-   +------------------------------|------------------------------------------+
-   | compute domain               |                                          |
+   +------------------------------|-------------------------------|----------+
+   | compute domain               |                               |          |
    |   dbf_cp  ring fetch, decode, 64-entry window, scoreboard, completions   |
-   |     | issue/done                                                        |
+   |     | issue/done                                             |          |
    |     +--> dbf_mem (loads, stores, modulus records) ----> AXI4 m0, m1     |
-   |     +--> dbf_ntt (256-lane NTT, transpose frames, twiddles)             |
-   |     +--> dbf_ewu (256-lane element-wise unit)                           |
+   |     +--> dbf_ntt (256-lane NTT, transpose frames, twiddles)  |          |
+   |     +--> dbf_ewu (256-lane element-wise unit)                |          |
+   |     +--> dbf_msa (16 x 128 modular systolic array)           |          |
+   |     +--> dbf_aut (automorphisms)                             |          |
+   |     +--> dbf_kxu (SHAKE128 key expansion)                    |          |
+   |     +--> dbf_p2u (power-of-two limbs)                        |          |
+   |     +--> dbf_xch (exchange send and receive) <---------------+          |
    |              ^  chained rows through dbf_stream_switch  |               |
    |   dbf_tcu  modulus table                                                |
    |   dbf_spm  256 banks x 32K words, arbiter, lane permutation network     |
@@ -37,14 +42,27 @@ Built and tested in this release:
   permutation network and bank light sleep
 - NTT unit, forward and inverse, log2 N 13 to 16, 256 coefficients a cycle
 - element-wise unit with modular add, subtract, multiply, multiply-accumulate,
-  scalar multiply, rescale and the key-switch inner product
+  scalar multiply, rescale and the key-switch inner product, two Montgomery
+  multipliers a lane
+- modular systolic array of 16 x 128 output-stationary PEs with two 72-bit
+  accumulator slots each, 256 Montgomery edge reducers, split mode, a row
+  register file, base conversion (K 1 to 15) and matrix products (K 64 to
+  4,608), with the overflow bound checked exactly at decode
+- automorphism unit, X to X^k for odd k in both forms, one row a cycle
+- key-expansion unit, SHAKE128 per limb row on a pipelined Keccak-f[1600]
+  core with rejection sampling per modulus, chainable into the key-switch
+  inner product
+- power-of-two limb unit, lift onto up to three scratch primes and Garner
+  recovery, chainable to and from the NTT
 - memory unit with two AXI4 512-bit masters and port shims for the
   compute-domain reset
-- register file, interrupt, Q-channel and power-switch control
+- exchange unit with tagged clear-to-send, time-outs and always-on
+  forwarding on the AXI4-Stream ring
+- register file, interrupt, Q-channel, power-switch control and a clock
+  enable for every unit
 
-Not yet built: the modular systolic array, key expansion, power-of-two limbs,
-automorphisms and the exchange unit. Their instructions finish with the
-status UNIT_ABSENT. See doc/known_issues.rst.
+Known failures, missed targets and weaknesses are listed in
+doc/known_issues.rst.
 
 ## Documents
 
@@ -53,29 +71,33 @@ status UNIT_ABSENT. See doc/known_issues.rst.
 | doc/interface.rst | ports, registers, instruction and completion formats, data layout, errors, resets |
 | doc/microarchitecture.rst | units and the interfaces between them |
 | doc/operations.rst | arithmetic of the array, automorphism, key-expansion, power-of-two and exchange operations |
+| doc/cp.rst, spm.rst, ntt.rst, tcu.rst, ewu.rst, mem.rst, pmr.rst, msa.rst, aut.rst, kxu.rst, p2u.rst, xch.rst, common.rst | unit designs |
+| doc/model.rst | the transaction-level reference model |
 | doc/design_review.rst | review findings, fixes and the tests that cover them |
-| doc/verification.rst | test plan |
-| doc/known_issues.rst | failing tests, missed targets, features not yet built |
+| doc/verification.rst | test plan, formal proofs and results |
+| doc/known_issues.rst | failing tests, missed targets, weaknesses |
 
 ## Build and test
 
-The flows use Verilator 5.052, Yosys with slang, slang, gcc and Python 3.
-`make ci` runs the CI checks, and `.ci/run` installs what they need and calls
-it.
+The flows use Verilator 5.052, Yosys with slang, slang, SymbiYosys, gcc and
+Python 3. `make ci` runs the CI checks, and `.ci/run` installs what they need
+and calls it.
 
 | target | what it does |
 | --- | --- |
 | `make lint` | Verilator -Wall and slang on the full-size and reduced-size builds |
 | `make elab` | Yosys reads both builds and checks for latches, loops, undriven and multiply driven nets |
+| `make formal` | SymbiYosys proofs of the FIFO, skid buffer, scratchpad arbiters and stream switch |
 | `make test` | unit and top-level tests, printing each stated target beside its measured figure |
+| `make long` | full-size top-level measurements too long for CI |
 | `make mutants` | runs the mutant table (dv/mutants.tsv) of every unit whose own tests pass |
-| `make ci` | lint, elab, mutants, then test |
+| `make ci` | lint, elab, formal, mutants, then test, with each stage's wall time |
+| `make model` | the Murphi model of the exchange protocol (rumur), outside CI |
 | `make eqy-spm-row4` | equivalence proof of one mutant row |
-| `make synth-mont`, `synth-butterfly`, `synth-ewu_lane`, `synth-block` | ASAP7 synthesis and timing of one block |
+| `make synth-NAME` | ASAP7 synthesis and timing of one block (mont, butterfly, ram, ewu_lane, msa_pe, msa_reducer, msa_seq, keccak_round, kxu_sampler, aut, p2u_lane, xch) |
+| `make synth-cluster-reduced` | hierarchical synthesis of the whole cluster at the reduced size |
 
-A CI run takes about 50 minutes on eight cores, most of it in full-size
-simulator builds, the full-size elaboration and the full-size top-level
-tests. The reduced-size suite alone runs in a few minutes.
+CI_TIME_PARAGRAPH
 
 ## Measured results
 
