@@ -9,7 +9,7 @@ mutants from ``dv/known_failures.txt``, which must agree with this list.
 Failing tests
 -------------
 
-None are listed at present.
+FAILING_TESTS_TABLE
 
 Features not yet built
 ----------------------
@@ -19,20 +19,10 @@ Features not yet built
 
    * - Feature
      - State
-   * - Modular systolic array (ROWLOAD, BCONV, MATMUL)
-     - Not built. Its instructions pass decode and finish with UNIT_ABSENT. The array utilization targets and the 72-bit accumulator invariant are not measured.
-   * - Key-expansion unit (KEYEXP)
-     - Not built. Finishes with UNIT_ABSENT. The reference model implements it.
-   * - Power-of-two limb unit (P2LIFT, P2RECOVER)
-     - Not built. Finishes with UNIT_ABSENT. The reference model implements it.
-   * - Automorphism unit (AUTO)
-     - Not built. Finishes with UNIT_ABSENT. The scratchpad's affine lane map that it needs is built and tested.
-   * - Exchange unit (SEND, RECV)
-     - Not built. Finishes with UNIT_ABSENT. Packets addressed to the cluster are absorbed by the always-on forwarding slice, which forwards all other packets. The tagged clear-to-send rule is specified only.
-   * - coverage and formal targets
-     - Not added. They join CI once every unit runs at the top level.
+   * - coverage target
+     - Not added. Every unit now runs at the top level, so line, branch and cover-point coverage belong in CI, but no coverage build exists yet.
    * - make pnr and make synth
-     - Not run. Only blocks have been synthesized (see the README). The whole-cluster layout at the reduced size and the full-size synthesis are still to do.
+     - Not run. Blocks are synthesized one at a time (see the README). The one run of ``make synth-cluster-reduced`` was stopped by the machine's memory limit after 51 minutes, before technology mapping, so no whole-cluster figure exists. The reduced-size layout and the full-size synthesis are still to do.
 
 Missed or unmeasured targets
 ----------------------------
@@ -42,28 +32,21 @@ Missed or unmeasured targets
 
    * - Target
      - State
-   * - Array utilization (85% on the matrix product, 70% on base conversion)
-     - Not measured, because the array is not built.
-   * - Clock enables of the array, automorphism, key-expansion and power-of-two units under 1% of cycles during an NTT-only stream
-     - Not measured. These units are absent, so their gates never open, but no test counts it yet.
+   * - Key expansion at 32 words a cycle for every modulus
+     - Missed at the worst modulus. ``make test-kxu_full`` measures 31.97 words a cycle for q = 1,908,874,355, which keeps 8/9 of its candidates. A row of 256 words needs eight 1,344-bit blocks there, so the steady state is exactly 32.0 and the start of the stream takes the figure just below it. Other moduli measure 35.35 to 52.28.
+   * - Array utilization at the top level, full size
+     - UTIL_STATE
    * - Quiesced power under 5% of NTT-busy power (OpenSTA report_power with post-synthesis activity)
      - Not measured, because no reduced-size netlist has been simulated for activity.
    * - Timing at 2.5 ns
-     - Met in synthesis for the Montgomery multiplier, the NTT butterfly, one element-wise lane, the scratchpad write arbiter and a RAM macro, without placement. The control paths of the NTT, element-wise unit and command processor are not timed.
-   * - CI time
-     - A CI run took about 50 minutes on eight cores, against the ten minutes aimed at. Most of it goes to the full-size simulator builds, the full-size elaboration (about nine minutes) and the full-size top-level tests, whose simulator is built without C++ optimization.
+     - Met in block synthesis without placement for the Montgomery multiplier, NTT butterfly, element-wise lane, PE, edge reducer, Keccak round stage, automorphism unit (reduced size), power-of-two lane and exchange unit. The array sequencer meets it at the reduced size (1,266 ps slack) and fails at full size by 14.7 ns before placement, all of it one unbuffered row register file address driving 1,024 macros, which buffering at placement must fix. The key-expansion sampler, the power-of-two control and set-up engine, and the control paths of the NTT, element-wise unit and command processor are not timed.
+   * - CI time under 30 minutes on eight cores
+     - CI_TIME_STATE
 
 Mutants
 -------
 
-The table ``dv/mutants.tsv`` holds 30 deliberate test bugs. Row 4 is proved
-equivalent by ``make eqy-spm-row4``. Row 9 survives and is waived, because
-every spurious write of the NTT position row repeats the row of the index
-being built and the build's final write leaves the same table, so only a
-reader of an index still being rebuilt could see it, which the serializing
-MODLOAD rules out. No proof was run for row 9. Row 8 is caught only by a
-bound assertion on the frame-ring head, because the frame RAM addressing
-wraps the out-of-range head back onto the same rows.
+MUTANT_TEXT
 
 Weaknesses
 ----------
@@ -73,10 +56,12 @@ Weaknesses
 
    * - Item
      - Detail
+   * - Cell count
+     - The 2,048 PEs and 256 edge reducers come to about 24.4 million cells at full size and the element-wise lanes to about 10.1 million (39,623 cells a lane with two multipliers), against the plan's estimate of 13 million for the whole cluster.
+   * - Element-wise products of two data words
+     - MUL, MAC and KSIP still take a second multiplier pass for the 2^64 correction, because a product of two data words has no constant to pre-scale. Each lane has two multipliers instead of four.
    * - NTT twiddle multipliers
      - The plan's figure of at most L multipliers for the twiddles is exceeded. The NTT unit uses ``max(2^h, L / 2^(h+1))`` per layer, 480 at full size, because the first inverse layer and the last forward layer each need ``L/2`` distinct twiddles per beat in a fixed layer order.
-   * - Element-wise area
-     - Each element-wise lane has four Montgomery multipliers, about 18.6 million cells at 256 lanes, more than the plan's estimate for the whole cluster. Time-sharing the multipliers between operations would reduce it.
    * - NTT after a modulus load
      - The NTT unit builds its own twiddle tables after every MODLOAD and holds issue meanwhile, 2,359 cycles at full size. The first NTT after a power-up waits for the same rebuild when a build was cut short.
    * - Memory reads interleaved beat by beat
@@ -85,3 +70,21 @@ Weaknesses
      - A reduced-size row is 64 bytes, so 2-D transfers there use one-beat bursts, below the eight-beat minimum that holds at full size.
    * - Partial overlap
      - A destination that partly overlaps a source is undefined in the hardware, while the reference model gives a defined result. Tests do not generate it.
+   * - Array output buffer
+     - Each array output buffer holds 128 rows at full size, against about 120 rows in flight on the base-conversion stream, so a longer core latency would stall the sequencer.
+   * - Array split mode at the reduced size
+     - Split mode needs two reads per step where a scratchpad row is as wide as the array, so it runs at half rate there (design-review finding DR-17). ``top_bconv_util_reduced`` measures 48.0% for that reason, and the full-size figure is not affected.
+   * - Power-of-two recovery inputs
+     - P2RECOVER with a residue at or above its prime gives an undefined word, while the reference model reduces it first. A modulus that is odd but not prime gives wrong recoveries without an error, because the unit inverts the primes by Fermat's theorem.
+   * - Power-of-two unit source length
+     - ``rtl/p2u/dbf_p2u.v`` has about 780 lines, above the 600-line split guideline.
+   * - Exchange priority
+     - Forwarded beats always go ahead of a cluster's own, so heavy through-traffic can hold back a cluster's packets until the RECV at the other end times out.
+   * - Exchange model scope
+     - The Murphi model covers two clusters and does not cover the wrap of the 8-bit receive number.
+   * - SEND status
+     - A SEND that ends OK has sent every row. Only the RECV status says that the rows arrived.
+   * - Stream switch route queues
+     - When a route meets a full producer queue while its consumer queue has room, or the reverse, the two queues disagree and both units can stall. The switch flags this on ``route_overflow``, which ``dbf_cluster`` leaves unconnected. Whether the command processor can send such a route has not been checked.
+   * - Flop FIFOs over 4,096 bits
+     - FIFOs of the memory unit (4,104 and 8,240 bits at the reduced size), the NTT (5,120 and 8,768) and the element-wise operand queue (5,180, about 82 kbit at full size) are flops and will need RAM macros for layout.

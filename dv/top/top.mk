@@ -35,8 +35,8 @@ endef
 
 # The full-size simulator is compiled without C++ optimization, which cuts
 # its build from hours to minutes for a slower but still short run.
-$(eval $(call tb_top_build,reduced,$(RTL_REDUCED_PARAMS),-j 4))
-$(eval $(call tb_top_build,full,$(RTL_FULL_PARAMS),-O1 -CFLAGS -O0 -j 6))
+$(eval $(call tb_top_build,reduced,$(RTL_REDUCED_PARAMS),-j $(JOBS)))
+$(eval $(call tb_top_build,full,$(RTL_FULL_PARAMS),-O1 -CFLAGS -O0 -j $(JOBS)))
 
 # test name, size, test argument, seed, extra arguments
 define tb_top_test
