@@ -109,6 +109,13 @@ port in the order they were taken, so a finished SEND waits behind an older
 RECV that is still running, and the reverse. An engine becomes idle only
 when its report has been taken.
 
+A report is also held while the output register slice still contains a beat,
+unless the other engine holds an instruction. The cluster stops the unit
+clock a few cycles after the last report is taken, and a beat left in the
+slice would then wait for the next instruction. Without this rule a SEND
+could finish OK with its last row still inside the unit while its receiver
+timed out.
+
 The send engine presents ``AUX[1:0]`` and ``IMM[15:0]`` to the kept
 clear-to-send and waits for ``cts_hit``. It then takes the entry and its
 number in one cycle and reads the limb's ``R`` rows in order. A read is
@@ -317,7 +324,9 @@ Verification
 
 The unit testbench (``dv/unit/xch``, target ``test-xch``) joins two units,
 each with its own ``dbf_xch_fwd`` and a behavioral scratchpad port, on a
-ring that also holds a behavioral third cluster. That cluster injects packets
+ring that also holds a behavioral third cluster. Each unit runs on a gated
+clock that opens for an offered instruction and closes eight cycles after
+the last report, and ``local_open`` follows the gate as in the cluster. That cluster injects packets
 addressed to itself, which pass through both forwarders, and checks that they
 return unchanged and in order. Ring hops stall at random, scratchpad grants
 are random, and the done port takes reports at random. Expected limbs are the
@@ -344,6 +353,8 @@ checks that reports arrive in issue order.
      - XCH_PROTOCOL with no write
    * - receiver reset
      - model counterexample 2, a RECV offered in the first cycle after the reset and a new number for it
+   * - late reissue
+     - a RECV cut by its reset and reissued only after the cut SEND has finished, on a ring that is ready 8% of the time, completed by a second SEND
    * - sender reset
      - a reset in mid-packet, XCH_PROTOCOL at the full size (XCH_TIMEOUT at the reduced size), and a SEND offered in the first cycle after it
    * - kept clear-to-send

@@ -110,8 +110,17 @@ module dbf_xch #(
   reg send_older_reg;
 
   wire report_send = !send_idle && (recv_idle || send_older_reg);
-  wire retire_send = report_send && m_done_ready && send_finished;
-  wire retire_recv = !report_send && m_done_ready && recv_finished;
+
+  // A report waits until the output slice is empty unless the other engine
+  // still holds an instruction, because the unit clock can stop once the last
+  // report is taken and would strand the beats still in the slice.
+  wire out_valid;
+  wire other_busy = report_send ? !recv_idle : !send_idle;
+  wire report_allowed = !out_valid || other_busy;
+  wire report_finished = report_send ? send_finished : recv_finished;
+
+  wire retire_send = report_send && m_done_ready && send_finished && report_allowed;
+  wire retire_recv = !report_send && m_done_ready && recv_finished && report_allowed;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -132,7 +141,7 @@ module dbf_xch #(
     end
   end
 
-  assign m_done_valid  = report_send ? send_finished : recv_finished;
+  assign m_done_valid  = report_finished && report_allowed;
   assign m_done_slot   = report_send ? send_slot_reg : recv_slot_reg;
   assign m_done_status = report_send ? send_status : recv_status;
 
@@ -144,7 +153,6 @@ module dbf_xch #(
   wire [`DBF_XCH_ID_W-1:0] send_dest;
   wire [`DBF_XCH_USER_W-1:0] send_user;
   wire recv_ready;
-  wire out_valid;
   wire cts_valid;
   wire cts_ready;
   wire [`DBF_XCH_ID_W-1:0] cts_dest;

@@ -583,6 +583,30 @@ module tb_xch #(
           "transfer after the receiver reset: SEND %02h, RECV %02h", st2, st));
     check_limb(0, src2, 1, dst, logn, "transfer after the receiver reset");
 
+    section("receiver reset in mid-transfer, RECV reissued after the cut SEND has finished");
+    set_pressure(8, 100);
+    dst = random_buffer(1);
+    src = random_buffer(0);
+    fill_limb(0, src, logn);
+    issue(1, `DBF_OP_RECV, logn, dst, 0, 520, slot);
+    issue(0, `DBF_OP_SEND, logn, src, 1, 520, slot2);
+    count_before = u_side1.u_spm.write_count;
+    while (u_side1.u_spm.write_count < count_before + 3) @(posedge clk);
+    soft_reset(1);
+    wait_done(0, slot2, st2);
+    check(st2 == `DBF_ST_OK, $sformatf("SEND cut by the receiver reset status %02h", st2));
+    quiet(300);
+    src2 = random_buffer(0);
+    fill_limb(0, src2, logn);
+    issue(1, `DBF_OP_RECV, logn, dst, 0, 520, slot);
+    issue(0, `DBF_OP_SEND, logn, src2, 1, 520, slot2);
+    wait_done(0, slot2, st2);
+    wait_done(1, slot, st);
+    check(st2 == `DBF_ST_OK && st == `DBF_ST_OK, $sformatf(
+          "RECV reissued after the cut SEND: SEND %02h, RECV %02h", st2, st));
+    check_limb(0, src2, 1, dst, logn, "RECV reissued after the cut SEND");
+    set_pressure(60, 70);
+
     section("sender reset in mid-packet, then a SEND offered in the first cycle after it");
     timeout[1] = 8 * SHORT_TIMEOUT * BEATS;
     u_node.inject_pct = 0;

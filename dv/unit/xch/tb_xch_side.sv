@@ -80,18 +80,63 @@ module tb_xch_side #(
   logic                           local_pending;
   logic                           dropped_beat;
 
+  // unit clock gate and local_open, as the cluster drives them
+  localparam int GATE_HOLD = 8;
+
+  logic unit_clk;
+  logic unit_issue_ready;
+  logic unit_done_valid;
+  logic gate_enable_reg;
+  logic gate_ready_reg;
+  int   idle_cycles;
+  int   held;
+  int   idle_next;
+
+  always_comb begin
+    if (issue_valid || held != 0) idle_next = 0;
+    else if (idle_cycles != GATE_HOLD) idle_next = idle_cycles + 1;
+    else idle_next = GATE_HOLD;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      gate_enable_reg <= 1'b1;
+      gate_ready_reg  <= 1'b0;
+      idle_cycles     <= 0;
+      held            <= 0;
+    end else begin
+      gate_enable_reg <= compute_rst || idle_next != GATE_HOLD;
+      gate_ready_reg  <= (compute_rst || idle_next != GATE_HOLD) && gate_enable_reg;
+      idle_cycles     <= idle_next;
+      if (compute_rst) held <= 0;
+      else held <= held + int'(issue_valid && issue_ready) - int'(done_valid && done_ready);
+    end
+  end
+
+  dbf_clock_gate u_gate (
+      .clk_in     (clk),
+      .enable     (gate_enable_reg),
+      .test_enable(1'b0),
+      .clk_out    (unit_clk)
+  );
+
+  wire local_open = gate_ready_reg && !compute_rst;
+
+  assign issue_ready = unit_issue_ready && gate_ready_reg;
+  assign done_valid  = unit_done_valid && gate_ready_reg;
+
   dbf_xch #(
       .LANES     (LANES),
       .BANK_DEPTH(BANK_DEPTH)
   ) u_xch (
-      .clk             (clk),
+      .clk             (unit_clk),
       .rst             (compute_rst),
-      .s_issue_valid   (issue_valid),
-      .s_issue_ready   (issue_ready),
+      .s_issue_valid   (issue_valid && gate_ready_reg),
+      .s_issue_ready   (unit_issue_ready),
       .s_issue_instr   (issue_instr),
       .s_issue_slot    (issue_slot),
-      .m_done_valid    (done_valid),
-      .m_done_ready    (done_ready),
+      .m_done_valid    (unit_done_valid),
+      .m_done_ready    (done_ready && gate_ready_reg),
       .m_done_slot     (done_slot),
       .m_done_status   (done_status),
       .cfg_xch_timeout (timeout),
@@ -154,7 +199,7 @@ module tb_xch_side #(
       .m_xch_tid       (m_xch_tid),
       .m_xch_tdest     (m_xch_tdest),
       .m_xch_tuser     (m_xch_tuser),
-      .local_open      (!compute_rst),
+      .local_open      (local_open),
       .m_local_tvalid  (local_tvalid),
       .m_local_tready  (local_tready),
       .m_local_tdata   (local_tdata),
