@@ -384,8 +384,10 @@ local links and the ring output of each side.
      - pass with the unit in the reduced cluster
    * - ``make synth-xch`` (full size, slow corner, before placement)
      - worst setup slack +1,268 ps at 2.5 ns, 123,784 cells, most of them the row registers and their beat multiplexers
+   * - ``make test-top_xch_transfer`` (reduced size, seed 33)
+     - pass, 2,240 checks in 58,741 cycles, with the hold on reports in place
    * - ``make elab-reduced``, ``make elab-full``
-     - no problem found
+     - no problem found (only ``elab-reduced`` was rerun after the hold on reports)
 
 The top-level transfer tests between two clusters are written separately
 from this unit's testbench.
