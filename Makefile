@@ -68,7 +68,7 @@ elab-full elab-reduced: elab-%:
 	$(YOSYS) -q -l $(BUILD)/elab/$*.log -c scripts/elab.tcl -- $*
 
 # mutants: the table's rows of every unit whose own tests pass
-MUTANT_UNITS := common spm ntt cp mem ewu tcu pmr top msa kxu p2u aut
+MUTANT_UNITS := common spm ntt cp mem ewu tcu pmr top msa kxu p2u aut xch
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) $(MUTANT_UNITS)
 
