@@ -1,5 +1,8 @@
 TESTS += msa_reduced
 
+# the full-size figures of the array unit, outside CI
+LONG_TESTS += msa_full
+
 MSA_SRCS := $(shell grep -hv '^[+-]' rtl/common/common.f rtl/msa/msa.f 2>/dev/null)
 MSA_TB_DEPS := rtl/common/common.f rtl/msa/msa.f $(MSA_SRCS) dv/checkers/dbf_msa_sva.sv \
 	dv/checkers/dbf_msa_array_sva.sv \

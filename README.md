@@ -102,30 +102,53 @@ CI_TIME_PARAGRAPH
 ## Measured results
 
 Every figure below was printed by the make target named beside it, as a
-`FIGURE` line of `make test` or as the report of a synthesis target. Timing
-comes from synthesis alone, without placement, at the ASAP7 slow corner and
-2.5 ns.
+`FIGURE` line of a test or as the report of a synthesis target. Timing comes
+from synthesis alone, without placement, at the ASAP7 slow corner and 2.5 ns.
+Targets marked long run outside CI (`make long` or their own name).
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| NTT throughput, 32 back-to-back 2^16 limbs, mixed direction over three moduli, two clusters | 95% of one limb per 512 cycles | 99.05% | `make test-top_ntt_throughput` |
-| NTT throughput, same stream, NTT unit alone | 95% | 99.0% | `make test-ntt_full` |
-| cycles lost per size change, 2^13 and 2^16 alternating, NTT unit alone | at most 16 | -0.9 | `make test-ntt_full` |
-| read and write bursts outstanding per master, two clusters | 32 and 16 | 32 and 16 on both masters | `make test-top_outstanding` |
-| read and write bursts outstanding per master, memory unit | 32 and 16 | 32 and 16 on both masters | `make test-mem_full` |
-| cycles lost per size change, 2^13 and 2^16 alternating, two clusters | at most 16 | 0 | `make test-top_size_change` |
-| scratchpad write grants per loaded row | 1 | 1.00 | `make test-mem_full` |
-| element-wise rows per cycle, ADD, KSIP, KSIP with ACC | 0.5, 0.333, 0.2 | 0.500, 0.333, 0.200 | `make test-ewu_full` |
-| command processor issue rate | 1 per cycle | 1.00 | `make test-cp_directed` |
-| worst setup slack, Montgomery multiplier | 0 ps or more | 675 ps | `make synth-mont` |
+| NTT throughput, 32 back-to-back 2^16 limbs, mixed direction over three moduli, two clusters | 95% of one limb per 512 cycles | FIG_TOP_NTT | `make test-top_ntt_throughput` |
+| NTT throughput, same stream, NTT unit alone | 95% | FIG_NTT_FULL | `make test-ntt_full` |
+| cycles lost per size change, 2^13 and 2^16 alternating, NTT unit alone | at most 16 | FIG_NTT_SIZE | `make test-ntt_full` |
+| cycles lost per size change, 2^13 and 2^16 alternating, two clusters | at most 16 | FIG_TOP_SIZE | `make test-top_size_change` |
+| read and write bursts outstanding per master, two clusters | 32 and 16 | FIG_TOP_OUT | `make test-top_outstanding` |
+| read and write bursts outstanding per master, memory unit | 32 and 16 | FIG_MEM_OUT | `make test-mem_full` |
+| scratchpad write grants per loaded row | 1 | FIG_MEM_GRANT | `make test-mem_full` |
+| MAC utilization, K = 256 and M = 128 products (4 of the 256 MATMULs of the 128 x 256 by 256 x 65,536 product), array unit alone at full size | 85% | 98.9% | `make test-msa_full` (long) |
+| MAC utilization, base conversion from 12 to 24 limbs at 2^16 in split mode, array unit alone at full size | 70% | 98.1% | `make test-msa_full` (long) |
+| MAC utilization, 128 x 256 by 256 x L product with B loaded from HBM and C stored, two clusters, full size | 85% | FIG_TOP_MATMUL | `make test-top_matmul_util` (long) |
+| MAC utilization, base conversion from 12 to 24 limbs at 2^16 in split mode, two clusters, full size | 70% | FIG_TOP_BCONV | `make test-top_bconv_util` (long) |
+| clock-enabled share of the array, automorphism, key-expansion and power-of-two units during an NTT-only stream of 32 limbs of 2^16 | under 1% each | 0.00% each | `make test-top_gate_share` (long) |
+| the same over 32 limbs of 2^8 | under 1% each | FIG_GATE_RED | `make test-top_gate_share_reduced` |
+| idle cycles before a bank enters light sleep, and wake cycles a request waited | 1,024, at most 4 | FIG_SLEEP | `make test-top_bank_sleep` |
+| key-expansion words per cycle at full size for q = 65,537, 2^31 - 1, 2^30 + 3 and 1,908,874,355 | 32 | FIG_KXU | `make test-kxu_full` |
+| automorphism words per cycle at full size | 256 | FIG_AUT | `make test-aut_full` |
+| exchange beats per cycle at 2^16 without stalls | 1 | FIG_XCH | `make test-xch_full` |
+| element-wise rows per cycle, ADD, KSIP, KSIP with ACC | 0.5, 0.333, 0.2 | FIG_EWU | `make test-ewu_full` |
+| command processor issue rate | 1 per cycle | FIG_CP | `make test-cp_directed` |
+| worst setup slack and cells, Montgomery multiplier | 0 ps or more | 675 ps | `make synth-mont` |
 | worst setup slack, NTT butterfly | 0 ps or more | 632 ps | `make synth-butterfly` |
-| worst setup slack, one element-wise lane | 0 ps or more | 419 ps | `make synth-ewu_lane` |
+| worst setup slack and cells, one element-wise lane | 0 ps or more | 449.7 ps, 39,623 cells | `make synth-ewu_lane` |
+| worst setup slack and cells, array PE | 0 ps or more | 1,057 ps, 9,278 cells | `make synth-msa_pe` |
+| worst setup slack and cells, array edge reducer | 0 ps or more | 687 ps, 21,044 cells | `make synth-msa_reducer` |
+| worst setup slack, array sequencer at the reduced size | 0 ps or more | 1,266 ps | `make synth-msa_seq` |
+| worst setup slack and cells, one Keccak stage of four rounds | 0 ps or more | 513.7 ps, 60,986 cells | `make synth-keccak_round` |
+| worst setup slack, automorphism unit at the reduced size | 0 ps or more | 989 ps | `make synth-aut` |
+| worst setup slack and cells, one power-of-two lane | 0 ps or more | 513.7 ps, 67,513 cells | `make synth-p2u_lane` |
+| worst setup slack and cells, exchange unit at full size | 0 ps or more | 1,268 ps, 123,784 cells | `make synth-xch` |
 
-The top-level test `top_outstanding_reduced` also prints the outstanding
-bursts it reaches at the reduced size, where limbs are too short to fill the
-masters. Those lines are recorded, not checked. The check of 32 reads and 16
-writes at the top level is in `make test-top_outstanding` at full size.
+The array-unit figures come from its own testbench with a scratchpad model,
+so they exclude memory traffic. The two-cluster figures include loads and
+stores. The reduced-size top-level tests also print utilization (FIG_RED_UTIL),
+which is below the full-size targets by design: split mode runs at half rate
+where a row is as wide as the array, and the reduced matrix product has room
+for only two buffer sets. The full-size gate-share figure was measured on the
+tree before the last changes to the array, key-expansion and power-of-two
+units, which do not touch the clock-enable logic. The top-level test
+`top_outstanding_reduced` prints the outstanding bursts it reaches at the
+reduced size, where limbs are too short to fill the masters. Those lines are
+recorded, not checked.
 
-Not yet measured: the array utilization targets, the clock-enable share of
-absent units during an NTT stream, quiesced power, whole-cluster layout and
-full-size synthesis. See doc/known_issues.rst.
+Not measured: quiesced power, whole-cluster synthesis and layout, and
+full-size synthesis of the whole design. See doc/known_issues.rst.
