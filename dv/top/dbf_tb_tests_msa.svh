@@ -344,8 +344,10 @@
                                                    .dst0(y[0])));
 
     // MATMUL over rows that element-wise results fill, read by an INTT, then overwritten
+    // x[0] and x[1] now hold residues mod q0, which may exceed q2, so the subtractions
+    // run mod q0 to keep every operand below the modulus as the units assume
     for (int i = 0; i < a_limbs; i++)
-      host[c].post(order_ring(c, spread), make_instr(`DBF_OP_SUB, .logn(logn), .modulus(2), .src0(x[2]),
+      host[c].post(order_ring(c, spread), make_instr(`DBF_OP_SUB, .logn(logn), .modulus(0), .src0(x[2]),
                                                      .src1(x[(i+3)%4]), .dst0(a + i * span)));
     random_weights(weight, k, m, bound);
     stage_weights(c, order_ring(c, spread), weight, k, m, 0, b + span);
