@@ -46,7 +46,30 @@ Missed or unmeasured targets
 Mutants
 -------
 
-MUTANT_TEXT
+The table ``dv/mutants.tsv`` holds 46 deliberate test bugs: the first 30
+were drawn across the units built first, and rows 31 to 46 across the array,
+key-expansion, power-of-two, automorphism and exchange units. Rows 4 and 35
+are proved equivalent by ``make eqy-spm-row4`` and ``make eqy-msa-row35``.
+Two rows are waived, with the reason in the table: row 9 (the spurious
+writes of the NTT position row repeat the row being built, and the
+serializing MODLOAD keeps every reader away from an index still being
+rebuilt; no proof was run) and row 36 (the key-expansion unit's affine
+offset, which the scratchpad ignores on the row-mode reads that the unit
+always makes). Row 8 is caught only by a bound assertion on the frame-ring
+head, because the frame RAM addressing wraps the out-of-range head back onto
+the same rows.
+
+Two rows survive and are listed in ``dv/known_failures.txt``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Reason
+   * - ``mutant-39``
+     - The changed default of ``issue_b`` in the power-of-two set-up engine drives only products issued with no destination, which are dropped, so no test at the ports can see it. An eqy proof did not close, because the Montgomery pipeline keeps its state through idle stalls and a bounded proof starts from states the design never reaches. An invariant proof has not been written.
+   * - ``mutant-44``
+     - The exchange unit's affine read offset, which the scratchpad ignores on the row-mode reads that the unit always makes. It is the same case as the waived row 36, and no waiver is left.
 
 Weaknesses
 ----------

@@ -576,66 +576,20 @@ The following is not proved:
 Build cost
 ----------
 
-The reduced-size two-cluster simulator takes 4 to 7 minutes to build with
-two compile jobs on a shared machine, and each reduced-size test then runs
-in seconds. The full-size two-cluster simulator spends 5 to 11 minutes in
-Verilator itself and produces about 205 MB of C++ in 232 files, even with
-the per-lane modules kept out of line. Its C++ compiled at about seven
-files in five minutes with two jobs, which puts the whole build near two
-hours, far over the ten-minute budget of the test target.
+Verilator groups the generated C++ of each top-level simulator into as many
+compile units as there are build jobs, so ``top.mk`` passes the machine's
+core count. With every unit in the build, the reduced-size two-cluster
+simulator took 13 minutes to build and the full-size one 19 minutes, both on
+a loaded eight-core machine with the full-size C++ compiled at -O0. Before the
+array was added, the full-size simulator ran ``top_ntt_throughput`` (35,662
+cycles) in 642 s of CPU time, about 55 cycles a second. The
+full-size measurements of ``make long`` and ``util-matmul-full`` are too long
+for CI for that reason.
 
 Results
 -------
 
-At this landing all 17 reduced-size tests pass on their fixed seeds, and
-together they simulate in about 13 seconds. At the reduced size the peak
-outstanding bursts are 5 reads and 6 writes on master 0 and 2 of each on
-master 1, because short transfers leave little to overlap. The full-size
-tests (``top_smoke``, ``top_corner_moduli``,
-``top_ntt_throughput``, ``top_size_change`` and ``top_outstanding``) have
-not run, because their simulator has not been built to completion, so the
-three stated targets are not yet measured at the full size.
-
-The tests of the key-expansion, automorphism and exchange units and of the
-power features ran at the reduced size against the units as first merged.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Target
-     - Result
-     - Figures
-   * - ``top_keyexp``
-     - pass
-     - the eight words of the hashlib row match in the design and the model
-   * - ``top_auto``
-     - pass
-     -
-   * - ``top_xch_transfer``
-     - fail
-     - the RECV reissued after the receiver's SOFT_RESET never finishes when
-       that reset follows the XCH_PROTOCOL case, while every earlier case
-       passes
-   * - ``top_xch_transfer_late_reset``
-     - pass
-     - every case, including the receiver's reset after clean traffic
-   * - ``top_gate_share_reduced``
-     - pass
-     - 0.00% for each of the four units over 32 limbs of 2^8
-   * - ``top_qchannel_drain``
-     - pass
-     -
-   * - ``top_bank_sleep``
-     - pass
-     - sleep 1,025 cycles after the last claim, at most 2 cycles of wake seen
-       by a request, 2 wakes started ahead of use, 1 request meeting a waking
-       bank
-
-``top_gate_share`` passes at the full size with 0.00% for each of the four
-units over 32 limbs of 2^16, in a run of 14 minutes. The full-size simulator
-with every unit in the build took 29 minutes to
-build on a loaded machine, after a first attempt was stopped by the host
-when memory ran out during Verilator's own pass.
+RESULTS_TEXT
 
 Choices where the specification is silent
 -----------------------------------------
