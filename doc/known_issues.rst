@@ -9,7 +9,7 @@ mutants from ``dv/known_failures.txt``, which must agree with this list.
 Failing tests
 -------------
 
-FAILING_TESTS_TABLE
+None are listed at present.
 
 Features not yet built
 ----------------------
@@ -35,13 +35,13 @@ Missed or unmeasured targets
    * - Key expansion at 32 words a cycle for every modulus
      - Missed at the worst modulus. ``make test-kxu_full`` measures 31.97 words a cycle for q = 1,908,874,355, which keeps 8/9 of its candidates. A row of 256 words needs eight 1,344-bit blocks there, so the steady state is exactly 32.0 and the start of the stream takes the figure just below it. Other moduli measure 35.35 to 52.28.
    * - Array utilization at the top level, full size
-     - UTIL_STATE
+     - Not measured. ``make test-top_matmul_util`` and ``make test-top_bconv_util`` were started on the full-size two-cluster simulator and stopped after 35 minutes without a result, on a loaded machine. The array unit alone at full size measures 98.9% on the matrix product and 98.1% on the base conversion (``make test-msa_full``), without memory traffic. ``make test-top_array_errors_full`` was stopped the same way.
    * - Quiesced power under 5% of NTT-busy power (OpenSTA report_power with post-synthesis activity)
      - Not measured, because no reduced-size netlist has been simulated for activity.
    * - Timing at 2.5 ns
      - Met in block synthesis without placement for the Montgomery multiplier, NTT butterfly, element-wise lane, PE, edge reducer, Keccak round stage, automorphism unit (reduced size), power-of-two lane and exchange unit. The array sequencer meets it at the reduced size (1,266 ps slack) and fails at full size by 14.7 ns before placement, all of it one unbuffered row register file address driving 1,024 macros, which buffering at placement must fix. The key-expansion sampler, the power-of-two control and set-up engine, and the control paths of the NTT, element-wise unit and command processor are not timed.
    * - CI time under 30 minutes on eight cores
-     - CI_TIME_STATE
+     - Missed. A full run of ``.ci/run`` took 53 minutes (3,199 s) on eight cores while other builds shared the machine for its first half. The longest stages are the full-size elaboration (38 minutes), the full-size simulator build (38 minutes) and the mutants (31 minutes), which run side by side, followed by 16 minutes of tests. A two-core machine would take about four times as long.
 
 Mutants
 -------
@@ -101,6 +101,8 @@ Weaknesses
      - P2RECOVER with a residue at or above its prime gives an undefined word, while the reference model reduces it first. A modulus that is odd but not prime gives wrong recoveries without an error, because the unit inverts the primes by Fermat's theorem.
    * - Power-of-two unit source length
      - ``rtl/p2u/dbf_p2u.v`` has about 780 lines, above the 600-line split guideline.
+   * - Bank wake ahead of use
+     - In ``top_bank_sleep`` one request met a bank that was still waking and waited 2 cycles, so the units' wake pulses do not always wake a bank ahead of use.
    * - Exchange priority
      - Forwarded beats always go ahead of a cluster's own, so heavy through-traffic can hold back a cluster's packets until the RECV at the other end times out.
    * - Exchange model scope

@@ -589,7 +589,24 @@ for CI for that reason.
 Results
 -------
 
-RESULTS_TEXT
+A full ``.ci/run`` of this landing ended with 68 tests passed and one
+failed, ``top_array_order``. Its failure was a fault in the test: a
+subtraction mod one modulus read limbs holding residues of another, which
+the interface specification leaves undefined. The test was corrected to
+subtract mod the modulus of its operands and then passed alone, with
+``top_array``, ``top_array_errors`` and ``msa_reduced``, on the corrected
+tree. The mutant rows of the exchange unit were drawn after that run and
+were run on their own: two killed and one survivor, listed in the known
+issues. The formal target passed every proof.
+
+The figures of each test are in the README. At the reduced size the array
+utilization tests print 50.41% (matrix product) and 47.96% (base conversion
+in split mode), which are not comparable with the full-size targets, and the
+gate-share test prints 0.00% for the array, automorphism, key-expansion and
+power-of-two units over 32 NTT limbs of 2^8. ``top_gate_share`` printed
+0.00% for each of the four units over 32 limbs of 2^16 at the full size, on
+the tree before the last changes to the array, key-expansion and
+power-of-two units.
 
 Choices where the specification is silent
 -----------------------------------------

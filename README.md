@@ -97,7 +97,12 @@ and calls it.
 | `make synth-NAME` | ASAP7 synthesis and timing of one block (mont, butterfly, ram, ewu_lane, msa_pe, msa_reducer, msa_seq, keccak_round, kxu_sampler, aut, p2u_lane, xch) |
 | `make synth-cluster-reduced` | hierarchical synthesis of the whole cluster at the reduced size |
 
-CI_TIME_PARAGRAPH
+A full CI run took 53 minutes (3,199 s) on eight cores, on a machine that
+was running other builds for the first half of it. The stages overlap: the
+full-size elaboration (38 minutes) and both top-level simulator builds (38
+and 28 minutes) run beside lint, the formal proofs and the mutants (31
+minutes), and the tests then took 16 minutes. This is over the 30 minutes
+aimed at, as doc/known_issues.rst says.
 
 ## Measured results
 
@@ -108,25 +113,25 @@ Targets marked long run outside CI (`make long` or their own name).
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| NTT throughput, 32 back-to-back 2^16 limbs, mixed direction over three moduli, two clusters | 95% of one limb per 512 cycles | FIG_TOP_NTT | `make test-top_ntt_throughput` |
-| NTT throughput, same stream, NTT unit alone | 95% | FIG_NTT_FULL | `make test-ntt_full` |
-| cycles lost per size change, 2^13 and 2^16 alternating, NTT unit alone | at most 16 | FIG_NTT_SIZE | `make test-ntt_full` |
-| cycles lost per size change, 2^13 and 2^16 alternating, two clusters | at most 16 | FIG_TOP_SIZE | `make test-top_size_change` |
-| read and write bursts outstanding per master, two clusters | 32 and 16 | FIG_TOP_OUT | `make test-top_outstanding` |
-| read and write bursts outstanding per master, memory unit | 32 and 16 | FIG_MEM_OUT | `make test-mem_full` |
-| scratchpad write grants per loaded row | 1 | FIG_MEM_GRANT | `make test-mem_full` |
+| NTT throughput, 32 back-to-back 2^16 limbs, mixed direction over three moduli, two clusters | 95% of one limb per 512 cycles | 99.05% | `make test-top_ntt_throughput` |
+| NTT throughput, same stream, NTT unit alone | 95% | 99.0% | `make test-ntt_full` |
+| cycles lost per size change, 2^13 and 2^16 alternating, NTT unit alone | at most 16 | -0.9 | `make test-ntt_full` |
+| cycles lost per size change, 2^13 and 2^16 alternating, two clusters | at most 16 | 0 | `make test-top_size_change` |
+| read and write bursts outstanding per master, two clusters | 32 and 16 | 32 and 16 on both masters | `make test-top_outstanding` |
+| read and write bursts outstanding per master, memory unit | 32 and 16 | 32 and 16 on both masters | `make test-mem_full` |
+| scratchpad write grants per loaded row | 1 | 1.00 | `make test-mem_full` |
 | MAC utilization, K = 256 and M = 128 products (4 of the 256 MATMULs of the 128 x 256 by 256 x 65,536 product), array unit alone at full size | 85% | 98.9% | `make test-msa_full` (long) |
 | MAC utilization, base conversion from 12 to 24 limbs at 2^16 in split mode, array unit alone at full size | 70% | 98.1% | `make test-msa_full` (long) |
-| MAC utilization, 128 x 256 by 256 x L product with B loaded from HBM and C stored, two clusters, full size | 85% | FIG_TOP_MATMUL | `make test-top_matmul_util` (long) |
-| MAC utilization, base conversion from 12 to 24 limbs at 2^16 in split mode, two clusters, full size | 70% | FIG_TOP_BCONV | `make test-top_bconv_util` (long) |
+| MAC utilization, 128 x 256 by 256 x L product with B loaded from HBM and C stored, two clusters, full size | 85% | not measured: stopped after 35 minutes without a result on a loaded machine | `make test-top_matmul_util` (long) |
+| MAC utilization, base conversion from 12 to 24 limbs at 2^16 in split mode, two clusters, full size | 70% | not measured: stopped after 35 minutes without a result on a loaded machine | `make test-top_bconv_util` (long) |
 | clock-enabled share of the array, automorphism, key-expansion and power-of-two units during an NTT-only stream of 32 limbs of 2^16 | under 1% each | 0.00% each | `make test-top_gate_share` (long) |
-| the same over 32 limbs of 2^8 | under 1% each | FIG_GATE_RED | `make test-top_gate_share_reduced` |
-| idle cycles before a bank enters light sleep, and wake cycles a request waited | 1,024, at most 4 | FIG_SLEEP | `make test-top_bank_sleep` |
-| key-expansion words per cycle at full size for q = 65,537, 2^31 - 1, 2^30 + 3 and 1,908,874,355 | 32 | FIG_KXU | `make test-kxu_full` |
-| automorphism words per cycle at full size | 256 | FIG_AUT | `make test-aut_full` |
-| exchange beats per cycle at 2^16 without stalls | 1 | FIG_XCH | `make test-xch_full` |
-| element-wise rows per cycle, ADD, KSIP, KSIP with ACC | 0.5, 0.333, 0.2 | FIG_EWU | `make test-ewu_full` |
-| command processor issue rate | 1 per cycle | FIG_CP | `make test-cp_directed` |
+| the same over 32 limbs of 2^8 | under 1% each | 0.00% each | `make test-top_gate_share_reduced` |
+| idle cycles before a bank enters light sleep, and wake cycles a request waited | 1,024, at most 4 | 1,025 and 2; one request met a bank still waking | `make test-top_bank_sleep` |
+| key-expansion words per cycle at full size for q = 65,537, 2^31 - 1, 2^30 + 3 and 1,908,874,355 | 32 | 52.28, 36.43, 35.35 and 31.97 (missed at the last) | `make test-kxu_full` |
+| automorphism words per cycle at full size | 256 | 256.0 | `make test-aut_full` |
+| exchange beats per cycle at 2^16 without stalls | 1 | 1.000 | `make test-xch_full` |
+| element-wise rows per cycle, ADD, KSIP, KSIP with ACC | 0.5, 0.333, 0.2 | 0.500, 0.333, 0.200 | `make test-ewu_full` |
+| command processor issue rate | 1 per cycle | 1.00 | `make test-cp_directed` |
 | worst setup slack and cells, Montgomery multiplier | 0 ps or more | 675 ps | `make synth-mont` |
 | worst setup slack, NTT butterfly | 0 ps or more | 632 ps | `make synth-butterfly` |
 | worst setup slack and cells, one element-wise lane | 0 ps or more | 449.7 ps, 39,623 cells | `make synth-ewu_lane` |
@@ -140,7 +145,7 @@ Targets marked long run outside CI (`make long` or their own name).
 
 The array-unit figures come from its own testbench with a scratchpad model,
 so they exclude memory traffic. The two-cluster figures include loads and
-stores. The reduced-size top-level tests also print utilization (FIG_RED_UTIL),
+stores. The reduced-size top-level tests also print utilization (50.41% on the matrix product with `make test-top_matmul_util_reduced` and 47.96% on the base conversion with `make test-top_bconv_util_reduced`),
 which is below the full-size targets by design: split mode runs at half rate
 where a row is as wide as the array, and the reduced matrix product has room
 for only two buffer sets. The full-size gate-share figure was measured on the
