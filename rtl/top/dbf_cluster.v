@@ -343,14 +343,14 @@ module dbf_cluster #(
   );
 
   // clock gates
-  wire clk_aut;
-  wire clk_p2u;
   wire clk_compute;
-  wire clk_xch;
   wire clk_ntt;
   wire clk_ewu;
-  wire clk_kxu;
   wire clk_msa;
+  wire clk_kxu;
+  wire clk_aut;
+  wire clk_p2u;
+  wire clk_xch;
 
   dbf_clock_gate u_cluster_gate (
       .clk_in     (clk),
