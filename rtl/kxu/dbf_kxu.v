@@ -8,7 +8,7 @@ module dbf_kxu #(
     parameter DATA_W = `DBF_WORD_W * LANES,
     parameter KECCAK_STAGES = (LANES >= 128) ? 6 : 2,
     parameter STAGE_ROUNDS = 4,
-    parameter ROW_SLOTS = (LANES >= 128) ? 16 : 8
+    parameter ROW_SLOTS = (LANES >= 128) ? 32 : 16
 ) (
     input wire clk,
     input wire rst,
@@ -82,13 +82,16 @@ module dbf_kxu #(
   localparam RING = KECCAK_STAGES + DELAY;
   localparam BLOCK_POS = KECCAK_STAGES;
   localparam RETURN_POS = RING - 1;
-  localparam FILL_W = LOG_L + 1;
-  localparam OUT_SLOTS = (LANES < 68) ? LANES : 68;
+  localparam PAIR_W = LOG_L - 1;
+  localparam PAIR_LANES = 2 * LANES;
+  localparam FILL_W = LOG_L + 2;
+  localparam OUT_SLOTS = (PAIR_LANES < 68) ? PAIR_LANES : 68;
   localparam INSTR_DEPTH = 4;
   localparam ID_W = 2;
   localparam USED_W = ID_W + 1;
-  localparam ENTRY_W = $clog2(ROW_SLOTS);
-  localparam SEQ_W = ENTRY_W + 1;
+  localparam PAIR_SLOTS = ROW_SLOTS / 2;
+  localparam ENTRY_W = $clog2(PAIR_SLOTS);
+  localparam SEQ_W = ENTRY_W + 2;
   localparam BUF_SHIFT = LOG_L - 3;
   localparam DONE_W = `DBF_SLOT_W + `DBF_STATUS_W;
 
@@ -296,59 +299,59 @@ module dbf_kxu #(
     end
   end
 
-  // row starts, in limb row order across instructions
+  // pair starts, in limb row order across instructions
   reg [ID_W-1:0] start_id_reg;
-  reg [LOG_L-1:0] start_row_reg;
+  reg [PAIR_W-1:0] start_pair_reg;
   reg [SEQ_W-1:0] row_in_seq_reg;
   reg [SEQ_W-1:0] row_out_seq_reg;
 
   wire [SEQ_W-1:0] rows_held = row_in_seq_reg - row_out_seq_reg;
-  wire row_space = (rows_held != ROW_SLOTS[SEQ_W-1:0]);
-  wire start_ready = entry_seeded_reg[start_id_reg] && row_space;
+  wire pair_space = (rows_held <= ROW_SLOTS[SEQ_W-1:0] - {{SEQ_W - 2{1'b0}}, 2'd2});
+  wire start_ready = entry_seeded_reg[start_id_reg] && pair_space;
   wire start_error = start_ready && entry_error[start_id_reg];
-  wire [ENTRY_W-1:0] start_entry = row_in_seq_reg[ENTRY_W-1:0];
+  wire [ENTRY_W-1:0] start_entry = row_in_seq_reg[ENTRY_W:1];
   wire ring_slot_free;
   wire start_ring = start_ready && !entry_error[start_id_reg] && ring_slot_free;
   wire start_take = start_error || start_ring;
-  wire start_last = (start_row_reg == entry_last_row[start_id_reg]);
+  wire start_last = (start_pair_reg == entry_last_row[start_id_reg][LOG_L-1:1]);
 
   always @(posedge clk) begin
     if (rst) begin
       start_id_reg <= {ID_W{1'b0}};
-      start_row_reg <= {LOG_L{1'b0}};
+      start_pair_reg <= {PAIR_W{1'b0}};
       row_in_seq_reg <= {SEQ_W{1'b0}};
     end else if (start_take) begin
-      row_in_seq_reg <= row_in_seq_reg + 1'b1;
+      row_in_seq_reg <= row_in_seq_reg + {{SEQ_W - 2{1'b0}}, 2'd2};
       if (start_last) begin
-        start_id_reg  <= start_id_reg + 1'b1;
-        start_row_reg <= {LOG_L{1'b0}};
+        start_id_reg   <= start_id_reg + 1'b1;
+        start_pair_reg <= {PAIR_W{1'b0}};
       end else begin
-        start_row_reg <= start_row_reg + 1'b1;
+        start_pair_reg <= start_pair_reg + 1'b1;
       end
     end
   end
 
-  // row slots hold rows until they leave in order
-  reg [ROW_SLOTS-1:0] row_complete_reg;
-  reg [ID_W-1:0] row_id[0:ROW_SLOTS-1];
-  reg [LOG_L-1:0] row_index[0:ROW_SLOTS-1];
+  // pair slots hold both rows of a pair until they leave in order
+  reg [PAIR_SLOTS-1:0] pair_complete_reg;
+  reg [ID_W-1:0] pair_id[0:PAIR_SLOTS-1];
+  reg [PAIR_W-1:0] pair_index[0:PAIR_SLOTS-1];
 
   always @(posedge clk) begin
     if (start_take) begin
-      row_id[start_entry] <= start_id_reg;
-      row_index[start_entry] <= start_row_reg;
+      pair_id[start_entry] <= start_id_reg;
+      pair_index[start_entry] <= start_pair_reg;
     end
   end
 
-  // absorbed block of a new row: seed, key, digit, limb, q, row and padding
+  // absorbed block of a new pair: seed, key, digit, limb, q, pair and padding
   wire [SEED_W-1:0] start_seed = entry_seed[start_id_reg];
   wire [STATE_W-1:0] start_state = {
     {STATE_W - BLOCK_W{1'b0}},
     1'b1,
     {BLOCK_W - 345{1'b0}},
     8'h1f,
-    {16 - LOG_L{1'b0}},
-    start_row_reg,
+    {16 - PAIR_W{1'b0}},
+    start_pair_reg,
     {{WORD_W - Q_W{1'b0}}, entry_q[start_id_reg]},
     entry_imm[start_id_reg],
     start_seed
@@ -373,11 +376,11 @@ module dbf_kxu #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [FILL_W-1:0] count_fill;
   wire [5:0] count_tail_count;
-  wire count_row_done;
+  wire count_pair_done;
 
   wire ring_enable = (ctx_valid_reg != {RING{1'b0}}) || start_ring;
   wire return_final = (ctx_pass[RETURN_POS] == PASSES[PASS_W-1:0] - 1'b1);
-  wire return_continue = ctx_valid_reg[RETURN_POS] && (!return_final || !count_row_done);
+  wire return_continue = ctx_valid_reg[RETURN_POS] && (!return_final || !count_pair_done);
   wire [STATE_W-1:0] return_state = delay_reg[(DELAY-1)*STATE_W-1-:STATE_W];
 
   assign ring_slot_free = !return_continue;
@@ -456,13 +459,13 @@ module dbf_kxu #(
   wire [ID_W-1:0] block_id = ctx_id[BLOCK_POS];
 
   wire sample_valid;
-  // a block always starts below lane L
+  // a block always starts below lane 2 L
   /* verilator lint_off UNUSEDSIGNAL */
   wire [FILL_W-1:0] sample_fill;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [OUT_SLOTS-1:0] sample_slot_valid;
   wire [OUT_SLOTS*31-1:0] sample_words;
-  wire sample_row_done;
+  wire sample_pair_done;
   wire [TAG_W-1:0] sample_entry;
 
   dbf_kxu_sampler #(
@@ -486,21 +489,22 @@ module dbf_kxu #(
       .count_valid     (count_valid),
       .count_fill      (count_fill),
       .count_tail_count(count_tail_count),
-      .count_row_done  (count_row_done),
+      .count_pair_done (count_pair_done),
       .m_valid         (sample_valid),
       .m_fill          (sample_fill),
       .m_slot_valid    (sample_slot_valid),
       .m_words         (sample_words),
-      .m_row_done      (sample_row_done),
+      .m_pair_done     (sample_pair_done),
       .m_tag           (sample_entry)
   );
 
-  // place the kept words at the fill position of their row
-  wire [DATA_W-1:0] packed_words;
-  wire [LANES-1:0] packed_valid = {{LANES - OUT_SLOTS{1'b0}}, sample_slot_valid};
+  // place the kept words at the fill position of their pair, which spans
+  // lanes 0 to L - 1 of the even row and L to 2 L - 1 of the odd row
+  wire [2*DATA_W-1:0] packed_words;
+  wire [PAIR_LANES-1:0] packed_valid = {{PAIR_LANES - OUT_SLOTS{1'b0}}, sample_slot_valid};
 
   generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_packed
+    for (lane = 0; lane < PAIR_LANES; lane = lane + 1) begin : g_packed
       if (lane < OUT_SLOTS) begin : g_word
         assign packed_words[lane*WORD_W+:WORD_W] = {1'b0, sample_words[lane*31+:31]};
       end else begin : g_empty
@@ -512,8 +516,8 @@ module dbf_kxu #(
   reg place_valid_reg;
   reg place_done_reg;
   reg [ENTRY_W-1:0] place_entry_reg;
-  reg [LANES-1:0] place_mask_reg;
-  reg [DATA_W-1:0] place_data_reg;
+  reg [PAIR_LANES-1:0] place_mask_reg;
+  reg [2*DATA_W-1:0] place_data_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -525,33 +529,38 @@ module dbf_kxu #(
 
   always @(posedge clk) begin
     if (sample_valid) begin
-      place_done_reg <= sample_row_done;
+      place_done_reg <= sample_pair_done;
       place_entry_reg <= sample_entry;
-      place_mask_reg <= packed_valid << sample_fill[LOG_L-1:0];
-      place_data_reg <= packed_words << {sample_fill[LOG_L-1:0], 5'd0};
+      place_mask_reg <= packed_valid << sample_fill[LOG_L:0];
+      place_data_reg <= packed_words << {sample_fill[LOG_L:0], 5'd0};
     end
   end
 
-  // output in row order
+  // output in row order, the even row of a pair first
   reg out_valid_reg;
   reg [ID_W-1:0] out_id_reg;
   reg [LOG_L-1:0] out_row_reg;
-  wire [DATA_W-1:0] row_data;
+  wire [2*DATA_W-1:0] pair_data;
   wire out_pop;
-  wire [ENTRY_W-1:0] out_entry = row_out_seq_reg[ENTRY_W-1:0];
-  wire out_read = row_complete_reg[out_entry] && (!out_valid_reg || out_pop);
+  wire out_odd = row_out_seq_reg[0];
+  wire [ENTRY_W-1:0] out_entry = row_out_seq_reg[ENTRY_W:1];
+  wire out_read = pair_complete_reg[out_entry] && (!out_valid_reg || out_pop);
+  wire [DATA_W-1:0] row_data = out_row_reg[0] ? pair_data[DATA_W+:DATA_W] : pair_data[DATA_W-1:0];
 
+  // only the half that holds the row is read
   generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_row_ram
+    for (lane = 0; lane < PAIR_LANES; lane = lane + 1) begin : g_row_ram
+      wire half_read = out_read && (out_odd == (lane >= LANES));
+
       dbf_ram_1r1w #(
           .WIDTH(WORD_W),
-          .DEPTH(ROW_SLOTS)
+          .DEPTH(PAIR_SLOTS)
       ) u_row (
           .clk    (clk),
           .sleep  (1'b0),
-          .rd_en  (out_read),
+          .rd_en  (half_read),
           .rd_addr(out_entry),
-          .rd_data(row_data[lane*WORD_W+:WORD_W]),
+          .rd_data(pair_data[lane*WORD_W+:WORD_W]),
           .wr_en  (place_valid_reg && place_mask_reg[lane]),
           .wr_addr(place_entry_reg),
           .wr_data(place_data_reg[lane*WORD_W+:WORD_W])
@@ -561,18 +570,20 @@ module dbf_kxu #(
 
   always @(posedge clk) begin
     if (rst) begin
-      row_complete_reg <= {ROW_SLOTS{1'b0}};
+      pair_complete_reg <= {PAIR_SLOTS{1'b0}};
       row_out_seq_reg <= {SEQ_W{1'b0}};
       out_valid_reg <= 1'b0;
     end else begin
       if (start_error) begin
-        row_complete_reg[start_entry] <= 1'b1;
+        pair_complete_reg[start_entry] <= 1'b1;
       end
       if (place_valid_reg && place_done_reg) begin
-        row_complete_reg[place_entry_reg] <= 1'b1;
+        pair_complete_reg[place_entry_reg] <= 1'b1;
       end
       if (out_read) begin
-        row_complete_reg[out_entry] <= 1'b0;
+        if (out_odd) begin
+          pair_complete_reg[out_entry] <= 1'b0;
+        end
         row_out_seq_reg <= row_out_seq_reg + 1'b1;
         out_valid_reg <= 1'b1;
       end else if (out_pop) begin
@@ -583,8 +594,8 @@ module dbf_kxu #(
 
   always @(posedge clk) begin
     if (out_read) begin
-      out_id_reg  <= row_id[out_entry];
-      out_row_reg <= row_index[out_entry];
+      out_id_reg  <= pair_id[out_entry];
+      out_row_reg <= {pair_index[out_entry], out_odd};
     end
   end
 

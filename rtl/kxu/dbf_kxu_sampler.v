@@ -1,14 +1,14 @@
 module dbf_kxu_sampler #(
     parameter LANES = 256,
     parameter LOG_L = $clog2(LANES),
-    parameter FILL_W = LOG_L + 1,
-    parameter OUT_SLOTS = (LANES < 68) ? LANES : 68,
+    parameter FILL_W = LOG_L + 2,
+    parameter OUT_SLOTS = (2 * LANES < 68) ? 2 * LANES : 68,
     parameter TAG_W = 8
 ) (
     input wire clk,
     input wire rst,
 
-    // one squeezed block with the state of its row
+    // one squeezed block with the state of its pair
     input wire              s_valid,
     input wire [  1343:0] s_block,
     input wire [    33:0] s_tail,
@@ -19,18 +19,18 @@ module dbf_kxu_sampler #(
     input wire [    30:0] s_q,
     input wire [ TAG_W-1:0] s_tag,
 
-    // row state, three cycles after the block
+    // pair state, three cycles after the block
     output wire              count_valid,
     output wire [FILL_W-1:0] count_fill,
     output wire [       5:0] count_tail_count,
-    output wire              count_row_done,
+    output wire              count_pair_done,
 
     // kept words, reduced and packed from slot 0
     output wire                    m_valid,
     output wire [FILL_W-1:0]       m_fill,
     output wire [   OUT_SLOTS-1:0] m_slot_valid,
     output wire [OUT_SLOTS*31-1:0] m_words,
-    output wire                    m_row_done,
+    output wire                    m_pair_done,
     output wire [       TAG_W-1:0] m_tag
 );
 
@@ -42,7 +42,8 @@ module dbf_kxu_sampler #(
   localparam GROUPS = (CANDIDATES + GROUP - 1) / GROUP;
   localparam SHIFT_W = CANDIDATES * CAND_W;
   localparam INDEX_W = 7;
-  localparam SUM_W = ((LOG_L > INDEX_W) ? LOG_L : INDEX_W) + 1;
+  localparam PAIR_WORDS = 2 * LANES;
+  localparam SUM_W = ((FILL_W > INDEX_W) ? FILL_W : INDEX_W) + 1;
   localparam REDUCE_STEPS = 4;
 
   integer j;
@@ -199,7 +200,7 @@ module dbf_kxu_sampler #(
     fill_sum = {{SUM_W - FILL_W{1'b0}}, s2_fill} + {{SUM_W - INDEX_W{1'b0}}, kept_tree[0]};
   end
 
-  wire fill_done = (fill_sum >= LANES[SUM_W-1:0]);
+  wire fill_done = (fill_sum >= PAIR_WORDS[SUM_W-1:0]);
 
   reg [CANDIDATES*CAND_W-1:0] s3_candidate;
   reg [CANDIDATES-1:0] s3_kept;
@@ -224,7 +225,7 @@ module dbf_kxu_sampler #(
       s3_kept <= s2_kept;
       s3_tail_count <= s2_tail_count;
       s3_fill <= s2_fill;
-      s3_fill_next <= fill_done ? LANES[FILL_W-1:0] : fill_sum[FILL_W-1:0];
+      s3_fill_next <= fill_done ? PAIR_WORDS[FILL_W-1:0] : fill_sum[FILL_W-1:0];
       s3_done <= fill_done;
       s3_q <= s2_q;
       s3_tag <= s2_tag;
@@ -234,7 +235,7 @@ module dbf_kxu_sampler #(
   assign count_valid = valid_reg[2];
   assign count_fill = s3_fill_next;
   assign count_tail_count = s3_tail_count;
-  assign count_row_done = s3_done;
+  assign count_pair_done = s3_done;
 
   // stage 4: distance of each kept candidate from its packed slot, with the
   // group offsets formed as a log-depth prefix sum
@@ -398,7 +399,7 @@ module dbf_kxu_sampler #(
   assign m_valid = valid_reg[STAGES-1];
   assign m_fill = reduce_fill[REDUCE_STEPS];
   assign m_slot_valid = reduce_valid[REDUCE_STEPS];
-  assign m_row_done = reduce_done[REDUCE_STEPS];
+  assign m_pair_done = reduce_done[REDUCE_STEPS];
   assign m_tag = reduce_tag[REDUCE_STEPS];
 
   genvar slot;

@@ -13,9 +13,9 @@ static unsigned bit_length(uint32_t value)
     return length;
 }
 
-/* words of one key row, from the SHAKE128 of the reference model and the
- * sampling rule of the operations manual */
-void kxu_ref_row(const int *seed, int imm, int q, int row, int lanes, int *words)
+/* words of rows 2 pair and 2 pair + 1 of a key limb, from the SHAKE128 of
+ * the reference model and the sampling rule of the operations manual */
+void kxu_ref_pair(const int *seed, int imm, int q, int pair, int lanes, int *words)
 {
     uint32_t modulus = (uint32_t)q;
     unsigned bits = bit_length(modulus) + 3;
@@ -36,11 +36,11 @@ void kxu_ref_row(const int *seed, int imm, int q, int row, int lanes, int *words
         message[32 + i] = (uint8_t)((uint32_t)imm >> (8 * i));
         message[36 + i] = (uint8_t)(modulus >> (8 * i));
     }
-    message[40] = (uint8_t)row;
-    message[41] = (uint8_t)(row >> 8);
+    message[40] = (uint8_t)pair;
+    message[41] = (uint8_t)(pair >> 8);
 
     dbf_shake_init(&shake, message, sizeof message);
-    while (lane < lanes) {
+    while (lane < 2 * lanes) {
         uint64_t candidate = dbf_shake_bits(&shake, bits);
 
         if (candidate < limit)

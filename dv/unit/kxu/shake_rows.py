@@ -1,14 +1,17 @@
 #!/usr/bin/env python3
-"""Write the first key words of one row, computed with hashlib.shake_128."""
+"""Write the first key words of one limb row, computed with hashlib.shake_128."""
 
 import argparse
 import hashlib
 import random
 
 
-def key_words(seed, imm, q, row, count):
+def key_words(seed, imm, q, row, lanes, count):
+    # rows 2 g and 2 g + 1 share the stream of pair g, the odd row after L words
+    pair = row // 2
+    skip = (row % 2) * lanes
     message = b"".join(w.to_bytes(4, "little") for w in seed)
-    message += imm.to_bytes(4, "little") + q.to_bytes(4, "little") + row.to_bytes(2, "little")
+    message += imm.to_bytes(4, "little") + q.to_bytes(4, "little") + pair.to_bytes(2, "little")
     width = q.bit_length() + 3
     limit = (1 << width) // q * q
     stream_bytes = 64
@@ -19,8 +22,8 @@ def key_words(seed, imm, q, row, count):
             candidate = (stream >> (index * width)) & ((1 << width) - 1)
             if candidate < limit:
                 words.append(candidate % q)
-                if len(words) == count:
-                    return words
+                if len(words) == skip + count:
+                    return words[skip:]
         stream_bytes *= 2
 
 
@@ -36,7 +39,7 @@ def main():
     q = (1 << 30) + 3
     row = args.lanes - 3
     count = min(args.lanes, 64)
-    words = key_words(seed, imm, q, row, count)
+    words = key_words(seed, imm, q, row, args.lanes, count)
     with open(args.out, "w") as out:
         out.write(" ".join(str(v) for v in seed + [imm, q, row, count]) + "\n")
         out.write(" ".join(str(v) for v in words) + "\n")

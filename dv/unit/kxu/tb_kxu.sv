@@ -7,13 +7,13 @@ module tb_kxu #(
     parameter int WATCHDOG_CYCLES = 3000000
 );
 
-  import "DPI-C" function void kxu_ref_row(
+  import "DPI-C" function void kxu_ref_pair(
     input int seed[8],
     input int imm,
     input int q,
-    input int row,
+    input int pair,
     input int lanes,
-    output int words[LANES]
+    output int words[2*LANES]
   );
 
   localparam int LOG_L = $clog2(LANES);
@@ -233,11 +233,13 @@ module tb_kxu #(
     for (int b = 0; b < LANES; b++) spm[seed_row][b] = (b < 8) ? x.seed[b] : $urandom;
     x.expected = new[x.rows];
     if (!x.error) begin
-      for (int r = 0; r < x.rows; r++) begin
-        int words[LANES];
-        kxu_ref_row(x.seed, x.imm, x.q, r, LANES, words);
-        x.expected[r] = new[LANES];
-        foreach (words[b]) x.expected[r][b] = words[b];
+      for (int g = 0; g < x.rows / 2; g++) begin
+        int words[2*LANES];
+        kxu_ref_pair(x.seed, x.imm, x.q, g, LANES, words);
+        for (int half = 0; half < 2; half++) begin
+          x.expected[2*g+half] = new[LANES];
+          for (int b = 0; b < LANES; b++) x.expected[2*g+half][b] = words[half*LANES+b];
+        end
       end
     end
   endtask
