@@ -4,7 +4,10 @@ module dbf_kxu_sva #(
     parameter int DATA_W = 32 * LANES,
     parameter int OUT_SLOTS = 68,
     parameter int ROW_SLOTS = 16,
-    parameter int SEQ_W = 5
+    parameter int SEQ_W = 5,
+    parameter int LOG_L = $clog2(LANES),
+    parameter int FILL_W = LOG_L + 2,
+    parameter int ID_W = 2
 ) (
     input logic                    clk,
     input logic                    rst,
@@ -35,6 +38,13 @@ module dbf_kxu_sva #(
     input logic                    return_valid,
     input logic                    return_final,
     input logic                    count_valid,
+    input logic [      FILL_W-1:0] count_fill,
+    input logic                    count_pair_done,
+    input logic                    place_valid,
+    input logic                    place_complete,
+    input logic                    out_pop,
+    input logic [       LOG_L-1:0] out_row,
+    input logic [        ID_W-1:0] out_id,
     input logic [       SEQ_W-1:0] rows_held,
     input logic                    seeds_outstanding,
     input logic                    s_rd_rsp_valid,
@@ -87,6 +97,28 @@ module dbf_kxu_sva #(
 
   // a context that finished a permutation meets its sampled count
   assert property (@(posedge clk) disable iff (rst) return_valid && return_final |-> count_valid);
+
+  // a pair is done exactly when both of its rows are full
+  assert property (@(posedge clk) disable iff (rst) count_valid |-> count_fill <= FILL_W'(2 * LANES));
+  assert property (@(posedge clk) disable iff (rst)
+      count_valid |-> count_pair_done == (count_fill == FILL_W'(2 * LANES)));
+
+  // no block lands in a pair slot that has already completed
+  assert property (@(posedge clk) disable iff (rst) place_valid |-> !place_complete);
+
+  // the odd row of a pair leaves right after its even row
+  logic [LOG_L-1:0] popped_row;
+  logic [ ID_W-1:0] popped_id;
+
+  always_ff @(posedge clk) begin
+    if (out_pop) begin
+      popped_row <= out_row;
+      popped_id  <= out_id;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (rst)
+      out_pop && out_row[0] |-> popped_row == (out_row ^ 1'b1) && popped_id == out_id);
 
   // row slots never overfill, and seed data comes only for a granted read
   assert property (@(posedge clk) disable iff (rst) rows_held <= SEQ_W'(ROW_SLOTS));

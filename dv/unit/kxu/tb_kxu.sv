@@ -499,6 +499,8 @@ module tb_kxu #(
         issue_queue.push_back(make_instr(logn, m, 1'b1));
       end
     end
+    issue_queue.push_back(make_instr(LOGN_MIN, UNLOADED, 1'b0));
+    issue_queue.push_back(make_instr(LOGN_MAX, UNLOADED, 1'b1));
     wait_idle(400000);
 
     // random instructions under back-pressure
@@ -559,7 +561,9 @@ bind dbf_kxu dbf_kxu_sva #(
     .DATA_W(DATA_W),
     .OUT_SLOTS(OUT_SLOTS),
     .ROW_SLOTS(ROW_SLOTS),
-    .SEQ_W(SEQ_W)
+    .SEQ_W(SEQ_W),
+    .FILL_W(FILL_W),
+    .ID_W(ID_W)
 ) u_kxu_sva (
     .clk(clk),
     .rst(rst),
@@ -590,6 +594,13 @@ bind dbf_kxu dbf_kxu_sva #(
     .return_valid(ctx_valid_reg[RETURN_POS]),
     .return_final(return_final),
     .count_valid(count_valid),
+    .count_fill(count_fill),
+    .count_pair_done(count_pair_done),
+    .place_valid(place_valid_reg),
+    .place_complete(pair_complete_reg[place_entry_reg]),
+    .out_pop(out_pop),
+    .out_row(out_row_reg),
+    .out_id(out_id_reg),
     .rows_held(rows_held),
     .seeds_outstanding((entry_requested_reg & ~entry_seeded_reg) != 0),
     .s_rd_rsp_valid(s_rd_rsp_valid),
