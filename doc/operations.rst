@@ -142,9 +142,10 @@ Key expansion
 -------------
 
 KEYEXP fills the limb at DST0 with words uniform in ``[0, q)`` for modulus
-``q`` = entry MOD. Each row ``r < R`` of the limb has its own SHAKE128 instance
-(FIPS 202), which absorbs the 42-byte string below and is squeezed as one bit
-stream. Multi-byte fields are little-endian.
+``q`` = entry MOD. Each pair of rows ``2g`` and ``2g + 1`` of the limb, with
+``g`` from 0 to ``R/2 - 1``, has its own SHAKE128 instance (FIPS 202), which
+absorbs the 42-byte string below and is squeezed as one bit stream.
+Multi-byte fields are little-endian.
 
 .. list-table::
    :header-rows: 1
@@ -162,15 +163,16 @@ stream. Multi-byte fields are little-endian.
    * - 36 to 39
      - the modulus ``q``
    * - 40 to 41
-     - row ``r``
+     - pair index ``g``
 
 Bit ``i`` of the output stream is bit ``i mod 8`` of output byte ``i div 8``.
 For a modulus of bit length ``b``, the stream is cut into candidates of
 ``b + 3`` bits, each read least significant bit first. With
 ``k = floor(2^(b+3) / q)``, which lies in 8 to 16, a candidate ``c < k q`` is
 kept as ``c mod q`` and any other is dropped. Kept words fill lanes 0 to
-``L - 1`` of row ``r`` in order. The words are uniform, so the form of the limb
-does not matter.
+``L - 1`` of row ``2g`` and then lanes 0 to ``L - 1`` of row ``2g + 1``, in
+order. Candidates after the last kept word of the pair are unused. The words
+are uniform, so the form of the limb does not matter.
 
 Power-of-two limbs
 ------------------

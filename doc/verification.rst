@@ -271,7 +271,8 @@ program and different data.
      - reduced
      - KEYEXP with moduli 65,537, 2^31 - 1, 2^30 + 3 and a random prime, keys,
        digits and limbs of zero, all ones and random, at the smallest and largest
-       size; the first eight words of row 1 of one limb against Python's
+       size; the first eight words of row 1 (the second row of pair 0) of one
+       limb against Python's
        ``hashlib.shake_128``, computed by ``dv/top/keyexp_shake.py`` before the
        simulator starts, for both the design and the model; KEYEXP chained into
        KSIP (CSEL 1) with the other key half loaded from memory, ACC clear then

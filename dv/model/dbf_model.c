@@ -1329,7 +1329,7 @@ static void key_expand(const dbf_model *m, const instr_t *x, limb_t *out)
     uint64_t seed_row = buffer_row(m, x->src0);
     uint8_t message[42];
     uint8_t defined = 1;
-    uint64_t r;
+    uint64_t g;
     int i;
 
     for (i = 0; i < 8; i++) {
@@ -1347,22 +1347,23 @@ static void key_expand(const dbf_model *m, const instr_t *x, limb_t *out)
     for (i = 0; i < 4; i++)
         message[36 + i] = (uint8_t)(q >> (8 * i));
 
-    for (r = 0; r < rows; r++) {
+    for (g = 0; g < rows / 2; g++) {
         dbf_shake s;
-        int lane = 0;
+        int kept = 0;
 
-        message[40] = (uint8_t)r;
-        message[41] = (uint8_t)(r >> 8);
+        message[40] = (uint8_t)g;
+        message[41] = (uint8_t)(g >> 8);
         dbf_shake_init(&s, message, sizeof message);
-        while (lane < m->lanes) {
+        while (kept < 2 * m->lanes) {
             uint64_t candidate = dbf_shake_bits(&s, bits);
 
             if (candidate < limit) {
-                size_t n = (size_t)lane * rows + r;
+                uint64_t r = 2 * g + (uint64_t)(kept / m->lanes);
+                size_t n = (size_t)(kept % m->lanes) * rows + r;
 
                 out->words[n] = (uint32_t)(candidate % q);
                 out->defined[n] = defined;
-                lane++;
+                kept++;
             }
         }
     }

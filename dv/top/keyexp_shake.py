@@ -12,32 +12,34 @@ ROW = 1
 WORDS = 8
 
 
-def row_words(seed, key, digit, limb, q, row, count):
+def row_words(seed, key, digit, limb, q, row, lanes, count):
     message = b"".join(w.to_bytes(4, "little") for w in seed)
     message += key.to_bytes(2, "little") + bytes([digit, limb])
-    message += q.to_bytes(4, "little") + row.to_bytes(2, "little")
+    message += q.to_bytes(4, "little") + (row // 2).to_bytes(2, "little")
     bits = q.bit_length() + 3
     limit = ((1 << bits) // q) * q
+    skip = (row % 2) * lanes
     length = 64
     while True:
         stream = int.from_bytes(hashlib.shake_128(message).digest(length), "little")
         words = []
         position = 0
-        while position + bits <= 8 * length and len(words) < count:
+        while position + bits <= 8 * length and len(words) < skip + count:
             candidate = (stream >> position) & ((1 << bits) - 1)
             position += bits
             if candidate < limit:
                 words.append(candidate % q)
-        if len(words) == count:
-            return words
+        if len(words) == skip + count:
+            return words[skip:]
         length *= 2
 
 
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("--lanes", type=int, required=True)
     parser.add_argument("out")
     args = parser.parse_args()
-    words = row_words(SEED, KEY, DIGIT, LIMB, Q, ROW, WORDS)
+    words = row_words(SEED, KEY, DIGIT, LIMB, Q, ROW, args.lanes, WORDS)
     with open(args.out, "w") as f:
         f.write(f"{Q:08x} {KEY:04x} {DIGIT:02x} {LIMB:02x} {ROW:04x}\n")
         f.write(" ".join(f"{w:08x}" for w in SEED) + "\n")

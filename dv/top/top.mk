@@ -93,7 +93,7 @@ $(eval $(call tb_top_long,top_gate_share,full,gate_share,26))
 .PHONY: keyexp-shake
 keyexp-shake:
 	@mkdir -p $(BUILD)
-	$(PYTHON) dv/top/keyexp_shake.py $(BUILD)/top_keyexp_shake.txt
+	$(PYTHON) dv/top/keyexp_shake.py --lanes 16 $(BUILD)/top_keyexp_shake.txt
 test-top_keyexp: keyexp-shake
 
 $(eval $(call tb_top_test,top_array,reduced,array,31))

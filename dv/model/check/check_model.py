@@ -558,23 +558,23 @@ def keyexp_reference(seed_words, key, digit, limb, q, rows, lanes):
     base = b"".join(w.to_bytes(4, "little") for w in seed_words)
     base += key.to_bytes(2, "little") + bytes([digit, limb]) + q.to_bytes(4, "little")
     out = [0] * (rows * lanes)
-    for r in range(rows):
-        message = base + r.to_bytes(2, "little")
-        size = 4 * lanes * bits // 8 + 64
+    for g in range(rows // 2):
+        message = base + g.to_bytes(2, "little")
+        size = 8 * lanes * bits // 8 + 64
         while True:
             stream = int.from_bytes(hashlib.shake_128(message).digest(size), "little")
             kept = []
             position = 0
-            while len(kept) < lanes and position + bits <= 8 * size:
+            while len(kept) < 2 * lanes and position + bits <= 8 * size:
                 candidate = (stream >> position) & ((1 << bits) - 1)
                 position += bits
                 if candidate < limit:
                     kept.append(candidate % q)
-            if len(kept) == lanes:
+            if len(kept) == 2 * lanes:
                 break
             size *= 2
-        for lane, value in enumerate(kept):
-            out[lane * rows + r] = value
+        for index, value in enumerate(kept):
+            out[(index % lanes) * rows + 2 * g + index // lanes] = value
     return out
 
 
