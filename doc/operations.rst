@@ -142,10 +142,10 @@ Key expansion
 -------------
 
 KEYEXP fills the limb at DST0 with words uniform in ``[0, q)`` for modulus
-``q`` = entry MOD. Each pair of rows ``2g`` and ``2g + 1`` of the limb, with ``g``
-from 0 to ``R/2 - 1``, has its own SHAKE128 instance (FIPS 202), which absorbs
-the 42-byte string below and is squeezed as one bit stream. ``R = N / L`` is
-even at every supported size. Multi-byte fields are little-endian.
+``q`` = entry MOD. Each pair of rows ``2g`` and ``2g + 1`` of the limb, with
+``g`` from 0 to ``R/2 - 1``, has its own SHAKE128 instance (FIPS 202), which
+absorbs the 42-byte string below and is squeezed as one bit stream.
+Multi-byte fields are little-endian.
 
 .. list-table::
    :header-rows: 1
