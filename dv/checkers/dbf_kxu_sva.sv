@@ -118,7 +118,8 @@ module dbf_kxu_sva #(
   end
 
   assert property (@(posedge clk) disable iff (rst)
-      out_pop && out_row[0] |-> popped_row == (out_row ^ 1'b1) && popped_id == out_id);
+      out_pop && out_row[0] |-> !popped_row[0] && popped_row[LOG_L-1:1] == out_row[LOG_L-1:1]
+      && popped_id == out_id);
 
   // row slots never overfill, and seed data comes only for a granted read
   assert property (@(posedge clk) disable iff (rst) rows_held <= SEQ_W'(ROW_SLOTS));
