@@ -69,8 +69,8 @@ added the rows from DR-20 on. A row whose test does not exist yet says so.
    * - DR-11
      - Key expansion masked to the bit length of q keeps only q / 2^b of its candidates, 21 words a cycle for some moduli.
      - serious
-     - Candidates of b + 3 bits are kept below the largest multiple kq that fits and reduced, so at least 8/9 are kept.
-     - ``model_check`` (sampling rule of the reference model), ``kxu_reduced`` and ``kxu_full`` (words per cycle for the smallest, largest and just-above-a-power-of-two moduli), ``top_keyexp``
+     - Candidates of b + 3 bits are kept below the largest multiple kq that fits and reduced, so at least 8/9 are kept. Each pair of limb rows shares one SHAKE128 stream, because with a stream per row the unused end of each row's last block held the worst modulus at 32 words a cycle.
+     - ``model_check`` (sampling rule of the reference model), ``kxu_reduced`` and ``kxu_full`` (words per cycle for the smallest, largest and just-above-a-power-of-two moduli and for 1,908,874,355), ``top_keyexp``
    * - DR-12
      - The evaluation order left to the NTT made the automorphism non-affine at 2^13.
      - serious

@@ -2,11 +2,11 @@ Key-expansion unit
 ==================
 
 The key-expansion unit (``dbf_kxu``) runs KEYEXP. It regenerates a uniform
-key limb from a 256-bit seed with one SHAKE128 instance per limb row and
-rejection sampling per modulus, as the operations manual defines it in
+key limb from a 256-bit seed with one SHAKE128 instance per pair of limb rows
+and rejection sampling per modulus, as the operations manual defines it in
 "Key expansion". Rows go to the scratchpad at DST0 or, for a chained
 producer, to ``m_chain_*`` in limb row order. The unit holds a pipelined
-Keccak-f[1600] core that interleaves the instances of many rows, so that at
+Keccak-f[1600] core that interleaves the instances of many pairs, so that at
 full size one permutation finishes every cycle.
 
 Parameters
@@ -36,13 +36,14 @@ Parameters
      - 4
      - Keccak rounds per stage
    * - ``ROW_SLOTS``
+     - 32
      - 16
-     - 8
-     - rows held between sampling and output
+     - rows held between sampling and output, in pairs
 
 ``KECCAK_STAGES`` and ``ROW_SLOTS`` follow from ``LANES`` by default (6 and
-16 from 128 lanes up, 2 and 8 below). ``KECCAK_STAGES`` times
-``STAGE_ROUNDS`` must divide 24.
+32 from 128 lanes up, 2 and 16 below). ``KECCAK_STAGES`` times
+``STAGE_ROUNDS`` must divide 24, and ``ROW_SLOTS`` must be a power of two of
+at least 4.
 
 Ports
 -----
@@ -136,33 +137,33 @@ the instruction. Seeds of queued instructions are read ahead of their rows.
 Keccak ring
 ~~~~~~~~~~~
 
-Each row of a limb is one context that circulates in a ring of
-``KECCAK_STAGES + 4`` registers. ``KECCAK_STAGES`` of them are followed by
+Each pair of rows of a limb is one context that circulates in a ring of
+``KECCAK_STAGES + 5`` registers. ``KECCAK_STAGES`` of them are followed by
 four Keccak rounds each (``dbf_kxu_stage``, built from ``dbf_kxu_round``),
-and the last four hold the finished state while the sampler counts its
-block. A new row enters the ring with its absorbed block, which is the
+and the last five hold the finished state while the sampler counts its
+block. A new pair enters the ring with its absorbed block, which is the
 42-byte string, the SHAKE byte 0x1F at byte 42 and 0x80 at byte 167, over a
 zero state. Because the string fits in one block of 168 bytes, the first
 permutation already yields the first output block, and each further
 permutation of the same state yields the next one.
 
 At full size 24 rounds sit in the ring, so a context finishes one
-permutation per trip of 10 cycles and the core finishes one permutation
-every cycle once all ten positions are busy. At reduced size the ring has 8
-rounds and 6 positions, a context makes three trips per permutation, and
+permutation per trip of 11 cycles and the core finishes one permutation
+every cycle once all eleven positions are busy. At reduced size the ring has
+8 rounds and 7 positions, a context makes three trips per permutation, and
 the core finishes one permutation every three cycles.
 
-When a context returns to the ring input, it goes round again if its row
-needs more words, and otherwise leaves, and the next row takes its place in
-the same cycle. Rows start in limb row order across instructions, each with
-its own row slot. A row starts only while a row slot is free. The ring never
-stalls, and back-pressure on the output only holds back new rows.
+When a context returns to the ring input, it goes round again if its pair
+needs more words, and otherwise leaves, and the next pair takes its place in
+the same cycle. Pairs start in limb order across instructions, each with its
+own pair slot. A pair starts only while a pair slot is free. The ring never
+stalls, and back-pressure on the output only holds back new pairs.
 
 Sampler
 ~~~~~~~
 
 ``dbf_kxu_sampler`` takes every finished block (the first 1,344 bits of the
-state) together with the up to 33 bits left over from the row's previous
+state) together with the up to 33 bits left over from the pair's previous
 block. It is a ten-stage pipeline.
 
 .. list-table::
@@ -176,10 +177,11 @@ block. It is a ten-stage pipeline.
    * - 2
      - keep candidates below ``k q``
    * - 3
-     - count the kept candidates and advance the row fill, count the dropped
-       ones per group of eight
+     - count the kept and dropped candidates of each group of eight, and the
+       dropped ones before each candidate in its group
    * - 4
-     - distance of each kept candidate from its packed position
+     - advance the pair fill, and find the distance of each kept candidate
+       from its packed position
    * - 5, 6
      - pack the kept candidates toward slot 0, by the low and then the high
        distance bits
@@ -187,22 +189,31 @@ block. It is a ten-stage pipeline.
      - subtract ``8 q``, ``4 q``, ``2 q`` and ``q`` where the word is not
        below them, which leaves ``c mod q`` for every ``c < 16 q``
 
-The row fill and leftover count of stage 3 return to the context as it
-reaches the ring input, three cycles after its block left the last Keccak
-stage, which is why the ring has four holding positions. The packing moves
-each candidate by the number of dropped candidates before it, one distance
-bit per step and low bits first, and no two candidates ever meet on one slot.
-The packed words of a block are shifted to the row's fill position and
-written into the row slot, one 32-bit RAM (``dbf_ram_1r1w``) per lane with
-``ROW_SLOTS`` words. Kept words past lane ``L - 1`` are dropped. The last
-block of a row marks its slot complete.
+The pair fill and leftover count of stage 4 return to the context as it
+reaches the ring input, four cycles after its block left the last Keccak
+stage, which is why the ring has five holding positions. The fill counts
+kept words from 0 to ``2 L``, the first ``L`` for the even row and the rest
+for the odd row. The packing moves each candidate by the number of dropped
+candidates before it, one distance bit per step and low bits first, and no
+two candidates ever meet on one slot. At full size a block holds at most 68
+candidates and at reduced size the output keeps ``2 L`` slots.
+
+A pair slot spans ``2 L`` lanes, lanes 0 to ``L - 1`` for the even row and
+``L`` to ``2 L - 1`` for the odd row, and each lane is one 32-bit RAM
+(``dbf_ram_1r1w``) of ``ROW_SLOTS / 2`` words. The packed words of a block
+are shifted to the pair's fill position and written into its slot. A block
+that crosses from the even row into the odd row writes both halves in one
+cycle, and no lane RAM is written twice. Kept words past lane ``2 L - 1``
+are dropped. The last block of a pair marks its slot complete.
 
 Output
 ~~~~~~
 
-Completed rows leave strictly in start order, which is limb row order within
-an instruction and issue order across instructions, so a row that finishes
-early waits in its slot. A row becomes a write request to row ``r`` of DST0,
+Completed pairs leave strictly in start order, which is limb order within
+an instruction and issue order across instructions, so a pair that finishes
+early waits in its slot. The even row leaves first and the odd row next, and
+only the half of the slot that holds the row is read. The slot is freed when
+its odd row is read. A row becomes a write request to row ``r`` of DST0,
 or goes through a skid buffer to ``m_chain_*`` with ``last`` on row
 ``R - 1``. One row can leave per cycle. After the last chained row of an
 instruction the output waits until that row has left the skid buffer, and the
@@ -216,15 +227,20 @@ The core yields one block of 1,344 bits per permutation. A modulus of bit
 length ``b`` gives ``1344 / (b + 3)`` candidates per block, of which the
 fraction ``k q / 2^(b+3)`` is kept, at least 8/9. The lowest yield is about
 35 words per block, for ``b = 31`` and ``q`` just above ``2^34 / 9``. Each
-row ends with part of its last block unused.
+pair ends with part of its last block unused, about half a block on average.
+Sharing one stream between two rows pays this loss once per 512 words
+instead of once per 256.
 
-At full size one permutation finishes per cycle. A row of 256 words at the
-lowest yield needs eight blocks, so the unit produces 32 words per cycle at
-the lowest yield and more for moduli that keep more of their candidates.
-At reduced size a row of 16 words nearly always needs one block, and one
-permutation finishes every three cycles, so the unit produces at most about
-5.3 words per cycle whatever the modulus. The measured figures are in the
-verification section.
+At full size one permutation finishes per cycle. A pair of 512 words at the
+lowest yield needs about 15.03 blocks, so the unit produces about 34 words
+per cycle in steady state at the lowest yield and more for moduli that keep
+more of their candidates. With one stream per row the same modulus needed
+eight blocks for nearly every row, which held the unit at 32 words per
+cycle. At reduced size a pair of 32 words nearly always needs one block, and
+one permutation finishes every three cycles, so the core could supply about
+10.7 words per cycle. A pair holds its slot for about 35 cycles from start to
+output at that size, so the eight pair slots allow about 7.3. The measured
+figures are in the verification section.
 
 Synthesis
 ---------
@@ -263,7 +279,8 @@ Errors and reset
 ----------------
 
 An instruction whose modulus entry is not loaded finishes with
-MOD_NOT_LOADED. Its rows do not enter the ring. Unchained, it writes nothing.
+MOD_NOT_LOADED. Its pairs take pair slots in order but do not enter the
+ring. Unchained, it writes nothing.
 As a chained producer it sends ``R`` rows of zeros with ``last`` on the
 final one, so its partner can finish.
 
@@ -302,10 +319,12 @@ testbench compares the unit's row with it word for word.
      - Checks
    * - hashlib row
      - row ``L - 3`` of a limb at the largest LOGN with ``q = 2^30 + 3``, the
-       first ``min(L, 64)`` words
+       first ``min(L, 64)`` words, which is the odd row of its pair
    * - directed
      - 65,537, ``2^31 - 1``, ``2^30 + 3`` and 1,908,874,355 (acceptance
-       8/9), each at the smallest and largest LOGN, chained and unchained
+       8/9), each at the smallest and largest LOGN, chained and unchained,
+       then an unloaded modulus unchained at the smallest and chained at the
+       largest LOGN
    * - random
      - random odd moduli of 17 to 31 bits, random LOGN, 30% chained and 5%
        with an unloaded modulus, under 60%, 25% and 100% grant and
@@ -329,33 +348,30 @@ instruction fails the test.
      - Reduced size
      - Full size
    * - ``q`` = 65,537
-     - 4.25
-     - 52.28
+     - 7.16
+     - 56.90
    * - ``q = 2^31 - 1``
-     - 4.25
-     - 36.43
+     - 7.16
+     - 38.93
    * - ``q = 2^30 + 3``
-     - 4.25
-     - 35.35
+     - 7.16
+     - 35.93
    * - ``q`` = 1,908,874,355
-     - 4.25
-     - 31.97
+     - 6.10
+     - 33.72
 
-The figures count from the first issue to the last done report, so they
-include the decode, seed read and pipeline latency of the first instruction.
-At full size the target is 32 words per cycle. For ``q`` = 1,908,874,355 a
-row almost always needs eight blocks, which gives exactly 32 words per
-permutation in steady state, and the start-up of the first instruction takes
-the measured figure just below it. The same holds for every 31-bit modulus
-that keeps less than about 92% of its candidates. The estimate of at least 34
-words per cycle in the plan leaves out the unused end of the last block of
-each row.
+The reduced figures are those of seed 1. The figures count from the first
+issue to the last done report, so they include the decode, seed read and
+pipeline latency of the first instruction. At full size the target is 32
+words per cycle.
 
 The checker in ``dv/checkers/dbf_kxu_sva.sv`` is bound to every ``dbf_kxu``
 by the unit testbench and by the top-level binds. It checks that every word
 of a row that leaves the unit and every kept word is below its modulus, that
 read, write, chain and done requests hold until taken, that a context
-meets its sampled count at the ring input, that the row slots never
-overfill, that seed data comes only for a granted read, that the ring state
-holds while the ring is idle, and that nothing is issued in reset or the
-cycle after it.
+meets its sampled count at the ring input, that a pair is counted done
+exactly when its fill reaches ``2 L``, that no block is written into a
+completed pair slot, that the odd row of a pair leaves right after its even
+row, that the row slots never overfill, that seed data comes only for a
+granted read, that the ring state holds while the ring is idle, and that
+nothing is issued in reset or the cycle after it.
