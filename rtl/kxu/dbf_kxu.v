@@ -78,7 +78,7 @@ module dbf_kxu #(
   localparam KECCAK_ROUNDS = 24;
   localparam PASSES = KECCAK_ROUNDS / (KECCAK_STAGES * STAGE_ROUNDS);
   localparam PASS_W = (PASSES > 1) ? $clog2(PASSES) : 1;
-  localparam DELAY = 5;
+  localparam DELAY = 4;
   localparam RING = KECCAK_STAGES + DELAY;
   localparam BLOCK_POS = KECCAK_STAGES;
   localparam RETURN_POS = RING - 1;

@@ -19,7 +19,7 @@ module dbf_kxu_sampler #(
     input wire [    30:0] s_q,
     input wire [ TAG_W-1:0] s_tag,
 
-    // pair state, four cycles after the block
+    // pair state, three cycles after the block
     output wire              count_valid,
     output wire [FILL_W-1:0] count_fill,
     output wire [       5:0] count_tail_count,
@@ -165,30 +165,51 @@ module dbf_kxu_sampler #(
     end
   end
 
-  // stage 3: count kept and dropped candidates per group of eight
-  reg [3:0] group_kept[0:GROUPS-1];
+  // stage 3: count per group and advance the fill
+  localparam TREE = 16;
+
   reg [3:0] group_dropped[0:GROUPS-1];
   reg [2:0] local_dropped[0:CANDIDATES-1];
+  reg [INDEX_W-1:0] kept_tree[0:TREE-1];
+  reg [SUM_W-1:0] fill_sum;
+  integer span;
 
   always @(*) begin
     for (g = 0; g < GROUPS; g = g + 1) begin
-      group_kept[g] = 4'd0;
       group_dropped[g] = 4'd0;
       for (j = g * GROUP; j < (g + 1) * GROUP && j < CANDIDATES; j = j + 1) begin
         local_dropped[j] = group_dropped[g][2:0];
-        group_kept[g] = group_kept[g] + {3'd0, s2_kept[j]};
         group_dropped[g] = group_dropped[g] + {3'd0, !s2_kept[j]};
       end
     end
+
+    // kept candidates summed as a balanced tree over the groups
+    for (g = 0; g < TREE; g = g + 1) begin
+      kept_tree[g] = {INDEX_W{1'b0}};
+      if (g < GROUPS) begin
+        for (j = g * GROUP; j < (g + 1) * GROUP && j < CANDIDATES; j = j + 1) begin
+          kept_tree[g] = kept_tree[g] + {{INDEX_W - 1{1'b0}}, s2_kept[j]};
+        end
+      end
+    end
+    for (span = TREE / 2; span >= 1; span = span / 2) begin
+      for (g = 0; g < span; g = g + 1) begin
+        kept_tree[g] = kept_tree[2*g] + kept_tree[2*g+1];
+      end
+    end
+    fill_sum = {{SUM_W - FILL_W{1'b0}}, s2_fill} + {{SUM_W - INDEX_W{1'b0}}, kept_tree[0]};
   end
+
+  wire fill_done = (fill_sum >= PAIR_WORDS[SUM_W-1:0]);
 
   reg [CANDIDATES*CAND_W-1:0] s3_candidate;
   reg [CANDIDATES-1:0] s3_kept;
   reg [2:0] s3_local[0:CANDIDATES-1];
-  reg [3:0] s3_group_kept[0:GROUPS-1];
-  reg [3:0] s3_group_dropped[0:GROUPS-1];
+  reg [3:0] s3_group[0:GROUPS-1];
   reg [5:0] s3_tail_count;
   reg [FILL_W-1:0] s3_fill;
+  reg [FILL_W-1:0] s3_fill_next;
+  reg s3_done;
   reg [30:0] s3_q;
   reg [TAG_W-1:0] s3_tag;
 
@@ -199,40 +220,31 @@ module dbf_kxu_sampler #(
         s3_local[j] <= local_dropped[j];
       end
       for (g = 0; g < GROUPS; g = g + 1) begin
-        s3_group_kept[g] <= group_kept[g];
-        s3_group_dropped[g] <= group_dropped[g];
+        s3_group[g] <= group_dropped[g];
       end
       s3_kept <= s2_kept;
       s3_tail_count <= s2_tail_count;
       s3_fill <= s2_fill;
+      s3_fill_next <= fill_done ? PAIR_WORDS[FILL_W-1:0] : fill_sum[FILL_W-1:0];
+      s3_done <= fill_done;
       s3_q <= s2_q;
       s3_tag <= s2_tag;
     end
   end
 
-  // stage 4: advance the fill, and find how far each kept candidate moves
-  // toward slot 0, both as log-depth trees over the groups
-  localparam TREE = 16;
+  assign count_valid = valid_reg[2];
+  assign count_fill = s3_fill_next;
+  assign count_tail_count = s3_tail_count;
+  assign count_pair_done = s3_done;
 
-  reg [INDEX_W-1:0] kept_tree[0:TREE-1];
-  reg [SUM_W-1:0] fill_sum;
+  // stage 4: distance of each kept candidate from its packed slot, with the
+  // group offsets formed as a log-depth prefix sum
   reg [INDEX_W-1:0] group_offset[0:TREE-1];
   reg [INDEX_W-1:0] distance[0:CANDIDATES-1];
-  integer span;
 
   always @(*) begin
     for (g = 0; g < TREE; g = g + 1) begin
-      kept_tree[g] = (g < GROUPS) ? {3'd0, s3_group_kept[g]} : {INDEX_W{1'b0}};
-    end
-    for (span = TREE / 2; span >= 1; span = span / 2) begin
-      for (g = 0; g < span; g = g + 1) begin
-        kept_tree[g] = kept_tree[2*g] + kept_tree[2*g+1];
-      end
-    end
-    fill_sum = {{SUM_W - FILL_W{1'b0}}, s3_fill} + {{SUM_W - INDEX_W{1'b0}}, kept_tree[0]};
-
-    for (g = 0; g < TREE; g = g + 1) begin
-      group_offset[g] = (g > 0 && g <= GROUPS) ? {3'd0, s3_group_dropped[g-1]} : {INDEX_W{1'b0}};
+      group_offset[g] = (g > 0 && g <= GROUPS) ? {3'd0, s3_group[g-1]} : {INDEX_W{1'b0}};
     end
     for (span = 1; span < TREE; span = span * 2) begin
       for (g = TREE - 1; g >= span; g = g - 1) begin
@@ -244,14 +256,10 @@ module dbf_kxu_sampler #(
     end
   end
 
-  wire fill_done = (fill_sum >= PAIR_WORDS[SUM_W-1:0]);
-
   reg [CANDIDATES*CAND_W-1:0] s4_candidate;
   reg [CANDIDATES-1:0] s4_kept;
   reg [INDEX_W-1:0] s4_distance[0:CANDIDATES-1];
-  reg [5:0] s4_tail_count;
   reg [FILL_W-1:0] s4_fill;
-  reg [FILL_W-1:0] s4_fill_next;
   reg s4_done;
   reg [30:0] s4_q;
   reg [TAG_W-1:0] s4_tag;
@@ -263,19 +271,12 @@ module dbf_kxu_sampler #(
         s4_distance[j] <= distance[j];
       end
       s4_kept <= s3_kept;
-      s4_tail_count <= s3_tail_count;
       s4_fill <= s3_fill;
-      s4_fill_next <= fill_done ? PAIR_WORDS[FILL_W-1:0] : fill_sum[FILL_W-1:0];
-      s4_done <= fill_done;
+      s4_done <= s3_done;
       s4_q <= s3_q;
       s4_tag <= s3_tag;
     end
   end
-
-  assign count_valid = valid_reg[3];
-  assign count_fill = s4_fill_next;
-  assign count_tail_count = s4_tail_count;
-  assign count_pair_done = s4_done;
 
   // stages 5 and 6: pack toward slot 0, moving by the low distance bits
   // first, which keeps any two candidates off one slot at every step
