@@ -138,9 +138,9 @@ Keccak ring
 ~~~~~~~~~~~
 
 Each pair of rows of a limb is one context that circulates in a ring of
-``KECCAK_STAGES + 5`` registers. ``KECCAK_STAGES`` of them are followed by
+``KECCAK_STAGES + 4`` registers. ``KECCAK_STAGES`` of them are followed by
 four Keccak rounds each (``dbf_kxu_stage``, built from ``dbf_kxu_round``),
-and the last five hold the finished state while the sampler counts its
+and the last four hold the finished state while the sampler counts its
 block. A new pair enters the ring with its absorbed block, which is the
 42-byte string, the SHAKE byte 0x1F at byte 42 and 0x80 at byte 167, over a
 zero state. Because the string fits in one block of 168 bytes, the first
@@ -148,9 +148,9 @@ permutation already yields the first output block, and each further
 permutation of the same state yields the next one.
 
 At full size 24 rounds sit in the ring, so a context finishes one
-permutation per trip of 11 cycles and the core finishes one permutation
-every cycle once all eleven positions are busy. At reduced size the ring has
-8 rounds and 7 positions, a context makes three trips per permutation, and
+permutation per trip of 10 cycles and the core finishes one permutation
+every cycle once all ten positions are busy. At reduced size the ring has 8
+rounds and 6 positions, a context makes three trips per permutation, and
 the core finishes one permutation every three cycles.
 
 When a context returns to the ring input, it goes round again if its pair
@@ -177,11 +177,10 @@ block. It is a ten-stage pipeline.
    * - 2
      - keep candidates below ``k q``
    * - 3
-     - count the kept and dropped candidates of each group of eight, and the
-       dropped ones before each candidate in its group
+     - count the kept candidates and advance the pair fill, count the
+       dropped ones per group of eight
    * - 4
-     - advance the pair fill, and find the distance of each kept candidate
-       from its packed position
+     - distance of each kept candidate from its packed position
    * - 5, 6
      - pack the kept candidates toward slot 0, by the low and then the high
        distance bits
@@ -189,9 +188,9 @@ block. It is a ten-stage pipeline.
      - subtract ``8 q``, ``4 q``, ``2 q`` and ``q`` where the word is not
        below them, which leaves ``c mod q`` for every ``c < 16 q``
 
-The pair fill and leftover count of stage 4 return to the context as it
-reaches the ring input, four cycles after its block left the last Keccak
-stage, which is why the ring has five holding positions. The fill counts
+The pair fill and leftover count of stage 3 return to the context as it
+reaches the ring input, three cycles after its block left the last Keccak
+stage, which is why the ring has four holding positions. The fill counts
 kept words from 0 to ``2 L``, the first ``L`` for the even row and the rest
 for the odd row. The packing moves each candidate by the number of dropped
 candidates before it, one distance bit per step and low bits first, and no
@@ -238,8 +237,8 @@ more of their candidates. With one stream per row the same modulus needed
 eight blocks for nearly every row, which held the unit at 32 words per
 cycle. At reduced size a pair of 32 words nearly always needs one block, and
 one permutation finishes every three cycles, so the core could supply about
-10.7 words per cycle. A pair holds its slot for about 35 cycles from start to
-output at that size, so the eight pair slots allow about 7.3. The measured
+10.7 words per cycle. A pair holds its slot for about 32 cycles from start to
+output at that size, so the eight pair slots allow about 8. The measured
 figures are in the verification section.
 
 Synthesis
@@ -348,17 +347,17 @@ instruction fails the test.
      - Reduced size
      - Full size
    * - ``q`` = 65,537
-     - 7.16
-     - 56.90
+     - 7.64
+     - 56.93
    * - ``q = 2^31 - 1``
-     - 7.16
-     - 38.93
+     - 7.64
+     - 39.06
    * - ``q = 2^30 + 3``
-     - 7.16
-     - 35.93
+     - 7.64
+     - 36.02
    * - ``q`` = 1,908,874,355
-     - 6.10
-     - 33.72
+     - 6.59
+     - 33.81
 
 The reduced figures are those of seed 1. The figures count from the first
 issue to the last done report, so they include the decode, seed read and
