@@ -747,7 +747,8 @@ A pair fails with CHAIN when its path is not listed, when the consumer has
 CHAIN set too, when LOGN differs, when CSEL names a source the consumer does
 not read, or when a P2LIFT or P2RECOVER half has beta 0. These checks belong
 to the pair, and the producer takes CHAIN. A half that fails any check gets
-its own status and the other half CHAIN_PARTNER, and neither runs. A producer with CHAIN set that is the last instruction before TAIL
+its own status and the other half CHAIN_PARTNER, and neither runs. When both
+halves fail their own decode or poison checks, each keeps its own status. A producer with CHAIN set that is the last instruction before TAIL
 waits in the fetcher until its consumer is written.
 
 For hazards a pair counts as one instruction that reads the sources of both

@@ -84,7 +84,7 @@ them as follows, and the RTL must give the same outcome.
    * - unused fields
      - ACC, FORM, SPLIT, LOGN and MOD must be zero where the opcode does not use them, and CSEL outside a consumer, or the instruction fails with ILLEGAL_FIELD. MATMUL ignores LOGN.
    * - pair decode
-     - The producer's checks run first, then the consumer's, then the pair rules. A half that fails takes its status and the other CHAIN_PARTNER. A broken pair rule gives CHAIN to the producer and CHAIN_PARTNER to the consumer.
+     - Both halves are decoded, then the pair rules are checked. A half that fails takes its own status, also when the other half fails too, and a half that passes takes CHAIN_PARTNER. A broken pair rule gives CHAIN to the producer and CHAIN_PARTNER to the consumer. The poison check at issue follows the same rule.
    * - pair operands
      - the streamed source and the producer's destination are neither range-checked nor checked for poison
    * - pair failing after issue

@@ -379,6 +379,53 @@ program and different data.
        on two scratch primes failing as CHAIN and CHAIN_PARTNER; SOFT_RESET
        while 16 lifts run, a doorbell held to the end of the reset, and lifts
        after it
+   * - ``top_random_chains1``, ``top_random_chains2``
+     - reduced
+     - 200 random steps on seeds 51 and 52 over four rings and three moduli
+       at every size, each step a LOAD, a STORE, a transform, an element-wise
+       operation or a chained pair of one of the five kinds (NTT or INTT into
+       an element-wise consumer, including RESCALE fed on SRC1; element-wise
+       into NTT or INTT; KEYEXP into an element-wise consumer; P2LIFT into
+       NTT; NTT or INTT into P2RECOVER, both at beta 1 to the largest that
+       keeps one scratch prime), with memory back-pressure at 50 to 60%.
+       About 3% of the steps are LOADs of an image whose last line answers
+       SLVERR and 2% are STOREs to a region that answers DECERR. Every 20 steps
+       the rings drain, each halted ring is resumed after its failed
+       instruction (after both halves of a failed pair) until none is halted,
+       poisoned limbs are reloaded, and every limb and the memory image are
+       compared with the model. The test fails if no error was injected, and
+       it prints the number of pairs of each kind
+   * - ``top_chain_contention``
+     - reduced
+     - at the largest and smallest size, three rounds of six chained pairs
+       out of place (NTT into MUL, INTT into ADD on SRC1, SMUL into NTT, MAC
+       into INTT, INTT into KSIP on SRC2, SUB into INTT) on one ring and six
+       in place (``x = MUL(NTT(x), y)``, ``x = INTT(SUB(x, y))``,
+       ``x = INTT(SMUL(x))``, ``x = ADD(y, INTT(x))``, KSIP with ACC writing
+       the limb streamed from NTT, ``x = NTT(MAC(y, z, x))``) on another,
+       while a third ring loads four limbs and a fourth stores four others
+       with the memory always ready, all 16 limbs and the memory image checked
+   * - ``top_keyswitch``
+     - reduced
+     - the key-switch inner product of four limbs over three digits at the
+       largest size and five digits at the smallest. Per limb and digit a
+       LOAD brings the digit and one key half, KEYEXP (key 0x4b53, the digit
+       and limb as its index) is chained into KSIP on SRC2 for even limbs and
+       SRC1 for odd ones, ACC is clear for the first digit only, and the
+       digit and key buffers alternate so that the next LOADs overlap the
+       current KSIP. Two limbs run at once on two rings with memory
+       back-pressure at 35 to 45%, and both accumulators are checked and
+       stored
+   * - ``top_rescale``
+     - reduced
+     - a two-polynomial ciphertext in evaluation form rescaled by its last
+       modulus, 5 limbs at the largest size and 8 at the smallest: INTT of
+       the last limb, then per remaining limb INTT chained into RESCALE and a
+       separate NTT for the first polynomial, and a separate INTT and RESCALE
+       chained into NTT for the second, all in place with IMM the inverse of
+       the dropped modulus; every limb is checked, then the rescaled limbs
+       are stored under memory back-pressure at 50 to 60% and the memory
+       image is checked
    * - ``top_matmul_util``, ``top_matmul_util_reduced``
      - full, reduced
      - stated target, see below
@@ -481,6 +528,13 @@ Cover points
    * - beta of 0, 1, 30 and 31, one and three scratch primes, both power-of-two
        chain paths, BETA_RANGE and CHAIN at beta 0
      - ``top_p2u``
+   * - the five kinds of chain path mixed with SLVERR on loads, DECERR on
+       stores and POISONED readers
+     - ``top_random_chains1``, ``top_random_chains2``
+   * - in-place and out-of-place pairs in both directions beside loads and
+       stores, KEYEXP chained into KSIP on SRC1 and SRC2 with ACC, RESCALE
+       as consumer and as producer
+     - ``top_chain_contention``, ``top_keyswitch``, ``top_rescale``
 
 Formal proofs
 -------------

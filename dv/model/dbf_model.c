@@ -2047,17 +2047,15 @@ static void exec_pair(dbf_model *m, const instr_t *producer, const instr_t *cons
     status[0] = DBF_ST_CHAIN_PARTNER;
     status[1] = DBF_ST_CHAIN_PARTNER;
 
-    /* decode, each half in table order, then the pair */
+    /* decode, each half in table order, then the pair; a half that fails keeps its own status */
     s = decode_one(m, producer, ROLE_PRODUCER);
-    if (s != DBF_ST_OK) {
+    if (s != DBF_ST_OK)
         status[0] = (uint8_t)s;
-        return;
-    }
     s = decode_one(m, consumer, ROLE_CONSUMER);
-    if (s != DBF_ST_OK) {
+    if (s != DBF_ST_OK)
         status[1] = (uint8_t)s;
+    if (status[0] != DBF_ST_CHAIN_PARTNER || status[1] != DBF_ST_CHAIN_PARTNER)
         return;
-    }
     if (!check_pair(producer, consumer)) {
         status[0] = DBF_ST_CHAIN;
         return;
@@ -2072,14 +2070,12 @@ static void exec_pair(dbf_model *m, const instr_t *producer, const instr_t *cons
     }
 
     /* issue */
-    if (reads_poisoned(m, producer, ROLE_PRODUCER)) {
+    if (reads_poisoned(m, producer, ROLE_PRODUCER))
         status[0] = DBF_ST_POISONED;
-        return;
-    }
-    if (reads_poisoned(m, consumer, ROLE_CONSUMER)) {
+    if (reads_poisoned(m, consumer, ROLE_CONSUMER))
         status[1] = DBF_ST_POISONED;
+    if (status[0] == DBF_ST_POISONED || status[1] == DBF_ST_POISONED)
         return;
-    }
 
     n = (size_t)1 << producer->logn;
     stream = limb_alloc(n);

@@ -948,6 +948,7 @@
   `include "dbf_tb_tests_power.svh"
   `include "dbf_tb_tests_msa.svh"
   `include "dbf_tb_tests_p2u.svh"
+  `include "dbf_tb_tests_scenario.svh"
 
   task automatic both(string name, int c);
     case (name)
@@ -980,6 +981,10 @@
       "matmul_util": test_matmul_util(c);
       "bconv_util": test_bconv_util(c);
       "p2u": test_p2u(c);
+      "random_chains1", "random_chains2": test_random_chains(c, 200);
+      "chain_contention": test_chain_contention(c);
+      "keyswitch": test_keyswitch(c);
+      "rescale": test_rescale(c);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
