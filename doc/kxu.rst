@@ -261,18 +261,21 @@ from the stage result.
      - 513.7 ps
      - 60,986
    * - ``dbf_kxu_sampler``, 256 lanes
-     - not measured
-     - 
+     - 1,095.7 ps
+     - 225,855
 
 The stage path runs from the state input, with 500 ps of input delay, through
 the four rounds into the output register. At full size the six stages come to
 about 366,000 cells.
 
-The one sampler run so far stopped at the flow's memory check, because its
-pipeline registers were then unpacked arrays, which the slang front end turns
-into memories (the largest of 18,496 bits). The wide registers of the sampler
-and the holding positions of the ring are now packed vectors, and the run has
-not been repeated.
+The worst sampler path runs from the leftover count input, with 500 ps of
+input delay, through the alignment shifter into the stage 1 candidate
+register. Every path between sampler registers has more slack, so the
+sampler needs no further pipeline stage at 2.5 ns. The sampler run takes
+about 45 minutes of ABC mapping on a shared machine before the timing step.
+An earlier run stopped at the flow's memory check, because the pipeline
+registers were then unpacked arrays, which the slang front end turns into
+memories. They are packed vectors now.
 
 Errors and reset
 ----------------
