@@ -122,7 +122,8 @@ Structure
      - writes row loads into the row register file, forms steps, keeps the
        drain spacing and the output reservation
    * - ``dbf_msa_rowreg``
-     - ``AR`` RAMs of ``RD`` x 32 bits behind ``dbf_ram_1r1w``
+     - ``AR`` rows of ``RD / 256`` blocks of 256 x 32 bits, each behind
+       ``dbf_ram_1r1w``, with the leaf registers that drive them
    * - ``dbf_msa_array``
      - the array core
    * - ``dbf_msa_out``
@@ -189,8 +190,17 @@ row at full size, 4 at the reduced size), because each array row is one RAM
 with one write port. The row queue holds the rows that are waiting. A product
 reads the file through the same queue of rows in issue order, so it sees
 every ROWLOAD issued before it, and a ROWLOAD issued after a product writes
-only once the last step of that product has read its weights. The file is not
-reset.
+only once the last step of that product has read its weights. Row load
+writes and weight reads reach the file through the same two register stages,
+so they stay in this order. The file is not reset.
+
+Each array row is built from blocks of 256 words, which the RAM wrapper maps
+to two ``fakeregfile_128x64`` macros, so the wrapper's own select of the
+upper macro drives no more than 32 loads. A leaf register set (read enable,
+read address, write enable, write address and write word) serves 16 blocks,
+or 32 macros. In the cycle after a read the block that was read gates its
+word onto an OR tree over the blocks of its row, so no wide multiplexer is
+selected by a shared register.
 
 Steps
 -----
@@ -210,9 +220,35 @@ A step is sent once its row is at the head of the queue and:
   ``K < GR``);
 * a last step finds the moduli of its row block loaded.
 
-The weights are read from the file in the cycle the step is taken and reach
-the core with it one cycle later. The step registers and the weight RAMs hold
-while no step is sent, so the array sees no operand change while it idles.
+A step reaches the core three cycles after it is taken, and every step is
+delayed alike, so the step rate is unchanged. The rows and step controls pass
+through three register stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Registers
+   * - a
+     - the row data, tag and moduli as sampled, the row load address, the
+       read address and one read enable per array row, and the root copies
+       of the step enable and operand select
+   * - b
+     - the leaf registers of the row register file, the row data again, and
+       one copy of the step enable per 32-bit operand word and of the
+       operand select per lower column
+   * - c
+     - the step registers, loaded per word by their own enable copy, and one
+       copy of the split flag per upper array row for the weight select
+
+The weights leave the macros in the cycle after stage b and reach the core
+through the block OR tree and the split select without another register.
+Every register copy drives at most 32 loads (48 for the upper address bit of
+a leaf, which also selects a macro inside each block). The copies carry the
+``keep`` attribute, because synthesis would otherwise merge registers with
+equal inputs and restore the original fan-out. The row data, tag and moduli
+stages load in every cycle. Only the step registers of stage c hold while no
+step is sent, so the array sees no operand change while it idles.
 
 Moduli
 ------
@@ -222,8 +258,8 @@ array rows through lookup port 1, one per cycle. A BCONV row with output
 ``i < M`` takes entry ``MOD + i``, and MATMUL takes MOD for every row. Rows of
 a partial last block take MOD, since their results are dropped. Two sets of
 ``AR`` moduli are held, so the next block's set is loaded while the current
-block runs. The set is sampled into the step registers with every last step
-and released with the last step of its block.
+block runs. The set travels with every step, the core takes it with the last
+step of each tile, and it is released with the last step of its block.
 
 Output writer
 -------------
@@ -274,8 +310,8 @@ unit sends one step per cycle except in these cases:
 
 A product stream then takes ``sum of tiles x max(K, GR)`` cycles plus the
 fill of its first read and the drain of its last tile. The first step reaches
-the core 11 cycles after issue (decode, feeder start, request register, read
-latency, queue and step register). The last row of a tile leaves group 1 of
+the core 13 cycles after issue (decode, feeder start, request register, read
+latency, queue and the three step stages). The last row of a tile leaves group 1 of
 the core ``COLS + 3 GR + 12`` cycles after its last step (see "Output
 timing" below) and is written about 3 cycles later, so the drain is about
 ``COLS + 3 GR + 15`` cycles (167 at full size, 37 at the reduced size).
@@ -292,13 +328,13 @@ timing" below) and is written about 3 cycles later, so the drain is about
    * - MATMUL ``K = 256``, ``M = 128``, one instruction per 256 columns
      - full
      - 4,096 per instruction
-     - about ``4,096 n + 180`` for ``n`` instructions
+     - about ``4,096 n + 182`` for ``n`` instructions
      - 0.989 for 4 instructions, above 0.999 for all 256
      - 0.85
    * - BCONV 12 to 24 limbs at ``2^16``, SPLIT set
      - full
      - 9,216
-     - about 9,395
+     - about 9,397
      - 0.981
      - 0.70
 

@@ -56,11 +56,12 @@ synth-cluster-reduced:
 		SYN_HIERARCHICAL=1 SYN_MEMORY_MAX_BITS=16384 SYN_REPORT=report_units.tcl
 $(eval $(call syn_block,msa_pe,dbf_msa_pe,rtl/common/common.f rtl/msa/msa_array.f))
 $(eval $(call syn_block,msa_reducer,dbf_msa_reducer,rtl/common/common.f rtl/msa/msa_array.f))
-# The array sequencer is synthesized at the reduced size. At full size the
-# unbuffered fan-out of the row register file address to its 1,024 macros
-# hides every other path before placement.
-MSA_SEQ_SYN_PARAMS := LANES 16 BANK_DEPTH 256 ARRAY_ROWS 4 ARRAY_COLS 16 ROWREG_DEPTH 512
+# the array sequencer with its 1,024 row register file macros at full size,
+# and beside it at the reduced size
+MSA_SEQ_SYN_PARAMS := LANES 256 BANK_DEPTH 32768 ARRAY_ROWS 16 ARRAY_COLS 128 ROWREG_DEPTH 8192
+MSA_SEQ_REDUCED_SYN_PARAMS := LANES 16 BANK_DEPTH 256 ARRAY_ROWS 4 ARRAY_COLS 16 ROWREG_DEPTH 512
 $(eval $(call syn_block,msa_seq,dbf_msa_seq,rtl/common/common.f rtl/msa/msa.f,$(MSA_SEQ_SYN_PARAMS)))
+$(eval $(call syn_block,msa_seq_reduced,dbf_msa_seq,rtl/common/common.f rtl/msa/msa.f,$(MSA_SEQ_REDUCED_SYN_PARAMS)))
 $(eval $(call syn_block,keccak_round,dbf_kxu_stage,rtl/kxu/kxu.f,ROUNDS 4))
 $(eval $(call syn_block,kxu_sampler,dbf_kxu_sampler,rtl/kxu/kxu.f,LANES 256))
 $(eval $(call syn_block,aut,dbf_aut,rtl/common/common.f rtl/aut/aut.f,LANES 16 BANK_DEPTH 256))

@@ -153,3 +153,59 @@ module dbf_msa_sva #(
   assert property (@(posedge clk) disable iff (rst) buffer_push[1] |-> buffer_used1 < OUT_DEPTH);
 
 endmodule
+
+module dbf_msa_seq_sva #(
+    parameter int ROWS = 16,
+    parameter int STEP_ROOTS = 8,
+    parameter int STEP_WORDS = 256,
+    parameter int SELECT_ROOTS = 4,
+    parameter int SELECT_WORDS = 128,
+    parameter int UPPER_ROWS = 8
+) (
+    input logic                    clk,
+    input logic                    rst,
+    input logic                    weight_read,
+    input logic                    m_step_valid,
+    input logic                    load_a,
+    input logic [        ROWS-1:0] read_a,
+    input logic [  STEP_ROOTS-1:0] step_a,
+    input logic [  STEP_WORDS-1:0] step_b,
+    input logic [SELECT_ROOTS-1:0] select_a,
+    input logic [SELECT_WORDS-1:0] select_b,
+    input logic                    split_b,
+    input logic [  UPPER_ROWS-1:0] split_c
+);
+
+  localparam int LATENCY = 3;
+
+  int since_reset;
+
+  always @(posedge clk) begin
+    if (rst) since_reset <= 0;
+    else if (since_reset < LATENCY) since_reset <= since_reset + 1;
+  end
+
+  // every taken step reaches the core exactly three cycles later, and no other
+  assert property (@(posedge clk) disable iff (rst)
+      since_reset >= LATENCY |-> m_step_valid == $past(
+      weight_read, LATENCY
+  ))
+  else $error("dbf_msa_seq: step lost, repeated or mistimed");
+
+  // every replica of a distributed register holds the same value
+  assert property (@(posedge clk) disable iff (rst) step_a == {STEP_ROOTS{step_a[0]}});
+  assert property (@(posedge clk) disable iff (rst) step_b == {STEP_WORDS{step_b[0]}});
+  assert property (@(posedge clk) disable iff (rst) select_a == {SELECT_ROOTS{select_a[0]}});
+  assert property (@(posedge clk) disable iff (rst)
+      since_reset >= 1 |-> select_b == {SELECT_WORDS{$past(
+      select_a[0]
+  )}});
+  assert property (@(posedge clk) disable iff (rst)
+      since_reset >= 1 |-> split_c == {UPPER_ROWS{$past(
+      split_b
+  )}});
+
+  // a row load write and a weight read never reach the file together
+  assert property (@(posedge clk) disable iff (rst) !(load_a && |read_a));
+
+endmodule

@@ -223,6 +223,28 @@ bind dbf_msa dbf_msa_sva #(
     .buffer_used1(16'(u_out.g_group[1].stored_reg) + 16'(u_out.g_group[1].head_loaded_reg))
 );
 
+bind dbf_msa_seq dbf_msa_seq_sva #(
+    .ROWS(ARRAY_ROWS),
+    .STEP_ROOTS(STEP_ROOTS),
+    .STEP_WORDS(STEP_WORDS),
+    .SELECT_ROOTS(SELECT_ROOTS),
+    .SELECT_WORDS(SELECT_WORDS),
+    .UPPER_ROWS(UPPER_ROWS)
+) u_seq_sva (
+    .clk(clk),
+    .rst(rst),
+    .weight_read(weight_read),
+    .m_step_valid(m_step_valid),
+    .load_a(load_a_reg),
+    .read_a(read_a_reg),
+    .step_a(step_a),
+    .step_b(step_b),
+    .select_a(select_a),
+    .select_b(select_b),
+    .split_b(split_b_reg),
+    .split_c(split_c)
+);
+
 bind dbf_kxu dbf_kxu_sva #(
     .LANES(LANES),
     .ROW_W(ROW_W),

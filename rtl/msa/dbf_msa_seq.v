@@ -69,24 +69,28 @@ module dbf_msa_seq #(
   localparam WORD_W = `DBF_WORD_W;
   localparam HALVES = LANES / ARRAY_COLS;
   localparam GROUP_ROWS = ARRAY_ROWS / 2;
+  localparam UPPER_ROWS = ARRAY_ROWS - GROUP_ROWS;
   localparam GROUP_W = LANES / ARRAY_ROWS;
   localparam LANE_SEL_W = (GROUP_W > 1) ? $clog2(GROUP_W) : 1;
   localparam SPACE_W = $clog2(GROUP_ROWS) + 1;
   localparam COLUMNS_W = WORD_W * ARRAY_COLS;
 
+  // copies per register in the step distribution
+  localparam FANOUT = 32;
+  localparam STEP_WORDS = STEP_W / WORD_W;
+  localparam STEP_ROOTS = (STEP_WORDS + FANOUT - 1) / FANOUT;
+  localparam SELECT_WORDS = COLUMNS_W / WORD_W;
+  localparam SELECT_ROOTS = (SELECT_WORDS + FANOUT - 1) / FANOUT;
+
+  genvar array_row;
+  genvar copy;
+  genvar lane;
+  genvar bit_index;
+
   // row loads write one word into every array row per cycle
   reg [LANE_SEL_W-1:0] lane_reg;
   wire load_active = s_row_valid && s_row_rowload;
   wire load_pop = load_active && (lane_reg == GROUP_W[LANE_SEL_W-1:0] - 1'b1);
-  wire [WEIGHTS_W-1:0] load_words;
-
-  genvar array_row;
-  generate
-    for (array_row = 0; array_row < ARRAY_ROWS; array_row = array_row + 1) begin : g_load
-      wire [GROUP_W*WORD_W-1:0] lanes = s_row_data[array_row*GROUP_W*WORD_W+:GROUP_W*WORD_W];
-      assign load_words[array_row*WORD_W+:WORD_W] = lanes[lane_reg*WORD_W+:WORD_W];
-    end
-  endgenerate
 
   always @(posedge clk) begin
     if (rst || load_pop) begin
@@ -125,16 +129,125 @@ module dbf_msa_seq #(
     end
   end
 
-  // weights, read one cycle ahead of the step
-  wire [ARRAY_ROWS-1:0] weight_rd_en;
-  wire [ WEIGHTS_W-1:0] weight_rd_data;
+  // the second operand source of the lower columns: the upper half, or at
+  // one half per row the held first read of a split step
+  wire operand_select = (HALVES == 1) ? (s_row_split && s_row_group1_on) : s_row_half;
 
-  generate
-    for (array_row = 0; array_row < ARRAY_ROWS; array_row = array_row + 1) begin : g_weight_en
+  // stage a: capture the row and the step controls
+  reg load_a_reg;
+  reg pair_a_reg;
+  reg [ARRAY_ROWS-1:0] read_a_reg;
+  reg first_a_reg;
+  reg last_a_reg;
+  reg split_a_reg;
+  reg [WORD_ADDR_W-1:0] read_word_a_reg;
+  reg [WORD_ADDR_W-1:0] write_word_a_reg;
+  reg [DATA_W-1:0] data_a_reg;
+  reg [TAG_W-1:0] tag_a_reg;
+  reg [WEIGHTS_W-1:0] mod_q_a_reg;
+  reg [WEIGHTS_W-1:0] mod_q_inv_neg_a_reg;
+  wire [STEP_ROOTS-1:0] step_a;
+  wire [SELECT_ROOTS-1:0] select_a;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      load_a_reg <= 1'b0;
+      pair_a_reg <= 1'b0;
+      read_a_reg <= {ARRAY_ROWS{1'b0}};
+    end else begin
+      load_a_reg <= load_active;
+      pair_a_reg <= pair_pop;
       // the upper half of the file is idle in split mode
-      assign weight_rd_en[array_row] = step_go && (!s_row_split || (array_row < GROUP_ROWS));
+      read_a_reg <= {{UPPER_ROWS{step_go && !s_row_split}}, {GROUP_ROWS{step_go}}};
+    end
+  end
+
+  always @(posedge clk) begin
+    first_a_reg <= s_row_first;
+    last_a_reg <= s_row_last;
+    split_a_reg <= s_row_split;
+    read_word_a_reg <= s_row_word;
+    write_word_a_reg <= s_row_word + {{WORD_ADDR_W - LANE_SEL_W{1'b0}}, lane_reg};
+    data_a_reg <= s_row_data;
+    tag_a_reg <= {
+      s_row_id,
+      s_row_instr_end,
+      s_row_group1_on,
+      s_row_half,
+      s_row_split,
+      s_row_rows_valid,
+      s_row_shift,
+      s_row_base
+    };
+    mod_q_a_reg <= moduli_q;
+    mod_q_inv_neg_a_reg <= moduli_q_inv_neg;
+  end
+
+  // replicas are kept, because merging them would restore the fan-out
+  generate
+    for (copy = 0; copy < STEP_ROOTS; copy = copy + 1) begin : g_step_a
+      reg copy_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (rst) begin
+          copy_reg <= 1'b0;
+        end else begin
+          copy_reg <= step_go;
+        end
+      end
+
+      assign step_a[copy] = copy_reg;
+    end
+
+    for (copy = 0; copy < SELECT_ROOTS; copy = copy + 1) begin : g_select_a
+      reg copy_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        copy_reg <= operand_select;
+      end
+
+      assign select_a[copy] = copy_reg;
     end
   endgenerate
+
+  // row load words, one lane of each array row
+  wire [WEIGHTS_W-1:0] load_words;
+
+  generate
+    for (array_row = 0; array_row < ARRAY_ROWS; array_row = array_row + 1) begin : g_load
+      wire [GROUP_W*WORD_W-1:0] lanes = data_a_reg[array_row*GROUP_W*WORD_W+:GROUP_W*WORD_W];
+      wire [GROUP_W*WORD_W-1:0] picked;
+      reg [LANE_SEL_W-1:0] lane_copy_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        lane_copy_reg <= lane_reg;
+      end
+
+      for (lane = 0; lane < GROUP_W; lane = lane + 1) begin : g_lane
+        localparam [LANE_SEL_W-1:0] LANE = lane;
+
+        assign picked[lane*WORD_W+:WORD_W] = (lane_copy_reg == LANE) ?
+            lanes[lane*WORD_W+:WORD_W] : {WORD_W{1'b0}};
+      end
+
+      for (bit_index = 0; bit_index < WORD_W; bit_index = bit_index + 1) begin : g_bit
+        wire [GROUP_W-1:0] column;
+
+        for (lane = 0; lane < GROUP_W; lane = lane + 1) begin : g_lane
+          assign column[lane] = picked[lane*WORD_W+bit_index];
+        end
+
+        assign load_words[array_row*WORD_W+bit_index] = |column;
+      end
+    end
+  endgenerate
+
+  // weights reach the macros two cycles after the step is taken, and row
+  // load writes take the same path, so reads and writes stay in order
+  wire [WEIGHTS_W-1:0] weight_rd_data;
 
   dbf_msa_rowreg #(
       .ARRAY_ROWS(ARRAY_ROWS),
@@ -143,40 +256,120 @@ module dbf_msa_seq #(
       .WEIGHTS_W(WEIGHTS_W)
   ) u_rowreg (
       .clk(clk),
-      .wr_en(load_active),
-      .wr_addr(s_row_word + {{WORD_ADDR_W - LANE_SEL_W{1'b0}}, lane_reg}),
+      .rst(rst),
+      .wr_en(load_a_reg),
+      .wr_addr(write_word_a_reg),
       .wr_data(load_words),
-      .rd_en(weight_rd_en),
-      .rd_addr(s_row_word),
+      .rd_en(read_a_reg),
+      .rd_addr(read_word_a_reg),
       .rd_data(weight_rd_data)
   );
 
+  // stage b: spread the step enables and operand selects
+  reg first_b_reg;
+  reg last_b_reg;
+  reg split_b_reg;
+  reg [DATA_W-1:0] data_b_reg;
+  reg [TAG_W-1:0] tag_b_reg;
+  reg [WEIGHTS_W-1:0] mod_q_b_reg;
+  reg [WEIGHTS_W-1:0] mod_q_inv_neg_b_reg;
+  wire [STEP_WORDS-1:0] step_b;
+  wire [SELECT_WORDS-1:0] select_b;
+
+  always @(posedge clk) begin
+    first_b_reg <= first_a_reg;
+    last_b_reg <= last_a_reg;
+    split_b_reg <= split_a_reg;
+    data_b_reg <= data_a_reg;
+    tag_b_reg <= tag_a_reg;
+    mod_q_b_reg <= mod_q_a_reg;
+    mod_q_inv_neg_b_reg <= mod_q_inv_neg_a_reg;
+  end
+
+  generate
+    for (copy = 0; copy < STEP_WORDS; copy = copy + 1) begin : g_step_b
+      reg copy_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (rst) begin
+          copy_reg <= 1'b0;
+        end else begin
+          copy_reg <= step_a[copy/FANOUT];
+        end
+      end
+
+      assign step_b[copy] = copy_reg;
+    end
+
+    for (copy = 0; copy < SELECT_WORDS; copy = copy + 1) begin : g_select_b
+      reg copy_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        copy_reg <= select_a[copy/FANOUT];
+      end
+
+      assign select_b[copy] = copy_reg;
+    end
+  endgenerate
+
   // column operands
-  wire [STEP_W-1:0] step_data;
+  wire [COLUMNS_W-1:0] lower_b;
+  wire [COLUMNS_W-1:0] upper_b;
+  wire [COLUMNS_W-1:0] other_b;
 
   generate
     if (HALVES == 1) begin : g_paired
       // the first read of a split step waits here for the second
       reg [COLUMNS_W-1:0] pair_hold_reg;
 
-      always @(posedge clk) begin
-        if (pair_pop) begin
-          pair_hold_reg <= s_row_data;
+      for (copy = 0; copy < SELECT_WORDS; copy = copy + 1) begin : g_pair_b
+        reg copy_reg;
+
+        (* keep *)
+        always @(posedge clk) begin
+          if (rst) begin
+            copy_reg <= 1'b0;
+          end else begin
+            copy_reg <= pair_a_reg;
+          end
+        end
+
+        always @(posedge clk) begin
+          if (copy_reg) begin
+            pair_hold_reg[copy*WORD_W+:WORD_W] <= data_b_reg[copy*WORD_W+:WORD_W];
+          end
         end
       end
 
-      assign step_data = {
-        s_row_data, (s_row_split && s_row_group1_on) ? pair_hold_reg : s_row_data
-      };
+      assign lower_b = data_b_reg;
+      assign upper_b = data_b_reg;
+      assign other_b = pair_hold_reg;
     end else begin : g_halves
-      wire [COLUMNS_W-1:0] lower = s_row_data[0+:COLUMNS_W];
-      wire [COLUMNS_W-1:0] upper = s_row_data[COLUMNS_W+:COLUMNS_W];
+      /* verilator lint_off UNUSEDSIGNAL */
+      // both halves arrive in one read, so no first read is held
+      wire unused = pair_a_reg;
+      /* verilator lint_on UNUSEDSIGNAL */
 
-      assign step_data = {upper, s_row_half ? upper : lower};
+      assign lower_b = data_b_reg[0+:COLUMNS_W];
+      assign upper_b = data_b_reg[COLUMNS_W+:COLUMNS_W];
+      assign other_b = upper_b;
     end
   endgenerate
 
-  // step registers
+  wire [STEP_W-1:0] step_data_b;
+
+  generate
+    for (copy = 0; copy < SELECT_WORDS; copy = copy + 1) begin : g_operand
+      assign step_data_b[copy*WORD_W+:WORD_W] = select_b[copy] ?
+          other_b[copy*WORD_W+:WORD_W] : lower_b[copy*WORD_W+:WORD_W];
+    end
+  endgenerate
+
+  assign step_data_b[STEP_W-1:COLUMNS_W] = upper_b;
+
+  // stage c: step registers, in the cycle the weights leave the file
   reg step_valid_reg;
   reg step_first_reg;
   reg step_last_reg;
@@ -185,44 +378,58 @@ module dbf_msa_seq #(
   reg [TAG_W-1:0] step_tag_reg;
   reg [WEIGHTS_W-1:0] step_mod_q_reg;
   reg [WEIGHTS_W-1:0] step_mod_q_inv_neg_reg;
+  wire [UPPER_ROWS-1:0] split_c;
 
   always @(posedge clk) begin
     if (rst) begin
       step_valid_reg <= 1'b0;
     end else begin
-      step_valid_reg <= step_go;
+      step_valid_reg <= step_b[0];
     end
   end
 
   always @(posedge clk) begin
-    if (step_go) begin
-      step_first_reg <= s_row_first;
-      step_last_reg  <= s_row_last;
-      step_split_reg <= s_row_split;
-      step_data_reg  <= step_data;
-    end
-    if (step_go && s_row_last) begin
-      step_tag_reg <= {
-        s_row_id,
-        s_row_instr_end,
-        s_row_group1_on,
-        s_row_half,
-        s_row_split,
-        s_row_rows_valid,
-        s_row_shift,
-        s_row_base
-      };
-      step_mod_q_reg <= moduli_q;
-      step_mod_q_inv_neg_reg <= moduli_q_inv_neg;
-    end
+    step_first_reg <= first_b_reg;
+    step_last_reg <= last_b_reg;
+    step_split_reg <= split_b_reg;
+    step_tag_reg <= tag_b_reg;
+    step_mod_q_reg <= mod_q_b_reg;
+    step_mod_q_inv_neg_reg <= mod_q_inv_neg_b_reg;
   end
+
+  // idle steps hold the operands
+  generate
+    for (copy = 0; copy < STEP_WORDS; copy = copy + 1) begin : g_step_data
+      always @(posedge clk) begin
+        if (step_b[copy]) begin
+          step_data_reg[copy*WORD_W+:WORD_W] <= step_data_b[copy*WORD_W+:WORD_W];
+        end
+      end
+    end
+
+    for (copy = 0; copy < UPPER_ROWS; copy = copy + 1) begin : g_split_c
+      reg copy_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        copy_reg <= split_b_reg;
+      end
+
+      assign split_c[copy] = copy_reg;
+    end
+  endgenerate
 
   // split mode feeds both groups from the lower half of the file
   generate
     for (array_row = 0; array_row < ARRAY_ROWS; array_row = array_row + 1) begin : g_weight
-      localparam LOWER_ROW = array_row % GROUP_ROWS;
-      assign m_step_weight[array_row*WORD_W+:WORD_W] = step_split_reg ?
-          weight_rd_data[LOWER_ROW*WORD_W+:WORD_W] : weight_rd_data[array_row*WORD_W+:WORD_W];
+      if (array_row < GROUP_ROWS) begin : g_lower
+        assign m_step_weight[array_row*WORD_W+:WORD_W] = weight_rd_data[array_row*WORD_W+:WORD_W];
+      end else begin : g_upper
+        localparam LOWER_ROW = array_row - GROUP_ROWS;
+
+        assign m_step_weight[array_row*WORD_W+:WORD_W] = split_c[LOWER_ROW] ?
+            weight_rd_data[LOWER_ROW*WORD_W+:WORD_W] : weight_rd_data[array_row*WORD_W+:WORD_W];
+      end
     end
   endgenerate
 
