@@ -361,28 +361,38 @@ Synthesis
 ---------
 
 ``make synth-msa_seq`` synthesizes the sequencer (``dbf_msa_seq`` with its
-row register file) at the reduced size, with the flow and constraints of the
-common library section.
+row register file) at full size, where the file is 1,024
+``fakeregfile_128x64`` macros, and ``make synth-msa_seq_reduced`` at the
+reduced size. Both use the flow and constraints of the common library
+section.
 
 .. list-table::
    :header-rows: 1
 
-   * - Module
+   * - Target
      - Size
      - Worst setup slack
      - Cells
-   * - ``dbf_msa_seq``
+     - Flops
+   * - ``make synth-msa_seq``
+     - full
+     - 1,338.4 ps
+     - 125,331
+     - 31,194
+   * - ``make synth-msa_seq_reduced``
      - reduced
-     - 1,265.9 ps
-     - 9,535
+     - 1,326.0 ps
+     - 10,760
+     - 3,725
 
-The worst path runs from the head of the row queue through the step decision
-to ``moduli_pop``. At full size the same target reports a slack of about
--14.7 ns, all of it on the write address of the row register file, which one
-gate drives into the 1,024 ``fakeregfile_128x64`` macros of the file without
-buffering, because synthesis does not buffer macro pins. The full-size
-sequencer is therefore not timed. ``dbf_msa_feed``, ``dbf_msa_out`` and
-``dbf_msa`` have not been synthesized on their own.
+At both sizes the worst path runs from the head of the row queue through the
+step decision to ``s_row_ready``. At full size a leaf address register drives
+its 32 macro pins (160 fF) in 360 ps, and the weights reach the output port
+473 ps after the macro clock. Apart from the clock and the constant tie nets,
+no net of the full-size netlist has more than 32 loads. Before the step
+distribution the full-size target failed by 14.7 ns on the write address of
+the file, which one gate drove into all 1,024 macros. ``dbf_msa_feed``,
+``dbf_msa_out`` and ``dbf_msa`` have not been synthesized on their own.
 
 Verification
 ------------
