@@ -453,33 +453,33 @@ the issue of the first product to its last done report.
      - Target
    * - MATMUL ``K = 256``, ``M = 128``, 4 instructions
      - full
-     - 16,567
+     - 16,569
      - 0.989
      - 0.85
    * - BCONV 12 to 24 limbs at ``2^16``, SPLIT set
      - full
-     - 9,396
+     - 9,398
      - 0.981
      - 0.70
    * - BCONV 12 to 24 limbs at ``2^16``, SPLIT clear
      - full
-     - 14,503
+     - 14,507
      - 0.635
      - none
    * - MATMUL ``K = 64``, ``M = 32``, 8 instructions
      - reduced
-     - 4,153
+     - 4,155
      - 0.986
      - none
    * - BCONV 6 to 8 limbs at ``2^8``, SPLIT set
      - reduced
-     - 434
-     - 0.442
+     - 436
+     - 0.440
      - none
    * - BCONV 6 to 8 limbs at ``2^8``, SPLIT clear
      - reduced
-     - 242
-     - 0.793
+     - 244
+     - 0.787
      - none
 
 The full-size MATMUL stream runs 4 of the 256 instructions of the stated
@@ -488,7 +488,8 @@ BCONV is limited by the write port, because each 12-step tile returns 16
 half rows, and its second row block holds only 8 outputs. The reduced size
 has no room in its 256-row scratchpad for the stated streams, so these are
 scaled down. Split mode at the reduced size is bounded by 0.5, because each
-step needs two reads.
+step needs two reads. The step stages add two cycles of fill to every stream,
+which is visible only in the short reduced-size BCONV streams.
 
 The checker in ``dv/checkers/dbf_msa_sva.sv`` is bound to every ``dbf_msa``.
 It checks that read, write and done requests hold until taken, that read
