@@ -4,6 +4,7 @@ SLANG ?= slang
 YOSYS ?= yosys
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
+TEST_TIMEOUT ?= 3600
 export TMPDIR ?= /tmp
 
 # compiler cache for the many simulator builds that share most of their code
@@ -24,7 +25,22 @@ all: lint test elab formal
 
 # the CI checks, with the test count last
 ci:
-	scripts/ci.sh
+	BUILD=$(BUILD) scripts/ci.sh
+
+# The CI stages run as jobs of one make. The top-level simulators are built
+# first, while the mutants and the shorter checks fill the other slots. A failed
+# stage leaves the others running, and scripts/ci.sh reports it.
+CI_STAGES := build-top-full build-top-reduced elab-full mutants lint elab-reduced formal test
+.PHONY: ci-stages $(addprefix ci-,$(CI_STAGES))
+ci-stages: $(addprefix ci-,$(CI_STAGES))
+
+ci-build-top-full ci-build-top-reduced: ci-build-top-%:
+	-@BUILD=$(BUILD) scripts/ci.sh --stage build-top-$* $(MAKE) -s $(BUILD)/top_$*/sim
+
+ci-test: ci-build-top-full ci-build-top-reduced
+
+ci-elab-full ci-mutants ci-lint ci-elab-reduced ci-formal ci-test: ci-%:
+	-@BUILD=$(BUILD) scripts/ci.sh --stage $* $(MAKE) -s $*
 
 include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard dv/top/top.mk)
@@ -34,12 +50,25 @@ include $(wildcard syn/eqy/eqy.mk)
 include $(wildcard dv/formal/formal.mk)
 include $(wildcard dv/formal/sby.mk)
 
+# the tests that take longest start first, so that none of them starts last
+TEST_FIRST := top_ntt_throughput top_size_change top_outstanding top_corner_moduli top_smoke \
+	cp_random_full ntt_full spm_full kxu_full xch_full ewu_full aut_full mem_full cp_random
+ordered = $(foreach name,$(TEST_FIRST),$(filter $(name),$(1))) $(filter-out $(TEST_FIRST),$(1))
+
 test:
-	@JOBS=$(JOBS) scripts/run_tests.sh $(TESTS)
+	@JOBS=$(JOBS) BUILD=$(BUILD) scripts/run_tests.sh $(call ordered,$(TESTS))
 
 # full-size measurements outside CI
 long:
-	@JOBS=$(JOBS) scripts/run_tests.sh $(LONG_TESTS)
+	@JOBS=$(JOBS) BUILD=$(BUILD) scripts/run_tests.sh $(call ordered,$(LONG_TESTS))
+
+# one test as a job of the runner, with its log and its verdict holding the wall time
+result-%:
+	@mkdir -p $(BUILD)/results
+	@begin=$$(date +%s); \
+	if timeout $(TEST_TIMEOUT) $(MAKE) -s test-$* >$(BUILD)/results/$*.log 2>&1; then \
+		verdict=pass; else verdict=fail; fi; \
+	echo $$(( $$(date +%s) - begin )) >$(BUILD)/results/$*.$$verdict
 
 # lint: every shipped build through Verilator and slang
 LINT_BUILDS := full reduced

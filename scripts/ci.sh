@@ -1,52 +1,50 @@
 #!/usr/bin/env bash
-# the CI checks with each stage's wall time; the full-size elaboration runs
-# beside the others, and the test count is printed last
+# the CI checks as jobs of one make, which keeps every build and test within
+# JOBS slots; each stage prints its wall and cpu time, and the test count closes
 set -u
 cd "$(dirname "$0")/.."
 build=${BUILD:-build}
-mkdir -p "$build"
-start=$(date +%s)
+jobs=${JOBS:-$(nproc)}
+mkdir -p "$build/ci"
 
-stage() {
-  local name=$1
-  shift
-  local begin
-  begin=$(date +%s)
-  "$@"
-  local result=$?
-  echo "STAGE $name $(( $(date +%s) - begin )) s, status $result"
-  return "$result"
-}
-
-(stage elab-full make -s elab-full >"$build/elab-full.out" 2>&1) &
-elab_pid=$!
-
-# the top-level simulators take longest to build, so they start at once and
-# the tests that need them wait on the same lock
-for size in full reduced; do
-  (stage "build-top-$size" flock "$build/top_$size.lock" make -s "$build/top_$size/sim" \
-    >"$build/build-top-$size.out" 2>&1) &
-done
-
-status=0
-stage lint make lint || status=1
-stage elab-reduced make elab-reduced || status=1
-stage formal make formal || status=1
-stage mutants make mutants || status=1
-
-wait "$elab_pid"
-elab_status=$?
-tail -n 5 "$build/elab-full.out"
-if [ "$elab_status" -ne 0 ]; then
-  echo "elab-full failed"
-  status=1
+# one stage: its output to a file, then one line with its times and status
+if [ "${1:-}" = "--stage" ]; then
+  name=$2
+  shift 2
+  TIMEFORMAT='%R %U %S'
+  { time "$@" >"$build/ci/$name.out" 2>&1; } 2>"$build/ci/$name.time"
+  status=$?
+  tail -n 1 "$build/ci/$name.time" | awk -v name="$name" -v status="$status" \
+    '{ printf "STAGE %s %.0f s, cpu %.0f s, status %d\n", name, $1, $2 + $3, status }' \
+    | tee "$build/ci/$name.stage"
+  exit "$status"
 fi
 
-stage test make -s test 2>&1 | tee "$build/test.out"
-[ "${PIPESTATUS[0]}" -eq 0 ] || status=1
-grep -h '^STAGE' "$build"/build-top-*.out
+start=$(date +%s)
+stages="build-top-full build-top-reduced elab-full mutants lint elab-reduced formal test"
+for name in $stages; do
+  rm -f "$build/ci/$name.stage"
+done
+make -s -k -j "$jobs" BUILD="$build" ci-stages
+status=$?
+
+for name in $stages; do
+  if ! grep -q 'status 0$' "$build/ci/$name.stage" 2>/dev/null; then
+    status=1
+    echo "$name failed"
+    [ "$name" = test ] || tail -n 20 "$build/ci/$name.out" 2>/dev/null | sed 's/^/    /'
+  fi
+done
+grep -h '^formal ' "$build/ci/formal.out" 2>/dev/null
+grep -h '^mutant' "$build/ci/mutants.out" 2>/dev/null
+for size in full reduced; do
+  grep -h 'Walltime' "$build/top_$size.build.log" 2>/dev/null \
+    | sed "s/^.*Walltime/build-top-$size: Verilator walltime/"
+done
+cat "$build/ci/test.out" 2>/dev/null | grep -v -E '^[0-9]+ passed, [0-9]+ failed'
 echo "STAGE total $(( $(date +%s) - start )) s"
 
 # the runner's count closes the output
-grep -E '^[0-9]+ passed, [0-9]+ failed' "$build/test.out" | tail -n 1
+count=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$build/ci/test.out" 2>/dev/null | tail -n 1)
+echo "${count:-0 passed, 1 failed}"
 exit "$status"

@@ -13,7 +13,6 @@ yosys proc
 yosys opt_clean
 yosys select -assert-none t:\$dlatch t:\$adlatch t:\$sr t:\$dlatchsr
 yosys check -assert
-yosys stat -top dbf_cluster
 
 # loops that cross module boundaries show only in the flat netlist
 if {$build eq "reduced"} {

@@ -8,7 +8,8 @@ import re
 import shutil
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor
+import threading
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
@@ -154,6 +155,20 @@ def draw(args):
     print(f"{len(rows)} rows in {os.path.relpath(TABLE, ROOT)}")
 
 
+# The mutated module alone is elaborated, at the reduced size where it takes
+# the size parameters, because a whole-cluster lint of every row costs more
+# than most of their tests.
+REDUCED = {"LANES": 16, "BANK_DEPTH": 256, "ARRAY_ROWS": 4, "ARRAY_COLS": 16, "ROWREG_DEPTH": 512}
+
+
+def lint_top(lines):
+    text = "\n".join(lines)
+    module = re.search(r"^\s*module\s+(\w+)", text, re.MULTILINE).group(1)
+    sizes = [f"-G{name}={value}" for name, value in REDUCED.items()
+             if re.search(rf"\bparameter\b[^;,)]*\b{name}\b", text)]
+    return ["--top-module", module] + sizes
+
+
 def run_one(row, build):
     if row["waiver"].startswith("equivalent: make "):
         target = row["waiver"].split("make ", 1)[1].split()[0]
@@ -181,8 +196,7 @@ def run_one(row, build):
     with open(log, "w") as out:
         lint = subprocess.run(
             ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-             "-Irtl/include", "-f", "rtl/dbf_cluster.f", "--top-module", "dbf_cluster",
-             "-GLANES=16", "-GBANK_DEPTH=256"],
+             "-Irtl/include", "-f", "rtl/dbf_cluster.f"] + lint_top(lines),
             cwd=work, stdout=out, stderr=subprocess.STDOUT)
         if lint.returncode != 0:
             return row, "no-build", "mutated RTL does not build"
@@ -197,6 +211,30 @@ def run_one(row, build):
     return row, "survived", ""
 
 
+# Under a calling make, this process holds one job slot and every further row
+# takes a token from its jobserver, so the rows and the builds inside them keep
+# to its budget.
+class JobSlots:
+
+    def __init__(self, count):
+        self.fifo = None
+        for word in os.environ.get("MAKEFLAGS", "").split():
+            if word.startswith("--jobserver-auth=fifo:"):
+                self.fifo = os.open(word.split(":", 1)[1], os.O_RDWR)
+        self.local = threading.Semaphore(1 if self.fifo is not None else count)
+
+    def acquire(self):
+        if self.local.acquire(blocking=self.fifo is None):
+            return None
+        return os.read(self.fifo, 1)
+
+    def release(self, token):
+        if token is None:
+            self.local.release()
+        else:
+            os.write(self.fifo, token)
+
+
 def run(args):
     rows = [row for row in read_table() if row["unit"] in args.units]
     if not rows:
@@ -204,15 +242,34 @@ def run(args):
         print("0 killed, 1 not run")
         return 1
     build = os.path.abspath(os.environ.get("BUILD", os.path.join(ROOT, "build")))
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_one(row, build), rows))
+
+    # rows against full-size tests take longest, so they start first
+    order = sorted(range(len(rows)), key=lambda index: not rows[index]["test"].endswith("_full"))
+    slots = JobSlots(args.jobs)
+    results = [None] * len(rows)
+
+    def work(index, token):
+        try:
+            begin = time.monotonic()
+            results[index] = run_one(rows[index], build) + (time.monotonic() - begin,)
+        finally:
+            slots.release(token)
+
+    threads = []
+    for index in order:
+        token = slots.acquire()
+        thread = threading.Thread(target=work, args=(index, token))
+        thread.start()
+        threads.append(thread)
+    for thread in threads:
+        thread.join()
     known = set()
     known_path = os.path.join(ROOT, "dv", "known_failures.txt")
     if os.path.exists(known_path):
         known = {line.strip() for line in open(known_path)}
     bad = 0
     counts = {"killed": 0, "equivalent": 0}
-    for row, verdict, note in results:
+    for row, verdict, note, wall in results:
         waived = bool(row["waiver"]) and verdict != "equivalent"
         listed = f"mutant-{row['id']}" in known
         if verdict in counts:
@@ -221,7 +278,7 @@ def run(args):
             bad += 1
         flag = " (waived)" if waived else (" (known issue)" if listed else "")
         print(f"mutant {row['id']:>3} {row['unit']:<6} {row['file']}:{row['line']} "
-              f"{verdict}{flag} {note}".rstrip())
+              f"{verdict}{flag} {wall:.0f} s {note}".rstrip())
     print(f"mutants: {counts['killed']} of {len(results)} killed, "
           f"{counts['equivalent']} proved equivalent")
     return 1 if bad else 0

@@ -7,24 +7,18 @@ jobs=${JOBS:-2}
 mkdir -p "$build/results"
 rm -f "$build"/results/*.pass "$build"/results/*.fail
 
-run_one() {
-  name=$1
-  build=$2
-  log="$build/results/$name.log"
-  if timeout "${TEST_TIMEOUT:-3600}" make -s "test-$name" >"$log" 2>&1; then
-    touch "$build/results/$name.pass"
-  else
-    touch "$build/results/$name.fail"
-  fi
-}
-export -f run_one
-
 if [ "$#" -eq 0 ]; then
   echo "no tests named" >&2
   echo "0 passed, 1 failed"
   exit 1
 fi
-printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_one "$@"' _ {} "$build"
+
+# under a calling make the tests take their job slots from its budget
+parallel=(-j "$jobs")
+case " ${MAKEFLAGS:-} " in
+  *jobserver-auth=*) parallel=() ;;
+esac
+make -s -k "${parallel[@]}" BUILD="$build" "${@/#/result-}"
 
 known=dv/known_failures.txt
 passed=0
@@ -34,16 +28,17 @@ for name in "$@"; do
   if [ -e "$build/results/$name.pass" ]; then
     passed=$((passed + 1))
     grep -h '^FIGURE' "$build/results/$name.log" || true
-    echo "PASS $name"
+    echo "PASS $name $(cat "$build/results/$name.pass") s"
+    continue
+  fi
+  failed=$((failed + 1))
+  wall=$(cat "$build/results/$name.fail" 2>/dev/null || echo 0)
+  if grep -qx "$name" "$known" 2>/dev/null; then
+    echo "FAIL $name $wall s (known issue)"
   else
-    failed=$((failed + 1))
-    if grep -qx "$name" "$known" 2>/dev/null; then
-      echo "FAIL $name (known issue)"
-    else
-      unexpected=$((unexpected + 1))
-      echo "FAIL $name"
-      tail -n 20 "$build/results/$name.log" | sed 's/^/    /'
-    fi
+    unexpected=$((unexpected + 1))
+    echo "FAIL $name $wall s"
+    tail -n 20 "$build/results/$name.log" | sed 's/^/    /'
   fi
 done
 echo "$passed passed, $failed failed"

@@ -50,7 +50,10 @@ LONG_TESTS += $(1)
 $(call tb_top_rule,$(1),$(2),$(3),$(4),$(5))
 endef
 
+# the runner builds each simulator once, as a job of its own, before the tests that share it
 define tb_top_rule
+result-$(1): $(BUILD)/top_$(2)/sim
+
 .PHONY: test-$(1)
 test-$(1):
 	@mkdir -p $(BUILD)

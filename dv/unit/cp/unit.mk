@@ -12,26 +12,27 @@ $(BUILD)/$(1)/sim: rtl/common/common.f rtl/cp/cp.f $(CP_SRCS) $(CP_TB)
 		>$(BUILD)/$(1).build.log 2>&1 || (tail -n 40 $(BUILD)/$(1).build.log; exit 1)
 endef
 
-# every test has its own build, so parallel runs never share an output directory
-$(eval $(call cp_unit_build,cp_directed,$(CP_REDUCED)))
-$(eval $(call cp_unit_build,cp_random,$(CP_REDUCED)))
-$(eval $(call cp_unit_build,cp_reset,$(CP_REDUCED)))
+# The three reduced-size tests share one simulator. The test runner builds it
+# once before any of them starts, because it is a prerequisite of each result.
+$(eval $(call cp_unit_build,cp_reduced,$(CP_REDUCED)))
 $(eval $(call cp_unit_build,cp_random_full,$(CP_FULL)))
 
 TESTS += cp_directed cp_random cp_reset cp_random_full
 
+result-cp_directed result-cp_random result-cp_reset: $(BUILD)/cp_reduced/sim
+
 .PHONY: test-cp_directed test-cp_random test-cp_reset test-cp_random_full
-test-cp_directed: $(BUILD)/cp_directed/sim
-	$(BUILD)/cp_directed/sim +test=directed +seed=11 +verilator+seed+11
+test-cp_directed: $(BUILD)/cp_reduced/sim
+	$(BUILD)/cp_reduced/sim +test=directed +seed=11 +verilator+seed+11
 
-test-cp_random: $(BUILD)/cp_random/sim
-	$(BUILD)/cp_random/sim +test=random +seed=1 +verilator+seed+1 +count=300
-	$(BUILD)/cp_random/sim +test=random +seed=2 +verilator+seed+2 +count=300
-	$(BUILD)/cp_random/sim +test=random +seed=3 +verilator+seed+3 +count=300 +errors=1
-	$(BUILD)/cp_random/sim +test=random +seed=4 +verilator+seed+4 +count=300 +errors=1
+test-cp_random: $(BUILD)/cp_reduced/sim
+	$(BUILD)/cp_reduced/sim +test=random +seed=1 +verilator+seed+1 +count=300
+	$(BUILD)/cp_reduced/sim +test=random +seed=2 +verilator+seed+2 +count=300
+	$(BUILD)/cp_reduced/sim +test=random +seed=3 +verilator+seed+3 +count=300 +errors=1
+	$(BUILD)/cp_reduced/sim +test=random +seed=4 +verilator+seed+4 +count=300 +errors=1
 
-test-cp_reset: $(BUILD)/cp_reset/sim
-	$(BUILD)/cp_reset/sim +test=reset +seed=6 +verilator+seed+6 +count=150
+test-cp_reset: $(BUILD)/cp_reduced/sim
+	$(BUILD)/cp_reduced/sim +test=reset +seed=6 +verilator+seed+6 +count=150
 
 test-cp_random_full: $(BUILD)/cp_random_full/sim
 	$(BUILD)/cp_random_full/sim +test=random +seed=5 +verilator+seed+5 +count=200 +errors=1
