@@ -586,6 +586,44 @@ cycles) in 642 s of CPU time, about 55 cycles a second. The
 full-size measurements of ``make long`` and ``util-matmul-full`` are too long
 for CI for that reason.
 
+CI run
+------
+
+``make ci`` runs every stage as a job of one make with one job slot per core
+(``JOBS``, the core count by default). The Verilator builds, the tests, the
+mutant rows and the lint targets inside the stages take their slots from the
+same jobserver, so the machine is never oversubscribed, and the slots of a
+stage that ends early pass to the others. The stages start in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Contents
+   * - build-top-full, build-top-reduced
+     - the two-cluster simulators, which every top-level test shares
+   * - elab-full
+     - Yosys at the full size, on one core for its whole run
+   * - mutants
+     - every table row of the units in ``MUTANT_UNITS``
+   * - lint, elab-reduced, formal
+     - the shorter checks
+   * - test
+     - every test in ``TESTS``, started once both simulators are built
+
+Each stage prints a ``STAGE`` line with its wall time, its CPU time (user and
+system, over all its processes) and its status. A failed stage does not stop
+the others. The tests start longest first, in the order of ``TEST_FIRST`` in
+the Makefile (the full-size two-cluster tests, then the full-size unit tests),
+and each test line carries its wall time. The three reduced-size
+command-processor tests share one simulator, which the runner builds before
+any of them starts.
+
+A mutant row lints only its mutated module, at the reduced size where the
+module takes the size parameters. A lint of the whole reduced cluster took
+about 170 s of CPU time, more than most rows spend on their test. Rows
+against full-size tests start first, and each row line carries its wall time.
+
 Results
 -------
 

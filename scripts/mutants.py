@@ -200,11 +200,13 @@ def run_one(row, build):
             cwd=work, stdout=out, stderr=subprocess.STDOUT)
         if lint.returncode != 0:
             return row, "no-build", "mutated RTL does not build"
-        try:
-            test = subprocess.run(
-                ["make", "-s", f"BUILD={os.path.join(work, 'build')}", f"test-{row['test']}"],
-                cwd=work, stdout=out, stderr=subprocess.STDOUT, timeout=1800)
-        except subprocess.TimeoutExpired:
+        # the time-out is left to coreutils, because a subprocess time-out
+        # polls the child twenty times a second for the whole run
+        test = subprocess.run(
+            ["timeout", "1800", "make", "-s", f"BUILD={os.path.join(work, 'build')}",
+             f"test-{row['test']}"],
+            cwd=work, stdout=out, stderr=subprocess.STDOUT)
+        if test.returncode == 124:
             return row, "timeout", "wall-clock time-out, not a kill"
     if test.returncode != 0:
         return row, "killed", ""
