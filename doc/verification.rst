@@ -624,6 +624,42 @@ module takes the size parameters. A lint of the whole reduced cluster took
 about 170 s of CPU time, more than most rows spend on their test. Rows
 against full-size tests start first, and each row line carries its wall time.
 
+One run of ``make ci`` in this arrangement was made on a shared machine whose
+load stayed between 16 and 38 runnable jobs on eight cores, and it was stopped
+after 65 minutes. The stages that ended are listed below. The full-size
+elaboration was killed by the kernel for memory in its OPT_CLEAN pass, while
+other jobs on the machine held most of the 24 GB, and the full-size simulator
+was still being converted by Verilator. The run gives no total for an idle
+machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Wall time
+     - CPU time
+     - Result
+   * - formal
+     - 155 s
+     - 23 s
+     - passed
+   * - elab-reduced
+     - 1,957 s
+     - 290 s
+     - passed
+   * - lint
+     - 2,526 s
+     - 388 s
+     - passed
+   * - elab-full
+     - 3,545 s
+     - 588 s
+     - killed for memory
+
+Read with hierarchy kept, the full-size design gives Yosys one module for
+every instance (each lane of each unit), not one for every parameter set, so
+the elaboration grows with the instance count.
+
 Results
 -------
 

@@ -1,13 +1,12 @@
 #!/usr/bin/env bash
-# the CI checks as jobs of one make, which keeps every build and test within
-# JOBS slots; each stage prints its wall and cpu time, and the test count closes
+# the CI checks as jobs of one make, within JOBS slots
 set -u
 cd "$(dirname "$0")/.."
 build=${BUILD:-build}
 jobs=${JOBS:-$(nproc)}
 mkdir -p "$build/ci"
 
-# one stage: its output to a file, then one line with its times and status
+# one stage, with its output in a file and one line for its times and status
 if [ "${1:-}" = "--stage" ]; then
   name=$2
   shift 2
@@ -41,8 +40,11 @@ for size in full reduced; do
   grep -h 'Walltime' "$build/top_$size.build.log" 2>/dev/null \
     | sed "s/^.*Walltime/build-top-$size: Verilator walltime/"
 done
-cat "$build/ci/test.out" 2>/dev/null | grep -v -E '^[0-9]+ passed, [0-9]+ failed'
-echo "STAGE total $(( $(date +%s) - start )) s"
+grep -v -E '^[0-9]+ passed, [0-9]+ failed' "$build/ci/test.out" 2>/dev/null
+
+# cpu time of every process the run waited for
+cpu=$(times | tail -n 1 | awk '{ split($1, u, "m"); split($2, s, "m"); printf "%.0f", u[1] * 60 + u[2] + s[1] * 60 + s[2] }')
+echo "STAGE total $(( $(date +%s) - start )) s, cpu $cpu s"
 
 # the runner's count closes the output
 count=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$build/ci/test.out" 2>/dev/null | tail -n 1)
