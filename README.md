@@ -49,7 +49,7 @@ Built and tested in this release:
   register file, base conversion (K 1 to 15) and matrix products (K 64 to
   4,608), with the overflow bound checked exactly at decode
 - automorphism unit, X to X^k for odd k in both forms, one row a cycle
-- key-expansion unit, SHAKE128 per limb row on a pipelined Keccak-f[1600]
+- key-expansion unit, SHAKE128 per pair of limb rows on a pipelined Keccak-f[1600]
   core with rejection sampling per modulus, chainable into the key-switch
   inner product
 - power-of-two limb unit, lift onto up to three scratch primes and Garner
@@ -94,7 +94,7 @@ and calls it.
 | `make ci` | lint, elab, formal, mutants, then test, with each stage's wall time |
 | `make model` | the Murphi model of the exchange protocol (rumur), outside CI |
 | `make eqy-spm-row4` | equivalence proof of one mutant row |
-| `make synth-NAME` | ASAP7 synthesis and timing of one block (mont, butterfly, ram, ewu_lane, msa_pe, msa_reducer, msa_seq, keccak_round, kxu_sampler, aut, p2u_lane, xch) |
+| `make synth-NAME` | ASAP7 synthesis and timing of one block (mont, butterfly, ram, ewu_lane, msa_pe, msa_reducer, msa_seq, msa_seq_reduced, keccak_round, kxu_sampler, aut, p2u_lane, xch) |
 | `make synth-cluster-reduced` | hierarchical synthesis of the whole cluster at the reduced size |
 
 A full CI run took 53 minutes (3,199 s) on eight cores, on a machine that
@@ -127,7 +127,7 @@ Targets marked long run outside CI (`make long` or their own name).
 | clock-enabled share of the array, automorphism, key-expansion and power-of-two units during an NTT-only stream of 32 limbs of 2^16 | under 1% each | 0.00% each | `make test-top_gate_share` (long) |
 | the same over 32 limbs of 2^8 | under 1% each | 0.00% each | `make test-top_gate_share_reduced` |
 | idle cycles before a bank enters light sleep, and wake cycles a request waited | 1,024, at most 4 | 1,025 and 2; one request met a bank still waking | `make test-top_bank_sleep` |
-| key-expansion words per cycle at full size for q = 65,537, 2^31 - 1, 2^30 + 3 and 1,908,874,355 | 32 | 52.28, 36.43, 35.35 and 31.97 (missed at the last) | `make test-kxu_full` |
+| key-expansion words per cycle at full size for q = 65,537, 2^31 - 1, 2^30 + 3 and 1,908,874,355 | 32 | 56.93, 39.06, 36.02 and 33.81 | `make test-kxu_full` |
 | automorphism words per cycle at full size | 256 | 256.0 | `make test-aut_full` |
 | exchange beats per cycle at 2^16 without stalls | 1 | 1.000 | `make test-xch_full` |
 | element-wise rows per cycle, ADD, KSIP, KSIP with ACC | 0.5, 0.333, 0.2 | 0.500, 0.333, 0.200 | `make test-ewu_full` |
@@ -137,7 +137,9 @@ Targets marked long run outside CI (`make long` or their own name).
 | worst setup slack and cells, one element-wise lane | 0 ps or more | 449.7 ps, 39,623 cells | `make synth-ewu_lane` |
 | worst setup slack and cells, array PE | 0 ps or more | 1,057 ps, 9,278 cells | `make synth-msa_pe` |
 | worst setup slack and cells, array edge reducer | 0 ps or more | 687 ps, 21,044 cells | `make synth-msa_reducer` |
-| worst setup slack, array sequencer at the reduced size | 0 ps or more | 1,266 ps | `make synth-msa_seq` |
+| worst setup slack and cells, array sequencer with its row register file at full size | 0 ps or more | 1,338 ps, 125,331 cells | `make synth-msa_seq` |
+| worst setup slack, array sequencer at the reduced size | 0 ps or more | 1,326 ps | `make synth-msa_seq_reduced` |
+| worst setup slack and cells, key-expansion sampler at 256 lanes | 0 ps or more | 1,095.7 ps, 225,855 cells | `make synth-kxu_sampler` |
 | worst setup slack and cells, one Keccak stage of four rounds | 0 ps or more | 513.7 ps, 60,986 cells | `make synth-keccak_round` |
 | worst setup slack, automorphism unit at the reduced size | 0 ps or more | 989 ps | `make synth-aut` |
 | worst setup slack and cells, one power-of-two lane | 0 ps or more | 513.7 ps, 67,513 cells | `make synth-p2u_lane` |
@@ -145,7 +147,7 @@ Targets marked long run outside CI (`make long` or their own name).
 
 The array-unit figures come from its own testbench with a scratchpad model,
 so they exclude memory traffic. The two-cluster figures include loads and
-stores. The reduced-size top-level tests also print utilization (50.41% on the matrix product with `make test-top_matmul_util_reduced` and 47.96% on the base conversion with `make test-top_bconv_util_reduced`),
+stores. The reduced-size top-level tests also print utilization (50.33% on the matrix product with `make test-top_matmul_util_reduced` and 47.88% on the base conversion with `make test-top_bconv_util_reduced`),
 which is below the full-size targets by design: split mode runs at half rate
 where a row is as wide as the array, and the reduced matrix product has room
 for only two buffer sets. The full-size gate-share figure was measured on the
