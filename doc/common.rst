@@ -82,18 +82,90 @@ The low word of ``t + m q`` is zero, so its carry into the high word is one
 exactly when the low word of ``t`` is non-zero. Stage 6 uses this instead of
 adding the low words.
 
-Montgomery multiply-add
------------------------
+Barrett multiply-add
+--------------------
 
-``dbf_mont_mul_add`` has the ports of ``dbf_mont_mul`` and one more input,
-``c[31:0]``, and returns ``p = (a b + c) 2^-32 mod q`` after the same
-``DBF_MONT_LATENCY`` enabled cycles. The result lies in ``[0, q)`` whenever
-``a b + c < q 2^32``, which holds for any 32-bit ``a`` with ``b`` and ``c``
-in ``[0, q)``. The halves of ``c`` are added in stage 1 into the partial
-products ``a[15:0] b[15:0]`` and ``a[31:16] b[15:0]``, neither of which can
-then exceed ``2^32 - 2^16``, so the other stages are those of
-``dbf_mont_mul``. The element-wise lanes use it to fold an addend into a
-product before its one reduction.
+``dbf_barrett_mul_add`` returns ``p = (a b + c) mod q`` in ``[0, q)`` exactly
+``DBF_BARRETT_LATENCY`` (10) enabled cycles after its inputs are presented.
+It needs an odd modulus with ``2^16 < q < 2^31``, ``b`` and ``c`` in
+``[0, q)`` and any 32-bit ``a``, so that ``t = a b + c`` stays below
+``q 2^32``. Unlike ``dbf_mont_mul`` it returns the product in normal form, so
+two data words can be multiplied in one pass. ``q`` and ``mu`` travel down
+the pipe with the operands, and the modulus can change on every enabled
+cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - clock
+   * - ``enable``
+     - in
+     - 1
+     - clock enable of every stage
+   * - ``a``, ``b``, ``c``
+     - in
+     - 32
+     - operands
+   * - ``q``
+     - in
+     - 32
+     - modulus
+   * - ``mu``
+     - in
+     - 32
+     - ``floor(2^(n + 32) / q) - 2^32`` for a modulus of ``n`` bits
+   * - ``p``
+     - out
+     - 32
+     - registered result
+
+For ``2^(n-1) < q < 2^n`` the full constant ``floor(2^(n + 32) / q)`` lies
+strictly between ``2^32`` and ``2^33``, so its bit 32 is implied and only the
+low word is passed. The block finds ``n`` itself from the leading one of
+``q``. The quotient is estimated as
+``floor(floor(t / 2^(n-1)) (2^32 + mu) / 2^33)``, never above
+``floor(t / q)`` and short of it by at most 2, and the remainder
+``r = t - quotient q`` is formed modulo ``2^33``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - four partial products of ``t = a b``, with the halves of ``c`` added
+       into ``a[15:0] b[15:0]`` and ``a[31:16] b[15:0]``
+   * - 2
+     - middle column of ``t``
+   * - 3
+     - high word of ``t`` and ``t1 = t >> (n - 1)``, below ``2^33``
+   * - 4
+     - three partial products of ``t1 mu`` and ``t1 + t1[32] mu``
+   * - 5
+     - middle column and high sum of the estimate
+   * - 6
+     - quotient
+   * - 7
+     - partial products of the low 33 bits of ``quotient q``
+   * - 8
+     - low word of ``t`` minus the low partial product, and the middle column
+   * - 9
+     - ``r`` in ``[0, 3q)``
+   * - 10
+     - ``r - 2q``, ``r - q`` or ``r``, whichever lies in ``[0, q)``
+
+Stage 4 leaves out the partial product ``t1[15:0] mu[15:0]``. It is below
+``2^32`` and moves the estimate by less than one half, so the error of the
+quotient stays at most 2 and ``r`` below ``3q``. As in ``dbf_mont_mul``, the
+first stage multiplies the inputs directly, and the caller must hold them
+while ``enable`` is low to keep that stage quiet.
 
 Modular adder and subtractor
 ----------------------------
@@ -187,6 +259,10 @@ run by these targets, so wire delays are not included.
      - ``dbf_mont_mul``
      - 675.1 ps
      - 18,210
+   * - ``make synth-barrett``
+     - ``dbf_barrett_mul_add``
+     - 793.2 ps
+     - 19,368
    * - ``make synth-butterfly``
      - ``dbf_ntt_butterfly``
      - 632.0 ps
@@ -197,7 +273,9 @@ run by these targets, so wire delays are not included.
      - 84 and two macros
 
 The worst path of ``dbf_mont_mul`` runs from the ``b`` input through the
-first 16 by 16 partial product into stage 1.
+first 16 by 16 partial product into stage 1. That of ``dbf_barrett_mul_add``
+runs from the ``a`` input through ``a[31:16] b[15:0] + c[31:16]`` into
+stage 1, and no path between stages has less slack.
 
 ``make synth-cluster-reduced`` synthesizes the whole cluster at the reduced
 size (16 lanes, 256-row banks, a 4 by 16 array, 512-word row registers) with

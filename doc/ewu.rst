@@ -90,9 +90,9 @@ Ports
      - out
      - 6
      - modulus table lookup port 0
-   * - ``lookup_q``, ``lookup_q_inv_neg``, ``lookup_r2``, ``lookup_loaded``
+   * - ``lookup_q``, ``lookup_mu``, ``lookup_loaded``
      - in
-     - 32, 32, 32, 1
+     - 32, 32, 1
      - entry named by ``lookup_index`` in the cycle before
 
 Every read and write is a whole-row access (mode 0, all lanes enabled).
@@ -157,15 +157,11 @@ second beat.
 Lane arithmetic
 ---------------
 
-Each lane holds a front adder, a Montgomery multiply-add
-(``dbf_mont_mul_add``), a correction multiplier (``dbf_mont_mul``) and a skip
-line. The multiply-add forms ``(x y + z) 2^-32 mod q``, and its result lies in
-``[0, q)`` whenever ``x y + z < q 2^32``. The correction multiplier multiplies
-that result by ``r2 = 2^64 mod q``, which returns ``(x y + z) mod q``. An
-operation with a constant factor uses the pre-scaled constant
-``K = k 2^32 mod q`` as ``y`` instead, so the multiply-add alone returns the
-result in normal form, and the row takes the skip line, a register line as
-long as the correction, in its place.
+Each lane holds a front adder and one Barrett multiply-add
+(``dbf_barrett_mul_add``), which forms ``(x y + z) mod q`` whenever ``y`` and
+``z`` lie in ``[0, q)`` and ``x`` is any 32-bit word. Every operation is one
+pass through it. A constant factor enters as ``y`` unchanged, since the result
+is in normal form and no operand needs to be pre-scaled.
 
 .. list-table::
    :header-rows: 1
@@ -174,90 +170,70 @@ long as the correction, in its place.
      - ``x``
      - ``y``
      - ``z``
-     - Correction
    * - ADD
      - ``a + b``
-     - ``K``, ``k = 1``
+     - 1
      - 0
-     - skipped
    * - SUB
      - ``a + q - b``
-     - ``K``, ``k = 1``
+     - 1
      - 0
-     - skipped
    * - MUL
      - ``a``
      - ``b``
      - 0
-     - applied
    * - MAC
      - ``a``
      - ``b``
      - ``c``
-     - applied
    * - SMUL
      - ``a``
-     - ``K``, ``k = IMM``
+     - IMM
      - 0
-     - skipped
    * - RESCALE, ``b <= (p - 1)/2``
      - ``a + M - b``
-     - ``K``, ``k = IMM``
+     - IMM
      - 0
-     - skipped
    * - RESCALE, ``b > (p - 1)/2``
      - ``a + p - b``
-     - ``K``, ``k = IMM``
+     - IMM
      - 0
-     - skipped
    * - KSIP, first beat
      - ``a``
      - ``b``
      - ``d0`` with ACC, otherwise 0
-     - applied
    * - KSIP, second beat
      - ``a``
      - ``c``
      - ``d1`` with ACC, otherwise 0
-     - applied
 
 ``M`` is ``q`` shifted left until bit 30 is set, the multiple of ``q`` in
 ``[2^30, 2^31)``. Since ``p < 2^31`` and ``a < q``, the RESCALE sum lies in
 ``[0, 2^32)`` and is congruent to ``a - [b]`` mod ``q``, so the centered word
-needs no reduction before the multiply-add. The front adder forms the sum
-with both offsets while ``b`` is compared with ``(p - 1)/2``. In every row
-``x`` is below ``2^32`` and ``y`` and ``z`` are below ``q``, which keeps
-``x y + z`` below ``q 2^32``.
+needs no reduction before the multiply. The front adder forms the sum with
+both offsets while ``b`` is compared with ``(p - 1)/2``.
 
-A product of two data words has no constant factor to pre-scale, so MUL, MAC
-and KSIP keep the correction. Each of their products costs one multiply-add
-and one correction, and the addend of MAC and KSIP with ACC rides in the
-multiply-add at no extra cost. ADD, SUB, SMUL and RESCALE cost one
-multiply-add per result word. A lane starts at most one row, or one KSIP
-beat, per cycle, and the scratchpad and chain never supply more, so the two
-multipliers sustain every rate in the table above.
+The reduction needs the Barrett constant ``mu`` of ``q``, which the modulus
+table computes once at MODLOAD and returns on ``lookup_mu``. The unit keeps
+``q`` and ``mu`` with each instruction and broadcasts them to the lanes with
+every row it fires, so rows of different moduli follow each other without a
+gap. The constant factor of ADD and SUB (1) and of SMUL and RESCALE (IMM) is
+written at decode, and the rows of an instruction may fire from the cycle
+after it.
 
-The constant ``K`` is computed once per instruction, at decode, by a
-multiplier shared by all lanes, as the Montgomery product of ``k`` and
-``r2`` (``k = 1`` for ADD and SUB, ``k = IMM`` for SMUL and RESCALE). The rows
-of an instruction fire at the earliest ten cycles after its decode, once its
-``K`` is written. This delays only an instruction that reaches the unit less
-than ten cycles before its first row could fire, such as one whose operands
-are all chained arriving at an idle unit.
-
-The multiply-add inputs load only when a row fires, the correction inputs
-only when a row needs the correction, and the skip line input only when a row
-skips it, so an unused multiplier does not toggle. While no row is in flight
-or waiting to fire, the lane enable is low and every lane register holds.
+A lane starts at most one row, or one KSIP beat, per cycle, and the
+scratchpad and chain never supply more, so one multiply-add per lane
+sustains every rate in the table above. The multiply-add inputs load only
+when a row fires, so an unused multiplier does not toggle. While no row is in
+flight or waiting to fire, the lane enable is low and every lane register
+holds.
 
 Latency and results
 -------------------
 
-A row reaches the result queue 18 cycles after it fires. It spends one cycle
-in the operand stage, ``DBF_MONT_LATENCY`` cycles in the multiply-add, one
-at the correction input and ``DBF_MONT_LATENCY`` in the correction
-multiplier or the skip line. The whole lane pipeline stalls while the
-two-row result queue is full. A result row goes to
+A row reaches the result queue 11 cycles after it fires, one cycle in the
+operand stage and ``DBF_BARRETT_LATENCY`` cycles in the multiply-add. The
+whole lane pipeline stalls while the two-row result queue is full. A result row goes to
 ``m_chain_*`` through a skid buffer when the instruction is a chained
 producer, and otherwise becomes a write request to DST0 or DST1 at the same
 row of the limb. The done report of an instruction is raised after the grant
@@ -267,9 +243,10 @@ buffer.
 Synthesis
 ---------
 
-``make synth-ewu_lane`` synthesizes one lane (``dbf_ewu_lane``) with the flow
-and constraints given in the common library section. The control logic of
-``dbf_ewu`` has not been synthesized on its own.
+``make synth-ewu_lane`` synthesizes one lane (``dbf_ewu_lane``) and
+``make synth-barrett`` its multiply-add alone, with the flow and constraints
+given in the common library section. The control logic of ``dbf_ewu`` has not
+been synthesized on its own.
 
 .. list-table::
    :header-rows: 1
@@ -278,13 +255,16 @@ and constraints given in the common library section. The control logic of
      - Worst setup slack
      - Cells
    * - ``dbf_ewu_lane``
-     - 449.7 ps
-     - 39,623
+     - 562.2 ps
+     - 21,511
+   * - ``dbf_barrett_mul_add``
+     - 793.2 ps
+     - 19,368
 
-The worst path runs from the ``correct_r2`` broadcast input, with 500 ps of
-input delay standing for its fan-out, into the first partial product of the
-correction multiplier. At 256 lanes the lanes come to about 10.1 million
-cells, nearly all in the two multipliers of each lane.
+The worst path of the lane runs from the ``sum_subtract`` select, with 500 ps
+of input delay standing for its fan-out, through the front adder into the
+multiply-add input register. At 256 lanes the lanes come to about
+5.5 million cells, about nine tenths of them in the multiply-add.
 
 Errors
 ------
@@ -312,14 +292,16 @@ Choices where the contract is silent
 Verification
 ------------
 
-``test-ewu_reduced`` (16 lanes, 256-row banks, 400 random and 100 corner
-instructions, seeds 1 to 8) and ``test-ewu_full`` (256 lanes, 32,768-row
-banks, 100 random and 25 corner instructions, seed 1) run the same testbench with a behavioral scratchpad
+``test-ewu_reduced`` (16 lanes, 256-row banks, 400 random, 100 corner and
+50 largest-product instructions, seeds 1 to 8) and ``test-ewu_full`` (256
+lanes, 32,768-row banks, 100 random, 25 corner and 12 largest-product
+instructions, seed 1) run the same testbench with a behavioral scratchpad
 of fixed read latency and random read and write grants, a modulus table of 64
 odd moduli (786,433, 1,179,649, 65,537, ``2^31 - 1`` and random ones from
 ``2^16`` to ``2^31``), a random chained producer and consumer, and random
 done back-pressure. Expected rows are computed in the testbench with 64-bit
-integer arithmetic from the operation definitions. Each instruction fills its
+integer arithmetic from the operation definitions, and the testbench's table
+computes ``lookup_mu`` by 64-bit division. Each instruction fills its
 own sources with fresh words below its modulus, and the testbench issues an
 instruction only when no instruction in flight shares a buffer with it.
 
@@ -340,6 +322,10 @@ instruction only when no instruction in flight shares a buffer with it.
        words drawn from 0, 1, the two largest words of their range and the
        two middle ones, which for SRC1 of RESCALE are ``(p - 1)/2`` and
        ``(p + 1)/2``
+   * - largest products
+     - every operand word at the top of its range, SRC1 of RESCALE at 0 and
+       IMM of ``q - 1``, with ``q`` of 65,537, ``2^31 - 1`` and just below
+       ``2^31``, which reaches ``(2q - 2)(q - 1)`` for RESCALE with ``p = q``
    * - reset
      - a reset with instructions in flight, then a new instruction offered in
        the first cycle after it

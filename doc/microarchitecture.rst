@@ -77,9 +77,9 @@ Common library
    * - ``dbf_mont_mul``
      - ``clk``, ``enable``, ``a[31:0]``, ``b[31:0]``, ``q[31:0]``, ``q_inv_neg[31:0]``, ``p[31:0]``
      - ``p = a b 2^-32 mod q`` in ``[0, q)`` after ``DBF_MONT_LATENCY`` enabled cycles; needs odd ``q < 2^31``, ``b < q`` and any ``a < 2^32``; ``q`` and ``q_inv_neg`` travel down the pipe with ``a`` and ``b``, so the modulus may change every cycle; all stages hold while ``enable`` is low
-   * - ``dbf_mont_mul_add``
-     - the ports of ``dbf_mont_mul`` and ``c[31:0]``
-     - ``p = (a b + c) 2^-32 mod q`` in ``[0, q)`` with the latency of ``dbf_mont_mul``; needs ``a b + c < q 2^32``, which ``b, c < q`` ensure
+   * - ``dbf_barrett_mul_add``
+     - ``clk``, ``enable``, ``a[31:0]``, ``b[31:0]``, ``c[31:0]``, ``q[31:0]``, ``mu[31:0]``, ``p[31:0]``
+     - ``p = (a b + c) mod q`` in ``[0, q)`` after ``DBF_BARRETT_LATENCY`` enabled cycles; needs odd ``2^16 < q < 2^31``, ``b, c < q`` and any ``a < 2^32``; ``mu`` is the table's Barrett constant of ``q``; ``q`` and ``mu`` travel down the pipe with the operands; all stages hold while ``enable`` is low
    * - ``dbf_mod_add``
      - ``clk``, ``enable``, ``a``, ``b``, ``q``, ``s``
      - ``s = a + b mod q`` one cycle later, inputs in ``[0, q)``
@@ -308,8 +308,10 @@ For decode it drives ``mod_loaded[NUM_MODULI-1:0]`` and
 ``mod_valuation[5 NUM_MODULI-1:0]``. Lookup port ``p`` (0 element-wise, 1
 array, 2 power-of-two, 3 key expansion, 4 automorphism) takes
 ``lookup_index`` and returns
-``lookup_q``, ``lookup_q_inv_neg``, ``lookup_r2`` (``2^64 mod q``) and
-``lookup_loaded`` one cycle later. ``q_inv_neg`` is ``-q^-1 mod 2^32``.
+``lookup_q``, ``lookup_q_inv_neg``, ``lookup_r2`` (``2^64 mod q``),
+``lookup_mu`` and ``lookup_loaded`` one cycle later. ``q_inv_neg`` is
+``-q^-1 mod 2^32``, and ``lookup_mu`` is the Barrett constant
+``floor(2^(n + 32) / q) - 2^32`` of a modulus of ``n`` bits.
 
 Fetch and completion ports
 --------------------------

@@ -9,7 +9,8 @@ every entry in parallel, and four lookup ports serve the units that need the
 constants of one modulus at a time. Its file list is ``rtl/tcu/tcu.f``.
 
 An entry holds ``q``, ``q_inv_neg = -q^-1 mod 2^32``, ``r2 = 2^64 mod q``, the
-2-adic valuation ``v`` of ``q - 1`` and a loaded flag. The roots ``psi`` and
+Barrett constant ``mu = floor(2^(n + 32) / q) - 2^32`` for a modulus of ``n``
+bits, the 2-adic valuation ``v`` of ``q - 1`` and a loaded flag. The roots ``psi`` and
 ``psi^-1`` pass through to the NTT unit, which keeps its own copy, and are not
 stored here.
 
@@ -87,7 +88,7 @@ Ports
      - in
      - ``6 NUM_LOOKUPS``
      - index of lookup port ``p`` at bits ``6 p + 5 : 6 p``
-   * - ``lookup_q``, ``lookup_q_inv_neg``, ``lookup_r2``
+   * - ``lookup_q``, ``lookup_q_inv_neg``, ``lookup_r2``, ``lookup_mu``
      - out
      - ``32 NUM_LOOKUPS`` each
      - constants of the entry named one cycle earlier
@@ -116,7 +117,7 @@ record is in progress and the compute domain is out of reset.
      - ``q`` odd, ``2^16 < q < 2^31``, ``psi < q``, ``psi^-1 < q`` and the index below ``NUM_MODULI``
    * - constants
      - 65
-     - ``q_inv_neg``, ``r2`` and ``v`` computed side by side
+     - ``q_inv_neg``, ``r2``, ``mu`` and ``v`` computed side by side
    * - push
      - 1 or more
      - ``m_ntt_mod_valid`` held until ``m_ntt_mod_ready``
@@ -147,6 +148,13 @@ one 16-bit addition.
 whenever the doubled value is at least ``q``. Every intermediate value stays
 below ``q < 2^31``, so one 33-bit subtraction per cycle suffices.
 
+``mu`` comes from a restoring division of ``2^(n + 32)`` by ``q``, one
+quotient bit per cycle over 33 cycles, which end well before the doubling of
+``r2``. The partial remainder starts at ``2^(n-1)``, the leading one of
+``q``, and stays below ``q``, so each step is one 33-bit subtraction like that
+of ``r2``. Because ``2^(n-1) < q < 2^n``, bit 32 of the quotient is always
+set and is not stored.
+
 ``v`` is the position of the lowest set bit of ``q`` above bit 0, because
 ``q - 1`` differs from odd ``q`` only in bit 0. It lies between 1 and 30.
 
@@ -154,9 +162,10 @@ Lookups and decode
 ------------------
 
 Each lookup port reads its own copy of the table, a ``dbf_ram_1r1w`` of
-``NUM_MODULI`` words of 96 bits, so the four ports never contend. The index
-presented in cycle ``t`` is answered in cycle ``t + 1``. An index at or above
-``NUM_MODULI`` returns ``lookup_loaded`` low. To save power a copy is read only
+``NUM_MODULI`` words of 128 bits, so the ports never contend. At the full
+size each copy fills exactly two 64-bit columns of the register file macro.
+The index presented in cycle ``t`` is answered in cycle ``t + 1``. An index
+at or above ``NUM_MODULI`` returns ``lookup_loaded`` low. To save power a copy is read only
 when its port's index changes, and once more after every store.
 
 The store writes the four copies, the valuation and the loaded flag at the
@@ -182,8 +191,8 @@ The unit testbench (``make test-tcu``) loads the moduli 786,433, 1,179,649,
 primes and 40 random odd moduli, and 30 bad records (even, too small, too
 large and roots out of range), all under random stalls from the NTT side. The
 expected constants come from the testbench's own arithmetic: the extended
-Euclidean algorithm for ``q_inv_neg``, ``(2^32 mod q)^2 mod q`` for ``r2`` and
-repeated halving for ``v``. Every cycle it checks all four lookup ports against
+Euclidean algorithm for ``q_inv_neg``, ``(2^32 mod q)^2 mod q`` for ``r2``, a
+64-bit division for ``mu`` and repeated halving for ``v``. Every cycle it checks all four lookup ports against
 its model of the table, and it checks ``mod_loaded`` and ``mod_valuation``. It
 also resets the compute domain in the middle of a load and offers a record in
 the first cycle after each reset. The same testbench runs with a table of 16

@@ -37,6 +37,7 @@ synth-block:
 	@grep -E "^unit|^worst slack|^tns|^cells" $(SYN_WORK)/timing.rpt
 
 $(eval $(call syn_block,mont,dbf_mont_mul,rtl/common/common.f))
+$(eval $(call syn_block,barrett,dbf_barrett_mul_add,rtl/common/common.f))
 $(eval $(call syn_block,butterfly,dbf_ntt_butterfly,rtl/common/common.f rtl/ntt/ntt.f))
 $(eval $(call syn_block,ram,dbf_ram_1r1w,rtl/common/common.f,WIDTH 32 DEPTH 256))
 $(eval $(call syn_block,ewu_lane,dbf_ewu_lane,rtl/common/common.f rtl/ewu/ewu.f))

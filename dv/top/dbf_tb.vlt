@@ -2,6 +2,7 @@
 
 // repeated per-lane modules keep one copy of their code
 no_inline -module "dbf_mont_mul"
+no_inline -module "dbf_barrett_mul_add"
 no_inline -module "dbf_mod_add"
 no_inline -module "dbf_mod_sub"
 no_inline -module "dbf_ram_1r1w"

@@ -1,6 +1,6 @@
 +incdir+rtl/include
 rtl/common/dbf_mont_mul.v
-rtl/common/dbf_mont_mul_add.v
+rtl/common/dbf_barrett_mul_add.v
 rtl/common/dbf_mod_add.v
 rtl/common/dbf_mod_sub.v
 rtl/common/dbf_fifo.v

@@ -58,8 +58,7 @@ module dbf_ewu #(
     // modulus table lookup port
     output wire [`DBF_MOD_INDEX_W-1:0] lookup_index,
     input  wire [     `DBF_WORD_W-1:0] lookup_q,
-    input  wire [     `DBF_WORD_W-1:0] lookup_q_inv_neg,
-    input  wire [     `DBF_WORD_W-1:0] lookup_r2,
+    input  wire [     `DBF_WORD_W-1:0] lookup_mu,
     input  wire                        lookup_loaded
 );
 
@@ -72,10 +71,8 @@ module dbf_ewu #(
   localparam RD_LATENCY = `DBF_SPM_RD_LATENCY;
   localparam OPERAND_DEPTH = RD_LATENCY + 4;
   localparam OUT_DEPTH = 2;
-  localparam PIPE_STAGES = 2 + 2 * `DBF_MONT_LATENCY;
+  localparam PIPE_STAGES = 1 + `DBF_BARRETT_LATENCY;
   localparam FINAL_STAGE = PIPE_STAGES - 1;
-  localparam CORRECT_STAGE = `DBF_MONT_LATENCY;
-  localparam CONSTANT_STAGES = `DBF_MONT_LATENCY + 1;
   localparam [`DBF_WORD_W-1:0] CONSTANT_ONE = 1;
   localparam BUF_SHIFT = LOG_L - 3;
 
@@ -141,8 +138,7 @@ module dbf_ewu #(
   reg entry_two_beats[0:INSTR_DEPTH-1];
   reg [SLOTS*ROW_W-1:0] entry_base[0:INSTR_DEPTH-1];
   reg [WORD_W-1:0] entry_q[0:INSTR_DEPTH-1];
-  reg [WORD_W-1:0] entry_q_inv_neg[0:INSTR_DEPTH-1];
-  reg [WORD_W-1:0] entry_r2[0:INSTR_DEPTH-1];
+  reg [WORD_W-1:0] entry_mu[0:INSTR_DEPTH-1];
   reg [WORD_W-1:0] entry_constant[0:INSTR_DEPTH-1];
   reg [WORD_W-1:0] entry_offset_low[0:INSTR_DEPTH-1];
   reg [WORD_W-1:0] entry_offset_high[0:INSTR_DEPTH-1];
@@ -349,8 +345,8 @@ module dbf_ewu #(
         buffer_row(i1_instr_reg[`DBF_F_SRC0])
       };
       entry_q[i1_id_reg] <= lookup_q;
-      entry_q_inv_neg[i1_id_reg] <= lookup_q_inv_neg;
-      entry_r2[i1_id_reg] <= lookup_r2;
+      entry_mu[i1_id_reg] <= lookup_mu;
+      entry_constant[i1_id_reg] <= i1_uses_imm ? i1_imm : CONSTANT_ONE;
       entry_offset_low[i1_id_reg] <= i1_offset_low;
       entry_offset_high[i1_id_reg] <= i1_offset_high;
     end
@@ -508,93 +504,37 @@ module dbf_ewu #(
     end
   end
 
-  // pre-scaled constant k 2^32 mod q
-  // ADD and SUB take k = 1, SMUL and RESCALE take IMM. Rows of an instruction
-  // fire only once its constant is written, ten cycles after decode, which is
-  // about when its first scratchpad operand arrives anyway.
-  reg [WORD_W-1:0] constant_k_reg;
-  reg [WORD_W-1:0] constant_r2_reg;
-  reg [WORD_W-1:0] constant_q_reg;
-  reg [WORD_W-1:0] constant_q_inv_reg;
-  reg [CONSTANT_STAGES-1:0] constant_valid_reg;
-  reg [ID_W-1:0] constant_id_reg[0:CONSTANT_STAGES-1];
-
-  wire constant_busy = (constant_valid_reg != {CONSTANT_STAGES{1'b0}});
-  wire constant_done = constant_valid_reg[CONSTANT_STAGES-1];
-  wire [ID_W-1:0] constant_id = constant_id_reg[CONSTANT_STAGES-1];
-  wire [WORD_W-1:0] constant_product;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      constant_valid_reg <= {CONSTANT_STAGES{1'b0}};
-    end else begin
-      constant_valid_reg <= {constant_valid_reg[CONSTANT_STAGES-2:0], i1_valid_reg};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (i1_valid_reg) begin
-      constant_k_reg <= ((i1_op == OP_ADD) || (i1_op == OP_SUB)) ? CONSTANT_ONE : i1_imm;
-      constant_r2_reg <= lookup_r2;
-      constant_q_reg <= lookup_q;
-      constant_q_inv_reg <= lookup_q_inv_neg;
-    end
-    constant_id_reg[0] <= i1_id_reg;
-    for (i = 1; i < CONSTANT_STAGES; i = i + 1) begin
-      constant_id_reg[i] <= constant_id_reg[i-1];
-    end
-    if (constant_done) begin
-      entry_constant[constant_id] <= constant_product;
-    end
-  end
-
-  dbf_mont_mul u_constant (
-      .clk(clk),
-      .enable(constant_busy),
-      .a(constant_k_reg),
-      .b(constant_r2_reg),
-      .q(constant_q_reg),
-      .q_inv_neg(constant_q_inv_reg),
-      .p(constant_product)
-  );
-
   // lane operand selects of the row being fired
   reg fire_x;
   reg fire_subtract;
   reg [1:0] fire_y;
   reg [1:0] fire_z;
-  reg fire_corrected;
 
   always @(*) begin
     fire_x = X_A;
     fire_subtract = 1'b0;
     fire_y = Y_B;
     fire_z = Z_ZERO;
-    fire_corrected = 1'b1;
     case (fire_op)
       OP_ADD: begin
         fire_x = X_SUM;
         fire_y = Y_CONSTANT;
-        fire_corrected = 1'b0;
       end
       OP_SUB: begin
         fire_x = X_SUM;
         fire_subtract = 1'b1;
         fire_y = Y_CONSTANT;
-        fire_corrected = 1'b0;
       end
       OP_MAC: begin
         fire_z = Z_C;
       end
       OP_SMUL: begin
         fire_y = Y_CONSTANT;
-        fire_corrected = 1'b0;
       end
       OP_RESCALE: begin
         fire_x = X_SUM;
         fire_subtract = 1'b1;
         fire_y = Y_CONSTANT;
-        fire_corrected = 1'b0;
       end
       OP_KSIP: begin
         fire_y = fire_beat_reg ? Y_C : Y_B;
@@ -614,7 +554,6 @@ module dbf_ewu #(
   reg [LOG_L-1:0] stage_row_reg[0:PIPE_STAGES-1];
   reg stage_beat_reg[0:PIPE_STAGES-1];
   reg stage_last_reg[0:PIPE_STAGES-1];
-  reg stage_corrected_reg[0:PIPE_STAGES-1];
 
   // the lane enable fans out to every multiplier stage, so it is formed from
   // a registered superset of the cycles with a row to fire or move.
@@ -626,7 +565,7 @@ module dbf_ewu #(
       pipe_busy_reg <= 1'b0;
     end else begin
       pipe_busy_reg <= (entry_fire_todo_reg != {INSTR_DEPTH{1'b0}})
-          || (stage_valid_reg != {PIPE_STAGES{1'b0}}) || i1_valid_reg || constant_done;
+          || (stage_valid_reg != {PIPE_STAGES{1'b0}}) || i1_valid_reg;
     end
   end
 
@@ -640,42 +579,27 @@ module dbf_ewu #(
 
   always @(posedge clk) begin
     if (pipe_enable) begin
-      stage_id_reg[0] <= fire_id_reg;
-      stage_row_reg[0] <= fire_row_reg;
+      stage_id_reg[0]   <= fire_id_reg;
+      stage_row_reg[0]  <= fire_row_reg;
       stage_beat_reg[0] <= fire_beat_reg;
       stage_last_reg[0] <= fire_instr_end;
-      stage_corrected_reg[0] <= fire_corrected;
       for (i = 1; i < PIPE_STAGES; i = i + 1) begin
-        stage_id_reg[i] <= stage_id_reg[i-1];
-        stage_row_reg[i] <= stage_row_reg[i-1];
+        stage_id_reg[i]   <= stage_id_reg[i-1];
+        stage_row_reg[i]  <= stage_row_reg[i-1];
         stage_beat_reg[i] <= stage_beat_reg[i-1];
         stage_last_reg[i] <= stage_last_reg[i-1];
-        stage_corrected_reg[i] <= stage_corrected_reg[i-1];
       end
     end
   end
 
-  // moduli broadcast to the lanes with the row that uses them
+  // modulus broadcast to the lanes with the row that uses it
   reg [WORD_W-1:0] product_q_reg;
-  reg [WORD_W-1:0] product_q_inv_reg;
-  reg [WORD_W-1:0] correct_r2_reg;
-  reg [WORD_W-1:0] correct_q_reg;
-  reg [WORD_W-1:0] correct_q_inv_reg;
-
-  wire correct_row = stage_valid_reg[CORRECT_STAGE] && stage_corrected_reg[CORRECT_STAGE];
-  wire correct_load = pipe_enable && correct_row;
-  wire skip_load = pipe_enable && stage_valid_reg[CORRECT_STAGE] && !correct_row;
-  wire [ID_W-1:0] correct_id = stage_id_reg[CORRECT_STAGE];
+  reg [WORD_W-1:0] product_mu_reg;
 
   always @(posedge clk) begin
     if (fire) begin
-      product_q_reg <= entry_q[fire_id_reg];
-      product_q_inv_reg <= entry_q_inv_neg[fire_id_reg];
-    end
-    if (correct_load) begin
-      correct_r2_reg <= entry_r2[correct_id];
-      correct_q_reg <= entry_q[correct_id];
-      correct_q_inv_reg <= entry_q_inv_neg[correct_id];
+      product_q_reg  <= entry_q[fire_id_reg];
+      product_mu_reg <= entry_mu[fire_id_reg];
     end
   end
 
@@ -705,13 +629,7 @@ module dbf_ewu #(
           .offset_high(fire_offset_high),
           .drop_half({1'b0, fire_offset_high[WORD_W-1:1]}),
           .product_q(product_q_reg),
-          .product_q_inv_neg(product_q_inv_reg),
-          .correct_load(correct_load),
-          .skip_load(skip_load),
-          .correct_r2(correct_r2_reg),
-          .correct_q(correct_q_reg),
-          .correct_q_inv_neg(correct_q_inv_reg),
-          .result_corrected(stage_corrected_reg[FINAL_STAGE]),
+          .product_mu(product_mu_reg),
           .result(lane_result[lane*WORD_W+:WORD_W])
       );
     end
@@ -802,9 +720,7 @@ module dbf_ewu #(
     end else begin
       if (i1_valid_reg) begin
         entry_read_todo_reg[i1_id_reg] <= 1'b1;
-      end
-      if (constant_done) begin
-        entry_fire_todo_reg[constant_id] <= 1'b1;
+        entry_fire_todo_reg[i1_id_reg] <= 1'b1;
       end
       if (read_instr_done) begin
         entry_read_todo_reg[read_id] <= 1'b0;

@@ -17,18 +17,11 @@ module dbf_ewu_lane (
     input  wire [`DBF_WORD_W-1:0] offset_high,
     input  wire [`DBF_WORD_W-1:0] drop_half,
     input  wire [`DBF_WORD_W-1:0] product_q,
-    input  wire [`DBF_WORD_W-1:0] product_q_inv_neg,
-    input  wire                   correct_load,
-    input  wire                   skip_load,
-    input  wire [`DBF_WORD_W-1:0] correct_r2,
-    input  wire [`DBF_WORD_W-1:0] correct_q,
-    input  wire [`DBF_WORD_W-1:0] correct_q_inv_neg,
-    input  wire                   result_corrected,
+    input  wire [`DBF_WORD_W-1:0] product_mu,
     output wire [`DBF_WORD_W-1:0] result
 );
 
   localparam WORD_W = `DBF_WORD_W;
-  localparam SKIP_STAGES = `DBF_MONT_LATENCY + 1;
 
   localparam SLOT_A = 0;
   localparam SLOT_B = 1;
@@ -46,8 +39,6 @@ module dbf_ewu_lane (
   localparam [1:0] Z_C = 2'd1;
   localparam [1:0] Z_D0 = 2'd2;
   localparam [1:0] Z_D1 = 2'd3;
-
-  integer i;
 
   // operand assembly
   reg [WORD_W-1:0] operand_a_reg;
@@ -126,50 +117,16 @@ module dbf_ewu_lane (
     end
   end
 
-  // (x y + z) 2^-32
-  wire [WORD_W-1:0] product;
-
-  dbf_mont_mul_add u_product (
+  // (x y + z) mod q
+  dbf_barrett_mul_add u_product (
       .clk(clk),
       .enable(enable),
       .a(product_x_reg),
       .b(product_y_reg),
       .c(product_z_reg),
       .q(product_q),
-      .q_inv_neg(product_q_inv_neg),
-      .p(product)
+      .mu(product_mu),
+      .p(result)
   );
-
-  // correction by 2^64, or a skip line of the same length
-  reg [WORD_W-1:0] correct_x_reg;
-  reg [WORD_W-1:0] skip_reg[0:SKIP_STAGES-1];
-
-  always @(posedge clk) begin
-    if (correct_load) begin
-      correct_x_reg <= product;
-    end
-    if (skip_load) begin
-      skip_reg[0] <= product;
-    end
-    if (enable) begin
-      for (i = 1; i < SKIP_STAGES; i = i + 1) begin
-        skip_reg[i] <= skip_reg[i-1];
-      end
-    end
-  end
-
-  wire [WORD_W-1:0] corrected;
-
-  dbf_mont_mul u_correct (
-      .clk(clk),
-      .enable(enable),
-      .a(correct_x_reg),
-      .b(correct_r2),
-      .q(correct_q),
-      .q_inv_neg(correct_q_inv_neg),
-      .p(corrected)
-  );
-
-  assign result = result_corrected ? corrected : skip_reg[SKIP_STAGES-1];
 
 endmodule

@@ -32,6 +32,7 @@
 
 // modular multiplier
 `define DBF_MONT_LATENCY 8
+`define DBF_BARRETT_LATENCY 10
 
 // scratchpad
 `define DBF_SPM_RD_LATENCY 6

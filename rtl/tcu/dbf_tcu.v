@@ -38,6 +38,7 @@ module dbf_tcu #(
     output wire [     `DBF_WORD_W*NUM_LOOKUPS-1:0] lookup_q,
     output wire [     `DBF_WORD_W*NUM_LOOKUPS-1:0] lookup_q_inv_neg,
     output wire [     `DBF_WORD_W*NUM_LOOKUPS-1:0] lookup_r2,
+    output wire [     `DBF_WORD_W*NUM_LOOKUPS-1:0] lookup_mu,
     output wire [                 NUM_LOOKUPS-1:0] lookup_loaded
 );
 
@@ -45,7 +46,7 @@ module dbf_tcu #(
   localparam WORD_W = `DBF_WORD_W;
   localparam VAL_W = 5;
   localparam TABLE_ADDR_W = (NUM_MODULI > 1) ? $clog2(NUM_MODULI) : 1;
-  localparam ENTRY_W = 3 * WORD_W;
+  localparam ENTRY_W = 4 * WORD_W;
   localparam [MOD_W:0] MODULI_LIMIT = NUM_MODULI[MOD_W:0];
 
   // load sequence
@@ -74,6 +75,7 @@ module dbf_tcu #(
   wire const_valid;
   wire [WORD_W-1:0] const_q_inv_neg;
   wire [WORD_W-1:0] const_r2;
+  wire [WORD_W-1:0] const_mu;
   wire [VAL_W-1:0] const_valuation;
 
   wire record_take = s_mod_valid && s_mod_ready;
@@ -151,12 +153,13 @@ module dbf_tcu #(
       .result_valid(const_valid),
       .q_inv_neg   (const_q_inv_neg),
       .r2          (const_r2),
+      .mu          (const_mu),
       .valuation   (const_valuation)
   );
 
   // retained state
   wire    [TABLE_ADDR_W-1:0] store_addr = index_reg[TABLE_ADDR_W-1:0];
-  wire    [     ENTRY_W-1:0] store_entry = {const_r2, const_q_inv_neg, q_reg};
+  wire    [     ENTRY_W-1:0] store_entry = {const_mu, const_r2, const_q_inv_neg, q_reg};
 
   integer                    m;
 
@@ -227,6 +230,7 @@ module dbf_tcu #(
       assign lookup_q[p*WORD_W+:WORD_W] = entry[0+:WORD_W];
       assign lookup_q_inv_neg[p*WORD_W+:WORD_W] = entry[WORD_W+:WORD_W];
       assign lookup_r2[p*WORD_W+:WORD_W] = entry[2*WORD_W+:WORD_W];
+      assign lookup_mu[p*WORD_W+:WORD_W] = entry[3*WORD_W+:WORD_W];
     end
   endgenerate
 

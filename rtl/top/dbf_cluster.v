@@ -653,6 +653,9 @@ module dbf_cluster #(
   wire [LOOKUPS*`DBF_WORD_W-1:0] lookup_r2;
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [LOOKUPS*`DBF_WORD_W-1:0] lookup_mu;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [            LOOKUPS-1:0] lookup_loaded;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -698,6 +701,7 @@ module dbf_cluster #(
       .lookup_q           (lookup_q),
       .lookup_q_inv_neg   (lookup_q_inv_neg),
       .lookup_r2          (lookup_r2),
+      .lookup_mu          (lookup_mu),
       .lookup_loaded      (lookup_loaded)
   );
 
@@ -1141,8 +1145,7 @@ module dbf_cluster #(
       .m_chain_last     (prod_last[1]),
       .lookup_index     (lookup_index[0+:MOD_W]),
       .lookup_q         (lookup_q[0+:`DBF_WORD_W]),
-      .lookup_q_inv_neg (lookup_q_inv_neg[0+:`DBF_WORD_W]),
-      .lookup_r2        (lookup_r2[0+:`DBF_WORD_W]),
+      .lookup_mu        (lookup_mu[0+:`DBF_WORD_W]),
       .lookup_loaded    (lookup_loaded[0])
   );
 

@@ -1,4 +1,4 @@
-TESTS += mont_mul mont_mul_add mod_arith fifo skid lib_misc
+TESTS += mont_mul barrett_mul_add mod_arith fifo skid lib_misc
 
 COMMON_SRCS := $(shell cat rtl/common/common.f 2>/dev/null | grep -v '^+')
 COMMON_TB_DEPS := rtl/common/common.f $(COMMON_SRCS) dv/checkers/dbf_lib_sva.sv
@@ -15,7 +15,7 @@ test-$(1): $(BUILD)/$(1)/sim
 endef
 
 $(eval $(call common_unit_test,mont_mul,tb_mont_mul.sv,tb_mont_mul))
-$(eval $(call common_unit_test,mont_mul_add,tb_mont_mul_add.sv,tb_mont_mul_add))
+$(eval $(call common_unit_test,barrett_mul_add,tb_barrett_mul_add.sv,tb_barrett_mul_add))
 $(eval $(call common_unit_test,mod_arith,tb_mod_arith.sv,tb_mod_arith))
 $(eval $(call common_unit_test,fifo,tb_stream.sv,tb_fifo))
 $(eval $(call common_unit_test,skid,tb_stream.sv,tb_skid))

@@ -63,8 +63,7 @@ module tb_ewu #(
   logic m_chain_last;
   logic [5:0] lookup_index;
   logic [31:0] lookup_q;
-  logic [31:0] lookup_q_inv_neg;
-  logic [31:0] lookup_r2;
+  logic [31:0] lookup_mu;
   logic lookup_loaded;
 
   dbf_ewu #(
@@ -111,8 +110,7 @@ module tb_ewu #(
       .m_chain_last(m_chain_last),
       .lookup_index(lookup_index),
       .lookup_q(lookup_q),
-      .lookup_q_inv_neg(lookup_q_inv_neg),
-      .lookup_r2(lookup_r2),
+      .lookup_mu(lookup_mu),
       .lookup_loaded(lookup_loaded)
   );
 
@@ -127,7 +125,7 @@ module tb_ewu #(
     end
   endtask
 
-  // reference arithmetic, independent of the Montgomery datapath
+  // reference arithmetic, independent of the lane datapath
   function automatic word_t mod_mul(word_t x, word_t y, word_t q);
     return word_t'((64'(x) * 64'(y)) % 64'(q));
   endfunction
@@ -140,10 +138,10 @@ module tb_ewu #(
     return word_t'((64'(x) + 64'(q) - 64'(y) % 64'(q)) % 64'(q));
   endfunction
 
-  function automatic word_t inverse_neg(word_t q);
-    word_t inverse = q;
-    repeat (5) inverse = inverse * (32'd2 - q * inverse);
-    return -inverse;
+  // floor(2^(n + 32) / q) for q of n bits, without its bit 32
+  function automatic word_t barrett_mu(word_t q);
+    int bits = $clog2(64'(q) + 64'd1);
+    return word_t'((64'd1 << (bits + 32)) / 64'(q));
   endfunction
 
   // modulus table
@@ -169,12 +167,7 @@ module tb_ewu #(
 
   always @(posedge clk) begin
     lookup_q <= modulus[lookup_index];
-    lookup_q_inv_neg <= inverse_neg(modulus[lookup_index]);
-    lookup_r2 <= mod_mul(
-        word_t'((64'd1 << 32) % 64'(modulus[lookup_index])),
-        word_t'((64'd1 << 32) % 64'(modulus[lookup_index])),
-        modulus[lookup_index]
-    );
+    lookup_mu <= barrett_mu(modulus[lookup_index]);
     lookup_loaded <= (lookup_index != UNLOADED);
   end
 
@@ -515,9 +508,15 @@ module tb_ewu #(
   int rescale_negative = 0;
   int corner_percent = 0;
   int corner_words = 0;
+  bit largest_products = 0;
+  int largest_words = 0;
 
   // extreme words: zero, one, the top of the range and both sides of (p - 1) / 2
-  function automatic word_t operand_word(word_t bound);
+  function automatic word_t operand_word(word_t bound, bit centered);
+    if (largest_products) begin
+      largest_words++;
+      return centered ? 32'd0 : bound - 32'd1;
+    end
     if ($urandom_range(1, 100) > corner_percent) return $urandom() % bound;
     corner_words++;
     case ($urandom_range(
@@ -541,6 +540,7 @@ module tb_ewu #(
     int rows = 1 << (instr.logn - LOG_L);
     word_t q = modulus[instr.mod_index];
     word_t p = modulus[instr.drop_index];
+    bit rescale = (instr.opcode == `DBF_OP_RESCALE);
     bit unloaded = (instr.mod_index == UNLOADED);
     bit error = unloaded
         || ((instr.opcode == `DBF_OP_SMUL || instr.opcode == `DBF_OP_RESCALE) && instr.imm >= q);
@@ -574,7 +574,8 @@ module tb_ewu #(
         if (!instr.reads[s]) continue;
         if (instr.chain_in && s == chain_slot) begin
           chain_row_t chain_row;
-          for (int b = 0; b < LANES; b++) chain_row.data[b] = operand_word(bound);
+          for (int b = 0; b < LANES; b++)
+          chain_row.data[b] = operand_word(bound, rescale && s == SLOT_B);
           chain_row.last = (r == rows - 1);
           chain_in_rows.push_back(chain_row);
           operand[s] = chain_row.data;
@@ -588,7 +589,7 @@ module tb_ewu #(
             end
           end
           for (int b = 0; b < LANES; b++) begin
-            spm[row][b] = operand_word(bound);
+            spm[row][b] = operand_word(bound, rescale && s == SLOT_B);
             expected_mem[row][b] = spm[row][b];
           end
         end
@@ -755,6 +756,25 @@ module tb_ewu #(
     corner_percent = 0;
   endtask
 
+  // every word at the top of its range and IMM = q - 1, which gives each
+  // operation its largest product, up to (2q - 2)(q - 1) for RESCALE with q = p
+  task automatic largest_phase(input int count);
+    int ends[3] = '{2, 3, 6};
+    set_pressure(70);
+    error_percent = 0;
+    largest_products = 1;
+    for (int n = 0; n < count; n++) begin
+      instr_t instr;
+      instr = random_instr(1);
+      instr.mod_index = ends[n%3];
+      instr.drop_index = (n % 2 == 0) ? instr.mod_index : ends[(n/3)%3];
+      instr.imm = modulus[instr.mod_index] - 32'd1;
+      pending.push_back(instr);
+    end
+    wait_idle(400000);
+    largest_products = 0;
+  endtask
+
   task automatic clear_books();
     pending.delete();
     flights.delete();
@@ -778,6 +798,7 @@ module tb_ewu #(
     random_phase(RANDOM_INSTRUCTIONS / 4, 35);
     random_phase(RANDOM_INSTRUCTIONS / 4, 100);
     corner_phase(RANDOM_INSTRUCTIONS / 4);
+    largest_phase(RANDOM_INSTRUCTIONS / 8);
 
     // reset in mid-traffic, then an instruction in the first cycle after it
     set_pressure(70);
@@ -831,6 +852,7 @@ module tb_ewu #(
           "chaining or the immediate check was never reached");
     check(rescale_negative > 0, "no rescale word above (p - 1) / 2");
     check(corner_words > 0, "no extreme operand word was drawn");
+    check(largest_words > 0, "no largest product was formed");
     check(writes_seen == writes_expected, $sformatf(
           "%0d writes seen, %0d expected", writes_seen, writes_expected));
     $display("ewu L=%0d: %0d checks, %0d errors, %0d instructions done", LANES, checks, errors,

@@ -38,6 +38,7 @@ module tb_dbf_tcu #(
   logic [32*LOOKUPS-1:0] lookup_q;
   logic [32*LOOKUPS-1:0] lookup_q_inv_neg;
   logic [32*LOOKUPS-1:0] lookup_r2;
+  logic [32*LOOKUPS-1:0] lookup_mu;
   logic [LOOKUPS-1:0] lookup_loaded;
 
   dbf_tcu #(
@@ -70,6 +71,7 @@ module tb_dbf_tcu #(
       .lookup_q           (lookup_q),
       .lookup_q_inv_neg   (lookup_q_inv_neg),
       .lookup_r2          (lookup_r2),
+      .lookup_mu          (lookup_mu),
       .lookup_loaded      (lookup_loaded)
   );
 
@@ -117,6 +119,13 @@ module tb_dbf_tcu #(
     return 32'((r * r) % q);
   endfunction
 
+  // floor(2^(n + 32) / q) for q of n bits, bit 32 dropped
+  function automatic logic [31:0] ref_mu(longint unsigned q);
+    int bits = 0;
+    while ((q >> bits) != 0) bits++;
+    return 32'((64'd1 << (bits + 32)) / q);
+  endfunction
+
   function automatic logic [4:0] ref_valuation(longint unsigned q);
     longint unsigned x = q - 1;
     int v = 0;
@@ -138,6 +147,7 @@ module tb_dbf_tcu #(
     logic [31:0] q;
     logic [31:0] q_inv_neg;
     logic [31:0] r2;
+    logic [31:0] mu;
     logic [4:0] valuation;
   } entry_t;
 
@@ -199,6 +209,8 @@ module tb_dbf_tcu #(
                   "lookup %0d q_inv_neg of index %0d", p, lookup_sent[p]));
             check(lookup_r2[p*32+:32] == lookup_expected[p].r2, $sformatf(
                   "lookup %0d r2 of index %0d", p, lookup_sent[p]));
+            check(lookup_mu[p*32+:32] == lookup_expected[p].mu, $sformatf(
+                  "lookup %0d mu of index %0d", p, lookup_sent[p]));
           end
         end
       end
@@ -245,6 +257,7 @@ module tb_dbf_tcu #(
           model[record.index].q = record.q;
           model[record.index].q_inv_neg = ref_q_inv_neg(record.q);
           model[record.index].r2 = ref_r2(record.q);
+          model[record.index].mu = ref_mu(record.q);
           model[record.index].valuation = ref_valuation(record.q);
           loads_ok++;
         end else begin

@@ -1,8 +1,8 @@
 `include "dbf_defs.vh"
 
-module tb_mont_mul_add;
+module tb_barrett_mul_add;
 
-  localparam int LATENCY = `DBF_MONT_LATENCY;
+  localparam int LATENCY = `DBF_BARRETT_LATENCY;
   localparam int OPERANDS_PER_MODULUS = 4000;
 
   logic clk = 1'b0;
@@ -11,37 +11,31 @@ module tb_mont_mul_add;
   logic [31:0] b;
   logic [31:0] c;
   logic [31:0] q;
-  logic [31:0] q_inv_neg;
+  logic [31:0] mu;
   logic [31:0] p;
 
   always #5 clk = ~clk;
 
-  dbf_mont_mul_add u_dut (
+  dbf_barrett_mul_add u_dut (
       .clk(clk),
       .enable(enable),
       .a(a),
       .b(b),
       .c(c),
       .q(q),
-      .q_inv_neg(q_inv_neg),
+      .mu(mu),
       .p(p)
   );
 
   // reference arithmetic
-  function automatic logic [31:0] inverse_neg(input logic [31:0] modulus);
-    logic [31:0] inverse = modulus;
-    repeat (5) inverse = inverse * (32'd2 - modulus * inverse);
-    return -inverse;
+  function automatic logic [31:0] barrett_mu(input logic [31:0] modulus);
+    int bits = $clog2(64'(modulus) + 64'd1);
+    return 32'((64'd1 << (bits + 32)) / 64'(modulus));
   endfunction
 
-  function automatic logic [31:0] mont_reference(input logic [31:0] x, input logic [31:0] y,
-                                                 input logic [31:0] z, input logic [31:0] modulus);
-    longint unsigned value = (64'(x) * 64'(y) + 64'(z)) % 64'(modulus);
-    repeat (32) begin
-      if (value[0]) value = value + 64'(modulus);
-      value = value >> 1;
-    end
-    return 32'(value);
+  function automatic logic [31:0] reference(input logic [31:0] x, input logic [31:0] y,
+                                            input logic [31:0] z, input logic [31:0] modulus);
+    return 32'((64'(x) * 64'(y) + 64'(z)) % 64'(modulus));
   endfunction
 
   // expected pipeline, advanced on enabled edges only
@@ -58,7 +52,7 @@ module tb_mont_mul_add;
         expected_pipe[i] = expected_pipe[i-1];
         valid_pipe[i] = valid_pipe[i-1];
       end
-      expected_pipe[0] = mont_reference(a, b, c, q);
+      expected_pipe[0] = reference(a, b, c, q);
       valid_pipe[0] = 1'b1;
     end
     #1;
@@ -82,7 +76,7 @@ module tb_mont_mul_add;
   task automatic run_modulus(input logic [31:0] modulus, input int count);
     int issued = 0;
     q = modulus;
-    q_inv_neg = inverse_neg(modulus);
+    mu = barrett_mu(modulus);
     while (issued < count) begin
       enable = ($urandom_range(0, 3) != 0);
       case ($urandom_range(
@@ -120,9 +114,10 @@ module tb_mont_mul_add;
     b = '0;
     c = '0;
     q = 32'd65537;
-    q_inv_neg = inverse_neg(q);
+    mu = barrett_mu(q);
     for (int i = 0; i < LATENCY; i++) valid_pipe[i] = 1'b0;
-    moduli = '{32'd786433, 32'd1179649, 32'd65537, 32'h7fff_ffff, 32'd3};
+    moduli = '{32'd786433, 32'd1179649, 32'd65537, 32'h7fff_ffff, 32'h7fff_fffd, 32'h0001_0003,
+               32'h0001_ffff, 32'h0002_0001, 32'h4000_0001};
     for (int i = 0; i < 8; i++)
     moduli.push_back(32'h8000_0000 - 32'(2 * $urandom_range(0, 4095) + 1));
     for (int i = 0; i < 8; i++)
@@ -137,8 +132,8 @@ module tb_mont_mul_add;
     enable = 1'b1;
     repeat (LATENCY) clock_edge();
 
-    $display("mont_mul_add: %0d checks, %0d errors", checks, errors);
-    if (errors != 0 || checks == 0) $fatal(1, "mont_mul_add test failed");
+    $display("barrett_mul_add: %0d checks, %0d errors", checks, errors);
+    if (errors != 0 || checks == 0) $fatal(1, "barrett_mul_add test failed");
     $finish;
   end
 
