@@ -233,10 +233,10 @@ Latency and results
 
 A row reaches the result queue 11 cycles after it fires, one cycle in the
 operand stage and ``DBF_BARRETT_LATENCY`` cycles in the multiply-add. The
-whole lane pipeline stalls while the two-row result queue is full. A result row goes to
-``m_chain_*`` through a skid buffer when the instruction is a chained
-producer, and otherwise becomes a write request to DST0 or DST1 at the same
-row of the limb. The done report of an instruction is raised after the grant
+whole lane pipeline stalls while the two-row result queue is full. A result
+row goes to ``m_chain_*`` through a skid buffer when the instruction is a
+chained producer, and otherwise becomes a write request to DST0 or DST1 at
+the same row of the limb. The done report of an instruction is raised after the grant
 of its last write, or after its last chained row has entered the skid
 buffer.
 
