@@ -80,9 +80,7 @@ Weaknesses
    * - Item
      - Detail
    * - Cell count
-     - The 2,048 PEs and 256 edge reducers come to about 24.4 million cells at full size and the element-wise lanes to about 10.1 million (39,623 cells a lane with two multipliers), against the plan's estimate of 13 million for the whole cluster.
-   * - Element-wise products of two data words
-     - MUL, MAC and KSIP still take a second multiplier pass for the 2^64 correction, because a product of two data words has no constant to pre-scale. Each lane has two multipliers instead of four.
+     - The 2,048 PEs and 256 edge reducers come to about 24.4 million cells at full size and the element-wise lanes to about 5.5 million (21,511 cells a lane with one multiply-add), against the plan's estimate of 13 million for the whole cluster.
    * - NTT twiddle multipliers
      - The plan's figure of at most L multipliers for the twiddles is exceeded. The NTT unit uses ``max(2^h, L / 2^(h+1))`` per layer, 480 at full size, because the first inverse layer and the last forward layer each need ``L/2`` distinct twiddles per beat in a fixed layer order.
    * - NTT after a modulus load

@@ -42,8 +42,8 @@ Built and tested in this release:
   permutation network and bank light sleep
 - NTT unit, forward and inverse, log2 N 13 to 16, 256 coefficients a cycle
 - element-wise unit with modular add, subtract, multiply, multiply-accumulate,
-  scalar multiply, rescale and the key-switch inner product, two Montgomery
-  multipliers a lane
+  scalar multiply, rescale and the key-switch inner product, one Barrett
+  multiply-add a lane
 - modular systolic array of 16 x 128 output-stationary PEs with two 72-bit
   accumulator slots each, 256 Montgomery edge reducers, split mode, a row
   register file, base conversion (K 1 to 15) and matrix products (K 64 to
@@ -94,7 +94,7 @@ and calls it.
 | `make ci` | lint, elab, formal, mutants, then test, with each stage's wall time |
 | `make model` | the Murphi model of the exchange protocol (rumur), outside CI |
 | `make eqy-spm-row4` | equivalence proof of one mutant row |
-| `make synth-NAME` | ASAP7 synthesis and timing of one block (mont, butterfly, ram, ewu_lane, msa_pe, msa_reducer, msa_seq, msa_seq_reduced, keccak_round, kxu_sampler, aut, p2u_lane, xch) |
+| `make synth-NAME` | ASAP7 synthesis and timing of one block (mont, barrett, butterfly, ram, ewu_lane, msa_pe, msa_reducer, msa_seq, msa_seq_reduced, keccak_round, kxu_sampler, aut, p2u_lane, xch) |
 | `make synth-cluster-reduced` | hierarchical synthesis of the whole cluster at the reduced size |
 
 A full CI run took 53 minutes (3,199 s) on eight cores, on a machine that
@@ -134,7 +134,8 @@ Targets marked long run outside CI (`make long` or their own name).
 | command processor issue rate | 1 per cycle | 1.00 | `make test-cp_directed` |
 | worst setup slack and cells, Montgomery multiplier | 0 ps or more | 675 ps | `make synth-mont` |
 | worst setup slack, NTT butterfly | 0 ps or more | 632 ps | `make synth-butterfly` |
-| worst setup slack and cells, one element-wise lane | 0 ps or more | 449.7 ps, 39,623 cells | `make synth-ewu_lane` |
+| worst setup slack and cells, one element-wise lane | 0 ps or more | 562.2 ps, 21,511 cells | `make synth-ewu_lane` |
+| worst setup slack and cells, Barrett multiply-add | 0 ps or more | 793.2 ps, 19,368 cells | `make synth-barrett` |
 | worst setup slack and cells, array PE | 0 ps or more | 1,057 ps, 9,278 cells | `make synth-msa_pe` |
 | worst setup slack and cells, array edge reducer | 0 ps or more | 687 ps, 21,044 cells | `make synth-msa_reducer` |
 | worst setup slack and cells, array sequencer with its row register file at full size | 0 ps or more | 1,338 ps, 125,331 cells | `make synth-msa_seq` |
