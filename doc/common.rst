@@ -305,10 +305,11 @@ Verification
        each with corner values, ``enable`` low on a quarter of the cycles,
        against a testbench computation of ``a b mod q`` followed by 32 modular
        halvings
-   * - ``test-mont_mul_add``
-     - the moduli and operands of ``test-mont_mul`` with an addend ``c`` of
-       0, ``q - 1`` or a random word below ``q``, against ``(a b + c) mod q``
-       followed by 32 modular halvings
+   * - ``test-barrett_mul_add``
+     - moduli of 17 to 31 bits, random and near ``2^31`` and ``2^17``, with
+       operands and addend of 0, ``q - 1`` or random words below ``q``, a new
+       modulus on every operand in the last phase, against
+       ``(a b + c) mod q`` computed in 64 bits
    * - ``test-mod_arith``
      - adder and subtractor over four moduli with random enable
    * - ``test-fifo``
