@@ -183,7 +183,8 @@ lanes, its time is hidden whenever the instruction before is long enough.
    * - P2RECOVER with ``m >= 2`` and a new prime set
      - 441
 
-The element sequencer then walks the instruction. P2LIFT reads source row
+The element sequencer in ``dbf_p2u_reader`` then walks the instruction,
+looking up the table entry it names. P2LIFT reads source row
 ``r`` once for every limb ``i``, limb after limb, so each read is one beat.
 P2RECOVER reads row ``r`` of each of its ``m`` limbs in turn, and the ``m``
 words form one beat. A chained P2RECOVER takes its beats from ``s_chain_*``

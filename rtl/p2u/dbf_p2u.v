@@ -72,7 +72,6 @@ module dbf_p2u #(
   localparam USED_W = 3;
   localparam RD_LATENCY = `DBF_SPM_RD_LATENCY;
   localparam OPERAND_DEPTH = RD_LATENCY + 4;
-  localparam CREDIT_W = $clog2(OPERAND_DEPTH + 1);
   localparam OUT_DEPTH = 2;
   localparam MONT_LATENCY = `DBF_MONT_LATENCY;
   localparam PIPE_STAGES = 2 * MONT_LATENCY + 8;
@@ -309,149 +308,63 @@ module dbf_p2u #(
     end
   end
 
-  // element sequencer: reads, chained rows or filler rows, in beat order
-  reg [ID_W-1:0] read_id_reg;
-  reg [LOG_L-1:0] read_row_reg;
-  reg [1:0] read_limb_reg;
-  reg [1:0] read_slot_reg;
-  reg [CREDIT_W-1:0] credit_reg;
-
-  reg request_valid_reg;
-  reg [ROW_W-1:0] request_row_reg;
-  reg [ELEMENT_W-1:0] request_tag_reg;
-  // the oldest bit is observed by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [RD_LATENCY-1:0] tag_valid_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [ELEMENT_W-1:0] tag_reg[0:RD_LATENCY-1];
-
-  wire operand_pop;
-  wire read_active = entry_read_todo_reg[read_id_reg];
-  wire read_skip = read_active && entry_skip[read_id_reg];
-  wire read_recover = entry_recover[read_id_reg];
-  wire read_from_chain = entry_chain_in[read_id_reg];
-  wire read_filler = entry_chain_out[read_id_reg] && entry_error[read_id_reg];
-  wire read_direct = read_from_chain || read_filler;
-  wire [1:0] read_m = entry_m[read_id_reg];
-  wire [1:0] read_last_slot = (read_recover && !read_direct) ? read_m - 1'b1 : 2'd0;
-  wire [1:0] read_last_limb = (!read_recover && !read_direct) ? read_m - 1'b1 : 2'd0;
-  wire read_slot_last = (read_slot_reg == read_last_slot);
-  wire read_row_last = (read_row_reg == entry_last_row[read_id_reg]);
-  wire read_limb_last = (read_limb_reg == read_last_limb);
-  wire read_final = read_slot_last && read_row_last && read_limb_last;
-  wire credit_free = (credit_reg != OPERAND_DEPTH[CREDIT_W-1:0]);
-  wire reads_quiet = !request_valid_reg && (tag_valid_reg == {RD_LATENCY{1'b0}});
-  wire request_free = !request_valid_reg || m_rd_req_ready;
-
-  wire element_read = read_active && !read_skip && !read_direct && request_free && credit_free;
-  wire element_direct = read_active && !read_skip && read_direct && credit_free && reads_quiet
-      && (read_filler || s_chain_valid);
-  wire element_take = element_read || element_direct;
-  wire read_instr_done = read_skip || (element_take && read_final);
-
-  assign s_chain_ready = running_reg && read_active && !read_skip && read_from_chain
-      && credit_free && reads_quiet;
-
-  wire [ELEMENT_W-1:0] element_tag = {
-    read_slot_reg, read_slot_last, read_id_reg, read_limb_reg, read_row_reg, read_final
-  };
-  wire [ROW_W-1:0] read_offset = {{ROW_W - LOG_L{1'b0}}, read_row_reg}
-      + ({{ROW_W - 2{1'b0}}, read_slot_reg} << entry_row_shift[read_id_reg]);
-
-  always @(posedge clk) begin
-    if (rst) begin
-      read_id_reg <= {ID_W{1'b0}};
-      read_row_reg <= {LOG_L{1'b0}};
-      read_limb_reg <= 2'd0;
-      read_slot_reg <= 2'd0;
-      request_valid_reg <= 1'b0;
-      credit_reg <= {CREDIT_W{1'b0}};
-    end else begin
-      if (read_instr_done) begin
-        read_id_reg <= read_id_reg + 1'b1;
-        read_row_reg <= {LOG_L{1'b0}};
-        read_limb_reg <= 2'd0;
-        read_slot_reg <= 2'd0;
-      end else if (element_take) begin
-        if (!read_slot_last) begin
-          read_slot_reg <= read_slot_reg + 1'b1;
-        end else begin
-          read_slot_reg <= 2'd0;
-          if (!read_row_last) begin
-            read_row_reg <= read_row_reg + 1'b1;
-          end else begin
-            read_row_reg  <= {LOG_L{1'b0}};
-            read_limb_reg <= read_limb_reg + 1'b1;
-          end
-        end
-      end
-      if (element_read) begin
-        request_valid_reg <= 1'b1;
-      end else if (m_rd_req_ready) begin
-        request_valid_reg <= 1'b0;
-      end
-      credit_reg <= credit_reg + {{CREDIT_W - 1{1'b0}}, element_take}
-          - {{CREDIT_W - 1{1'b0}}, operand_pop};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (element_read) begin
-      request_row_reg <= entry_src_row[read_id_reg] + read_offset;
-      request_tag_reg <= element_tag;
-    end
-  end
-
-  assign m_rd_req_valid = request_valid_reg;
-  assign m_rd_req_row = request_row_reg;
-  assign m_rd_req_mode = `DBF_SPM_MODE_ROW;
-  assign m_rd_req_k = {LOG_L{1'b0}};
-  assign m_rd_req_c = {LOG_L{1'b0}};
-  assign m_rd_req_boost = 1'b0;
-
-  // read tags, matched to the data by the fixed read latency
-  wire read_granted = request_valid_reg && m_rd_req_ready;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      tag_valid_reg <= {RD_LATENCY{1'b0}};
-    end else begin
-      tag_valid_reg <= {tag_valid_reg[RD_LATENCY-2:0], read_granted};
-    end
-  end
-
-  always @(posedge clk) begin
-    tag_reg[0] <= request_tag_reg;
-    for (i = 1; i < RD_LATENCY; i = i + 1) begin
-      tag_reg[i] <= tag_reg[i-1];
-    end
-  end
-
-  // operand queue: read data, or a chained or filler row while no read is out
+  // element reads and operand queue
+  wire [ID_W-1:0] read_id;
+  wire read_skip;
+  wire read_instr_done;
   wire operand_valid;
+  wire operand_pop;
   wire [ELEMENT_W-1:0] operand_tag;
   wire [DATA_W-1:0] operand_data;
   /* verilator lint_off UNUSEDSIGNAL */
   // observed by the bound checker
+  wire tag_oldest_valid;
   wire operand_in_ready;
-  wire [CREDIT_W-1:0] operand_count;
+  wire direct_push;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [DATA_W-1:0] direct_data = read_filler ? {DATA_W{1'b0}} : s_chain_data;
 
-  dbf_fifo #(
-      .WIDTH(ELEMENT_W + DATA_W),
-      .DEPTH(OPERAND_DEPTH)
-  ) u_operand_queue (
+  dbf_p2u_reader #(
+      .LANES(LANES),
+      .BANK_DEPTH(BANK_DEPTH),
+      .ID_W(ID_W),
+      .ELEMENT_W(ELEMENT_W),
+      .OPERAND_DEPTH(OPERAND_DEPTH)
+  ) u_reader (
       .clk(clk),
       .rst(rst),
-      .s_valid(s_rd_rsp_valid || element_direct),
-      .s_ready(operand_in_ready),
-      .s_data(s_rd_rsp_valid ? {tag_reg[RD_LATENCY-1], s_rd_rsp_data} :
-                               {element_tag, direct_data}),
-      .m_valid(operand_valid),
-      .m_ready(operand_pop),
-      .m_data({operand_tag, operand_data}),
-      .count(operand_count)
+      .running(running_reg),
+      .read_id(read_id),
+      .read_active(entry_read_todo_reg[read_id]),
+      .read_skip_flag(entry_skip[read_id]),
+      .read_recover(entry_recover[read_id]),
+      .read_chain_in(entry_chain_in[read_id]),
+      .read_chain_out(entry_chain_out[read_id]),
+      .read_error(entry_error[read_id]),
+      .read_m(entry_m[read_id]),
+      .read_last_row(entry_last_row[read_id]),
+      .read_src_row(entry_src_row[read_id]),
+      .read_row_shift(entry_row_shift[read_id]),
+      .read_skip(read_skip),
+      .read_instr_done(read_instr_done),
+      .m_rd_req_valid(m_rd_req_valid),
+      .m_rd_req_ready(m_rd_req_ready),
+      .m_rd_req_row(m_rd_req_row),
+      .m_rd_req_mode(m_rd_req_mode),
+      .m_rd_req_k(m_rd_req_k),
+      .m_rd_req_c(m_rd_req_c),
+      .m_rd_req_boost(m_rd_req_boost),
+      .s_rd_rsp_valid(s_rd_rsp_valid),
+      .s_rd_rsp_data(s_rd_rsp_data),
+      .s_chain_valid(s_chain_valid),
+      .s_chain_ready(s_chain_ready),
+      .s_chain_data(s_chain_data),
+      .m_operand_valid(operand_valid),
+      .m_operand_ready(operand_pop),
+      .m_operand_tag(operand_tag),
+      .m_operand_data(operand_data),
+      .tag_oldest_valid(tag_oldest_valid),
+      .operand_in_ready(operand_in_ready),
+      .direct_push(direct_push)
   );
 
   // beat assembly and fire
@@ -747,10 +660,10 @@ module dbf_p2u #(
         entry_read_todo_reg[setup_id_reg] <= 1'b1;
       end
       if (read_instr_done) begin
-        entry_read_todo_reg[read_id_reg] <= 1'b0;
+        entry_read_todo_reg[read_id] <= 1'b0;
       end
       if (read_skip) begin
-        entry_finished_reg[read_id_reg] <= 1'b1;
+        entry_finished_reg[read_id] <= 1'b1;
       end
       if (out_pop && out_last) begin
         entry_finished_reg[out_id] <= 1'b1;

@@ -911,10 +911,10 @@ bind dbf_p2u dbf_p2u_sva #(
     .out_data(out_data),
     .out_bound(entry_recover[out_id] ? (33'd1 << entry_beta[out_id]) :
                                        {1'b0, entry_q[3*out_id+out_limb]}),
-    .tag_oldest_valid(tag_valid_reg[RD_LATENCY-1]),
-    .operand_push(s_rd_rsp_valid || element_direct),
+    .tag_oldest_valid(tag_oldest_valid),
+    .operand_push(s_rd_rsp_valid || direct_push),
     .operand_in_ready(operand_in_ready),
-    .direct_push(element_direct),
+    .direct_push(direct_push),
     .unit_idle(used_reg == '0),
     .lane_enable(pipe_enable),
     .setup_idle(setup_idle)

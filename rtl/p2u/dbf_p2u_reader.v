@@ -1,0 +1,200 @@
+`include "dbf_defs.vh"
+
+module dbf_p2u_reader #(
+    parameter LANES = `DBF_LANES_FULL,
+    parameter BANK_DEPTH = `DBF_BANK_DEPTH_FULL,
+    parameter LOG_L = $clog2(LANES),
+    parameter ROW_W = $clog2(BANK_DEPTH),
+    parameter DATA_W = `DBF_WORD_W * LANES,
+    parameter ID_W = 2,
+    parameter SHIFT_W = $clog2(LOG_L + 1),
+    parameter ELEMENT_W = 3 + ID_W + 2 + LOG_L + 1,
+    parameter OPERAND_DEPTH = `DBF_SPM_RD_LATENCY + 4
+) (
+    input wire clk,
+    input wire rst,
+    input wire running,
+
+    // table entry of the instruction being read
+    output wire [     ID_W-1:0] read_id,
+    input  wire                 read_active,
+    input  wire                 read_skip_flag,
+    input  wire                 read_recover,
+    input  wire                 read_chain_in,
+    input  wire                 read_chain_out,
+    input  wire                 read_error,
+    input  wire [          1:0] read_m,
+    input  wire [    LOG_L-1:0] read_last_row,
+    input  wire [    ROW_W-1:0] read_src_row,
+    input  wire [  SHIFT_W-1:0] read_row_shift,
+    output wire                 read_skip,
+    output wire                 read_instr_done,
+
+    // scratchpad read port
+    output wire              m_rd_req_valid,
+    input  wire              m_rd_req_ready,
+    output wire [ ROW_W-1:0] m_rd_req_row,
+    output wire              m_rd_req_mode,
+    output wire [ LOG_L-1:0] m_rd_req_k,
+    output wire [ LOG_L-1:0] m_rd_req_c,
+    output wire              m_rd_req_boost,
+    input  wire              s_rd_rsp_valid,
+    input  wire [DATA_W-1:0] s_rd_rsp_data,
+
+    // chained rows
+    input  wire              s_chain_valid,
+    output wire              s_chain_ready,
+    input  wire [DATA_W-1:0] s_chain_data,
+
+    // operand words in beat order
+    output wire                 m_operand_valid,
+    input  wire                 m_operand_ready,
+    output wire [ELEMENT_W-1:0] m_operand_tag,
+    output wire [   DATA_W-1:0] m_operand_data,
+    output wire                 tag_oldest_valid,
+    output wire                 operand_in_ready,
+    output wire                 direct_push
+);
+
+  localparam RD_LATENCY = `DBF_SPM_RD_LATENCY;
+  localparam CREDIT_W = $clog2(OPERAND_DEPTH + 1);
+
+  integer i;
+
+  // element sequencer: reads, chained rows or filler rows, in beat order
+  reg [ID_W-1:0] read_id_reg;
+  reg [LOG_L-1:0] read_row_reg;
+  reg [1:0] read_limb_reg;
+  reg [1:0] read_slot_reg;
+  reg [CREDIT_W-1:0] credit_reg;
+
+  reg request_valid_reg;
+  reg [ROW_W-1:0] request_row_reg;
+  reg [ELEMENT_W-1:0] request_tag_reg;
+  reg [RD_LATENCY-1:0] tag_valid_reg;
+  reg [ELEMENT_W-1:0] tag_reg[0:RD_LATENCY-1];
+
+  wire operand_pop = m_operand_valid && m_operand_ready;
+  wire read_filler = read_chain_out && read_error;
+  wire read_direct = read_chain_in || read_filler;
+  wire [1:0] read_last_slot = (read_recover && !read_direct) ? read_m - 1'b1 : 2'd0;
+  wire [1:0] read_last_limb = (!read_recover && !read_direct) ? read_m - 1'b1 : 2'd0;
+  wire read_slot_last = (read_slot_reg == read_last_slot);
+  wire read_row_last = (read_row_reg == read_last_row);
+  wire read_limb_last = (read_limb_reg == read_last_limb);
+  wire read_final = read_slot_last && read_row_last && read_limb_last;
+  wire credit_free = (credit_reg != OPERAND_DEPTH[CREDIT_W-1:0]);
+  wire reads_quiet = !request_valid_reg && (tag_valid_reg == {RD_LATENCY{1'b0}});
+  wire request_free = !request_valid_reg || m_rd_req_ready;
+
+  assign read_skip = read_active && read_skip_flag;
+
+  wire element_read = read_active && !read_skip && !read_direct && request_free && credit_free;
+  wire element_direct = read_active && !read_skip && read_direct && credit_free && reads_quiet
+      && (read_filler || s_chain_valid);
+  wire element_take = element_read || element_direct;
+
+  assign read_instr_done = read_skip || (element_take && read_final);
+  assign read_id = read_id_reg;
+
+  assign s_chain_ready = running && read_active && !read_skip && read_chain_in
+      && credit_free && reads_quiet;
+
+  wire [ELEMENT_W-1:0] element_tag = {
+    read_slot_reg, read_slot_last, read_id_reg, read_limb_reg, read_row_reg, read_final
+  };
+  wire [ROW_W-1:0] read_offset = {{ROW_W - LOG_L{1'b0}}, read_row_reg}
+      + ({{ROW_W - 2{1'b0}}, read_slot_reg} << read_row_shift);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      read_id_reg <= {ID_W{1'b0}};
+      read_row_reg <= {LOG_L{1'b0}};
+      read_limb_reg <= 2'd0;
+      read_slot_reg <= 2'd0;
+      request_valid_reg <= 1'b0;
+      credit_reg <= {CREDIT_W{1'b0}};
+    end else begin
+      if (read_instr_done) begin
+        read_id_reg <= read_id_reg + 1'b1;
+        read_row_reg <= {LOG_L{1'b0}};
+        read_limb_reg <= 2'd0;
+        read_slot_reg <= 2'd0;
+      end else if (element_take) begin
+        if (!read_slot_last) begin
+          read_slot_reg <= read_slot_reg + 1'b1;
+        end else begin
+          read_slot_reg <= 2'd0;
+          if (!read_row_last) begin
+            read_row_reg <= read_row_reg + 1'b1;
+          end else begin
+            read_row_reg  <= {LOG_L{1'b0}};
+            read_limb_reg <= read_limb_reg + 1'b1;
+          end
+        end
+      end
+      if (element_read) begin
+        request_valid_reg <= 1'b1;
+      end else if (m_rd_req_ready) begin
+        request_valid_reg <= 1'b0;
+      end
+      credit_reg <= credit_reg + {{CREDIT_W - 1{1'b0}}, element_take}
+          - {{CREDIT_W - 1{1'b0}}, operand_pop};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (element_read) begin
+      request_row_reg <= read_src_row + read_offset;
+      request_tag_reg <= element_tag;
+    end
+  end
+
+  assign m_rd_req_valid = request_valid_reg;
+  assign m_rd_req_row = request_row_reg;
+  assign m_rd_req_mode = `DBF_SPM_MODE_ROW;
+  assign m_rd_req_k = {LOG_L{1'b0}};
+  assign m_rd_req_c = {LOG_L{1'b0}};
+  assign m_rd_req_boost = 1'b0;
+
+  // read tags, matched to the data by the fixed read latency
+  wire read_granted = request_valid_reg && m_rd_req_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tag_valid_reg <= {RD_LATENCY{1'b0}};
+    end else begin
+      tag_valid_reg <= {tag_valid_reg[RD_LATENCY-2:0], read_granted};
+    end
+  end
+
+  always @(posedge clk) begin
+    tag_reg[0] <= request_tag_reg;
+    for (i = 1; i < RD_LATENCY; i = i + 1) begin
+      tag_reg[i] <= tag_reg[i-1];
+    end
+  end
+
+  assign tag_oldest_valid = tag_valid_reg[RD_LATENCY-1];
+  assign direct_push = element_direct;
+
+  // operand queue: read data, or a chained or filler row while no read is out
+  wire [DATA_W-1:0] direct_data = read_filler ? {DATA_W{1'b0}} : s_chain_data;
+
+  dbf_fifo #(
+      .WIDTH(ELEMENT_W + DATA_W),
+      .DEPTH(OPERAND_DEPTH)
+  ) u_operand_queue (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(s_rd_rsp_valid || element_direct),
+      .s_ready(operand_in_ready),
+      .s_data(s_rd_rsp_valid ? {tag_reg[RD_LATENCY-1], s_rd_rsp_data} :
+                               {element_tag, direct_data}),
+      .m_valid(m_operand_valid),
+      .m_ready(operand_pop),
+      .m_data({m_operand_tag, m_operand_data}),
+      .count()
+  );
+
+endmodule
