@@ -175,7 +175,9 @@ a queue is that unit's oldest waiting instruction, so ``unit_lookahead`` is
 the queue's valid. A head is offered when it is ready, its ring is not
 blocked, its unit's clock is ready and its issue queue has room. A pair is
 offered from its producer's unit when the consumer is also at the head of its
-unit's queue and both issue queues are empty. The two halves then sit at the
+unit's queue, both issue queues are empty, and the stream switch shows room in
+the producer's and the consumer's route queues (``chain_out_room``,
+``chain_in_room``). The two halves then sit at the
 heads of their issue queues together, and each half's ``m_issue_valid`` is
 held low until the other half's unit shows ``m_issue_ready``, so both halves
 transfer in the same cycle. A unit must therefore drive ``s_issue_ready``

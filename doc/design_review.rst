@@ -44,8 +44,8 @@ added the rows from DR-20 on. A row whose test does not exist yet says so.
    * - DR-06
      - A send waits 20,000 cycles for clear-to-send, its banks sleep after 1,024 idle cycles, and its first read waits for ever.
      - serious
-     - A request that meets a sleeping bank wakes it and waits the wake time. Units also pulse a wake ahead of use.
-     - ``spm`` (requests meeting sleeping banks, wake pulses)
+     - A request that meets a sleeping bank wakes it and waits the wake time. The banks also wake while a unit has an instruction waiting in the window, and a unit holds its own wake while it has work.
+     - ``spm`` (requests meeting sleeping banks, wake pulses), ``top_bank_sleep`` (no request after issue meets a sleeping or waking bank)
    * - DR-07
      - An automorphism with k = 5 at 2^16 in place overwrites row 255 in cycle 51 and reads it in cycle 255. Base conversion and matrix products in place fail alike.
      - serious

@@ -262,6 +262,13 @@ Read responses have no back-pressure, so a client requests a read only when
 it has room for the data. The arbiter decides afresh every cycle, so a client
 may withdraw a request that has not been granted.
 
+``dbf_cluster`` raises a client's ``s_wake`` bit also while the command
+processor's ``unit_lookahead`` is set for that client's unit. A unit's own
+``m_wake`` follows its instruction table and rises a cycle or two after issue,
+which can be after its first request, while the look-ahead rises at least
+three cycles before issue, so the first request of an instruction finds its
+banks awake.
+
 A read claims every bank, so at most one read is granted per cycle. A row
 write claims the banks of its mask, and an affine write claims every bank,
 because the write network is shared. A read granted in the same cycle as a
@@ -288,6 +295,19 @@ command processor's ``chain_route_valid``, ``chain_route_producer`` and
 ``chain_route_consumer`` in the cycle a pair issues, and pops a route on the
 transfer of its last row. Producers are NTT, element-wise, key expansion and
 power-of-two, and consumers are element-wise, NTT and power-of-two.
+
+Each route queue holds 8 routes. A route pushed to a full queue would enter
+only the other queue of its pair, the two heads would then disagree, and both
+units would stall for good. Routes leave only as last rows pass, while the
+units take chained instructions into their own tables well before, so a run
+of pairs behind a busy consumer fills a queue. The switch therefore drives
+``chain_out_room`` and ``chain_in_room`` (one bit per unit number, high while
+that unit's producer or consumer queue has a free place), and the command
+processor offers a pair only while both bits of its units are high. The room
+seen at the choice still holds at the push three cycles later, because a pair
+is chosen only while neither unit has an instruction in its issue queue or
+between choice and push. ``route_overflow`` is therefore never asserted, and
+the top-level testbench asserts that.
 
 Modulus table ports
 -------------------

@@ -44,9 +44,13 @@ Testbench
      - A module bound into ``dbf_spm`` reads ``g_bank[b].u_bank.mem[row]`` for
        the rows a test compares.
    * - clock-gate probe
-     - A module bound into every ``dbf_clock_gate`` records, under the name of
-       the gate instance, the cycles in which its ``enable`` input is high
-       while a test asks for it.
+     - A module bound into every ``dbf_clock_gate`` records, under the gate's
+       instance path below the cluster (``u_cluster_gate`` or
+       ``g_unit_gate[u].u_gate`` for unit number ``u``), the cycles in which
+       its ``enable`` input is high while a test asks for it.
+   * - route probe
+     - A module bound into ``dbf_stream_switch`` counts the cycles in which a
+       producer or consumer route queue is full.
    * - sleep probe
      - A module bound into ``dbf_spm`` watches ``bank_asleep``, the wake pulses
        and the request and grant bits. It records the idle cycles before each
@@ -194,6 +198,13 @@ program and different data.
        place, MAC into NTT, a producer that ends a fetch burst of 16, a
        producer written before its consumer, and an illegal pair (CHAIN and
        CHAIN_PARTNER) followed by RING_RESUME
+   * - ``top_chain_backlog``
+     - reduced
+     - 12 NTT-into-MUL pairs of 2^6 behind a KSIP of 2^8, then 12
+       SMUL-into-INTT pairs behind an NTT of 2^8, all in one ring each,
+       checked against the model; a route queue must have been full at some
+       point, and ``dbf_chain_route_sva`` asserts that no route is sent to a
+       full queue
    * - ``top_random1`` to ``top_random3``
      - reduced
      - 300 random instructions on seeds 11 to 13 over four rings, mixing
@@ -329,10 +340,10 @@ program and different data.
    * - ``top_bank_sleep``
      - reduced
      - every bank asleep after 1,300 idle cycles, each one after 1,024 to 1,026
-       cycles without a claim; MUL, NTT and a LOAD after sleep, checked against
-       the model, with no request waiting more than the 4-cycle wake time and
-       at least one wake started by a unit ahead of use; no bank asleep with
-       CTRL.SLEEP_ENABLE clear
+       cycles without a claim; MUL, NTT, a LOAD, and AUTO with P2LIFT after
+       sleep, checked against the model, with no request presented while a
+       bank it claims is asleep or still waking and at least one wake started
+       ahead of use; no bank asleep with CTRL.SLEEP_ENABLE clear
    * - ``top_array``
      - reduced
      - weights staged by LOAD2D and two ROWLOADs at different AUX offsets,
@@ -410,8 +421,8 @@ Each target is printed as a ``FIGURE`` line and also checked.
    * - array, automorphism, key-expansion and power-of-two units clock-enabled
        on under 1% of cycles during an NTT-only stream
      - ``top_gate_share``
-     - the ``enable`` inputs of ``u_msa_gate``, ``u_aut_gate``, ``u_kxu_gate``
-       and ``u_p2u_gate`` over 32 limbs of 2^16, NTT and INTT alternating over
+     - the ``enable`` inputs of the gates of the array, automorphism,
+       key-expansion and power-of-two units over 32 limbs of 2^16, NTT and INTT alternating over
        three moduli, from the doorbell to the last report of the NTT unit
    * - MAC utilization at least 85% on a 128 x 256 by 256 x 65,536 product
      - ``top_matmul_util`` (8 column blocks), ``util-matmul-full`` (all 256)

@@ -13,7 +13,7 @@ module dbf_tb_gate_probe (
 
   initial begin
     cluster = cluster_of_path($sformatf("%m"));
-    gate = parent_name($sformatf("%m"));
+    gate = gate_name($sformatf("%m"));
     gate_present[cluster][gate] = 1;
   end
 

@@ -18,3 +18,10 @@ bind dbf_spm dbf_tb_sleep_probe #(
     .s_wake(s_wake),
     .bank_asleep(bank_asleep)
 );
+
+bind dbf_stream_switch dbf_tb_route_probe u_tb_route_probe (
+    .clk(clk),
+    .rst(rst),
+    .chain_out_room(chain_out_room),
+    .chain_in_room(chain_in_room)
+);

@@ -25,18 +25,28 @@ package dbf_tb_probe_pkg;
     wake_wait_max[c] = 0;
   endfunction
 
-  // the instance name that holds a bound probe, from its own path
-  function automatic string parent_name(string path);
-    int last = -1;
-    int previous = -1;
-    for (int i = 0; i < path.len(); i++) begin
+  // switch cycles with a full route queue
+  longint unsigned route_full_cycles[NUM_CLUSTERS];
+
+  // a clock gate by its instance path below the cluster, from the path of its bound probe
+  function automatic string gate_name(string path);
+    int first = 0;
+    int last = path.len();
+    for (int i = 0; i + 10 <= path.len(); i++) begin
+      if (path.substr(i, i + 9) == "u_cluster.") first = i + 10;
+    end
+    for (int i = path.len() - 1; i >= first; i--) begin
       if (path[i] == ".") begin
-        previous = last;
         last = i;
+        break;
       end
     end
-    if (last < 0) return path;
-    return path.substr(previous + 1, last - 1);
+    return path.substr(first, last - 1);
+  endfunction
+
+  // the gate of a unit, by unit number
+  function automatic string unit_gate(int unit);
+    return $sformatf("g_unit_gate[%0d].u_gate", unit);
   endfunction
 
   function automatic longint unsigned enabled_between(int c, string gate, longint unsigned first,

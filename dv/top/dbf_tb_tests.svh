@@ -220,6 +220,63 @@
     finish_phase(c, '{13 * span}, '{logn}, "chain resume");
   endtask
 
+  // back-to-back pairs behind a busy consumer, more of them than a route queue holds
+  task automatic test_chain_backlog(int c);
+    int logn = LOGN_MIN + 1;
+    int span = buffers_of(logn);
+    int wide = buffers_of(LOGN_MAX);
+    int pairs = 12;
+    int first = 5 * wide;
+    int checked[$];
+    int sizes[$];
+    longint unsigned full_before;
+    host[c].setup(.ring_size_log2(6));
+    load_moduli(c, 0, 0, 1);
+    for (int s = 0; s < 3; s++) load_random(c, 0, s * wide, LOGN_MAX, 0, 0);
+    load_random(c, 0, first, logn, 0, 0);
+    load_random(c, 0, first + span, logn, 0);
+    host[c].wait_quiet();
+    host[c].replay();
+    full_before = route_full_cycles[c];
+
+    // NTT into MUL while the element-wise unit finishes a long inner product
+    host[c].post(1, make_instr(`DBF_OP_KSIP, .logn(LOGN_MAX), .src0(0), .src1(wide), .src2(2 * wide),
+                               .dst0(3 * wide), .dst1(4 * wide)));
+    checked = '{3 * wide, 4 * wide};
+    sizes = '{LOGN_MAX, LOGN_MAX};
+    for (int k = 0; k < pairs; k++) begin
+      int dst = first + (2 + k) * span;
+      host[c].post(1, make_instr(`DBF_OP_NTT, .logn(logn), .src0(first), .dst0(first), .chain(1)));
+      host[c].post(1, make_instr(`DBF_OP_MUL, .logn(logn), .src0(first), .src1(first + span), .dst0(dst),
+                                 .csel(0)));
+      checked.push_back(dst);
+      sizes.push_back(logn);
+    end
+    host[c].doorbell(1);
+    finish_phase(c, checked, sizes, "chain backlog into the element-wise unit");
+
+    // element-wise into INTT while the NTT works through full-size transforms
+    checked.delete();
+    sizes.delete();
+    host[c].post(2, make_instr(`DBF_OP_NTT, .logn(LOGN_MAX), .src0(0), .dst0(0)));
+    for (int k = 0; k < pairs; k++) begin
+      int dst = first + (2 + pairs + k) * span;
+      host[c].post(2, make_instr(`DBF_OP_SMUL, .logn(logn), .src0(first + span), .dst0(dst), .imm(k + 2),
+                                 .chain(1)));
+      host[c].post(2, make_instr(`DBF_OP_INTT, .logn(logn), .src0(dst), .dst0(dst)));
+      checked.push_back(dst);
+      sizes.push_back(logn);
+    end
+    host[c].doorbell(2);
+    checked.push_back(0);
+    sizes.push_back(LOGN_MAX);
+    finish_phase(c, checked, sizes, "chain backlog into the NTT");
+
+    check(route_full_cycles[c] > full_before,
+          $sformatf("cluster %0d filled a route queue (%0d cycles full)", c, route_full_cycles[c] - full_before));
+    expect_all_ok(c);
+  endtask
+
   // random streams over limb slots that keep one size and modulus each
   task automatic test_random(int c, int count);
     int slots = host[c].num_buffers() / buffers_of(LOGN_MAX);
@@ -956,6 +1013,7 @@
       "ewise": test_ewise(c);
       "ntt": test_ntt(c);
       "chain": test_chain(c);
+      "chain_backlog": test_chain_backlog(c);
       "random1", "random2", "random3": test_random(c, 300);
       "decode_errors": test_decode_errors(c);
       "axi_errors": test_axi_errors(c);

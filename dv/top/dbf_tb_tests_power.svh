@@ -70,7 +70,8 @@
 
   // clock-gate share of the units an NTT stream does not use
   task automatic test_gate_share(int c);
-    string idle_gates[4] = '{"u_msa_gate", "u_aut_gate", "u_kxu_gate", "u_p2u_gate"};
+    string idle_gates[4] = '{unit_gate(`DBF_UNIT_MSA), unit_gate(`DBF_UNIT_AUT), unit_gate(`DBF_UNIT_KXU),
+                             unit_gate(`DBF_UNIT_P2U)};
     string unit_names[4] = '{"array", "automorphism", "key-expansion", "power-of-two"};
     int logn = LOGN_MAX;
     int span = buffers_of(logn);
@@ -106,7 +107,7 @@
       check(share < 1.0, $sformatf("cluster %0d %s enabled on %0.3f%% of %0d cycles", c, idle_gates[g], share,
                                    last - first));
     end
-    share = 100.0 * real'(enabled_between(c, "u_ntt_gate", first, last)) / real'(last - first);
+    share = 100.0 * real'(enabled_between(c, unit_gate(`DBF_UNIT_NTT), first, last)) / real'(last - first);
     check(share > 50.0, $sformatf("cluster %0d NTT gate open on %0.1f%% of the stream", c, share));
   endtask
 
@@ -260,13 +261,20 @@
     check(banks_asleep[c] == LANES, $sformatf("cluster %0d asleep again (%0d banks)", c, banks_asleep[c]));
     load_random(c, 2, 4 * span, logn, 0);
     finish_phase(c, '{4 * span}, '{logn}, "load after light sleep");
+
+    // idle again, then an automorphism and a lift, whose units read at once
+    repeat (1300) @(posedge clk);
+    check(banks_asleep[c] == LANES, $sformatf("cluster %0d asleep a third time (%0d banks)", c, banks_asleep[c]));
+    host[c].submit(3, make_instr(`DBF_OP_AUTO, .logn(logn), .src0(0), .dst0(6 * span), .imm(5)));
+    host[c].submit(3, make_instr(`DBF_OP_P2LIFT, .logn(logn), .src0(span), .dst0(7 * span), .imm(8)));
+    finish_phase(c, '{6 * span, 7 * span}, '{logn, logn}, "automorphism and lift after light sleep");
     check(sleep_entries[c] >= 2 * LANES, $sformatf("cluster %0d banks entered sleep %0d times", c, sleep_entries[c]));
     check(sleep_gap_min[c] >= 1024 && sleep_gap_max[c] <= 1026,
           $sformatf("cluster %0d banks sleep after 1,024 idle cycles (%0d to %0d)", c, sleep_gap_min[c],
                     sleep_gap_max[c]));
-    check(wake_wait_max[c] <= `DBF_WAKE_CYCLES,
-          $sformatf("cluster %0d no request waits more than %0d cycles for a wake (%0d)", c, `DBF_WAKE_CYCLES,
-                    wake_wait_max[c]));
+    check(requests_met_sleep[c] == 0,
+          $sformatf("cluster %0d no request meets a sleeping or waking bank (%0d did, waiting up to %0d cycles)", c,
+                    requests_met_sleep[c], wake_wait_max[c]));
     if (c == 0) begin
       figure("idle cycles before a bank enters light sleep", sleep_gap_min[c], 1024, " cycles");
       figure("cycles a scratchpad request waited for a bank wake", wake_wait_max[c], `DBF_WAKE_CYCLES, " cycles");

@@ -155,10 +155,10 @@ bind dbf_p2u dbf_p2u_sva #(
     .out_data(out_data),
     .out_bound(entry_recover[out_id] ? (33'd1 << entry_beta[out_id]) :
                                        {1'b0, entry_q[3*out_id+out_limb]}),
-    .tag_oldest_valid(tag_valid_reg[RD_LATENCY-1]),
-    .operand_push(s_rd_rsp_valid || element_direct),
+    .tag_oldest_valid(tag_oldest_valid),
+    .operand_push(s_rd_rsp_valid || direct_push),
     .operand_in_ready(operand_in_ready),
-    .direct_push(element_direct),
+    .direct_push(direct_push),
     .unit_idle(used_reg == '0),
     .lane_enable(pipe_enable),
     .setup_idle(setup_idle)
@@ -302,4 +302,15 @@ bind dbf_xch dbf_xch_sva #(
     .recv_idle       (recv_idle),
     .recv_row        (u_recv.row_reg),
     .recv_rows       (u_recv.rows_reg)
+);
+
+bind dbf_stream_switch dbf_chain_route_sva u_chain_route_sva (
+    .clk(clk),
+    .rst(rst),
+    .chain_route_valid(chain_route_valid),
+    .chain_route_producer(chain_route_producer),
+    .chain_route_consumer(chain_route_consumer),
+    .chain_out_room(chain_out_room),
+    .chain_in_room(chain_in_room),
+    .route_overflow(route_overflow)
 );

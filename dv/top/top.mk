@@ -5,10 +5,11 @@ TB_TOP_MODEL_SRCS := dv/model/dbf_model.c dv/model/dbf_keccak.c dv/top/dbf_tb_dp
 TB_TOP_SRCS := dv/top/dbf_tb_pkg.sv dv/top/dbf_tb_probe_pkg.sv dv/top/dbf_tb_axil_if.sv dv/top/dbf_tb_host.sv \
 	dv/top/dbf_tb_hbm_port.sv dv/top/dbf_tb_xch_node.sv dv/top/dbf_tb_power.sv \
 	dv/top/dbf_tb_spm_peek.sv dv/top/dbf_tb_unit_monitor.sv dv/top/dbf_tb_gate_probe.sv dv/top/dbf_tb_sleep_probe.sv \
-	dv/top/dbf_tb_cp_monitor.sv \
+	dv/top/dbf_tb_route_probe.sv dv/top/dbf_tb_cp_monitor.sv \
 	dv/checkers/dbf_axi4_sva.sv dv/checkers/dbf_axil_sva.sv dv/checkers/dbf_axis_sva.sv \
 	dv/checkers/dbf_qchannel_sva.sv dv/checkers/dbf_invariants_sva.sv dv/checkers/dbf_msa_sva.sv dv/checkers/dbf_aut_sva.sv \
 	dv/checkers/dbf_kxu_sva.sv dv/checkers/dbf_p2u_sva.sv dv/checkers/dbf_xch_sva.sv \
+	dv/checkers/dbf_chain_route_sva.sv \
 	dv/top/dbf_tb_binds.sv dv/top/dbf_tb_unit_binds.sv dv/top/dbf_tb_probe_binds.sv dv/top/dbf_tb_top.sv
 TB_TOP_DEPS := $(TB_TOP_RTL_LISTS) $(shell cat $(TB_TOP_RTL_LISTS) 2>/dev/null | grep -v '^[+-]') \
 	rtl/dbf_cluster.f $(TB_TOP_SRCS) $(wildcard dv/top/dbf_tb_tests*.svh) dv/top/dbf_tb.vlt $(TB_TOP_MODEL_SRCS) $(wildcard dv/model/*.h)
@@ -63,6 +64,7 @@ $(eval $(call tb_top_test,top_smoke_reduced,reduced,smoke,1))
 $(eval $(call tb_top_test,top_ewise,reduced,ewise,2))
 $(eval $(call tb_top_test,top_ntt,reduced,ntt,3))
 $(eval $(call tb_top_test,top_chain,reduced,chain,4))
+$(eval $(call tb_top_test,top_chain_backlog,reduced,chain_backlog,17))
 $(eval $(call tb_top_test,top_random1,reduced,random1,11))
 $(eval $(call tb_top_test,top_random2,reduced,random2,12))
 $(eval $(call tb_top_test,top_random3,reduced,random3,13))

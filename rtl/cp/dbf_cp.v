@@ -71,9 +71,11 @@ module dbf_cp #(
     input  wire [  `DBF_NUM_UNITS*`DBF_SLOT_W-1:0] s_done_slot,
     input  wire [`DBF_NUM_UNITS*`DBF_STATUS_W-1:0] s_done_status,
 
-    output wire                   chain_route_valid,
-    output wire [`DBF_UNIT_W-1:0] chain_route_producer,
-    output wire [`DBF_UNIT_W-1:0] chain_route_consumer,
+    output wire                      chain_route_valid,
+    output wire [   `DBF_UNIT_W-1:0] chain_route_producer,
+    output wire [   `DBF_UNIT_W-1:0] chain_route_consumer,
+    input  wire [`DBF_NUM_UNITS-1:0] chain_out_room,
+    input  wire [`DBF_NUM_UNITS-1:0] chain_in_room,
 
     input wire [  NUM_MODULI-1:0] mod_loaded,
     input wire [5*NUM_MODULI-1:0] mod_valuation
@@ -456,6 +458,8 @@ module dbf_cp #(
       .chain_route_valid(chain_route_valid),
       .chain_route_producer(chain_route_producer),
       .chain_route_consumer(chain_route_consumer),
+      .chain_out_room(chain_out_room),
+      .chain_in_room(chain_in_room),
       .unit_clock_ready(unit_clock_ready),
       .unit_lookahead(unit_lookahead),
       .unit_busy(unit_busy),

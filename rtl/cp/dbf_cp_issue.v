@@ -57,9 +57,11 @@ module dbf_cp_issue #(
     input  wire [  `DBF_NUM_UNITS*`DBF_SLOT_W-1:0] s_done_slot,
     input  wire [`DBF_NUM_UNITS*`DBF_STATUS_W-1:0] s_done_status,
 
-    output wire                   chain_route_valid,
-    output wire [`DBF_UNIT_W-1:0] chain_route_producer,
-    output wire [`DBF_UNIT_W-1:0] chain_route_consumer,
+    output wire                      chain_route_valid,
+    output wire [   `DBF_UNIT_W-1:0] chain_route_producer,
+    output wire [   `DBF_UNIT_W-1:0] chain_route_consumer,
+    input  wire [`DBF_NUM_UNITS-1:0] chain_out_room,
+    input  wire [`DBF_NUM_UNITS-1:0] chain_in_room,
 
     input  wire [`DBF_NUM_UNITS-1:0] unit_clock_ready,
     output wire [`DBF_NUM_UNITS-1:0] unit_lookahead,
@@ -175,7 +177,8 @@ module dbf_cp_issue #(
       if (slot_pair[h] && v < U) begin
         candidate[u] = candidate[u] && slot_producer[h] && head_valid[v] && head[v] == partner_slot[u]
             && slot_ready[partner_slot[u]] && unit_clock_ready[v] && issue_empty[u]
-            && issue_empty[v] && !in_flight[u] && !in_flight[v];
+            && issue_empty[v] && !in_flight[u] && !in_flight[v]
+            && chain_out_room[u] && chain_in_room[v];
       end
     end
   end

@@ -16,19 +16,19 @@ module dbf_p2u_reader #(
     input wire running,
 
     // table entry of the instruction being read
-    output wire [     ID_W-1:0] read_id,
-    input  wire                 read_active,
-    input  wire                 read_skip_flag,
-    input  wire                 read_recover,
-    input  wire                 read_chain_in,
-    input  wire                 read_chain_out,
-    input  wire                 read_error,
-    input  wire [          1:0] read_m,
-    input  wire [    LOG_L-1:0] read_last_row,
-    input  wire [    ROW_W-1:0] read_src_row,
-    input  wire [  SHIFT_W-1:0] read_row_shift,
-    output wire                 read_skip,
-    output wire                 read_instr_done,
+    output wire [   ID_W-1:0] read_id,
+    input  wire               read_active,
+    input  wire               read_skip_flag,
+    input  wire               read_recover,
+    input  wire               read_chain_in,
+    input  wire               read_chain_out,
+    input  wire               read_error,
+    input  wire [        1:0] read_m,
+    input  wire [  LOG_L-1:0] read_last_row,
+    input  wire [  ROW_W-1:0] read_src_row,
+    input  wire [SHIFT_W-1:0] read_row_shift,
+    output wire               read_skip,
+    output wire               read_instr_done,
 
     // scratchpad read port
     output wire              m_rd_req_valid,
@@ -116,8 +116,8 @@ module dbf_p2u_reader #(
       credit_reg <= {CREDIT_W{1'b0}};
     end else begin
       if (read_instr_done) begin
-        read_id_reg <= read_id_reg + 1'b1;
-        read_row_reg <= {LOG_L{1'b0}};
+        read_id_reg   <= read_id_reg + 1'b1;
+        read_row_reg  <= {LOG_L{1'b0}};
         read_limb_reg <= 2'd0;
         read_slot_reg <= 2'd0;
       end else if (element_take) begin
@@ -189,8 +189,7 @@ module dbf_p2u_reader #(
       .rst(rst),
       .s_valid(s_rd_rsp_valid || element_direct),
       .s_ready(operand_in_ready),
-      .s_data(s_rd_rsp_valid ? {tag_reg[RD_LATENCY-1], s_rd_rsp_data} :
-                               {element_tag, direct_data}),
+      .s_data(s_rd_rsp_valid ? {tag_reg[RD_LATENCY-1], s_rd_rsp_data} : {element_tag, direct_data}),
       .m_valid(m_operand_valid),
       .m_ready(operand_pop),
       .m_data({m_operand_tag, m_operand_data}),

@@ -143,10 +143,7 @@ module dbf_cluster #(
   localparam CLIENTS = `DBF_SPM_CLIENTS;
   localparam LOOKUPS = 5;
   localparam MOD_W = `DBF_MOD_INDEX_W;
-
-  // Buses are sized for every unit and client, and the slices of units
-  // absent from this build are left unread, so their declarations carry a
-  // lint waiver.
+  localparam integer FIRST_GATED_UNIT = {{(32 - `DBF_UNIT_W) {1'b0}}, `DBF_UNIT_NTT};
 
   // units built in this release
   localparam [NUM_UNITS-1:0] UNITS_PRESENT =
@@ -159,23 +156,6 @@ module dbf_cluster #(
       (1 << `DBF_UNIT_KXU) |
       (1 << `DBF_UNIT_P2U) |
       (1 << `DBF_UNIT_XCH);
-
-  // scratchpad ranks and modulus lookups with a unit behind them
-  localparam [`DBF_SPM_CLIENTS-1:0] CLIENTS_WIRED =
-      (1 << `DBF_CLIENT_NTT) |
-      (1 << `DBF_CLIENT_MSA) |
-      (1 << `DBF_CLIENT_EWU) |
-      (1 << `DBF_CLIENT_AUT) |
-      (1 << `DBF_CLIENT_P2U) |
-      (1 << `DBF_CLIENT_XCH) |
-      (1 << `DBF_CLIENT_KXU) |
-      (1 << `DBF_CLIENT_MEM);
-  localparam [4:0] LOOKUPS_WIRED =
-      (1 << 0) |
-      (1 << 1) |
-      (1 << 2) |
-      (1 << 3) |
-      (1 << 4);
 
   // resets
   wire rst_sync;
@@ -256,6 +236,7 @@ module dbf_cluster #(
   wire [                       NUM_UNITS-1:0] unit_busy;
   wire [                       NUM_UNITS-1:0] unit_clock_ready;
   /* verilator lint_off UNUSEDSIGNAL */
+  // the command processor and memory unit run on the compute clock
   wire [                       NUM_UNITS-1:0] unit_clock_enable;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                                        cluster_clock_enable;
@@ -344,13 +325,7 @@ module dbf_cluster #(
 
   // clock gates
   wire clk_compute;
-  wire clk_ntt;
-  wire clk_ewu;
-  wire clk_msa;
-  wire clk_kxu;
-  wire clk_aut;
-  wire clk_p2u;
-  wire clk_xch;
+  wire [NUM_UNITS-1:FIRST_GATED_UNIT] unit_clk;
 
   dbf_clock_gate u_cluster_gate (
       .clk_in     (clk),
@@ -359,74 +334,39 @@ module dbf_cluster #(
       .clk_out    (clk_compute)
   );
 
-  dbf_clock_gate u_ntt_gate (
-      .clk_in     (clk_compute),
-      .enable     (unit_clock_enable[`DBF_UNIT_NTT]),
-      .test_enable(1'b0),
-      .clk_out    (clk_ntt)
-  );
+  genvar u;
+  generate
+    for (u = FIRST_GATED_UNIT; u < NUM_UNITS; u = u + 1) begin : g_unit_gate
+      dbf_clock_gate u_gate (
+          .clk_in     (clk_compute),
+          .enable     (unit_clock_enable[u]),
+          .test_enable(1'b0),
+          .clk_out    (unit_clk[u])
+      );
+    end
+  endgenerate
 
-  dbf_clock_gate u_ewu_gate (
-      .clk_in     (clk_compute),
-      .enable     (unit_clock_enable[`DBF_UNIT_EWU]),
-      .test_enable(1'b0),
-      .clk_out    (clk_ewu)
-  );
-
-  dbf_clock_gate u_msa_gate (
-      .clk_in     (clk_compute),
-      .enable     (unit_clock_enable[`DBF_UNIT_MSA]),
-      .test_enable(1'b0),
-      .clk_out    (clk_msa)
-  );
-
-  dbf_clock_gate u_kxu_gate (
-      .clk_in     (clk_compute),
-      .enable     (unit_clock_enable[`DBF_UNIT_KXU]),
-      .test_enable(1'b0),
-      .clk_out    (clk_kxu)
-  );
-
-  dbf_clock_gate u_aut_gate (
-      .clk_in     (clk_compute),
-      .enable     (unit_clock_enable[`DBF_UNIT_AUT]),
-      .test_enable(1'b0),
-      .clk_out    (clk_aut)
-  );
-
-  dbf_clock_gate u_p2u_gate (
-      .clk_in     (clk_compute),
-      .enable     (unit_clock_enable[`DBF_UNIT_P2U]),
-      .test_enable(1'b0),
-      .clk_out    (clk_p2u)
-  );
-
-  dbf_clock_gate u_xch_gate (
-      .clk_in     (clk_compute),
-      .enable     (unit_clock_enable[`DBF_UNIT_XCH]),
-      .test_enable(1'b0),
-      .clk_out    (clk_xch)
-  );
+  wire                               clk_ntt = unit_clk[`DBF_UNIT_NTT];
+  wire                               clk_ewu = unit_clk[`DBF_UNIT_EWU];
+  wire                               clk_msa = unit_clk[`DBF_UNIT_MSA];
+  wire                               clk_kxu = unit_clk[`DBF_UNIT_KXU];
+  wire                               clk_aut = unit_clk[`DBF_UNIT_AUT];
+  wire                               clk_p2u = unit_clk[`DBF_UNIT_P2U];
+  wire                               clk_xch = unit_clk[`DBF_UNIT_XCH];
 
   // issue and done buses, by unit number
   /* verilator lint_off UNUSEDSIGNAL */
+  // slot 0 is the command processor itself, and only chained units read the chain flags
   wire [              NUM_UNITS-1:0] issue_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [              NUM_UNITS-1:0] issue_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [ NUM_UNITS*`DBF_INSTR_W-1:0] issue_instr;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [  NUM_UNITS*`DBF_SLOT_W-1:0] issue_slot;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [              NUM_UNITS-1:0] issue_chain_in;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [              NUM_UNITS-1:0] issue_chain_out;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [              NUM_UNITS-1:0] issue_ready;
   wire [              NUM_UNITS-1:0] done_valid;
   /* verilator lint_off UNUSEDSIGNAL */
+  // slot 0 is the command processor itself
   wire [              NUM_UNITS-1:0] done_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [  NUM_UNITS*`DBF_SLOT_W-1:0] done_slot;
@@ -435,9 +375,10 @@ module dbf_cluster #(
   wire                               chain_route_valid;
   wire [            `DBF_UNIT_W-1:0] chain_route_producer;
   wire [            `DBF_UNIT_W-1:0] chain_route_consumer;
+  wire [              NUM_UNITS-1:0] chain_out_room;
+  wire [              NUM_UNITS-1:0] chain_in_room;
 
   // units absent from this build never take an instruction
-  genvar u;
   generate
     for (u = 0; u < NUM_UNITS; u = u + 1) begin : g_absent
       if (!UNITS_PRESENT[u] || u == `DBF_UNIT_CP) begin : g_tie
@@ -538,30 +479,24 @@ module dbf_cluster #(
       .chain_route_valid   (chain_route_valid),
       .chain_route_producer(chain_route_producer),
       .chain_route_consumer(chain_route_consumer),
+      .chain_out_room      (chain_out_room),
+      .chain_in_room       (chain_in_room),
       .mod_loaded          (mod_loaded),
       .mod_valuation       (mod_valuation)
   );
 
   // scratchpad client buses, by client rank
   wire [       CLIENTS-1:0] rd_req_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [       CLIENTS-1:0] rd_req_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [ CLIENTS*ROW_W-1:0] rd_req_row;
   wire [       CLIENTS-1:0] rd_req_mode;
   wire [ CLIENTS*LOG_L-1:0] rd_req_k;
   wire [ CLIENTS*LOG_L-1:0] rd_req_c;
   wire [       CLIENTS-1:0] rd_req_boost;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [       CLIENTS-1:0] rd_rsp_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [CLIENTS*DATA_W-1:0] rd_rsp_data;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [       CLIENTS-1:0] wr_req_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [       CLIENTS-1:0] wr_req_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [ CLIENTS*ROW_W-1:0] wr_req_row;
   wire [       CLIENTS-1:0] wr_req_mode;
   wire [ CLIENTS*LOG_L-1:0] wr_req_k;
@@ -569,32 +504,23 @@ module dbf_cluster #(
   wire [ CLIENTS*LANES-1:0] wr_req_mask;
   wire [CLIENTS*DATA_W-1:0] wr_req_data;
   wire [       CLIENTS-1:0] wake;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [         LANES-1:0] bank_asleep;
-  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [       CLIENTS-1:0] wake_ahead;
 
-  // ranks without a unit in this build
-  generate
-    genvar c;
-    for (c = 0; c < CLIENTS; c = c + 1) begin : g_idle_client
-      if (!CLIENTS_WIRED[c]) begin : g_tie
-        assign rd_req_valid[c] = 1'b0;
-        assign rd_req_row[c*ROW_W+:ROW_W] = {ROW_W{1'b0}};
-        assign rd_req_mode[c] = `DBF_SPM_MODE_ROW;
-        assign rd_req_k[c*LOG_L+:LOG_L] = {LOG_L{1'b0}};
-        assign rd_req_c[c*LOG_L+:LOG_L] = {LOG_L{1'b0}};
-        assign rd_req_boost[c] = 1'b0;
-        assign wr_req_valid[c] = 1'b0;
-        assign wr_req_row[c*ROW_W+:ROW_W] = {ROW_W{1'b0}};
-        assign wr_req_mode[c] = `DBF_SPM_MODE_ROW;
-        assign wr_req_k[c*LOG_L+:LOG_L] = {LOG_L{1'b0}};
-        assign wr_req_c[c*LOG_L+:LOG_L] = {LOG_L{1'b0}};
-        assign wr_req_mask[c*LANES+:LANES] = {LANES{1'b0}};
-        assign wr_req_data[c*DATA_W+:DATA_W] = {DATA_W{1'b0}};
-        assign wake[c] = 1'b0;
-      end
-    end
-  endgenerate
+  // A unit raises its own wake a cycle or two after it takes an instruction,
+  // which can be after its first request. The banks therefore also wake while
+  // the unit has an instruction waiting in the window, at least three cycles
+  // before issue.
+  always @(*) begin
+    wake_ahead = {CLIENTS{1'b0}};
+    wake_ahead[`DBF_CLIENT_NTT] = unit_lookahead[`DBF_UNIT_NTT];
+    wake_ahead[`DBF_CLIENT_MSA] = unit_lookahead[`DBF_UNIT_MSA];
+    wake_ahead[`DBF_CLIENT_EWU] = unit_lookahead[`DBF_UNIT_EWU];
+    wake_ahead[`DBF_CLIENT_AUT] = unit_lookahead[`DBF_UNIT_AUT];
+    wake_ahead[`DBF_CLIENT_P2U] = unit_lookahead[`DBF_UNIT_P2U];
+    wake_ahead[`DBF_CLIENT_XCH] = unit_lookahead[`DBF_UNIT_XCH];
+    wake_ahead[`DBF_CLIENT_KXU] = unit_lookahead[`DBF_UNIT_KXU];
+    wake_ahead[`DBF_CLIENT_MEM] = unit_lookahead[`DBF_UNIT_MEM];
+  end
 
   dbf_spm #(
       .LANES     (LANES),
@@ -620,8 +546,8 @@ module dbf_cluster #(
       .s_wr_req_c    (wr_req_c),
       .s_wr_req_mask (wr_req_mask),
       .s_wr_req_data (wr_req_data),
-      .s_wake        (wake),
-      .bank_asleep   (bank_asleep)
+      .s_wake        (wake | wake_ahead),
+      .bank_asleep   ()
   );
 
   // modulus table
@@ -643,27 +569,10 @@ module dbf_cluster #(
   wire [        `DBF_WORD_W-1:0] ntt_mod_root_inv;
   wire [                    4:0] ntt_mod_valuation;
   wire [      LOOKUPS*MOD_W-1:0] lookup_index;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [LOOKUPS*`DBF_WORD_W-1:0] lookup_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [LOOKUPS*`DBF_WORD_W-1:0] lookup_q_inv_neg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [LOOKUPS*`DBF_WORD_W-1:0] lookup_r2;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [            LOOKUPS-1:0] lookup_loaded;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  genvar p;
-  generate
-    for (p = 0; p < LOOKUPS; p = p + 1) begin : g_idle_lookup
-      if (!LOOKUPS_WIRED[p]) begin : g_tie
-        assign lookup_index[p*MOD_W+:MOD_W] = {MOD_W{1'b0}};
-      end
-    end
-  endgenerate
 
   // The NTT's ready counts only while its gate is open, so an entry pushed to
   // a gated NTT waits instead of being lost. The register file keeps the NTT
@@ -1002,22 +911,15 @@ module dbf_cluster #(
 
   // chain streams: producers NTT, EWU, KXU, P2U and consumers EWU, NTT, P2U
   wire [         3:0] prod_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [         3:0] prod_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [4*DATA_W-1:0] prod_data;
   wire [         3:0] prod_last;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [         2:0] cons_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [         2:0] cons_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [3*DATA_W-1:0] cons_data;
-  /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [         2:0] cons_last;
-  /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */
+  // read only by the bound checker, which asserts that it never rises
   wire                route_overflow;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -1029,6 +931,8 @@ module dbf_cluster #(
       .chain_route_valid   (chain_route_valid),
       .chain_route_producer(chain_route_producer),
       .chain_route_consumer(chain_route_consumer),
+      .chain_out_room      (chain_out_room),
+      .chain_in_room       (chain_in_room),
       .s_chain_valid       (prod_valid),
       .s_chain_ready       (prod_ready),
       .s_chain_data        (prod_data),
@@ -1405,9 +1309,6 @@ module dbf_cluster #(
   );
 
   // exchange forwarding, always on
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire xch_dropped;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // The unit takes and offers beats only while its clock runs and its
   // domain is out of reset. Otherwise the forwarder discards its data.
@@ -1454,7 +1355,7 @@ module dbf_cluster #(
       .cts_number      (xch_cts_number),
       .cts_take        (xch_cts_take),
       .local_pending   (xch_pending),
-      .dropped_beat    (xch_dropped)
+      .dropped_beat    ()
   );
 
 endmodule

@@ -7,9 +7,11 @@ module dbf_stream_switch #(
     input wire clk,
     input wire rst,
 
-    input wire                   chain_route_valid,
-    input wire [`DBF_UNIT_W-1:0] chain_route_producer,
-    input wire [`DBF_UNIT_W-1:0] chain_route_consumer,
+    input  wire                      chain_route_valid,
+    input  wire [   `DBF_UNIT_W-1:0] chain_route_producer,
+    input  wire [   `DBF_UNIT_W-1:0] chain_route_consumer,
+    output wire [`DBF_NUM_UNITS-1:0] chain_out_room,
+    output wire [`DBF_NUM_UNITS-1:0] chain_in_room,
 
     input  wire [           3:0] s_chain_valid,
     output wire [           3:0] s_chain_ready,
@@ -165,6 +167,25 @@ module dbf_stream_switch #(
       assign prod_route_pop[p] = s_chain_valid[p] && s_chain_ready[p] && s_chain_last[p];
     end
   endgenerate
+
+  // room by unit number, for the command processor's pair issue
+  reg [`DBF_NUM_UNITS-1:0] out_room;
+  reg [`DBF_NUM_UNITS-1:0] in_room;
+
+  always @(*) begin
+    out_room = {`DBF_NUM_UNITS{1'b0}};
+    out_room[`DBF_UNIT_NTT] = !prod_route_full[PROD_NTT];
+    out_room[`DBF_UNIT_EWU] = !prod_route_full[PROD_EWU];
+    out_room[`DBF_UNIT_KXU] = !prod_route_full[PROD_KXU];
+    out_room[`DBF_UNIT_P2U] = !prod_route_full[PROD_P2U];
+    in_room = {`DBF_NUM_UNITS{1'b0}};
+    in_room[`DBF_UNIT_EWU] = !cons_route_full[CONS_EWU];
+    in_room[`DBF_UNIT_NTT] = !cons_route_full[CONS_NTT];
+    in_room[`DBF_UNIT_P2U] = !cons_route_full[CONS_P2U];
+  end
+
+  assign chain_out_room = out_room;
+  assign chain_in_room = in_room;
 
   assign route_overflow = chain_route_valid
       && (prod_route_full[route_producer] || cons_route_full[route_consumer]);

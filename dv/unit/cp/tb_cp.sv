@@ -92,6 +92,8 @@ module tb_cp;
   logic chain_route_valid;
   logic [3:0] chain_route_producer;
   logic [3:0] chain_route_consumer;
+  logic [UNITS-1:0] chain_out_room;
+  logic [UNITS-1:0] chain_in_room;
   logic [NUM_MODULI-1:0] mod_loaded;
   logic [5*NUM_MODULI-1:0] mod_valuation;
 
@@ -163,6 +165,8 @@ module tb_cp;
       .chain_route_valid(chain_route_valid),
       .chain_route_producer(chain_route_producer),
       .chain_route_consumer(chain_route_consumer),
+      .chain_out_room(chain_out_room),
+      .chain_in_room(chain_in_room),
       .mod_loaded(mod_loaded),
       .mod_valuation(mod_valuation)
   );
@@ -511,6 +515,14 @@ module tb_cp;
           end
         end
       end
+    end
+  end
+
+  // the stream switch's route queues, full now and then
+  always @(posedge clk) begin
+    for (int u = 0; u < UNITS; u++) begin
+      chain_out_room[u] <= $urandom_range(3) != 0;
+      chain_in_room[u]  <= $urandom_range(3) != 0;
     end
   end
 

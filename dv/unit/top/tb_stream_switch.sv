@@ -22,6 +22,8 @@ module tb_stream_switch;
   logic [3*DATA_W-1:0] m_chain_data;
   logic [2:0] m_chain_last;
   logic route_overflow;
+  logic [`DBF_NUM_UNITS-1:0] chain_out_room;
+  logic [`DBF_NUM_UNITS-1:0] chain_in_room;
 
   dbf_stream_switch #(
       .LANES(LANES)
@@ -31,6 +33,8 @@ module tb_stream_switch;
       .chain_route_valid   (chain_route_valid),
       .chain_route_producer(chain_route_producer),
       .chain_route_consumer(chain_route_consumer),
+      .chain_out_room      (chain_out_room),
+      .chain_in_room       (chain_in_room),
       .s_chain_valid       (s_chain_valid),
       .s_chain_ready       (s_chain_ready),
       .s_chain_data        (s_chain_data),
@@ -64,15 +68,21 @@ module tb_stream_switch;
     return {pair[31:0], row[31:0]};
   endfunction
 
-  // route pushes, at most six open per queue
+  // route pushes while both queues show room, as the command processor sends them
+  int full_cycles;
+
   always @(posedge clk) begin
     if (rst) begin
       chain_route_valid <= 1'b0;
     end else begin
       chain_route_valid <= 1'b0;
-      if (routes_pushed < PAIRS && $urandom_range(0, 2) != 0
-          && prod_queue[pair_producer[routes_pushed]].size() < 6
-          && cons_queue[pair_consumer[routes_pushed]].size() < 6) begin
+      if (!chain_out_room[PROD_UNIT[0]] || !chain_out_room[PROD_UNIT[1]] || !chain_out_room[PROD_UNIT[2]]
+          || !chain_out_room[PROD_UNIT[3]] || !chain_in_room[CONS_UNIT[0]] || !chain_in_room[CONS_UNIT[1]]
+          || !chain_in_room[CONS_UNIT[2]])
+        full_cycles++;
+      if (routes_pushed < PAIRS && $urandom_range(0, 2) != 0 && !chain_route_valid
+          && chain_out_room[PROD_UNIT[pair_producer[routes_pushed]]]
+          && chain_in_room[CONS_UNIT[pair_consumer[routes_pushed]]]) begin
         chain_route_valid <= 1'b1;
         chain_route_producer <= PROD_UNIT[pair_producer[routes_pushed]];
         chain_route_consumer <= CONS_UNIT[pair_consumer[routes_pushed]];
@@ -161,10 +171,12 @@ module tb_stream_switch;
       end
     join_any
     repeat (10) @(posedge clk);
-    if (errors != 0 || rows_checked == 0) begin
-      $fatal(1, "stream switch: %0d errors in %0d rows", errors, rows_checked);
+    if (errors != 0 || rows_checked == 0 || full_cycles == 0) begin
+      $fatal(1, "stream switch: %0d errors in %0d rows, %0d cycles with a full route queue", errors,
+             rows_checked, full_cycles);
     end
-    $display("stream switch: %0d pairs, %0d rows checked", pairs_done, rows_checked);
+    $display("stream switch: %0d pairs, %0d rows checked, %0d cycles with a full route queue", pairs_done,
+             rows_checked, full_cycles);
     $finish;
   end
 
