@@ -12,14 +12,25 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
 RTL_FULL_PARAMS :=
 RTL_REDUCED_PARAMS := -GLANES=16 -GBANK_DEPTH=256 -GARRAY_ROWS=4 -GARRAY_COLS=16 -GROWREG_DEPTH=512
-VERILATOR_SIM := $(VERILATOR) --binary --timing --assert -Wno-fatal -Irtl/include -O2 \
+VERILATOR_SIM_PLAIN := $(VERILATOR) --binary --timing --assert -Wno-fatal -Irtl/include -O2 \
 	-CFLAGS -O1 --x-assign unique --x-initial unique
+
+# COVERAGE=1 instruments every simulator but the full-size top, and each run writes its own data
+# file; a run that fails writes none
+COVERAGE ?= 0
+ifeq ($(COVERAGE),1)
+VERILATOR_SIM := $(VERILATOR_SIM_PLAIN) --coverage-line --coverage-user
+COVERAGE_RUN = +verilator+coverage+file+$(abspath $(BUILD))/coverage/$(@:test-%=%).$$(date +%s%N).dat
+else
+VERILATOR_SIM := $(VERILATOR_SIM_PLAIN)
+COVERAGE_RUN =
+endif
 
 TESTS :=
 LONG_TESTS :=
 UNIT_MUTANT_TESTS :=
 
-.PHONY: all ci lint test long elab mutants clean
+.PHONY: all ci lint test long elab mutants coverage clean
 all: lint test elab formal
 
 # the CI checks, with the test count last
@@ -33,8 +44,10 @@ include $(wildcard syn/syn.mk)
 include $(wildcard syn/eqy/eqy.mk)
 include $(wildcard dv/formal/formal.mk)
 include $(wildcard dv/formal/sby.mk)
+include $(wildcard dv/coverage/coverage.mk)
 
 test:
+	@rm -f $(BUILD)/coverage/*.dat
 	@JOBS=$(JOBS) scripts/run_tests.sh $(TESTS)
 
 # full-size measurements outside CI

@@ -173,6 +173,21 @@ module dbf_invariants_sva #(
     return 0;
   endfunction
 
+  function automatic int open_pairs();
+    bit seen[int];
+    foreach (flight[i]) if (flight[i].pair >= 0) seen[flight[i].pair] = 1'b1;
+    return seen.num();
+  endfunction
+
+  function automatic bit error_reported();
+    for (int u = 1; u < UNITS; u++) begin
+      if (s_done_valid[u] && s_done_ready[u] &&
+          s_done_status[u*`DBF_STATUS_W+:`DBF_STATUS_W] != `DBF_ST_OK)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   always @(posedge clk) begin
     hazard_error <= 1'b0;
     pair_error <= 1'b0;
@@ -303,6 +318,10 @@ module dbf_invariants_sva #(
   cover property (@(posedge clk) disable iff (rst) m_issue_chain_out != 0);
   c_overlap :
   cover property (@(posedge clk) disable iff (rst) flight.size() >= 2);
+  c_pairs_back_to_back :
+  cover property (@(posedge clk) disable iff (rst) open_pairs() >= 2);
+  c_error_beside_work :
+  cover property (@(posedge clk) disable iff (rst) error_reported() && flight.size() >= 2);
 
   final begin
     if (flight.size() != 0) $display("invariants: %0d instructions still in flight at the end", flight.size());

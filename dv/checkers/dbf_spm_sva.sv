@@ -141,13 +141,21 @@ module dbf_spm_sva #(
   else $error("bank asleep with sleep disabled");
 
   // cover points
+  c_forward_hit :
   cover property (@(posedge clk) disable iff (rst) forward_hit != '0);
+  c_read_mode :
   cover property (@(posedge clk) disable iff (rst) (s_rd_req_ready & s_rd_req_mode) != '0);
+  c_write_mode :
   cover property (@(posedge clk) disable iff (rst) (s_wr_req_ready & s_wr_req_mode) != '0);
+  c_read_boost :
   cover property (@(posedge clk) disable iff (rst) (s_rd_req_ready & s_rd_req_boost) != '0);
+  c_all_writes_granted :
   cover property (@(posedge clk) disable iff (rst) s_wr_req_ready == '1);
+  c_read_meets_sleep :
   cover property (@(posedge clk) disable iff (rst) s_rd_req_valid != '0 && bank_asleep != '0);
+  c_write_meets_sleep :
   cover property (@(posedge clk) disable iff (rst) s_wr_req_valid != '0 && bank_asleep != '0);
+  c_wake_asleep :
   cover property (@(posedge clk) disable iff (rst) s_wake != '0 && bank_asleep != '0);
 
 endmodule

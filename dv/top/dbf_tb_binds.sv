@@ -132,3 +132,20 @@ bind dbf_cluster dbf_qchannel_sva u_qchannel_sva (
     .axi_busy(m0_axi_awvalid || m0_axi_wvalid || m0_axi_arvalid || m0_axi_rvalid || m0_axi_bvalid ||
               m1_axi_awvalid || m1_axi_wvalid || m1_axi_arvalid || m1_axi_rvalid || m1_axi_bvalid)
 );
+
+bind dbf_cluster dbf_cluster_sva #(
+    .WINDOW_DEPTH(WINDOW_DEPTH)
+) u_cluster_sva (
+    .clk(clk),
+    .clk_compute(clk_compute),
+    .rst(rst_sync),
+    .compute_rst(compute_rst),
+    .window_count(window_count),
+    .cpl_room(u_cp.cpl_room),
+    .cpl_valid(cpl_req_valid),
+    .cpl_ready(cpl_req_ready),
+    .cpl_data(cpl_req_data),
+    .register_access(s_axil_awvalid || s_axil_arvalid),
+    .axi_busy(m0_axi_awvalid || m0_axi_wvalid || m0_axi_arvalid || m0_axi_rvalid || m0_axi_bvalid ||
+              m1_axi_awvalid || m1_axi_wvalid || m1_axi_arvalid || m1_axi_rvalid || m1_axi_bvalid)
+);

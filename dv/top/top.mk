@@ -8,7 +8,7 @@ TB_TOP_SRCS := dv/top/dbf_tb_pkg.sv dv/top/dbf_tb_probe_pkg.sv dv/top/dbf_tb_axi
 	dv/top/dbf_tb_cp_monitor.sv \
 	dv/checkers/dbf_axi4_sva.sv dv/checkers/dbf_axil_sva.sv dv/checkers/dbf_axis_sva.sv \
 	dv/checkers/dbf_qchannel_sva.sv dv/checkers/dbf_invariants_sva.sv dv/checkers/dbf_msa_sva.sv dv/checkers/dbf_aut_sva.sv \
-	dv/checkers/dbf_kxu_sva.sv dv/checkers/dbf_p2u_sva.sv dv/checkers/dbf_xch_sva.sv \
+	dv/checkers/dbf_kxu_sva.sv dv/checkers/dbf_p2u_sva.sv dv/checkers/dbf_xch_sva.sv dv/checkers/dbf_cluster_sva.sv \
 	dv/top/dbf_tb_binds.sv dv/top/dbf_tb_unit_binds.sv dv/top/dbf_tb_probe_binds.sv dv/top/dbf_tb_top.sv
 TB_TOP_DEPS := $(TB_TOP_RTL_LISTS) $(shell cat $(TB_TOP_RTL_LISTS) 2>/dev/null | grep -v '^[+-]') \
 	rtl/dbf_cluster.f $(TB_TOP_SRCS) $(wildcard dv/top/dbf_tb_tests*.svh) dv/top/dbf_tb.vlt $(TB_TOP_MODEL_SRCS) $(wildcard dv/model/*.h)
@@ -26,7 +26,7 @@ $(BUILD)/top_$(1)_model/libdbf_tb_model.a: $(TB_TOP_MODEL_SRCS) $(wildcard dv/mo
 
 $(BUILD)/top_$(1)/sim: $(TB_TOP_DEPS) $(BUILD)/top_$(1)_model/libdbf_tb_model.a
 	@mkdir -p $(BUILD)/top_$(1)
-	$$(VERILATOR_SIM) $(3) --top-module dbf_tb_top $(2) -Idv/top --timescale 1ps/1ps -Wno-lint -Wno-style \
+	$$($(4)) $(3) --top-module dbf_tb_top $(2) -Idv/top --timescale 1ps/1ps -Wno-lint -Wno-style \
 		dv/top/dbf_tb.vlt $(addprefix -f ,$(TB_TOP_RTL_LISTS)) $(TB_TOP_SRCS) \
 		$(abspath $(BUILD)/top_$(1)_model/libdbf_tb_model.a) \
 		--Mdir $(BUILD)/top_$(1) -o sim >$(BUILD)/top_$(1).build.log 2>&1 \
@@ -35,8 +35,8 @@ endef
 
 # The full-size simulator is compiled without C++ optimization, which cuts
 # its build from hours to minutes for a slower but still short run.
-$(eval $(call tb_top_build,reduced,$(RTL_REDUCED_PARAMS),-j $(JOBS)))
-$(eval $(call tb_top_build,full,$(RTL_FULL_PARAMS),-O1 -CFLAGS -O0 -j $(JOBS)))
+$(eval $(call tb_top_build,reduced,$(RTL_REDUCED_PARAMS),-j $(JOBS),VERILATOR_SIM))
+$(eval $(call tb_top_build,full,$(RTL_FULL_PARAMS),-O1 -CFLAGS -O0 -j $(JOBS),VERILATOR_SIM_PLAIN))
 
 # test name, size, test argument, seed, extra arguments
 define tb_top_test
@@ -55,7 +55,8 @@ define tb_top_rule
 test-$(1):
 	@mkdir -p $(BUILD)
 	flock $(BUILD)/top_$(2).lock $(MAKE) -s $(BUILD)/top_$(2)/sim
-	$(BUILD)/top_$(2)/sim +test=$(3) +verilator+seed+$(4) $(TB_TOP_RUN) $(5)
+	$(BUILD)/top_$(2)/sim $(if $(filter reduced,$(2)),$$(COVERAGE_RUN)) +test=$(3) +verilator+seed+$(4) \
+		$(TB_TOP_RUN) $(5)
 endef
 
 $(eval $(call tb_top_test,top_registers,reduced,registers,1))

@@ -16,7 +16,7 @@ $(BUILD)/$(1)/sim: $(AUT_TB_DEPS)
 
 .PHONY: test-$(1)
 test-$(1): $(BUILD)/$(1)/sim
-	set -e; for seed in $(5); do $(BUILD)/$(1)/sim +verilator+seed+$$$$seed; done
+	set -e; for seed in $(5); do $(BUILD)/$(1)/sim $$(COVERAGE_RUN) +verilator+seed+$$$$seed; done
 endef
 
 $(eval $(call aut_unit_test,aut_reduced,16,256,300,1 2 3 4))

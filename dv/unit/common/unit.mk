@@ -11,7 +11,7 @@ $(BUILD)/$(1)/sim: $(COMMON_TB_DEPS) dv/unit/common/$(2)
 
 .PHONY: test-$(1)
 test-$(1): $(BUILD)/$(1)/sim
-	$(BUILD)/$(1)/sim
+	$(BUILD)/$(1)/sim $$(COVERAGE_RUN)
 endef
 
 $(eval $(call common_unit_test,mont_mul,tb_mont_mul.sv,tb_mont_mul))

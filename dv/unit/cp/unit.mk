@@ -22,16 +22,16 @@ TESTS += cp_directed cp_random cp_reset cp_random_full
 
 .PHONY: test-cp_directed test-cp_random test-cp_reset test-cp_random_full
 test-cp_directed: $(BUILD)/cp_directed/sim
-	$(BUILD)/cp_directed/sim +test=directed +seed=11 +verilator+seed+11
+	$(BUILD)/cp_directed/sim $(COVERAGE_RUN) +test=directed +seed=11 +verilator+seed+11
 
 test-cp_random: $(BUILD)/cp_random/sim
-	$(BUILD)/cp_random/sim +test=random +seed=1 +verilator+seed+1 +count=300
-	$(BUILD)/cp_random/sim +test=random +seed=2 +verilator+seed+2 +count=300
-	$(BUILD)/cp_random/sim +test=random +seed=3 +verilator+seed+3 +count=300 +errors=1
-	$(BUILD)/cp_random/sim +test=random +seed=4 +verilator+seed+4 +count=300 +errors=1
+	$(BUILD)/cp_random/sim $(COVERAGE_RUN) +test=random +seed=1 +verilator+seed+1 +count=300
+	$(BUILD)/cp_random/sim $(COVERAGE_RUN) +test=random +seed=2 +verilator+seed+2 +count=300
+	$(BUILD)/cp_random/sim $(COVERAGE_RUN) +test=random +seed=3 +verilator+seed+3 +count=300 +errors=1
+	$(BUILD)/cp_random/sim $(COVERAGE_RUN) +test=random +seed=4 +verilator+seed+4 +count=300 +errors=1
 
 test-cp_reset: $(BUILD)/cp_reset/sim
-	$(BUILD)/cp_reset/sim +test=reset +seed=6 +verilator+seed+6 +count=150
+	$(BUILD)/cp_reset/sim $(COVERAGE_RUN) +test=reset +seed=6 +verilator+seed+6 +count=150
 
 test-cp_random_full: $(BUILD)/cp_random_full/sim
-	$(BUILD)/cp_random_full/sim +test=random +seed=5 +verilator+seed+5 +count=200 +errors=1
+	$(BUILD)/cp_random_full/sim $(COVERAGE_RUN) +test=random +seed=5 +verilator+seed+5 +count=200 +errors=1

@@ -16,7 +16,7 @@ $(BUILD)/$(1)/sim: $(EWU_TB_DEPS)
 
 .PHONY: test-$(1)
 test-$(1): $(BUILD)/$(1)/sim
-	set -e; for seed in $(5); do $(BUILD)/$(1)/sim +seed=$$$$seed; done
+	set -e; for seed in $(5); do $(BUILD)/$(1)/sim $$(COVERAGE_RUN) +seed=$$$$seed; done
 endef
 
 $(eval $(call ewu_unit_test,ewu_reduced,16,256,400,1 2 3 4 5 6 7 8))

@@ -27,7 +27,7 @@ $(BUILD)/$(1)/sim: $(KXU_TB_DEPS) $(BUILD)/$(1)_ref/libkxu_ref.a
 test-$(1): $(BUILD)/$(1)/sim
 	$(PYTHON) dv/unit/kxu/shake_rows.py --lanes $(2) --out $(BUILD)/$(1)/shake_rows.txt
 	set -e; for seed in $(5); do \
-		$(BUILD)/$(1)/sim +seed=$$$$seed +vectors=$(BUILD)/$(1)/shake_rows.txt; done
+		$(BUILD)/$(1)/sim $$(COVERAGE_RUN) +seed=$$$$seed +vectors=$(BUILD)/$(1)/shake_rows.txt; done
 endef
 
 $(eval $(call kxu_unit_test,kxu_reduced,16,256,300,1 2 3))

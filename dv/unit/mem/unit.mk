@@ -15,7 +15,7 @@ $(BUILD)/$(1)/sim: $(MEM_TB_DEPS)
 
 .PHONY: test-$(1)
 test-$(1): $(BUILD)/$(1)/sim
-	$(BUILD)/$(1)/sim +verilator+rand+reset+2 +verilator+seed+11
+	$(BUILD)/$(1)/sim $$(COVERAGE_RUN) +verilator+rand+reset+2 +verilator+seed+11
 endef
 
 $(eval $(call mem_unit_test,mem_full,256,2048))

@@ -22,7 +22,7 @@ $(BUILD)/$(1)/sim: $(MSA_TB_DEPS)
 
 .PHONY: test-$(1)
 test-$(1): $(BUILD)/$(1)/sim
-	set -e; for seed in $(9); do $(BUILD)/$(1)/sim +seed=$$$$seed; done
+	set -e; for seed in $(9); do $(BUILD)/$(1)/sim $$(COVERAGE_RUN) +seed=$$$$seed; done
 endef
 
 $(eval $(call msa_unit_test,msa_reduced,16,256,4,16,512,200,8,1 2 3))

@@ -18,7 +18,7 @@ $(BUILD)/$(1)/sim: $(MSA_ARRAY_TB_DEPS)
 .PHONY: test-$(1)
 test-$(1): $(BUILD)/$(1)/sim
 	set -e; for seed in $(5); do \
-		$(BUILD)/$(1)/sim +seed=$$$$seed +verilator+seed+$$$$seed +verilator+rand+reset+2; done
+		$(BUILD)/$(1)/sim $$(COVERAGE_RUN) +seed=$$$$seed +verilator+seed+$$$$seed +verilator+rand+reset+2; done
 endef
 
 $(eval $(call msa_array_test,msa_array,4,16,240,1 2 3 4))

@@ -20,7 +20,7 @@ $(BUILD)/ntt_full/sim: $(NTT_TB_DEPS) dv/unit/ntt/full.vlt
 
 .PHONY: test-ntt test-ntt_full
 test-ntt: $(BUILD)/ntt/sim
-	$(BUILD)/ntt/sim +verilator+seed+1
+	$(BUILD)/ntt/sim $(COVERAGE_RUN) +verilator+seed+1
 
 test-ntt_full: $(BUILD)/ntt_full/sim
-	$(BUILD)/ntt_full/sim +verilator+seed+1
+	$(BUILD)/ntt_full/sim $(COVERAGE_RUN) +verilator+seed+1

@@ -13,4 +13,4 @@ $(BUILD)/p2u_reduced/sim: $(P2U_TB_DEPS)
 
 .PHONY: test-p2u_reduced
 test-p2u_reduced: $(BUILD)/p2u_reduced/sim
-	set -e; for seed in 1 2 3; do $(BUILD)/p2u_reduced/sim +verilator+seed+$$seed; done
+	set -e; for seed in 1 2 3; do $(BUILD)/p2u_reduced/sim $(COVERAGE_RUN) +verilator+seed+$$seed; done

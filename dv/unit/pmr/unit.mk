@@ -14,4 +14,4 @@ $(BUILD)/pmr/sim: $(PMR_TB_DEPS)
 
 .PHONY: test-pmr
 test-pmr: $(BUILD)/pmr/sim
-	$(BUILD)/pmr/sim +verilator+seed+11 +verilator+rand+reset+2
+	$(BUILD)/pmr/sim $(COVERAGE_RUN) +verilator+seed+11 +verilator+rand+reset+2

@@ -20,7 +20,7 @@ $(BUILD)/spm_full/sim: $(SPM_TB_DEPS) dv/unit/spm/full.vlt
 
 .PHONY: test-spm test-spm_full
 test-spm: $(BUILD)/spm/sim
-	$(BUILD)/spm/sim +verilator+seed+7 +verilator+rand+reset+2
+	$(BUILD)/spm/sim $(COVERAGE_RUN) +verilator+seed+7 +verilator+rand+reset+2
 
 test-spm_full: $(BUILD)/spm_full/sim
-	$(BUILD)/spm_full/sim +verilator+seed+7 +verilator+rand+reset+2
+	$(BUILD)/spm_full/sim $(COVERAGE_RUN) +verilator+seed+7 +verilator+rand+reset+2

@@ -12,7 +12,7 @@ $(BUILD)/tcu/sim: $(TCU_TB_DEPS)
 
 .PHONY: test-tcu
 test-tcu: $(BUILD)/tcu/sim
-	$(BUILD)/tcu/sim +verilator+seed+7 +verilator+rand+reset+2
+	$(BUILD)/tcu/sim $(COVERAGE_RUN) +verilator+seed+7 +verilator+rand+reset+2
 
 # a table of 16 moduli, as in the layout build
 TESTS += tcu_small
@@ -26,4 +26,4 @@ $(BUILD)/tcu_small/sim: $(TCU_TB_DEPS)
 
 .PHONY: test-tcu_small
 test-tcu_small: $(BUILD)/tcu_small/sim
-	$(BUILD)/tcu_small/sim +verilator+seed+8 +verilator+rand+reset+2
+	$(BUILD)/tcu_small/sim $(COVERAGE_RUN) +verilator+seed+8 +verilator+rand+reset+2

@@ -11,4 +11,4 @@ $(BUILD)/stream_switch/sim: rtl/top/dbf_stream_switch.v dv/unit/top/tb_stream_sw
 
 .PHONY: test-stream_switch
 test-stream_switch: $(BUILD)/stream_switch/sim
-	$(BUILD)/stream_switch/sim +verilator+seed+7 +verilator+rand+reset+2
+	$(BUILD)/stream_switch/sim $(COVERAGE_RUN) +verilator+seed+7 +verilator+rand+reset+2

@@ -17,7 +17,7 @@ $(BUILD)/$(1)/sim: $(XCH_TB_DEPS)
 
 .PHONY: test-$(1)
 test-$(1): $(BUILD)/$(1)/sim
-	set -e; for seed in $(5); do $(BUILD)/$(1)/sim +seed=$$$$seed; done
+	set -e; for seed in $(5); do $(BUILD)/$(1)/sim $$(COVERAGE_RUN) +seed=$$$$seed; done
 endef
 
 $(eval $(call xch_unit_test,xch_reduced,16,256,60,1 2 3 4))

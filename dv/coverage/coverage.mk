@@ -1,0 +1,11 @@
+# The mode file is rewritten only when COVERAGE changes, so that every simulator is rebuilt then.
+# A new one is dated to the epoch to leave existing plain builds alone.
+COVERAGE_MODE := $(BUILD)/coverage/mode
+COVERAGE_SIMS := $(patsubst %,$(BUILD)/%/sim,$(filter-out top_%,$(TESTS) $(LONG_TESTS)) top_reduced)
+$(shell mkdir -p $(BUILD)/coverage; \
+	[ -e $(COVERAGE_MODE) ] || { echo 0 >$(COVERAGE_MODE); touch -d @0 $(COVERAGE_MODE); }; \
+	echo $(COVERAGE) | cmp -s - $(COVERAGE_MODE) || echo $(COVERAGE) >$(COVERAGE_MODE))
+$(COVERAGE_SIMS): $(COVERAGE_MODE)
+
+coverage:
+	$(PYTHON) scripts/coverage.py --data $(BUILD)/coverage --exclusions dv/coverage/exclusions.txt
