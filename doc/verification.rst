@@ -449,15 +449,31 @@ Cover points
    * - write data ahead of its address, stalled address
      - ``dbf_axi4_sva`` (``c_w_before_aw``, ``c_aw_stall``)
    * - stalled register write, register read
-     - ``dbf_axil_sva``
+     - ``dbf_axil_sva`` (``c_write_stall``, ``c_read``)
    * - multi-beat exchange packet, stalled beat
-     - ``dbf_axis_sva``
+     - ``dbf_axis_sva`` (``c_multi_beat``, ``c_stall``)
    * - Q-channel accept, deny and power-off
-     - ``dbf_qchannel_sva``
+     - ``dbf_qchannel_sva`` (``c_accept``, ``c_deny``, ``c_power_off``)
    * - chained pair issued, two instructions in flight
      - ``dbf_invariants_sva`` (``c_pair``, ``c_overlap``)
-   * - every status code of the status table that this build can produce
-     - ``top_decode_errors``, ``top_axi_errors``, ``top_chain``
+   * - two chained pairs in flight at once, a unit reporting an error while
+       other instructions are in flight
+     - ``dbf_invariants_sva`` (``c_pairs_back_to_back``,
+       ``c_error_beside_work``)
+   * - every status code of the status table that this build can produce,
+       seen in a completion record
+     - ``dbf_cluster_sva`` (``c_status_ok`` to ``c_status_fetch_error``,
+       all but UNIT_ABSENT, which needs a build without a unit);
+       ``top_decode_errors``, ``top_axi_errors``, ``top_chain``
+   * - a full window, a full completion ring holding finished work
+     - ``dbf_cluster_sva`` (``c_window_full``, ``c_completion_ring_full``),
+       ``top_full_rings``
+   * - the cluster reset and the compute-domain reset each raised while work
+       is in the window, and a register access waiting in the first cycle
+       after each ends
+     - ``dbf_cluster_sva`` (``c_reset_in_traffic``,
+       ``c_soft_reset_in_traffic``, ``c_access_after_reset``,
+       ``c_access_after_soft_reset``), ``top_reset``, ``top_soft_reset``
    * - every element-wise opcode and both transforms at every size
      - ``top_ewise``, ``top_ntt``
    * - AUTO in both forms with k of 1 and 2N - 1, KEYEXP at both ends of the
@@ -468,7 +484,14 @@ Cover points
      - ``top_xch_transfer``
    * - bank sleep entered, a request meeting a sleeping bank, a wake pulse
        ahead of use
-     - sleep probe, ``top_bank_sleep``
+     - sleep probe, ``top_bank_sleep``, ``dbf_spm_sva``
+       (``c_read_meets_sleep``, ``c_write_meets_sleep``, ``c_wake_asleep``)
+   * - a read served by write forwarding, a granted affine read and write,
+       an aged read, every write client granted in one cycle
+     - ``dbf_spm_sva`` (``c_forward_hit``, ``c_read_mode``, ``c_write_mode``,
+       ``c_read_boost``, ``c_all_writes_granted``), ``spm``
+   * - both exchange engines busy at once, a clear-to-send between data rows
+     - ``dbf_xch_sva`` (``c_both_engines``, ``c_cts_between_rows``)
    * - BCONV at K of 1 and 15, MATMUL at K of 64 and the largest K that fits,
        each in both modes and with more outputs than row groups
      - ``top_array``
@@ -480,6 +503,74 @@ Cover points
    * - beta of 0, 1, 30 and 31, one and three scratch primes, both power-of-two
        chain paths, BETA_RANGE and CHAIN at beta 0
      - ``top_p2u``
+
+Coverage
+--------
+
+Code and cover-point coverage come from the same simulators and runs as the
+tests. ``make test COVERAGE=1`` builds every simulator of the test target
+except the full-size top level with Verilator line and user coverage
+(``--coverage-line --coverage-user``, no toggle coverage) and runs the tests
+as usual. Each run of a simulator writes its own data file into
+``build/coverage``, named after the test and the time of the run. A run that
+fails stops without writing one, so only passing runs count, and the test
+target empties the folder before it starts. A change of ``COVERAGE`` between
+two invocations rebuilds every simulator that it affects.
+
+``make coverage`` then merges the data files with ``verilator_coverage
+--write`` into ``merged.dat``, writes the annotated sources of every file that
+has a missed point into ``annotated`` (``--annotate-min 1``), and checks the
+merged data with ``scripts/coverage.py``, which also writes ``report.txt``
+with the figures, every cover point and every missed code point. The target
+fails unless each of the following holds:
+
+* line coverage of the files under ``rtl/`` is at least 90% after exclusions;
+* branch coverage of the same files is at least 90% after exclusions;
+* every labelled ``cover property`` in ``dv/checkers`` appears in the data
+  and was hit at least once, and no cover property there is unlabelled;
+* no excluded point was hit, and every exclusion matches at least one point.
+
+What is counted
+~~~~~~~~~~~~~~~
+
+Verilator 5.052 places the points as follows, and ``verilator_coverage``
+reports the two kinds separately, which the script does too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Points
+   * - line
+     - one per statement block (the body of an ``always`` or ``initial``
+       block, of each branch and of each loop) and one per ``case`` item,
+       ``default`` included
+   * - branch
+     - the two arms of every ``if``, with an implied ``else`` where the
+       source has none, and the two arms of every conditional operator,
+       also in continuous assignments
+   * - user
+     - one per ``cover property``, counted in every cycle its expression
+       holds
+
+Continuous assignments without a conditional operator carry no point, and
+neither does code inside a generate branch that no instrumented build
+elaborates. The figures therefore say nothing about a generate branch that
+only the full size takes. A point is identified by its file, line, column,
+kind and comment, and the counts of all instances and all runs are summed,
+so a line of the lane module counts once however many lanes the build has. A
+point is covered when its sum is at least one.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` holds one region a line, written as
+``file:first-last`` (or ``file:line``, or the file alone) and followed by the
+reason. Every line and branch point in the region is left out of the figures.
+Only code that no legal stimulus can reach is excluded: a defensive default
+that decode makes unreachable, a parameter branch that only the full size
+takes, or code that exists for assertions only. Code that a test could reach
+is covered by a test instead.
 
 Formal proofs
 -------------
