@@ -572,6 +572,161 @@ that decode makes unreachable, a parameter branch that only the full size
 takes, or code that exists for assertions only. Code that a test could reach
 is covered by a test instead.
 
+The file excludes five functions that are called only to compute the
+localparams of generate loops (the Keccak rho and pi tables and the
+bit-reversal helpers of the NTT input, layer and output stages), which
+therefore never run in simulation, and four defensive defaults of ``case``
+statements whose select never takes an unlisted value.
+
+Results
+~~~~~~~
+
+The table gives the figures of one ``make coverage`` run over the instrumented
+reduced-size top level running every reduced-size top-level test of the test
+target, and the unit tests listed below it. Each figure is covered points over
+points, after exclusions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``rtl/aut``
+     - 21 of 21 (100.00%)
+     - 62 of 62 (100.00%)
+   * - ``rtl/common``
+     - 28 of 28 (100.00%)
+     - 78 of 78 (100.00%)
+   * - ``rtl/cp``
+     - 146 of 146 (100.00%)
+     - 328 of 332 (98.80%)
+   * - ``rtl/ewu``
+     - 77 of 77 (100.00%)
+     - 132 of 132 (100.00%)
+   * - ``rtl/kxu``
+     - 126 of 126 (100.00%)
+     - 117 of 118 (99.15%)
+   * - ``rtl/mem``
+     - 106 of 106 (100.00%)
+     - 219 of 222 (98.65%)
+   * - ``rtl/msa``
+     - 84 of 85 (98.82%)
+     - 196 of 196 (100.00%)
+   * - ``rtl/ntt``
+     - 70 of 70 (100.00%)
+     - 164 of 164 (100.00%)
+   * - ``rtl/p2u``
+     - 92 of 92 (100.00%)
+     - 188 of 188 (100.00%)
+   * - ``rtl/pmr``
+     - 110 of 110 (100.00%)
+     - 107 of 108 (99.07%)
+   * - ``rtl/spm``
+     - 31 of 31 (100.00%)
+     - 69 of 70 (98.57%)
+   * - ``rtl/tcu``
+     - 32 of 32 (100.00%)
+     - 52 of 52 (100.00%)
+   * - ``rtl/top``
+     - 20 of 20 (100.00%)
+     - 28 of 28 (100.00%)
+   * - ``rtl/xch``
+     - 39 of 39 (100.00%)
+     - 84 of 86 (97.67%)
+   * - all of ``rtl/``
+     - 982 of 983 (99.90%)
+     - 1824 of 1836 (99.35%)
+
+The unit tests in the run were ``pmr``, ``tcu``, ``stream_switch``, ``spm``,
+``cp_directed``, ``mem_reduced``, ``xch_reduced``, ``ntt``, ``ewu_reduced``,
+``aut_reduced``, ``p2u_reduced``, ``kxu_reduced``, ``msa_reduced`` and
+``fifo``. The other unit tests of the test target, the full-size unit tests
+and ``top_ntt`` (run alone for the cost figures below) were not part of it.
+
+Every cover point of the table above was hit. ``c_reads_full`` and
+``c_writes_full`` at the reduced size are reached by ``mem_reduced``, where
+``dbf_axi4_sva`` is bound to both port shims, and ``c_reads_full`` also by
+the reduced top level.
+
+The points still missed are listed below. None is excluded, because a test
+can reach each of them. The ones marked full size are reached only where a
+row spans several AXI beats or several 512-bit packets, which the full-size
+unit tests exercise but which the run above did not include.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - What reaches it
+   * - ``dbf_cp_decode.v`` line 300, ``else`` arm
+     - a modulus index past the table, possible only in the layout build
+       with 16 moduli
+   * - ``dbf_cp_fetch.v`` lines 391 and 455
+     - a held chain producer whose consumer arrives while a MODLOAD is
+       pending, and a burst that starts with such a held producer
+   * - ``dbf_cp_window.v`` line 365
+     - a chained pair whose failing half leaves the window while the partner
+       still reads OK
+   * - ``dbf_kxu_sampler.v`` line 227, ``else`` arm
+     - a row block that fills without finishing the row (full size)
+   * - ``dbf_mem_ctrl.v`` line 395, ``dbf_mem_rd.v`` line 293
+     - a MODLOAD record read held by back-pressure, and a read burst merged
+       into an open row segment
+   * - ``dbf_mem_wr.v`` line 277, ``else`` arm
+     - a row written as several segments (full size)
+   * - ``dbf_msa_feed.v`` line 203
+     - a last tile that ends the first half of a pass without ending the
+       pass
+   * - ``dbf_pmr_power.v`` line 177, ``else`` arm
+     - a drain that runs for 2^32 - 1 cycles, which saturates the counter
+   * - ``dbf_spm_rd_arb.v`` line 32, ``then`` arm
+     - a boosted read (a chain consumer's) that has waited past the age
+       limit
+   * - ``dbf_xch_recv.v`` line 170 and ``dbf_xch_send.v`` line 204,
+       ``else`` arms
+     - a row of several 512-bit beats (full size)
+
+Cost and arrangement
+~~~~~~~~~~~~~~~~~~~~
+
+The cost of the instrumentation was measured on the shared eight-core machine
+with ``JOBS=2``, the compiler cache off (``OBJCACHE=``) and a load average
+between 20 and 35 from other work, so the wall times vary widely and the CPU
+times (user and system) are the better guide.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Plain
+     - Instrumented
+   * - build of the reduced-size top-level simulator
+     - @@TOPPLAIN@@
+     - 3,530 s CPU (2,424 s user, 1,106 s system), 91 minutes wall
+   * - ``test-top_ntt`` on it
+     - @@RUNPLAIN@@
+     - 3.3 s CPU, 15.5 s wall
+   * - build of ``ewu_reduced``
+     - 59 s CPU, 142 s wall
+     - 68 s CPU, 113 s wall
+   * - ``test-ewu_reduced`` (eight seeds)
+     - 1.95 s CPU, 8.4 s wall
+     - 2.03 s CPU, 4.7 s wall
+
+For the unit testbench the instrumentation adds about 15% to the build and 4%
+to the run. Every reduced-size top-level test ran in under one minute of wall
+time instrumented, and all 29 of them together took about four minutes with
+three in parallel, so the top-level simulator is dominated by its build.
+
+Because the runs cost almost nothing more, CI builds the test simulators
+instrumented once and uses them for both stages, so the test suite runs once.
+Its test stage is ``make test COVERAGE=1``, the simulator pre-build passes
+``COVERAGE=1`` as well (otherwise the mode change rebuilds the simulator), and
+the coverage stage is ``make coverage``, which only merges and checks. The
+mutant runs build their own copies without ``COVERAGE`` and are not
+affected.
+
 Formal proofs
 -------------
 
@@ -738,8 +893,9 @@ Choices where the specification is silent
 Not run
 -------
 
-* The coverage target. Line, branch and cover-point coverage are not
-  collected yet.
+* The full-size unit tests with coverage. They are instrumented by
+  ``COVERAGE=1`` like the reduced ones, but the figures above do not
+  include them.
 * The full-size measurements of ``make long`` (``top_gate_share``,
   ``top_array_errors_full``, ``top_matmul_util``, ``top_bconv_util``) and
   ``util-matmul-full`` run outside CI. The README states which of them were
