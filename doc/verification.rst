@@ -567,16 +567,17 @@ Exclusions
 ``dv/coverage/exclusions.txt`` holds one region a line, written as
 ``file:first-last`` (or ``file:line``, or the file alone) and followed by the
 reason. Every line and branch point in the region is left out of the figures.
-Only code that no legal stimulus can reach is excluded: a defensive default
-that decode makes unreachable, a parameter branch that only the full size
-takes, or code that exists for assertions only. Code that a test could reach
-is covered by a test instead.
+Only code that no legal stimulus can reach is excluded, such as a defensive
+default that legal operation never selects or a function that runs only
+during elaboration. Code that a test could reach is covered by a test
+instead, and a branch that only the full size takes is covered by the
+instrumented full-size unit tests.
 
 The file excludes five functions that are called only to compute the
 localparams of generate loops (the Keccak rho and pi tables and the
 bit-reversal helpers of the NTT input, layer and output stages), which
 therefore never run in simulation, and four defensive defaults of ``case``
-statements whose select never takes an unlisted value.
+statements that legal operation never selects.
 
 Results
 ~~~~~~~
@@ -702,10 +703,10 @@ times (user and system) are the better guide.
      - Plain
      - Instrumented
    * - build of the reduced-size top-level simulator
-     - @@TOPPLAIN@@
+     - not finished (see below)
      - 3,530 s CPU (2,424 s user, 1,106 s system), 91 minutes wall
    * - ``test-top_ntt`` on it
-     - @@RUNPLAIN@@
+     - not run
      - 3.3 s CPU, 15.5 s wall
    * - build of ``ewu_reduced``
      - 59 s CPU, 142 s wall
@@ -714,8 +715,11 @@ times (user and system) are the better guide.
      - 1.95 s CPU, 8.4 s wall
      - 2.03 s CPU, 4.7 s wall
 
-For the unit testbench the instrumentation adds about 15% to the build and 4%
-to the run. Every reduced-size top-level test ran in under one minute of wall
+The plain top-level build was started for comparison but had not finished
+its C++ compilation when these figures were recorded, so the top-level cost
+is not measured. Instrumentation makes the generated C++ of the top level 15%
+larger (59.9 MB against 52.1 MB). For the unit testbench it adds about 15% to
+the build and 4% to the run. Every reduced-size top-level test ran in under one minute of wall
 time instrumented, and all 29 of them together took about four minutes with
 three in parallel, so the top-level simulator is dominated by its build.
 
