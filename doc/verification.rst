@@ -633,27 +633,28 @@ points, after exclusions.
      - 20 of 20 (100.00%)
      - 28 of 28 (100.00%)
    * - ``rtl/xch``
-     - 39 of 39 (100.00%)
-     - 84 of 86 (97.67%)
+     - 40 of 40 (100.00%)
+     - 88 of 88 (100.00%)
    * - all of ``rtl/``
-     - 982 of 983 (99.90%)
-     - 1824 of 1836 (99.35%)
+     - 983 of 984 (99.90%)
+     - 1828 of 1838 (99.46%)
 
-The unit tests in the run were ``pmr``, ``tcu``, ``stream_switch``, ``spm``,
-``cp_directed``, ``mem_reduced``, ``xch_reduced``, ``ntt``, ``ewu_reduced``,
-``aut_reduced``, ``p2u_reduced``, ``kxu_reduced``, ``msa_reduced`` and
-``fifo``. The other unit tests of the test target, the full-size unit tests
-and ``top_ntt`` (run alone for the cost figures below) were not part of it.
+The unit tests in the run were ``aut_reduced``, ``cp_directed``,
+``ewu_reduced``, ``fifo``, ``kxu_reduced``, ``lib_misc``, ``mem_reduced``,
+``mod_arith``, ``mont_mul``, ``mont_mul_add``, ``msa_reduced``, ``ntt``,
+``p2u_reduced``, ``pmr``, ``skid``, ``spm``, ``stream_switch``, ``tcu``,
+``tcu_small``, ``xch_full`` and ``xch_reduced``. The other unit tests of the
+test target were not part of it.
 
-Every cover point of the table above was hit. ``c_reads_full`` and
+Every cover point of the test plan was hit. ``c_reads_full`` and
 ``c_writes_full`` at the reduced size are reached by ``mem_reduced``, where
 ``dbf_axi4_sva`` is bound to both port shims, and ``c_reads_full`` also by
 the reduced top level.
 
 The points still missed are listed below. None is excluded, because a test
 can reach each of them. The ones marked full size are reached only where a
-row spans several AXI beats or several 512-bit packets, which the full-size
-unit tests exercise but which the run above did not include.
+row spans several AXI beats or write segments, which the full-size unit
+tests exercise, and of those only ``xch_full`` was in the run above.
 
 .. list-table::
    :header-rows: 1
@@ -684,9 +685,6 @@ unit tests exercise but which the run above did not include.
    * - ``dbf_spm_rd_arb.v`` line 32, ``then`` arm
      - a boosted read (a chain consumer's) that has waited past the age
        limit
-   * - ``dbf_xch_recv.v`` line 170 and ``dbf_xch_send.v`` line 204,
-       ``else`` arms
-     - a row of several 512-bit beats (full size)
 
 Cost and arrangement
 ~~~~~~~~~~~~~~~~~~~~
@@ -897,9 +895,12 @@ Choices where the specification is silent
 Not run
 -------
 
-* The full-size unit tests with coverage. They are instrumented by
-  ``COVERAGE=1`` like the reduced ones, but the figures above do not
-  include them.
+* The full-size unit tests other than ``xch_full``, and ``cp_random``,
+  ``cp_reset``, ``msa_array`` and ``msa_array_mid``, with coverage. They are
+  instrumented by ``COVERAGE=1`` like the others, but the coverage figures
+  do not include them.
+* The plain build of the reduced-size top level for the cost comparison,
+  which had not finished.
 * The full-size measurements of ``make long`` (``top_gate_share``,
   ``top_array_errors_full``, ``top_matmul_util``, ``top_bconv_util``) and
   ``util-matmul-full`` run outside CI. The README states which of them were
