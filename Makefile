@@ -15,8 +15,7 @@ RTL_REDUCED_PARAMS := -GLANES=16 -GBANK_DEPTH=256 -GARRAY_ROWS=4 -GARRAY_COLS=16
 VERILATOR_SIM_PLAIN := $(VERILATOR) --binary --timing --assert -Wno-fatal -Irtl/include -O2 \
 	-CFLAGS -O1 --x-assign unique --x-initial unique
 
-# COVERAGE=1 instruments every simulator but the full-size top, and each run writes its own data
-# file; a run that fails writes none
+# COVERAGE=1 instruments every simulator but the full-size top, and each run writes its own data file
 COVERAGE ?= 0
 ifeq ($(COVERAGE),1)
 VERILATOR_SIM := $(VERILATOR_SIM_PLAIN) --coverage-line --coverage-user
