@@ -610,7 +610,7 @@ points, after exclusions.
      - 117 of 118 (99.15%)
    * - ``rtl/mem``
      - 106 of 106 (100.00%)
-     - 219 of 222 (98.65%)
+     - 221 of 222 (99.55%)
    * - ``rtl/msa``
      - 84 of 85 (98.82%)
      - 196 of 196 (100.00%)
@@ -637,14 +637,14 @@ points, after exclusions.
      - 88 of 88 (100.00%)
    * - all of ``rtl/``
      - 983 of 984 (99.90%)
-     - 1828 of 1838 (99.46%)
+     - 1830 of 1838 (99.56%)
 
 The unit tests in the run were ``aut_reduced``, ``cp_directed``,
-``ewu_reduced``, ``fifo``, ``kxu_reduced``, ``lib_misc``, ``mem_reduced``,
-``mod_arith``, ``mont_mul``, ``mont_mul_add``, ``msa_reduced``, ``ntt``,
-``p2u_reduced``, ``pmr``, ``skid``, ``spm``, ``stream_switch``, ``tcu``,
-``tcu_small``, ``xch_full`` and ``xch_reduced``. The other unit tests of the
-test target were not part of it.
+``ewu_reduced``, ``fifo``, ``kxu_reduced``, ``lib_misc``, ``mem_full``,
+``mem_reduced``, ``mod_arith``, ``mont_mul``, ``mont_mul_add``,
+``msa_reduced``, ``ntt``, ``p2u_reduced``, ``pmr``, ``skid``, ``spm``,
+``stream_switch``, ``tcu``, ``tcu_small``, ``xch_full`` and ``xch_reduced``.
+The other unit tests of the test target were not part of it.
 
 Every cover point of the test plan was hit. ``c_reads_full`` and
 ``c_writes_full`` at the reduced size are reached by ``mem_reduced``, where
@@ -652,9 +652,9 @@ Every cover point of the test plan was hit. ``c_reads_full`` and
 the reduced top level.
 
 The points still missed are listed below. None is excluded, because a test
-can reach each of them. The ones marked full size are reached only where a
-row spans several AXI beats or write segments, which the full-size unit
-tests exercise, and of those only ``xch_full`` was in the run above.
+can reach each of them. The one marked full size is reached only by a
+full-size key-expansion run such as ``kxu_full``, which was not in the run
+above.
 
 .. list-table::
    :header-rows: 1
@@ -672,11 +672,8 @@ tests exercise, and of those only ``xch_full`` was in the run above.
        still reads OK
    * - ``dbf_kxu_sampler.v`` line 227, ``else`` arm
      - a row block that fills without finishing the row (full size)
-   * - ``dbf_mem_ctrl.v`` line 395, ``dbf_mem_rd.v`` line 293
-     - a MODLOAD record read held by back-pressure, and a read burst merged
-       into an open row segment
-   * - ``dbf_mem_wr.v`` line 277, ``else`` arm
-     - a row written as several segments (full size)
+   * - ``dbf_mem_ctrl.v`` line 395
+     - a MODLOAD record read held by back-pressure
    * - ``dbf_msa_feed.v`` line 203
      - a last tile that ends the first half of a pass without ending the
        pass
@@ -895,10 +892,10 @@ Choices where the specification is silent
 Not run
 -------
 
-* The full-size unit tests other than ``xch_full``, and ``cp_random``,
-  ``cp_reset``, ``msa_array`` and ``msa_array_mid``, with coverage. They are
-  instrumented by ``COVERAGE=1`` like the others, but the coverage figures
-  do not include them.
+* The full-size unit tests other than ``xch_full`` and ``mem_full``, and
+  ``cp_random``, ``cp_reset``, ``msa_array`` and ``msa_array_mid``, with
+  coverage. They are instrumented by ``COVERAGE=1`` like the others, but the
+  coverage figures do not include them.
 * The plain build of the reduced-size top level for the cost comparison,
   which had not finished.
 * The full-size measurements of ``make long`` (``top_gate_share``,
