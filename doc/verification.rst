@@ -508,15 +508,31 @@ Cover points
    * - write data ahead of its address, stalled address
      - ``dbf_axi4_sva`` (``c_w_before_aw``, ``c_aw_stall``)
    * - stalled register write, register read
-     - ``dbf_axil_sva``
+     - ``dbf_axil_sva`` (``c_write_stall``, ``c_read``)
    * - multi-beat exchange packet, stalled beat
-     - ``dbf_axis_sva``
+     - ``dbf_axis_sva`` (``c_multi_beat``, ``c_stall``)
    * - Q-channel accept, deny and power-off
-     - ``dbf_qchannel_sva``
+     - ``dbf_qchannel_sva`` (``c_accept``, ``c_deny``, ``c_power_off``)
    * - chained pair issued, two instructions in flight
      - ``dbf_invariants_sva`` (``c_pair``, ``c_overlap``)
-   * - every status code of the status table that this build can produce
-     - ``top_decode_errors``, ``top_axi_errors``, ``top_chain``
+   * - two chained pairs in flight at once, a unit reporting an error while
+       other instructions are in flight
+     - ``dbf_invariants_sva`` (``c_pairs_back_to_back``,
+       ``c_error_beside_work``)
+   * - every status code of the status table that this build can produce,
+       seen in a completion record
+     - ``dbf_cluster_sva`` (``c_status_ok`` to ``c_status_fetch_error``,
+       all but UNIT_ABSENT, which needs a build without a unit);
+       ``top_decode_errors``, ``top_axi_errors``, ``top_chain``
+   * - a full window, a full completion ring holding finished work
+     - ``dbf_cluster_sva`` (``c_window_full``, ``c_completion_ring_full``),
+       ``top_full_rings``
+   * - the cluster reset and the compute-domain reset each raised while work
+       is in the window, and a register access waiting in the first cycle
+       after each ends
+     - ``dbf_cluster_sva`` (``c_reset_in_traffic``,
+       ``c_soft_reset_in_traffic``, ``c_access_after_reset``,
+       ``c_access_after_soft_reset``), ``top_reset``, ``top_soft_reset``
    * - every element-wise opcode and both transforms at every size
      - ``top_ewise``, ``top_ntt``
    * - AUTO in both forms with k of 1 and 2N - 1, KEYEXP at both ends of the
@@ -527,7 +543,14 @@ Cover points
      - ``top_xch_transfer``
    * - bank sleep entered, a request meeting a sleeping bank, a wake pulse
        ahead of use
-     - sleep probe, ``top_bank_sleep``
+     - sleep probe, ``top_bank_sleep``, ``dbf_spm_sva``
+       (``c_read_meets_sleep``, ``c_write_meets_sleep``, ``c_wake_asleep``)
+   * - a read served by write forwarding, a granted affine read and write,
+       an aged read, every write client granted in one cycle
+     - ``dbf_spm_sva`` (``c_forward_hit``, ``c_read_mode``, ``c_write_mode``,
+       ``c_read_boost``, ``c_all_writes_granted``), ``spm``
+   * - both exchange engines busy at once, a clear-to-send between data rows
+     - ``dbf_xch_sva`` (``c_both_engines``, ``c_cts_between_rows``)
    * - BCONV at K of 1 and 15, MATMUL at K of 64 and the largest K that fits,
        each in both modes and with more outputs than row groups
      - ``top_array``
@@ -546,6 +569,228 @@ Cover points
        stores, KEYEXP chained into KSIP on SRC1 and SRC2 with ACC, RESCALE
        as consumer and as producer
      - ``top_chain_contention``, ``top_keyswitch``, ``top_rescale``
+
+Coverage
+--------
+
+Code and cover-point coverage come from the same simulators and runs as the
+tests. ``make test COVERAGE=1`` builds every simulator of the test target
+except the full-size top level with Verilator line and user coverage
+(``--coverage-line --coverage-user``, no toggle coverage) and runs the tests
+as usual. Each run of a simulator writes its own data file into
+``build/coverage``, named after the test and the time of the run. A run that
+fails stops without writing one, so only passing runs count, and the test
+target empties the folder before it starts. A change of ``COVERAGE`` between
+two invocations rebuilds every simulator that it affects.
+
+``make coverage`` then merges the data files with ``verilator_coverage
+--write`` into ``merged.dat``, writes the annotated sources of every file that
+has a missed point into ``annotated`` (``--annotate-min 1``), and checks the
+merged data with ``scripts/coverage.py``, which also writes ``report.txt``
+with the figures, every cover point and every missed code point. The target
+fails unless each of the following holds:
+
+* line coverage of the files under ``rtl/`` is at least 90% after exclusions;
+* branch coverage of the same files is at least 90% after exclusions;
+* every labelled ``cover property`` in ``dv/checkers`` appears in the data
+  and was hit at least once, and no cover property there is unlabelled;
+* no excluded point was hit, and every exclusion matches at least one point.
+
+What is counted
+~~~~~~~~~~~~~~~
+
+Verilator 5.052 places the points as follows, and ``verilator_coverage``
+reports the two kinds separately, which the script does too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Points
+   * - line
+     - one per statement block (the body of an ``always`` or ``initial``
+       block, of each branch and of each loop) and one per ``case`` item,
+       ``default`` included
+   * - branch
+     - the two arms of every ``if``, with an implied ``else`` where the
+       source has none, and the two arms of every conditional operator,
+       also in continuous assignments
+   * - user
+     - one per ``cover property``, counted in every cycle its expression
+       holds
+
+Continuous assignments without a conditional operator carry no point, and
+neither does code inside a generate branch that no instrumented build
+elaborates. The figures therefore say nothing about a generate branch that
+only the full size takes. A point is identified by its file, line, column,
+kind and comment, and the counts of all instances and all runs are summed,
+so a line of the lane module counts once however many lanes the build has. A
+point is covered when its sum is at least one.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` holds one region a line, written as
+``file:first-last`` (or ``file:line``, or the file alone) and followed by the
+reason. Every line and branch point in the region is left out of the figures.
+Only code that no legal stimulus can reach is excluded, such as a defensive
+default that legal operation never selects or a function that runs only
+during elaboration. Code that a test could reach is covered by a test
+instead, and a branch that only the full size takes is covered by the
+instrumented full-size unit tests.
+
+The file excludes five functions that are called only to compute the
+localparams of generate loops (the Keccak rho and pi tables and the
+bit-reversal helpers of the NTT input, layer and output stages), which
+therefore never run in simulation, and four defensive defaults of ``case``
+statements that legal operation never selects.
+
+Results
+~~~~~~~
+
+The table gives the figures of one ``make coverage`` run over the instrumented
+reduced-size top level running every reduced-size top-level test of the test
+target, and the unit tests listed below it. Each figure is covered points over
+points, after exclusions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``rtl/aut``
+     - 21 of 21 (100.00%)
+     - 62 of 62 (100.00%)
+   * - ``rtl/common``
+     - 28 of 28 (100.00%)
+     - 78 of 78 (100.00%)
+   * - ``rtl/cp``
+     - 146 of 146 (100.00%)
+     - 328 of 332 (98.80%)
+   * - ``rtl/ewu``
+     - 77 of 77 (100.00%)
+     - 132 of 132 (100.00%)
+   * - ``rtl/kxu``
+     - 126 of 126 (100.00%)
+     - 117 of 118 (99.15%)
+   * - ``rtl/mem``
+     - 106 of 106 (100.00%)
+     - 221 of 222 (99.55%)
+   * - ``rtl/msa``
+     - 84 of 85 (98.82%)
+     - 196 of 196 (100.00%)
+   * - ``rtl/ntt``
+     - 70 of 70 (100.00%)
+     - 164 of 164 (100.00%)
+   * - ``rtl/p2u``
+     - 92 of 92 (100.00%)
+     - 188 of 188 (100.00%)
+   * - ``rtl/pmr``
+     - 110 of 110 (100.00%)
+     - 107 of 108 (99.07%)
+   * - ``rtl/spm``
+     - 31 of 31 (100.00%)
+     - 69 of 70 (98.57%)
+   * - ``rtl/tcu``
+     - 32 of 32 (100.00%)
+     - 52 of 52 (100.00%)
+   * - ``rtl/top``
+     - 20 of 20 (100.00%)
+     - 28 of 28 (100.00%)
+   * - ``rtl/xch``
+     - 40 of 40 (100.00%)
+     - 88 of 88 (100.00%)
+   * - all of ``rtl/``
+     - 983 of 984 (99.90%)
+     - 1830 of 1838 (99.56%)
+
+The unit tests in the run were ``aut_reduced``, ``cp_directed``,
+``ewu_reduced``, ``fifo``, ``kxu_reduced``, ``lib_misc``, ``mem_full``,
+``mem_reduced``, ``mod_arith``, ``mont_mul``, ``mont_mul_add``,
+``msa_reduced``, ``ntt``, ``p2u_reduced``, ``pmr``, ``skid``, ``spm``,
+``stream_switch``, ``tcu``, ``tcu_small``, ``xch_full`` and ``xch_reduced``.
+The other unit tests of the test target were not part of it.
+
+Every cover point of the test plan was hit. ``c_reads_full`` and
+``c_writes_full`` at the reduced size are reached by ``mem_reduced``, where
+``dbf_axi4_sva`` is bound to both port shims, and ``c_reads_full`` also by
+the reduced top level.
+
+The points still missed are listed below. None is excluded, because a test
+can reach each of them. The one marked full size is reached only by a
+full-size key-expansion run such as ``kxu_full``, which was not in the run
+above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - What reaches it
+   * - ``dbf_cp_decode.v`` line 300, ``else`` arm
+     - a modulus index past the table, possible only in the layout build
+       with 16 moduli
+   * - ``dbf_cp_fetch.v`` lines 391 and 455
+     - a held chain producer whose consumer arrives while a MODLOAD is
+       pending, and a burst that starts with such a held producer
+   * - ``dbf_cp_window.v`` line 365
+     - a chained pair whose failing half leaves the window while the partner
+       still reads OK
+   * - ``dbf_kxu_sampler.v`` line 227, ``else`` arm
+     - a row block that fills without finishing the row (full size)
+   * - ``dbf_mem_ctrl.v`` line 395
+     - a MODLOAD record read held by back-pressure
+   * - ``dbf_msa_feed.v`` line 203
+     - a last tile that ends the first half of a pass without ending the
+       pass
+   * - ``dbf_pmr_power.v`` line 177, ``else`` arm
+     - a drain that runs for 2^32 - 1 cycles, which saturates the counter
+   * - ``dbf_spm_rd_arb.v`` line 32, ``then`` arm
+     - a boosted read (a chain consumer's) that has waited past the age
+       limit
+
+Cost and arrangement
+~~~~~~~~~~~~~~~~~~~~
+
+The cost of the instrumentation was measured on the shared eight-core machine
+with ``JOBS=2``, the compiler cache off (``OBJCACHE=``) and a load average
+between 20 and 35 from other work, so the wall times vary widely and the CPU
+times (user and system) are the better guide.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Plain
+     - Instrumented
+   * - build of the reduced-size top-level simulator
+     - not finished (see below)
+     - 3,530 s CPU (2,424 s user, 1,106 s system), 91 minutes wall
+   * - ``test-top_ntt`` on it
+     - not run
+     - 3.3 s CPU, 15.5 s wall
+   * - build of ``ewu_reduced``
+     - 59 s CPU, 142 s wall
+     - 68 s CPU, 113 s wall
+   * - ``test-ewu_reduced`` (eight seeds)
+     - 1.95 s CPU, 8.4 s wall
+     - 2.03 s CPU, 4.7 s wall
+
+The plain top-level build was started for comparison but had not finished
+its C++ compilation when these figures were recorded, so the top-level cost
+is not measured. Instrumentation makes the generated C++ of the top level 15%
+larger (59.9 MB against 52.1 MB). For the unit testbench it adds about 15% to
+the build and 4% to the run. Every reduced-size top-level test ran in under one minute of wall
+time instrumented, and all 29 of them together took about four minutes with
+three in parallel, so the top-level simulator is dominated by its build.
+
+Because the runs cost almost nothing more, CI builds the test simulators
+instrumented once and uses them for both stages, so the test suite runs once.
+Its test stage is ``make test COVERAGE=1``, the simulator pre-build passes
+``COVERAGE=1`` as well (otherwise the mode change rebuilds the simulator), and
+the coverage stage is ``make coverage``, which only merges and checks. The
+mutant runs build their own copies without ``COVERAGE`` and are not
+affected.
 
 Formal proofs
 -------------
@@ -787,8 +1032,12 @@ Choices where the specification is silent
 Not run
 -------
 
-* The coverage target. Line, branch and cover-point coverage are not
-  collected yet.
+* The full-size unit tests other than ``xch_full`` and ``mem_full``, and
+  ``cp_random``, ``cp_reset``, ``msa_array`` and ``msa_array_mid``, with
+  coverage. They are instrumented by ``COVERAGE=1`` like the others, but the
+  coverage figures do not include them.
+* The plain build of the reduced-size top level for the cost comparison,
+  which had not finished.
 * The full-size measurements of ``make long`` (``top_gate_share``,
   ``top_array_errors_full``, ``top_matmul_util``, ``top_bconv_util``) and
   ``util-matmul-full`` run outside CI. The README states which of them were

@@ -1,6 +1,7 @@
 TESTS += mem_full mem_reduced
 
-MEM_TB_SRCS := dv/unit/mem/tb_mem_pkg.sv dv/unit/mem/tb_mem_axi_slave.sv dv/unit/mem/tb_mem.sv
+MEM_TB_SRCS := dv/unit/mem/tb_mem_pkg.sv dv/unit/mem/tb_mem_axi_slave.sv dv/unit/mem/tb_mem.sv \
+	dv/checkers/dbf_axi4_sva.sv dv/unit/mem/tb_mem_binds.sv
 MEM_TB_DEPS := rtl/common/common.f rtl/mem/mem.f $(wildcard rtl/common/*.v) $(wildcard rtl/mem/*.v) \
 	dv/checkers/dbf_lib_sva.sv dv/checkers/dbf_mem_sva.sv $(MEM_TB_SRCS)
 
@@ -15,7 +16,7 @@ $(BUILD)/$(1)/sim: $(MEM_TB_DEPS)
 
 .PHONY: test-$(1)
 test-$(1): $(BUILD)/$(1)/sim
-	$(BUILD)/$(1)/sim +verilator+rand+reset+2 +verilator+seed+11
+	$(BUILD)/$(1)/sim $$(COVERAGE_RUN) +verilator+rand+reset+2 +verilator+seed+11
 endef
 
 $(eval $(call mem_unit_test,mem_full,256,2048))
