@@ -40,7 +40,7 @@ ci:
 # The CI stages run as jobs of one make. The top-level simulators are built
 # first, while the mutants and the shorter checks fill the other slots. A failed
 # stage leaves the others running, and scripts/ci.sh reports it.
-CI_STAGES := build-top-full build-top-reduced elab-full mutants lint elab-reduced formal test
+CI_STAGES := build-top-full build-top-reduced elab-full mutants lint elab-reduced formal test coverage
 .PHONY: ci-stages $(addprefix ci-,$(CI_STAGES))
 ci-stages: $(addprefix ci-,$(CI_STAGES))
 
@@ -48,8 +48,9 @@ ci-build-top-full ci-build-top-reduced: ci-build-top-%:
 	-@BUILD=$(BUILD) scripts/ci.sh --stage build-top-$* $(MAKE) -s $(BUILD)/top_$*/sim
 
 ci-test: ci-build-top-full ci-build-top-reduced
+ci-coverage: ci-test
 
-ci-elab-full ci-mutants ci-lint ci-elab-reduced ci-formal ci-test: ci-%:
+ci-elab-full ci-mutants ci-lint ci-elab-reduced ci-formal ci-test ci-coverage: ci-%:
 	-@BUILD=$(BUILD) scripts/ci.sh --stage $* $(MAKE) -s $*
 
 include $(wildcard dv/unit/*/unit.mk)

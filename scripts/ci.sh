@@ -19,8 +19,12 @@ if [ "${1:-}" = "--stage" ]; then
   exit "$status"
 fi
 
+# the tests run once, on instrumented simulators, and the coverage stage merges their data;
+# every make of the run sees the same setting, so no simulator is rebuilt between stages
+export COVERAGE=1
+
 start=$(date +%s)
-stages="build-top-full build-top-reduced elab-full mutants lint elab-reduced formal test"
+stages="build-top-full build-top-reduced elab-full mutants lint elab-reduced formal test coverage"
 for name in $stages; do
   rm -f "$build/ci/$name.stage"
 done
@@ -36,6 +40,7 @@ for name in $stages; do
 done
 grep -h '^formal ' "$build/ci/formal.out" 2>/dev/null
 grep -h '^mutant' "$build/ci/mutants.out" 2>/dev/null
+grep -v '^cover ' "$build/ci/coverage.out" 2>/dev/null
 for size in full reduced; do
   grep -h 'Walltime' "$build/top_$size.build.log" 2>/dev/null \
     | sed "s/^.*Walltime/build-top-$size: Verilator walltime/"
