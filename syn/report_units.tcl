@@ -1,15 +1,15 @@
 foreach lib $::env(SYN_LIBS) {
   read_liberty $lib
 }
-read_verilog $::env(SYN_NETLIST)
+foreach netlist $::env(SYN_NETLIST) {
+  read_verilog $netlist
+}
 link_design $::env(SYN_TOP)
 read_sdc $::env(SYN_DIR)/constraint.sdc
 
 # resets are not buffered before placement, so only data pins are timed
-set reset_ports [get_ports -quiet {rst rst_in}]
-if {[llength $reset_ports] > 0} {
-  set_false_path -from $reset_ports
-}
+set_false_path -from [get_ports rst]
+set_false_path -through [get_nets {rst_sync compute_rst retained_rst}]
 
 # leaf cells per instance of the top level
 set total 0

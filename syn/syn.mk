@@ -1,4 +1,5 @@
 FLOW_HOME ?= /opt/orfs/flow
+STA ?= sta
 SYN_BUILD = $(abspath $(BUILD))/syn
 
 # synth-<name> synthesizes SYN_TOP from the file list SYN_FILELIST
@@ -41,19 +42,58 @@ $(eval $(call syn_block,butterfly,dbf_ntt_butterfly,rtl/common/common.f rtl/ntt/
 $(eval $(call syn_block,ram,dbf_ram_1r1w,rtl/common/common.f,WIDTH 32 DEPTH 256))
 $(eval $(call syn_block,ewu_lane,dbf_ewu_lane,rtl/common/common.f rtl/ewu/ewu.f))
 
-# the whole cluster at the reduced size, with the window and modulus table of
-# the layout build, kept hierarchical so that each repeated module is built once
-# flop FIFOs of up to 8,768 bits stay as flops, so the flow's memory limit is
-# raised here rather than mapping them to macros for a synthesis estimate.
-CLUSTER_FILELISTS = $(shell sed -n 's/^-f //p' rtl/dbf_cluster.f)
-CLUSTER_REDUCED_PARAMS = LANES 16 BANK_DEPTH 256 ARRAY_ROWS 4 ARRAY_COLS 16 ROWREG_DEPTH 512 \
-	NUM_MODULI 16 WINDOW_DEPTH 16
+# whole-cluster synthesis, one Yosys run per module and parameter set
+# (syn/split.tcl, syn/synth_module.tcl), at most two at a time
+SYN_LIB_DIR = $(SYN_BUILD)/lib
+SYN_LIB_NAMES = asap7sc7p5t_AO_RVT_SS_nldm_211120 asap7sc7p5t_INVBUF_RVT_SS_nldm_220122 \
+	asap7sc7p5t_OA_RVT_SS_nldm_211120 asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120 \
+	asap7sc7p5t_SEQ_RVT_SS_nldm_220123 fakeregfile_128x64
+SYN_SPLIT_LIBS = $(SYN_LIB_NAMES:%=$(SYN_LIB_DIR)/%.lib)
+SYN_JOBS ?= 2
+SYN_SPLIT_MAKE = $(MAKE) --no-print-directory -f syn/split.mk -j $(SYN_JOBS) \
+	FLOW_HOME=$(FLOW_HOME) SYN_LIBS="$(SYN_SPLIT_LIBS)" \
+	SYN_DFF_LIB=$(SYN_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 
+$(SYN_LIB_DIR)/%.lib: $(FLOW_HOME)/platforms/asap7/lib/NLDM/%.lib.gz
+	@mkdir -p $(@D)
+	zcat $< > $@
+
+$(SYN_LIB_DIR)/%.lib: $(FLOW_HOME)/platforms/asap7/lib/NLDM/%.lib
+	@mkdir -p $(@D)
+	cp $< $@
+
+# split-<size> writes one RTLIL file per module into $(SYN_BUILD)/<size>
+SYN_PARAMS_reduced = LANES 16 BANK_DEPTH 256 ARRAY_ROWS 4 ARRAY_COLS 16 ROWREG_DEPTH 512 \
+	NUM_MODULI 16 WINDOW_DEPTH 16
+SYN_PARAMS_full =
+
+.PHONY: synth-split-reduced synth-split-full
+synth-split-reduced synth-split-full: synth-split-%: $(SYN_SPLIT_LIBS)
+	@mkdir -p $(SYN_BUILD)/$*
+	SYN_MACRO_LIBS=$(SYN_LIB_DIR)/fakeregfile_128x64.lib $(YOSYS) -q -l $(SYN_BUILD)/$*/split.log \
+		-c syn/split.tcl -- $(SYN_BUILD)/$* $(SYN_PARAMS_$*) > /dev/null
+
+# the reduced cluster is linked whole and every register-to-register path
+# is timed in one run
 .PHONY: synth-cluster-reduced
-synth-cluster-reduced:
-	$(MAKE) --no-print-directory synth-block SYN_NAME=cluster_reduced SYN_TOP=dbf_cluster \
-		SYN_FILELIST="$(CLUSTER_FILELISTS)" SYN_PARAMS="$(CLUSTER_REDUCED_PARAMS)" \
-		SYN_HIERARCHICAL=1 SYN_MEMORY_MAX_BITS=16384 SYN_REPORT=report_units.tcl
+synth-cluster-reduced: synth-split-reduced
+	$(SYN_SPLIT_MAKE) SYN_SPLIT=$(SYN_BUILD)/reduced netlists
+	SYN_TOP=dbf_cluster SYN_DIR=$(CURDIR)/syn \
+		SYN_NETLIST="$(CURDIR)/syn/dbf_clock_gate.v $$(ls $(SYN_BUILD)/reduced/net/*.v)" \
+		SYN_LIBS="$(SYN_SPLIT_LIBS)" \
+		$(STA) -no_splash -exit syn/report_units.tcl > $(SYN_BUILD)/reduced/timing.rpt 2>&1 \
+		|| (tail -n 40 $(SYN_BUILD)/reduced/timing.rpt; exit 1)
+	@sed -n '/^unit/p;/^Endpoint/,/^$$/p;/^worst slack/p;/^tns/p;/^cells/p' \
+		$(SYN_BUILD)/reduced/timing.rpt
+
+# the full size is timed bottom-up, each module once with its children
+# replaced by the timing models extracted from their own runs
+.PHONY: synth
+synth: synth-split-full
+	$(SYN_SPLIT_MAKE) SYN_SPLIT=$(SYN_BUILD)/full netlists
+	$(SYN_SPLIT_MAKE) SYN_SPLIT=$(SYN_BUILD)/full models
+	SYN_SPLIT=$(SYN_BUILD)/full $(STA) -no_splash -exit syn/summary.tcl
+
 $(eval $(call syn_block,msa_pe,dbf_msa_pe,rtl/common/common.f rtl/msa/msa_array.f))
 $(eval $(call syn_block,msa_reducer,dbf_msa_reducer,rtl/common/common.f rtl/msa/msa_array.f))
 # The array sequencer is synthesized at the reduced size. At full size the

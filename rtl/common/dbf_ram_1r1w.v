@@ -23,6 +23,7 @@ module dbf_ram_1r1w #(
   localparam ROW_TILES = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam COLUMN_TILES = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam TILE_W = (ROW_TILES > 1) ? $clog2(ROW_TILES) : 1;
+  localparam PADDED_ADDR_W = TILE_W + MACRO_ADDR_W;
 `else
   localparam USE_MACRO = 0;
 `endif
@@ -34,13 +35,27 @@ module dbf_ram_1r1w #(
   generate
     if (USE_MACRO) begin : g_macro
 `ifdef DBF_RAM_MACROS
-      wire [COLUMN_TILES*MACRO_WIDTH-1:0] write_padded = {
-        {COLUMN_TILES * MACRO_WIDTH - WIDTH{1'b0}}, wr_data
-      };
-      wire [COLUMN_TILES*MACRO_WIDTH-1:0] tile_data[0:ROW_TILES-1];
-      wire [TILE_W-1:0] rd_tile = (ROW_TILES > 1) ? rd_addr[ADDR_W-1:MACRO_ADDR_W] : 1'b0;
-      wire [TILE_W-1:0] wr_tile = (ROW_TILES > 1) ? wr_addr[ADDR_W-1:MACRO_ADDR_W] : 1'b0;
-      reg [TILE_W-1:0] rd_tile_reg;
+      // pad addresses and data to whole tiles, because a bank can be
+      // shallower or narrower than one macro
+      reg  [COLUMN_TILES*MACRO_WIDTH-1:0] write_padded;
+      reg  [           PADDED_ADDR_W-1:0] rd_addr_padded;
+      reg  [           PADDED_ADDR_W-1:0] wr_addr_padded;
+      wire [COLUMN_TILES*MACRO_WIDTH-1:0] tile_data      [0:ROW_TILES-1];
+      wire [                  TILE_W-1:0] rd_tile;
+      wire [                  TILE_W-1:0] wr_tile;
+      reg  [                  TILE_W-1:0] rd_tile_reg;
+
+      always @(*) begin
+        write_padded = {COLUMN_TILES * MACRO_WIDTH{1'b0}};
+        write_padded[WIDTH-1:0] = wr_data;
+        rd_addr_padded = {PADDED_ADDR_W{1'b0}};
+        rd_addr_padded[ADDR_W-1:0] = rd_addr;
+        wr_addr_padded = {PADDED_ADDR_W{1'b0}};
+        wr_addr_padded[ADDR_W-1:0] = wr_addr;
+      end
+
+      assign rd_tile = rd_addr_padded[PADDED_ADDR_W-1:MACRO_ADDR_W];
+      assign wr_tile = wr_addr_padded[PADDED_ADDR_W-1:MACRO_ADDR_W];
 
       always @(posedge clk) begin
         if (rd_en && !sleep) begin
@@ -57,11 +72,11 @@ module dbf_ram_1r1w #(
           fakeregfile_128x64 u_macro (
               .rclk(clk),
               .ren_in(rd_en && !sleep && (rd_tile == row_tile)),
-              .raddr_in(rd_addr[MACRO_ADDR_W-1:0]),
+              .raddr_in(rd_addr_padded[MACRO_ADDR_W-1:0]),
               .rdata_out(tile_data[row_tile][column_tile*MACRO_WIDTH+:MACRO_WIDTH]),
               .wclk(clk),
               .wen_in(wr_en && !sleep && (wr_tile == row_tile)),
-              .waddr_in(wr_addr[MACRO_ADDR_W-1:0]),
+              .waddr_in(wr_addr_padded[MACRO_ADDR_W-1:0]),
               .wdata_in(write_padded[column_tile*MACRO_WIDTH+:MACRO_WIDTH]),
               .wmask_in({MACRO_WIDTH{1'b1}})
           );

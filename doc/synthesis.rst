@@ -1,0 +1,105 @@
+Synthesis and timing
+====================
+
+The cluster is synthesized for ASAP7 module by module and timed with
+OpenSTA at the slow corner (RVT cells, SS libraries) against one 2,500 ps
+clock. The reduced size is linked whole and timed in one run. The full size
+is too large for one timing run and is timed bottom-up, with every module
+timed once and replaced in its parent by a timing model extracted from its
+own run.
+
+Split
+-----
+
+``syn/split.tcl`` reads the RTL of ``rtl/dbf_cluster.f`` with the Yosys
+Verilog frontend, sets the top-level parameters of the chosen size and
+elaborates the hierarchy. The frontend derives one module per module and
+parameter set, so the 128 butterflies of an NTT layer or the 2,048 PEs of the
+array are one module each. ``read_slang`` is not used for this step, because
+with ``--keep-hierarchy`` it writes one module per instance. Derived modules
+get short names (``dbf_fifo_p3``), and each is written as its own RTLIL file
+with a stub that gives its ports to its parents. ``modules.txt`` in the build
+folder lists every module with its children and their instance counts.
+
+Both sizes are read with ``SYNTHESIS`` and ``DBF_RAM_MACROS`` defined, so
+every array of more than 4,096 bits behind ``dbf_ram_1r1w`` is tiled from
+``fakeregfile_128x64`` macros. The clock-gate wrapper is replaced by the
+integrated clock-gate cell ``ICGx1_ASAP7_75t_R`` (``syn/dbf_clock_gate.v``).
+
+Module synthesis
+----------------
+
+``syn/synth_module.tcl`` synthesizes one module in its own Yosys process,
+with its children as black boxes. It follows the steps of the OpenROAD flow's
+synthesis script: coarse synthesis, the Kogge-Stone adder map, latch and
+flip-flop mapping, then ``abc`` with the flow's speed script, the platform's
+libraries and ``dont_use`` cells, a 2,500 ps target, and tie and buffer
+cells. Memories of up to 4,096 bits become flip-flops.
+
+``syn/split.mk`` runs these jobs, two at a time, under a 10 GB memory limit
+each. A module whose RTLIL and script match an earlier run at either size is
+taken from a cache in the build folder, so the leaf blocks that do not
+depend on the size (Montgomery multiplier, PE, edge reducer, lanes, Keccak
+round) are synthesized once for both sizes.
+
+Timing
+------
+
+At the reduced size, ``syn/report_units.tcl`` links every module netlist
+under ``dbf_cluster`` and times the whole design with the port constraints of
+``syn/constraint.sdc``. Every register-to-register path is timed, including
+those between units.
+
+At the full size, ``syn/time_block.tcl`` times one module at a time, children
+first. A module below the top gets a clock on ``clk`` and no port delays, so
+only paths that start and end at its own registers, or at registers inside
+the models of its children, are timed in its run. The run then writes a
+Liberty model of the module (``write_timing_model``) with its port-to-register,
+register-to-port and port-to-port arcs, which the parent reads in place of
+the module's netlist. A path is therefore timed once, in the lowest module
+that holds both of its ends, and the top level is timed with the port
+constraints of ``syn/constraint.sdc``. A model is extracted for the input
+slews and output loads seen in the module's own run, so a path that crosses a
+module boundary is timed less exactly than in the linked reduced run.
+
+Exceptions
+----------
+
+The only exception is a false path through the reset nets: the ``rst`` port,
+the synchronized cluster reset and the compute-domain and retained resets
+(``rst_sync``, ``compute_rst``, ``retained_rst``), and in the bottom-up runs
+every reset pin of a child instance. These nets reach tens of thousands of
+flip-flops and have no buffer tree before placement, so their delay is not
+meaningful at this stage. Every other pin of every flip-flop, macro and clock
+gate is timed.
+
+Limits
+------
+
+Timing is done without placement, wires or clock tree. The clock is ideal, a
+net has only its pin loads, and ``abc`` buffers nets only inside a module, so
+a net that fans out across module boundaries is timed without buffers.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Size
+     - Result
+   * - ``make synth-cluster-reduced``
+     - reduced, with the window and modulus table of the layout build (16
+       entries each)
+     - leaf cells per top-level instance, the ten worst endpoints and the
+       worst path in full
+   * - ``make synth``
+     - full
+     - leaf cells per top-level instance and the ten worst paths over all
+       modules, each with its module and the number of instances of that
+       module
+
+Reports are written under ``build/syn/reduced`` and ``build/syn/full``
+(``timing.rpt`` for the reduced run, and ``model/<module>.rpt`` per module
+for the full run).

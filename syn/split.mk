@@ -1,0 +1,44 @@
+# per-module synthesis and bottom-up timing of one split design in SYN_SPLIT
+include $(SYN_SPLIT)/modules.mk
+
+YOSYS ?= yosys
+STA ?= sta
+SYN_MEMORY_LIMIT ?= 10000000
+SYN_CACHE ?= $(SYN_SPLIT)/../cache
+
+.PHONY: netlists models
+netlists: $(MODULES:%=$(SYN_SPLIT)/net/%.v)
+models: $(SYN_SPLIT)/model/dbf_cluster.lib
+
+# a module whose RTLIL and synthesis script match an earlier run, at either
+# size, takes that run's netlist from the cache (the serial numbers that
+# Yosys gives to internal names are left out of the comparison)
+$(SYN_SPLIT)/net/%.v: $(SYN_SPLIT)/rtlil/%.il
+	@mkdir -p $(@D) $(SYN_CACHE)
+	@key=$$(grep -hv '^autoidx' $< syn/synth_module.tcl | sed -E 's/\$$[0-9]+/$$/g' \
+		| sha1sum | cut -c1-40); \
+	if [ -f $(SYN_CACHE)/$$key.v ]; then \
+		echo "cached $*"; \
+	else \
+		echo "synthesizing $*"; \
+		(ulimit -v $(SYN_MEMORY_LIMIT); $(YOSYS) -q -l $(@D)/$*.log -c syn/synth_module.tcl -- \
+			$* $(SYN_SPLIT)/rtlil $(@D) $($*.CHILDREN) > /dev/null) \
+			|| (tail -n 20 $(@D)/$*.log; exit 1) || exit 1; \
+		cp $(@D)/$*.stat $(SYN_CACHE)/$$key.stat; \
+		cp $@ $(SYN_CACHE)/$$key.v.tmp; \
+		mv $(SYN_CACHE)/$$key.v.tmp $(SYN_CACHE)/$$key.v; \
+	fi; \
+	cp $(SYN_CACHE)/$$key.stat $(@D)/$*.stat; \
+	cp $(SYN_CACHE)/$$key.v $@
+
+# a module is timed once every child has its extracted model
+$(foreach module,$(MODULES),$(eval \
+	$(SYN_SPLIT)/model/$(module).lib: $($(module).CHILDREN:%=$(SYN_SPLIT)/model/%.lib)))
+
+$(SYN_SPLIT)/model/%.lib: $(SYN_SPLIT)/net/%.v
+	@mkdir -p $(@D)
+	@echo "timing $*"
+	@ulimit -v $(SYN_MEMORY_LIMIT); SYN_MODULE=$* SYN_OUT=$(@D)/$* SYN_NETLIST=$< \
+		SYN_MODELS="$(filter %.lib,$^)" SYN_DIR=syn \
+		$(STA) -no_splash -exit syn/time_block.tcl > $(@D)/$*.rpt 2>&1 \
+		|| (tail -n 20 $(@D)/$*.rpt; exit 1)

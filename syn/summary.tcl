@@ -1,0 +1,80 @@
+set split $::env(SYN_SPLIT)
+
+proc read_text {file} {
+  set channel [open $file r]
+  set text [read $channel]
+  close $channel
+  return $text
+}
+
+# module tree from the split
+array set children {}
+foreach line [split [string trim [read_text $split/modules.txt]] "\n"] {
+  set children([lindex $line 0]) [lrange $line 1 end]
+}
+
+proc local_cells {module} {
+  global split
+  regexp -line {^\s+(\d+)\s+\S+\s+cells$} [read_text $split/net/$module.stat] -> count
+  return $count
+}
+
+# leaf cells of a module with everything below it
+array set total_cells {}
+proc leaf_cells {module} {
+  global children total_cells
+  if {[info exists total_cells($module)]} {
+    return $total_cells($module)
+  }
+  set count [local_cells $module]
+  foreach {child instances} $children($module) {
+    set count [expr {$count - $instances + $instances * [leaf_cells $child]}]
+  }
+  set total_cells($module) $count
+  return $count
+}
+
+# instances of every module in the whole design
+array set instance_count {}
+proc count_instances {module multiplier} {
+  global children instance_count
+  if {![info exists instance_count($module)]} {
+    set instance_count($module) 0
+  }
+  incr instance_count($module) $multiplier
+  foreach {child instances} $children($module) {
+    count_instances $child [expr {$multiplier * $instances}]
+  }
+}
+count_instances dbf_cluster 1
+
+# cells per unit, by instance of the top level
+set top_leaf [local_cells dbf_cluster]
+set netlist [read_text $split/net/dbf_cluster.v]
+foreach {match type instance} [regexp -all -inline -line {^\s+(\S+)\s+(\S+)\s+\($} $netlist] {
+  if {[info exists children($type)]} {
+    puts [format "unit %-32s %12d cells" $instance [leaf_cells $type]]
+    incr top_leaf -1
+  }
+}
+puts [format "unit %-32s %12d cells" "(top level)" $top_leaf]
+puts [format "cells: %d" [leaf_cells dbf_cluster]]
+
+# worst register-to-register paths, each timed once in the module that
+# holds both its ends, with the number of instances of that module
+set paths {}
+foreach module [array names children] {
+  foreach line [split [string trim [read_text $split/model/$module.paths]] "\n"] {
+    if {$line ne ""} {
+      lappend paths $line
+    }
+  }
+}
+puts [format "%9s %10s  %-28s %s" slack instances module "startpoint -> endpoint"]
+foreach path [lrange [lsort -real -index 0 $paths] 0 9] {
+  lassign $path slack module startpoint endpoint
+  puts [format "%9.1f %10d  %-28s %s -> %s" $slack $instance_count($module) $module \
+    $startpoint $endpoint]
+}
+set worst [lindex [lsort -real -index 0 $paths] 0]
+puts [format "worst slack %.1f ps in %s" [lindex $worst 0] [lindex $worst 1]]
