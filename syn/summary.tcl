@@ -46,11 +46,15 @@ proc count_instances {module multiplier} {
     count_instances $child [expr {$multiplier * $instances}]
   }
 }
-count_instances dbf_cluster 1
+set top dbf_cluster
+if {[info exists ::env(SYN_TOP)]} {
+  set top $::env(SYN_TOP)
+}
+count_instances $top 1
 
 # cells per unit, by instance of the top level
-set top_leaf [local_cells dbf_cluster]
-set netlist [read_text $split/net/dbf_cluster.v]
+set top_leaf [local_cells $top]
+set netlist [read_text $split/net/$top.v]
 foreach {match type instance} [regexp -all -inline -line {^\s+(\S+)\s+(\S+)\s+\($} $netlist] {
   if {[info exists children($type)]} {
     puts [format "unit %-32s %12d cells" $instance [leaf_cells $type]]
@@ -58,12 +62,12 @@ foreach {match type instance} [regexp -all -inline -line {^\s+(\S+)\s+(\S+)\s+\(
   }
 }
 puts [format "unit %-32s %12d cells" "(top level)" $top_leaf]
-puts [format "cells: %d" [leaf_cells dbf_cluster]]
+puts [format "cells: %d" [leaf_cells $top]]
 
 # worst register-to-register paths, each timed once in the module that
 # holds both its ends, with the number of instances of that module
 set paths {}
-foreach module [array names children] {
+foreach module [array names instance_count] {
   foreach line [split [string trim [read_text $split/model/$module.paths]] "\n"] {
     if {$line ne ""} {
       lappend paths $line
