@@ -58,9 +58,12 @@ Liberty model of the module (``write_timing_model``) with its port-to-register,
 register-to-port and port-to-port arcs, which the parent reads in place of
 the module's netlist. A path is therefore timed once, in the lowest module
 that holds both of its ends, and the top level is timed with the port
-constraints of ``syn/constraint.sdc``. A model is extracted for the input
-slews and output loads seen in the module's own run, so a path that crosses a
-module boundary is timed less exactly than in the linked reduced run.
+constraints of ``syn/constraint.sdc``. A path that leaves a child is
+reported from the child's output pin, and a path that enters a child ends at
+the child's input pin, where the model holds the setup time of the register
+behind it. A model is extracted for the input slews and output loads seen in
+the module's own run, so a path that crosses a module boundary is timed less
+exactly than in the linked reduced run.
 
 Exceptions
 ----------
@@ -103,3 +106,63 @@ Targets
 Reports are written under ``build/syn/reduced`` and ``build/syn/full``
 (``timing.rpt`` for the reduced run, and ``model/<module>.rpt`` per module
 for the full run).
+
+Results
+-------
+
+The reduced cluster was synthesized once with this flow, two modules at a
+time on a shared machine, in about 2 hours 10 minutes for 148 modules. It was
+then linked and timed with ``syn/report_units.tcl`` before the last module
+(the key-expansion sampler) had finished, with the sampler as a black box.
+That run took 8 minutes 49 seconds and gave these figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Leaf cells
+   * - ``u_ntt``
+     - 1,662,971
+   * - ``u_msa``
+     - 1,378,465
+   * - ``u_p2u``
+     - 1,208,573
+   * - ``u_ewu``
+     - 724,414
+   * - ``u_cp``
+     - 253,499
+   * - ``u_kxu`` (without the sampler)
+     - 156,526
+   * - ``u_mem``
+     - 148,388
+   * - ``u_tcu``
+     - 46,101
+   * - ``u_aut``
+     - 41,055
+   * - ``u_spm``
+     - 40,244
+   * - ``u_xch``
+     - 38,070
+   * - ``u_switch``
+     - 25,581
+   * - ``u_xch_fwd``
+     - 16,364
+   * - ``u_shim0``, ``u_shim1``
+     - 13,861 each
+   * - ``u_pmr``
+     - 6,169
+   * - whole cluster
+     - 5,774,233
+
+The worst setup slack was -1,435.5 ps and the total negative slack
+-18,473,956 ps. The worst path starts at the reset synchronizer
+(``u_reset_sync/stage_reg[1]``) and runs through the power manager into the
+write arbiter of the scratchpad, and the worst ten endpoints are bank
+idle counters (``u_spm/u_sleep``) and the local skid buffer of the exchange
+forwarding slice. These paths should have been cut by the reset exception,
+so the exception does not yet hold as written and the figures above are not
+a sign-off result.
+
+The full-size split (``make synth-split-full``) ran once and took about 22
+minutes. Its 236 modules were not all synthesized, so ``make synth`` has not
+produced a result.
