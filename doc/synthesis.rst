@@ -69,9 +69,10 @@ Exceptions
 ----------
 
 The only exception is a false path through the reset nets: the ``rst`` port,
-the synchronized cluster reset and the compute-domain and retained resets
-(``rst_sync``, ``compute_rst``, ``retained_rst``), and in the bottom-up runs
-every reset pin of a child instance. These nets reach tens of thousands of
+the output of the reset synchronizer and the compute-domain and retained
+resets of the power manager (``u_reset_sync/rst_out``, ``u_pmr/compute_rst``,
+``u_pmr/retained_rst``), and in the bottom-up runs every reset pin of a child
+instance. These nets reach tens of thousands of
 flip-flops and have no buffer tree before placement, so their delay is not
 meaningful at this stage. Every other pin of every flip-flop, macro and clock
 gate is timed.
@@ -157,11 +158,14 @@ That run took 8 minutes 49 seconds and gave these figures.
 The worst setup slack was -1,435.5 ps and the total negative slack
 -18,473,956 ps. The worst path starts at the reset synchronizer
 (``u_reset_sync/stage_reg[1]``) and runs through the power manager into the
-write arbiter of the scratchpad, and the worst ten endpoints are bank
-idle counters (``u_spm/u_sleep``) and the local skid buffer of the exchange
-forwarding slice. These paths should have been cut by the reset exception,
-so the exception does not yet hold as written and the figures above are not
-a sign-off result.
+write arbiter of the scratchpad, and the ten worst endpoints are bank idle
+counters (``u_spm/u_sleep``) and the local skid buffer of the exchange
+forwarding slice. That run gave the reset exception on the net names of the
+top level, which OpenSTA does not apply to the leaf pins below a hierarchical
+net, so reset paths were timed. The exception is now given on the
+hierarchical driver pins of the three resets, and the figures above are not a
+sign-off result. Whether the remaining failing endpoints are real paths was
+not checked.
 
 The full-size split (``make synth-split-full``) ran once and took about 22
 minutes. Its 236 modules were not all synthesized, so ``make synth`` has not

@@ -9,7 +9,9 @@ read_sdc $::env(SYN_DIR)/constraint.sdc
 
 # resets are not buffered before placement, so only data pins are timed
 set_false_path -from [get_ports rst]
-set_false_path -through [get_nets {rst_sync compute_rst retained_rst}]
+# the exception is given on the hierarchical driver pins, because OpenSTA
+# does not carry a net name of the top level down to the leaf pins
+set_false_path -through [get_pins {u_reset_sync/rst_out u_pmr/compute_rst u_pmr/retained_rst}]
 
 # leaf cells per instance of the top level
 set total 0
