@@ -112,10 +112,9 @@ Results
 -------
 
 The reduced cluster was synthesized once with this flow, two modules at a
-time on a shared machine, in about 2 hours 10 minutes for 148 modules. It was
-then linked and timed with ``syn/report_units.tcl`` before the last module
-(the key-expansion sampler) had finished, with the sampler as a black box.
-That run took 8 minutes 49 seconds and gave these figures.
+time on a shared machine, in about 2 hours 10 minutes for 148 modules.
+``make synth-cluster-reduced`` then linked and timed it in 9 minutes 53
+seconds.
 
 .. list-table::
    :header-rows: 1
@@ -130,10 +129,10 @@ That run took 8 minutes 49 seconds and gave these figures.
      - 1,208,573
    * - ``u_ewu``
      - 724,414
+   * - ``u_kxu``
+     - 294,894
    * - ``u_cp``
      - 253,499
-   * - ``u_kxu`` (without the sampler)
-     - 156,526
    * - ``u_mem``
      - 148,388
    * - ``u_tcu``
@@ -153,19 +152,15 @@ That run took 8 minutes 49 seconds and gave these figures.
    * - ``u_pmr``
      - 6,169
    * - whole cluster
-     - 5,774,233
+     - 5,912,601
 
-The worst setup slack was -1,435.5 ps and the total negative slack
--18,473,956 ps. The worst path starts at the reset synchronizer
-(``u_reset_sync/stage_reg[1]``) and runs through the power manager into the
-write arbiter of the scratchpad, and the ten worst endpoints are bank idle
-counters (``u_spm/u_sleep``) and the local skid buffer of the exchange
-forwarding slice. That run gave the reset exception on the net names of the
-top level, which OpenSTA does not apply to the leaf pins below a hierarchical
-net, so reset paths were timed. The exception is now given on the
-hierarchical driver pins of the three resets, and the figures above are not a
-sign-off result. Whether the remaining failing endpoints are real paths was
-not checked.
+The worst setup slack is -4.1 ps and the total negative slack -656.7 ps.
+The worst path runs from the modulus register of the twiddle tables
+(``u_ntt/u_tables/q_reg``) into the flip-flop step table of the first NTT
+layer (``u_ntt/g_layer[0].u_layer/u_step_table/mem``), and its largest
+stage is an unbuffered fan-out buffer inside the step table (363 ps). The
+ten worst endpoints all lie in that table. Placement buffering would be
+expected to close it, but this was not checked.
 
 The full-size split (``make synth-split-full``) ran once and took about 22
 minutes. Its 236 modules were not all synthesized, so ``make synth`` has not
