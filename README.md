@@ -74,7 +74,8 @@ doc/known_issues.rst.
 | doc/cp.rst, spm.rst, ntt.rst, tcu.rst, ewu.rst, mem.rst, pmr.rst, msa.rst, aut.rst, kxu.rst, p2u.rst, xch.rst, common.rst | unit designs |
 | doc/model.rst | the transaction-level reference model |
 | doc/design_review.rst | review findings, fixes and the tests that cover them |
-| doc/verification.rst | test plan, formal proofs and results |
+| doc/verification.rst | test plan, coverage, formal proofs and results |
+| doc/synthesis.rst | module-by-module synthesis and timing at both sizes |
 | doc/known_issues.rst | failing tests, missed targets, weaknesses |
 
 ## Build and test
@@ -91,11 +92,14 @@ and calls it.
 | `make test` | unit and top-level tests, printing each stated target beside its measured figure |
 | `make long` | full-size top-level measurements too long for CI |
 | `make mutants` | runs the mutant table (dv/mutants.tsv) of every unit whose own tests pass |
-| `make ci` | lint, elab, formal, mutants, then test, with each stage's wall time |
+| `make coverage` | merges the line, branch and cover-point data of a `make test COVERAGE=1` run and checks the 90% goals after the exclusions in dv/coverage/exclusions.txt |
+| `make ci` | every CI stage as one job of a single make: lint, elab, formal, mutants, test on instrumented simulators, then coverage, each with its wall and CPU time |
 | `make model` | the Murphi model of the exchange protocol (rumur), outside CI |
 | `make eqy-spm-row4` | equivalence proof of one mutant row |
 | `make synth-NAME` | ASAP7 synthesis and timing of one block (mont, barrett, butterfly, ram, ewu_lane, msa_pe, msa_reducer, msa_seq, msa_seq_reduced, keccak_round, kxu_sampler, aut, p2u_lane, xch) |
-| `make synth-cluster-reduced` | hierarchical synthesis of the whole cluster at the reduced size |
+| `make synth-cluster-reduced` | module-by-module synthesis of the reduced cluster, timed whole in one OpenSTA run (doc/synthesis.rst) |
+| `make synth` | module-by-module synthesis of the full-size cluster, timed bottom-up with extracted timing models (doc/synthesis.rst) |
+| `make synth-split-reduced`, `make synth-split-full` | the split of either size into one netlist per module and parameter set |
 
 A full CI run took 53 minutes (3,199 s) on eight cores, on a machine that
 was running other builds for the first half of it. The stages overlap: the
@@ -126,7 +130,7 @@ Targets marked long run outside CI (`make long` or their own name).
 | MAC utilization, base conversion from 12 to 24 limbs at 2^16 in split mode, two clusters, full size | 70% | not measured: stopped after 35 minutes without a result on a loaded machine | `make test-top_bconv_util` (long) |
 | clock-enabled share of the array, automorphism, key-expansion and power-of-two units during an NTT-only stream of 32 limbs of 2^16 | under 1% each | 0.00% each | `make test-top_gate_share` (long) |
 | the same over 32 limbs of 2^8 | under 1% each | 0.00% each | `make test-top_gate_share_reduced` |
-| idle cycles before a bank enters light sleep, and wake cycles a request waited | 1,024, at most 4 | 1,025 and 2; one request met a bank still waking | `make test-top_bank_sleep` |
+| idle cycles before a bank enters light sleep, and wake cycles a request waited | 1,024, at most 4 | 1,025 and 0; no request met a sleeping or waking bank | `make test-top_bank_sleep` |
 | key-expansion words per cycle at full size for q = 65,537, 2^31 - 1, 2^30 + 3 and 1,908,874,355 | 32 | 56.93, 39.06, 36.02 and 33.81 | `make test-kxu_full` |
 | automorphism words per cycle at full size | 256 | 256.0 | `make test-aut_full` |
 | exchange beats per cycle at 2^16 without stalls | 1 | 1.000 | `make test-xch_full` |
