@@ -19,10 +19,10 @@ Features not yet built
 
    * - Feature
      - State
-   * - coverage target
-     - Not added. Every unit now runs at the top level, so line, branch and cover-point coverage belong in CI, but no coverage build exists yet.
-   * - make pnr and make synth
-     - Not run. Blocks are synthesized one at a time (see the README). The one run of ``make synth-cluster-reduced`` was stopped by the machine's memory limit after 51 minutes, before technology mapping, so no whole-cluster figure exists. The reduced-size layout and the full-size synthesis are still to do.
+   * - make pnr
+     - Not written. The reduced-size layout of the whole cluster has not been attempted.
+   * - make synth at full size
+     - Written and not completed. The split into 236 modules ran (about 22 minutes), and module synthesis was stopped after 7 of them, so no full-size cell count or timing exists. The bottom-up timing with extracted models has been run end to end only on the exchange unit's subtree at the reduced size.
 
 Missed or unmeasured targets
 ----------------------------
@@ -32,14 +32,12 @@ Missed or unmeasured targets
 
    * - Target
      - State
-   * - Key expansion at 32 words a cycle for every modulus
-     - Missed at the worst modulus. ``make test-kxu_full`` measures 31.97 words a cycle for q = 1,908,874,355, which keeps 8/9 of its candidates. A row of 256 words needs eight 1,344-bit blocks there, so the steady state is exactly 32.0 and the start of the stream takes the figure just below it. Other moduli measure 35.35 to 52.28.
    * - Array utilization at the top level, full size
      - Not measured. ``make test-top_matmul_util`` and ``make test-top_bconv_util`` were started on the full-size two-cluster simulator and stopped after 35 minutes without a result, on a loaded machine. The array unit alone at full size measures 98.9% on the matrix product and 98.1% on the base conversion (``make test-msa_full``), without memory traffic. ``make test-top_array_errors_full`` was stopped the same way.
    * - Quiesced power under 5% of NTT-busy power (OpenSTA report_power with post-synthesis activity)
      - Not measured, because no reduced-size netlist has been simulated for activity.
    * - Timing at 2.5 ns
-     - Met in block synthesis without placement for the Montgomery multiplier, NTT butterfly, element-wise lane, PE, edge reducer, Keccak round stage, automorphism unit (reduced size), power-of-two lane and exchange unit. The array sequencer meets it at the reduced size (1,266 ps slack) and fails at full size by 14.7 ns before placement, all of it one unbuffered row register file address driving 1,024 macros, which buffering at placement must fix. The key-expansion sampler, the power-of-two control and set-up engine, and the control paths of the NTT, element-wise unit and command processor are not timed.
+     - Missed by 4.1 ps (total -656.7 ps) in the whole reduced cluster (``make synth-cluster-reduced``), on paths from the NTT modulus register into the flip-flop step table of NTT layer 0. NTT_FIX_NOTE Block synthesis without placement meets it for the Montgomery multiplier, Barrett multiply-add, NTT butterfly, element-wise lane, PE, edge reducer, array sequencer at full size, Keccak round stage, key-expansion sampler, automorphism unit (reduced size), power-of-two lane and exchange unit. The array core's shared time counter and valid lines reach hundreds of delay-line macros and thousands of enables at full size without a distribution tree, and ``dbf_msa_array`` has not been synthesized whole at full size. Reset nets are a false path before placement (doc/synthesis.rst).
    * - CI time under 30 minutes on eight cores
      - Missed. A full run of ``.ci/run`` took 53 minutes (3,199 s) on eight cores while other builds shared the machine for its first half. The longest stages are the full-size elaboration (38 minutes), the full-size simulator build (38 minutes) and the mutants (31 minutes), which run side by side, followed by 16 minutes of tests. A two-core machine would take about four times as long.
 
@@ -80,7 +78,7 @@ Weaknesses
    * - Item
      - Detail
    * - Cell count
-     - The 2,048 PEs and 256 edge reducers come to about 24.4 million cells at full size and the element-wise lanes to about 5.5 million (21,511 cells a lane with one multiply-add), against the plan's estimate of 13 million for the whole cluster.
+     - The 2,048 PEs and 256 edge reducers come to about 24.4 million cells at full size and the element-wise lanes to about 5.5 million (21,511 cells a lane with one multiply-add), against the plan's estimate of 13 million for the whole cluster. The whole reduced cluster synthesizes to 5,912,601 cells (``make synth-cluster-reduced``), with the NTT unit at 1.66 million, the array at 1.38 million, the power-of-two unit at 1.21 million and the element-wise unit at 0.72 million, against the plan's estimate of about 800,000.
    * - NTT twiddle multipliers
      - The plan's figure of at most L multipliers for the twiddles is exceeded. The NTT unit uses ``max(2^h, L / 2^(h+1))`` per layer, 480 at full size, because the first inverse layer and the last forward layer each need ``L/2`` distinct twiddles per beat in a fixed layer order.
    * - NTT after a modulus load
@@ -93,21 +91,19 @@ Weaknesses
      - A destination that partly overlaps a source is undefined in the hardware, while the reference model gives a defined result. Tests do not generate it.
    * - Array output buffer
      - Each array output buffer holds 128 rows at full size, against about 120 rows in flight on the base-conversion stream, so a longer core latency would stall the sequencer.
+   * - Array step latency
+     - The sequencer's step controls pass through three register stages to keep every control net at 32 loads or fewer, which adds two cycles of fill to each array instruction. The reduced top-level figures fell from 50.41% to 50.33% (matrix product) and from 47.96% to 47.88% (base conversion). The full-size unit figures are unchanged.
+   * - Full-size elaboration memory
+     - ``make elab-full`` needs several gigabytes, because Yosys keeps one module per instance after ``read_slang --keep-hierarchy``. On a machine shared with other builds it has been killed by the kernel for lack of memory.
    * - Array split mode at the reduced size
      - Split mode needs two reads per step where a scratchpad row is as wide as the array, so it runs at half rate there (design-review finding DR-17). ``top_bconv_util_reduced`` measures 48.0% for that reason, and the full-size figure is not affected.
    * - Power-of-two recovery inputs
      - P2RECOVER with a residue at or above its prime gives an undefined word, while the reference model reduces it first. A modulus that is odd but not prime gives wrong recoveries without an error, because the unit inverts the primes by Fermat's theorem.
-   * - Power-of-two unit source length
-     - ``rtl/p2u/dbf_p2u.v`` has about 780 lines, above the 600-line split guideline.
-   * - Bank wake ahead of use
-     - In ``top_bank_sleep`` one request met a bank that was still waking and waited 2 cycles, so the units' wake pulses do not always wake a bank ahead of use.
    * - Exchange priority
      - Forwarded beats always go ahead of a cluster's own, so heavy through-traffic can hold back a cluster's packets until the RECV at the other end times out.
    * - Exchange model scope
      - The Murphi model covers two clusters and does not cover the wrap of the 8-bit receive number.
    * - SEND status
      - A SEND that ends OK has sent every row. Only the RECV status says that the rows arrived.
-   * - Stream switch route queues
-     - When a route meets a full producer queue while its consumer queue has room, or the reverse, the two queues disagree and both units can stall. The switch flags this on ``route_overflow``, which ``dbf_cluster`` leaves unconnected. Whether the command processor can send such a route has not been checked.
    * - Flop FIFOs over 4,096 bits
      - FIFOs of the memory unit (4,104 and 8,240 bits at the reduced size), the NTT (5,120 and 8,768) and the element-wise operand queue (5,180, about 82 kbit at full size) are flops and will need RAM macros for layout.
