@@ -1329,7 +1329,7 @@ static void key_expand(const dbf_model *m, const instr_t *x, limb_t *out)
     uint64_t seed_row = buffer_row(m, x->src0);
     uint8_t message[42];
     uint8_t defined = 1;
-    uint64_t r;
+    uint64_t g;
     int i;
 
     for (i = 0; i < 8; i++) {
@@ -1347,22 +1347,23 @@ static void key_expand(const dbf_model *m, const instr_t *x, limb_t *out)
     for (i = 0; i < 4; i++)
         message[36 + i] = (uint8_t)(q >> (8 * i));
 
-    for (r = 0; r < rows; r++) {
+    for (g = 0; g < rows / 2; g++) {
         dbf_shake s;
-        int lane = 0;
+        int kept = 0;
 
-        message[40] = (uint8_t)r;
-        message[41] = (uint8_t)(r >> 8);
+        message[40] = (uint8_t)g;
+        message[41] = (uint8_t)(g >> 8);
         dbf_shake_init(&s, message, sizeof message);
-        while (lane < m->lanes) {
+        while (kept < 2 * m->lanes) {
             uint64_t candidate = dbf_shake_bits(&s, bits);
 
             if (candidate < limit) {
-                size_t n = (size_t)lane * rows + r;
+                uint64_t r = 2 * g + (uint64_t)(kept / m->lanes);
+                size_t n = (size_t)(kept % m->lanes) * rows + r;
 
                 out->words[n] = (uint32_t)(candidate % q);
                 out->defined[n] = defined;
-                lane++;
+                kept++;
             }
         }
     }
@@ -2046,17 +2047,15 @@ static void exec_pair(dbf_model *m, const instr_t *producer, const instr_t *cons
     status[0] = DBF_ST_CHAIN_PARTNER;
     status[1] = DBF_ST_CHAIN_PARTNER;
 
-    /* decode, each half in table order, then the pair */
+    /* decode, each half in table order, then the pair; a half that fails keeps its own status */
     s = decode_one(m, producer, ROLE_PRODUCER);
-    if (s != DBF_ST_OK) {
+    if (s != DBF_ST_OK)
         status[0] = (uint8_t)s;
-        return;
-    }
     s = decode_one(m, consumer, ROLE_CONSUMER);
-    if (s != DBF_ST_OK) {
+    if (s != DBF_ST_OK)
         status[1] = (uint8_t)s;
+    if (status[0] != DBF_ST_CHAIN_PARTNER || status[1] != DBF_ST_CHAIN_PARTNER)
         return;
-    }
     if (!check_pair(producer, consumer)) {
         status[0] = DBF_ST_CHAIN;
         return;
@@ -2071,14 +2070,12 @@ static void exec_pair(dbf_model *m, const instr_t *producer, const instr_t *cons
     }
 
     /* issue */
-    if (reads_poisoned(m, producer, ROLE_PRODUCER)) {
+    if (reads_poisoned(m, producer, ROLE_PRODUCER))
         status[0] = DBF_ST_POISONED;
-        return;
-    }
-    if (reads_poisoned(m, consumer, ROLE_CONSUMER)) {
+    if (reads_poisoned(m, consumer, ROLE_CONSUMER))
         status[1] = DBF_ST_POISONED;
+    if (status[0] == DBF_ST_POISONED || status[1] == DBF_ST_POISONED)
         return;
-    }
 
     n = (size_t)1 << producer->logn;
     stream = limb_alloc(n);

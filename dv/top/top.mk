@@ -93,13 +93,18 @@ $(eval $(call tb_top_long,top_gate_share,full,gate_share,26))
 .PHONY: keyexp-shake
 keyexp-shake:
 	@mkdir -p $(BUILD)
-	$(PYTHON) dv/top/keyexp_shake.py $(BUILD)/top_keyexp_shake.txt
+	$(PYTHON) dv/top/keyexp_shake.py --lanes 16 $(BUILD)/top_keyexp_shake.txt
 test-top_keyexp: keyexp-shake
 
 $(eval $(call tb_top_test,top_array,reduced,array,31))
 $(eval $(call tb_top_test,top_array_errors,reduced,array_errors,32))
 $(eval $(call tb_top_test,top_array_order,reduced,array_order,33))
 $(eval $(call tb_top_test,top_p2u,reduced,p2u,34))
+$(eval $(call tb_top_test,top_random_chains1,reduced,random_chains1,51))
+$(eval $(call tb_top_test,top_random_chains2,reduced,random_chains2,52))
+$(eval $(call tb_top_test,top_chain_contention,reduced,chain_contention,53))
+$(eval $(call tb_top_test,top_keyswitch,reduced,keyswitch,54))
+$(eval $(call tb_top_test,top_rescale,reduced,rescale,55))
 $(eval $(call tb_top_test,top_matmul_util_reduced,reduced,matmul_util,35))
 $(eval $(call tb_top_test,top_bconv_util_reduced,reduced,bconv_util,36))
 $(eval $(call tb_top_long,top_array_errors_full,full,array_errors,41))

@@ -7,13 +7,13 @@ module tb_kxu #(
     parameter int WATCHDOG_CYCLES = 3000000
 );
 
-  import "DPI-C" function void kxu_ref_row(
+  import "DPI-C" function void kxu_ref_pair(
     input int seed[8],
     input int imm,
     input int q,
-    input int row,
+    input int pair,
     input int lanes,
-    output int words[LANES]
+    output int words[2*LANES]
   );
 
   localparam int LOG_L = $clog2(LANES);
@@ -233,11 +233,13 @@ module tb_kxu #(
     for (int b = 0; b < LANES; b++) spm[seed_row][b] = (b < 8) ? x.seed[b] : $urandom;
     x.expected = new[x.rows];
     if (!x.error) begin
-      for (int r = 0; r < x.rows; r++) begin
-        int words[LANES];
-        kxu_ref_row(x.seed, x.imm, x.q, r, LANES, words);
-        x.expected[r] = new[LANES];
-        foreach (words[b]) x.expected[r][b] = words[b];
+      for (int g = 0; g < x.rows / 2; g++) begin
+        int words[2*LANES];
+        kxu_ref_pair(x.seed, x.imm, x.q, g, LANES, words);
+        for (int half = 0; half < 2; half++) begin
+          x.expected[2*g+half] = new[LANES];
+          for (int b = 0; b < LANES; b++) x.expected[2*g+half][b] = words[half*LANES+b];
+        end
       end
     end
   endtask
@@ -497,6 +499,8 @@ module tb_kxu #(
         issue_queue.push_back(make_instr(logn, m, 1'b1));
       end
     end
+    issue_queue.push_back(make_instr(LOGN_MIN, UNLOADED, 1'b0));
+    issue_queue.push_back(make_instr(LOGN_MAX, UNLOADED, 1'b1));
     wait_idle(400000);
 
     // random instructions under back-pressure
@@ -557,7 +561,9 @@ bind dbf_kxu dbf_kxu_sva #(
     .DATA_W(DATA_W),
     .OUT_SLOTS(OUT_SLOTS),
     .ROW_SLOTS(ROW_SLOTS),
-    .SEQ_W(SEQ_W)
+    .SEQ_W(SEQ_W),
+    .FILL_W(FILL_W),
+    .ID_W(ID_W)
 ) u_kxu_sva (
     .clk(clk),
     .rst(rst),
@@ -588,6 +594,13 @@ bind dbf_kxu dbf_kxu_sva #(
     .return_valid(ctx_valid_reg[RETURN_POS]),
     .return_final(return_final),
     .count_valid(count_valid),
+    .count_fill(count_fill),
+    .count_pair_done(count_pair_done),
+    .place_valid(place_valid_reg),
+    .place_complete(pair_complete_reg[place_entry_reg]),
+    .out_pop(out_pop),
+    .out_row(out_row_reg),
+    .out_id(out_id_reg),
     .rows_held(rows_held),
     .seeds_outstanding((entry_requested_reg & ~entry_seeded_reg) != 0),
     .s_rd_rsp_valid(s_rd_rsp_valid),
