@@ -148,11 +148,14 @@ back-pressure from the result side. Read responses have no back-pressure.
 Operands are gathered per row into five slots (``a``, ``b``, ``c``, ``d0``,
 ``d1``). A row fires into the lane pipeline once the slots it needs are full.
 KSIP fires twice per row, first ``a b`` (with ``d0``) for DST0 and then
-``a c`` (with ``d1``) for DST1, and keeps ``a`` between the two. The first
-word of the next instruction is taken in the cycle the last row of the
-current one fires. Chained rows are counted per instruction, and no more
-than ``R`` are taken, because a KSIP row frees its chained slot before its
-second beat.
+``a c`` (with ``d1``) for DST1, and keeps ``a`` between the two. When ``c`` is
+the chained operand, the first beat waits for it as well. Otherwise the first
+row of DST0 could be written before the producer has read that buffer, which
+breaks an in-place pair such as an INTT of ``x`` chained into a KSIP that
+writes ``x``. The first word of the next instruction is taken in the cycle
+the last row of the current one fires. Chained rows are counted per
+instruction, and no more than ``R`` are taken, because a KSIP row frees its
+chained slot before its second beat.
 
 Lane arithmetic
 ---------------
@@ -332,6 +335,9 @@ instruction only when no instruction in flight shares a buffer with it.
    * - chained KSIP
      - a chained KSIP on each CSEL followed at once by a chained SMUL, so the
        SMUL rows wait behind the last beat of the KSIP
+   * - chained KSIP on SRC2
+     - with the chained input held off for 200 cycles, a KSIP whose SRC0 equals
+       DST0 makes no write request, with ACC clear and set
    * - unloaded modulus
      - instructions naming an entry whose ``lookup_loaded`` is low finish with
        MOD_NOT_LOADED, write nothing and still move their chained rows

@@ -302,7 +302,9 @@ module dbf_ewu #(
       i1_need0 = i1_chain_mask;
       i1_need1 = i1_chain_mask;
     end else if (i1_op == OP_KSIP) begin
-      i1_need0 = MASK_KSIP_BEAT0 | (i1_acc ? MASK_D0 : {SLOTS{1'b0}});
+      // The first beat also waits for a chained c. It writes DST0, which may
+      // be a buffer the producer has not finished reading.
+      i1_need0 = MASK_KSIP_BEAT0 | i1_chain_mask | (i1_acc ? MASK_D0 : {SLOTS{1'b0}});
       i1_need1 = MASK_KSIP_BEAT1 | (i1_acc ? MASK_D1 : {SLOTS{1'b0}});
     end else begin
       i1_need0 = i1_op_mask;

@@ -830,6 +830,27 @@ module tb_ewu #(
     end
     wait_idle(100000);
 
+    // a chained KSIP on SRC2 writes no row before its first chained row, since
+    // its DST0 may be the buffer that the producer is still reading
+    set_pressure(100);
+    chain_valid_percent = 0;
+    for (int n = 0; n < 2; n++) begin
+      instr_t instr;
+      int writes_before;
+      writes_before = writes_seen;
+      do instr = random_instr(0); while (instr.opcode != `DBF_OP_KSIP || instr.acc != n);
+      instr.chain_in = 1;
+      instr.csel = 2;
+      instr.buffer[SLOT_A] = instr.buffer[SLOT_D0];
+      pending.push_back(instr);
+      repeat (200) @(posedge clk);
+      check(writes_seen == writes_before, "chained KSIP wrote before its first chained row");
+      chain_valid_percent = 100;
+      wait_idle(100000);
+      chain_valid_percent = 0;
+    end
+    set_pressure(70);
+
     // a modulus that is not loaded, which decode normally catches first
     for (int n = 0; n < 6; n++) begin
       instr_t instr;
