@@ -341,6 +341,7 @@ module dbf_residue_sva #(
     int rows;
     int seen;
     bit chain_out;
+    bit done;
   } job_t;
 
   job_t jobs[$];
@@ -365,7 +366,7 @@ module dbf_residue_sva #(
         int target;
         target = -1;
         foreach (jobs[i]) begin
-          if (!jobs[i].chain_out && jobs[i].seen < jobs[i].rows) begin
+          if (!jobs[i].chain_out && !jobs[i].done && jobs[i].seen < jobs[i].rows) begin
             target = i;
             break;
           end
@@ -405,13 +406,26 @@ module dbf_residue_sva #(
           end
         end
       end
-      if (m_done_valid && m_done_ready && jobs.size() != 0) jobs.pop_front();
+      if (m_done_valid && m_done_ready) begin
+        foreach (jobs[i]) begin
+          if (!jobs[i].done) begin
+            jobs[i].done = 1'b1;
+            break;
+          end
+        end
+      end
+
+      // A chained producer may report done while its last rows still sit in its
+      // output skid buffer, so its job stays until every row has been taken.
+      while (jobs.size() != 0 && jobs[0].done && (!jobs[0].chain_out || jobs[0].seen >= jobs[0].rows))
+        void'(jobs.pop_front());
       if (s_issue_valid && s_issue_ready) begin
         job_t job;
         job.q = tb_mod_q[cluster][s_issue_instr[`DBF_F_MOD]];
         job.rows = rows_written(s_issue_instr);
         job.seen = 0;
         job.chain_out = s_issue_chain_out;
+        job.done = 1'b0;
         if (job.q == 0) job.q = 32'hffff_ffff;
         jobs.push_back(job);
       end
