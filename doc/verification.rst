@@ -128,7 +128,9 @@ Bound checkers
    * - ``dbf_residue_sva``
      - ``dbf_ewu``, ``dbf_ntt`` and ``dbf_aut``
      - every word written to the scratchpad or streamed to a chained consumer
-       lies in ``[0, q)`` of the instruction's modulus
+       lies in ``[0, q)`` of the instruction's modulus. The rows of a chained
+       producer are counted against it until all have been taken, because its
+       done report may come while its last rows wait in its output skid buffer
    * - ``dbf_aut_sva``
      - ``dbf_aut``
      - the unit's own checks, listed in the automorphism unit document
@@ -426,6 +428,18 @@ program and different data.
        the dropped modulus; every limb is checked, then the rescaled limbs
        are stored under memory back-pressure at 50 to 60% and the memory
        image is checked
+   * - ``top_chain_rescale``
+     - reduced
+     - RESCALE chained into NTT, and into INTT, with ``q`` of 14,889,473 and
+       a dropped modulus above ``1.5 x 2^30``, then the same with the two
+       moduli swapped, three pairs of each at the largest and smallest size,
+       every result limb checked
+   * - ``top_chain_inplace_ksip``
+     - reduced
+     - four rounds of ``x = INTT(x)`` chained into KSIP with ACC on SRC2, with
+       SRC0, SRC1, SRC2 and DST0 all ``x`` and DST1 another limb, behind zero
+       to three older transforms of a third limb that hold the NTT so that
+       the element-wise unit starts first; all three limbs are checked
    * - ``top_matmul_util``, ``top_matmul_util_reduced``
      - full, reduced
      - stated target, see below
@@ -535,6 +549,9 @@ Cover points
        stores, KEYEXP chained into KSIP on SRC1 and SRC2 with ACC, RESCALE
        as consumer and as producer
      - ``top_chain_contention``, ``top_keyswitch``, ``top_rescale``
+   * - a chained RESCALE whose two moduli differ widely in size, and an
+       in-place INTT chained into KSIP on SRC2 while the NTT is busy
+     - ``top_chain_rescale``, ``top_chain_inplace_ksip``
 
 Formal proofs
 -------------

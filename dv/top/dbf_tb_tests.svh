@@ -949,6 +949,7 @@
   `include "dbf_tb_tests_msa.svh"
   `include "dbf_tb_tests_p2u.svh"
   `include "dbf_tb_tests_scenario.svh"
+  `include "dbf_tb_tests_chainfix.svh"
 
   task automatic both(string name, int c);
     case (name)
@@ -985,6 +986,8 @@
       "chain_contention": test_chain_contention(c);
       "keyswitch": test_keyswitch(c);
       "rescale": test_rescale(c);
+      "chain_rescale": test_chain_rescale(c);
+      "chain_inplace_ksip": test_chain_inplace_ksip(c);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
