@@ -318,6 +318,11 @@ module dbf_tb_top #(
   initial begin
     string test_name;
     int unsigned timeout_cycles = 20000000;
+    // a rising edge on every reset before the first clock edge, because a reset that starts
+    // high from its random initial value never triggers the synchronizers' asynchronous assert
+    for (int c = 0; c < NUM_CLUSTERS; c++) rst_cluster[c] = 1'b0;
+    ring_rst = 1'b0;
+    #1;
     for (int c = 0; c < NUM_CLUSTERS; c++) rst_cluster[c] = 1'b1;
     ring_rst = 1'b1;
     g_cluster[0].u_axil.idle();
