@@ -748,13 +748,16 @@ CHAIN set too, when LOGN differs, when CSEL names a source the consumer does
 not read, or when a P2LIFT or P2RECOVER half has beta 0. These checks belong
 to the pair, and the producer takes CHAIN. A half that fails any check gets
 its own status and the other half CHAIN_PARTNER, and neither runs. When both
-halves fail their own decode or poison checks, each keeps its own status. A producer with CHAIN set that is the last instruction before TAIL
-waits in the fetcher until its consumer is written.
+halves fail their own decode or poison checks, each keeps its own status. A
+producer with CHAIN set that is the last instruction before TAIL waits in the
+fetcher until its consumer is written.
 
 For hazards a pair counts as one instruction that reads the sources of both
 halves (less the streamed one) and writes the consumer's destinations. An
 in-place pair, such as ``x = INTT(c x)``, is safe, because the producer reads
-every row of ``x`` before the consumer writes its first row. A pair issues
+every row of ``x`` before the consumer writes its first row. A consumer
+writes no row of its destinations before it has taken the first row of the
+stream. A pair issues
 both halves in the same cycle. When a pair is the oldest waiting instruction
 of either of its units, that unit issues nothing younger than the pair until
 the pair issues, and older instructions of either unit still issue. A half
