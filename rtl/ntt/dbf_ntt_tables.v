@@ -518,6 +518,8 @@ module dbf_ntt_tables #(
     end
   end
 
+  wire [LOG_L-1:0] seed_write;
+
   genvar w;
   generate
     for (w = 0; w < HALF; w = w + 1) begin : g_row
@@ -525,19 +527,46 @@ module dbf_ntt_tables #(
     end
     for (w = 0; w < LOG_L; w = w + 1) begin : g_layer_write
       localparam [LAYER_W-1:0] THIS_LAYER = w;
-      assign seed_wr_en[w] = done_valid && (done_kind == KIND_SEED) && (done_layer == THIS_LAYER)
+      assign seed_write[w] = done_valid && (done_kind == KIND_SEED) && (done_layer == THIS_LAYER)
                              && (done_slot <= SLOT_STEP) && (done_config < CONFIG_LIMIT);
     end
   endgenerate
 
+  // Seed and step writes leave through one more register, because the halving
+  // adder and the fan-out into every layer's tables do not fit one cycle. The
+  // last write still lands before the drain count ends the build.
+  reg [ LOG_L-1:0] seed_write_reg;
+  reg              write_inverse_reg;
+  reg              write_lpoint_reg;
+  reg [       1:0] write_size_reg;
+  reg [SLOT_W-1:0] write_slot_reg;
+  reg [WORD_W-1:0] write_data_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      seed_write_reg <= {LOG_L{1'b0}};
+    end else begin
+      seed_write_reg <= seed_write;
+    end
+  end
+
   // inverse beat factors carry the halving of the gentleman-sande difference
+  always @(posedge clk) begin
+    write_inverse_reg <= done_inverse;
+    write_lpoint_reg  <= (done_class == 0);
+    write_size_reg    <= done_class[1:0] - 2'd1;
+    write_slot_reg    <= done_slot;
+    write_data_reg    <= (done_inverse && done_slot < SLOT_STEP) ? product_half : product;
+  end
+
   assign pos_wr_en = row_write_reg;
   assign wr_mod = mod_reg;
-  assign wr_inverse = done_inverse;
-  assign wr_lpoint = (done_class == 0);
-  assign wr_size = done_class[1:0] - 2'd1;
-  assign wr_slot = done_slot;
-  assign factor_wr_data = (done_inverse && done_slot < SLOT_STEP) ? product_half : product;
+  assign seed_wr_en = seed_write_reg;
+  assign wr_inverse = write_inverse_reg;
+  assign wr_lpoint = write_lpoint_reg;
+  assign wr_size = write_size_reg;
+  assign wr_slot = write_slot_reg;
+  assign factor_wr_data = write_data_reg;
 
   assign s_mod_ready = (state_reg == ST_IDLE) && !pending_reg;
   assign busy = (state_reg != ST_IDLE) || pending_reg;
