@@ -221,7 +221,10 @@ A modulus push is taken when the builder is idle. The builder computes
 Round ``j`` multiplies entries ``0`` to ``2^j - 1`` by ``base^(2^j)`` into
 entries ``2^j`` to ``2^(j+1) - 1``, one product per cycle, while the same
 multiplier squares the base for the next round. It then computes every table
-entry as the product of two scratch words, one entry per cycle. The exponent of
+entry as the product of two scratch words, one entry per cycle. Seed and step
+words pass through one more register on their way to the layer tables, because
+their fan-out into every layer does not fit in the cycle of the halving adder,
+and the build still ends after the last of them is written. The exponent of
 each entry is taken modulo ``2^w``, where ``w = min(v, 2 log2 L + 1)`` and ``v``
 is the valuation pushed with the modulus, and sizes with ``log2 N + 1 > w`` get
 unused entries. ``s_issue_ready`` is low while the builder is busy, 807 cycles
