@@ -163,29 +163,10 @@ ten worst endpoints all lie in that table. Placement buffering would be
 expected to close it, but this was not checked.
 
 The seed and step table writes of the NTT table builder were then registered
-one cycle later, which adds 52 cells to ``dbf_ntt_tables_p0``. Only that
-module was synthesized again. The NTT unit (``dbf_ntt_p0`` and the 30 modules
-below it) was linked from the netlists of this run and timed alone, with a
-clock on ``clk``, no port delays and the reset ports cut, once before and once
-after the change.
-
-.. list-table::
-   :header-rows: 1
-
-   * - ``dbf_ntt_p0``
-     - Worst slack
-     - Total negative slack
-     - Worst path into the layer 0 step table
-   * - before
-     - -4.1 ps
-     - -656.7 ps
-     - from ``u_tables/q_reg``, -4.1 ps
-   * - after
-     - 716.3 ps (inside the builder's multiplier)
-     - 0
-     - from ``u_tables/write_size_reg``, 1,623.3 ps
-
-The whole cluster has not been timed again since the change.
+one cycle later, to take the fan-out of the step table off the path from the
+modulus register. The element-wise lane, the key-expansion unit, the array
+sequencer and row register file, the power-of-two unit and the command
+processor also changed after this run. The whole cluster has not been synthesized or timed again since these changes, so the figures above describe the design before them.
 
 The full-size split (``make synth-split-full``) ran once and took about 22
 minutes. Its 236 modules were not all synthesized, so ``make synth`` has not
