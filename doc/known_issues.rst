@@ -22,7 +22,7 @@ Features not yet built
    * - make pnr
      - Not written. The reduced-size layout of the whole cluster has not been attempted.
    * - make synth at full size
-     - Written and not completed. The split into 236 modules ran (about 22 minutes), and module synthesis was stopped after 7 of them, so no full-size cell count or timing exists. The bottom-up timing with extracted models has been run end to end only on the exchange unit's subtree at the reduced size, and it is optimistic across module boundaries: on the NTT unit it gave +343.5 ps for the path that the linked run put at -4.1 ps.
+     - Written and not completed. The split into 236 modules ran (about 22 minutes), and module synthesis was stopped after 7 of them, so no full-size cell count or timing exists. The bottom-up timing with extracted models has been run end to end only on the exchange unit's subtree at the reduced size. It times a path that crosses a module boundary less exactly than the linked reduced-size run (doc/synthesis.rst), and on the NTT unit it missed the path that the linked run found failing.
 
 Missed or unmeasured targets
 ----------------------------
