@@ -33,13 +33,13 @@ Missed or unmeasured targets
    * - Target
      - State
    * - Array utilization at the top level, full size
-     - Not measured. ``make test-top_matmul_util`` and ``make test-top_bconv_util`` were started on the full-size two-cluster simulator and stopped after 35 minutes without a result, on a loaded machine. The array unit alone at full size measures 98.9% on the matrix product and 98.1% on the base conversion (``make test-msa_full``), without memory traffic. ``make test-top_array_errors_full`` was stopped the same way.
+     - Not measured. ``make test-top_matmul_util`` and ``make test-top_bconv_util`` were run on the full-size two-cluster simulator, at the lowest scheduling priority beside a CI run, and stopped after 80 minutes without a result. An earlier attempt was stopped after 35 minutes. The array unit alone at full size measures 98.9% on the matrix product and 98.1% on the base conversion (``make test-msa_full``), without memory traffic. ``make test-top_array_errors_full`` was stopped the same way.
    * - Quiesced power under 5% of NTT-busy power (OpenSTA report_power with post-synthesis activity)
      - Not measured, because no reduced-size netlist has been simulated for activity.
    * - Timing at 2.5 ns
      - Missed by 4.1 ps (total -656.7 ps) in the whole reduced cluster (``make synth-cluster-reduced``), on paths from the NTT modulus register into the flip-flop step table of NTT layer 0. The table builder's writes now leave through one more register to shorten that path, but the whole cluster has not been synthesized or timed again since, and that run predates this release's changes to the element-wise, key-expansion, array, power-of-two and command-processor units. Block synthesis without placement meets it for the Montgomery multiplier, Barrett multiply-add, NTT butterfly, element-wise lane, PE, edge reducer, array sequencer at full size, Keccak round stage, key-expansion sampler, automorphism unit (reduced size), power-of-two lane and exchange unit. The array core's shared time counter and valid lines reach hundreds of delay-line macros and thousands of enables at full size without a distribution tree, and ``dbf_msa_array`` has not been synthesized whole at full size. Reset nets are a false path before placement (doc/synthesis.rst).
    * - CI time under 30 minutes on eight cores
-     - Missed. A full run of ``.ci/run`` took 53 minutes (3,199 s) on eight cores while other builds shared the machine for its first half. The longest stages are the full-size elaboration (38 minutes), the full-size simulator build (38 minutes) and the mutants (31 minutes), which run side by side, followed by 16 minutes of tests. A two-core machine would take about four times as long.
+     - Missed. The last run of ``.ci/run`` on eight cores had not finished after 78 minutes and was stopped, with 76 of 77 tests passed, none failed, and the coverage stage not reached. The stages now share one job budget, mutants lint only their own module, and the longest tests start first, but every test waits for both top-level simulators, and the reduced-size top simulator (instrumented for coverage) took 1,977 s to build, most of it in one large compile unit, after which the full-size scratchpad unit test's own instrumented build was still compiling one unit after 40 minutes. The full-size unit simulators need not be instrumented, and building the unit simulators beside the top-level ones and splitting the large compile units are the next steps. A two-core machine would take several times as long.
 
 Mutants
 -------

@@ -667,7 +667,10 @@ Results
 
 The table gives the figures of one ``make coverage`` run over the instrumented
 reduced-size top level running every reduced-size top-level test of the test
-target, and the unit tests listed below it. Each figure is covered points over
+target, and the unit tests listed below it. That run was made before the
+element-wise, key-expansion, array-sequencer and power-of-two changes of this
+release, and the CI run on the released tree was stopped before its coverage
+stage, so the figures of the released RTL have not been measured. Each figure is covered points over
 points, after exclusions.
 
 .. list-table::

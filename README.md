@@ -101,12 +101,16 @@ and calls it.
 | `make synth` | module-by-module synthesis of the full-size cluster, timed bottom-up with extracted timing models (doc/synthesis.rst) |
 | `make synth-split-reduced`, `make synth-split-full` | the split of either size into one netlist per module and parameter set |
 
-A full CI run took 53 minutes (3,199 s) on eight cores, on a machine that
-was running other builds for the first half of it. The stages overlap: the
-full-size elaboration (38 minutes) and both top-level simulator builds (38
-and 28 minutes) run beside lint, the formal proofs and the mutants (31
-minutes), and the tests then took 16 minutes. This is over the 30 minutes
-aimed at, as doc/known_issues.rst says.
+`make ci` runs every stage as a job of one make within JOBS slots and prints
+each stage's wall and CPU time. The last full run of `.ci/run`, in a fresh
+clone with an empty HOME on eight cores, beside two full-size simulations at the lowest scheduling priority, had not finished after 78 minutes and was stopped. Its finished stages, which
+overlap, took 251 s (lint), 114 s (elab-reduced), 25 s (formal), 1,166 s
+(elab-full), 1,336 s (mutants), 1,505 s (full-size top simulator build),
+1,977 s (reduced-size instrumented top simulator build). When it was stopped,
+76 of the 77 tests had passed and none had failed, and the last one
+(`spm_full`) was still compiling its instrumented simulator, which had started
+only after the top-level builds, so the test and coverage stages have no time. This
+is over the 30 minutes aimed at, as doc/known_issues.rst says.
 
 ## Measured results
 
@@ -162,5 +166,9 @@ units, which do not touch the clock-enable logic. The top-level test
 reduced size, where limbs are too short to fill the masters. Those lines are
 recorded, not checked.
 
-Not measured: quiesced power, whole-cluster synthesis and layout, and
-full-size synthesis of the whole design. See doc/known_issues.rst.
+The whole reduced cluster, synthesized module by module and timed in one
+run (`make synth-cluster-reduced`), came to 5,912,601 cells with a worst
+slack of -4.1 ps in the NTT layer-0 step table, on the tree before this
+release's unit changes and the NTT fix for that path (doc/synthesis.rst).
+Not measured: quiesced power, layout, full-size synthesis of the whole
+design, and coverage of the released RTL. See doc/known_issues.rst.
