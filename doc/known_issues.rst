@@ -34,6 +34,8 @@ Missed or unmeasured targets
      - State
    * - Array utilization at the top level, full size
      - Not measured. ``make test-top_matmul_util`` and ``make test-top_bconv_util`` were run on the full-size two-cluster simulator, at the lowest scheduling priority beside a CI run, and stopped after 80 minutes without a result. An earlier attempt was stopped after 35 minutes. The array unit alone at full size measures 98.9% on the matrix product and 98.1% on the base conversion (``make test-msa_full``), without memory traffic. ``make test-top_array_errors_full`` was stopped the same way.
+   * - Key-expansion rate at the top level
+     - Not measured. The rate is printed only by the unit testbench (``make test-kxu_full``: 33.81 to 56.93 words a cycle). No top-level test prints it for the smallest and largest moduli and a modulus just above a power of two.
    * - Quiesced power under 5% of NTT-busy power (OpenSTA report_power with post-synthesis activity)
      - Not measured, because no reduced-size netlist has been simulated for activity.
    * - Timing at 2.5 ns
