@@ -105,3 +105,38 @@ module dbf_aut_sva #(
   assert property (@(posedge clk) rst |=> !s_issue_ready);
 
 endmodule
+
+bind dbf_aut dbf_aut_sva #(
+    .LANES(LANES),
+    .LOG_L(LOG_L),
+    .ROW_W(ROW_W),
+    .DATA_W(DATA_W)
+) u_aut_sva (
+    .clk(clk),
+    .rst(rst),
+    .s_issue_ready(s_issue_ready),
+    .m_done_valid(m_done_valid),
+    .m_done_ready(m_done_ready),
+    .m_done_slot(m_done_slot),
+    .m_done_status(m_done_status),
+    .m_rd_req_valid(m_rd_req_valid),
+    .m_rd_req_ready(m_rd_req_ready),
+    .m_rd_req_row(m_rd_req_row),
+    .m_rd_req_mode(m_rd_req_mode),
+    .m_rd_req_k(m_rd_req_k),
+    .m_rd_req_c(m_rd_req_c),
+    .s_rd_rsp_valid(s_rd_rsp_valid),
+    .m_wr_req_valid(m_wr_req_valid),
+    .m_wr_req_ready(m_wr_req_ready),
+    .m_wr_req_row(m_wr_req_row),
+    .m_wr_req_mode(m_wr_req_mode),
+    .m_wr_req_k(m_wr_req_k),
+    .m_wr_req_c(m_wr_req_c),
+    .m_wr_req_data(m_wr_req_data),
+    .out_q(entry_q[out_id]),
+    .tag_oldest_valid(tag_valid_reg[RD_LATENCY-1]),
+    .queue_in_ready(queue_in_ready),
+    .lane_valid(lane_valid_reg),
+    .unit_idle(used_reg == '0),
+    .m_wake(m_wake)
+);

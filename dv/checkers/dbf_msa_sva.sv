@@ -209,3 +209,72 @@ module dbf_msa_seq_sva #(
   assert property (@(posedge clk) disable iff (rst) !(load_a && |read_a));
 
 endmodule
+
+bind dbf_msa dbf_msa_sva #(
+    .LANES(LANES),
+    .ROW_W(ROW_W),
+    .ROWS(ARRAY_ROWS),
+    .COLS(ARRAY_COLS),
+    .ID_W(ID_W),
+    .OUT_DEPTH(OUT_DEPTH)
+) u_msa_sva (
+    .clk(clk),
+    .rst(rst),
+    .s_issue_valid(s_issue_valid),
+    .s_issue_ready(s_issue_ready),
+    .s_issue_instr(s_issue_instr),
+    .m_done_valid(m_done_valid),
+    .m_done_ready(m_done_ready),
+    .m_done_slot(m_done_slot),
+    .m_done_status(m_done_status),
+    .m_rd_req_valid(m_rd_req_valid),
+    .m_rd_req_ready(m_rd_req_ready),
+    .m_rd_req_row(m_rd_req_row),
+    .s_rd_rsp_valid(s_rd_rsp_valid),
+    .m_wr_req_valid(m_wr_req_valid),
+    .m_wr_req_ready(m_wr_req_ready),
+    .m_wr_req_row(m_wr_req_row),
+    .m_wr_req_mask(m_wr_req_mask),
+    .m_wr_req_data(m_wr_req_data),
+    .tag_oldest_valid(tag_oldest_valid),
+    .row_in_ready(row_in_ready),
+    .decode_valid(decode_valid_reg),
+    .decode_id(decode_id_reg),
+    .decode_rowload(decode_rowload),
+    .load_done(load_done),
+    .load_done_id(load_done_id),
+    .weight_read(weight_read),
+    .weight_read_id(weight_read_id),
+    .step_valid(step_valid),
+    .step_last(step_last),
+    .step_data(step_data),
+    .step_mod_q(step_mod_q),
+    .out_valid(core_out_valid),
+    .out_row(core_out_row),
+    .out_data(core_out_data),
+    .buffer_push(core_out_valid),
+    .buffer_used0(16'(u_out.g_group[0].stored_reg) + 16'(u_out.g_group[0].head_loaded_reg)),
+    .buffer_used1(16'(u_out.g_group[1].stored_reg) + 16'(u_out.g_group[1].head_loaded_reg))
+);
+
+bind dbf_msa_seq dbf_msa_seq_sva #(
+    .ROWS(ARRAY_ROWS),
+    .STEP_ROOTS(STEP_ROOTS),
+    .STEP_WORDS(STEP_WORDS),
+    .SELECT_ROOTS(SELECT_ROOTS),
+    .SELECT_WORDS(SELECT_WORDS),
+    .UPPER_ROWS(UPPER_ROWS)
+) u_seq_sva (
+    .clk(clk),
+    .rst(rst),
+    .weight_read(weight_read),
+    .m_step_valid(m_step_valid),
+    .load_a(load_a_reg),
+    .read_a(read_a_reg),
+    .step_a(step_a),
+    .step_b(step_b),
+    .select_a(select_a),
+    .select_b(select_b),
+    .split_b(split_b_reg),
+    .split_c(split_c)
+);

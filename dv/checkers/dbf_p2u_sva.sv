@@ -93,3 +93,42 @@ module dbf_p2u_sva #(
   assert property (@(posedge clk) rst |=> !s_issue_ready && !s_chain_ready);
 
 endmodule
+
+bind dbf_p2u dbf_p2u_sva #(
+    .LANES(LANES),
+    .ROW_W(ROW_W),
+    .DATA_W(DATA_W)
+) u_p2u_sva (
+    .clk(clk),
+    .rst(rst),
+    .s_issue_ready(s_issue_ready),
+    .m_done_valid(m_done_valid),
+    .m_done_ready(m_done_ready),
+    .m_done_slot(m_done_slot),
+    .m_done_status(m_done_status),
+    .m_rd_req_valid(m_rd_req_valid),
+    .m_rd_req_ready(m_rd_req_ready),
+    .m_rd_req_row(m_rd_req_row),
+    .s_rd_rsp_valid(s_rd_rsp_valid),
+    .m_wr_req_valid(m_wr_req_valid),
+    .m_wr_req_ready(m_wr_req_ready),
+    .m_wr_req_row(m_wr_req_row),
+    .m_wr_req_data(m_wr_req_data),
+    .s_chain_ready(s_chain_ready),
+    .m_chain_valid(m_chain_valid),
+    .m_chain_ready(m_chain_ready),
+    .m_chain_data(m_chain_data),
+    .m_chain_last(m_chain_last),
+    .out_valid(out_valid),
+    .out_checked(!entry_error[out_id]),
+    .out_data(out_data),
+    .out_bound(entry_recover[out_id] ? (33'd1 << entry_beta[out_id]) :
+                                       {1'b0, entry_q[3*out_id+out_limb]}),
+    .tag_oldest_valid(tag_oldest_valid),
+    .operand_push(s_rd_rsp_valid || direct_push),
+    .operand_in_ready(operand_in_ready),
+    .direct_push(direct_push),
+    .unit_idle(used_reg == '0),
+    .lane_enable(pipe_enable),
+    .setup_idle(setup_idle)
+);

@@ -111,3 +111,40 @@ module dbf_xch_sva #(
     m_local_tvalid && m_local_tuser[`DBF_XU_KIND] == `DBF_XK_CTS && !send_idle);
 
 endmodule
+
+bind dbf_xch dbf_xch_sva #(
+    .ROW_W  (ROW_W),
+    .DATA_W (DATA_W),
+    .COUNT_W(LOG_L + 1)
+) u_xch_sva (
+    .clk             (clk),
+    .rst             (rst),
+    .s_issue_valid   (s_issue_valid),
+    .s_issue_ready   (s_issue_ready),
+    .s_issue_opcode  (s_issue_instr[7:0]),
+    .m_done_valid    (m_done_valid),
+    .m_done_ready    (m_done_ready),
+    .m_done_slot     (m_done_slot),
+    .m_done_status   (m_done_status),
+    .m_rd_req_valid  (m_rd_req_valid),
+    .m_rd_req_ready  (m_rd_req_ready),
+    .m_rd_req_row    (m_rd_req_row),
+    .s_rd_rsp_valid  (s_rd_rsp_valid),
+    .m_wr_req_valid  (m_wr_req_valid),
+    .m_wr_req_ready  (m_wr_req_ready),
+    .m_wr_req_row    (m_wr_req_row),
+    .m_wr_req_data   (m_wr_req_data),
+    .m_local_tvalid  (m_local_tvalid),
+    .m_local_tready  (m_local_tready),
+    .m_local_tlast   (m_local_tlast),
+    .m_local_tuser   (m_local_tuser),
+    .s_local_tvalid  (s_local_tvalid),
+    .s_local_tready  (s_local_tready),
+    .recv_number_step(recv_number_step),
+    .cts_hit         (cts_hit),
+    .cts_take        (cts_take),
+    .send_idle       (send_idle),
+    .recv_idle       (recv_idle),
+    .recv_row        (u_recv.row_reg),
+    .recv_rows       (u_recv.rows_reg)
+);
