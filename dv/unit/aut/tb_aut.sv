@@ -7,18 +7,14 @@ module tb_aut #(
     parameter int WATCHDOG_CYCLES = 3000000
 );
 
+  import tb_unit_pkg::*;
+
   localparam int LOG_L = $clog2(LANES);
-  localparam int ROW_W = $clog2(BANK_DEPTH);
-  localparam int DATA_W = 32 * LANES;
   localparam int BUFFERS = 8 * BANK_DEPTH / LANES;
   localparam int ROWS_PER_BUFFER = LANES / 8;
   localparam int LOGN_MAX = 2 * LOG_L;
   localparam int LOGN_MIN = LOGN_MAX - 3;
-  localparam int RD_LATENCY = `DBF_SPM_RD_LATENCY;
-  localparam int MODULI = 64;
   localparam int UNLOADED = MODULI - 1;
-
-  typedef bit [31:0] word_t;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -29,37 +25,13 @@ module tb_aut #(
     $fatal(1, "watchdog: aut test did not finish within %0d cycles", WATCHDOG_CYCLES);
   end
 
-  logic s_issue_valid;
-  logic s_issue_ready;
-  logic [`DBF_INSTR_W-1:0] s_issue_instr;
-  logic [5:0] s_issue_slot;
-  logic m_done_valid;
-  logic m_done_ready;
-  logic [5:0] m_done_slot;
-  logic [7:0] m_done_status;
-  logic m_rd_req_valid;
-  logic m_rd_req_ready;
-  logic [ROW_W-1:0] m_rd_req_row;
-  logic m_rd_req_mode;
-  logic [LOG_L-1:0] m_rd_req_k;
-  logic [LOG_L-1:0] m_rd_req_c;
-  logic m_rd_req_boost;
-  logic s_rd_rsp_valid;
-  logic [DATA_W-1:0] s_rd_rsp_data;
-  logic m_wr_req_valid;
-  logic m_wr_req_ready;
-  logic [ROW_W-1:0] m_wr_req_row;
-  logic m_wr_req_mode;
-  logic [LOG_L-1:0] m_wr_req_k;
-  logic [LOG_L-1:0] m_wr_req_c;
-  logic [LANES-1:0] m_wr_req_mask;
-  logic [DATA_W-1:0] m_wr_req_data;
-  logic m_wake;
-  logic [5:0] lookup_index;
-  logic [31:0] lookup_q;
-  logic [31:0] lookup_q_inv_neg;
-  logic [31:0] lookup_r2;
-  logic lookup_loaded;
+  tb_unit_if #(
+      .LANES(LANES),
+      .BANK_DEPTH(BANK_DEPTH)
+  ) unit (
+      .clk(clk),
+      .rst(rst)
+  );
 
   dbf_aut #(
       .LANES(LANES),
@@ -67,104 +39,68 @@ module tb_aut #(
   ) u_dut (
       .clk(clk),
       .rst(rst),
-      .s_issue_valid(s_issue_valid),
-      .s_issue_ready(s_issue_ready),
-      .s_issue_instr(s_issue_instr),
-      .s_issue_slot(s_issue_slot),
+      .s_issue_valid(unit.s_issue_valid),
+      .s_issue_ready(unit.s_issue_ready),
+      .s_issue_instr(unit.s_issue_instr),
+      .s_issue_slot(unit.s_issue_slot),
       .s_issue_chain_in(1'b0),
       .s_issue_chain_out(1'b0),
-      .m_done_valid(m_done_valid),
-      .m_done_ready(m_done_ready),
-      .m_done_slot(m_done_slot),
-      .m_done_status(m_done_status),
-      .m_rd_req_valid(m_rd_req_valid),
-      .m_rd_req_ready(m_rd_req_ready),
-      .m_rd_req_row(m_rd_req_row),
-      .m_rd_req_mode(m_rd_req_mode),
-      .m_rd_req_k(m_rd_req_k),
-      .m_rd_req_c(m_rd_req_c),
-      .m_rd_req_boost(m_rd_req_boost),
-      .s_rd_rsp_valid(s_rd_rsp_valid),
-      .s_rd_rsp_data(s_rd_rsp_data),
-      .m_wr_req_valid(m_wr_req_valid),
-      .m_wr_req_ready(m_wr_req_ready),
-      .m_wr_req_row(m_wr_req_row),
-      .m_wr_req_mode(m_wr_req_mode),
-      .m_wr_req_k(m_wr_req_k),
-      .m_wr_req_c(m_wr_req_c),
-      .m_wr_req_mask(m_wr_req_mask),
-      .m_wr_req_data(m_wr_req_data),
-      .m_wake(m_wake),
-      .lookup_index(lookup_index),
-      .lookup_q(lookup_q),
-      .lookup_q_inv_neg(lookup_q_inv_neg),
-      .lookup_r2(lookup_r2),
-      .lookup_loaded(lookup_loaded)
+      .m_done_valid(unit.m_done_valid),
+      .m_done_ready(unit.m_done_ready),
+      .m_done_slot(unit.m_done_slot),
+      .m_done_status(unit.m_done_status),
+      .m_rd_req_valid(unit.m_rd_req_valid),
+      .m_rd_req_ready(unit.m_rd_req_ready),
+      .m_rd_req_row(unit.m_rd_req_row),
+      .m_rd_req_mode(unit.m_rd_req_mode),
+      .m_rd_req_k(unit.m_rd_req_k),
+      .m_rd_req_c(unit.m_rd_req_c),
+      .m_rd_req_boost(unit.m_rd_req_boost),
+      .s_rd_rsp_valid(unit.s_rd_rsp_valid),
+      .s_rd_rsp_data(unit.s_rd_rsp_data),
+      .m_wr_req_valid(unit.m_wr_req_valid),
+      .m_wr_req_ready(unit.m_wr_req_ready),
+      .m_wr_req_row(unit.m_wr_req_row),
+      .m_wr_req_mode(unit.m_wr_req_mode),
+      .m_wr_req_k(unit.m_wr_req_k),
+      .m_wr_req_c(unit.m_wr_req_c),
+      .m_wr_req_mask(unit.m_wr_req_mask),
+      .m_wr_req_data(unit.m_wr_req_data),
+      .m_wake(unit.m_wake),
+      .lookup_index(unit.lookup_index),
+      .lookup_q(unit.lookup_q),
+      .lookup_q_inv_neg(unit.lookup_q_inv_neg),
+      .lookup_r2(unit.lookup_r2),
+      .lookup_loaded(unit.lookup_loaded)
   );
-
-  int checks = 0;
-  int errors = 0;
-
-  task automatic check(input bit condition, input string what);
-    checks++;
-    if (!condition) begin
-      errors++;
-      if (errors < 20) $display("[%0t] %s", $time, what);
-    end
-  endtask
 
   // modulus table
   word_t modulus[MODULI];
 
-  task automatic fill_moduli();
-    modulus[0] = 32'd786433;
-    modulus[1] = 32'd1179649;
-    modulus[2] = 32'd65537;
-    modulus[3] = 32'h7fff_ffff;
-    for (int i = 4; i < MODULI; i++) modulus[i] = word_t'($urandom_range(32'h0001_0001, 32'h7fff_fffd)) | 32'd1;
-  endtask
-
   always @(posedge clk) begin
-    lookup_q <= modulus[lookup_index];
-    lookup_q_inv_neg <= 32'hdead_beef;
-    lookup_r2 <= 32'hdead_beef;
-    lookup_loaded <= (lookup_index != UNLOADED);
+    unit.lookup_q <= modulus[unit.lookup_index];
+    unit.lookup_q_inv_neg <= 32'hdead_beef;
+    unit.lookup_r2 <= 32'hdead_beef;
+    unit.lookup_loaded <= (unit.lookup_index != UNLOADED);
   end
 
-  // scratchpad model with the affine lane map of the client ports
-  word_t spm[BANK_DEPTH][LANES];
+  // scratchpad with the affine lane map of the client ports
   word_t expected_mem[BANK_DEPTH][LANES];
-  int read_grant_percent = 70;
-  int write_grant_percent = 70;
-  logic [DATA_W-1:0] read_pipe[RD_LATENCY];
-  bit read_pipe_valid[RD_LATENCY];
   int cycle = 0;
 
-  function automatic int bank_of(bit mode, int k, int c, int lane);
-    return mode ? (((k | 1) * lane + c) % LANES) : lane;
-  endfunction
+  tb_unit_spm #(
+      .LANES(LANES),
+      .BANK_DEPTH(BANK_DEPTH)
+  ) spm (
+      .unit(unit)
+  );
 
   always @(posedge clk) cycle <= cycle + 1;
 
   always @(posedge clk) begin
-    logic [DATA_W-1:0] row_data;
-    if (m_rd_req_valid && m_rd_req_ready) begin
-      for (int b = 0; b < LANES; b++)
-        row_data[32*b+:32] = spm[m_rd_req_row][bank_of(m_rd_req_mode, m_rd_req_k, m_rd_req_c, b)];
-      check(!m_rd_req_boost, "boosted read");
-    end
-    for (int s = RD_LATENCY - 1; s > 0; s--) begin
-      read_pipe[s] <= read_pipe[s-1];
-      read_pipe_valid[s] <= read_pipe_valid[s-1] && !rst;
-    end
-    read_pipe[0] <= row_data;
-    read_pipe_valid[0] <= m_rd_req_valid && m_rd_req_ready && !rst;
-    m_rd_req_ready <= ($urandom_range(1, 100) <= read_grant_percent);
-    m_wr_req_ready <= ($urandom_range(1, 100) <= write_grant_percent);
+    if (unit.m_rd_req_valid && unit.m_rd_req_ready) check(!unit.m_rd_req_boost, "boosted read");
+    spm.clock_edge();
   end
-
-  assign s_rd_rsp_valid = read_pipe_valid[RD_LATENCY-1];
-  assign s_rd_rsp_data  = read_pipe[RD_LATENCY-1];
 
   // in-flight bookkeeping
   typedef struct {
@@ -190,21 +126,20 @@ module tb_aut #(
   endfunction
 
   always @(posedge clk) begin
-    if (!rst && m_wr_req_valid && m_wr_req_ready) begin
+    if (!rst && unit.m_wr_req_valid && unit.m_wr_req_ready) begin
       writes_seen++;
       if (first_write_cycle < 0) first_write_cycle = cycle;
       last_write_cycle = cycle;
-      check(m_wr_req_mask == '1, "write with lanes masked");
-      if (!owner.exists(m_wr_req_row) || owner[m_wr_req_row] < 0) begin
-        check(0, $sformatf("write to row %0d, which no destination in flight owns", m_wr_req_row));
+      check(unit.m_wr_req_mask == '1, "write with lanes masked");
+      if (!owner.exists(unit.m_wr_req_row) || owner[unit.m_wr_req_row] < 0) begin
+        check(0, $sformatf("write to row %0d, which no destination in flight owns",
+                           unit.m_wr_req_row));
       end else begin
         int index;
-        index = find_flight(owner[m_wr_req_row]);
+        index = find_flight(owner[unit.m_wr_req_row]);
         if (index >= 0) flights[index].writes++;
-        for (int b = 0; b < LANES; b++) begin
-          spm[m_wr_req_row][bank_of(m_wr_req_mode, m_wr_req_k, m_wr_req_c, b)] =
-              m_wr_req_data[32*b+:32];
-        end
+        spm.store(unit.m_wr_req_row, unit.m_wr_req_mode, unit.m_wr_req_k, unit.m_wr_req_c, '1,
+                  unit.m_wr_req_data);
       end
     end
   end
@@ -213,18 +148,18 @@ module tb_aut #(
   int done_ready_percent = 70;
 
   always @(posedge clk) begin
-    m_done_ready <= ($urandom_range(1, 100) <= done_ready_percent);
-    if (!rst && m_done_valid && m_done_ready) begin
+    unit.m_done_ready <= ($urandom_range(1, 100) <= done_ready_percent);
+    if (!rst && unit.m_done_valid && unit.m_done_ready) begin
       dones++;
       if (flights.size() == 0) begin
         check(0, "done report with nothing in flight");
       end else begin
         flight_t flight;
         flight = flights.pop_front();
-        check(m_done_slot == flight.slot, $sformatf(
-              "done slot %0d, expected %0d", m_done_slot, flight.slot));
-        check(m_done_status == flight.status, $sformatf(
-              "slot %0d status %0h, expected %0h", flight.slot, m_done_status, flight.status));
+        check(unit.m_done_slot == flight.slot, $sformatf(
+              "done slot %0d, expected %0d", unit.m_done_slot, flight.slot));
+        check(unit.m_done_status == flight.status, $sformatf(
+              "slot %0d status %0h, expected %0h", flight.slot, unit.m_done_status, flight.status));
         check(flight.writes == ((flight.status == `DBF_ST_OK) ? flight.rows : 0), $sformatf(
               "slot %0d: %0d row writes before its report, expected %0d",
               flight.slot, flight.writes, flight.rows));
@@ -232,9 +167,9 @@ module tb_aut #(
           int row;
           row = flight.dst_first * ROWS_PER_BUFFER + r;
           for (int b = 0; b < LANES; b++) begin
-            check(spm[row][b] == expected_mem[row][b], $sformatf(
+            check(spm.mem[row][b] == expected_mem[row][b], $sformatf(
                   "slot %0d row %0d lane %0d: seen %0d expected %0d",
-                  flight.slot, r, b, spm[row][b], expected_mem[row][b]));
+                  flight.slot, r, b, spm.mem[row][b], expected_mem[row][b]));
           end
           owner.delete(row);
         end
@@ -371,7 +306,7 @@ module tb_aut #(
       int row = instr.src * ROWS_PER_BUFFER + n % rows;
       word_t word = $urandom() % q;
       if ($urandom_range(0, 15) == 0) word = 0;
-      spm[row][n/rows] = word;
+      spm.mem[row][n/rows] = word;
       source[n] = word;
     end
     for (int n = 0; n < n_size; n++) begin
@@ -404,16 +339,16 @@ module tb_aut #(
 
   always @(posedge clk) begin
     if (rst) begin
-      if (!offer_at_release) s_issue_valid <= 1'b0;
-    end else if (!s_issue_valid || s_issue_ready) begin
-      s_issue_valid <= 1'b0;
+      if (!offer_at_release) unit.s_issue_valid <= 1'b0;
+    end else if (!unit.s_issue_valid || unit.s_issue_ready) begin
+      unit.s_issue_valid <= 1'b0;
       if (pending.size() != 0 && !conflicts(pending[0])) begin
         instr_t instr;
         instr = pending.pop_front();
         prepare(instr, next_slot);
-        s_issue_valid <= 1'b1;
-        s_issue_instr <= encode(instr);
-        s_issue_slot <= 6'(next_slot);
+        unit.s_issue_valid <= 1'b1;
+        unit.s_issue_instr <= encode(instr);
+        unit.s_issue_slot <= 6'(next_slot);
         next_slot = (next_slot + 1) % 64;
       end
     end
@@ -421,7 +356,8 @@ module tb_aut #(
 
   task automatic wait_idle(input int limit);
     int waited = 0;
-    while ((pending.size() != 0 || flights.size() != 0 || s_issue_valid) && waited < limit) begin
+    while ((pending.size() != 0 || flights.size() != 0 || unit.s_issue_valid)
+           && waited < limit) begin
       @(posedge clk);
       waited++;
     end
@@ -429,8 +365,8 @@ module tb_aut #(
   endtask
 
   task automatic set_pressure(int percent);
-    read_grant_percent  = percent;
-    write_grant_percent = percent;
+    spm.read_grant_percent = percent;
+    spm.write_grant_percent = percent;
     done_ready_percent  = percent;
   endtask
 
@@ -510,10 +446,11 @@ module tb_aut #(
   endtask
 
   initial begin
-    fill_moduli();
+    fill_moduli(modulus, '{32'h0001_0001, 32'h0001_0001, 32'h0001_0001},
+                '{32'h7fff_fffd, 32'h7fff_fffd, 32'h7fff_fffd}, 1'b0);
     rst = 1'b1;
-    s_issue_instr = '0;
-    s_issue_slot = '0;
+    unit.s_issue_instr = '0;
+    unit.s_issue_slot = '0;
     repeat (4) @(posedge clk);
     rst <= 1'b0;
 
@@ -538,14 +475,14 @@ module tb_aut #(
       offer_at_release = 1;
       prepare(instr, next_slot);
       rst <= 1'b0;
-      s_issue_valid <= 1'b1;
-      s_issue_instr <= encode(instr);
-      s_issue_slot <= 6'(next_slot);
+      unit.s_issue_valid <= 1'b1;
+      unit.s_issue_instr <= encode(instr);
+      unit.s_issue_slot <= 6'(next_slot);
       next_slot = (next_slot + 1) % 64;
     end
     @(posedge clk);
     offer_at_release = 0;
-    check(s_issue_valid && !rst, "no instruction offered in the first cycle after reset");
+    check(unit.s_issue_valid && !rst, "no instruction offered in the first cycle after reset");
     wait_idle(100000);
     random_phase(20, 70);
 

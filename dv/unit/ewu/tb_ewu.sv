@@ -7,64 +7,28 @@ module tb_ewu #(
     parameter int RANDOM_INSTRUCTIONS = 400
 );
 
+  import tb_unit_pkg::*;
+
   localparam int LOG_L = $clog2(LANES);
-  localparam int ROW_W = $clog2(BANK_DEPTH);
-  localparam int DATA_W = 32 * LANES;
   localparam int BUFFERS = 8 * BANK_DEPTH / LANES;
   localparam int ROWS_PER_BUFFER = LANES / 8;
   localparam int LOGN_MAX = 2 * LOG_L;
   localparam int LOGN_MIN = LOGN_MAX - 3;
-  localparam int RD_LATENCY = `DBF_SPM_RD_LATENCY;
-  localparam int MODULI = 64;
   localparam int UNLOADED = MODULI - 1;
 
-  typedef bit [31:0] word_t;
   typedef word_t row_t[LANES];
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
   logic rst;
 
-  logic s_issue_valid;
-  logic s_issue_ready;
-  logic [`DBF_INSTR_W-1:0] s_issue_instr;
-  logic [5:0] s_issue_slot;
-  logic s_issue_chain_in;
-  logic s_issue_chain_out;
-  logic m_done_valid;
-  logic m_done_ready;
-  logic [5:0] m_done_slot;
-  logic [7:0] m_done_status;
-  logic m_rd_req_valid;
-  logic m_rd_req_ready;
-  logic [ROW_W-1:0] m_rd_req_row;
-  logic m_rd_req_mode;
-  logic [LOG_L-1:0] m_rd_req_k;
-  logic [LOG_L-1:0] m_rd_req_c;
-  logic m_rd_req_boost;
-  logic s_rd_rsp_valid;
-  logic [DATA_W-1:0] s_rd_rsp_data;
-  logic m_wr_req_valid;
-  logic m_wr_req_ready;
-  logic [ROW_W-1:0] m_wr_req_row;
-  logic m_wr_req_mode;
-  logic [LOG_L-1:0] m_wr_req_k;
-  logic [LOG_L-1:0] m_wr_req_c;
-  logic [LANES-1:0] m_wr_req_mask;
-  logic [DATA_W-1:0] m_wr_req_data;
-  logic m_wake;
-  logic s_chain_valid;
-  logic s_chain_ready;
-  logic [DATA_W-1:0] s_chain_data;
-  logic s_chain_last;
-  logic m_chain_valid;
-  logic m_chain_ready;
-  logic [DATA_W-1:0] m_chain_data;
-  logic m_chain_last;
-  logic [5:0] lookup_index;
-  logic [31:0] lookup_q;
-  logic [31:0] lookup_mu;
-  logic lookup_loaded;
+  tb_unit_if #(
+      .LANES(LANES),
+      .BANK_DEPTH(BANK_DEPTH)
+  ) unit (
+      .clk(clk),
+      .rst(rst)
+  );
 
   dbf_ewu #(
       .LANES(LANES),
@@ -72,58 +36,47 @@ module tb_ewu #(
   ) u_dut (
       .clk(clk),
       .rst(rst),
-      .s_issue_valid(s_issue_valid),
-      .s_issue_ready(s_issue_ready),
-      .s_issue_instr(s_issue_instr),
-      .s_issue_slot(s_issue_slot),
-      .s_issue_chain_in(s_issue_chain_in),
-      .s_issue_chain_out(s_issue_chain_out),
-      .m_done_valid(m_done_valid),
-      .m_done_ready(m_done_ready),
-      .m_done_slot(m_done_slot),
-      .m_done_status(m_done_status),
-      .m_rd_req_valid(m_rd_req_valid),
-      .m_rd_req_ready(m_rd_req_ready),
-      .m_rd_req_row(m_rd_req_row),
-      .m_rd_req_mode(m_rd_req_mode),
-      .m_rd_req_k(m_rd_req_k),
-      .m_rd_req_c(m_rd_req_c),
-      .m_rd_req_boost(m_rd_req_boost),
-      .s_rd_rsp_valid(s_rd_rsp_valid),
-      .s_rd_rsp_data(s_rd_rsp_data),
-      .m_wr_req_valid(m_wr_req_valid),
-      .m_wr_req_ready(m_wr_req_ready),
-      .m_wr_req_row(m_wr_req_row),
-      .m_wr_req_mode(m_wr_req_mode),
-      .m_wr_req_k(m_wr_req_k),
-      .m_wr_req_c(m_wr_req_c),
-      .m_wr_req_mask(m_wr_req_mask),
-      .m_wr_req_data(m_wr_req_data),
-      .m_wake(m_wake),
-      .s_chain_valid(s_chain_valid),
-      .s_chain_ready(s_chain_ready),
-      .s_chain_data(s_chain_data),
-      .s_chain_last(s_chain_last),
-      .m_chain_valid(m_chain_valid),
-      .m_chain_ready(m_chain_ready),
-      .m_chain_data(m_chain_data),
-      .m_chain_last(m_chain_last),
-      .lookup_index(lookup_index),
-      .lookup_q(lookup_q),
-      .lookup_mu(lookup_mu),
-      .lookup_loaded(lookup_loaded)
+      .s_issue_valid(unit.s_issue_valid),
+      .s_issue_ready(unit.s_issue_ready),
+      .s_issue_instr(unit.s_issue_instr),
+      .s_issue_slot(unit.s_issue_slot),
+      .s_issue_chain_in(unit.s_issue_chain_in),
+      .s_issue_chain_out(unit.s_issue_chain_out),
+      .m_done_valid(unit.m_done_valid),
+      .m_done_ready(unit.m_done_ready),
+      .m_done_slot(unit.m_done_slot),
+      .m_done_status(unit.m_done_status),
+      .m_rd_req_valid(unit.m_rd_req_valid),
+      .m_rd_req_ready(unit.m_rd_req_ready),
+      .m_rd_req_row(unit.m_rd_req_row),
+      .m_rd_req_mode(unit.m_rd_req_mode),
+      .m_rd_req_k(unit.m_rd_req_k),
+      .m_rd_req_c(unit.m_rd_req_c),
+      .m_rd_req_boost(unit.m_rd_req_boost),
+      .s_rd_rsp_valid(unit.s_rd_rsp_valid),
+      .s_rd_rsp_data(unit.s_rd_rsp_data),
+      .m_wr_req_valid(unit.m_wr_req_valid),
+      .m_wr_req_ready(unit.m_wr_req_ready),
+      .m_wr_req_row(unit.m_wr_req_row),
+      .m_wr_req_mode(unit.m_wr_req_mode),
+      .m_wr_req_k(unit.m_wr_req_k),
+      .m_wr_req_c(unit.m_wr_req_c),
+      .m_wr_req_mask(unit.m_wr_req_mask),
+      .m_wr_req_data(unit.m_wr_req_data),
+      .m_wake(unit.m_wake),
+      .s_chain_valid(unit.s_chain_valid),
+      .s_chain_ready(unit.s_chain_ready),
+      .s_chain_data(unit.s_chain_data),
+      .s_chain_last(unit.s_chain_last),
+      .m_chain_valid(unit.m_chain_valid),
+      .m_chain_ready(unit.m_chain_ready),
+      .m_chain_data(unit.m_chain_data),
+      .m_chain_last(unit.m_chain_last),
+      .lookup_index(unit.lookup_index),
+      .lookup_q(unit.lookup_q),
+      .lookup_mu(unit.lookup_mu),
+      .lookup_loaded(unit.lookup_loaded)
   );
-
-  int checks = 0;
-  int errors = 0;
-
-  task automatic check(input bit condition, input string what);
-    checks++;
-    if (!condition) begin
-      errors++;
-      if (errors < 20) $display("[%0t] %s", $time, what);
-    end
-  endtask
 
   // reference arithmetic, independent of the lane datapath
   function automatic word_t mod_mul(word_t x, word_t y, word_t q);
@@ -138,75 +91,39 @@ module tb_ewu #(
     return word_t'((64'(x) + 64'(q) - 64'(y) % 64'(q)) % 64'(q));
   endfunction
 
-  // floor(2^(n + 32) / q) for q of n bits, without its bit 32
-  function automatic word_t barrett_mu(word_t q);
-    int bits = $clog2(64'(q) + 64'd1);
-    return word_t'((64'd1 << (bits + 32)) / 64'(q));
-  endfunction
-
   // modulus table
   word_t modulus[MODULI];
 
-  function automatic word_t random_odd(word_t low, word_t high);
-    return (word_t'($urandom_range(low, high)) | 32'd1);
-  endfunction
-
-  task automatic fill_moduli();
-    modulus[0] = 32'd786433;
-    modulus[1] = 32'd1179649;
-    modulus[2] = 32'd65537;
-    modulus[3] = 32'h7fff_ffff;
-    for (int i = 4; i < MODULI; i++) begin
-      case (i % 3)
-        0: modulus[i] = random_odd(32'h7ff0_0000, 32'h7fff_fffd);
-        1: modulus[i] = random_odd(32'h0001_0001, 32'h0003_ffff);
-        default: modulus[i] = random_odd(32'h0001_0001, 32'h7fff_fffd);
-      endcase
-    end
-  endtask
-
   always @(posedge clk) begin
-    lookup_q <= modulus[lookup_index];
-    lookup_mu <= barrett_mu(modulus[lookup_index]);
-    lookup_loaded <= (lookup_index != UNLOADED);
+    unit.lookup_q <= modulus[unit.lookup_index];
+    unit.lookup_mu <= barrett_mu(modulus[unit.lookup_index]);
+    unit.lookup_loaded <= (unit.lookup_index != UNLOADED);
   end
 
-  // scratchpad model: reads and writes granted at random
-  word_t spm[BANK_DEPTH][LANES];
+  // scratchpad: reads and writes granted at random
   word_t expected_mem[BANK_DEPTH][LANES];
-  int read_grant_percent = 70;
-  int write_grant_percent = 70;
-  logic [DATA_W-1:0] read_pipe[RD_LATENCY];
-  bit read_pipe_valid[RD_LATENCY];
-  int read_grants = 0;
-  int write_grants = 0;
   int first_read_cycle = -1;
   int last_read_cycle = 0;
   int cycle = 0;
 
+  tb_unit_spm #(
+      .LANES(LANES),
+      .BANK_DEPTH(BANK_DEPTH)
+  ) spm (
+      .unit(unit)
+  );
+
   always @(posedge clk) cycle <= cycle + 1;
 
   always @(posedge clk) begin
-    logic [DATA_W-1:0] row_data;
-    if (m_rd_req_valid && m_rd_req_ready) begin
-      for (int b = 0; b < LANES; b++) row_data[32*b+:32] = spm[m_rd_req_row][b];
-      check(m_rd_req_mode == 1'b0 && m_rd_req_k == '0 && m_rd_req_c == '0, "read not a row access");
+    if (unit.m_rd_req_valid && unit.m_rd_req_ready) begin
+      check(unit.m_rd_req_mode == 1'b0 && unit.m_rd_req_k == '0 && unit.m_rd_req_c == '0,
+            "read not a row access");
       if (first_read_cycle < 0) first_read_cycle = cycle;
       last_read_cycle = cycle;
-      read_grants++;
     end
-    for (int s = RD_LATENCY - 1; s > 0; s--) begin
-      read_pipe[s] <= read_pipe[s-1];
-      read_pipe_valid[s] <= read_pipe_valid[s-1] && !rst;
-    end
-    read_pipe[0] <= row_data;
-    read_pipe_valid[0] <= m_rd_req_valid && m_rd_req_ready && !rst;
-    m_rd_req_ready <= ($urandom_range(1, 100) <= read_grant_percent);
-    m_wr_req_ready <= ($urandom_range(1, 100) <= write_grant_percent);
+    spm.clock_edge();
   end
-
-  assign s_rd_rsp_valid = read_pipe_valid[RD_LATENCY-1];
-  assign s_rd_rsp_data  = read_pipe[RD_LATENCY-1];
 
   // in-flight bookkeeping
   typedef struct {
@@ -235,25 +152,26 @@ module tb_ewu #(
   int writes_expected = 0;
 
   always @(posedge clk) begin
-    if (!rst && m_wr_req_valid && m_wr_req_ready) begin
+    if (!rst && unit.m_wr_req_valid && unit.m_wr_req_ready) begin
       int index;
       writes_seen++;
-      check(m_wr_req_mask == '1 && m_wr_req_mode == 1'b0, "write not a whole row access");
-      if (!owner.exists(m_wr_req_row)) begin
-        check(0, $sformatf("write to row %0d that no instruction in flight owns", m_wr_req_row));
+      check(unit.m_wr_req_mask == '1 && unit.m_wr_req_mode == 1'b0, "write not a whole row access");
+      if (!owner.exists(unit.m_wr_req_row)) begin
+        check(0, $sformatf("write to row %0d that no instruction in flight owns", unit.m_wr_req_row
+              ));
       end else begin
-        index = find_flight(owner[m_wr_req_row]);
+        index = find_flight(owner[unit.m_wr_req_row]);
         if (index >= 0) flights[index].writes_left--;
         for (int b = 0; b < LANES; b++) begin
-          check(m_wr_req_data[32*b+:32] == expected_mem[m_wr_req_row][b], $sformatf(
+          check(unit.m_wr_req_data[32*b+:32] == expected_mem[unit.m_wr_req_row][b], $sformatf(
                 "row %0d lane %0d: seen %0d expected %0d",
-                m_wr_req_row,
+                unit.m_wr_req_row,
                 b,
-                m_wr_req_data[32*b+:32],
-                expected_mem[m_wr_req_row][b]
+                unit.m_wr_req_data[32*b+:32],
+                expected_mem[unit.m_wr_req_row][b]
                 ));
-          spm[m_wr_req_row][b] = m_wr_req_data[32*b+:32];
         end
+        spm.store(unit.m_wr_req_row, 1'b0, '0, '0, '1, unit.m_wr_req_data);
       end
     end
   end
@@ -271,16 +189,16 @@ module tb_ewu #(
 
   always @(posedge clk) begin
     if (rst) begin
-      s_chain_valid <= 1'b0;
+      unit.s_chain_valid <= 1'b0;
     end else begin
-      if (s_chain_valid && s_chain_ready) void'(chain_in_rows.pop_front());
-      if (!s_chain_valid || s_chain_ready) begin
+      if (unit.s_chain_valid && unit.s_chain_ready) void'(chain_in_rows.pop_front());
+      if (!unit.s_chain_valid || unit.s_chain_ready) begin
         if (chain_in_rows.size() > 0 && $urandom_range(1, 100) <= chain_valid_percent) begin
-          s_chain_valid <= 1'b1;
-          for (int b = 0; b < LANES; b++) s_chain_data[32*b+:32] <= chain_in_rows[0].data[b];
-          s_chain_last <= chain_in_rows[0].last;
+          unit.s_chain_valid <= 1'b1;
+          for (int b = 0; b < LANES; b++) unit.s_chain_data[32*b+:32] <= chain_in_rows[0].data[b];
+          unit.s_chain_last <= chain_in_rows[0].last;
         end else begin
-          s_chain_valid <= 1'b0;
+          unit.s_chain_valid <= 1'b0;
         end
       end
     end
@@ -288,8 +206,8 @@ module tb_ewu #(
 
   // chain output consumer
   always @(posedge clk) begin
-    m_chain_ready <= ($urandom_range(1, 100) <= chain_ready_percent);
-    if (!rst && m_chain_valid && m_chain_ready) begin
+    unit.m_chain_ready <= ($urandom_range(1, 100) <= chain_ready_percent);
+    if (!rst && unit.m_chain_valid && unit.m_chain_ready) begin
       if (chain_out_rows.size() == 0) begin
         check(0, "chain row with none expected");
       end else begin
@@ -297,13 +215,15 @@ module tb_ewu #(
         bit compare;
         expected = chain_out_rows.pop_front();
         compare  = chain_out_check.pop_front();
-        check(m_chain_last == expected.last, "chain output last flag");
+        check(unit.m_chain_last == expected.last, "chain output last flag");
         if (compare) begin
           for (int b = 0; b < LANES; b++) begin
-            check(
-                m_chain_data[32*b+:32] == expected.data[b], $sformatf(
-                "chain lane %0d: seen %0d expected %0d", b, m_chain_data[32*b+:32], expected.data[b]
-                ));
+            check(unit.m_chain_data[32*b+:32] == expected.data[b], $sformatf(
+                  "chain lane %0d: seen %0d expected %0d",
+                  b,
+                  unit.m_chain_data[32*b+:32],
+                  expected.data[b]
+                  ));
           end
         end
       end
@@ -315,8 +235,8 @@ module tb_ewu #(
   int dones = 0;
 
   always @(posedge clk) begin
-    m_done_ready <= ($urandom_range(1, 100) <= done_ready_percent);
-    if (!rst && m_done_valid && m_done_ready) begin
+    unit.m_done_ready <= ($urandom_range(1, 100) <= done_ready_percent);
+    if (!rst && unit.m_done_valid && unit.m_done_ready) begin
       dones++;
       if (done_expected.size() == 0) begin
         check(0, "done report with nothing in flight");
@@ -324,11 +244,11 @@ module tb_ewu #(
         done_t expected;
         int index;
         expected = done_expected.pop_front();
-        index = find_flight(m_done_slot);
-        check(m_done_slot == expected.slot, $sformatf(
-              "done slot %0d, expected %0d", m_done_slot, expected.slot));
-        check(m_done_status == expected.status, $sformatf(
-              "done status %0h, expected %0h", m_done_status, expected.status));
+        index = find_flight(unit.m_done_slot);
+        check(unit.m_done_slot == expected.slot, $sformatf(
+              "done slot %0d, expected %0d", unit.m_done_slot, expected.slot));
+        check(unit.m_done_status == expected.status, $sformatf(
+              "done status %0h, expected %0h", unit.m_done_status, expected.status));
         if (index >= 0) begin
           check(flights[index].writes_left == 0, "done before the last write was granted");
           for (int s = 0; s < 5; s++) begin
@@ -589,15 +509,15 @@ module tb_ewu #(
             end
           end
           for (int b = 0; b < LANES; b++) begin
-            spm[row][b] = operand_word(bound, rescale && s == SLOT_B);
-            expected_mem[row][b] = spm[row][b];
+            spm.mem[row][b] = operand_word(bound, rescale && s == SLOT_B);
+            expected_mem[row][b] = spm.mem[row][b];
           end
         end
       end
       for (int s = 0; s < 5; s++) begin
         int row = instr.buffer[s] * ROWS_PER_BUFFER + r;
         if (instr.reads[s] && !(instr.chain_in && s == chain_slot))
-          for (int b = 0; b < LANES; b++) operand[s][b] = spm[row][b];
+          for (int b = 0; b < LANES; b++) operand[s][b] = spm.mem[row][b];
       end
 
       for (int b = 0; b < LANES; b++) begin
@@ -655,18 +575,18 @@ module tb_ewu #(
 
   always @(posedge clk) begin
     if (rst) begin
-      s_issue_valid <= 1'b0;
-    end else if (!s_issue_valid || s_issue_ready) begin
-      s_issue_valid <= 1'b0;
+      unit.s_issue_valid <= 1'b0;
+    end else if (!unit.s_issue_valid || unit.s_issue_ready) begin
+      unit.s_issue_valid <= 1'b0;
       if (pending.size() != 0 && !conflicts(pending[0])) begin
         instr_t instr;
         instr = pending.pop_front();
         prepare(instr, next_slot);
-        s_issue_valid <= 1'b1;
-        s_issue_instr <= encode(instr);
-        s_issue_slot <= 6'(next_slot);
-        s_issue_chain_in <= instr.chain_in;
-        s_issue_chain_out <= instr.chain_out;
+        unit.s_issue_valid <= 1'b1;
+        unit.s_issue_instr <= encode(instr);
+        unit.s_issue_slot <= 6'(next_slot);
+        unit.s_issue_chain_in <= instr.chain_in;
+        unit.s_issue_chain_out <= instr.chain_out;
         next_slot = (next_slot + 1) % 64;
       end
     end
@@ -674,7 +594,7 @@ module tb_ewu #(
 
   task automatic wait_idle(input int limit);
     int waited = 0;
-    while ((pending.size() != 0 || flights.size() != 0 || s_issue_valid
+    while ((pending.size() != 0 || flights.size() != 0 || unit.s_issue_valid
             || chain_in_rows.size() != 0 || chain_out_rows.size() != 0) && waited < limit) begin
       @(posedge clk);
       waited++;
@@ -683,11 +603,11 @@ module tb_ewu #(
   endtask
 
   task automatic set_pressure(int percent);
-    read_grant_percent  = percent;
-    write_grant_percent = percent;
+    spm.read_grant_percent = percent;
+    spm.write_grant_percent = percent;
     chain_valid_percent = percent;
     chain_ready_percent = percent;
-    done_ready_percent  = percent;
+    done_ready_percent = percent;
   endtask
 
   // back-to-back stream of one kind at full grant rate, reads per cycle measured
@@ -704,7 +624,7 @@ module tb_ewu #(
     set_pressure(100);
     error_percent = 0;
     wait_idle(100000);
-    reads_before = read_grants;
+    reads_before = spm.read_grants;
     first_read_cycle = -1;
     for (int n = 0; n < count; n++) begin
       instr_t instr;
@@ -717,9 +637,9 @@ module tb_ewu #(
       pending.push_back(instr);
     end
     wait_idle(100000);
-    busy = real'(read_grants - reads_before) / real'(last_read_cycle - first_read_cycle + 1);
+    busy = real'(spm.read_grants - reads_before) / real'(last_read_cycle - first_read_cycle + 1);
     $display("FIGURE ewu %s reads per cycle, back to back: measured %0.3f, target 1.000", name,
-             real'(read_grants - reads_before) / real'(last_read_cycle - first_read_cycle + 1));
+             real'(spm.read_grants - reads_before) / real'(last_read_cycle - first_read_cycle + 1));
     $display("FIGURE ewu %s rows per cycle: measured %0.3f, target %0.3f", name, busy / per_row,
              target_rows_per_cycle);
     check(busy > 0.97, $sformatf("%s stream left the read port idle", name));
@@ -789,7 +709,8 @@ module tb_ewu #(
     int seed = SEED;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
-    fill_moduli();
+    fill_moduli(modulus, '{32'h7ff0_0000, 32'h0001_0001, 32'h0001_0001},
+                '{32'h7fff_fffd, 32'h0003_ffff, 32'h7fff_fffd}, 1'b0);
     rst = 1'b1;
     repeat (4) @(posedge clk);
     rst <= 1'b0;

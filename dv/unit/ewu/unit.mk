@@ -2,7 +2,8 @@ TESTS += ewu_reduced ewu_full
 
 EWU_SRCS := $(shell grep -hv '^+' rtl/common/common.f rtl/ewu/ewu.f 2>/dev/null)
 EWU_TB_DEPS := rtl/common/common.f rtl/ewu/ewu.f $(EWU_SRCS) dv/checkers/dbf_lib_sva.sv \
-	dv/checkers/dbf_ewu_sva.sv dv/unit/ewu/tb_ewu.sv dv/unit/ewu/ewu.vlt
+	dv/checkers/dbf_ewu_sva.sv dv/unit/common/tb_unit.f $(shell cat dv/unit/common/tb_unit.f) \
+	dv/unit/ewu/tb_ewu.sv dv/unit/ewu/ewu.vlt
 
 # ewu_<size>: lanes, bank depth, random instructions, seeds
 define ewu_unit_test
@@ -10,7 +11,8 @@ $(BUILD)/$(1)/sim: $(EWU_TB_DEPS)
 	mkdir -p $(BUILD)
 	$$(VERILATOR_SIM) -j 2 --top-module tb_ewu -GLANES=$(2) -GBANK_DEPTH=$(3) \
 		-GRANDOM_INSTRUCTIONS=$(4) dv/unit/ewu/ewu.vlt -f rtl/common/common.f -f rtl/ewu/ewu.f \
-		dv/checkers/dbf_lib_sva.sv dv/checkers/dbf_ewu_sva.sv dv/unit/ewu/tb_ewu.sv \
+		dv/checkers/dbf_lib_sva.sv dv/checkers/dbf_ewu_sva.sv -f dv/unit/common/tb_unit.f \
+		dv/unit/ewu/tb_ewu.sv \
 		--Mdir $(BUILD)/$(1) -o sim >$(BUILD)/$(1).build.log 2>&1 \
 		|| (tail -n 40 $(BUILD)/$(1).build.log; exit 1)
 

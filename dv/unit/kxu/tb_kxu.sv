@@ -16,21 +16,17 @@ module tb_kxu #(
     output int words[2*LANES]
   );
 
+  import tb_unit_pkg::*;
+
   localparam int LOG_L = $clog2(LANES);
-  localparam int ROW_W = $clog2(BANK_DEPTH);
-  localparam int DATA_W = 32 * LANES;
   localparam int ROWS_PER_BUFFER = LANES / 8;
   localparam int LOGN_MAX = 2 * LOG_L;
   localparam int LOGN_MIN = LOGN_MAX - 3;
-  localparam int RD_LATENCY = `DBF_SPM_RD_LATENCY;
-  localparam int MODULI = 64;
   localparam int UNLOADED = MODULI - 1;
   localparam int DST_SLOTS = 8;
   localparam int SEED_BUFFERS = 32;
   localparam int SEED_FIRST_ROW = DST_SLOTS * LANES;
   localparam int MAX_OUTSTANDING = 6;
-
-  typedef bit [31:0] word_t;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -44,42 +40,13 @@ module tb_kxu #(
     $fatal(1, "kxu watchdog: no finish within %0d cycles", WATCHDOG_CYCLES);
   end
 
-  logic s_issue_valid;
-  logic s_issue_ready;
-  logic [`DBF_INSTR_W-1:0] s_issue_instr;
-  logic [5:0] s_issue_slot;
-  logic s_issue_chain_out;
-  logic m_done_valid;
-  logic m_done_ready;
-  logic [5:0] m_done_slot;
-  logic [7:0] m_done_status;
-  logic m_rd_req_valid;
-  logic m_rd_req_ready;
-  logic [ROW_W-1:0] m_rd_req_row;
-  logic m_rd_req_mode;
-  logic [LOG_L-1:0] m_rd_req_k;
-  logic [LOG_L-1:0] m_rd_req_c;
-  logic m_rd_req_boost;
-  logic s_rd_rsp_valid;
-  logic [DATA_W-1:0] s_rd_rsp_data;
-  logic m_wr_req_valid;
-  logic m_wr_req_ready;
-  logic [ROW_W-1:0] m_wr_req_row;
-  logic m_wr_req_mode;
-  logic [LOG_L-1:0] m_wr_req_k;
-  logic [LOG_L-1:0] m_wr_req_c;
-  logic [LANES-1:0] m_wr_req_mask;
-  logic [DATA_W-1:0] m_wr_req_data;
-  logic m_wake;
-  logic m_chain_valid;
-  logic m_chain_ready;
-  logic [DATA_W-1:0] m_chain_data;
-  logic m_chain_last;
-  logic [5:0] lookup_index;
-  logic [31:0] lookup_q;
-  logic [31:0] lookup_q_inv_neg;
-  logic [31:0] lookup_r2;
-  logic lookup_loaded;
+  tb_unit_if #(
+      .LANES(LANES),
+      .BANK_DEPTH(BANK_DEPTH)
+  ) unit (
+      .clk(clk),
+      .rst(rst)
+  );
 
   dbf_kxu #(
       .LANES(LANES),
@@ -87,55 +54,44 @@ module tb_kxu #(
   ) u_dut (
       .clk(clk),
       .rst(rst),
-      .s_issue_valid(s_issue_valid),
-      .s_issue_ready(s_issue_ready),
-      .s_issue_instr(s_issue_instr),
-      .s_issue_slot(s_issue_slot),
+      .s_issue_valid(unit.s_issue_valid),
+      .s_issue_ready(unit.s_issue_ready),
+      .s_issue_instr(unit.s_issue_instr),
+      .s_issue_slot(unit.s_issue_slot),
       .s_issue_chain_in(1'b0),
-      .s_issue_chain_out(s_issue_chain_out),
-      .m_done_valid(m_done_valid),
-      .m_done_ready(m_done_ready),
-      .m_done_slot(m_done_slot),
-      .m_done_status(m_done_status),
-      .m_rd_req_valid(m_rd_req_valid),
-      .m_rd_req_ready(m_rd_req_ready),
-      .m_rd_req_row(m_rd_req_row),
-      .m_rd_req_mode(m_rd_req_mode),
-      .m_rd_req_k(m_rd_req_k),
-      .m_rd_req_c(m_rd_req_c),
-      .m_rd_req_boost(m_rd_req_boost),
-      .s_rd_rsp_valid(s_rd_rsp_valid),
-      .s_rd_rsp_data(s_rd_rsp_data),
-      .m_wr_req_valid(m_wr_req_valid),
-      .m_wr_req_ready(m_wr_req_ready),
-      .m_wr_req_row(m_wr_req_row),
-      .m_wr_req_mode(m_wr_req_mode),
-      .m_wr_req_k(m_wr_req_k),
-      .m_wr_req_c(m_wr_req_c),
-      .m_wr_req_mask(m_wr_req_mask),
-      .m_wr_req_data(m_wr_req_data),
-      .m_wake(m_wake),
-      .m_chain_valid(m_chain_valid),
-      .m_chain_ready(m_chain_ready),
-      .m_chain_data(m_chain_data),
-      .m_chain_last(m_chain_last),
-      .lookup_index(lookup_index),
-      .lookup_q(lookup_q),
-      .lookup_q_inv_neg(lookup_q_inv_neg),
-      .lookup_r2(lookup_r2),
-      .lookup_loaded(lookup_loaded)
+      .s_issue_chain_out(unit.s_issue_chain_out),
+      .m_done_valid(unit.m_done_valid),
+      .m_done_ready(unit.m_done_ready),
+      .m_done_slot(unit.m_done_slot),
+      .m_done_status(unit.m_done_status),
+      .m_rd_req_valid(unit.m_rd_req_valid),
+      .m_rd_req_ready(unit.m_rd_req_ready),
+      .m_rd_req_row(unit.m_rd_req_row),
+      .m_rd_req_mode(unit.m_rd_req_mode),
+      .m_rd_req_k(unit.m_rd_req_k),
+      .m_rd_req_c(unit.m_rd_req_c),
+      .m_rd_req_boost(unit.m_rd_req_boost),
+      .s_rd_rsp_valid(unit.s_rd_rsp_valid),
+      .s_rd_rsp_data(unit.s_rd_rsp_data),
+      .m_wr_req_valid(unit.m_wr_req_valid),
+      .m_wr_req_ready(unit.m_wr_req_ready),
+      .m_wr_req_row(unit.m_wr_req_row),
+      .m_wr_req_mode(unit.m_wr_req_mode),
+      .m_wr_req_k(unit.m_wr_req_k),
+      .m_wr_req_c(unit.m_wr_req_c),
+      .m_wr_req_mask(unit.m_wr_req_mask),
+      .m_wr_req_data(unit.m_wr_req_data),
+      .m_wake(unit.m_wake),
+      .m_chain_valid(unit.m_chain_valid),
+      .m_chain_ready(unit.m_chain_ready),
+      .m_chain_data(unit.m_chain_data),
+      .m_chain_last(unit.m_chain_last),
+      .lookup_index(unit.lookup_index),
+      .lookup_q(unit.lookup_q),
+      .lookup_q_inv_neg(unit.lookup_q_inv_neg),
+      .lookup_r2(unit.lookup_r2),
+      .lookup_loaded(unit.lookup_loaded)
   );
-
-  int checks = 0;
-  int errors = 0;
-
-  task automatic check(input bit condition, input string what);
-    checks++;
-    if (!condition) begin
-      errors++;
-      if (errors < 20) $display("[%0t] %s", $time, what);
-    end
-  endtask
 
   // modulus table
   word_t mod_q[MODULI];
@@ -155,10 +111,10 @@ module tb_kxu #(
   endtask
 
   always @(posedge clk) begin
-    lookup_q <= mod_q[lookup_index];
-    lookup_q_inv_neg <= $urandom;
-    lookup_r2 <= $urandom;
-    lookup_loaded <= mod_loaded[lookup_index];
+    unit.lookup_q <= mod_q[unit.lookup_index];
+    unit.lookup_q_inv_neg <= $urandom;
+    unit.lookup_r2 <= $urandom;
+    unit.lookup_loaded <= mod_loaded[unit.lookup_index];
   end
 
   // instructions and their expected rows
@@ -179,7 +135,6 @@ module tb_kxu #(
     int chain_rows;
   endclass
 
-  word_t spm[BANK_DEPTH][LANES];
   instr_c issue_queue[$];
   instr_c flights[$];
   instr_c chain_flights[$];
@@ -195,8 +150,6 @@ module tb_kxu #(
   int last_done_cycle;
 
   int issue_percent = 100;
-  int read_percent = 100;
-  int write_percent = 100;
   int chain_percent = 100;
   int done_percent = 100;
   int chain_choice = 30;
@@ -230,7 +183,7 @@ module tb_kxu #(
     x.dst_buffer = next_dst * (LANES / ROWS_PER_BUFFER);
     next_dst = (next_dst + 1) % DST_SLOTS;
     seed_row = x.src_buffer * ROWS_PER_BUFFER;
-    for (int b = 0; b < LANES; b++) spm[seed_row][b] = (b < 8) ? x.seed[b] : $urandom;
+    for (int b = 0; b < LANES; b++) spm.mem[seed_row][b] = (b < 8) ? x.seed[b] : $urandom;
     x.expected = new[x.rows];
     if (!x.error) begin
       for (int g = 0; g < x.rows / 2; g++) begin
@@ -265,20 +218,20 @@ module tb_kxu #(
 
   task automatic present(instr_c x);
     offer = x;
-    s_issue_valid <= 1'b1;
-    s_issue_instr <= encode(x);
-    s_issue_slot <= 6'(x.slot);
-    s_issue_chain_out <= x.chain;
+    unit.s_issue_valid <= 1'b1;
+    unit.s_issue_instr <= encode(x);
+    unit.s_issue_slot <= 6'(x.slot);
+    unit.s_issue_chain_out <= x.chain;
   endtask
 
   always @(posedge clk) begin
     if (!rst) begin
-      if (s_issue_valid && s_issue_ready) begin
+      if (unit.s_issue_valid && unit.s_issue_ready) begin
         if (first_take_cycle < 0) first_take_cycle = int'(cycle);
         flights.push_back(offer);
         if (offer.chain) chain_flights.push_back(offer);
         offer = null;
-        s_issue_valid <= 1'b0;
+        unit.s_issue_valid <= 1'b0;
       end
       if (offer == null && issue_queue.size() > 0 && flights.size() < MAX_OUTSTANDING
           && $urandom_range(99) < issue_percent) begin
@@ -291,57 +244,48 @@ module tb_kxu #(
   end
 
   // scratchpad reads with fixed latency
-  int read_due[$];
-  int read_row[$];
+  tb_unit_spm #(
+      .LANES(LANES),
+      .BANK_DEPTH(BANK_DEPTH)
+  ) spm (
+      .unit(unit)
+  );
 
   always @(posedge clk) begin
-    m_rd_req_ready <= ($urandom_range(99) < read_percent);
-    m_wr_req_ready <= ($urandom_range(99) < write_percent);
-    m_chain_ready <= ($urandom_range(99) < chain_percent);
-    m_done_ready <= ($urandom_range(99) < done_percent);
-    s_rd_rsp_valid <= 1'b0;
-    if (rst) begin
-      read_due.delete();
-      read_row.delete();
-    end else begin
-      if (read_due.size() > 0 && read_due[0] == int'(cycle) + 1) begin
-        int row;
-        row = read_row.pop_front();
-        void'(read_due.pop_front());
-        s_rd_rsp_valid <= 1'b1;
-        for (int b = 0; b < LANES; b++) s_rd_rsp_data[32*b+:32] <= spm[row][b];
-      end
-      if (m_rd_req_valid && m_rd_req_ready) begin
-        check(m_rd_req_mode == `DBF_SPM_MODE_ROW && !m_rd_req_boost, "seed read is not a plain row");
-        read_due.push_back(int'(cycle) + RD_LATENCY);
-        read_row.push_back(int'(m_rd_req_row));
-      end
+    if (!rst && unit.m_rd_req_valid && unit.m_rd_req_ready) begin
+      check(unit.m_rd_req_mode == `DBF_SPM_MODE_ROW && !unit.m_rd_req_boost,
+            "seed read is not a plain row");
     end
+    spm.clock_edge();
+    unit.m_chain_ready <= ($urandom_range(99) < chain_percent);
+    unit.m_done_ready <= ($urandom_range(99) < done_percent);
   end
 
   // writes land only on rows of a running unchained instruction
   always @(posedge clk) begin
-    if (!rst && m_wr_req_valid && m_wr_req_ready) begin
+    if (!rst && unit.m_wr_req_valid && unit.m_wr_req_ready) begin
       int owner;
       owner = -1;
       foreach (flights[i]) begin
         int first;
         first = flights[i].dst_buffer * ROWS_PER_BUFFER;
-        if (owner < 0 && !flights[i].chain && !flights[i].error && int'(m_wr_req_row) >= first
-            && int'(m_wr_req_row) < first + flights[i].rows && flights[i].writes < flights[i].rows)
+        if (owner < 0 && !flights[i].chain && !flights[i].error
+            && int'(unit.m_wr_req_row) >= first && int'(unit.m_wr_req_row) < first + flights[i].rows
+            && flights[i].writes < flights[i].rows)
           owner = i;
       end
-      check(owner >= 0, $sformatf("write to row %0d belongs to no instruction", m_wr_req_row));
-      check(m_wr_req_mode == `DBF_SPM_MODE_ROW && m_wr_req_mask == '1, "write is not a whole row");
+      check(owner >= 0, $sformatf("write to row %0d belongs to no instruction", unit.m_wr_req_row));
+      check(unit.m_wr_req_mode == `DBF_SPM_MODE_ROW && unit.m_wr_req_mask == '1,
+            "write is not a whole row");
       if (owner >= 0) flights[owner].writes++;
       rows_written++;
-      for (int b = 0; b < LANES; b++) spm[m_wr_req_row][b] = m_wr_req_data[32*b+:32];
+      spm.store(unit.m_wr_req_row, 1'b0, '0, '0, '1, unit.m_wr_req_data);
     end
   end
 
   // chained rows, in limb row order with last on the final row
   always @(posedge clk) begin
-    if (!rst && m_chain_valid && m_chain_ready) begin
+    if (!rst && unit.m_chain_valid && unit.m_chain_ready) begin
       chain_rows_seen++;
       if (chain_flights.size() == 0) begin
         check(0, "chained row with no chained instruction");
@@ -350,12 +294,12 @@ module tb_kxu #(
         int r;
         x = chain_flights[0];
         r = x.chain_rows;
-        check(m_chain_last == (r == x.rows - 1), $sformatf("chain last wrong on row %0d", r));
+        check(unit.m_chain_last == (r == x.rows - 1), $sformatf("chain last wrong on row %0d", r));
         if (!x.error) begin
           for (int b = 0; b < LANES; b++) begin
-            check(m_chain_data[32*b+:32] == x.expected[r][b], $sformatf(
+            check(unit.m_chain_data[32*b+:32] == x.expected[r][b], $sformatf(
                   "slot %0d chained row %0d lane %0d: 0x%08x, expected 0x%08x", x.slot, r, b,
-                  m_chain_data[32*b+:32], x.expected[r][b]));
+                  unit.m_chain_data[32*b+:32], x.expected[r][b]));
           end
         end
         x.chain_rows++;
@@ -366,7 +310,7 @@ module tb_kxu #(
 
   // done reports in issue order, then the destination
   always @(posedge clk) begin
-    if (!rst && m_done_valid && m_done_ready) begin
+    if (!rst && unit.m_done_valid && unit.m_done_ready) begin
       if (flights.size() == 0) begin
         check(0, "done report with nothing issued");
       end else begin
@@ -374,10 +318,10 @@ module tb_kxu #(
         x = flights.pop_front();
         dones++;
         last_done_cycle = int'(cycle);
-        check(m_done_slot == 6'(x.slot), $sformatf("done slot %0d, expected %0d", m_done_slot,
-                                                   x.slot));
-        check(m_done_status == (x.error ? `DBF_ST_MOD_NOT_LOADED : `DBF_ST_OK), $sformatf(
-              "slot %0d status 0x%02x", x.slot, m_done_status));
+        check(unit.m_done_slot == 6'(x.slot), $sformatf(
+              "done slot %0d, expected %0d", unit.m_done_slot, x.slot));
+        check(unit.m_done_status == (x.error ? `DBF_ST_MOD_NOT_LOADED : `DBF_ST_OK), $sformatf(
+              "slot %0d status 0x%02x", x.slot, unit.m_done_status));
         if (x.chain) begin
           chain_count++;
           check(x.chain_rows == x.rows, $sformatf("slot %0d done after %0d of %0d chained rows",
@@ -392,9 +336,9 @@ module tb_kxu #(
             int row;
             row = x.dst_buffer * ROWS_PER_BUFFER + r;
             for (int b = 0; b < LANES; b++) begin
-              check(spm[row][b] == x.expected[r][b], $sformatf(
+              check(spm.mem[row][b] == x.expected[r][b], $sformatf(
                     "slot %0d q %0d row %0d lane %0d: 0x%08x, expected 0x%08x", x.slot, x.q, r, b,
-                    spm[row][b], x.expected[r][b]));
+                    spm.mem[row][b], x.expected[r][b]));
             end
           end
         end
@@ -404,8 +348,8 @@ module tb_kxu #(
 
   task automatic set_pressure(int percent);
     issue_percent = percent;
-    read_percent = percent;
-    write_percent = percent;
+    spm.read_grant_percent = percent;
+    spm.write_grant_percent = percent;
     chain_percent = percent;
     done_percent = percent;
   endtask
@@ -452,9 +396,9 @@ module tb_kxu #(
     wait_idle(200000);
     for (int b = 0; b < count; b++) begin
       void'($fscanf(file, "%d", value));
-      check(spm[x.dst_buffer * ROWS_PER_BUFFER + row][b] == word_t'(value), $sformatf(
+      check(spm.mem[x.dst_buffer * ROWS_PER_BUFFER + row][b] == word_t'(value), $sformatf(
             "python row %0d lane %0d: 0x%08x, expected 0x%08x", row, b,
-            spm[x.dst_buffer * ROWS_PER_BUFFER + row][b], value));
+            spm.mem[x.dst_buffer * ROWS_PER_BUFFER + row][b], value));
     end
     $fclose(file);
     $display("kxu: row %0d, %0d words checked against hashlib.shake_128", row, count);
@@ -483,7 +427,8 @@ module tb_kxu #(
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     fill_moduli();
-    s_issue_valid = 1'b0;
+    set_pressure(100);
+    unit.s_issue_valid = 1'b0;
     offer = null;
     first_take_cycle = -1;
     rst = 1'b1;
@@ -520,7 +465,7 @@ module tb_kxu #(
     repeat (150) @(posedge clk);
     @(negedge clk);
     rst = 1'b1;
-    s_issue_valid = 1'b0;
+    unit.s_issue_valid = 1'b0;
     offer = null;
     issue_queue.delete();
     flights.delete();
@@ -534,7 +479,8 @@ module tb_kxu #(
       rst <= 1'b0;
     end
     @(negedge clk);
-    check(s_issue_valid && !s_issue_ready, "first cycle after reset has no offer or takes it");
+    check(unit.s_issue_valid && !unit.s_issue_ready,
+          "first cycle after reset has no offer or takes it");
     wait_idle(100000);
     for (int n = 0; n < 20; n++) issue_queue.push_back(random_instr());
     wait_idle(400000);

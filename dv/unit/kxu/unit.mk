@@ -2,7 +2,8 @@ TESTS += kxu_reduced kxu_full
 
 KXU_SRCS := $(shell grep -hv '^+' rtl/common/common.f rtl/kxu/kxu.f 2>/dev/null)
 KXU_TB_DEPS := rtl/common/common.f rtl/kxu/kxu.f $(KXU_SRCS) dv/checkers/dbf_lib_sva.sv \
-	dv/checkers/dbf_kxu_sva.sv dv/unit/kxu/tb_kxu.sv dv/unit/kxu/kxu.vlt dv/unit/kxu/kxu_ref.c \
+	dv/checkers/dbf_kxu_sva.sv dv/unit/common/tb_unit.f $(shell cat dv/unit/common/tb_unit.f) \
+	dv/unit/kxu/tb_kxu.sv dv/unit/kxu/kxu.vlt dv/unit/kxu/kxu_ref.c \
 	dv/model/dbf_keccak.c $(wildcard dv/model/*.h)
 
 # the reference is C, which the simulator build would compile as C++, so it is archived first
@@ -18,7 +19,8 @@ $(BUILD)/$(1)/sim: $(KXU_TB_DEPS) $(BUILD)/$(1)_ref/libkxu_ref.a
 	@mkdir -p $(BUILD)
 	$$(VERILATOR_SIM) -j 2 --top-module tb_kxu -GLANES=$(2) -GBANK_DEPTH=$(3) \
 		-GRANDOM_INSTRUCTIONS=$(4) dv/unit/kxu/kxu.vlt -f rtl/common/common.f -f rtl/kxu/kxu.f \
-		dv/checkers/dbf_lib_sva.sv dv/checkers/dbf_kxu_sva.sv dv/unit/kxu/tb_kxu.sv \
+		dv/checkers/dbf_lib_sva.sv dv/checkers/dbf_kxu_sva.sv -f dv/unit/common/tb_unit.f \
+		dv/unit/kxu/tb_kxu.sv \
 		$(abspath $(BUILD)/$(1)_ref/libkxu_ref.a) \
 		--Mdir $(BUILD)/$(1) -o sim >$(BUILD)/$(1).build.log 2>&1 \
 		|| (tail -n 40 $(BUILD)/$(1).build.log; exit 1)

@@ -11,57 +11,30 @@ module tb_msa #(
     parameter int STREAM_INSTRUCTIONS = 8
 );
 
+  import tb_unit_pkg::*;
+
   localparam int LOG_L = $clog2(LANES);
-  localparam int ROW_W = $clog2(BANK_DEPTH);
-  localparam int DATA_W = 32 * LANES;
   localparam int ROWS_PER_BUFFER = LANES / 8;
   localparam int LOGN_MAX = 2 * LOG_L;
   localparam int LOGN_MIN = LOGN_MAX - 3;
-  localparam int RD_LATENCY = `DBF_SPM_RD_LATENCY;
-  localparam int MODULI = 64;
   localparam int GROUP_ROWS = ARRAY_ROWS / 2;
   localparam int GROUP_W = LANES / ARRAY_ROWS;
   localparam int FULL = (LANES == 256);
   localparam int WATCHDOG_CYCLES = FULL ? 400000 : 200000;
 
-  typedef bit [31:0] word_t;
   typedef logic signed [79:0] sum_t;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
   logic rst;
 
-  logic s_issue_valid;
-  logic s_issue_ready;
-  logic [`DBF_INSTR_W-1:0] s_issue_instr;
-  logic [5:0] s_issue_slot;
-  logic m_done_valid;
-  logic m_done_ready;
-  logic [5:0] m_done_slot;
-  logic [7:0] m_done_status;
-  logic m_rd_req_valid;
-  logic m_rd_req_ready;
-  logic [ROW_W-1:0] m_rd_req_row;
-  logic m_rd_req_mode;
-  logic [LOG_L-1:0] m_rd_req_k;
-  logic [LOG_L-1:0] m_rd_req_c;
-  logic m_rd_req_boost;
-  logic s_rd_rsp_valid;
-  logic [DATA_W-1:0] s_rd_rsp_data;
-  logic m_wr_req_valid;
-  logic m_wr_req_ready;
-  logic [ROW_W-1:0] m_wr_req_row;
-  logic m_wr_req_mode;
-  logic [LOG_L-1:0] m_wr_req_k;
-  logic [LOG_L-1:0] m_wr_req_c;
-  logic [LANES-1:0] m_wr_req_mask;
-  logic [DATA_W-1:0] m_wr_req_data;
-  logic m_wake;
-  logic [5:0] lookup_index;
-  logic [31:0] lookup_q;
-  logic [31:0] lookup_q_inv_neg;
-  logic [31:0] lookup_r2;
-  logic lookup_loaded;
+  tb_unit_if #(
+      .LANES(LANES),
+      .BANK_DEPTH(BANK_DEPTH)
+  ) unit (
+      .clk(clk),
+      .rst(rst)
+  );
 
   dbf_msa #(
       .LANES(LANES),
@@ -72,51 +45,40 @@ module tb_msa #(
   ) u_dut (
       .clk(clk),
       .rst(rst),
-      .s_issue_valid(s_issue_valid),
-      .s_issue_ready(s_issue_ready),
-      .s_issue_instr(s_issue_instr),
-      .s_issue_slot(s_issue_slot),
+      .s_issue_valid(unit.s_issue_valid),
+      .s_issue_ready(unit.s_issue_ready),
+      .s_issue_instr(unit.s_issue_instr),
+      .s_issue_slot(unit.s_issue_slot),
       .s_issue_chain_in(1'b0),
       .s_issue_chain_out(1'b0),
-      .m_done_valid(m_done_valid),
-      .m_done_ready(m_done_ready),
-      .m_done_slot(m_done_slot),
-      .m_done_status(m_done_status),
-      .m_rd_req_valid(m_rd_req_valid),
-      .m_rd_req_ready(m_rd_req_ready),
-      .m_rd_req_row(m_rd_req_row),
-      .m_rd_req_mode(m_rd_req_mode),
-      .m_rd_req_k(m_rd_req_k),
-      .m_rd_req_c(m_rd_req_c),
-      .m_rd_req_boost(m_rd_req_boost),
-      .s_rd_rsp_valid(s_rd_rsp_valid),
-      .s_rd_rsp_data(s_rd_rsp_data),
-      .m_wr_req_valid(m_wr_req_valid),
-      .m_wr_req_ready(m_wr_req_ready),
-      .m_wr_req_row(m_wr_req_row),
-      .m_wr_req_mode(m_wr_req_mode),
-      .m_wr_req_k(m_wr_req_k),
-      .m_wr_req_c(m_wr_req_c),
-      .m_wr_req_mask(m_wr_req_mask),
-      .m_wr_req_data(m_wr_req_data),
-      .m_wake(m_wake),
-      .lookup_index(lookup_index),
-      .lookup_q(lookup_q),
-      .lookup_q_inv_neg(lookup_q_inv_neg),
-      .lookup_r2(lookup_r2),
-      .lookup_loaded(lookup_loaded)
+      .m_done_valid(unit.m_done_valid),
+      .m_done_ready(unit.m_done_ready),
+      .m_done_slot(unit.m_done_slot),
+      .m_done_status(unit.m_done_status),
+      .m_rd_req_valid(unit.m_rd_req_valid),
+      .m_rd_req_ready(unit.m_rd_req_ready),
+      .m_rd_req_row(unit.m_rd_req_row),
+      .m_rd_req_mode(unit.m_rd_req_mode),
+      .m_rd_req_k(unit.m_rd_req_k),
+      .m_rd_req_c(unit.m_rd_req_c),
+      .m_rd_req_boost(unit.m_rd_req_boost),
+      .s_rd_rsp_valid(unit.s_rd_rsp_valid),
+      .s_rd_rsp_data(unit.s_rd_rsp_data),
+      .m_wr_req_valid(unit.m_wr_req_valid),
+      .m_wr_req_ready(unit.m_wr_req_ready),
+      .m_wr_req_row(unit.m_wr_req_row),
+      .m_wr_req_mode(unit.m_wr_req_mode),
+      .m_wr_req_k(unit.m_wr_req_k),
+      .m_wr_req_c(unit.m_wr_req_c),
+      .m_wr_req_mask(unit.m_wr_req_mask),
+      .m_wr_req_data(unit.m_wr_req_data),
+      .m_wake(unit.m_wake),
+      .lookup_index(unit.lookup_index),
+      .lookup_q(unit.lookup_q),
+      .lookup_q_inv_neg(unit.lookup_q_inv_neg),
+      .lookup_r2(unit.lookup_r2),
+      .lookup_loaded(unit.lookup_loaded)
   );
-
-  int checks = 0;
-  int errors = 0;
-
-  task automatic check(input bit condition, input string what);
-    checks++;
-    if (!condition) begin
-      errors++;
-      if (errors < 20) $display("[%0t] %s", $time, what);
-    end
-  endtask
 
   // reference arithmetic: the exact sum, reduced and divided by 2^64
   word_t modulus  [MODULI];
@@ -135,76 +97,38 @@ module tb_msa #(
     return word_t'((64'(residue) * 64'(r_inverse[index])) % 64'(q));
   endfunction
 
-  function automatic word_t inverse_neg(word_t q);
-    word_t inverse = q;
-    repeat (5) inverse = inverse * (32'd2 - q * inverse);
-    return -inverse;
-  endfunction
-
-  function automatic word_t random_odd(word_t low, word_t high);
-    return (word_t'($urandom_range(low, high)) | 32'd1);
-  endfunction
-
-  task automatic fill_moduli();
-    modulus[0] = 32'd786433;
-    modulus[1] = 32'd1179649;
-    modulus[2] = 32'd65537;
-    modulus[3] = 32'h7fff_ffff;
-    for (int i = 4; i < MODULI; i++) begin
-      case (i % 3)
-        0: modulus[i] = random_odd(32'h7ff0_0000, 32'h7fff_fffd);
-        1: modulus[i] = random_odd(32'h0001_0001, 32'h0003_ffff);
-        default: modulus[i] = random_odd(32'h0001_0001, 32'h7fff_fffd);
-      endcase
-    end
-    for (int i = 0; i < MODULI; i++) r_inverse[i] = halve_times(32'd1, modulus[i], 64);
-  endtask
-
   // modulus table, one cycle behind the index
-  int lookups = 0;
-
   always @(posedge clk) begin
-    lookup_q <= modulus[lookup_index];
-    lookup_q_inv_neg <= inverse_neg(modulus[lookup_index]);
-    lookup_r2 <= 32'hdead_beef;
-    lookup_loaded <= 1'b1;
+    unit.lookup_q <= modulus[unit.lookup_index];
+    unit.lookup_q_inv_neg <= inverse_neg(modulus[unit.lookup_index]);
+    unit.lookup_r2 <= 32'hdead_beef;
+    unit.lookup_loaded <= 1'b1;
   end
 
-  // scratchpad model: reads and writes granted at random
-  word_t spm[BANK_DEPTH][LANES];
+  // scratchpad: reads and writes granted at random
   word_t expected_mem[BANK_DEPTH][LANES];
   bit [LANES-1:0] lanes_written[BANK_DEPTH];
   bit row_checked[BANK_DEPTH];
-  int read_grant_percent = 70;
-  int write_grant_percent = 70;
-  logic [DATA_W-1:0] read_pipe[RD_LATENCY];
-  bit read_pipe_valid[RD_LATENCY];
-  int read_grants = 0;
-  int write_grants = 0;
   longint cycle = 0;
+
+  tb_unit_spm #(
+      .LANES(LANES),
+      .BANK_DEPTH(BANK_DEPTH)
+  ) spm (
+      .unit(unit)
+  );
 
   always @(posedge clk) cycle <= cycle + 1;
 
   always @(posedge clk) begin
-    logic [DATA_W-1:0] row_data;
-    if (m_rd_req_valid && m_rd_req_ready) begin
-      for (int b = 0; b < LANES; b++) row_data[32*b+:32] = spm[m_rd_req_row][b];
-      check(m_rd_req_mode == 1'b0 && m_rd_req_k == '0 && m_rd_req_c == '0 && !m_rd_req_boost,
-            "read not a plain row access");
-      read_grants++;
+    if (unit.m_rd_req_valid && unit.m_rd_req_ready) begin
+      check(
+          unit.m_rd_req_mode == 1'b0 && unit.m_rd_req_k == '0 && unit.m_rd_req_c == '0
+            && !unit.m_rd_req_boost,
+          "read not a plain row access");
     end
-    for (int s = RD_LATENCY - 1; s > 0; s--) begin
-      read_pipe[s] <= read_pipe[s-1];
-      read_pipe_valid[s] <= read_pipe_valid[s-1] && !rst;
-    end
-    read_pipe[0] <= row_data;
-    read_pipe_valid[0] <= m_rd_req_valid && m_rd_req_ready && !rst;
-    m_rd_req_ready <= ($urandom_range(1, 100) <= read_grant_percent);
-    m_wr_req_ready <= ($urandom_range(1, 100) <= write_grant_percent);
+    spm.clock_edge();
   end
-
-  assign s_rd_rsp_valid = read_pipe_valid[RD_LATENCY-1];
-  assign s_rd_rsp_data  = read_pipe[RD_LATENCY-1];
 
   // instructions and their footprints in the row space
   typedef struct {
@@ -332,10 +256,10 @@ module tb_msa #(
 
     if (instr.opcode == `DBF_OP_ROWLOAD) begin
       for (int i = 0; i < instr.count; i++) begin
-        if (instr.fill) for (int b = 0; b < LANES; b++) spm[src_row+i][b] = random_weight();
+        if (instr.fill) for (int b = 0; b < LANES; b++) spm.mem[src_row+i][b] = random_weight();
         for (int b = 0; b < LANES; b++) begin
           int word = instr.word + i * GROUP_W + (b % GROUP_W);
-          rowreg[b/GROUP_W][word] = int'(spm[src_row+i][b]);
+          rowreg[b/GROUP_W][word] = int'(spm.mem[src_row+i][b]);
           rowreg_known[b/GROUP_W][word] = 1;
         end
       end
@@ -343,7 +267,7 @@ module tb_msa #(
       if (instr.split) split_count++;
       if (instr.fill) begin
         for (int r = 0; r < read_rows(instr); r++)
-        for (int b = 0; b < LANES; b++) spm[src_row+r][b] = $urandom() & 32'h7fff_ffff;
+        for (int b = 0; b < LANES; b++) spm.mem[src_row+r][b] = $urandom() & 32'h7fff_ffff;
       end
       for (int i = 0; i < instr.m; i++)
       for (int j = 0; j < instr.k; j++) known &= rowreg_known[i%p][(i/p)*instr.k+j];
@@ -356,7 +280,7 @@ module tb_msa #(
           for (int b = 0; b < LANES; b++) begin
             sum_t sum = 0;
             for (int j = 0; j < instr.k; j++)
-            sum += sum_t'(rowreg[i%p][(i/p)*instr.k+j]) * sum_t'(spm[src_row+j*stride+r][b]);
+            sum += sum_t'(rowreg[i%p][(i/p)*instr.k+j]) * sum_t'(spm.mem[src_row+j*stride+r][b]);
             expected_mem[row][b] = reduce(sum, index);
           end
           owner[row] = slot;
@@ -400,17 +324,18 @@ module tb_msa #(
   longint last_done_cycle = 0;
 
   always @(posedge clk) begin
-    m_done_ready <= ($urandom_range(1, 100) <= done_ready_percent);
-    if (!rst && m_done_valid && m_done_ready) begin
+    unit.m_done_ready <= ($urandom_range(1, 100) <= done_ready_percent);
+    if (!rst && unit.m_done_valid && unit.m_done_ready) begin
       dones++;
       last_done_cycle = cycle;
       if (done_expected.size() == 0) begin
         check(0, "done report with nothing in flight");
       end else begin
         automatic int slot = done_expected.pop_front();
-        automatic int index = find_flight(m_done_slot);
-        check(m_done_slot == 6'(slot), $sformatf("done slot %0d, expected %0d", m_done_slot, slot));
-        check(m_done_status == `DBF_ST_OK, $sformatf("done status %0h", m_done_status));
+        automatic int index = find_flight(unit.m_done_slot);
+        check(unit.m_done_slot == 6'(slot), $sformatf(
+              "done slot %0d, expected %0d", unit.m_done_slot, slot));
+        check(unit.m_done_status == `DBF_ST_OK, $sformatf("done status %0h", unit.m_done_status));
         if (index >= 0) begin
           check(flights[index].lanes_left == 0, $sformatf(
                 "slot %0d done with %0d result words unwritten", slot, flights[index].lanes_left));
@@ -427,32 +352,32 @@ module tb_msa #(
   int words_checked = 0;
 
   always @(posedge clk) begin
-    if (!rst && m_wr_req_valid && m_wr_req_ready) begin
-      automatic int row = int'(m_wr_req_row);
+    if (!rst && unit.m_wr_req_valid && unit.m_wr_req_ready) begin
+      automatic int row = int'(unit.m_wr_req_row);
       writes_seen++;
-      check(m_wr_req_mode == 1'b0 && m_wr_req_k == '0 && m_wr_req_c == '0,
+      check(unit.m_wr_req_mode == 1'b0 && unit.m_wr_req_k == '0 && unit.m_wr_req_c == '0,
             "write not a row access");
       if (!owner.exists(row)) begin
         check(0, $sformatf("write to row %0d that no instruction in flight owns", row));
       end else begin
         automatic int index = find_flight(owner[row]);
         for (int b = 0; b < LANES; b++) begin
-          if (!m_wr_req_mask[b]) continue;
+          if (!unit.m_wr_req_mask[b]) continue;
           check(!lanes_written[row][b], $sformatf("row %0d lane %0d written twice", row, b));
           lanes_written[row][b] = 1'b1;
           if (index >= 0) flights[index].lanes_left--;
           if (row_checked[row]) begin
             words_checked++;
-            check(m_wr_req_data[32*b+:32] == expected_mem[row][b], $sformatf(
+            check(unit.m_wr_req_data[32*b+:32] == expected_mem[row][b], $sformatf(
                   "row %0d lane %0d: seen %0d expected %0d",
                   row,
                   b,
-                  m_wr_req_data[32*b+:32],
+                  unit.m_wr_req_data[32*b+:32],
                   expected_mem[row][b]
                   ));
           end
-          spm[row][b] = m_wr_req_data[32*b+:32];
         end
+        spm.store(unit.m_wr_req_row, 1'b0, '0, '0, unit.m_wr_req_mask, unit.m_wr_req_data);
       end
     end
   end
@@ -463,17 +388,17 @@ module tb_msa #(
 
   always @(posedge clk) begin
     if (rst) begin
-      s_issue_valid <= 1'b0;
-    end else if (!s_issue_valid || s_issue_ready) begin
-      s_issue_valid <= 1'b0;
+      unit.s_issue_valid <= 1'b0;
+    end else if (!unit.s_issue_valid || unit.s_issue_ready) begin
+      unit.s_issue_valid <= 1'b0;
       if (pending.size() != 0 && !conflicts(pending[0])) begin
         instr_t instr;
         instr = pending.pop_front();
         prepare(instr, next_slot);
         if (first_issue_cycle < 0) first_issue_cycle = cycle;
-        s_issue_valid <= 1'b1;
-        s_issue_instr <= encode(instr);
-        s_issue_slot  <= 6'(next_slot);
+        unit.s_issue_valid <= 1'b1;
+        unit.s_issue_instr <= encode(instr);
+        unit.s_issue_slot  <= 6'(next_slot);
         next_slot = (next_slot + 1) % 64;
       end
     end
@@ -542,7 +467,8 @@ module tb_msa #(
 
   task automatic wait_idle(input int limit);
     int waited = 0;
-    while ((pending.size() != 0 || flights.size() != 0 || s_issue_valid) && waited < limit) begin
+    while ((pending.size() != 0 || flights.size() != 0 || unit.s_issue_valid)
+           && waited < limit) begin
       @(posedge clk);
       waited++;
     end
@@ -550,9 +476,9 @@ module tb_msa #(
   endtask
 
   task automatic set_pressure(int percent);
-    read_grant_percent  = percent;
-    write_grant_percent = percent;
-    done_ready_percent  = percent;
+    spm.read_grant_percent = percent;
+    spm.write_grant_percent = percent;
+    done_ready_percent = percent;
   endtask
 
   task automatic load_all_weights();
@@ -646,7 +572,9 @@ module tb_msa #(
     instr_t product;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
-    fill_moduli();
+    fill_moduli(modulus, '{32'h7ff0_0000, 32'h0001_0001, 32'h0001_0001},
+                '{32'h7fff_fffd, 32'h0003_ffff, 32'h7fff_fffd}, 1'b0);
+    for (int i = 0; i < MODULI; i++) r_inverse[i] = halve_times(32'd1, modulus[i], 64);
     foreach (rowreg_known[a, w]) rowreg_known[a][w] = 0;
     rst = 1'b1;
     repeat (4) @(posedge clk);

@@ -7,18 +7,15 @@ module tb_p2u #(
     parameter int WATCHDOG_CYCLES = 3000000
 );
 
+  import tb_unit_pkg::*;
+
   localparam int LOG_L = $clog2(LANES);
-  localparam int ROW_W = $clog2(BANK_DEPTH);
-  localparam int DATA_W = 32 * LANES;
   localparam int BUFFERS = 8 * BANK_DEPTH / LANES;
   localparam int ROWS_PER_BUFFER = LANES / 8;
   localparam int LOGN_MAX = 2 * LOG_L;
   localparam int LOGN_MIN = LOGN_MAX - 3;
-  localparam int RD_LATENCY = `DBF_SPM_RD_LATENCY;
-  localparam int MODULI = 64;
   localparam int UNLOADED = MODULI - 1;
 
-  typedef bit [31:0] word_t;
   typedef word_t row_t[LANES];
 
   logic clk = 1'b0;
@@ -30,47 +27,13 @@ module tb_p2u #(
     $fatal(1, "watchdog: p2u test did not finish within %0d cycles", WATCHDOG_CYCLES);
   end
 
-  logic s_issue_valid;
-  logic s_issue_ready;
-  logic [`DBF_INSTR_W-1:0] s_issue_instr;
-  logic [5:0] s_issue_slot;
-  logic s_issue_chain_in;
-  logic s_issue_chain_out;
-  logic m_done_valid;
-  logic m_done_ready;
-  logic [5:0] m_done_slot;
-  logic [7:0] m_done_status;
-  logic m_rd_req_valid;
-  logic m_rd_req_ready;
-  logic [ROW_W-1:0] m_rd_req_row;
-  logic m_rd_req_mode;
-  logic [LOG_L-1:0] m_rd_req_k;
-  logic [LOG_L-1:0] m_rd_req_c;
-  logic m_rd_req_boost;
-  logic s_rd_rsp_valid;
-  logic [DATA_W-1:0] s_rd_rsp_data;
-  logic m_wr_req_valid;
-  logic m_wr_req_ready;
-  logic [ROW_W-1:0] m_wr_req_row;
-  logic m_wr_req_mode;
-  logic [LOG_L-1:0] m_wr_req_k;
-  logic [LOG_L-1:0] m_wr_req_c;
-  logic [LANES-1:0] m_wr_req_mask;
-  logic [DATA_W-1:0] m_wr_req_data;
-  logic m_wake;
-  logic s_chain_valid;
-  logic s_chain_ready;
-  logic [DATA_W-1:0] s_chain_data;
-  logic s_chain_last;
-  logic m_chain_valid;
-  logic m_chain_ready;
-  logic [DATA_W-1:0] m_chain_data;
-  logic m_chain_last;
-  logic [5:0] lookup_index;
-  logic [31:0] lookup_q;
-  logic [31:0] lookup_q_inv_neg;
-  logic [31:0] lookup_r2;
-  logic lookup_loaded;
+  tb_unit_if #(
+      .LANES(LANES),
+      .BANK_DEPTH(BANK_DEPTH)
+  ) unit (
+      .clk(clk),
+      .rst(rst)
+  );
 
   dbf_p2u #(
       .LANES(LANES),
@@ -78,59 +41,48 @@ module tb_p2u #(
   ) u_dut (
       .clk(clk),
       .rst(rst),
-      .s_issue_valid(s_issue_valid),
-      .s_issue_ready(s_issue_ready),
-      .s_issue_instr(s_issue_instr),
-      .s_issue_slot(s_issue_slot),
-      .s_issue_chain_in(s_issue_chain_in),
-      .s_issue_chain_out(s_issue_chain_out),
-      .m_done_valid(m_done_valid),
-      .m_done_ready(m_done_ready),
-      .m_done_slot(m_done_slot),
-      .m_done_status(m_done_status),
-      .m_rd_req_valid(m_rd_req_valid),
-      .m_rd_req_ready(m_rd_req_ready),
-      .m_rd_req_row(m_rd_req_row),
-      .m_rd_req_mode(m_rd_req_mode),
-      .m_rd_req_k(m_rd_req_k),
-      .m_rd_req_c(m_rd_req_c),
-      .m_rd_req_boost(m_rd_req_boost),
-      .s_rd_rsp_valid(s_rd_rsp_valid),
-      .s_rd_rsp_data(s_rd_rsp_data),
-      .m_wr_req_valid(m_wr_req_valid),
-      .m_wr_req_ready(m_wr_req_ready),
-      .m_wr_req_row(m_wr_req_row),
-      .m_wr_req_mode(m_wr_req_mode),
-      .m_wr_req_k(m_wr_req_k),
-      .m_wr_req_c(m_wr_req_c),
-      .m_wr_req_mask(m_wr_req_mask),
-      .m_wr_req_data(m_wr_req_data),
-      .m_wake(m_wake),
-      .s_chain_valid(s_chain_valid),
-      .s_chain_ready(s_chain_ready),
-      .s_chain_data(s_chain_data),
-      .s_chain_last(s_chain_last),
-      .m_chain_valid(m_chain_valid),
-      .m_chain_ready(m_chain_ready),
-      .m_chain_data(m_chain_data),
-      .m_chain_last(m_chain_last),
-      .lookup_index(lookup_index),
-      .lookup_q(lookup_q),
-      .lookup_q_inv_neg(lookup_q_inv_neg),
-      .lookup_r2(lookup_r2),
-      .lookup_loaded(lookup_loaded)
+      .s_issue_valid(unit.s_issue_valid),
+      .s_issue_ready(unit.s_issue_ready),
+      .s_issue_instr(unit.s_issue_instr),
+      .s_issue_slot(unit.s_issue_slot),
+      .s_issue_chain_in(unit.s_issue_chain_in),
+      .s_issue_chain_out(unit.s_issue_chain_out),
+      .m_done_valid(unit.m_done_valid),
+      .m_done_ready(unit.m_done_ready),
+      .m_done_slot(unit.m_done_slot),
+      .m_done_status(unit.m_done_status),
+      .m_rd_req_valid(unit.m_rd_req_valid),
+      .m_rd_req_ready(unit.m_rd_req_ready),
+      .m_rd_req_row(unit.m_rd_req_row),
+      .m_rd_req_mode(unit.m_rd_req_mode),
+      .m_rd_req_k(unit.m_rd_req_k),
+      .m_rd_req_c(unit.m_rd_req_c),
+      .m_rd_req_boost(unit.m_rd_req_boost),
+      .s_rd_rsp_valid(unit.s_rd_rsp_valid),
+      .s_rd_rsp_data(unit.s_rd_rsp_data),
+      .m_wr_req_valid(unit.m_wr_req_valid),
+      .m_wr_req_ready(unit.m_wr_req_ready),
+      .m_wr_req_row(unit.m_wr_req_row),
+      .m_wr_req_mode(unit.m_wr_req_mode),
+      .m_wr_req_k(unit.m_wr_req_k),
+      .m_wr_req_c(unit.m_wr_req_c),
+      .m_wr_req_mask(unit.m_wr_req_mask),
+      .m_wr_req_data(unit.m_wr_req_data),
+      .m_wake(unit.m_wake),
+      .s_chain_valid(unit.s_chain_valid),
+      .s_chain_ready(unit.s_chain_ready),
+      .s_chain_data(unit.s_chain_data),
+      .s_chain_last(unit.s_chain_last),
+      .m_chain_valid(unit.m_chain_valid),
+      .m_chain_ready(unit.m_chain_ready),
+      .m_chain_data(unit.m_chain_data),
+      .m_chain_last(unit.m_chain_last),
+      .lookup_index(unit.lookup_index),
+      .lookup_q(unit.lookup_q),
+      .lookup_q_inv_neg(unit.lookup_q_inv_neg),
+      .lookup_r2(unit.lookup_r2),
+      .lookup_loaded(unit.lookup_loaded)
   );
-
-  int checks = 0;
-  int errors = 0;
-
-  task automatic check(input bit condition, input string what);
-    checks++;
-    if (!condition) begin
-      errors++;
-      if (errors < 20) $display("[%0t] %s", $time, what);
-    end
-  endtask
 
   // reference arithmetic on 64- and 128-bit integers
   function automatic longint unsigned pow_mod(longint unsigned base, longint unsigned exponent,
@@ -143,18 +95,6 @@ module tb_p2u #(
       exponent = exponent >> 1;
     end
     return result;
-  endfunction
-
-  function automatic bit is_prime(word_t n);
-    if (n < 2 || n[0] == 1'b0) return (n == 2);
-    for (word_t d = 3; d * d <= n; d += 2) if (n % d == 0) return 0;
-    return 1;
-  endfunction
-
-  function automatic word_t random_prime(word_t low, word_t high);
-    word_t candidate;
-    do candidate = word_t'($urandom_range(low, high)) | 32'd1; while (!is_prime(candidate));
-    return candidate;
   endfunction
 
   function automatic int scratch_count(int beta, int logn);
@@ -190,66 +130,35 @@ module tb_p2u #(
   // modulus table of primes
   word_t modulus[MODULI];
 
-  task automatic fill_moduli();
-    modulus[0] = 32'd786433;
-    modulus[1] = 32'd1179649;
-    modulus[2] = 32'd65537;
-    modulus[3] = 32'h7fff_ffff;
-    for (int i = 4; i < MODULI; i++) begin
-      case (i % 3)
-        0: modulus[i] = random_prime(32'h7f00_0000, 32'h7fff_fff0);
-        1: modulus[i] = random_prime(32'h0001_0001, 32'h0010_0000);
-        default: modulus[i] = random_prime(32'h0001_0001, 32'h7fff_fff0);
-      endcase
-    end
-  endtask
-
   always @(posedge clk) begin
-    word_t q;
-    word_t inverse;
-    q = modulus[lookup_index];
-    inverse = q;
-    repeat (5) inverse = inverse * (32'd2 - q * inverse);
-    lookup_q <= q;
-    lookup_q_inv_neg <= -inverse;
-    lookup_r2 <= word_t'(((64'd1 << 32) % 64'(q)) * ((64'd1 << 32) % 64'(q)) % 64'(q));
-    lookup_loaded <= (lookup_index != UNLOADED);
+    unit.lookup_q <= modulus[unit.lookup_index];
+    unit.lookup_q_inv_neg <= inverse_neg(modulus[unit.lookup_index]);
+    unit.lookup_r2 <= montgomery_r2(modulus[unit.lookup_index]);
+    unit.lookup_loaded <= (unit.lookup_index != UNLOADED);
   end
 
-
-
-  // scratchpad model
-  word_t spm[BANK_DEPTH][LANES];
+  // scratchpad
   word_t expected_mem[BANK_DEPTH][LANES];
-  int read_grant_percent = 70;
-  int write_grant_percent = 70;
-  logic [DATA_W-1:0] read_pipe[RD_LATENCY];
-  bit read_pipe_valid[RD_LATENCY];
   int cycle = 0;
   int first_read_cycle = -1;
+
+  tb_unit_spm #(
+      .LANES(LANES),
+      .BANK_DEPTH(BANK_DEPTH)
+  ) spm (
+      .unit(unit)
+  );
 
   always @(posedge clk) cycle <= cycle + 1;
 
   always @(posedge clk) begin
-    logic [DATA_W-1:0] row_data;
-    if (m_rd_req_valid && first_read_cycle < 0) first_read_cycle = cycle;
-    if (m_rd_req_valid && m_rd_req_ready) begin
-      for (int b = 0; b < LANES; b++) row_data[32*b+:32] = spm[m_rd_req_row][b];
-      check(m_rd_req_mode == 1'b0 && m_rd_req_k == '0 && m_rd_req_c == '0 && !m_rd_req_boost,
-            "read not a plain row access");
+    if (unit.m_rd_req_valid && first_read_cycle < 0) first_read_cycle = cycle;
+    if (unit.m_rd_req_valid && unit.m_rd_req_ready) begin
+      check(unit.m_rd_req_mode == 1'b0 && unit.m_rd_req_k == '0 && unit.m_rd_req_c == '0
+            && !unit.m_rd_req_boost, "read not a plain row access");
     end
-    for (int s = RD_LATENCY - 1; s > 0; s--) begin
-      read_pipe[s] <= read_pipe[s-1];
-      read_pipe_valid[s] <= read_pipe_valid[s-1] && !rst;
-    end
-    read_pipe[0] <= row_data;
-    read_pipe_valid[0] <= m_rd_req_valid && m_rd_req_ready && !rst;
-    m_rd_req_ready <= ($urandom_range(1, 100) <= read_grant_percent);
-    m_wr_req_ready <= ($urandom_range(1, 100) <= write_grant_percent);
+    spm.clock_edge();
   end
-
-  assign s_rd_rsp_valid = read_pipe_valid[RD_LATENCY-1];
-  assign s_rd_rsp_data  = read_pipe[RD_LATENCY-1];
 
   // in-flight bookkeeping
   typedef struct {
@@ -275,18 +184,19 @@ module tb_p2u #(
   endfunction
 
   always @(posedge clk) begin
-    if (!rst && m_wr_req_valid && m_wr_req_ready) begin
+    if (!rst && unit.m_wr_req_valid && unit.m_wr_req_ready) begin
       writes_seen++;
       if (first_write_cycle < 0) first_write_cycle = cycle;
       last_write_cycle = cycle;
-      check(m_wr_req_mask == '1 && m_wr_req_mode == 1'b0, "write not a whole row access");
-      if (!owner.exists(m_wr_req_row) || owner[m_wr_req_row] < 0) begin
-        check(0, $sformatf("write to row %0d, which no destination in flight owns", m_wr_req_row));
+      check(unit.m_wr_req_mask == '1 && unit.m_wr_req_mode == 1'b0, "write not a whole row access");
+      if (!owner.exists(unit.m_wr_req_row) || owner[unit.m_wr_req_row] < 0) begin
+        check(0, $sformatf("write to row %0d, which no destination in flight owns",
+                           unit.m_wr_req_row));
       end else begin
         int index;
-        index = find_flight(owner[m_wr_req_row]);
+        index = find_flight(owner[unit.m_wr_req_row]);
         if (index >= 0) flights[index].writes++;
-        for (int b = 0; b < LANES; b++) spm[m_wr_req_row][b] = m_wr_req_data[32*b+:32];
+        spm.store(unit.m_wr_req_row, 1'b0, '0, '0, '1, unit.m_wr_req_data);
       end
     end
   end
@@ -306,38 +216,38 @@ module tb_p2u #(
 
   always @(posedge clk) begin
     if (rst) begin
-      s_chain_valid <= 1'b0;
+      unit.s_chain_valid <= 1'b0;
     end else begin
-      if (s_chain_valid && s_chain_ready) begin
+      if (unit.s_chain_valid && unit.s_chain_ready) begin
         void'(chain_in_rows.pop_front());
         chain_in_taken++;
       end
-      if (!s_chain_valid || s_chain_ready) begin
+      if (!unit.s_chain_valid || unit.s_chain_ready) begin
         if (chain_in_rows.size() > 0 && $urandom_range(1, 100) <= chain_valid_percent) begin
-          s_chain_valid <= 1'b1;
-          for (int b = 0; b < LANES; b++) s_chain_data[32*b+:32] <= chain_in_rows[0].data[b];
-          s_chain_last <= chain_in_rows[0].last;
+          unit.s_chain_valid <= 1'b1;
+          for (int b = 0; b < LANES; b++) unit.s_chain_data[32*b+:32] <= chain_in_rows[0].data[b];
+          unit.s_chain_last <= chain_in_rows[0].last;
         end else begin
-          s_chain_valid <= 1'b0;
+          unit.s_chain_valid <= 1'b0;
         end
       end
     end
   end
 
   always @(posedge clk) begin
-    m_chain_ready <= ($urandom_range(1, 100) <= chain_ready_percent);
-    if (!rst && m_chain_valid && m_chain_ready) begin
+    unit.m_chain_ready <= ($urandom_range(1, 100) <= chain_ready_percent);
+    if (!rst && unit.m_chain_valid && unit.m_chain_ready) begin
       chain_out_seen++;
       if (chain_out_rows.size() == 0) begin
         check(0, "chained row with none expected");
       end else begin
         chain_row_t expected;
         expected = chain_out_rows.pop_front();
-        check(m_chain_last == expected.last, "chained row last flag");
+        check(unit.m_chain_last == expected.last, "chained row last flag");
         if (expected.compare) begin
           for (int b = 0; b < LANES; b++) begin
-            check(m_chain_data[32*b+:32] == expected.data[b], $sformatf(
-                  "chained lane %0d: seen %0d expected %0d", b, m_chain_data[32*b+:32],
+            check(unit.m_chain_data[32*b+:32] == expected.data[b], $sformatf(
+                  "chained lane %0d: seen %0d expected %0d", b, unit.m_chain_data[32*b+:32],
                   expected.data[b]));
           end
         end
@@ -349,18 +259,18 @@ module tb_p2u #(
   int done_ready_percent = 70;
 
   always @(posedge clk) begin
-    m_done_ready <= ($urandom_range(1, 100) <= done_ready_percent);
-    if (!rst && m_done_valid && m_done_ready) begin
+    unit.m_done_ready <= ($urandom_range(1, 100) <= done_ready_percent);
+    if (!rst && unit.m_done_valid && unit.m_done_ready) begin
       dones++;
       if (flights.size() == 0) begin
         check(0, "done report with nothing in flight");
       end else begin
         flight_t flight;
         flight = flights.pop_front();
-        check(m_done_slot == flight.slot, $sformatf(
-              "done slot %0d, expected %0d", m_done_slot, flight.slot));
-        check(m_done_status == flight.status, $sformatf(
-              "slot %0d status %0h, expected %0h", flight.slot, m_done_status, flight.status));
+        check(unit.m_done_slot == flight.slot, $sformatf(
+              "done slot %0d, expected %0d", unit.m_done_slot, flight.slot));
+        check(unit.m_done_status == flight.status, $sformatf(
+              "slot %0d status %0h, expected %0h", flight.slot, unit.m_done_status, flight.status));
         check(flight.writes == flight.writes_expected, $sformatf(
               "slot %0d: %0d row writes before its report, expected %0d",
               flight.slot, flight.writes, flight.writes_expected));
@@ -370,9 +280,9 @@ module tb_p2u #(
             row = flight.first_row[s] + r;
             if (owner.exists(row) && owner[row] == flight.slot) begin
               for (int b = 0; b < LANES; b++) begin
-                check(spm[row][b] == expected_mem[row][b], $sformatf(
+                check(spm.mem[row][b] == expected_mem[row][b], $sformatf(
                       "slot %0d row %0d lane %0d: seen %0d expected %0d",
-                      flight.slot, row, b, spm[row][b], expected_mem[row][b]));
+                      flight.slot, row, b, spm.mem[row][b], expected_mem[row][b]));
               end
             end
             owner.delete(row);
@@ -546,8 +456,8 @@ module tb_p2u #(
       for (int r = 0; r < rows; r++) begin
         int row = flight.first_row[d] + r;
         for (int b = 0; b < LANES; b++) begin
-          spm[row][b] = $urandom();
-          expected_mem[row][b] = spm[row][b];
+          spm.mem[row][b] = $urandom();
+          expected_mem[row][b] = spm.mem[row][b];
         end
         owner[row] = slot;
       end
@@ -566,9 +476,10 @@ module tb_p2u #(
         if (lift) begin
           int row = instr.src * ROWS_PER_BUFFER + r;
           // a wide source word is taken mod 2^beta
-          if (!instr.keep_source) spm[row][b] = instr.wide_source ? $urandom() : $urandom() % limit;
-          a = spm[row][b] & (limit - 1);
-          if (runs && spm[row][b] != a) wide_words++;
+          if (!instr.keep_source)
+            spm.mem[row][b] = instr.wide_source ? $urandom() : $urandom() % limit;
+          a = spm.mem[row][b] & (limit - 1);
+          if (runs && spm.mem[row][b] != a) wide_words++;
           if (beta > 0 && beta < 32 && a >= (32'd1 << (beta - 1))) negative_words++;
           if (instr.keep_source) roundtrip_source[r][b] = a;
           for (int i = 0; i < m; i++) result[i][b] = (runs ? lift_ref(a, p[i], beta) : 0);
@@ -580,8 +491,8 @@ module tb_p2u #(
             end else if (instr.chain_in) begin
               residue[i] = $urandom() % p[i];
             end else begin
-              if (!instr.keep_source) spm[row][b] = $urandom() % p[i];
-              residue[i] = spm[row][b];
+              if (!instr.keep_source) spm.mem[row][b] = $urandom() % p[i];
+              residue[i] = spm.mem[row][b];
             end
           end
           chained[b] = residue[0];
@@ -627,20 +538,20 @@ module tb_p2u #(
 
   always @(posedge clk) begin
     if (rst) begin
-      if (!offer_at_release) s_issue_valid <= 1'b0;
+      if (!offer_at_release) unit.s_issue_valid <= 1'b0;
     end else begin
-      if (s_issue_valid && s_issue_ready) last_issue_cycle = cycle;
-      if (!s_issue_valid || s_issue_ready) begin
-        s_issue_valid <= 1'b0;
+      if (unit.s_issue_valid && unit.s_issue_ready) last_issue_cycle = cycle;
+      if (!unit.s_issue_valid || unit.s_issue_ready) begin
+        unit.s_issue_valid <= 1'b0;
         if (pending.size() != 0 && !conflicts(pending[0])) begin
           instr_t instr;
           instr = pending.pop_front();
           prepare(instr, next_slot);
-          s_issue_valid <= 1'b1;
-          s_issue_instr <= encode(instr);
-          s_issue_slot <= 6'(next_slot);
-          s_issue_chain_in <= instr.chain_in;
-          s_issue_chain_out <= instr.chain_out;
+          unit.s_issue_valid <= 1'b1;
+          unit.s_issue_instr <= encode(instr);
+          unit.s_issue_slot <= 6'(next_slot);
+          unit.s_issue_chain_in <= instr.chain_in;
+          unit.s_issue_chain_out <= instr.chain_out;
           next_slot = (next_slot + 1) % 64;
         end
       end
@@ -649,7 +560,7 @@ module tb_p2u #(
 
   task automatic wait_idle(input int limit);
     int waited = 0;
-    while ((pending.size() != 0 || flights.size() != 0 || s_issue_valid
+    while ((pending.size() != 0 || flights.size() != 0 || unit.s_issue_valid
             || chain_in_rows.size() != 0 || chain_out_rows.size() != 0) && waited < limit) begin
       @(posedge clk);
       waited++;
@@ -658,8 +569,8 @@ module tb_p2u #(
   endtask
 
   task automatic set_pressure(int percent);
-    read_grant_percent  = percent;
-    write_grant_percent = percent;
+    spm.read_grant_percent = percent;
+    spm.write_grant_percent = percent;
     chain_valid_percent = percent;
     chain_ready_percent = percent;
     done_ready_percent  = percent;
@@ -702,7 +613,7 @@ module tb_p2u #(
     back.keep_source = 1;
     for (int r = 0; r < (1 << (logn - LOG_L)); r++)
       for (int b = 0; b < LANES; b++)
-        roundtrip_source[r][b] = spm[lift.src*ROWS_PER_BUFFER+r][b];
+        roundtrip_source[r][b] = spm.mem[lift.src*ROWS_PER_BUFFER+r][b];
     pending.push_back(back);
     wait_idle(200000);
     roundtrips++;
@@ -789,14 +700,15 @@ module tb_p2u #(
   endtask
 
   initial begin
-    fill_moduli();
+    fill_moduli(modulus, '{32'h7f00_0000, 32'h0001_0001, 32'h0001_0001},
+                '{32'h7fff_fff0, 32'h0010_0000, 32'h7fff_fff0}, 1'b1);
     rst = 1'b1;
-    s_issue_instr = '0;
-    s_issue_slot = '0;
-    s_issue_chain_in = 1'b0;
-    s_issue_chain_out = 1'b0;
-    s_chain_data = '0;
-    s_chain_last = 1'b0;
+    unit.s_issue_instr = '0;
+    unit.s_issue_slot = '0;
+    unit.s_issue_chain_in = 1'b0;
+    unit.s_issue_chain_out = 1'b0;
+    unit.s_chain_data = '0;
+    unit.s_chain_last = 1'b0;
     repeat (4) @(posedge clk);
     rst <= 1'b0;
 
@@ -841,16 +753,16 @@ module tb_p2u #(
       offer_at_release = 1;
       prepare(instr, next_slot);
       rst <= 1'b0;
-      s_issue_valid <= 1'b1;
-      s_issue_instr <= encode(instr);
-      s_issue_slot <= 6'(next_slot);
-      s_issue_chain_in <= 1'b0;
-      s_issue_chain_out <= 1'b0;
+      unit.s_issue_valid <= 1'b1;
+      unit.s_issue_instr <= encode(instr);
+      unit.s_issue_slot <= 6'(next_slot);
+      unit.s_issue_chain_in <= 1'b0;
+      unit.s_issue_chain_out <= 1'b0;
       next_slot = (next_slot + 1) % 64;
     end
     @(posedge clk);
     offer_at_release = 0;
-    check(s_issue_valid && !rst, "no instruction offered in the first cycle after reset");
+    check(unit.s_issue_valid && !rst, "no instruction offered in the first cycle after reset");
     wait_idle(200000);
     for (int n = 0; n < 10; n++) pending.push_back(random_instr(1));
     wait_idle(1000000);

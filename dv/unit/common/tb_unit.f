@@ -1,0 +1,3 @@
+dv/unit/common/tb_unit_pkg.sv
+dv/unit/common/tb_unit_if.sv
+dv/unit/common/tb_unit_spm.sv
