@@ -2,6 +2,8 @@
 
 module tb_mont_mul;
 
+  import tb_unit_pkg::*;
+
   localparam int LATENCY = `DBF_MONT_LATENCY;
   localparam int OPERANDS_PER_MODULUS = 4000;
 
@@ -26,12 +28,6 @@ module tb_mont_mul;
   );
 
   // reference arithmetic
-  function automatic logic [31:0] inverse_neg(input logic [31:0] modulus);
-    logic [31:0] inverse = modulus;
-    repeat (5) inverse = inverse * (32'd2 - modulus * inverse);
-    return -inverse;
-  endfunction
-
   function automatic logic [31:0] mont_reference(input logic [31:0] x, input logic [31:0] y,
                                                  input logic [31:0] modulus);
     longint unsigned value = (64'(x) * 64'(y)) % 64'(modulus);
@@ -42,39 +38,13 @@ module tb_mont_mul;
     return 32'(value);
   endfunction
 
-  // expected pipeline, advanced on enabled edges only
-  logic [31:0] expected_pipe[LATENCY];
-  bit valid_pipe[LATENCY];
-  logic [31:0] held_p;
-  int checks = 0;
-  int errors = 0;
+  expected_pipe #(LATENCY) expected = new();
 
   task automatic clock_edge();
     @(posedge clk);
-    if (enable) begin
-      for (int i = LATENCY - 1; i > 0; i--) begin
-        expected_pipe[i] = expected_pipe[i-1];
-        valid_pipe[i] = valid_pipe[i-1];
-      end
-      expected_pipe[0] = mont_reference(a, b, q);
-      valid_pipe[0] = 1'b1;
-    end
+    expected.advance(enable, mont_reference(a, b, q));
     #1;
-    if (enable && valid_pipe[LATENCY-1]) begin
-      checks++;
-      if (p !== expected_pipe[LATENCY-1]) begin
-        errors++;
-        if (errors < 10)
-          $display("mismatch: p %0d expected %0d q %0d", p, expected_pipe[LATENCY-1], q);
-      end
-    end else if (!enable && valid_pipe[LATENCY-1]) begin
-      checks++;
-      if (p !== held_p) begin
-        errors++;
-        $display("output moved while enable was low");
-      end
-    end
-    held_p = p;
+    expected.compare(enable, p, q);
   endtask
 
   task automatic run_modulus(input logic [31:0] modulus, input int count);
@@ -83,21 +53,8 @@ module tb_mont_mul;
     q_inv_neg = inverse_neg(modulus);
     while (issued < count) begin
       enable = ($urandom_range(0, 3) != 0);
-      case ($urandom_range(
-          0, 9
-      ))
-        0: a = 32'hffff_ffff;
-        1: a = 32'd0;
-        2: a = modulus - 1;
-        default: a = $urandom();
-      endcase
-      case ($urandom_range(
-          0, 9
-      ))
-        0: b = modulus - 1;
-        1: b = 32'd0;
-        default: b = $urandom() % modulus;
-      endcase
+      a = edge_operand(modulus);
+      b = edge_residue(modulus);
       if (enable) issued++;
       clock_edge();
     end
@@ -111,12 +68,8 @@ module tb_mont_mul;
     b = '0;
     q = 32'd65537;
     q_inv_neg = inverse_neg(q);
-    for (int i = 0; i < LATENCY; i++) valid_pipe[i] = 1'b0;
     moduli = '{32'd786433, 32'd1179649, 32'd65537, 32'h7fff_ffff, 32'd3};
-    for (int i = 0; i < 8; i++)
-    moduli.push_back(32'h8000_0000 - 32'(2 * $urandom_range(0, 4095) + 1));
-    for (int i = 0; i < 8; i++)
-    moduli.push_back(32'h0002_0000 + 32'(2 * $urandom_range(0, 8191)) - 32'd8191);
+    add_random_moduli(moduli);
     repeat (3) @(posedge clk);
 
     // operands from successive moduli overlap in the pipe
@@ -127,8 +80,8 @@ module tb_mont_mul;
     enable = 1'b1;
     repeat (LATENCY) clock_edge();
 
-    $display("mont_mul: %0d checks, %0d errors", checks, errors);
-    if (errors != 0 || checks == 0) $fatal(1, "mont_mul test failed");
+    $display("mont_mul: %0d checks, %0d errors", expected.checks, expected.errors);
+    if (expected.errors != 0 || expected.checks == 0) $fatal(1, "mont_mul test failed");
     $finish;
   end
 

@@ -62,4 +62,74 @@ package tb_unit_pkg;
     return word_t'((64'd1 << (bits + 32)) / 64'(q));
   endfunction
 
+  // multiplier operands: all ones, zero, q - 1 or any word
+  function automatic word_t edge_operand(word_t q);
+    case ($urandom_range(
+        0, 9
+    ))
+      0: return 32'hffff_ffff;
+      1: return 32'd0;
+      2: return q - 1;
+      default: return $urandom();
+    endcase
+  endfunction
+
+  // multiplier residues: q - 1, zero or any residue
+  function automatic word_t edge_residue(word_t q);
+    case ($urandom_range(
+        0, 9
+    ))
+      0: return q - 1;
+      1: return 32'd0;
+      default: return $urandom() % q;
+    endcase
+  endfunction
+
+  // eight moduli just below 2^31 and eight around 2^17
+  function automatic void add_random_moduli(ref logic [31:0] moduli[$]);
+    for (int i = 0; i < 8; i++)
+    moduli.push_back(32'h8000_0000 - 32'(2 * $urandom_range(0, 4095) + 1));
+    for (int i = 0; i < 8; i++)
+    moduli.push_back(32'h0002_0000 + 32'(2 * $urandom_range(0, 8191)) - 32'd8191);
+  endfunction
+
+  // expected results of a datapath that advances on enabled edges only
+  class expected_pipe #(
+      int LATENCY = 1
+  );
+    logic [31:0] expected[LATENCY];
+    bit valid[LATENCY];
+    logic [31:0] held;
+    int checks = 0;
+    int errors = 0;
+
+    function void advance(bit enable, logic [31:0] result);
+      if (!enable) return;
+      for (int i = LATENCY - 1; i > 0; i--) begin
+        expected[i] = expected[i-1];
+        valid[i] = valid[i-1];
+      end
+      expected[0] = result;
+      valid[0] = 1'b1;
+    endfunction
+
+    function void compare(bit enable, logic [31:0] p, logic [31:0] q);
+      if (enable && valid[LATENCY-1]) begin
+        checks++;
+        if (p !== expected[LATENCY-1]) begin
+          errors++;
+          if (errors < 10)
+            $display("mismatch: p %0d expected %0d q %0d", p, expected[LATENCY-1], q);
+        end
+      end else if (!enable && valid[LATENCY-1]) begin
+        checks++;
+        if (p !== held) begin
+          errors++;
+          $display("output moved while enable was low");
+        end
+      end
+      held = p;
+    endfunction
+  endclass
+
 endpackage

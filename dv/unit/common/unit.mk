@@ -1,12 +1,13 @@
 TESTS += mont_mul barrett_mul_add mod_arith fifo skid lib_misc
 
 COMMON_SRCS := $(shell cat rtl/common/common.f 2>/dev/null | grep -v '^+')
-COMMON_TB_DEPS := rtl/common/common.f $(COMMON_SRCS) dv/checkers/dbf_lib_sva.sv
+COMMON_TB_DEPS := rtl/common/common.f $(COMMON_SRCS) dv/checkers/dbf_lib_sva.sv \
+	dv/unit/common/tb_unit_pkg.sv
 
 define common_unit_test
 $(BUILD)/$(1)/sim: $(COMMON_TB_DEPS) dv/unit/common/$(2)
 	$$(VERILATOR_SIM) -j 2 --top-module $(3) -f rtl/common/common.f dv/checkers/dbf_lib_sva.sv \
-		dv/unit/common/$(2) --Mdir $(BUILD)/$(1) -o sim >$(BUILD)/$(1).build.log 2>&1 \
+		dv/unit/common/tb_unit_pkg.sv dv/unit/common/$(2) --Mdir $(BUILD)/$(1) -o sim >$(BUILD)/$(1).build.log 2>&1 \
 		|| (tail -n 40 $(BUILD)/$(1).build.log; exit 1)
 
 .PHONY: test-$(1)
