@@ -346,9 +346,7 @@ module tb_aut #(
         instr_t instr;
         instr = pending.pop_front();
         prepare(instr, next_slot);
-        unit.s_issue_valid <= 1'b1;
-        unit.s_issue_instr <= encode(instr);
-        unit.s_issue_slot <= 6'(next_slot);
+        unit.issue(encode(instr), next_slot, 1'b0, 1'b0);
         next_slot = (next_slot + 1) % 64;
       end
     end
@@ -475,9 +473,7 @@ module tb_aut #(
       offer_at_release = 1;
       prepare(instr, next_slot);
       rst <= 1'b0;
-      unit.s_issue_valid <= 1'b1;
-      unit.s_issue_instr <= encode(instr);
-      unit.s_issue_slot <= 6'(next_slot);
+      unit.issue(encode(instr), next_slot, 1'b0, 1'b0);
       next_slot = (next_slot + 1) % 64;
     end
     @(posedge clk);

@@ -64,6 +64,16 @@ interface tb_unit_if #(
   logic [31:0] lookup_mu;
   logic lookup_loaded;
 
+  // an instruction offered from the next rising edge
+  task automatic issue(input logic [`DBF_INSTR_W-1:0] instr, input int slot, input bit chain_in,
+                       input bit chain_out);
+    s_issue_valid <= 1'b1;
+    s_issue_instr <= instr;
+    s_issue_slot <= 6'(slot);
+    s_issue_chain_in <= chain_in;
+    s_issue_chain_out <= chain_out;
+  endtask
+
   modport scratchpad(
       input clk,
       input rst,

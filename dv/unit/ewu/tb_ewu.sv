@@ -582,11 +582,7 @@ module tb_ewu #(
         instr_t instr;
         instr = pending.pop_front();
         prepare(instr, next_slot);
-        unit.s_issue_valid <= 1'b1;
-        unit.s_issue_instr <= encode(instr);
-        unit.s_issue_slot <= 6'(next_slot);
-        unit.s_issue_chain_in <= instr.chain_in;
-        unit.s_issue_chain_out <= instr.chain_out;
+        unit.issue(encode(instr), next_slot, instr.chain_in, instr.chain_out);
         next_slot = (next_slot + 1) % 64;
       end
     end

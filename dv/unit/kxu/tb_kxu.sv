@@ -218,10 +218,7 @@ module tb_kxu #(
 
   task automatic present(instr_c x);
     offer = x;
-    unit.s_issue_valid <= 1'b1;
-    unit.s_issue_instr <= encode(x);
-    unit.s_issue_slot <= 6'(x.slot);
-    unit.s_issue_chain_out <= x.chain;
+    unit.issue(encode(x), x.slot, 1'b0, x.chain);
   endtask
 
   always @(posedge clk) begin

@@ -396,9 +396,7 @@ module tb_msa #(
         instr = pending.pop_front();
         prepare(instr, next_slot);
         if (first_issue_cycle < 0) first_issue_cycle = cycle;
-        unit.s_issue_valid <= 1'b1;
-        unit.s_issue_instr <= encode(instr);
-        unit.s_issue_slot  <= 6'(next_slot);
+        unit.issue(encode(instr), next_slot, 1'b0, 1'b0);
         next_slot = (next_slot + 1) % 64;
       end
     end

@@ -547,11 +547,7 @@ module tb_p2u #(
           instr_t instr;
           instr = pending.pop_front();
           prepare(instr, next_slot);
-          unit.s_issue_valid <= 1'b1;
-          unit.s_issue_instr <= encode(instr);
-          unit.s_issue_slot <= 6'(next_slot);
-          unit.s_issue_chain_in <= instr.chain_in;
-          unit.s_issue_chain_out <= instr.chain_out;
+          unit.issue(encode(instr), next_slot, instr.chain_in, instr.chain_out);
           next_slot = (next_slot + 1) % 64;
         end
       end
@@ -753,11 +749,7 @@ module tb_p2u #(
       offer_at_release = 1;
       prepare(instr, next_slot);
       rst <= 1'b0;
-      unit.s_issue_valid <= 1'b1;
-      unit.s_issue_instr <= encode(instr);
-      unit.s_issue_slot <= 6'(next_slot);
-      unit.s_issue_chain_in <= 1'b0;
-      unit.s_issue_chain_out <= 1'b0;
+      unit.issue(encode(instr), next_slot, 1'b0, 1'b0);
       next_slot = (next_slot + 1) % 64;
     end
     @(posedge clk);
