@@ -368,7 +368,8 @@ pipeline latency of the first instruction. At full size the target is 32
 words per cycle.
 
 The checker in ``dv/checkers/dbf_kxu_sva.sv`` is bound to every ``dbf_kxu``
-by the unit testbench and by the top-level binds. It checks that every word
+by the bind statement at the end of that file, in the unit testbench and in
+the top-level testbench alike. It checks that every word
 of a row that leaves the unit and every kept word is below its modulus, that
 read, write, chain and done requests hold until taken, that a context
 meets its sampled count at the ring input, that a pair is counted done

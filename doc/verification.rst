@@ -159,6 +159,50 @@ The reset checks allow one cycle after ``rst`` rises for registered outputs
 to clear, because every output is registered and the synchronizer asserts at
 once.
 
+The bind statement of a unit checker sits at the end of the checker's own
+file, so a unit testbench and the top-level testbench bind it with the same
+parameters and connections. Only the checkers that exist for the top level
+alone are bound in ``dv/top/dbf_tb_unit_binds.sv``.
+
+Unit testbench files
+--------------------
+
+The unit testbenches of the automorphism, element-wise, power-of-two,
+key-expansion and array units share the files below, which
+``dv/unit/common/tb_unit.f`` lists in compile order. The Montgomery and
+Barrett multiplier tests use the package alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``dv/unit/common/tb_unit_if.sv``
+     - interface ``tb_unit_if`` with the client ports of a unit (issue, done,
+       scratchpad reads and writes, wake, chained rows in and out, modulus
+       table lookup) and the task ``issue`` that offers an instruction from
+       the next rising edge
+   * - ``dv/unit/common/tb_unit_spm.sv``
+     - module ``tb_unit_spm``, the scratchpad: one word per lane and row,
+       reads through the affine lane map returned ``DBF_SPM_RD_LATENCY``
+       cycles after their grant and dropped by a reset on the way, writes
+       through the same map with the lane mask, and read and write grants
+       drawn each cycle at a set percentage
+   * - ``dv/unit/common/tb_unit_pkg.sv``
+     - package ``tb_unit_pkg``: the check task and its counts, the modulus
+       table fill (the four corner moduli, then odd numbers or primes from
+       three ranges in turn), ``-q^-1 mod 2^32``, ``2^64 mod q`` and the
+       Barrett constant, and for the multiplier tests the corner operands,
+       the random moduli and the expected pipeline that advances on enabled
+       edges only
+
+The scratchpad model has no block of its own. Each test calls its
+``clock_edge`` task on every rising edge from a block of the test, because
+Verilator runs the blocks of an instantiated module after those of the test,
+and the grants would then take other values of the seeded random sequence
+and change the traffic of every seed. The model reads a row at its grant and
+holds the last granted row on its data output while no response is valid.
+
 Tests
 -----
 
