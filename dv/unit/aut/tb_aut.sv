@@ -28,7 +28,7 @@ module tb_aut #(
   tb_unit_if #(
       .LANES(LANES),
       .BANK_DEPTH(BANK_DEPTH)
-  ) unit (
+  ) u_unit (
       .clk(clk),
       .rst(rst)
   );
@@ -39,49 +39,49 @@ module tb_aut #(
   ) u_dut (
       .clk(clk),
       .rst(rst),
-      .s_issue_valid(unit.s_issue_valid),
-      .s_issue_ready(unit.s_issue_ready),
-      .s_issue_instr(unit.s_issue_instr),
-      .s_issue_slot(unit.s_issue_slot),
+      .s_issue_valid(u_unit.s_issue_valid),
+      .s_issue_ready(u_unit.s_issue_ready),
+      .s_issue_instr(u_unit.s_issue_instr),
+      .s_issue_slot(u_unit.s_issue_slot),
       .s_issue_chain_in(1'b0),
       .s_issue_chain_out(1'b0),
-      .m_done_valid(unit.m_done_valid),
-      .m_done_ready(unit.m_done_ready),
-      .m_done_slot(unit.m_done_slot),
-      .m_done_status(unit.m_done_status),
-      .m_rd_req_valid(unit.m_rd_req_valid),
-      .m_rd_req_ready(unit.m_rd_req_ready),
-      .m_rd_req_row(unit.m_rd_req_row),
-      .m_rd_req_mode(unit.m_rd_req_mode),
-      .m_rd_req_k(unit.m_rd_req_k),
-      .m_rd_req_c(unit.m_rd_req_c),
-      .m_rd_req_boost(unit.m_rd_req_boost),
-      .s_rd_rsp_valid(unit.s_rd_rsp_valid),
-      .s_rd_rsp_data(unit.s_rd_rsp_data),
-      .m_wr_req_valid(unit.m_wr_req_valid),
-      .m_wr_req_ready(unit.m_wr_req_ready),
-      .m_wr_req_row(unit.m_wr_req_row),
-      .m_wr_req_mode(unit.m_wr_req_mode),
-      .m_wr_req_k(unit.m_wr_req_k),
-      .m_wr_req_c(unit.m_wr_req_c),
-      .m_wr_req_mask(unit.m_wr_req_mask),
-      .m_wr_req_data(unit.m_wr_req_data),
-      .m_wake(unit.m_wake),
-      .lookup_index(unit.lookup_index),
-      .lookup_q(unit.lookup_q),
-      .lookup_q_inv_neg(unit.lookup_q_inv_neg),
-      .lookup_r2(unit.lookup_r2),
-      .lookup_loaded(unit.lookup_loaded)
+      .m_done_valid(u_unit.m_done_valid),
+      .m_done_ready(u_unit.m_done_ready),
+      .m_done_slot(u_unit.m_done_slot),
+      .m_done_status(u_unit.m_done_status),
+      .m_rd_req_valid(u_unit.m_rd_req_valid),
+      .m_rd_req_ready(u_unit.m_rd_req_ready),
+      .m_rd_req_row(u_unit.m_rd_req_row),
+      .m_rd_req_mode(u_unit.m_rd_req_mode),
+      .m_rd_req_k(u_unit.m_rd_req_k),
+      .m_rd_req_c(u_unit.m_rd_req_c),
+      .m_rd_req_boost(u_unit.m_rd_req_boost),
+      .s_rd_rsp_valid(u_unit.s_rd_rsp_valid),
+      .s_rd_rsp_data(u_unit.s_rd_rsp_data),
+      .m_wr_req_valid(u_unit.m_wr_req_valid),
+      .m_wr_req_ready(u_unit.m_wr_req_ready),
+      .m_wr_req_row(u_unit.m_wr_req_row),
+      .m_wr_req_mode(u_unit.m_wr_req_mode),
+      .m_wr_req_k(u_unit.m_wr_req_k),
+      .m_wr_req_c(u_unit.m_wr_req_c),
+      .m_wr_req_mask(u_unit.m_wr_req_mask),
+      .m_wr_req_data(u_unit.m_wr_req_data),
+      .m_wake(u_unit.m_wake),
+      .lookup_index(u_unit.lookup_index),
+      .lookup_q(u_unit.lookup_q),
+      .lookup_q_inv_neg(u_unit.lookup_q_inv_neg),
+      .lookup_r2(u_unit.lookup_r2),
+      .lookup_loaded(u_unit.lookup_loaded)
   );
 
   // modulus table
   word_t modulus[MODULI];
 
   always @(posedge clk) begin
-    unit.lookup_q <= modulus[unit.lookup_index];
-    unit.lookup_q_inv_neg <= 32'hdead_beef;
-    unit.lookup_r2 <= 32'hdead_beef;
-    unit.lookup_loaded <= (unit.lookup_index != UNLOADED);
+    u_unit.lookup_q <= modulus[u_unit.lookup_index];
+    u_unit.lookup_q_inv_neg <= 32'hdead_beef;
+    u_unit.lookup_r2 <= 32'hdead_beef;
+    u_unit.lookup_loaded <= (u_unit.lookup_index != UNLOADED);
   end
 
   // scratchpad with the affine lane map of the client ports
@@ -91,15 +91,16 @@ module tb_aut #(
   tb_unit_spm #(
       .LANES(LANES),
       .BANK_DEPTH(BANK_DEPTH)
-  ) spm (
-      .unit(unit)
+  ) u_spm (
+      .unit(u_unit)
   );
 
   always @(posedge clk) cycle <= cycle + 1;
 
   always @(posedge clk) begin
-    if (unit.m_rd_req_valid && unit.m_rd_req_ready) check(!unit.m_rd_req_boost, "boosted read");
-    spm.clock_edge();
+    if (u_unit.m_rd_req_valid && u_unit.m_rd_req_ready)
+      check(!u_unit.m_rd_req_boost, "boosted read");
+    u_spm.clock_edge();
   end
 
   // in-flight bookkeeping
@@ -126,20 +127,20 @@ module tb_aut #(
   endfunction
 
   always @(posedge clk) begin
-    if (!rst && unit.m_wr_req_valid && unit.m_wr_req_ready) begin
+    if (!rst && u_unit.m_wr_req_valid && u_unit.m_wr_req_ready) begin
       writes_seen++;
       if (first_write_cycle < 0) first_write_cycle = cycle;
       last_write_cycle = cycle;
-      check(unit.m_wr_req_mask == '1, "write with lanes masked");
-      if (!owner.exists(unit.m_wr_req_row) || owner[unit.m_wr_req_row] < 0) begin
+      check(u_unit.m_wr_req_mask == '1, "write with lanes masked");
+      if (!owner.exists(u_unit.m_wr_req_row) || owner[u_unit.m_wr_req_row] < 0) begin
         check(0, $sformatf("write to row %0d, which no destination in flight owns",
-                           unit.m_wr_req_row));
+                           u_unit.m_wr_req_row));
       end else begin
         int index;
-        index = find_flight(owner[unit.m_wr_req_row]);
+        index = find_flight(owner[u_unit.m_wr_req_row]);
         if (index >= 0) flights[index].writes++;
-        spm.store(unit.m_wr_req_row, unit.m_wr_req_mode, unit.m_wr_req_k, unit.m_wr_req_c, '1,
-                  unit.m_wr_req_data);
+        u_spm.store(u_unit.m_wr_req_row, u_unit.m_wr_req_mode, u_unit.m_wr_req_k,
+                    u_unit.m_wr_req_c, '1, u_unit.m_wr_req_data);
       end
     end
   end
@@ -148,18 +149,19 @@ module tb_aut #(
   int done_ready_percent = 70;
 
   always @(posedge clk) begin
-    unit.m_done_ready <= ($urandom_range(1, 100) <= done_ready_percent);
-    if (!rst && unit.m_done_valid && unit.m_done_ready) begin
+    u_unit.m_done_ready <= ($urandom_range(1, 100) <= done_ready_percent);
+    if (!rst && u_unit.m_done_valid && u_unit.m_done_ready) begin
       dones++;
       if (flights.size() == 0) begin
         check(0, "done report with nothing in flight");
       end else begin
         flight_t flight;
         flight = flights.pop_front();
-        check(unit.m_done_slot == flight.slot, $sformatf(
-              "done slot %0d, expected %0d", unit.m_done_slot, flight.slot));
-        check(unit.m_done_status == flight.status, $sformatf(
-              "slot %0d status %0h, expected %0h", flight.slot, unit.m_done_status, flight.status));
+        check(u_unit.m_done_slot == flight.slot, $sformatf(
+              "done slot %0d, expected %0d", u_unit.m_done_slot, flight.slot));
+        check(u_unit.m_done_status == flight.status, $sformatf(
+              "slot %0d status %0h, expected %0h", flight.slot, u_unit.m_done_status,
+              flight.status));
         check(flight.writes == ((flight.status == `DBF_ST_OK) ? flight.rows : 0), $sformatf(
               "slot %0d: %0d row writes before its report, expected %0d",
               flight.slot, flight.writes, flight.rows));
@@ -167,9 +169,9 @@ module tb_aut #(
           int row;
           row = flight.dst_first * ROWS_PER_BUFFER + r;
           for (int b = 0; b < LANES; b++) begin
-            check(spm.mem[row][b] == expected_mem[row][b], $sformatf(
+            check(u_spm.mem[row][b] == expected_mem[row][b], $sformatf(
                   "slot %0d row %0d lane %0d: seen %0d expected %0d",
-                  flight.slot, r, b, spm.mem[row][b], expected_mem[row][b]));
+                  flight.slot, r, b, u_spm.mem[row][b], expected_mem[row][b]));
           end
           owner.delete(row);
         end
@@ -306,7 +308,7 @@ module tb_aut #(
       int row = instr.src * ROWS_PER_BUFFER + n % rows;
       word_t word = $urandom() % q;
       if ($urandom_range(0, 15) == 0) word = 0;
-      spm.mem[row][n/rows] = word;
+      u_spm.mem[row][n/rows] = word;
       source[n] = word;
     end
     for (int n = 0; n < n_size; n++) begin
@@ -339,14 +341,14 @@ module tb_aut #(
 
   always @(posedge clk) begin
     if (rst) begin
-      if (!offer_at_release) unit.s_issue_valid <= 1'b0;
-    end else if (!unit.s_issue_valid || unit.s_issue_ready) begin
-      unit.s_issue_valid <= 1'b0;
+      if (!offer_at_release) u_unit.s_issue_valid <= 1'b0;
+    end else if (!u_unit.s_issue_valid || u_unit.s_issue_ready) begin
+      u_unit.s_issue_valid <= 1'b0;
       if (pending.size() != 0 && !conflicts(pending[0])) begin
         instr_t instr;
         instr = pending.pop_front();
         prepare(instr, next_slot);
-        unit.issue(encode(instr), next_slot, 1'b0, 1'b0);
+        u_unit.issue(encode(instr), next_slot, 1'b0, 1'b0);
         next_slot = (next_slot + 1) % 64;
       end
     end
@@ -354,7 +356,7 @@ module tb_aut #(
 
   task automatic wait_idle(input int limit);
     int waited = 0;
-    while ((pending.size() != 0 || flights.size() != 0 || unit.s_issue_valid)
+    while ((pending.size() != 0 || flights.size() != 0 || u_unit.s_issue_valid)
            && waited < limit) begin
       @(posedge clk);
       waited++;
@@ -363,8 +365,8 @@ module tb_aut #(
   endtask
 
   task automatic set_pressure(int percent);
-    spm.read_grant_percent = percent;
-    spm.write_grant_percent = percent;
+    u_spm.read_grant_percent = percent;
+    u_spm.write_grant_percent = percent;
     done_ready_percent  = percent;
   endtask
 
@@ -447,8 +449,8 @@ module tb_aut #(
     fill_moduli(modulus, '{32'h0001_0001, 32'h0001_0001, 32'h0001_0001},
                 '{32'h7fff_fffd, 32'h7fff_fffd, 32'h7fff_fffd}, 1'b0);
     rst = 1'b1;
-    unit.s_issue_instr = '0;
-    unit.s_issue_slot = '0;
+    u_unit.s_issue_instr = '0;
+    u_unit.s_issue_slot = '0;
     repeat (4) @(posedge clk);
     rst <= 1'b0;
 
@@ -473,12 +475,12 @@ module tb_aut #(
       offer_at_release = 1;
       prepare(instr, next_slot);
       rst <= 1'b0;
-      unit.issue(encode(instr), next_slot, 1'b0, 1'b0);
+      u_unit.issue(encode(instr), next_slot, 1'b0, 1'b0);
       next_slot = (next_slot + 1) % 64;
     end
     @(posedge clk);
     offer_at_release = 0;
-    check(unit.s_issue_valid && !rst, "no instruction offered in the first cycle after reset");
+    check(u_unit.s_issue_valid && !rst, "no instruction offered in the first cycle after reset");
     wait_idle(100000);
     random_phase(20, 70);
 

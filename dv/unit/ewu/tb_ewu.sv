@@ -25,7 +25,7 @@ module tb_ewu #(
   tb_unit_if #(
       .LANES(LANES),
       .BANK_DEPTH(BANK_DEPTH)
-  ) unit (
+  ) u_unit (
       .clk(clk),
       .rst(rst)
   );
@@ -36,46 +36,46 @@ module tb_ewu #(
   ) u_dut (
       .clk(clk),
       .rst(rst),
-      .s_issue_valid(unit.s_issue_valid),
-      .s_issue_ready(unit.s_issue_ready),
-      .s_issue_instr(unit.s_issue_instr),
-      .s_issue_slot(unit.s_issue_slot),
-      .s_issue_chain_in(unit.s_issue_chain_in),
-      .s_issue_chain_out(unit.s_issue_chain_out),
-      .m_done_valid(unit.m_done_valid),
-      .m_done_ready(unit.m_done_ready),
-      .m_done_slot(unit.m_done_slot),
-      .m_done_status(unit.m_done_status),
-      .m_rd_req_valid(unit.m_rd_req_valid),
-      .m_rd_req_ready(unit.m_rd_req_ready),
-      .m_rd_req_row(unit.m_rd_req_row),
-      .m_rd_req_mode(unit.m_rd_req_mode),
-      .m_rd_req_k(unit.m_rd_req_k),
-      .m_rd_req_c(unit.m_rd_req_c),
-      .m_rd_req_boost(unit.m_rd_req_boost),
-      .s_rd_rsp_valid(unit.s_rd_rsp_valid),
-      .s_rd_rsp_data(unit.s_rd_rsp_data),
-      .m_wr_req_valid(unit.m_wr_req_valid),
-      .m_wr_req_ready(unit.m_wr_req_ready),
-      .m_wr_req_row(unit.m_wr_req_row),
-      .m_wr_req_mode(unit.m_wr_req_mode),
-      .m_wr_req_k(unit.m_wr_req_k),
-      .m_wr_req_c(unit.m_wr_req_c),
-      .m_wr_req_mask(unit.m_wr_req_mask),
-      .m_wr_req_data(unit.m_wr_req_data),
-      .m_wake(unit.m_wake),
-      .s_chain_valid(unit.s_chain_valid),
-      .s_chain_ready(unit.s_chain_ready),
-      .s_chain_data(unit.s_chain_data),
-      .s_chain_last(unit.s_chain_last),
-      .m_chain_valid(unit.m_chain_valid),
-      .m_chain_ready(unit.m_chain_ready),
-      .m_chain_data(unit.m_chain_data),
-      .m_chain_last(unit.m_chain_last),
-      .lookup_index(unit.lookup_index),
-      .lookup_q(unit.lookup_q),
-      .lookup_mu(unit.lookup_mu),
-      .lookup_loaded(unit.lookup_loaded)
+      .s_issue_valid(u_unit.s_issue_valid),
+      .s_issue_ready(u_unit.s_issue_ready),
+      .s_issue_instr(u_unit.s_issue_instr),
+      .s_issue_slot(u_unit.s_issue_slot),
+      .s_issue_chain_in(u_unit.s_issue_chain_in),
+      .s_issue_chain_out(u_unit.s_issue_chain_out),
+      .m_done_valid(u_unit.m_done_valid),
+      .m_done_ready(u_unit.m_done_ready),
+      .m_done_slot(u_unit.m_done_slot),
+      .m_done_status(u_unit.m_done_status),
+      .m_rd_req_valid(u_unit.m_rd_req_valid),
+      .m_rd_req_ready(u_unit.m_rd_req_ready),
+      .m_rd_req_row(u_unit.m_rd_req_row),
+      .m_rd_req_mode(u_unit.m_rd_req_mode),
+      .m_rd_req_k(u_unit.m_rd_req_k),
+      .m_rd_req_c(u_unit.m_rd_req_c),
+      .m_rd_req_boost(u_unit.m_rd_req_boost),
+      .s_rd_rsp_valid(u_unit.s_rd_rsp_valid),
+      .s_rd_rsp_data(u_unit.s_rd_rsp_data),
+      .m_wr_req_valid(u_unit.m_wr_req_valid),
+      .m_wr_req_ready(u_unit.m_wr_req_ready),
+      .m_wr_req_row(u_unit.m_wr_req_row),
+      .m_wr_req_mode(u_unit.m_wr_req_mode),
+      .m_wr_req_k(u_unit.m_wr_req_k),
+      .m_wr_req_c(u_unit.m_wr_req_c),
+      .m_wr_req_mask(u_unit.m_wr_req_mask),
+      .m_wr_req_data(u_unit.m_wr_req_data),
+      .m_wake(u_unit.m_wake),
+      .s_chain_valid(u_unit.s_chain_valid),
+      .s_chain_ready(u_unit.s_chain_ready),
+      .s_chain_data(u_unit.s_chain_data),
+      .s_chain_last(u_unit.s_chain_last),
+      .m_chain_valid(u_unit.m_chain_valid),
+      .m_chain_ready(u_unit.m_chain_ready),
+      .m_chain_data(u_unit.m_chain_data),
+      .m_chain_last(u_unit.m_chain_last),
+      .lookup_index(u_unit.lookup_index),
+      .lookup_q(u_unit.lookup_q),
+      .lookup_mu(u_unit.lookup_mu),
+      .lookup_loaded(u_unit.lookup_loaded)
   );
 
   // reference arithmetic, independent of the lane datapath
@@ -95,9 +95,9 @@ module tb_ewu #(
   word_t modulus[MODULI];
 
   always @(posedge clk) begin
-    unit.lookup_q <= modulus[unit.lookup_index];
-    unit.lookup_mu <= barrett_mu(modulus[unit.lookup_index]);
-    unit.lookup_loaded <= (unit.lookup_index != UNLOADED);
+    u_unit.lookup_q <= modulus[u_unit.lookup_index];
+    u_unit.lookup_mu <= barrett_mu(modulus[u_unit.lookup_index]);
+    u_unit.lookup_loaded <= (u_unit.lookup_index != UNLOADED);
   end
 
   // scratchpad: reads and writes granted at random
@@ -109,20 +109,20 @@ module tb_ewu #(
   tb_unit_spm #(
       .LANES(LANES),
       .BANK_DEPTH(BANK_DEPTH)
-  ) spm (
-      .unit(unit)
+  ) u_spm (
+      .unit(u_unit)
   );
 
   always @(posedge clk) cycle <= cycle + 1;
 
   always @(posedge clk) begin
-    if (unit.m_rd_req_valid && unit.m_rd_req_ready) begin
-      check(unit.m_rd_req_mode == 1'b0 && unit.m_rd_req_k == '0 && unit.m_rd_req_c == '0,
+    if (u_unit.m_rd_req_valid && u_unit.m_rd_req_ready) begin
+      check(u_unit.m_rd_req_mode == 1'b0 && u_unit.m_rd_req_k == '0 && u_unit.m_rd_req_c == '0,
             "read not a row access");
       if (first_read_cycle < 0) first_read_cycle = cycle;
       last_read_cycle = cycle;
     end
-    spm.clock_edge();
+    u_spm.clock_edge();
   end
 
   // in-flight bookkeeping
@@ -152,26 +152,27 @@ module tb_ewu #(
   int writes_expected = 0;
 
   always @(posedge clk) begin
-    if (!rst && unit.m_wr_req_valid && unit.m_wr_req_ready) begin
+    if (!rst && u_unit.m_wr_req_valid && u_unit.m_wr_req_ready) begin
       int index;
       writes_seen++;
-      check(unit.m_wr_req_mask == '1 && unit.m_wr_req_mode == 1'b0, "write not a whole row access");
-      if (!owner.exists(unit.m_wr_req_row)) begin
-        check(0, $sformatf("write to row %0d that no instruction in flight owns", unit.m_wr_req_row
-              ));
+      check(u_unit.m_wr_req_mask == '1 && u_unit.m_wr_req_mode == 1'b0,
+            "write not a whole row access");
+      if (!owner.exists(u_unit.m_wr_req_row)) begin
+        check(0, $sformatf(
+              "write to row %0d that no instruction in flight owns", u_unit.m_wr_req_row));
       end else begin
-        index = find_flight(owner[unit.m_wr_req_row]);
+        index = find_flight(owner[u_unit.m_wr_req_row]);
         if (index >= 0) flights[index].writes_left--;
         for (int b = 0; b < LANES; b++) begin
-          check(unit.m_wr_req_data[32*b+:32] == expected_mem[unit.m_wr_req_row][b], $sformatf(
+          check(u_unit.m_wr_req_data[32*b+:32] == expected_mem[u_unit.m_wr_req_row][b], $sformatf(
                 "row %0d lane %0d: seen %0d expected %0d",
-                unit.m_wr_req_row,
+                u_unit.m_wr_req_row,
                 b,
-                unit.m_wr_req_data[32*b+:32],
-                expected_mem[unit.m_wr_req_row][b]
+                u_unit.m_wr_req_data[32*b+:32],
+                expected_mem[u_unit.m_wr_req_row][b]
                 ));
         end
-        spm.store(unit.m_wr_req_row, 1'b0, '0, '0, '1, unit.m_wr_req_data);
+        u_spm.store(u_unit.m_wr_req_row, 1'b0, '0, '0, '1, u_unit.m_wr_req_data);
       end
     end
   end
@@ -189,16 +190,16 @@ module tb_ewu #(
 
   always @(posedge clk) begin
     if (rst) begin
-      unit.s_chain_valid <= 1'b0;
+      u_unit.s_chain_valid <= 1'b0;
     end else begin
-      if (unit.s_chain_valid && unit.s_chain_ready) void'(chain_in_rows.pop_front());
-      if (!unit.s_chain_valid || unit.s_chain_ready) begin
+      if (u_unit.s_chain_valid && u_unit.s_chain_ready) void'(chain_in_rows.pop_front());
+      if (!u_unit.s_chain_valid || u_unit.s_chain_ready) begin
         if (chain_in_rows.size() > 0 && $urandom_range(1, 100) <= chain_valid_percent) begin
-          unit.s_chain_valid <= 1'b1;
-          for (int b = 0; b < LANES; b++) unit.s_chain_data[32*b+:32] <= chain_in_rows[0].data[b];
-          unit.s_chain_last <= chain_in_rows[0].last;
+          u_unit.s_chain_valid <= 1'b1;
+          for (int b = 0; b < LANES; b++) u_unit.s_chain_data[32*b+:32] <= chain_in_rows[0].data[b];
+          u_unit.s_chain_last <= chain_in_rows[0].last;
         end else begin
-          unit.s_chain_valid <= 1'b0;
+          u_unit.s_chain_valid <= 1'b0;
         end
       end
     end
@@ -206,8 +207,8 @@ module tb_ewu #(
 
   // chain output consumer
   always @(posedge clk) begin
-    unit.m_chain_ready <= ($urandom_range(1, 100) <= chain_ready_percent);
-    if (!rst && unit.m_chain_valid && unit.m_chain_ready) begin
+    u_unit.m_chain_ready <= ($urandom_range(1, 100) <= chain_ready_percent);
+    if (!rst && u_unit.m_chain_valid && u_unit.m_chain_ready) begin
       if (chain_out_rows.size() == 0) begin
         check(0, "chain row with none expected");
       end else begin
@@ -215,13 +216,13 @@ module tb_ewu #(
         bit compare;
         expected = chain_out_rows.pop_front();
         compare  = chain_out_check.pop_front();
-        check(unit.m_chain_last == expected.last, "chain output last flag");
+        check(u_unit.m_chain_last == expected.last, "chain output last flag");
         if (compare) begin
           for (int b = 0; b < LANES; b++) begin
-            check(unit.m_chain_data[32*b+:32] == expected.data[b], $sformatf(
+            check(u_unit.m_chain_data[32*b+:32] == expected.data[b], $sformatf(
                   "chain lane %0d: seen %0d expected %0d",
                   b,
-                  unit.m_chain_data[32*b+:32],
+                  u_unit.m_chain_data[32*b+:32],
                   expected.data[b]
                   ));
           end
@@ -235,8 +236,8 @@ module tb_ewu #(
   int dones = 0;
 
   always @(posedge clk) begin
-    unit.m_done_ready <= ($urandom_range(1, 100) <= done_ready_percent);
-    if (!rst && unit.m_done_valid && unit.m_done_ready) begin
+    u_unit.m_done_ready <= ($urandom_range(1, 100) <= done_ready_percent);
+    if (!rst && u_unit.m_done_valid && u_unit.m_done_ready) begin
       dones++;
       if (done_expected.size() == 0) begin
         check(0, "done report with nothing in flight");
@@ -244,11 +245,11 @@ module tb_ewu #(
         done_t expected;
         int index;
         expected = done_expected.pop_front();
-        index = find_flight(unit.m_done_slot);
-        check(unit.m_done_slot == expected.slot, $sformatf(
-              "done slot %0d, expected %0d", unit.m_done_slot, expected.slot));
-        check(unit.m_done_status == expected.status, $sformatf(
-              "done status %0h, expected %0h", unit.m_done_status, expected.status));
+        index = find_flight(u_unit.m_done_slot);
+        check(u_unit.m_done_slot == expected.slot, $sformatf(
+              "done slot %0d, expected %0d", u_unit.m_done_slot, expected.slot));
+        check(u_unit.m_done_status == expected.status, $sformatf(
+              "done status %0h, expected %0h", u_unit.m_done_status, expected.status));
         if (index >= 0) begin
           check(flights[index].writes_left == 0, "done before the last write was granted");
           for (int s = 0; s < 5; s++) begin
@@ -509,15 +510,15 @@ module tb_ewu #(
             end
           end
           for (int b = 0; b < LANES; b++) begin
-            spm.mem[row][b] = operand_word(bound, rescale && s == SLOT_B);
-            expected_mem[row][b] = spm.mem[row][b];
+            u_spm.mem[row][b] = operand_word(bound, rescale && s == SLOT_B);
+            expected_mem[row][b] = u_spm.mem[row][b];
           end
         end
       end
       for (int s = 0; s < 5; s++) begin
         int row = instr.buffer[s] * ROWS_PER_BUFFER + r;
         if (instr.reads[s] && !(instr.chain_in && s == chain_slot))
-          for (int b = 0; b < LANES; b++) operand[s][b] = spm.mem[row][b];
+          for (int b = 0; b < LANES; b++) operand[s][b] = u_spm.mem[row][b];
       end
 
       for (int b = 0; b < LANES; b++) begin
@@ -575,14 +576,14 @@ module tb_ewu #(
 
   always @(posedge clk) begin
     if (rst) begin
-      unit.s_issue_valid <= 1'b0;
-    end else if (!unit.s_issue_valid || unit.s_issue_ready) begin
-      unit.s_issue_valid <= 1'b0;
+      u_unit.s_issue_valid <= 1'b0;
+    end else if (!u_unit.s_issue_valid || u_unit.s_issue_ready) begin
+      u_unit.s_issue_valid <= 1'b0;
       if (pending.size() != 0 && !conflicts(pending[0])) begin
         instr_t instr;
         instr = pending.pop_front();
         prepare(instr, next_slot);
-        unit.issue(encode(instr), next_slot, instr.chain_in, instr.chain_out);
+        u_unit.issue(encode(instr), next_slot, instr.chain_in, instr.chain_out);
         next_slot = (next_slot + 1) % 64;
       end
     end
@@ -590,7 +591,7 @@ module tb_ewu #(
 
   task automatic wait_idle(input int limit);
     int waited = 0;
-    while ((pending.size() != 0 || flights.size() != 0 || unit.s_issue_valid
+    while ((pending.size() != 0 || flights.size() != 0 || u_unit.s_issue_valid
             || chain_in_rows.size() != 0 || chain_out_rows.size() != 0) && waited < limit) begin
       @(posedge clk);
       waited++;
@@ -599,8 +600,8 @@ module tb_ewu #(
   endtask
 
   task automatic set_pressure(int percent);
-    spm.read_grant_percent = percent;
-    spm.write_grant_percent = percent;
+    u_spm.read_grant_percent = percent;
+    u_spm.write_grant_percent = percent;
     chain_valid_percent = percent;
     chain_ready_percent = percent;
     done_ready_percent = percent;
@@ -620,7 +621,7 @@ module tb_ewu #(
     set_pressure(100);
     error_percent = 0;
     wait_idle(100000);
-    reads_before = spm.read_grants;
+    reads_before = u_spm.read_grants;
     first_read_cycle = -1;
     for (int n = 0; n < count; n++) begin
       instr_t instr;
@@ -633,9 +634,10 @@ module tb_ewu #(
       pending.push_back(instr);
     end
     wait_idle(100000);
-    busy = real'(spm.read_grants - reads_before) / real'(last_read_cycle - first_read_cycle + 1);
-    $display("FIGURE ewu %s reads per cycle, back to back: measured %0.3f, target 1.000", name,
-             real'(spm.read_grants - reads_before) / real'(last_read_cycle - first_read_cycle + 1));
+    busy = real'(u_spm.read_grants - reads_before) / real'(last_read_cycle - first_read_cycle + 1);
+    $display(
+        "FIGURE ewu %s reads per cycle, back to back: measured %0.3f, target 1.000", name,
+        real'(u_spm.read_grants - reads_before) / real'(last_read_cycle - first_read_cycle + 1));
     $display("FIGURE ewu %s rows per cycle: measured %0.3f, target %0.3f", name, busy / per_row,
              target_rows_per_cycle);
     check(busy > 0.97, $sformatf("%s stream left the read port idle", name));

@@ -43,7 +43,7 @@ module tb_kxu #(
   tb_unit_if #(
       .LANES(LANES),
       .BANK_DEPTH(BANK_DEPTH)
-  ) unit (
+  ) u_unit (
       .clk(clk),
       .rst(rst)
   );
@@ -54,43 +54,43 @@ module tb_kxu #(
   ) u_dut (
       .clk(clk),
       .rst(rst),
-      .s_issue_valid(unit.s_issue_valid),
-      .s_issue_ready(unit.s_issue_ready),
-      .s_issue_instr(unit.s_issue_instr),
-      .s_issue_slot(unit.s_issue_slot),
+      .s_issue_valid(u_unit.s_issue_valid),
+      .s_issue_ready(u_unit.s_issue_ready),
+      .s_issue_instr(u_unit.s_issue_instr),
+      .s_issue_slot(u_unit.s_issue_slot),
       .s_issue_chain_in(1'b0),
-      .s_issue_chain_out(unit.s_issue_chain_out),
-      .m_done_valid(unit.m_done_valid),
-      .m_done_ready(unit.m_done_ready),
-      .m_done_slot(unit.m_done_slot),
-      .m_done_status(unit.m_done_status),
-      .m_rd_req_valid(unit.m_rd_req_valid),
-      .m_rd_req_ready(unit.m_rd_req_ready),
-      .m_rd_req_row(unit.m_rd_req_row),
-      .m_rd_req_mode(unit.m_rd_req_mode),
-      .m_rd_req_k(unit.m_rd_req_k),
-      .m_rd_req_c(unit.m_rd_req_c),
-      .m_rd_req_boost(unit.m_rd_req_boost),
-      .s_rd_rsp_valid(unit.s_rd_rsp_valid),
-      .s_rd_rsp_data(unit.s_rd_rsp_data),
-      .m_wr_req_valid(unit.m_wr_req_valid),
-      .m_wr_req_ready(unit.m_wr_req_ready),
-      .m_wr_req_row(unit.m_wr_req_row),
-      .m_wr_req_mode(unit.m_wr_req_mode),
-      .m_wr_req_k(unit.m_wr_req_k),
-      .m_wr_req_c(unit.m_wr_req_c),
-      .m_wr_req_mask(unit.m_wr_req_mask),
-      .m_wr_req_data(unit.m_wr_req_data),
-      .m_wake(unit.m_wake),
-      .m_chain_valid(unit.m_chain_valid),
-      .m_chain_ready(unit.m_chain_ready),
-      .m_chain_data(unit.m_chain_data),
-      .m_chain_last(unit.m_chain_last),
-      .lookup_index(unit.lookup_index),
-      .lookup_q(unit.lookup_q),
-      .lookup_q_inv_neg(unit.lookup_q_inv_neg),
-      .lookup_r2(unit.lookup_r2),
-      .lookup_loaded(unit.lookup_loaded)
+      .s_issue_chain_out(u_unit.s_issue_chain_out),
+      .m_done_valid(u_unit.m_done_valid),
+      .m_done_ready(u_unit.m_done_ready),
+      .m_done_slot(u_unit.m_done_slot),
+      .m_done_status(u_unit.m_done_status),
+      .m_rd_req_valid(u_unit.m_rd_req_valid),
+      .m_rd_req_ready(u_unit.m_rd_req_ready),
+      .m_rd_req_row(u_unit.m_rd_req_row),
+      .m_rd_req_mode(u_unit.m_rd_req_mode),
+      .m_rd_req_k(u_unit.m_rd_req_k),
+      .m_rd_req_c(u_unit.m_rd_req_c),
+      .m_rd_req_boost(u_unit.m_rd_req_boost),
+      .s_rd_rsp_valid(u_unit.s_rd_rsp_valid),
+      .s_rd_rsp_data(u_unit.s_rd_rsp_data),
+      .m_wr_req_valid(u_unit.m_wr_req_valid),
+      .m_wr_req_ready(u_unit.m_wr_req_ready),
+      .m_wr_req_row(u_unit.m_wr_req_row),
+      .m_wr_req_mode(u_unit.m_wr_req_mode),
+      .m_wr_req_k(u_unit.m_wr_req_k),
+      .m_wr_req_c(u_unit.m_wr_req_c),
+      .m_wr_req_mask(u_unit.m_wr_req_mask),
+      .m_wr_req_data(u_unit.m_wr_req_data),
+      .m_wake(u_unit.m_wake),
+      .m_chain_valid(u_unit.m_chain_valid),
+      .m_chain_ready(u_unit.m_chain_ready),
+      .m_chain_data(u_unit.m_chain_data),
+      .m_chain_last(u_unit.m_chain_last),
+      .lookup_index(u_unit.lookup_index),
+      .lookup_q(u_unit.lookup_q),
+      .lookup_q_inv_neg(u_unit.lookup_q_inv_neg),
+      .lookup_r2(u_unit.lookup_r2),
+      .lookup_loaded(u_unit.lookup_loaded)
   );
 
   // modulus table
@@ -111,10 +111,10 @@ module tb_kxu #(
   endtask
 
   always @(posedge clk) begin
-    unit.lookup_q <= mod_q[unit.lookup_index];
-    unit.lookup_q_inv_neg <= $urandom;
-    unit.lookup_r2 <= $urandom;
-    unit.lookup_loaded <= mod_loaded[unit.lookup_index];
+    u_unit.lookup_q <= mod_q[u_unit.lookup_index];
+    u_unit.lookup_q_inv_neg <= $urandom;
+    u_unit.lookup_r2 <= $urandom;
+    u_unit.lookup_loaded <= mod_loaded[u_unit.lookup_index];
   end
 
   // instructions and their expected rows
@@ -183,7 +183,7 @@ module tb_kxu #(
     x.dst_buffer = next_dst * (LANES / ROWS_PER_BUFFER);
     next_dst = (next_dst + 1) % DST_SLOTS;
     seed_row = x.src_buffer * ROWS_PER_BUFFER;
-    for (int b = 0; b < LANES; b++) spm.mem[seed_row][b] = (b < 8) ? x.seed[b] : $urandom;
+    for (int b = 0; b < LANES; b++) u_spm.mem[seed_row][b] = (b < 8) ? x.seed[b] : $urandom;
     x.expected = new[x.rows];
     if (!x.error) begin
       for (int g = 0; g < x.rows / 2; g++) begin
@@ -218,17 +218,17 @@ module tb_kxu #(
 
   task automatic present(instr_c x);
     offer = x;
-    unit.issue(encode(x), x.slot, 1'b0, x.chain);
+    u_unit.issue(encode(x), x.slot, 1'b0, x.chain);
   endtask
 
   always @(posedge clk) begin
     if (!rst) begin
-      if (unit.s_issue_valid && unit.s_issue_ready) begin
+      if (u_unit.s_issue_valid && u_unit.s_issue_ready) begin
         if (first_take_cycle < 0) first_take_cycle = int'(cycle);
         flights.push_back(offer);
         if (offer.chain) chain_flights.push_back(offer);
         offer = null;
-        unit.s_issue_valid <= 1'b0;
+        u_unit.s_issue_valid <= 1'b0;
       end
       if (offer == null && issue_queue.size() > 0 && flights.size() < MAX_OUTSTANDING
           && $urandom_range(99) < issue_percent) begin
@@ -244,45 +244,47 @@ module tb_kxu #(
   tb_unit_spm #(
       .LANES(LANES),
       .BANK_DEPTH(BANK_DEPTH)
-  ) spm (
-      .unit(unit)
+  ) u_spm (
+      .unit(u_unit)
   );
 
   always @(posedge clk) begin
-    if (!rst && unit.m_rd_req_valid && unit.m_rd_req_ready) begin
-      check(unit.m_rd_req_mode == `DBF_SPM_MODE_ROW && !unit.m_rd_req_boost,
+    if (!rst && u_unit.m_rd_req_valid && u_unit.m_rd_req_ready) begin
+      check(u_unit.m_rd_req_mode == `DBF_SPM_MODE_ROW && !u_unit.m_rd_req_boost,
             "seed read is not a plain row");
     end
-    spm.clock_edge();
-    unit.m_chain_ready <= ($urandom_range(99) < chain_percent);
-    unit.m_done_ready <= ($urandom_range(99) < done_percent);
+    u_spm.clock_edge();
+    u_unit.m_chain_ready <= ($urandom_range(99) < chain_percent);
+    u_unit.m_done_ready <= ($urandom_range(99) < done_percent);
   end
 
   // writes land only on rows of a running unchained instruction
   always @(posedge clk) begin
-    if (!rst && unit.m_wr_req_valid && unit.m_wr_req_ready) begin
+    if (!rst && u_unit.m_wr_req_valid && u_unit.m_wr_req_ready) begin
       int owner;
       owner = -1;
       foreach (flights[i]) begin
         int first;
         first = flights[i].dst_buffer * ROWS_PER_BUFFER;
         if (owner < 0 && !flights[i].chain && !flights[i].error
-            && int'(unit.m_wr_req_row) >= first && int'(unit.m_wr_req_row) < first + flights[i].rows
+            && int'(u_unit.m_wr_req_row) >= first
+            && int'(u_unit.m_wr_req_row) < first + flights[i].rows
             && flights[i].writes < flights[i].rows)
           owner = i;
       end
-      check(owner >= 0, $sformatf("write to row %0d belongs to no instruction", unit.m_wr_req_row));
-      check(unit.m_wr_req_mode == `DBF_SPM_MODE_ROW && unit.m_wr_req_mask == '1,
+      check(owner >= 0, $sformatf("write to row %0d belongs to no instruction",
+                                  u_unit.m_wr_req_row));
+      check(u_unit.m_wr_req_mode == `DBF_SPM_MODE_ROW && u_unit.m_wr_req_mask == '1,
             "write is not a whole row");
       if (owner >= 0) flights[owner].writes++;
       rows_written++;
-      spm.store(unit.m_wr_req_row, 1'b0, '0, '0, '1, unit.m_wr_req_data);
+      u_spm.store(u_unit.m_wr_req_row, 1'b0, '0, '0, '1, u_unit.m_wr_req_data);
     end
   end
 
   // chained rows, in limb row order with last on the final row
   always @(posedge clk) begin
-    if (!rst && unit.m_chain_valid && unit.m_chain_ready) begin
+    if (!rst && u_unit.m_chain_valid && u_unit.m_chain_ready) begin
       chain_rows_seen++;
       if (chain_flights.size() == 0) begin
         check(0, "chained row with no chained instruction");
@@ -291,12 +293,13 @@ module tb_kxu #(
         int r;
         x = chain_flights[0];
         r = x.chain_rows;
-        check(unit.m_chain_last == (r == x.rows - 1), $sformatf("chain last wrong on row %0d", r));
+        check(u_unit.m_chain_last == (r == x.rows - 1),
+              $sformatf("chain last wrong on row %0d", r));
         if (!x.error) begin
           for (int b = 0; b < LANES; b++) begin
-            check(unit.m_chain_data[32*b+:32] == x.expected[r][b], $sformatf(
+            check(u_unit.m_chain_data[32*b+:32] == x.expected[r][b], $sformatf(
                   "slot %0d chained row %0d lane %0d: 0x%08x, expected 0x%08x", x.slot, r, b,
-                  unit.m_chain_data[32*b+:32], x.expected[r][b]));
+                  u_unit.m_chain_data[32*b+:32], x.expected[r][b]));
           end
         end
         x.chain_rows++;
@@ -307,7 +310,7 @@ module tb_kxu #(
 
   // done reports in issue order, then the destination
   always @(posedge clk) begin
-    if (!rst && unit.m_done_valid && unit.m_done_ready) begin
+    if (!rst && u_unit.m_done_valid && u_unit.m_done_ready) begin
       if (flights.size() == 0) begin
         check(0, "done report with nothing issued");
       end else begin
@@ -315,10 +318,10 @@ module tb_kxu #(
         x = flights.pop_front();
         dones++;
         last_done_cycle = int'(cycle);
-        check(unit.m_done_slot == 6'(x.slot), $sformatf(
-              "done slot %0d, expected %0d", unit.m_done_slot, x.slot));
-        check(unit.m_done_status == (x.error ? `DBF_ST_MOD_NOT_LOADED : `DBF_ST_OK), $sformatf(
-              "slot %0d status 0x%02x", x.slot, unit.m_done_status));
+        check(u_unit.m_done_slot == 6'(x.slot), $sformatf(
+              "done slot %0d, expected %0d", u_unit.m_done_slot, x.slot));
+        check(u_unit.m_done_status == (x.error ? `DBF_ST_MOD_NOT_LOADED : `DBF_ST_OK), $sformatf(
+              "slot %0d status 0x%02x", x.slot, u_unit.m_done_status));
         if (x.chain) begin
           chain_count++;
           check(x.chain_rows == x.rows, $sformatf("slot %0d done after %0d of %0d chained rows",
@@ -333,9 +336,9 @@ module tb_kxu #(
             int row;
             row = x.dst_buffer * ROWS_PER_BUFFER + r;
             for (int b = 0; b < LANES; b++) begin
-              check(spm.mem[row][b] == x.expected[r][b], $sformatf(
+              check(u_spm.mem[row][b] == x.expected[r][b], $sformatf(
                     "slot %0d q %0d row %0d lane %0d: 0x%08x, expected 0x%08x", x.slot, x.q, r, b,
-                    spm.mem[row][b], x.expected[r][b]));
+                    u_spm.mem[row][b], x.expected[r][b]));
             end
           end
         end
@@ -345,8 +348,8 @@ module tb_kxu #(
 
   task automatic set_pressure(int percent);
     issue_percent = percent;
-    spm.read_grant_percent = percent;
-    spm.write_grant_percent = percent;
+    u_spm.read_grant_percent = percent;
+    u_spm.write_grant_percent = percent;
     chain_percent = percent;
     done_percent = percent;
   endtask
@@ -393,9 +396,9 @@ module tb_kxu #(
     wait_idle(200000);
     for (int b = 0; b < count; b++) begin
       void'($fscanf(file, "%d", value));
-      check(spm.mem[x.dst_buffer * ROWS_PER_BUFFER + row][b] == word_t'(value), $sformatf(
+      check(u_spm.mem[x.dst_buffer * ROWS_PER_BUFFER + row][b] == word_t'(value), $sformatf(
             "python row %0d lane %0d: 0x%08x, expected 0x%08x", row, b,
-            spm.mem[x.dst_buffer * ROWS_PER_BUFFER + row][b], value));
+            u_spm.mem[x.dst_buffer * ROWS_PER_BUFFER + row][b], value));
     end
     $fclose(file);
     $display("kxu: row %0d, %0d words checked against hashlib.shake_128", row, count);
@@ -425,7 +428,7 @@ module tb_kxu #(
     void'($urandom(seed));
     fill_moduli();
     set_pressure(100);
-    unit.s_issue_valid = 1'b0;
+    u_unit.s_issue_valid = 1'b0;
     offer = null;
     first_take_cycle = -1;
     rst = 1'b1;
@@ -462,7 +465,7 @@ module tb_kxu #(
     repeat (150) @(posedge clk);
     @(negedge clk);
     rst = 1'b1;
-    unit.s_issue_valid = 1'b0;
+    u_unit.s_issue_valid = 1'b0;
     offer = null;
     issue_queue.delete();
     flights.delete();
@@ -476,7 +479,7 @@ module tb_kxu #(
       rst <= 1'b0;
     end
     @(negedge clk);
-    check(unit.s_issue_valid && !unit.s_issue_ready,
+    check(u_unit.s_issue_valid && !u_unit.s_issue_ready,
           "first cycle after reset has no offer or takes it");
     wait_idle(100000);
     for (int n = 0; n < 20; n++) issue_queue.push_back(random_instr());

@@ -31,7 +31,7 @@ module tb_msa #(
   tb_unit_if #(
       .LANES(LANES),
       .BANK_DEPTH(BANK_DEPTH)
-  ) unit (
+  ) u_unit (
       .clk(clk),
       .rst(rst)
   );
@@ -45,39 +45,39 @@ module tb_msa #(
   ) u_dut (
       .clk(clk),
       .rst(rst),
-      .s_issue_valid(unit.s_issue_valid),
-      .s_issue_ready(unit.s_issue_ready),
-      .s_issue_instr(unit.s_issue_instr),
-      .s_issue_slot(unit.s_issue_slot),
+      .s_issue_valid(u_unit.s_issue_valid),
+      .s_issue_ready(u_unit.s_issue_ready),
+      .s_issue_instr(u_unit.s_issue_instr),
+      .s_issue_slot(u_unit.s_issue_slot),
       .s_issue_chain_in(1'b0),
       .s_issue_chain_out(1'b0),
-      .m_done_valid(unit.m_done_valid),
-      .m_done_ready(unit.m_done_ready),
-      .m_done_slot(unit.m_done_slot),
-      .m_done_status(unit.m_done_status),
-      .m_rd_req_valid(unit.m_rd_req_valid),
-      .m_rd_req_ready(unit.m_rd_req_ready),
-      .m_rd_req_row(unit.m_rd_req_row),
-      .m_rd_req_mode(unit.m_rd_req_mode),
-      .m_rd_req_k(unit.m_rd_req_k),
-      .m_rd_req_c(unit.m_rd_req_c),
-      .m_rd_req_boost(unit.m_rd_req_boost),
-      .s_rd_rsp_valid(unit.s_rd_rsp_valid),
-      .s_rd_rsp_data(unit.s_rd_rsp_data),
-      .m_wr_req_valid(unit.m_wr_req_valid),
-      .m_wr_req_ready(unit.m_wr_req_ready),
-      .m_wr_req_row(unit.m_wr_req_row),
-      .m_wr_req_mode(unit.m_wr_req_mode),
-      .m_wr_req_k(unit.m_wr_req_k),
-      .m_wr_req_c(unit.m_wr_req_c),
-      .m_wr_req_mask(unit.m_wr_req_mask),
-      .m_wr_req_data(unit.m_wr_req_data),
-      .m_wake(unit.m_wake),
-      .lookup_index(unit.lookup_index),
-      .lookup_q(unit.lookup_q),
-      .lookup_q_inv_neg(unit.lookup_q_inv_neg),
-      .lookup_r2(unit.lookup_r2),
-      .lookup_loaded(unit.lookup_loaded)
+      .m_done_valid(u_unit.m_done_valid),
+      .m_done_ready(u_unit.m_done_ready),
+      .m_done_slot(u_unit.m_done_slot),
+      .m_done_status(u_unit.m_done_status),
+      .m_rd_req_valid(u_unit.m_rd_req_valid),
+      .m_rd_req_ready(u_unit.m_rd_req_ready),
+      .m_rd_req_row(u_unit.m_rd_req_row),
+      .m_rd_req_mode(u_unit.m_rd_req_mode),
+      .m_rd_req_k(u_unit.m_rd_req_k),
+      .m_rd_req_c(u_unit.m_rd_req_c),
+      .m_rd_req_boost(u_unit.m_rd_req_boost),
+      .s_rd_rsp_valid(u_unit.s_rd_rsp_valid),
+      .s_rd_rsp_data(u_unit.s_rd_rsp_data),
+      .m_wr_req_valid(u_unit.m_wr_req_valid),
+      .m_wr_req_ready(u_unit.m_wr_req_ready),
+      .m_wr_req_row(u_unit.m_wr_req_row),
+      .m_wr_req_mode(u_unit.m_wr_req_mode),
+      .m_wr_req_k(u_unit.m_wr_req_k),
+      .m_wr_req_c(u_unit.m_wr_req_c),
+      .m_wr_req_mask(u_unit.m_wr_req_mask),
+      .m_wr_req_data(u_unit.m_wr_req_data),
+      .m_wake(u_unit.m_wake),
+      .lookup_index(u_unit.lookup_index),
+      .lookup_q(u_unit.lookup_q),
+      .lookup_q_inv_neg(u_unit.lookup_q_inv_neg),
+      .lookup_r2(u_unit.lookup_r2),
+      .lookup_loaded(u_unit.lookup_loaded)
   );
 
   // reference arithmetic: the exact sum, reduced and divided by 2^64
@@ -99,10 +99,10 @@ module tb_msa #(
 
   // modulus table, one cycle behind the index
   always @(posedge clk) begin
-    unit.lookup_q <= modulus[unit.lookup_index];
-    unit.lookup_q_inv_neg <= inverse_neg(modulus[unit.lookup_index]);
-    unit.lookup_r2 <= 32'hdead_beef;
-    unit.lookup_loaded <= 1'b1;
+    u_unit.lookup_q <= modulus[u_unit.lookup_index];
+    u_unit.lookup_q_inv_neg <= inverse_neg(modulus[u_unit.lookup_index]);
+    u_unit.lookup_r2 <= 32'hdead_beef;
+    u_unit.lookup_loaded <= 1'b1;
   end
 
   // scratchpad: reads and writes granted at random
@@ -114,20 +114,20 @@ module tb_msa #(
   tb_unit_spm #(
       .LANES(LANES),
       .BANK_DEPTH(BANK_DEPTH)
-  ) spm (
-      .unit(unit)
+  ) u_spm (
+      .unit(u_unit)
   );
 
   always @(posedge clk) cycle <= cycle + 1;
 
   always @(posedge clk) begin
-    if (unit.m_rd_req_valid && unit.m_rd_req_ready) begin
+    if (u_unit.m_rd_req_valid && u_unit.m_rd_req_ready) begin
       check(
-          unit.m_rd_req_mode == 1'b0 && unit.m_rd_req_k == '0 && unit.m_rd_req_c == '0
-            && !unit.m_rd_req_boost,
+          u_unit.m_rd_req_mode == 1'b0 && u_unit.m_rd_req_k == '0 && u_unit.m_rd_req_c == '0
+            && !u_unit.m_rd_req_boost,
           "read not a plain row access");
     end
-    spm.clock_edge();
+    u_spm.clock_edge();
   end
 
   // instructions and their footprints in the row space
@@ -256,10 +256,10 @@ module tb_msa #(
 
     if (instr.opcode == `DBF_OP_ROWLOAD) begin
       for (int i = 0; i < instr.count; i++) begin
-        if (instr.fill) for (int b = 0; b < LANES; b++) spm.mem[src_row+i][b] = random_weight();
+        if (instr.fill) for (int b = 0; b < LANES; b++) u_spm.mem[src_row+i][b] = random_weight();
         for (int b = 0; b < LANES; b++) begin
           int word = instr.word + i * GROUP_W + (b % GROUP_W);
-          rowreg[b/GROUP_W][word] = int'(spm.mem[src_row+i][b]);
+          rowreg[b/GROUP_W][word] = int'(u_spm.mem[src_row+i][b]);
           rowreg_known[b/GROUP_W][word] = 1;
         end
       end
@@ -267,7 +267,7 @@ module tb_msa #(
       if (instr.split) split_count++;
       if (instr.fill) begin
         for (int r = 0; r < read_rows(instr); r++)
-        for (int b = 0; b < LANES; b++) spm.mem[src_row+r][b] = $urandom() & 32'h7fff_ffff;
+        for (int b = 0; b < LANES; b++) u_spm.mem[src_row+r][b] = $urandom() & 32'h7fff_ffff;
       end
       for (int i = 0; i < instr.m; i++)
       for (int j = 0; j < instr.k; j++) known &= rowreg_known[i%p][(i/p)*instr.k+j];
@@ -280,7 +280,7 @@ module tb_msa #(
           for (int b = 0; b < LANES; b++) begin
             sum_t sum = 0;
             for (int j = 0; j < instr.k; j++)
-            sum += sum_t'(rowreg[i%p][(i/p)*instr.k+j]) * sum_t'(spm.mem[src_row+j*stride+r][b]);
+            sum += sum_t'(rowreg[i%p][(i/p)*instr.k+j]) * sum_t'(u_spm.mem[src_row+j*stride+r][b]);
             expected_mem[row][b] = reduce(sum, index);
           end
           owner[row] = slot;
@@ -324,18 +324,19 @@ module tb_msa #(
   longint last_done_cycle = 0;
 
   always @(posedge clk) begin
-    unit.m_done_ready <= ($urandom_range(1, 100) <= done_ready_percent);
-    if (!rst && unit.m_done_valid && unit.m_done_ready) begin
+    u_unit.m_done_ready <= ($urandom_range(1, 100) <= done_ready_percent);
+    if (!rst && u_unit.m_done_valid && u_unit.m_done_ready) begin
       dones++;
       last_done_cycle = cycle;
       if (done_expected.size() == 0) begin
         check(0, "done report with nothing in flight");
       end else begin
         automatic int slot = done_expected.pop_front();
-        automatic int index = find_flight(unit.m_done_slot);
-        check(unit.m_done_slot == 6'(slot), $sformatf(
-              "done slot %0d, expected %0d", unit.m_done_slot, slot));
-        check(unit.m_done_status == `DBF_ST_OK, $sformatf("done status %0h", unit.m_done_status));
+        automatic int index = find_flight(u_unit.m_done_slot);
+        check(u_unit.m_done_slot == 6'(slot), $sformatf(
+              "done slot %0d, expected %0d", u_unit.m_done_slot, slot));
+        check(u_unit.m_done_status == `DBF_ST_OK, $sformatf("done status %0h", u_unit.m_done_status
+              ));
         if (index >= 0) begin
           check(flights[index].lanes_left == 0, $sformatf(
                 "slot %0d done with %0d result words unwritten", slot, flights[index].lanes_left));
@@ -352,32 +353,32 @@ module tb_msa #(
   int words_checked = 0;
 
   always @(posedge clk) begin
-    if (!rst && unit.m_wr_req_valid && unit.m_wr_req_ready) begin
-      automatic int row = int'(unit.m_wr_req_row);
+    if (!rst && u_unit.m_wr_req_valid && u_unit.m_wr_req_ready) begin
+      automatic int row = int'(u_unit.m_wr_req_row);
       writes_seen++;
-      check(unit.m_wr_req_mode == 1'b0 && unit.m_wr_req_k == '0 && unit.m_wr_req_c == '0,
+      check(u_unit.m_wr_req_mode == 1'b0 && u_unit.m_wr_req_k == '0 && u_unit.m_wr_req_c == '0,
             "write not a row access");
       if (!owner.exists(row)) begin
         check(0, $sformatf("write to row %0d that no instruction in flight owns", row));
       end else begin
         automatic int index = find_flight(owner[row]);
         for (int b = 0; b < LANES; b++) begin
-          if (!unit.m_wr_req_mask[b]) continue;
+          if (!u_unit.m_wr_req_mask[b]) continue;
           check(!lanes_written[row][b], $sformatf("row %0d lane %0d written twice", row, b));
           lanes_written[row][b] = 1'b1;
           if (index >= 0) flights[index].lanes_left--;
           if (row_checked[row]) begin
             words_checked++;
-            check(unit.m_wr_req_data[32*b+:32] == expected_mem[row][b], $sformatf(
+            check(u_unit.m_wr_req_data[32*b+:32] == expected_mem[row][b], $sformatf(
                   "row %0d lane %0d: seen %0d expected %0d",
                   row,
                   b,
-                  unit.m_wr_req_data[32*b+:32],
+                  u_unit.m_wr_req_data[32*b+:32],
                   expected_mem[row][b]
                   ));
           end
         end
-        spm.store(unit.m_wr_req_row, 1'b0, '0, '0, unit.m_wr_req_mask, unit.m_wr_req_data);
+        u_spm.store(u_unit.m_wr_req_row, 1'b0, '0, '0, u_unit.m_wr_req_mask, u_unit.m_wr_req_data);
       end
     end
   end
@@ -388,15 +389,15 @@ module tb_msa #(
 
   always @(posedge clk) begin
     if (rst) begin
-      unit.s_issue_valid <= 1'b0;
-    end else if (!unit.s_issue_valid || unit.s_issue_ready) begin
-      unit.s_issue_valid <= 1'b0;
+      u_unit.s_issue_valid <= 1'b0;
+    end else if (!u_unit.s_issue_valid || u_unit.s_issue_ready) begin
+      u_unit.s_issue_valid <= 1'b0;
       if (pending.size() != 0 && !conflicts(pending[0])) begin
         instr_t instr;
         instr = pending.pop_front();
         prepare(instr, next_slot);
         if (first_issue_cycle < 0) first_issue_cycle = cycle;
-        unit.issue(encode(instr), next_slot, 1'b0, 1'b0);
+        u_unit.issue(encode(instr), next_slot, 1'b0, 1'b0);
         next_slot = (next_slot + 1) % 64;
       end
     end
@@ -465,7 +466,7 @@ module tb_msa #(
 
   task automatic wait_idle(input int limit);
     int waited = 0;
-    while ((pending.size() != 0 || flights.size() != 0 || unit.s_issue_valid)
+    while ((pending.size() != 0 || flights.size() != 0 || u_unit.s_issue_valid)
            && waited < limit) begin
       @(posedge clk);
       waited++;
@@ -474,8 +475,8 @@ module tb_msa #(
   endtask
 
   task automatic set_pressure(int percent);
-    spm.read_grant_percent = percent;
-    spm.write_grant_percent = percent;
+    u_spm.read_grant_percent = percent;
+    u_spm.write_grant_percent = percent;
     done_ready_percent = percent;
   endtask
 

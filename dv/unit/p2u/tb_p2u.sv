@@ -30,7 +30,7 @@ module tb_p2u #(
   tb_unit_if #(
       .LANES(LANES),
       .BANK_DEPTH(BANK_DEPTH)
-  ) unit (
+  ) u_unit (
       .clk(clk),
       .rst(rst)
   );
@@ -41,47 +41,47 @@ module tb_p2u #(
   ) u_dut (
       .clk(clk),
       .rst(rst),
-      .s_issue_valid(unit.s_issue_valid),
-      .s_issue_ready(unit.s_issue_ready),
-      .s_issue_instr(unit.s_issue_instr),
-      .s_issue_slot(unit.s_issue_slot),
-      .s_issue_chain_in(unit.s_issue_chain_in),
-      .s_issue_chain_out(unit.s_issue_chain_out),
-      .m_done_valid(unit.m_done_valid),
-      .m_done_ready(unit.m_done_ready),
-      .m_done_slot(unit.m_done_slot),
-      .m_done_status(unit.m_done_status),
-      .m_rd_req_valid(unit.m_rd_req_valid),
-      .m_rd_req_ready(unit.m_rd_req_ready),
-      .m_rd_req_row(unit.m_rd_req_row),
-      .m_rd_req_mode(unit.m_rd_req_mode),
-      .m_rd_req_k(unit.m_rd_req_k),
-      .m_rd_req_c(unit.m_rd_req_c),
-      .m_rd_req_boost(unit.m_rd_req_boost),
-      .s_rd_rsp_valid(unit.s_rd_rsp_valid),
-      .s_rd_rsp_data(unit.s_rd_rsp_data),
-      .m_wr_req_valid(unit.m_wr_req_valid),
-      .m_wr_req_ready(unit.m_wr_req_ready),
-      .m_wr_req_row(unit.m_wr_req_row),
-      .m_wr_req_mode(unit.m_wr_req_mode),
-      .m_wr_req_k(unit.m_wr_req_k),
-      .m_wr_req_c(unit.m_wr_req_c),
-      .m_wr_req_mask(unit.m_wr_req_mask),
-      .m_wr_req_data(unit.m_wr_req_data),
-      .m_wake(unit.m_wake),
-      .s_chain_valid(unit.s_chain_valid),
-      .s_chain_ready(unit.s_chain_ready),
-      .s_chain_data(unit.s_chain_data),
-      .s_chain_last(unit.s_chain_last),
-      .m_chain_valid(unit.m_chain_valid),
-      .m_chain_ready(unit.m_chain_ready),
-      .m_chain_data(unit.m_chain_data),
-      .m_chain_last(unit.m_chain_last),
-      .lookup_index(unit.lookup_index),
-      .lookup_q(unit.lookup_q),
-      .lookup_q_inv_neg(unit.lookup_q_inv_neg),
-      .lookup_r2(unit.lookup_r2),
-      .lookup_loaded(unit.lookup_loaded)
+      .s_issue_valid(u_unit.s_issue_valid),
+      .s_issue_ready(u_unit.s_issue_ready),
+      .s_issue_instr(u_unit.s_issue_instr),
+      .s_issue_slot(u_unit.s_issue_slot),
+      .s_issue_chain_in(u_unit.s_issue_chain_in),
+      .s_issue_chain_out(u_unit.s_issue_chain_out),
+      .m_done_valid(u_unit.m_done_valid),
+      .m_done_ready(u_unit.m_done_ready),
+      .m_done_slot(u_unit.m_done_slot),
+      .m_done_status(u_unit.m_done_status),
+      .m_rd_req_valid(u_unit.m_rd_req_valid),
+      .m_rd_req_ready(u_unit.m_rd_req_ready),
+      .m_rd_req_row(u_unit.m_rd_req_row),
+      .m_rd_req_mode(u_unit.m_rd_req_mode),
+      .m_rd_req_k(u_unit.m_rd_req_k),
+      .m_rd_req_c(u_unit.m_rd_req_c),
+      .m_rd_req_boost(u_unit.m_rd_req_boost),
+      .s_rd_rsp_valid(u_unit.s_rd_rsp_valid),
+      .s_rd_rsp_data(u_unit.s_rd_rsp_data),
+      .m_wr_req_valid(u_unit.m_wr_req_valid),
+      .m_wr_req_ready(u_unit.m_wr_req_ready),
+      .m_wr_req_row(u_unit.m_wr_req_row),
+      .m_wr_req_mode(u_unit.m_wr_req_mode),
+      .m_wr_req_k(u_unit.m_wr_req_k),
+      .m_wr_req_c(u_unit.m_wr_req_c),
+      .m_wr_req_mask(u_unit.m_wr_req_mask),
+      .m_wr_req_data(u_unit.m_wr_req_data),
+      .m_wake(u_unit.m_wake),
+      .s_chain_valid(u_unit.s_chain_valid),
+      .s_chain_ready(u_unit.s_chain_ready),
+      .s_chain_data(u_unit.s_chain_data),
+      .s_chain_last(u_unit.s_chain_last),
+      .m_chain_valid(u_unit.m_chain_valid),
+      .m_chain_ready(u_unit.m_chain_ready),
+      .m_chain_data(u_unit.m_chain_data),
+      .m_chain_last(u_unit.m_chain_last),
+      .lookup_index(u_unit.lookup_index),
+      .lookup_q(u_unit.lookup_q),
+      .lookup_q_inv_neg(u_unit.lookup_q_inv_neg),
+      .lookup_r2(u_unit.lookup_r2),
+      .lookup_loaded(u_unit.lookup_loaded)
   );
 
   // reference arithmetic on 64- and 128-bit integers
@@ -131,10 +131,10 @@ module tb_p2u #(
   word_t modulus[MODULI];
 
   always @(posedge clk) begin
-    unit.lookup_q <= modulus[unit.lookup_index];
-    unit.lookup_q_inv_neg <= inverse_neg(modulus[unit.lookup_index]);
-    unit.lookup_r2 <= montgomery_r2(modulus[unit.lookup_index]);
-    unit.lookup_loaded <= (unit.lookup_index != UNLOADED);
+    u_unit.lookup_q <= modulus[u_unit.lookup_index];
+    u_unit.lookup_q_inv_neg <= inverse_neg(modulus[u_unit.lookup_index]);
+    u_unit.lookup_r2 <= montgomery_r2(modulus[u_unit.lookup_index]);
+    u_unit.lookup_loaded <= (u_unit.lookup_index != UNLOADED);
   end
 
   // scratchpad
@@ -145,19 +145,19 @@ module tb_p2u #(
   tb_unit_spm #(
       .LANES(LANES),
       .BANK_DEPTH(BANK_DEPTH)
-  ) spm (
-      .unit(unit)
+  ) u_spm (
+      .unit(u_unit)
   );
 
   always @(posedge clk) cycle <= cycle + 1;
 
   always @(posedge clk) begin
-    if (unit.m_rd_req_valid && first_read_cycle < 0) first_read_cycle = cycle;
-    if (unit.m_rd_req_valid && unit.m_rd_req_ready) begin
-      check(unit.m_rd_req_mode == 1'b0 && unit.m_rd_req_k == '0 && unit.m_rd_req_c == '0
-            && !unit.m_rd_req_boost, "read not a plain row access");
+    if (u_unit.m_rd_req_valid && first_read_cycle < 0) first_read_cycle = cycle;
+    if (u_unit.m_rd_req_valid && u_unit.m_rd_req_ready) begin
+      check(u_unit.m_rd_req_mode == 1'b0 && u_unit.m_rd_req_k == '0 && u_unit.m_rd_req_c == '0
+            && !u_unit.m_rd_req_boost, "read not a plain row access");
     end
-    spm.clock_edge();
+    u_spm.clock_edge();
   end
 
   // in-flight bookkeeping
@@ -184,19 +184,20 @@ module tb_p2u #(
   endfunction
 
   always @(posedge clk) begin
-    if (!rst && unit.m_wr_req_valid && unit.m_wr_req_ready) begin
+    if (!rst && u_unit.m_wr_req_valid && u_unit.m_wr_req_ready) begin
       writes_seen++;
       if (first_write_cycle < 0) first_write_cycle = cycle;
       last_write_cycle = cycle;
-      check(unit.m_wr_req_mask == '1 && unit.m_wr_req_mode == 1'b0, "write not a whole row access");
-      if (!owner.exists(unit.m_wr_req_row) || owner[unit.m_wr_req_row] < 0) begin
+      check(u_unit.m_wr_req_mask == '1 && u_unit.m_wr_req_mode == 1'b0,
+            "write not a whole row access");
+      if (!owner.exists(u_unit.m_wr_req_row) || owner[u_unit.m_wr_req_row] < 0) begin
         check(0, $sformatf("write to row %0d, which no destination in flight owns",
-                           unit.m_wr_req_row));
+                           u_unit.m_wr_req_row));
       end else begin
         int index;
-        index = find_flight(owner[unit.m_wr_req_row]);
+        index = find_flight(owner[u_unit.m_wr_req_row]);
         if (index >= 0) flights[index].writes++;
-        spm.store(unit.m_wr_req_row, 1'b0, '0, '0, '1, unit.m_wr_req_data);
+        u_spm.store(u_unit.m_wr_req_row, 1'b0, '0, '0, '1, u_unit.m_wr_req_data);
       end
     end
   end
@@ -216,38 +217,38 @@ module tb_p2u #(
 
   always @(posedge clk) begin
     if (rst) begin
-      unit.s_chain_valid <= 1'b0;
+      u_unit.s_chain_valid <= 1'b0;
     end else begin
-      if (unit.s_chain_valid && unit.s_chain_ready) begin
+      if (u_unit.s_chain_valid && u_unit.s_chain_ready) begin
         void'(chain_in_rows.pop_front());
         chain_in_taken++;
       end
-      if (!unit.s_chain_valid || unit.s_chain_ready) begin
+      if (!u_unit.s_chain_valid || u_unit.s_chain_ready) begin
         if (chain_in_rows.size() > 0 && $urandom_range(1, 100) <= chain_valid_percent) begin
-          unit.s_chain_valid <= 1'b1;
-          for (int b = 0; b < LANES; b++) unit.s_chain_data[32*b+:32] <= chain_in_rows[0].data[b];
-          unit.s_chain_last <= chain_in_rows[0].last;
+          u_unit.s_chain_valid <= 1'b1;
+          for (int b = 0; b < LANES; b++) u_unit.s_chain_data[32*b+:32] <= chain_in_rows[0].data[b];
+          u_unit.s_chain_last <= chain_in_rows[0].last;
         end else begin
-          unit.s_chain_valid <= 1'b0;
+          u_unit.s_chain_valid <= 1'b0;
         end
       end
     end
   end
 
   always @(posedge clk) begin
-    unit.m_chain_ready <= ($urandom_range(1, 100) <= chain_ready_percent);
-    if (!rst && unit.m_chain_valid && unit.m_chain_ready) begin
+    u_unit.m_chain_ready <= ($urandom_range(1, 100) <= chain_ready_percent);
+    if (!rst && u_unit.m_chain_valid && u_unit.m_chain_ready) begin
       chain_out_seen++;
       if (chain_out_rows.size() == 0) begin
         check(0, "chained row with none expected");
       end else begin
         chain_row_t expected;
         expected = chain_out_rows.pop_front();
-        check(unit.m_chain_last == expected.last, "chained row last flag");
+        check(u_unit.m_chain_last == expected.last, "chained row last flag");
         if (expected.compare) begin
           for (int b = 0; b < LANES; b++) begin
-            check(unit.m_chain_data[32*b+:32] == expected.data[b], $sformatf(
-                  "chained lane %0d: seen %0d expected %0d", b, unit.m_chain_data[32*b+:32],
+            check(u_unit.m_chain_data[32*b+:32] == expected.data[b], $sformatf(
+                  "chained lane %0d: seen %0d expected %0d", b, u_unit.m_chain_data[32*b+:32],
                   expected.data[b]));
           end
         end
@@ -259,18 +260,19 @@ module tb_p2u #(
   int done_ready_percent = 70;
 
   always @(posedge clk) begin
-    unit.m_done_ready <= ($urandom_range(1, 100) <= done_ready_percent);
-    if (!rst && unit.m_done_valid && unit.m_done_ready) begin
+    u_unit.m_done_ready <= ($urandom_range(1, 100) <= done_ready_percent);
+    if (!rst && u_unit.m_done_valid && u_unit.m_done_ready) begin
       dones++;
       if (flights.size() == 0) begin
         check(0, "done report with nothing in flight");
       end else begin
         flight_t flight;
         flight = flights.pop_front();
-        check(unit.m_done_slot == flight.slot, $sformatf(
-              "done slot %0d, expected %0d", unit.m_done_slot, flight.slot));
-        check(unit.m_done_status == flight.status, $sformatf(
-              "slot %0d status %0h, expected %0h", flight.slot, unit.m_done_status, flight.status));
+        check(u_unit.m_done_slot == flight.slot, $sformatf(
+              "done slot %0d, expected %0d", u_unit.m_done_slot, flight.slot));
+        check(u_unit.m_done_status == flight.status, $sformatf(
+              "slot %0d status %0h, expected %0h", flight.slot, u_unit.m_done_status,
+              flight.status));
         check(flight.writes == flight.writes_expected, $sformatf(
               "slot %0d: %0d row writes before its report, expected %0d",
               flight.slot, flight.writes, flight.writes_expected));
@@ -280,9 +282,9 @@ module tb_p2u #(
             row = flight.first_row[s] + r;
             if (owner.exists(row) && owner[row] == flight.slot) begin
               for (int b = 0; b < LANES; b++) begin
-                check(spm.mem[row][b] == expected_mem[row][b], $sformatf(
+                check(u_spm.mem[row][b] == expected_mem[row][b], $sformatf(
                       "slot %0d row %0d lane %0d: seen %0d expected %0d",
-                      flight.slot, row, b, spm.mem[row][b], expected_mem[row][b]));
+                      flight.slot, row, b, u_spm.mem[row][b], expected_mem[row][b]));
               end
             end
             owner.delete(row);
@@ -456,8 +458,8 @@ module tb_p2u #(
       for (int r = 0; r < rows; r++) begin
         int row = flight.first_row[d] + r;
         for (int b = 0; b < LANES; b++) begin
-          spm.mem[row][b] = $urandom();
-          expected_mem[row][b] = spm.mem[row][b];
+          u_spm.mem[row][b] = $urandom();
+          expected_mem[row][b] = u_spm.mem[row][b];
         end
         owner[row] = slot;
       end
@@ -477,9 +479,9 @@ module tb_p2u #(
           int row = instr.src * ROWS_PER_BUFFER + r;
           // a wide source word is taken mod 2^beta
           if (!instr.keep_source)
-            spm.mem[row][b] = instr.wide_source ? $urandom() : $urandom() % limit;
-          a = spm.mem[row][b] & (limit - 1);
-          if (runs && spm.mem[row][b] != a) wide_words++;
+            u_spm.mem[row][b] = instr.wide_source ? $urandom() : $urandom() % limit;
+          a = u_spm.mem[row][b] & (limit - 1);
+          if (runs && u_spm.mem[row][b] != a) wide_words++;
           if (beta > 0 && beta < 32 && a >= (32'd1 << (beta - 1))) negative_words++;
           if (instr.keep_source) roundtrip_source[r][b] = a;
           for (int i = 0; i < m; i++) result[i][b] = (runs ? lift_ref(a, p[i], beta) : 0);
@@ -491,8 +493,8 @@ module tb_p2u #(
             end else if (instr.chain_in) begin
               residue[i] = $urandom() % p[i];
             end else begin
-              if (!instr.keep_source) spm.mem[row][b] = $urandom() % p[i];
-              residue[i] = spm.mem[row][b];
+              if (!instr.keep_source) u_spm.mem[row][b] = $urandom() % p[i];
+              residue[i] = u_spm.mem[row][b];
             end
           end
           chained[b] = residue[0];
@@ -538,16 +540,16 @@ module tb_p2u #(
 
   always @(posedge clk) begin
     if (rst) begin
-      if (!offer_at_release) unit.s_issue_valid <= 1'b0;
+      if (!offer_at_release) u_unit.s_issue_valid <= 1'b0;
     end else begin
-      if (unit.s_issue_valid && unit.s_issue_ready) last_issue_cycle = cycle;
-      if (!unit.s_issue_valid || unit.s_issue_ready) begin
-        unit.s_issue_valid <= 1'b0;
+      if (u_unit.s_issue_valid && u_unit.s_issue_ready) last_issue_cycle = cycle;
+      if (!u_unit.s_issue_valid || u_unit.s_issue_ready) begin
+        u_unit.s_issue_valid <= 1'b0;
         if (pending.size() != 0 && !conflicts(pending[0])) begin
           instr_t instr;
           instr = pending.pop_front();
           prepare(instr, next_slot);
-          unit.issue(encode(instr), next_slot, instr.chain_in, instr.chain_out);
+          u_unit.issue(encode(instr), next_slot, instr.chain_in, instr.chain_out);
           next_slot = (next_slot + 1) % 64;
         end
       end
@@ -556,7 +558,7 @@ module tb_p2u #(
 
   task automatic wait_idle(input int limit);
     int waited = 0;
-    while ((pending.size() != 0 || flights.size() != 0 || unit.s_issue_valid
+    while ((pending.size() != 0 || flights.size() != 0 || u_unit.s_issue_valid
             || chain_in_rows.size() != 0 || chain_out_rows.size() != 0) && waited < limit) begin
       @(posedge clk);
       waited++;
@@ -565,8 +567,8 @@ module tb_p2u #(
   endtask
 
   task automatic set_pressure(int percent);
-    spm.read_grant_percent = percent;
-    spm.write_grant_percent = percent;
+    u_spm.read_grant_percent = percent;
+    u_spm.write_grant_percent = percent;
     chain_valid_percent = percent;
     chain_ready_percent = percent;
     done_ready_percent  = percent;
@@ -609,7 +611,7 @@ module tb_p2u #(
     back.keep_source = 1;
     for (int r = 0; r < (1 << (logn - LOG_L)); r++)
       for (int b = 0; b < LANES; b++)
-        roundtrip_source[r][b] = spm.mem[lift.src*ROWS_PER_BUFFER+r][b];
+        roundtrip_source[r][b] = u_spm.mem[lift.src*ROWS_PER_BUFFER+r][b];
     pending.push_back(back);
     wait_idle(200000);
     roundtrips++;
@@ -699,12 +701,12 @@ module tb_p2u #(
     fill_moduli(modulus, '{32'h7f00_0000, 32'h0001_0001, 32'h0001_0001},
                 '{32'h7fff_fff0, 32'h0010_0000, 32'h7fff_fff0}, 1'b1);
     rst = 1'b1;
-    unit.s_issue_instr = '0;
-    unit.s_issue_slot = '0;
-    unit.s_issue_chain_in = 1'b0;
-    unit.s_issue_chain_out = 1'b0;
-    unit.s_chain_data = '0;
-    unit.s_chain_last = 1'b0;
+    u_unit.s_issue_instr = '0;
+    u_unit.s_issue_slot = '0;
+    u_unit.s_issue_chain_in = 1'b0;
+    u_unit.s_issue_chain_out = 1'b0;
+    u_unit.s_chain_data = '0;
+    u_unit.s_chain_last = 1'b0;
     repeat (4) @(posedge clk);
     rst <= 1'b0;
 
@@ -749,12 +751,12 @@ module tb_p2u #(
       offer_at_release = 1;
       prepare(instr, next_slot);
       rst <= 1'b0;
-      unit.issue(encode(instr), next_slot, 1'b0, 1'b0);
+      u_unit.issue(encode(instr), next_slot, 1'b0, 1'b0);
       next_slot = (next_slot + 1) % 64;
     end
     @(posedge clk);
     offer_at_release = 0;
-    check(unit.s_issue_valid && !rst, "no instruction offered in the first cycle after reset");
+    check(u_unit.s_issue_valid && !rst, "no instruction offered in the first cycle after reset");
     wait_idle(200000);
     for (int n = 0; n < 10; n++) pending.push_back(random_instr(1));
     wait_idle(1000000);
