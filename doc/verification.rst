@@ -161,8 +161,8 @@ once.
 
 The bind statement of a unit checker sits at the end of the checker's own
 file, so a unit testbench and the top-level testbench bind it with the same
-parameters and connections. Only the checkers that exist for the top level
-alone are bound in ``dv/top/dbf_tb_unit_binds.sv``.
+parameters and connections. ``dv/top/dbf_tb_unit_binds.sv`` keeps only the
+checkers and monitors that the top level alone uses.
 
 Unit testbench files
 --------------------
