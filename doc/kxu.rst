@@ -370,7 +370,8 @@ words per cycle.
 The checker in ``dv/checkers/dbf_kxu_sva.sv`` is bound to every ``dbf_kxu``
 by the unit testbench and by the top-level binds. It checks that every word
 of a row that leaves the unit and every kept word is below its modulus, that
-read, write, chain and done requests hold until taken, that a context
+read, write, chain and done requests hold until taken, that every
+scratchpad request is a row request with ``k`` and ``c`` zero, that a context
 meets its sampled count at the ring input, that a pair is counted done
 exactly when its fill reaches ``2 L``, that no block is written into a
 completed pair slot, that the odd row of a pair leaves right after its even

@@ -126,6 +126,9 @@ for every bank. The map must have odd ``k``. Bit 0 of ``k`` is not used and
 is taken as 1, so an even ``k`` behaves as ``k + 1``. A row access is the
 affine map with ``k = 1`` and ``c = 0``, and is routed that way.
 
+In a row request ``k`` and ``c`` are reserved and must be zero, for reads and
+writes alike. The scratchpad ignores both in row mode.
+
 Arbitration
 -----------
 
@@ -363,15 +366,16 @@ The mutant that sets every bit of the aged-grant default in
 assigns every bit before reading it. ``make eqy-spm-row4`` proves it equal to
 the real arbiter with eqy at the reduced size.
 
-The checker ``dbf_spm_sva`` is bound into every ``dbf_spm`` and asserts:
+The checker ``dbf_spm_sva`` is bound into every ``dbf_spm``, in the unit
+testbench and in the top-level testbench, and asserts:
 
 * a grant only to a valid request, at most one read grant per cycle, and no
   grant in reset;
 * no two writes granted in one cycle claim the same bank, and no grant claims
   a bank that is asleep or waking;
 * a read response exactly 6 cycles after each read grant and at no other time;
-* a request stays valid with unchanged fields until its grant, and an affine
-  request has odd ``k``;
+* a request stays valid with unchanged fields until its grant, an affine
+  request has odd ``k``, and a row request has ``k`` and ``c`` zero;
 * no request waits more than ``64 + 8 + DBF_WAKE_CYCLES`` cycles;
 * no RAM port is enabled on a sleeping bank or in reset, and no bank sleeps
   while ``sleep_enable`` is low.

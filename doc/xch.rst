@@ -363,7 +363,8 @@ checks that reports arrive in issue order.
      - random transfers and swaps under random stalls
 
 ``dbf_xch_sva`` is bound to the unit in this testbench and at the top level.
-It checks that requests and reports hold until taken, that read data only
+It checks that requests and reports hold until taken, that every scratchpad
+request is a row request with ``k`` and ``c`` zero, that read data only
 follows a granted read, that writes stay inside the posted limb, that the
 local port is closed in reset, that the kept clear-to-send is taken only on a
 hit and that packets have their stated length. ``dbf_axis_sva`` checks both

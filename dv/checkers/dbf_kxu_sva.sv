@@ -1,3 +1,5 @@
+`include "dbf_defs.vh"
+
 module dbf_kxu_sva #(
     parameter int LANES = 256,
     parameter int ROW_W = 15,
@@ -19,9 +21,15 @@ module dbf_kxu_sva #(
     input logic                    m_rd_req_valid,
     input logic                    m_rd_req_ready,
     input logic [       ROW_W-1:0] m_rd_req_row,
+    input logic                    m_rd_req_mode,
+    input logic [       LOG_L-1:0] m_rd_req_k,
+    input logic [       LOG_L-1:0] m_rd_req_c,
     input logic                    m_wr_req_valid,
     input logic                    m_wr_req_ready,
     input logic [       ROW_W-1:0] m_wr_req_row,
+    input logic                    m_wr_req_mode,
+    input logic [       LOG_L-1:0] m_wr_req_k,
+    input logic [       LOG_L-1:0] m_wr_req_c,
     input logic [      DATA_W-1:0] m_wr_req_data,
     input logic                    m_chain_valid,
     input logic                    m_chain_ready,
@@ -94,6 +102,12 @@ module dbf_kxu_sva #(
   ) && $stable(
       m_done_status
   ));
+
+  // plain row requests, reserved fields zero
+  assert property (@(posedge clk) disable iff (rst)
+      m_rd_req_valid |-> m_rd_req_mode == `DBF_SPM_MODE_ROW && m_rd_req_k == '0 && m_rd_req_c == '0);
+  assert property (@(posedge clk) disable iff (rst)
+      m_wr_req_valid |-> m_wr_req_mode == `DBF_SPM_MODE_ROW && m_wr_req_k == '0 && m_wr_req_c == '0);
 
   // a context that finished a permutation meets its sampled count
   assert property (@(posedge clk) disable iff (rst) return_valid && return_final |-> count_valid);

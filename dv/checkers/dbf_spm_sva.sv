@@ -115,6 +115,14 @@ module dbf_spm_sva #(
     assert property (@(posedge clk) disable iff (rst)
         s_wr_req_valid[i] && s_wr_req_mode[i] |-> s_wr_req_k[i*LOG_L])
     else $error("affine write of client %0d with even k", i);
+    assert property (@(posedge clk) disable iff (rst)
+        s_rd_req_valid[i] && !s_rd_req_mode[i] |->
+        s_rd_req_k[i*LOG_L+:LOG_L] == '0 && s_rd_req_c[i*LOG_L+:LOG_L] == '0)
+    else $error("row read of client %0d with k or c set", i);
+    assert property (@(posedge clk) disable iff (rst)
+        s_wr_req_valid[i] && !s_wr_req_mode[i] |->
+        s_wr_req_k[i*LOG_L+:LOG_L] == '0 && s_wr_req_c[i*LOG_L+:LOG_L] == '0)
+    else $error("row write of client %0d with k or c set", i);
 
     // bounded wait
     int rd_wait;

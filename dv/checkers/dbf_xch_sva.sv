@@ -3,7 +3,8 @@
 module dbf_xch_sva #(
     parameter int ROW_W   = 15,
     parameter int DATA_W  = 8192,
-    parameter int COUNT_W = 9
+    parameter int COUNT_W = 9,
+    parameter int LOG_L   = 8
 ) (
     input logic                       clk,
     input logic                       rst,
@@ -17,10 +18,16 @@ module dbf_xch_sva #(
     input logic                       m_rd_req_valid,
     input logic                       m_rd_req_ready,
     input logic [          ROW_W-1:0] m_rd_req_row,
+    input logic                       m_rd_req_mode,
+    input logic [          LOG_L-1:0] m_rd_req_k,
+    input logic [          LOG_L-1:0] m_rd_req_c,
     input logic                       s_rd_rsp_valid,
     input logic                       m_wr_req_valid,
     input logic                       m_wr_req_ready,
     input logic [          ROW_W-1:0] m_wr_req_row,
+    input logic                       m_wr_req_mode,
+    input logic [          LOG_L-1:0] m_wr_req_k,
+    input logic [          LOG_L-1:0] m_wr_req_c,
     input logic [         DATA_W-1:0] m_wr_req_data,
     input logic                       m_local_tvalid,
     input logic                       m_local_tready,
@@ -55,6 +62,14 @@ module dbf_xch_sva #(
     m_wr_req_valid && !m_wr_req_ready |=> m_wr_req_valid && $stable(
       {m_wr_req_row, m_wr_req_data}
   ));
+
+  // plain row requests, reserved fields zero
+  a_read_row :
+  assert property (@(posedge clk) disable iff (rst)
+    m_rd_req_valid |-> m_rd_req_mode == `DBF_SPM_MODE_ROW && m_rd_req_k == '0 && m_rd_req_c == '0);
+  a_write_row :
+  assert property (@(posedge clk) disable iff (rst)
+    m_wr_req_valid |-> m_wr_req_mode == `DBF_SPM_MODE_ROW && m_wr_req_k == '0 && m_wr_req_c == '0);
 
   // only exchange instructions reach the unit
   a_opcode :

@@ -9,7 +9,7 @@ TB_TOP_SRCS := dv/top/dbf_tb_pkg.sv dv/top/dbf_tb_probe_pkg.sv dv/top/dbf_tb_axi
 	dv/checkers/dbf_axi4_sva.sv dv/checkers/dbf_axil_sva.sv dv/checkers/dbf_axis_sva.sv \
 	dv/checkers/dbf_qchannel_sva.sv dv/checkers/dbf_invariants_sva.sv dv/checkers/dbf_msa_sva.sv dv/checkers/dbf_aut_sva.sv \
 	dv/checkers/dbf_kxu_sva.sv dv/checkers/dbf_p2u_sva.sv dv/checkers/dbf_xch_sva.sv dv/checkers/dbf_cluster_sva.sv \
-	dv/checkers/dbf_chain_route_sva.sv \
+	dv/checkers/dbf_chain_route_sva.sv dv/checkers/dbf_spm_sva.sv \
 	dv/top/dbf_tb_binds.sv dv/top/dbf_tb_unit_binds.sv dv/top/dbf_tb_probe_binds.sv dv/top/dbf_tb_top.sv
 TB_TOP_DEPS := $(TB_TOP_RTL_LISTS) $(shell cat $(TB_TOP_RTL_LISTS) 2>/dev/null | grep -v '^[+-]') \
 	rtl/dbf_cluster.f $(TB_TOP_SRCS) $(wildcard dv/top/dbf_tb_tests*.svh) dv/top/dbf_tb.vlt $(TB_TOP_MODEL_SRCS) $(wildcard dv/model/*.h)

@@ -221,7 +221,7 @@ module tb_spm;
         mode,
         mode ? (rand_below(
             LANES / 2
-        ) * 2 + 1) : 1,
+        ) * 2 + 1) : 0,
         mode ? rand_below(
             LANES
         ) : 0,
@@ -241,7 +241,7 @@ module tb_spm;
         mode,
         mode ? (rand_below(
             LANES / 2
-        ) * 2 + 1) : 1,
+        ) * 2 + 1) : 0,
         mode ? rand_below(
             LANES
         ) : 0,
@@ -514,10 +514,10 @@ module tb_spm;
         row = (maps * 2) % BANK_DEPTH;
         wr_queue[`DBF_CLIENT_AUT].push_back(make_write(row, 1'b1, k, c, '1, t0));
         rd_queue[`DBF_CLIENT_AUT].push_back(make_read(row, 1'b1, k, c, 1'b0, t0));
-        rd_queue[`DBF_CLIENT_AUT].push_back(make_read(row, 1'b0, 1, 0, 1'b0, t0));
+        rd_queue[`DBF_CLIENT_AUT].push_back(make_read(row, 1'b0, 0, 0, 1'b0, t0));
         row = (row + 1) % BANK_DEPTH;
         wr_queue[`DBF_CLIENT_AUT].push_back(make_write(row, 1'b1, k, c, rand_mask(), t0));
-        rd_queue[`DBF_CLIENT_AUT].push_back(make_read(row, 1'b0, 1, 0, 1'b0, t0));
+        rd_queue[`DBF_CLIENT_AUT].push_back(make_read(row, 1'b0, 0, 0, 1'b0, t0));
         maps++;
       end
       drain();
@@ -531,8 +531,8 @@ module tb_spm;
       for (int affine = 0; affine < 2; affine++) begin
         int t = cycle + 4;
         int unsigned row = 40 + gap;
-        req_t w = make_write(row, affine[0], affine[0] ? 3 : 1, affine[0] ? 5 : 0, '1, t);
-        req_t r = make_read(row, 1'b0, 1, 0, 1'b0, t + gap);
+        req_t w = make_write(row, affine[0], affine[0] ? 3 : 0, affine[0] ? 5 : 0, '1, t);
+        req_t r = make_read(row, 1'b0, 0, 0, 1'b0, t + gap);
         wr_queue[`DBF_CLIENT_MEM].push_back(w);
         rd_queue[`DBF_CLIENT_NTT].push_back(r);
         drain();
@@ -549,7 +549,7 @@ module tb_spm;
     int t = cycle + 4;
     int tags[CLIENTS];
     for (int c = CLIENTS - 1; c >= 0; c--) begin
-      req_t r = make_read(c, 1'b0, 1, 0, 1'b0, t);
+      req_t r = make_read(c, 1'b0, 0, 0, 1'b0, t);
       tags[c] = r.tag;
       rd_queue[c].push_back(r);
     end
@@ -559,7 +559,7 @@ module tb_spm;
 
     t = cycle + 4;
     for (int c = 0; c < CLIENTS; c++) begin
-      req_t w = make_write(60, 1'b0, 1, 0, '1, t);
+      req_t w = make_write(60, 1'b0, 0, 0, '1, t);
       tags[c] = w.tag;
       wr_queue[c].push_back(w);
     end
@@ -573,7 +573,7 @@ module tb_spm;
       logic [LANES-1:0] mask = '0;
       for (int b = 0; b < LANES; b++) mask[b] = ((b % CLIENTS) == c);
       begin
-        req_t w = make_write(61 + c, 1'b0, 1, 0, mask, t);
+        req_t w = make_write(61 + c, 1'b0, 0, 0, mask, t);
         tags[c] = w.tag;
         wr_queue[c].push_back(w);
       end
@@ -586,7 +586,7 @@ module tb_spm;
     t = cycle + 4;
     begin
       req_t a = make_write(70, 1'b1, 3, 1, 1, t);
-      req_t m = make_write(71, 1'b0, 1, 0, 2, t);
+      req_t m = make_write(71, 1'b0, 0, 0, 2, t);
       wr_queue[`DBF_CLIENT_NTT].push_back(a);
       wr_queue[`DBF_CLIENT_MEM].push_back(m);
       drain();
@@ -597,7 +597,7 @@ module tb_spm;
     // boosted reads first
     t = cycle + 4;
     for (int c = 0; c < CLIENTS; c++) begin
-      req_t r = make_read(c, 1'b0, 1, 0, c >= CLIENTS - 2, t);
+      req_t r = make_read(c, 1'b0, 0, 0, c >= CLIENTS - 2, t);
       tags[c] = r.tag;
       rd_queue[c].push_back(r);
     end
@@ -615,14 +615,14 @@ module tb_spm;
       req_t late;
       int   waited;
       for (int n = 0; n < 3 * AGE_LIMIT; n++) begin
-        if (dir == 0) rd_queue[`DBF_CLIENT_NTT].push_back(make_read(n % 8, 1'b0, 1, 0, 1'b0, t));
-        else wr_queue[`DBF_CLIENT_NTT].push_back(make_write(n % 8, 1'b0, 1, 0, '1, t));
+        if (dir == 0) rd_queue[`DBF_CLIENT_NTT].push_back(make_read(n % 8, 1'b0, 0, 0, 1'b0, t));
+        else wr_queue[`DBF_CLIENT_NTT].push_back(make_write(n % 8, 1'b0, 0, 0, '1, t));
       end
       if (dir == 0) begin
-        late = make_read(9, 1'b0, 1, 0, 1'b0, t + 5);
+        late = make_read(9, 1'b0, 0, 0, 1'b0, t + 5);
         rd_queue[`DBF_CLIENT_MEM].push_back(late);
       end else begin
-        late = make_write(9, 1'b0, 1, 0, '1, t + 5);
+        late = make_write(9, 1'b0, 0, 0, '1, t + 5);
         wr_queue[`DBF_CLIENT_MEM].push_back(late);
       end
       drain();
@@ -662,7 +662,7 @@ module tb_spm;
     mask[LANES-2] = 1'b1;
     t = cycle + 3;
     begin
-      req_t w = make_write(6, 1'b0, 1, 0, mask, t);
+      req_t w = make_write(6, 1'b0, 0, 0, mask, t);
       wr_queue[`DBF_CLIENT_KXU].push_back(w);
       drain();
       check(grant_cycle(wr_log[`DBF_CLIENT_KXU], w.tag) == t + WAKE_CYCLES, "write wake time");
@@ -675,7 +675,7 @@ module tb_spm;
     wait_cycles(1);
     wake[`DBF_CLIENT_P2U] = 1'b0;
     t = cycle + WAKE_CYCLES - 1;
-    r = make_read(7, 1'b0, 1, 0, 1'b0, t);
+    r = make_read(7, 1'b0, 0, 0, 1'b0, t);
     rd_queue[`DBF_CLIENT_P2U].push_back(r);
     drain();
     check(grant_cycle(rd_log[`DBF_CLIENT_P2U], r.tag) == t, "read after wake pulse waited");
@@ -725,7 +725,7 @@ module tb_spm;
     // requests presented with the release are granted at once
     released = cycle;
     r = make_read(3, 1'b1, 5, 9, 1'b0, released);
-    w = make_write(3, 1'b0, 1, 0, '1, released);
+    w = make_write(3, 1'b0, 0, 0, '1, released);
     for (int c = 0; c < CLIENTS; c++) begin
       rd_valid[c] = 1'b0;
       wr_valid[c] = 1'b0;
@@ -772,12 +772,12 @@ module tb_spm;
     wait_cycles(4);
 
     released = cycle;
-    first = make_read(0, 1'b0, 1, 0, 1'b0, released);
-    late = make_read(9, 1'b0, 1, 0, 1'b0, released);
+    first = make_read(0, 1'b0, 0, 0, 1'b0, released);
+    late = make_read(9, 1'b0, 0, 0, 1'b0, released);
     present_read(`DBF_CLIENT_NTT, first);
     present_read(`DBF_CLIENT_MEM, late);
     for (int n = 1; n < 2 * AGE_LIMIT; n++)
-      rd_queue[`DBF_CLIENT_NTT].push_back(make_read(n % 8, 1'b0, 1, 0, 1'b0, released));
+      rd_queue[`DBF_CLIENT_NTT].push_back(make_read(n % 8, 1'b0, 0, 0, 1'b0, released));
     rst = 1'b0;
     drain();
 
@@ -803,11 +803,11 @@ module tb_spm;
     // masked writes in the first cycles, none of them waiting for a wake
     mask = '0;
     mask[2] = 1'b1;
-    w = make_write(12, 1'b0, 1, 0, mask, released + 1);
+    w = make_write(12, 1'b0, 0, 0, mask, released + 1);
     wr_queue[`DBF_CLIENT_MSA].push_back(w);
     mask = '0;
     mask[5] = 1'b1;
-    v = make_write(13, 1'b0, 1, 0, mask, released + 2);
+    v = make_write(13, 1'b0, 0, 0, mask, released + 2);
     wr_queue[`DBF_CLIENT_XCH].push_back(v);
     mask[2] = 1'b1;
 

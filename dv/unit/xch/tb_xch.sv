@@ -689,7 +689,8 @@ endmodule
 bind dbf_xch dbf_xch_sva #(
     .ROW_W  (ROW_W),
     .DATA_W (DATA_W),
-    .COUNT_W(LOG_L + 1)
+    .COUNT_W(LOG_L + 1),
+    .LOG_L  (LOG_L)
 ) u_xch_sva (
     .clk             (clk),
     .rst             (rst),
@@ -703,10 +704,16 @@ bind dbf_xch dbf_xch_sva #(
     .m_rd_req_valid  (m_rd_req_valid),
     .m_rd_req_ready  (m_rd_req_ready),
     .m_rd_req_row    (m_rd_req_row),
+    .m_rd_req_mode   (m_rd_req_mode),
+    .m_rd_req_k      (m_rd_req_k),
+    .m_rd_req_c      (m_rd_req_c),
     .s_rd_rsp_valid  (s_rd_rsp_valid),
     .m_wr_req_valid  (m_wr_req_valid),
     .m_wr_req_ready  (m_wr_req_ready),
     .m_wr_req_row    (m_wr_req_row),
+    .m_wr_req_mode   (m_wr_req_mode),
+    .m_wr_req_k      (m_wr_req_k),
+    .m_wr_req_c      (m_wr_req_c),
     .m_wr_req_data   (m_wr_req_data),
     .m_local_tvalid  (m_local_tvalid),
     .m_local_tready  (m_local_tready),
