@@ -328,3 +328,10 @@ taken, that read data arrives exactly for a granted read, never in the same
 cycle as a chained row, and always finds room, that the lanes and the set-up
 multiplier are idle while the unit holds no instruction, and that no issue or
 chained row is taken in reset or in the cycle after it.
+
+The mutant that sets every bit of the default ``b`` operand of the set-up
+multiplier cannot change a result, because the default applies only in
+cycles whose ``a`` operand is zero as well. ``make eqy-p2u-row39`` proves the
+mutated engine equal to the real one with eqy. Every register is matched by
+name and each partition is proved by PDR after SAT sweeping, so the proof has
+no depth bound and assumes only that both copies start in the same state.

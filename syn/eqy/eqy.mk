@@ -33,3 +33,20 @@ eqy-msa-row35:
 	@test "$$(diff rtl/msa/dbf_msa_skew.v $(EQY_WORK)/msa_row35/gate/dbf_msa_skew.v | grep -c '^>')" = 1 \
 		|| (echo "row 35 text not found on line 39"; exit 1)
 	cd $(EQY_WORK)/msa_row35 && $(EQY) -d run $(CURDIR)/syn/eqy/msa_row35.eqy
+
+# mutant row 39, with every register of the set-up engine matched by name
+EQY_ROW39_OLD := issue_b = {WORD_W{1'b0}};
+EQY_ROW39_NEW := issue_b = {WORD_W{1'b1}};
+
+.PHONY: eqy-p2u-row39
+eqy-p2u-row39:
+	rm -rf $(EQY_WORK)/p2u_row39
+	mkdir -p $(EQY_WORK)/p2u_row39/gold $(EQY_WORK)/p2u_row39/gate $(EQY_WORK)/p2u_row39/rtl
+	cp -r rtl/include $(EQY_WORK)/p2u_row39/rtl/
+	cp rtl/common/dbf_mont_mul.v rtl/p2u/dbf_p2u_mul_lo.v rtl/p2u/dbf_p2u_setup.v \
+		$(EQY_WORK)/p2u_row39/gold/
+	sed "206s/$(EQY_ROW39_OLD)/$(EQY_ROW39_NEW)/" rtl/p2u/dbf_p2u_setup.v \
+		> $(EQY_WORK)/p2u_row39/gate/dbf_p2u_setup.v
+	@test "$$(diff rtl/p2u/dbf_p2u_setup.v $(EQY_WORK)/p2u_row39/gate/dbf_p2u_setup.v | grep -c '^>')" = 1 \
+		|| (echo "row 39 text not found on line 206"; exit 1)
+	cd $(EQY_WORK)/p2u_row39 && $(EQY) -d run $(CURDIR)/syn/eqy/p2u_row39.eqy
