@@ -336,3 +336,19 @@ Both resets together in the middle of a build must leave the unit idle.
 every result word lies below ``q``, that every tag leaves the pipe as it
 entered, that the beats of a pass enter in order, the output handshakes and
 that the internal queues never overflow.
+
+The mutant that also raises the position-row write enable for every other
+product of a build cannot change a table that an instruction reads. Each
+extra write goes to the index being built and carries the row being
+assembled, and no position product follows the last one of a build.
+``make sby-ntt-row9`` proves this with SymbiYosys by 2-induction at the
+reduced size with two moduli. It binds the original and the mutated enable,
+both taken from the mutant table, into one builder, keeps the row that each
+of them leaves for every index, and asserts that the two rows are equal for
+every index whose build has ended since its push and since the last
+``retained_rst``. The product of the shared multiplier is left free, so the
+proof holds for any data. It assumes that the builder starts in reset and
+that ``retained_rst`` comes only with ``rst``. The enable drives nothing but
+``pos_wr_en``, and the tables of an index are read only after its build has
+ended, as stated under Table build, so the two builders are equal at the
+unit's ports.

@@ -23,3 +23,29 @@ formal-fifo_depth1 formal-fifo_depth3 formal-fifo_depth4: formal-fifo_%:
 .PHONY: formal-skid formal-spm_wr_arb formal-spm_rd_arb formal-stream_switch
 formal-skid formal-spm_wr_arb formal-spm_rd_arb formal-stream_switch: formal-%:
 	$(call formal_run,$*,$*,)
+
+# mutant row 9 against the real NTT table builder
+# the mutated line only sets the next position-row write enable, so both forms
+# of it are taken from the table and bound into one builder
+SBY_ROW9_WORK = $(abspath $(BUILD))/formal/ntt_tables_row9
+SBY_ROW9_ROW = awk -F'\t' '$$1 == "9" && $$4 == "rtl/ntt/dbf_ntt_tables.v" {print $$$(1)}' dv/mutants.tsv
+
+.PHONY: sby-ntt-row9
+sby-ntt-row9:
+	rm -rf $(SBY_ROW9_WORK)
+	mkdir -p $(SBY_ROW9_WORK)
+	cp rtl/include/dbf_defs.vh rtl/common/dbf_mont_mul.v rtl/common/dbf_ram_1r1w.v \
+		rtl/ntt/dbf_ntt_tables.v dv/formal/dbf_ntt_tables_row9_formal.sv \
+		dv/formal/ntt_tables_row9.sby $(SBY_ROW9_WORK)/
+	@line=$$($(call SBY_ROW9_ROW,5)); old=$$($(call SBY_ROW9_ROW,6)); new=$$($(call SBY_ROW9_ROW,7)); \
+	test -n "$$line" && test "$$(sed -n "$${line}s/^ *//p" rtl/ntt/dbf_ntt_tables.v)" = "$$old" \
+		|| { echo "row 9 text not found in rtl/ntt/dbf_ntt_tables.v"; exit 1; }; \
+	old=$${old#row_write_reg <= }; new=$${new#row_write_reg <= }; \
+	printf 'bind dbf_ntt_tables dbf_ntt_tables_row9_shadow u_row9 (\n    .clk          (clk),\n    .rst          (rst),\n    .original_next(%s),\n    .mutant_next  (%s)\n);\n' \
+		"$${old%;}" "$${new%;}" > $(SBY_ROW9_WORK)/row9_bind.sv
+	@start=$$(date +%s); \
+	(cd $(SBY_ROW9_WORK) && $(SBY) -f -d proof ntt_tables_row9.sby) >$(SBY_ROW9_WORK).log 2>&1; \
+	rc=$$?; \
+	verdict=$$(cut -d' ' -f1 $(SBY_ROW9_WORK)/proof/status 2>/dev/null); \
+	echo "formal ntt_tables_row9: $${verdict:-ERROR} in $$(( $$(date +%s) - start )) s"; \
+	exit $$rc

@@ -95,7 +95,7 @@ and calls it.
 | `make coverage` | merges the line, branch and cover-point data of a `make test COVERAGE=1` run and checks the 90% goals after the exclusions in dv/coverage/exclusions.txt |
 | `make ci` | every CI stage as one job of a single make: lint, elab, formal, mutants, test on instrumented simulators, then coverage, each with its wall and CPU time |
 | `make model` | the Murphi model of the exchange protocol (rumur), outside CI |
-| `make eqy-spm-row4`, `make eqy-msa-row35`, `make eqy-p2u-row39` | equivalence proofs of three mutant rows |
+| `make eqy-spm-row4`, `make eqy-msa-row35`, `make eqy-p2u-row39`, `make sby-ntt-row9` | equivalence proofs of four mutant rows |
 | `make synth-NAME` | ASAP7 synthesis and timing of one block (mont, barrett, butterfly, ram, ewu_lane, msa_pe, msa_reducer, msa_seq, msa_seq_reduced, keccak_round, kxu_sampler, aut, p2u_lane, xch) |
 | `make synth-cluster-reduced` | module-by-module synthesis of the reduced cluster, timed whole in one OpenSTA run (doc/synthesis.rst) |
 | `make synth` | module-by-module synthesis of the full-size cluster, timed bottom-up with extracted timing models (doc/synthesis.rst) |
