@@ -48,28 +48,36 @@ Mutants
 
 The table ``dv/mutants.tsv`` holds 46 deliberate test bugs: the first 30
 were drawn across the units built first, and rows 31 to 46 across the array,
-key-expansion, power-of-two, automorphism and exchange units. Rows 4 and 35
-are proved equivalent by ``make eqy-spm-row4`` and ``make eqy-msa-row35``.
-Two rows are waived, with the reason in the table: row 9 (the spurious
-writes of the NTT position row repeat the row being built, and the
-serializing MODLOAD keeps every reader away from an index still being
-rebuilt; no proof was run) and row 36 (the key-expansion unit's affine
-offset, which the scratchpad ignores on the row-mode reads that the unit
-always makes). Row 8 is caught only by a bound assertion on the frame-ring
-head, because the frame RAM addressing wraps the out-of-range head back onto
-the same rows.
-
-Two rows survive and are listed in ``dv/known_failures.txt``:
+key-expansion, power-of-two, automorphism and exchange units. No row survives
+or is waived, and ``dv/known_failures.txt`` lists none. Four rows are proved
+equivalent:
 
 .. list-table::
    :header-rows: 1
 
    * - Row
-     - Reason
-   * - ``mutant-39``
-     - The changed default of ``issue_b`` in the power-of-two set-up engine drives only products issued with no destination, which are dropped, so no test at the ports can see it. An eqy proof did not close, because the Montgomery pipeline keeps its state through idle stalls and a bounded proof starts from states the design never reaches. An invariant proof has not been written.
-   * - ``mutant-44``
-     - The exchange unit's affine read offset, which the scratchpad ignores on the row-mode reads that the unit always makes. It is the same case as the waived row 36, and no waiver is left.
+     - Proof
+     - Scope
+   * - 4
+     - ``make eqy-spm-row4``
+     - the write arbiter at the reduced size
+   * - 9
+     - ``make sby-ntt-row9``
+     - the NTT position tables of every index whose build has ended, at the
+       reduced size with two moduli and the multiplier product left free
+       (doc/ntt.rst)
+   * - 35
+     - ``make eqy-msa-row35``
+     - the skew and deskew lines of four array columns
+   * - 39
+     - ``make eqy-p2u-row39``
+     - the power-of-two set-up engine (doc/p2u.rst)
+
+Row 8 is caught only by a bound assertion on the frame-ring head, because the
+frame RAM addressing wraps the out-of-range head back onto the same rows.
+Rows 36 and 44 set the affine offset ``c`` of a row-mode scratchpad read,
+which the scratchpad ignores, and are caught by the unit checkers because a
+row request must leave ``k`` and ``c`` at zero (doc/spm.rst).
 
 Weaknesses
 ----------

@@ -135,6 +135,10 @@ Bound checkers
        lies in ``[0, q)`` of the instruction's modulus. The rows of a chained
        producer are counted against it until all have been taken, because its
        done report may come while its last rows wait in its output skid buffer
+   * - ``dbf_spm_sva``
+     - ``dbf_spm``
+     - the scratchpad's own checks, listed in the scratchpad document,
+       including zero ``k`` and ``c`` on every row request of every client
    * - ``dbf_aut_sva``
      - ``dbf_aut``
      - the unit's own checks, listed in the automorphism unit document
@@ -1001,8 +1005,40 @@ the interface specification leaves undefined. The test was corrected to
 subtract mod the modulus of its operands and then passed alone, with
 ``top_array``, ``top_array_errors`` and ``msa_reduced``, on the corrected
 tree. The mutant rows of the exchange unit were drawn after that run and
-were run on their own: two killed and one survivor, listed in the known
-issues. The formal target passed every proof.
+were run on their own: two killed and one survivor (row 44). The formal
+target passed every proof.
+
+Rows 9, 36, 39 and 44 were later run alone through ``scripts/mutants.py``,
+after the row-request rule of the scratchpad was added to the checkers and
+rows 9 and 39 were given their equivalence proofs. The whole mutant stage has
+not been run since.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Result
+     - Caught or proved by
+     - Wall time
+   * - 9
+     - equivalent
+     - ``make sby-ntt-row9``
+     - 8 s
+   * - 36
+     - killed
+     - ``make test-kxu_reduced``, the row-request rule in ``dbf_kxu_sva``
+     - 50 s
+   * - 39
+     - equivalent
+     - ``make eqy-p2u-row39``
+     - 1,087 s
+   * - 44
+     - killed
+     - ``make test-xch_reduced``, the row-request rule in ``dbf_xch_sva``
+     - 42 s
+
+``make eqy-p2u-row39`` took 266 s when run on its own. The time in the table
+was taken beside two simulator builds on a loaded machine.
 
 The figures of each test are in the README. At the reduced size the array
 utilization tests print 50.41% (matrix product) and 47.96% (base conversion
