@@ -9,7 +9,27 @@ mutants from ``dv/known_failures.txt``, which must agree with this list.
 Failing tests
 -------------
 
-None are listed at present.
+Six reduced-size top-level tests stop at an assertion of ``dbf_spm_sva``,
+which is now bound in the top-level testbench. In each, a client drops or
+changes a scratchpad read request before its grant, which the scratchpad
+interface forbids (doc/spm.rst). Neither fault is fixed, and each test stops
+at the first failure, so its later checks do not run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``top_random1``, ``top_random2``, ``top_random3``,
+       ``top_random_chains2``, ``top_keyswitch``
+     - Client 7, the memory unit. Its read port chooses between its two
+       write engines round robin in every cycle, so the waiting request of
+       one engine is replaced when the other engine becomes valid. Its write
+       port chooses between its read engines the same way.
+   * - ``top_random_chains1``
+     - Client 0, the NTT unit. Its read valid is gated by the pipe's advance,
+       so a waiting read is withdrawn when the result queue fills or a
+       row is missing at the join stage.
 
 Features not yet built
 ----------------------
@@ -49,7 +69,7 @@ Mutants
 The table ``dv/mutants.tsv`` holds 46 deliberate test bugs: the first 30
 were drawn across the units built first, and rows 31 to 46 across the array,
 key-expansion, power-of-two, automorphism and exchange units. No row survives
-or is waived, and ``dv/known_failures.txt`` lists none. Four rows are proved
+or is waived, and ``dv/known_failures.txt`` lists no mutant. Four rows are proved
 equivalent:
 
 .. list-table::

@@ -1040,6 +1040,13 @@ not been run since.
 ``make eqy-p2u-row39`` took 266 s when run on its own. The time in the table
 was taken beside two simulator builds on a loaded machine.
 
+After ``dbf_spm_sva`` was bound in the top-level testbench, the 38
+reduced-size top-level tests were run through ``scripts/run_tests.sh`` with
+three at a time. 32 passed, and the 6 listed in the known issues failed on
+the scratchpad hold rule. No test reported a row request with ``k`` or ``c`` set,
+but the failing tests stopped at their first error. The full-size top-level
+tests were not run with the new binding.
+
 The figures of each test are in the README. At the reduced size the array
 utilization tests print 50.41% (matrix product) and 47.96% (base conversion
 in split mode), which are not comparable with the full-size targets, and the
