@@ -25,7 +25,8 @@ at the first failure, so its later checks do not run.
      - Client 7, the memory unit. Its read port chooses between its two
        write engines round robin in every cycle, so the waiting request of
        one engine is replaced when the other engine becomes valid. Its write
-       port chooses between its read engines the same way.
+       port chooses between its read engines the same way, so by inspection
+       it can break the rule as well.
    * - ``top_random_chains1``
      - Client 0, the NTT unit. Its read valid is gated by the pipe's advance,
        so a waiting read is withdrawn when the result queue fills or a
@@ -69,8 +70,8 @@ Mutants
 The table ``dv/mutants.tsv`` holds 46 deliberate test bugs: the first 30
 were drawn across the units built first, and rows 31 to 46 across the array,
 key-expansion, power-of-two, automorphism and exchange units. No row survives
-or is waived, and ``dv/known_failures.txt`` lists no mutant. Four rows are proved
-equivalent:
+or is waived, and ``dv/known_failures.txt`` lists no mutant. Four rows are
+proved equivalent:
 
 .. list-table::
    :header-rows: 1
