@@ -1045,7 +1045,9 @@ reduced-size top-level tests were run through ``scripts/run_tests.sh`` with
 three at a time. 32 passed, and the 6 listed in the known issues failed on
 the scratchpad hold rule. No test reported a row request with ``k`` or ``c`` set,
 but the failing tests stopped at their first error. The full-size top-level
-tests were not run with the new binding.
+tests were not run with the new binding. The unit tests whose checkers or
+testbench changed passed: ``spm``, ``spm_full``, ``kxu_reduced``,
+``kxu_full``, ``xch_reduced`` and ``xch_full``.
 
 The figures of each test are in the README. At the reduced size the array
 utilization tests print 50.41% (matrix product) and 47.96% (base conversion
