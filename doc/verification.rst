@@ -1010,8 +1010,9 @@ target passed every proof.
 
 Rows 9, 36, 39 and 44 were later run alone through ``scripts/mutants.py``,
 after the row-request rule of the scratchpad was added to the checkers and
-rows 9 and 39 were given their equivalence proofs. The whole mutant stage has
-not been run since.
+rows 9 and 39 were given their equivalence proofs. Rows 5, 6 and 7, whose
+test is ``spm``, were rerun after the scratchpad testbench changed and were
+killed again. The whole mutant stage has not been run since.
 
 .. list-table::
    :header-rows: 1
