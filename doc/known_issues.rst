@@ -9,7 +9,28 @@ mutants from ``dv/known_failures.txt``, which must agree with this list.
 Failing tests
 -------------
 
-None are listed at present.
+Six reduced-size top-level tests stop at an assertion of ``dbf_spm_sva``,
+which is now bound in the top-level testbench. In each, a client drops or
+changes a scratchpad read request before its grant, which the scratchpad
+interface forbids (doc/spm.rst). Neither fault is fixed, and each test stops
+at the first failure, so its later checks do not run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``top_random1``, ``top_random2``, ``top_random3``,
+       ``top_random_chains2``, ``top_keyswitch``
+     - Client 7, the memory unit. Its read port chooses between its two
+       write engines round robin in every cycle, so the waiting request of
+       one engine is replaced when the other engine becomes valid. Its write
+       port chooses between its read engines the same way, so by inspection
+       it can break the rule as well.
+   * - ``top_random_chains1``
+     - Client 0, the NTT unit. Its read valid is gated by the pipe's advance,
+       so a waiting read is withdrawn when the result queue fills or a
+       row is missing at the join stage.
 
 Features not yet built
 ----------------------
@@ -48,28 +69,36 @@ Mutants
 
 The table ``dv/mutants.tsv`` holds 46 deliberate test bugs: the first 30
 were drawn across the units built first, and rows 31 to 46 across the array,
-key-expansion, power-of-two, automorphism and exchange units. Rows 4 and 35
-are proved equivalent by ``make eqy-spm-row4`` and ``make eqy-msa-row35``.
-Two rows are waived, with the reason in the table: row 9 (the spurious
-writes of the NTT position row repeat the row being built, and the
-serializing MODLOAD keeps every reader away from an index still being
-rebuilt; no proof was run) and row 36 (the key-expansion unit's affine
-offset, which the scratchpad ignores on the row-mode reads that the unit
-always makes). Row 8 is caught only by a bound assertion on the frame-ring
-head, because the frame RAM addressing wraps the out-of-range head back onto
-the same rows.
-
-Two rows survive and are listed in ``dv/known_failures.txt``:
+key-expansion, power-of-two, automorphism and exchange units. No row survives
+or is waived, and ``dv/known_failures.txt`` lists no mutant. Four rows are
+proved equivalent:
 
 .. list-table::
    :header-rows: 1
 
    * - Row
-     - Reason
-   * - ``mutant-39``
-     - The changed default of ``issue_b`` in the power-of-two set-up engine drives only products issued with no destination, which are dropped, so no test at the ports can see it. An eqy proof did not close, because the Montgomery pipeline keeps its state through idle stalls and a bounded proof starts from states the design never reaches. An invariant proof has not been written.
-   * - ``mutant-44``
-     - The exchange unit's affine read offset, which the scratchpad ignores on the row-mode reads that the unit always makes. It is the same case as the waived row 36, and no waiver is left.
+     - Proof
+     - Scope
+   * - 4
+     - ``make eqy-spm-row4``
+     - the write arbiter at the reduced size
+   * - 9
+     - ``make sby-ntt-row9``
+     - the NTT position tables of every index whose build has ended, at the
+       reduced size with two moduli and the multiplier product left free
+       (doc/ntt.rst)
+   * - 35
+     - ``make eqy-msa-row35``
+     - the skew and deskew lines of four array columns
+   * - 39
+     - ``make eqy-p2u-row39``
+     - the power-of-two set-up engine (doc/p2u.rst)
+
+Row 8 is caught only by a bound assertion on the frame-ring head, because the
+frame RAM addressing wraps the out-of-range head back onto the same rows.
+Rows 36 and 44 set the affine offset ``c`` of a row-mode scratchpad read,
+which the scratchpad ignores, and are caught by the unit checkers because a
+row request must leave ``k`` and ``c`` at zero (doc/spm.rst).
 
 Weaknesses
 ----------
