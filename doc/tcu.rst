@@ -148,12 +148,13 @@ one 16-bit addition.
 whenever the doubled value is at least ``q``. Every intermediate value stays
 below ``q < 2^31``, so one 33-bit subtraction per cycle suffices.
 
-``mu`` comes from a restoring division of ``2^(n + 32)`` by ``q``, one
-quotient bit per cycle over 33 cycles, which end well before the doubling of
-``r2``. The partial remainder starts at ``2^(n-1)``, the leading one of
-``q``, and stays below ``q``, so each step is one 33-bit subtraction like that
-of ``r2``. Because ``2^(n-1) < q < 2^n``, bit 32 of the quotient is always
-set and is not stored.
+``mu`` is taken from the same doubling, which is a restoring division of
+``2^64`` by ``q``. A step whose doubled value is at least ``q`` gives a
+quotient bit of 1, so after step ``k`` the bits give ``floor(2^k / q)``.
+Because ``2^(n-1) < q < 2^n``, the bits are 0 up to step ``n - 1`` and the
+first 1 comes at step ``n``. They are shifted into a 33-bit register that
+stops when that first 1 reaches its bit 32, at step ``n + 32``, no later than
+step 63. The low 32 bits are then ``mu``, and bit 32 is not stored.
 
 ``v`` is the position of the lowest set bit of ``q`` above bit 0, because
 ``q - 1`` differs from odd ``q`` only in bit 0. It lies between 1 and 30.

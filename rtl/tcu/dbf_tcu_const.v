@@ -102,6 +102,7 @@ module dbf_tcu_const (
   // R^2 mod q, one doubling per cycle
   wire [31:0] r2_double = {r2_reg[30:0], 1'b0};
   wire [32:0] r2_trial = {1'b0, r2_double} - {1'b0, q_reg};
+  wire        r2_carry = !r2_trial[32];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -128,57 +129,18 @@ module dbf_tcu_const (
     end
   end
 
-  // Barrett constant floor(2^(n + 32) / q) for q of n bits, one quotient bit
-  // per cycle. The division starts from the leading one of q, which is below
-  // q, and bit 32 of the quotient is always set, so only bits 31 to 0 are kept.
-  localparam [5:0] MU_LAST = 6'd32;
-
-  reg            mu_busy_reg;
-  reg     [ 5:0] mu_count_reg;
-  // the remainder stays below q < 2^31, so its bit 31 is never set
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg     [31:0] mu_remainder_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg     [31:0] mu_reg;
-  reg     [31:0] leading_one;
-
-  integer        k;
-
-  always @* begin
-    leading_one = 32'd0;
-    for (k = 16; k <= 30; k = k + 1) begin
-      if (q[k]) begin
-        leading_one = 32'd1 << k;
-      end
-    end
-  end
-
-  wire [31:0] mu_double = {mu_remainder_reg[30:0], 1'b0};
-  wire [32:0] mu_trial = {1'b0, mu_double} - {1'b0, q_reg};
-
-  always @(posedge clk) begin
-    if (rst) begin
-      mu_busy_reg  <= 1'b0;
-      mu_count_reg <= 6'd0;
-    end else begin
-      if (start) begin
-        mu_busy_reg  <= 1'b1;
-        mu_count_reg <= 6'd0;
-      end else if (mu_busy_reg) begin
-        mu_count_reg <= mu_count_reg + 1'b1;
-        if (mu_count_reg == MU_LAST) begin
-          mu_busy_reg <= 1'b0;
-        end
-      end
-    end
-  end
+  // Barrett constant floor(2^(n + 32) / q) for q of n bits
+  //
+  // The carries of the doubling are the quotient bits of 2^k / q. They are
+  // clear up to k = n - 1, and the shift stops when the first set one reaches
+  // bit 32 at step n + 32, never later than step 63. Bit 32 is not stored.
+  reg [32:0] mu_reg;
 
   always @(posedge clk) begin
     if (start) begin
-      mu_remainder_reg <= leading_one;
-    end else if (mu_busy_reg) begin
-      mu_remainder_reg <= mu_trial[32] ? mu_double : mu_trial[31:0];
-      mu_reg <= {mu_reg[30:0], !mu_trial[32]};
+      mu_reg <= 33'd0;
+    end else if (r2_busy_reg && !mu_reg[32]) begin
+      mu_reg <= {mu_reg[31:0], r2_carry};
     end
   end
 
@@ -210,11 +172,11 @@ module dbf_tcu_const (
     end
   end
 
-  assign result_valid = (newton_phase_reg == NEWTON_DONE) && !r2_busy_reg && !mu_busy_reg
-      && !start && !valuation_pending_reg;
+  assign result_valid = (newton_phase_reg == NEWTON_DONE) && !r2_busy_reg && !start
+      && !valuation_pending_reg;
   assign q_inv_neg = y_reg;
   assign r2 = r2_reg;
-  assign mu = mu_reg;
+  assign mu = mu_reg[31:0];
   assign valuation = valuation_reg;
 
 endmodule
