@@ -262,12 +262,9 @@ Read responses have no back-pressure, so a client requests a read only when
 it has room for the data. The arbiter decides afresh every cycle, so a client
 may withdraw a request that has not been granted.
 
-``dbf_cluster`` raises a client's ``s_wake`` bit also while the command
-processor's ``unit_lookahead`` is set for that client's unit. A unit's own
-``m_wake`` follows its instruction table and rises a cycle or two after issue,
-which can be after its first request, while the look-ahead rises at least
-three cycles before issue, so the first request of an instruction finds its
-banks awake.
+``dbf_cluster`` raises a client's ``s_wake`` bit while the unit's own
+``m_wake`` or the command processor's ``unit_lookahead`` for that unit is
+set. The scratchpad's light-sleep section gives the requests each one covers.
 
 A read claims every bank, so at most one read is granted per cycle. A row
 write claims the banks of its mask, and an affine write claims every bank,

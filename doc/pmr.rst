@@ -245,8 +245,10 @@ set, ``unit_clock_enable[u]`` rises in the cycle after ``unit_lookahead[u]`` or
 cycle in which either was set. ``unit_clock_ready[u]`` rises one cycle after
 the enable, so the unit has seen a clock edge before it is offered an
 instruction, and falls with the enable. The command processor must keep
-``unit_lookahead[u]`` set in every cycle in which it offers unit ``u`` an
-instruction, which keeps the gate from closing under an issue.
+``unit_lookahead[u]`` or ``unit_busy[u]`` set in every cycle in which it
+offers unit ``u`` an instruction, which keeps the gate from closing under an
+issue. The look-ahead covers an instruction until it is selected and the
+busy bit from then on.
 
 The NTT gate also follows the memory unit's look-ahead and busy bits. The
 modulus table pushes each new entry to the NTT unit during a MODLOAD, which

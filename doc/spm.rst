@@ -102,7 +102,7 @@ the highest priority.
    * - ``s_wake``
      - in
      - 8
-     - pulse, wakes every sleeping bank
+     - wake request, every bank is woken and kept awake while a bit is high
    * - ``bank_asleep``
      - out
      - ``L``
@@ -289,19 +289,49 @@ Light sleep
 Each bank has an idle counter and a sleep state. A bank is claimed in a cycle
 when a granted request claims it. With ``sleep_enable`` set, a bank enters
 light sleep after ``DBF_SLEEP_IDLE_CYCLES`` (1,024) consecutive cycles in
-which it is not claimed, no wake pulse arrives and ``sleep_enable`` is high.
-A bank last claimed in cycle ``t`` shows ``bank_asleep`` from cycle
+which it is not claimed, every ``s_wake`` bit is low and ``sleep_enable`` is
+high. A bank last claimed in cycle ``t`` shows ``bank_asleep`` from cycle
 ``t + 1025``, and a cycle with ``sleep_enable`` low counts as a claim.
 
-A sleeping bank starts to wake in a cycle in which a client raises
-``s_wake``, a pending request claims it, or ``sleep_enable`` is low. A wake
+A sleeping bank starts to wake in a cycle in which an ``s_wake`` bit is
+high, a pending request claims it, or ``sleep_enable`` is low. A wake
 started in cycle ``t`` clears ``bank_asleep`` in cycle ``t + 1``, and the bank
 may be granted from cycle ``t + DBF_WAKE_CYCLES`` (``t + 4``). A request that
 meets a sleeping bank is therefore granted 4 cycles after it is first
-presented, and a wake pulse sent 4 or more cycles ahead hides the wake time.
-A wake pulse to awake banks restarts their idle count. Sleep changes timing
-only. The RAM keeps its contents, and no RAM port is enabled while its bank
+presented, and a wake raised 4 or more cycles ahead hides the wake time. A
+wake to awake banks restarts their idle count. Sleep changes timing only.
+The RAM keeps its contents, and no RAM port is enabled while its bank
 sleeps.
+
+In the cluster, client ``c`` raises ``s_wake[c]`` while either of two
+signals of its unit is set. Both are needed, because each one alone leaves
+requests that can meet a sleeping bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Set while
+     - Requests it covers
+   * - ``unit_lookahead``
+     - an instruction for the unit waits at the head of its window queue,
+       from at least three cycles before issue
+     - the first requests of an instruction, which can come before the
+       unit's own wake has risen
+   * - ``m_wake`` of the unit
+     - the unit holds an instruction, from a cycle or two after issue until
+       the instruction ends
+     - every later request, however long the unit waits between requests
+       with the look-ahead low
+
+An instruction leaves the look-ahead when it is selected for issue, so the
+look-ahead cannot cover an instruction that waits longer than 1,024 cycles
+after issue. A SEND waits up to XCH_TIMEOUT cycles for its clear-to-send
+before its first read, and a RECV writes only when data packets from the
+neighbour arrive. A LOAD writes when the AXI read data arrives, and a STORE
+reads as write bursts are accepted, so both depend on the latency and
+back-pressure of the memory behind them. In each of these cases the unit's
+own wake holds every bank awake until the instruction ends.
 
 Reset
 -----
