@@ -346,7 +346,9 @@ program and different data.
        cycles without a claim; MUL, NTT, a LOAD, and AUTO with P2LIFT after
        sleep, checked against the model, with no request presented while a
        bank it claims is asleep or still waking and at least one wake started
-       ahead of use; no bank asleep with CTRL.SLEEP_ENABLE clear
+       ahead of use; a SEND whose clear-to-send arrives 1,300 cycles after
+       issue, with its reads finding every bank awake; no bank asleep with
+       CTRL.SLEEP_ENABLE clear
    * - ``top_array``
      - reduced
      - weights staged by LOAD2D and two ROWLOADs at different AUX offsets,

@@ -240,6 +240,9 @@
     int logn = LOGN_MAX;
     int span = buffers_of(logn);
     int entries;
+    int met;
+    bit present;
+    xch_beat_t clear_to_send = '{default: '0};
     host[c].setup();
     load_moduli(c, 0, 0, 1);
     load_random(c, 0, 0, logn, 0);
@@ -283,6 +286,27 @@
     end
     check(wakes_by_pulse[c] >= 1, $sformatf("cluster %0d units wake the banks ahead of use (%0d pulses)", c,
                                             wakes_by_pulse[c]));
+
+    // A SEND whose clear-to-send comes 1,300 cycles after issue. The look-ahead
+    // has long fallen, so only the exchange unit's own wake keeps its banks awake.
+    require_unit(c, `DBF_UNIT_XCH, "exchange", present);
+    if (present) begin
+      met = requests_met_sleep[c];
+      host[c].submit(1, send_instr(logn, 0, 3, 200 + c));
+      repeat (1300) @(posedge clk);
+      clear_to_send.last = 1'b1;
+      clear_to_send.id = 3;
+      clear_to_send.dest = 2'(c);
+      clear_to_send.user[`DBF_XU_KIND] = `DBF_XK_CTS;
+      clear_to_send.user[`DBF_XU_XTAG] = 16'(200 + c);
+      clear_to_send.user[`DBF_XU_RECV_NUM] = 8'd1;
+      if (c == 0) g_cluster[1].u_link.inject(clear_to_send);
+      else g_cluster[0].u_link.inject(clear_to_send);
+      finish_phase(c, '{}, '{}, "send after a long wait for its clear-to-send");
+      check(requests_met_sleep[c] == met,
+            $sformatf("cluster %0d a send held 1,300 cycles finds its banks awake (%0d requests met sleep)", c,
+                      requests_met_sleep[c] - met));
+    end
 
     // no sleep with SLEEP_ENABLE clear
     host[c].write_reg(`DBF_R_CTRL, 32'h0000_0009);
