@@ -58,33 +58,136 @@ module dbf_msa_reducer_sva (
 
 endmodule
 
+module dbf_msa_delay_sva #(
+    parameter int DELAY = 1,
+    parameter int WORDS = 1
+) (
+    input logic             clk,
+    input logic             rst,
+    input logic             early_valid,
+    input logic [WORDS-1:0] write_valid,
+    input logic [WORDS-1:0] final_valid
+);
+
+  int since_reset;
+
+  always @(posedge clk) begin
+    if (rst) since_reset <= 0;
+    else if (since_reset <= DELAY) since_reset <= since_reset + 1;
+  end
+
+  // every word's write copy follows the early valid by one cycle, and the
+  // valid at the last stage or the RAM read by the length of the line
+  if (DELAY > 0) begin : g_line
+    assert property (@(posedge clk) disable iff (rst)
+        since_reset >= 1 |-> write_valid == {WORDS{$past(early_valid)}})
+    else $error("dbf_msa_delay %m: write valid copy differs from its source");
+    assert property (@(posedge clk) disable iff (rst)
+        since_reset >= DELAY |-> final_valid == {WORDS{$past(early_valid, DELAY)}})
+    else $error("dbf_msa_delay %m: read valid not %0d cycles after the write", DELAY - 1);
+  end
+
+endmodule
+
+module dbf_msa_skew_sva #(
+    parameter int DESKEW = 0,
+    parameter int LINE_W = 15,
+    parameter int PTR_W = 8,
+    parameter int ROOTS = 1,
+    parameter int READ_COPIES = 1,
+    parameter int TIME_COPIES = 1,
+    parameter int COLS = 16
+) (
+    input logic                         clk,
+    input logic                         rst,
+    input logic                         early_valid,
+    input logic [           LINE_W-1:0] valid_line,
+    input logic [            ROOTS-1:0] root,
+    input logic [      READ_COPIES-1:0] read_copy,
+    input logic [TIME_COPIES*PTR_W-1:0] time_copy
+);
+
+  bit [PTR_W-1:0] cycles;
+  bit out_of_reset;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cycles <= '0;
+      out_of_reset <= 1'b0;
+    end else begin
+      cycles <= cycles + 1'b1;
+      out_of_reset <= 1'b1;
+    end
+  end
+
+  // every time copy counts the cycles since reset
+  for (genvar copy = 0; copy < TIME_COPIES; copy++) begin : g_time
+    assert property (@(posedge clk) disable iff (rst) time_copy[copy*PTR_W+:PTR_W] == cycles)
+    else $error("dbf_msa_skew %m: time copy %0d differs from the others", copy);
+  end
+
+  // valid copies equal their source one cycle earlier
+  if (DESKEW != 0) begin : g_deskew
+    assert property (@(posedge clk) disable iff (rst)
+        out_of_reset |-> read_copy == {READ_COPIES{$past(valid_line[COLS-3])}})
+    else $error("dbf_msa_skew %m: read copy differs from its source");
+  end else begin : g_skew
+    assert property (@(posedge clk) disable iff (rst)
+        out_of_reset |-> root == {ROOTS{$past(early_valid)}})
+    else $error("dbf_msa_skew %m: root copy differs from its source");
+  end
+
+endmodule
+
 module dbf_msa_array_sva #(
     parameter int ROWS = 4,
     parameter int COLS = 16,
     parameter int TAG_W = 16,
-    parameter int ROW_IDX_W = 1
+    parameter int ROW_IDX_W = 1,
+    parameter int LEAD = 2,
+    parameter int VALID_LINE_W = 16,
+    parameter int SPLIT_LINE_W = 17,
+    parameter int FIRST_LINE_W = 4,
+    parameter int LAST_LINE_W = 7,
+    parameter int CAPTURE_ROOTS = 1,
+    parameter int Q_INV_CHAIN = 21,
+    parameter int TAG_DEPTH = 16
 ) (
-    input logic                   clk,
-    input logic                   rst,
-    input logic                   s_step_valid,
-    input logic                   s_step_first,
-    input logic                   s_step_last,
-    input logic                   s_step_split,
-    input logic [    ROWS*32-1:0] s_step_mod_q,
-    input logic [            1:0] m_out_valid,
-    input logic [2*ROW_IDX_W-1:0] m_out_row,
-    input logic [  2*COLS*32-1:0] m_out_data,
-    input logic [    2*TAG_W-1:0] m_out_tag,
-    input logic                   busy,
-    input logic                   moduli_ready,
-    input logic                   moduli_valid,
-    input logic                   moduli_pop,
-    input logic                   tag_valid,
-    input logic                   tag_ready,
-    input logic                   tag_pop,
-    input logic [            1:0] residue_valid_first,
-    input logic [     2*COLS-1:0] sum_valid_all,
-    input logic [     2*COLS-1:0] stream_valid_all
+    input logic                      clk,
+    input logic                      rst,
+    input logic                      s_step_valid,
+    input logic                      s_step_first,
+    input logic                      s_step_last,
+    input logic                      s_step_split,
+    input logic [       ROWS*32-1:0] s_step_mod_q,
+    input logic [               1:0] m_out_valid,
+    input logic [   2*ROW_IDX_W-1:0] m_out_row,
+    input logic [     2*COLS*32-1:0] m_out_data,
+    input logic [       2*TAG_W-1:0] m_out_tag,
+    input logic                      busy,
+    input logic                      valid_root,
+    input logic                      first_root,
+    input logic                      last_root,
+    input logic                      split_root,
+    input logic [ CAPTURE_ROOTS-1:0] capture_root,
+    input logic [  VALID_LINE_W-1:0] valid_line,
+    input logic [  SPLIT_LINE_W-1:0] split_line,
+    input logic [  FIRST_LINE_W-1:0] first_line,
+    input logic [   LAST_LINE_W-1:0] last_line,
+    input logic [          COLS-1:0] split_select,
+    input logic [        2*ROWS-1:0] capture_load,
+    input logic [        2*ROWS-1:0] hold_load,
+    input logic [          ROWS-1:0] wait_load,
+    input logic [        2*ROWS-1:0] stream_load_all,
+    input logic [ 2*Q_INV_CHAIN-1:0] q_line_all,
+    input logic [ 2*Q_INV_CHAIN-1:0] q_inv_line_all,
+    input logic                      tag_push,
+    input logic                      tag_pop,
+    input logic [     TAG_DEPTH-1:0] tag_write,
+    input logic [     TAG_DEPTH-1:0] tag_read,
+    input logic [               1:0] residue_valid_first,
+    input logic [        2*COLS-1:0] sum_valid_all,
+    input logic [        2*COLS-1:0] stream_valid_all
 );
 
   localparam int G = ROWS / 2;
@@ -120,7 +223,38 @@ module dbf_msa_array_sva #(
       s_step_valid && !s_step_first |-> s_step_split == tile_split)
   else $error("dbf_msa_array: split changed within a tile");
 
-  // moduli per tile and group, for the output range check
+  // control roots and the start of each timeline follow the step controls
+  assert property (@(posedge clk) disable iff (rst)
+      since_reset >= 1 |-> valid_root == $past(s_step_valid)
+      && first_root == $past(s_step_valid && s_step_first)
+      && last_root == $past(s_step_valid && s_step_last)
+      && split_root == $past(s_step_valid && s_step_split)
+      && capture_root == {CAPTURE_ROOTS{last_root}})
+  else $error("dbf_msa_array: control root differs from its source");
+  assert property (@(posedge clk) disable iff (rst)
+      since_reset >= LEAD |-> valid_line[0] == $past(s_step_valid, LEAD)
+      && split_line[0] == $past(s_step_valid && s_step_split, LEAD)
+      && first_line[0] == $past(s_step_valid && s_step_first, LEAD)
+      && last_line[0] == $past(s_step_valid && s_step_last, LEAD))
+  else $error("dbf_msa_array: timeline not %0d cycles behind the step controls", LEAD);
+
+  // every enable copy equals the timeline position it stands for
+  assert property (@(posedge clk) disable iff (rst)
+      split_select[COLS-2:0] == split_line[SPLIT_LINE_W-1:G])
+  else $error("dbf_msa_array: split select copy differs from the split line");
+  assert property (@(posedge clk) disable iff (rst)
+      since_reset >= 1 |-> split_select[COLS-1] == $past(split_line[SPLIT_LINE_W-1]))
+  else $error("dbf_msa_array: split select copy differs from the split line");
+  assert property (@(posedge clk) disable iff (rst)
+      capture_load == {2 * ROWS{last_line[0]}} && hold_load == {2 * ROWS{last_line[1]}}
+      && wait_load == {ROWS{last_line[G+1]}}
+      && stream_load_all == {{ROWS{last_line[2*G+1]}}, {ROWS{last_line[G+1]}}})
+  else $error("dbf_msa_array: modulus load copy differs from the last-step line");
+  assert property (@(posedge clk) disable iff (rst) q_line_all == q_inv_line_all)
+  else $error("dbf_msa_array: q and q' chain valid lines differ");
+
+  // moduli per tile and group, for the output range check; the moduli
+  // arrive LEAD cycles after the controls of the last step
   typedef bit [31:0] moduli_t[G];
   moduli_t moduli_queue[2][$];
   bit [1:0] rows_below;
@@ -130,7 +264,7 @@ module dbf_msa_array_sva #(
       moduli_queue[0].delete();
       moduli_queue[1].delete();
     end else begin
-      if (s_step_valid && s_step_last) begin
+      if (last_line[0]) begin
         for (int g = 0; g < 2; g++) begin
           moduli_t moduli;
           for (int i = 0; i < G; i++) moduli[i] = s_step_mod_q[32*(g*G+i)+:32];
@@ -203,11 +337,19 @@ module dbf_msa_array_sva #(
       m_out_tag[TAG_W-1:0], G
   ));
 
-  // queues never overflow or underflow
-  assert property (@(posedge clk) disable iff (rst)
-      s_step_valid && s_step_last |-> moduli_ready && tag_ready);
-  assert property (@(posedge clk) disable iff (rst) moduli_pop |-> moduli_valid);
-  assert property (@(posedge clk) disable iff (rst) tag_pop |-> tag_valid);
+  // the tag queue never overflows or underflows, and its pointers stay one-hot
+  int tags_held;
+
+  always @(posedge clk) begin
+    if (rst) tags_held <= 0;
+    else tags_held <= tags_held + int'(tag_push) - int'(tag_pop);
+  end
+
+  assert property (@(posedge clk) disable iff (rst) tag_push && !tag_pop |-> tags_held < TAG_DEPTH)
+  else $error("dbf_msa_array: tag queue overflow");
+  assert property (@(posedge clk) disable iff (rst) tag_pop |-> tags_held > 0)
+  else $error("dbf_msa_array: tag queue underflow");
+  assert property (@(posedge clk) disable iff (rst) $onehot(tag_write) && $onehot(tag_read));
 
   assert property (@(posedge clk) disable iff (rst) m_out_valid != 2'b00 |-> busy);
 
@@ -239,11 +381,48 @@ bind dbf_msa_reducer dbf_msa_reducer_sva u_reducer_sva (
     .residue(residue)
 );
 
+bind dbf_msa_delay dbf_msa_delay_sva #(
+    .DELAY(DELAY),
+    .WORDS(WORDS)
+) u_delay_sva (
+    .clk(clk),
+    .rst(rst),
+    .early_valid(early_valid),
+    .write_valid(write_valid),
+    .final_valid(final_valid)
+);
+
+bind dbf_msa_skew dbf_msa_skew_sva #(
+    .DESKEW(DESKEW),
+    .LINE_W(LINE_W),
+    .PTR_W(PTR_W),
+    .ROOTS(ROOTS),
+    .READ_COPIES(READ_COPIES),
+    .TIME_COPIES(TIME_COPIES),
+    .COLS(COLS)
+) u_skew_sva (
+    .clk(clk),
+    .rst(rst),
+    .early_valid(early_valid),
+    .valid_line(valid_line),
+    .root(root),
+    .read_copy(read_copy),
+    .time_copy(time_copy)
+);
+
 bind dbf_msa_array dbf_msa_array_sva #(
     .ROWS(ROWS),
     .COLS(COLS),
     .TAG_W(TAG_W),
-    .ROW_IDX_W(ROW_IDX_W)
+    .ROW_IDX_W(ROW_IDX_W),
+    .LEAD(LEAD),
+    .VALID_LINE_W(VALID_LINE_W),
+    .SPLIT_LINE_W(SPLIT_LINE_W),
+    .FIRST_LINE_W(FIRST_LINE_W),
+    .LAST_LINE_W(LAST_LINE_W),
+    .CAPTURE_ROOTS(CAPTURE_ROOTS),
+    .Q_INV_CHAIN(Q_INV_CHAIN),
+    .TAG_DEPTH(TAG_DEPTH)
 ) u_array_sva (
     .clk(clk),
     .rst(rst),
@@ -257,12 +436,26 @@ bind dbf_msa_array dbf_msa_array_sva #(
     .m_out_data(m_out_data),
     .m_out_tag(m_out_tag),
     .busy(busy),
-    .moduli_ready(moduli_ready),
-    .moduli_valid(moduli_valid),
-    .moduli_pop(moduli_pop),
-    .tag_valid(tag_valid),
-    .tag_ready(tag_ready),
+    .valid_root(valid_root_reg),
+    .first_root(first_root_reg),
+    .last_root(last_root_reg),
+    .split_root(split_root_reg),
+    .capture_root(capture_root),
+    .valid_line(valid_line_reg),
+    .split_line(split_line_reg),
+    .first_line(first_line_reg),
+    .last_line(last_line_reg),
+    .split_select(split_select_reg),
+    .capture_load(capture_load),
+    .hold_load(hold_load),
+    .wait_load(wait_load),
+    .stream_load_all(stream_load_all),
+    .q_line_all(q_line_all),
+    .q_inv_line_all(q_inv_line_all),
+    .tag_push(tag_push),
     .tag_pop(tag_pop),
+    .tag_write(tag_write_reg),
+    .tag_read(tag_read_reg),
     .residue_valid_first(residue_valid_first),
     .sum_valid_all(sum_valid_all),
     .stream_valid_all(stream_valid_all)

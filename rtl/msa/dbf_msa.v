@@ -302,10 +302,15 @@ module dbf_msa #(
   // steps
   wire out_room;
   wire out_reserve;
+  wire control_valid;
+  wire control_first;
+  wire control_last;
+  wire control_split;
+  // observed by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire step_valid;
-  wire step_first;
   wire step_last;
-  wire step_split;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [WEIGHTS_W-1:0] step_weight;
   wire [STEP_W-1:0] step_data;
   wire [TAG_W-1:0] step_tag;
@@ -360,10 +365,12 @@ module dbf_msa #(
       .moduli_q(moduli_q),
       .moduli_q_inv_neg(moduli_q_inv_neg),
       .moduli_pop(moduli_pop),
+      .m_control_valid(control_valid),
+      .m_control_first(control_first),
+      .m_control_last(control_last),
+      .m_control_split(control_split),
       .m_step_valid(step_valid),
-      .m_step_first(step_first),
       .m_step_last(step_last),
-      .m_step_split(step_split),
       .m_step_weight(step_weight),
       .m_step_data(step_data),
       .m_step_tag(step_tag),
@@ -392,10 +399,10 @@ module dbf_msa #(
   ) u_array (
       .clk(clk),
       .rst(rst),
-      .s_step_valid(step_valid),
-      .s_step_first(step_first),
-      .s_step_last(step_last),
-      .s_step_split(step_split),
+      .s_step_valid(control_valid),
+      .s_step_first(control_first),
+      .s_step_last(control_last),
+      .s_step_split(control_split),
       .s_step_weight(step_weight),
       .s_step_data(step_data),
       .s_step_tag(step_tag),

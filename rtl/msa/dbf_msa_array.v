@@ -44,29 +44,36 @@ module dbf_msa_array #(
   localparam Q_CHAIN = COLS + Q_TAP2;
   localparam Q_INV_CHAIN = COLS + Q_INV_TAP1;
 
-  // cycles from a last step at the port to the first drain of group 0 in
-  // column 0, and to its first output row
+  // the step controls arrive this many cycles ahead of the step data
+  localparam LEAD = 2;
+
+  // cycles from a last step to the first drain of group 0 in column 0, to
+  // its first modulus row, and to its first output row
   localparam DRAIN_START = G + 3;
   localparam STREAM_START = DRAIN_START - 1;
   localparam REDUCER_LATENCY = 11;
   localparam OUT_LATENCY = DRAIN_START + REDUCER_LATENCY + COLS - 1;
 
-  // timeline lengths
+  // timeline lengths, counted from the step data
   localparam VALID_LINE_W = (COLS - 1 > ROWS) ? COLS - 1 : ROWS;
-  localparam SPLIT_LINE_W = G + COLS;
+  localparam SPLIT_LINE_W = G + COLS - 1;
   localparam FIRST_LINE_W = ROWS;
-  localparam LAST_LINE_W = (ROWS > STREAM_START + 1) ? ROWS : STREAM_START + 1;
+  localparam LAST_LINE_W = STREAM_START + 2 * G - 1;
 
+  // the weight lines of a tall array may need a RAM and a time counter
   localparam MAX_DELAY = G + COLS;
   localparam PTR_W = ($clog2(MAX_DELAY) > 7) ? $clog2(MAX_DELAY) : 7;
 
-  // a tile stays in the modulus queue until its group-0 stream ends, and
-  // in the tag queue until its group-0 row G-1 leaves
-  localparam MOD_DEPTH = (2 * G + 1) / G + 1;
-  localparam TAG_DEPTH = (OUT_LATENCY + G) / G + 1;
+  // modulus words of a tile, and the copies of each enable of them
   localparam MOD_W = 2 * ROWS * WORD_W;
+  localparam MOD_WORDS = 2 * ROWS;
+  localparam FANOUT = 32;
+  localparam CAPTURE_ROOTS = (MOD_WORDS + FANOUT - 1) / FANOUT;
 
-  localparam BUSY_CYCLES = OUT_LATENCY + 2 * G - 1;
+  // a tile stays in the tag queue until its group-0 row G-1 leaves
+  localparam TAG_DEPTH = (OUT_LATENCY + G) / G + 1;
+
+  localparam BUSY_CYCLES = LEAD + OUT_LATENCY + 2 * G - 1;
   localparam BUSY_W = $clog2(BUSY_CYCLES + 1);
 
   localparam integer LAST_ROW_INDEX = G - 1;
@@ -75,40 +82,64 @@ module dbf_msa_array #(
   genvar row;
   genvar col;
   genvar group;
+  genvar copy;
 
-  // step timeline
-  reg  [VALID_LINE_W-1:1] valid_pipe_reg;
-  reg  [SPLIT_LINE_W-1:1] split_pipe_reg;
-  reg  [FIRST_LINE_W-1:1] first_pipe_reg;
-  reg  [ LAST_LINE_W-1:1] last_pipe_reg;
-
-  wire [VALID_LINE_W-1:0] valid_line = {valid_pipe_reg, s_step_valid};
-  wire [SPLIT_LINE_W-1:0] split_line = {split_pipe_reg, s_step_valid && s_step_split};
-  wire [FIRST_LINE_W-1:0] first_line = {first_pipe_reg, s_step_valid && s_step_first};
-  wire [ LAST_LINE_W-1:0] last_line = {last_pipe_reg, s_step_valid && s_step_last};
+  // control roots, one cycle ahead of the step data
+  reg valid_root_reg;
+  reg first_root_reg;
+  reg last_root_reg;
+  reg split_root_reg;
+  wire [CAPTURE_ROOTS-1:0] capture_root;
+  wire split_early = s_step_valid && s_step_split;
 
   always @(posedge clk) begin
     if (rst) begin
-      valid_pipe_reg <= {VALID_LINE_W - 1{1'b0}};
-      split_pipe_reg <= {SPLIT_LINE_W - 1{1'b0}};
-      first_pipe_reg <= {FIRST_LINE_W - 1{1'b0}};
-      last_pipe_reg  <= {LAST_LINE_W - 1{1'b0}};
+      valid_root_reg <= 1'b0;
+      first_root_reg <= 1'b0;
+      last_root_reg  <= 1'b0;
+      split_root_reg <= 1'b0;
     end else begin
-      valid_pipe_reg <= valid_line[VALID_LINE_W-2:0];
-      split_pipe_reg <= split_line[SPLIT_LINE_W-2:0];
-      first_pipe_reg <= first_line[FIRST_LINE_W-2:0];
-      last_pipe_reg  <= last_line[LAST_LINE_W-2:0];
+      valid_root_reg <= s_step_valid;
+      first_root_reg <= s_step_valid && s_step_first;
+      last_root_reg  <= s_step_valid && s_step_last;
+      split_root_reg <= split_early;
     end
   end
 
-  // free-running time for the RAM delay lines
-  reg [PTR_W-1:0] time_reg;
+  generate
+    for (copy = 0; copy < CAPTURE_ROOTS; copy = copy + 1) begin : g_capture_root
+      reg root_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (rst) begin
+          root_reg <= 1'b0;
+        end else begin
+          root_reg <= s_step_valid && s_step_last;
+        end
+      end
+
+      assign capture_root[copy] = root_reg;
+    end
+  endgenerate
+
+  // step timeline, in the cycles of the step data
+  reg [VALID_LINE_W-1:0] valid_line_reg;
+  reg [SPLIT_LINE_W-1:0] split_line_reg;
+  reg [FIRST_LINE_W-1:0] first_line_reg;
+  reg [ LAST_LINE_W-1:0] last_line_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      time_reg <= {PTR_W{1'b0}};
+      valid_line_reg <= {VALID_LINE_W{1'b0}};
+      split_line_reg <= {SPLIT_LINE_W{1'b0}};
+      first_line_reg <= {FIRST_LINE_W{1'b0}};
+      last_line_reg  <= {LAST_LINE_W{1'b0}};
     end else begin
-      time_reg <= time_reg + 1'b1;
+      valid_line_reg <= {valid_line_reg[VALID_LINE_W-2:0], valid_root_reg};
+      split_line_reg <= {split_line_reg[SPLIT_LINE_W-2:0], split_root_reg};
+      first_line_reg <= {first_line_reg[FIRST_LINE_W-2:0], first_root_reg};
+      last_line_reg  <= {last_line_reg[LAST_LINE_W-2:0], last_root_reg};
     end
   end
 
@@ -123,8 +154,9 @@ module dbf_msa_array #(
       .PTR_W (PTR_W)
   ) u_operand_skew (
       .clk(clk),
-      .time_ptr(time_reg),
-      .valid_line(valid_line[COLS-2:0]),
+      .rst(rst),
+      .early_valid(s_step_valid),
+      .valid_line(valid_line_reg[COLS-2:0]),
       .in_data(s_step_data[ROW_DATA_W-1:0]),
       .out_data(operand_top)
   );
@@ -137,11 +169,24 @@ module dbf_msa_array #(
       .PTR_W (PTR_W)
   ) u_split_skew (
       .clk(clk),
-      .time_ptr(time_reg),
-      .valid_line(split_line[G+COLS-2:0]),
+      .rst(rst),
+      .early_valid(split_early),
+      .valid_line(split_line_reg),
       .in_data(s_step_data[2*ROW_DATA_W-1:ROW_DATA_W]),
       .out_data(operand_split)
   );
+
+  // time for the weight lines, which are RAMs only in arrays taller than
+  // the shipped ones
+  reg [PTR_W-1:0] weight_time_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      weight_time_reg <= {PTR_W{1'b0}};
+    end else begin
+      weight_time_reg <= weight_time_reg + 1'b1;
+    end
+  end
 
   // the rows of a group are placed bottom up, so that the drain chain
   // delivers group row 0 first
@@ -150,14 +195,13 @@ module dbf_msa_array #(
   generate
     for (row = 0; row < ROWS; row = row + 1) begin : g_weight
       localparam ARRAY_ROW = (row / G) * G + (G - 1 - row % G);
-      localparam LINE_W = (row > 0) ? row : 1;
 
-      wire [LINE_W-1:0] weight_line;
+      wire read_valid;
 
-      if (row > 0) begin : g_line
-        assign weight_line = valid_line[row-1:0];
-      end else begin : g_no_line
-        assign weight_line = 1'b0;
+      if (row > 0) begin : g_read
+        assign read_valid = valid_line_reg[row-1];
+      end else begin : g_no_read
+        assign read_valid = 1'b0;
       end
 
       dbf_msa_delay #(
@@ -166,13 +210,26 @@ module dbf_msa_array #(
           .PTR_W(PTR_W)
       ) u_delay (
           .clk(clk),
-          .time_ptr(time_reg),
-          .valid_line(weight_line),
+          .rst(rst),
+          .early_valid(valid_root_reg),
+          .read_valid(read_valid),
+          .time_ptr(weight_time_reg),
           .in_data(s_step_weight[ARRAY_ROW*WORD_W+:WORD_W]),
           .out_data(row_weight[row])
       );
     end
   endgenerate
+
+  // group 1 takes split operands through its own copy of the split line
+  reg [COLS-1:0] split_select_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      split_select_reg <= {COLS{1'b0}};
+    end else begin
+      split_select_reg <= split_line_reg[G+COLS-2:G-1];
+    end
+  end
 
   // processing elements
   wire step_valid_h[0:ROWS-1][0:COLS];
@@ -190,9 +247,9 @@ module dbf_msa_array #(
       localparam GROUP_TOP = (row % G == 0);
       localparam GROUP_BOTTOM = (row / G) * G + G - 1;
 
-      assign step_valid_h[row][0] = valid_line[row];
-      assign step_first_h[row][0] = first_line[row];
-      assign step_last_h[row][0] = last_line[row];
+      assign step_valid_h[row][0] = valid_line_reg[row];
+      assign step_first_h[row][0] = first_line_reg[row];
+      assign step_last_h[row][0] = last_line_reg[row];
       assign weight_h[row][0] = row_weight[row];
 
       for (col = 0; col < COLS; col = col + 1) begin : g_col
@@ -205,7 +262,7 @@ module dbf_msa_array #(
         if (row == 0) begin : g_top
           assign operand_in = operand_top[col*WORD_W+:WORD_W];
         end else if (row == G) begin : g_split
-          assign operand_in = split_line[G+col] ? operand_split[col*WORD_W+:WORD_W] :
+          assign operand_in = split_select_reg[col] ? operand_split[col*WORD_W+:WORD_W] :
               operand_v[row][col];
         end else begin : g_pass
           assign operand_in = operand_v[row][col];
@@ -249,132 +306,161 @@ module dbf_msa_array #(
     end
   endgenerate
 
-  // modulus queue, one entry per tile
+  // moduli of a tile: taken with its last step, held one cycle later, and
+  // then split into the stream of each group
+  reg [MOD_W-1:0] capture_reg;
+  reg [MOD_W-1:0] hold_reg;
+  reg [G*2*WORD_W-1:0] wait_reg;
   /* verilator lint_off UNUSEDSIGNAL */
-  // queue flags are read only by the bound checker
-  wire moduli_ready;
-  wire moduli_valid;
+  // read only by the bound checker
+  wire [MOD_WORDS-1:0] capture_load;
+  wire [MOD_WORDS-1:0] hold_load;
+  wire [2*G-1:0] wait_load;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [MOD_W-1:0] moduli_head;
-  wire moduli_pop;
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  dbf_fifo #(
-      .WIDTH(MOD_W),
-      .DEPTH(MOD_DEPTH)
-  ) u_moduli (
-      .clk(clk),
-      .rst(rst),
-      .s_valid(last_line[0]),
-      .s_ready(moduli_ready),
-      .s_data({s_step_mod_q_inv_neg, s_step_mod_q}),
-      .m_valid(moduli_valid),
-      .m_ready(moduli_pop),
-      .m_data(moduli_head),
-      .count()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // modulus streams, one row per cycle into column 0 of each group
-  reg stream0_busy_reg;
-  reg [ROW_IDX_W-1:0] stream0_row_reg;
-  reg stream1_busy_reg;
-  reg [ROW_IDX_W-1:0] stream1_row_reg;
-  reg [G*2*WORD_W-1:0] held_reg;
-
-  wire stream0_load = last_line[STREAM_START] || stream0_busy_reg;
-  wire [ROW_IDX_W-1:0] stream0_row = stream0_busy_reg ? stream0_row_reg : {ROW_IDX_W{1'b0}};
-  assign moduli_pop = stream0_load && (stream0_row == LAST_ROW);
-
-  always @(posedge clk) begin
-    if (rst) begin
-      stream0_busy_reg <= 1'b0;
-      stream0_row_reg  <= {ROW_IDX_W{1'b0}};
-      stream1_busy_reg <= 1'b0;
-      stream1_row_reg  <= {ROW_IDX_W{1'b0}};
-    end else begin
-      if (stream0_load) begin
-        stream0_busy_reg <= !moduli_pop;
-        stream0_row_reg  <= stream0_row + 1'b1;
-      end
-      if (moduli_pop) begin
-        stream1_busy_reg <= 1'b1;
-        stream1_row_reg  <= {ROW_IDX_W{1'b0}};
-      end else if (stream1_busy_reg) begin
-        stream1_busy_reg <= (stream1_row_reg != LAST_ROW);
-        stream1_row_reg  <= stream1_row_reg + 1'b1;
-      end
-    end
-  end
-
-  // group 0 rows of the head entry, group 1 rows held as q and q' pairs
-  wire [WORD_W-1:0] head_q[0:G-1];
-  wire [WORD_W-1:0] head_q_inv[0:G-1];
+  wire [MOD_W-1:0] step_moduli = {s_step_mod_q_inv_neg, s_step_mod_q};
 
   generate
-    for (row = 0; row < G; row = row + 1) begin : g_head
-      assign head_q[row] = moduli_head[row*WORD_W+:WORD_W];
-      assign head_q_inv[row] = moduli_head[(ROWS+row)*WORD_W+:WORD_W];
+    for (copy = 0; copy < MOD_WORDS; copy = copy + 1) begin : g_capture
+      reg capture_load_reg;
+      reg hold_load_reg;
 
+      (* keep *)
       always @(posedge clk) begin
-        if (moduli_pop) begin
-          held_reg[2*row*WORD_W+:2*WORD_W] <= {
-            moduli_head[(ROWS+G+row)*WORD_W+:WORD_W], moduli_head[(G+row)*WORD_W+:WORD_W]
-          };
+        if (rst) begin
+          capture_load_reg <= 1'b0;
+          hold_load_reg <= 1'b0;
+        end else begin
+          capture_load_reg <= capture_root[copy/FANOUT];
+          hold_load_reg <= capture_load_reg;
         end
       end
+
+      always @(posedge clk) begin
+        if (capture_load_reg) begin
+          capture_reg[copy*WORD_W+:WORD_W] <= step_moduli[copy*WORD_W+:WORD_W];
+        end
+        if (hold_load_reg) begin
+          hold_reg[copy*WORD_W+:WORD_W] <= capture_reg[copy*WORD_W+:WORD_W];
+        end
+      end
+
+      assign capture_load[copy] = capture_load_reg;
+      assign hold_load[copy] = hold_load_reg;
+    end
+
+    // group 1 rows wait here while group 0 streams
+    for (copy = 0; copy < 2 * G; copy = copy + 1) begin : g_wait
+      localparam SOURCE = (copy < G) ? G + copy : ROWS + copy;
+
+      reg wait_load_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (rst) begin
+          wait_load_reg <= 1'b0;
+        end else begin
+          wait_load_reg <= last_line_reg[G];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (wait_load_reg) begin
+          wait_reg[copy*WORD_W+:WORD_W] <= hold_reg[SOURCE*WORD_W+:WORD_W];
+        end
+      end
+
+      assign wait_load[copy] = wait_load_reg;
     end
   endgenerate
 
-  wire [WORD_W-1:0] stream_q[0:1];
-  wire [WORD_W-1:0] stream_q_inv[0:1];
-  wire stream_load[0:1];
-
-  assign stream_q[0] = head_q[stream0_row];
-  assign stream_q_inv[0] = head_q_inv[stream0_row];
-  assign stream_q[1] = held_reg[2*stream1_row_reg*WORD_W+:WORD_W];
-  assign stream_q_inv[1] = held_reg[(2*stream1_row_reg+1)*WORD_W+:WORD_W];
-  assign stream_load[0] = stream0_load;
-  assign stream_load[1] = stream1_busy_reg;
-
-  // per group: modulus chains, reducers, output deskew
+  // per group: modulus stream, modulus chains, reducers, output deskew
   wire [TAG_W-1:0] tag_head;
   /* verilator lint_off UNUSEDSIGNAL */
   // read only by the bound checker
-  wire tag_valid;
-  wire tag_ready;
   wire [1:0] residue_valid_first;
   wire [2*COLS-1:0] sum_valid_all;
   wire [2*COLS-1:0] stream_valid_all;
+  wire [2*2*G-1:0] stream_load_all;
+  wire [2*Q_INV_CHAIN-1:0] q_line_all;
+  wire [2*Q_INV_CHAIN-1:0] q_inv_line_all;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [ROW_IDX_W-1:0] out_row_reg[0:1];
 
   generate
     for (group = 0; group < 2; group = group + 1) begin : g_group
       localparam BOTTOM = group * G + G - 1;
+      localparam LOAD_TAP = G + group * G;
+      localparam STREAM_TAP = STREAM_START - 1 + group * G;
 
-      reg [Q_CHAIN-2:0] q_valid_reg;
+      // the stream loads all G rows at once and then shifts one row a
+      // cycle into the chains
+      wire [G*2*WORD_W-1:0] stream_source = (group == 0) ?
+          {hold_reg[(ROWS+G)*WORD_W-1:ROWS*WORD_W], hold_reg[G*WORD_W-1:0]} : wait_reg;
+      reg [WORD_W-1:0] stream_q_reg[0:G-1];
+      reg [WORD_W-1:0] stream_q_inv_reg[0:G-1];
+      wire [2*G-1:0] stream_load;
+
+      for (copy = 0; copy < 2 * G; copy = copy + 1) begin : g_stream_load
+        reg load_reg;
+
+        (* keep *)
+        always @(posedge clk) begin
+          if (rst) begin
+            load_reg <= 1'b0;
+          end else begin
+            load_reg <= last_line_reg[LOAD_TAP];
+          end
+        end
+
+        assign stream_load[copy] = load_reg;
+      end
+
+      for (row = 0; row < G; row = row + 1) begin : g_stream
+        localparam NEXT = (row < G - 1) ? row + 1 : row;
+
+        always @(posedge clk) begin
+          stream_q_reg[row] <= stream_load[row] ?
+              stream_source[row*WORD_W+:WORD_W] : stream_q_reg[NEXT];
+          stream_q_inv_reg[row] <= stream_load[G+row] ?
+              stream_source[(G+row)*WORD_W+:WORD_W] : stream_q_inv_reg[NEXT];
+        end
+      end
+
+      assign stream_load_all[group*2*G+:2*G] = stream_load;
+
+      // chain valid lines, one for q and one for q', from the timeline
+      reg [Q_CHAIN-1:0] q_line_reg;
+      reg [Q_INV_CHAIN-1:0] q_inv_line_reg;
+      wire streaming = |last_line_reg[STREAM_TAP+:G];
+
+      always @(posedge clk) begin
+        if (rst) begin
+          q_line_reg <= {Q_CHAIN{1'b0}};
+          q_inv_line_reg <= {Q_INV_CHAIN{1'b0}};
+        end else begin
+          q_line_reg <= {q_line_reg[Q_CHAIN-2:0], streaming};
+          q_inv_line_reg <= {q_inv_line_reg[Q_INV_CHAIN-2:0], streaming};
+        end
+      end
+
+      assign q_line_all[group*Q_INV_CHAIN+:Q_INV_CHAIN] = q_line_reg[Q_INV_CHAIN-1:0];
+      assign q_inv_line_all[group*Q_INV_CHAIN+:Q_INV_CHAIN] = q_inv_line_reg;
+
       reg [WORD_W-1:0] q_chain_reg[0:Q_CHAIN-1];
       reg [WORD_W-1:0] q_inv_chain_reg[0:Q_INV_CHAIN-1];
 
       always @(posedge clk) begin
-        if (rst) begin
-          q_valid_reg <= {Q_CHAIN - 1{1'b0}};
-        end else begin
-          q_valid_reg <= {q_valid_reg[Q_CHAIN-3:0], stream_load[group]};
+        if (q_line_reg[0]) begin
+          q_chain_reg[0] <= stream_q_reg[0];
         end
-      end
-
-      always @(posedge clk) begin
-        if (stream_load[group]) begin
-          q_chain_reg[0] <= stream_q[group];
-          q_inv_chain_reg[0] <= stream_q_inv[group];
+        if (q_inv_line_reg[0]) begin
+          q_inv_chain_reg[0] <= stream_q_inv_reg[0];
         end
       end
 
       for (col = 1; col < Q_CHAIN; col = col + 1) begin : g_q_chain
         always @(posedge clk) begin
-          if (q_valid_reg[col-1]) begin
+          if (q_line_reg[col]) begin
             q_chain_reg[col] <= q_chain_reg[col-1];
           end
         end
@@ -382,7 +468,7 @@ module dbf_msa_array #(
 
       for (col = 1; col < Q_INV_CHAIN; col = col + 1) begin : g_q_inv_chain
         always @(posedge clk) begin
-          if (q_valid_reg[col-1]) begin
+          if (q_inv_line_reg[col]) begin
             q_inv_chain_reg[col] <= q_inv_chain_reg[col-1];
           end
         end
@@ -406,7 +492,7 @@ module dbf_msa_array #(
         end
 
         assign sum_valid_all[group*COLS+col] = tile_done[BOTTOM][col] || feed_reg;
-        assign stream_valid_all[group*COLS+col] = q_valid_reg[col];
+        assign stream_valid_all[group*COLS+col] = q_line_reg[col+1];
 
         dbf_msa_reducer u_reducer (
             .clk(clk),
@@ -443,7 +529,8 @@ module dbf_msa_array #(
           .PTR_W (PTR_W)
       ) u_deskew (
           .clk(clk),
-          .time_ptr(time_reg),
+          .rst(rst),
+          .early_valid(1'b0),
           .valid_line(out_line[COLS-2:0]),
           .in_data(residues),
           .out_data(m_out_data[group*ROW_DATA_W+:ROW_DATA_W])
@@ -465,25 +552,47 @@ module dbf_msa_array #(
     end
   endgenerate
 
-  // tags: group 1 repeats group 0 exactly G cycles later
+  // tag queue with one-hot pointers; group 1 repeats group 0 exactly G
+  // cycles later
+  wire tag_push = last_line_reg[0];
   wire tag_pop = m_out_valid[0] && (out_row_reg[0] == LAST_ROW);
+  reg [TAG_DEPTH-1:0] tag_write_reg;
+  reg [TAG_DEPTH-1:0] tag_read_reg;
+  reg [TAG_W-1:0] tag_entry_reg[0:TAG_DEPTH-1];
+  wire [TAG_W-1:0] tag_masked[0:TAG_DEPTH-1];
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  dbf_fifo #(
-      .WIDTH(TAG_W),
-      .DEPTH(TAG_DEPTH)
-  ) u_tags (
-      .clk(clk),
-      .rst(rst),
-      .s_valid(last_line[0]),
-      .s_ready(tag_ready),
-      .s_data(s_step_tag),
-      .m_valid(tag_valid),
-      .m_ready(tag_pop),
-      .m_data(tag_head),
-      .count()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  always @(posedge clk) begin
+    if (rst) begin
+      tag_write_reg <= {{TAG_DEPTH - 1{1'b0}}, 1'b1};
+      tag_read_reg  <= {{TAG_DEPTH - 1{1'b0}}, 1'b1};
+    end else begin
+      if (tag_push) begin
+        tag_write_reg <= {tag_write_reg[TAG_DEPTH-2:0], tag_write_reg[TAG_DEPTH-1]};
+      end
+      if (tag_pop) begin
+        tag_read_reg <= {tag_read_reg[TAG_DEPTH-2:0], tag_read_reg[TAG_DEPTH-1]};
+      end
+    end
+  end
+
+  generate
+    for (copy = 0; copy < TAG_DEPTH; copy = copy + 1) begin : g_tag
+      always @(posedge clk) begin
+        if (tag_push && tag_write_reg[copy]) begin
+          tag_entry_reg[copy] <= s_step_tag;
+        end
+      end
+
+      if (copy == 0) begin : g_first
+        assign tag_masked[copy] = tag_entry_reg[copy] & {TAG_W{tag_read_reg[copy]}};
+      end else begin : g_next
+        assign tag_masked[copy] = tag_masked[copy-1]
+            | (tag_entry_reg[copy] & {TAG_W{tag_read_reg[copy]}});
+      end
+    end
+  endgenerate
+
+  assign tag_head = tag_masked[TAG_DEPTH-1];
 
   reg [TAG_W-1:0] tag_delay_reg[0:G-1];
 
@@ -501,7 +610,8 @@ module dbf_msa_array #(
 
   assign m_out_tag = {tag_delay_reg[G-1], tag_head};
 
-  // busy while a tile is open or its rows are still on the way
+  // busy from the step controls, while a tile is open or its rows are
+  // still on the way
   reg tile_open_reg;
   reg [BUSY_W-1:0] busy_count_reg;
 

@@ -2,15 +2,28 @@ module dbf_msa_delay #(
     parameter WIDTH = 32,
     parameter DELAY = 1,
     parameter PTR_W = 8,
-    parameter RAM_MIN_DELAY = 16,
-    parameter LINE_W = (DELAY > 0) ? DELAY : 1
+    parameter RAM_MIN_DELAY = 16
 ) (
-    input  wire              clk,
-    input  wire [ PTR_W-1:0] time_ptr,
-    input  wire [LINE_W-1:0] valid_line,
-    input  wire [ WIDTH-1:0] in_data,
-    output wire [ WIDTH-1:0] out_data
+    input wire clk,
+    input wire rst,
+
+    // valid one cycle before the write, and in the cycle of a RAM read
+    input wire early_valid,
+    input wire read_valid,
+
+    input  wire [PTR_W-1:0] time_ptr,
+    input  wire [WIDTH-1:0] in_data,
+    output wire [WIDTH-1:0] out_data
 );
+
+  localparam WORD_W = 32;
+  localparam WORDS = (WIDTH + WORD_W - 1) / WORD_W;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // valid copies at the write and at the read, observed by the bound checker
+  wire [WORDS-1:0] write_valid;
+  wire [WORDS-1:0] final_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // the RAM is kept at 128 words or more so that synthesis maps it to a
   // register-file macro rather than to flops
@@ -25,18 +38,28 @@ module dbf_msa_delay #(
   generate
     if (DELAY == 0) begin : g_wire
       /* verilator lint_off UNUSEDSIGNAL */
-      // a zero delay needs no clock, time or valid line
-      wire unused = ^{clk, time_ptr, valid_line};
+      // a zero delay needs no clock, time or valid
+      wire unused = ^{clk, rst, early_valid, read_valid, time_ptr};
       /* verilator lint_on UNUSEDSIGNAL */
 
       assign out_data = in_data;
+      assign write_valid = {WORDS{1'b0}};
+      assign final_valid = {WORDS{1'b0}};
     end else if (USE_RAM) begin : g_ram
       /* verilator lint_off UNUSEDSIGNAL */
-      // a shallower RAM than the time counter uses only its low bits, and
-      // the stages between write and read carry no register of their own
+      // a shallower RAM than the time counter uses only its low bits
       wire [PTR_W-1:0] read_ptr = time_ptr - READ_OFFSET;
-      wire unused = ^valid_line[LINE_W-2:1];
       /* verilator lint_on UNUSEDSIGNAL */
+      reg write_valid_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (rst) begin
+          write_valid_reg <= 1'b0;
+        end else begin
+          write_valid_reg <= early_valid;
+        end
+      end
 
       dbf_ram_1r1w #(
           .WIDTH(WIDTH),
@@ -44,37 +67,69 @@ module dbf_msa_delay #(
       ) u_ram (
           .clk(clk),
           .sleep(1'b0),
-          .rd_en(valid_line[DELAY-1]),
+          .rd_en(read_valid),
           .rd_addr(read_ptr[ADDR_W-1:0]),
           .rd_data(out_data),
-          .wr_en(valid_line[0]),
+          .wr_en(write_valid_reg),
           .wr_addr(time_ptr[ADDR_W-1:0]),
           .wr_data(in_data)
       );
+
+      assign write_valid = {WORDS{write_valid_reg}};
+      assign final_valid = {WORDS{read_valid}};
     end else begin : g_flops
       /* verilator lint_off UNUSEDSIGNAL */
-      // flop stages follow the valid line, not the time
-      wire unused = ^time_ptr;
+      // flop stages follow their own valid lines, not the time
+      wire unused = ^{read_valid, time_ptr};
       /* verilator lint_on UNUSEDSIGNAL */
 
-      reg [WIDTH-1:0] stage_reg[0:DELAY-1];
-
-      always @(posedge clk) begin
-        if (valid_line[0]) begin
-          stage_reg[0] <= in_data;
-        end
-      end
-
+      genvar word;
       genvar d;
-      for (d = 1; d < DELAY; d = d + 1) begin : g_stage
+
+      // one valid line per 32-bit word, each loading one word of every stage
+      for (word = 0; word < WORDS; word = word + 1) begin : g_word
+        localparam LOW = word * WORD_W;
+        localparam WORD_BITS = (WIDTH - LOW < WORD_W) ? WIDTH - LOW : WORD_W;
+
+        reg [DELAY-1:0] stage_valid_reg;
+        reg [WORD_BITS-1:0] stage_reg[0:DELAY-1];
+
+        (* keep *)
         always @(posedge clk) begin
-          if (valid_line[d]) begin
-            stage_reg[d] <= stage_reg[d-1];
+          if (rst) begin
+            stage_valid_reg[0] <= 1'b0;
+          end else begin
+            stage_valid_reg[0] <= early_valid;
           end
         end
-      end
 
-      assign out_data = stage_reg[DELAY-1];
+        always @(posedge clk) begin
+          if (stage_valid_reg[0]) begin
+            stage_reg[0] <= in_data[LOW+:WORD_BITS];
+          end
+        end
+
+        for (d = 1; d < DELAY; d = d + 1) begin : g_stage
+          (* keep *)
+          always @(posedge clk) begin
+            if (rst) begin
+              stage_valid_reg[d] <= 1'b0;
+            end else begin
+              stage_valid_reg[d] <= stage_valid_reg[d-1];
+            end
+          end
+
+          always @(posedge clk) begin
+            if (stage_valid_reg[d]) begin
+              stage_reg[d] <= stage_reg[d-1];
+            end
+          end
+        end
+
+        assign out_data[LOW+:WORD_BITS] = stage_reg[DELAY-1];
+        assign write_valid[word] = stage_valid_reg[0];
+        assign final_valid[word] = stage_valid_reg[DELAY-1];
+      end
     end
   endgenerate
 

@@ -46,11 +46,16 @@ module dbf_msa_seq #(
     input  wire [WEIGHTS_W-1:0] moduli_q_inv_neg,
     output wire                 moduli_pop,
 
-    // steps to the array core
+    // step controls to the array core, two cycles ahead of the step data
+    output wire m_control_valid,
+    output wire m_control_first,
+    output wire m_control_last,
+    output wire m_control_split,
+
+    // step data to the array core, with the valid and last flags that the
+    // bound checkers observe beside it
     output wire                 m_step_valid,
-    output wire                 m_step_first,
     output wire                 m_step_last,
-    output wire                 m_step_split,
     output wire [WEIGHTS_W-1:0] m_step_weight,
     output wire [   STEP_W-1:0] m_step_data,
     output wire [    TAG_W-1:0] m_step_tag,
@@ -136,6 +141,7 @@ module dbf_msa_seq #(
   // stage a: capture the row and the step controls
   reg load_a_reg;
   reg pair_a_reg;
+  reg control_valid_a_reg;
   reg [ARRAY_ROWS-1:0] read_a_reg;
   reg first_a_reg;
   reg last_a_reg;
@@ -153,10 +159,12 @@ module dbf_msa_seq #(
     if (rst) begin
       load_a_reg <= 1'b0;
       pair_a_reg <= 1'b0;
+      control_valid_a_reg <= 1'b0;
       read_a_reg <= {ARRAY_ROWS{1'b0}};
     end else begin
       load_a_reg <= load_active;
       pair_a_reg <= pair_pop;
+      control_valid_a_reg <= step_go;
       // the upper half of the file is idle in split mode
       read_a_reg <= {{UPPER_ROWS{step_go && !s_row_split}}, {GROUP_ROWS{step_go}}};
     end
@@ -266,7 +274,6 @@ module dbf_msa_seq #(
   );
 
   // stage b: spread the step enables and operand selects
-  reg first_b_reg;
   reg last_b_reg;
   reg split_b_reg;
   reg [DATA_W-1:0] data_b_reg;
@@ -277,7 +284,6 @@ module dbf_msa_seq #(
   wire [SELECT_WORDS-1:0] select_b;
 
   always @(posedge clk) begin
-    first_b_reg <= first_a_reg;
     last_b_reg <= last_a_reg;
     split_b_reg <= split_a_reg;
     data_b_reg <= data_a_reg;
@@ -371,9 +377,7 @@ module dbf_msa_seq #(
 
   // stage c: step registers, in the cycle the weights leave the file
   reg step_valid_reg;
-  reg step_first_reg;
   reg step_last_reg;
-  reg step_split_reg;
   reg [STEP_W-1:0] step_data_reg;
   reg [TAG_W-1:0] step_tag_reg;
   reg [WEIGHTS_W-1:0] step_mod_q_reg;
@@ -389,9 +393,7 @@ module dbf_msa_seq #(
   end
 
   always @(posedge clk) begin
-    step_first_reg <= first_b_reg;
     step_last_reg <= last_b_reg;
-    step_split_reg <= split_b_reg;
     step_tag_reg <= tag_b_reg;
     step_mod_q_reg <= mod_q_b_reg;
     step_mod_q_inv_neg_reg <= mod_q_inv_neg_b_reg;
@@ -433,10 +435,12 @@ module dbf_msa_seq #(
     end
   endgenerate
 
+  assign m_control_valid = control_valid_a_reg;
+  assign m_control_first = first_a_reg;
+  assign m_control_last = last_a_reg;
+  assign m_control_split = split_a_reg;
   assign m_step_valid = step_valid_reg;
-  assign m_step_first = step_first_reg;
   assign m_step_last = step_last_reg;
-  assign m_step_split = step_split_reg;
   assign m_step_data = step_data_reg;
   assign m_step_tag = step_tag_reg;
   assign m_step_mod_q = step_mod_q_reg;

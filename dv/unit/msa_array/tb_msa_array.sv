@@ -12,8 +12,11 @@ module tb_msa_array #(
   localparam int ROW_IDX_W = (G > 1) ? $clog2(G) : 1;
   localparam int WORD_DATA_W = 2 * COLS * 32;
 
-  // cycles from a last step to row 0 of group 0; group 1 follows G later
-  localparam int LATENCY = COLS + G + 13;
+  // the step controls lead the step data by LEAD cycles, and row 0 of
+  // group 0 leaves LATENCY cycles after the controls of the last step;
+  // group 1 follows G later
+  localparam int LEAD = 2;
+  localparam int LATENCY = LEAD + COLS + G + 13;
 
   typedef logic signed [31:0] word_t;
   typedef logic signed [127:0] wide_t;
@@ -31,6 +34,11 @@ module tb_msa_array #(
   logic [TAG_W-1:0] s_step_tag;
   logic [ROWS*32-1:0] s_step_mod_q;
   logic [ROWS*32-1:0] s_step_mod_q_inv_neg;
+  logic [ROWS*32-1:0] step_weight;
+  logic [WORD_DATA_W-1:0] step_data;
+  logic [TAG_W-1:0] step_tag;
+  logic [ROWS*32-1:0] step_mod_q;
+  logic [ROWS*32-1:0] step_mod_q_inv_neg;
   logic [1:0] m_out_valid;
   logic [2*ROW_IDX_W-1:0] m_out_row;
   logic [WORD_DATA_W-1:0] m_out_data;
@@ -59,6 +67,34 @@ module tb_msa_array #(
       .m_out_tag(m_out_tag),
       .busy(busy)
   );
+
+  // the step data follow their controls through LEAD registers
+  logic [ROWS*32-1:0] weight_pipe[LEAD];
+  logic [WORD_DATA_W-1:0] data_pipe[LEAD];
+  logic [TAG_W-1:0] tag_pipe[LEAD];
+  logic [ROWS*32-1:0] mod_q_pipe[LEAD];
+  logic [ROWS*32-1:0] mod_q_inv_pipe[LEAD];
+
+  always @(posedge clk) begin
+    weight_pipe[0] <= step_weight;
+    data_pipe[0] <= step_data;
+    tag_pipe[0] <= step_tag;
+    mod_q_pipe[0] <= step_mod_q;
+    mod_q_inv_pipe[0] <= step_mod_q_inv_neg;
+    for (int n = 1; n < LEAD; n++) begin
+      weight_pipe[n] <= weight_pipe[n-1];
+      data_pipe[n] <= data_pipe[n-1];
+      tag_pipe[n] <= tag_pipe[n-1];
+      mod_q_pipe[n] <= mod_q_pipe[n-1];
+      mod_q_inv_pipe[n] <= mod_q_inv_pipe[n-1];
+    end
+  end
+
+  assign s_step_weight = weight_pipe[LEAD-1];
+  assign s_step_data = data_pipe[LEAD-1];
+  assign s_step_tag = tag_pipe[LEAD-1];
+  assign s_step_mod_q = mod_q_pipe[LEAD-1];
+  assign s_step_mod_q_inv_neg = mod_q_inv_pipe[LEAD-1];
 
   int checks = 0;
   int errors = 0;
@@ -277,11 +313,11 @@ module tb_msa_array #(
     s_step_first <= ($urandom_range(0, 1) == 1);
     s_step_last <= ($urandom_range(0, 1) == 1);
     s_step_split <= ($urandom_range(0, 1) == 1);
-    s_step_weight <= weight;
-    s_step_mod_q <= mod_q;
-    s_step_mod_q_inv_neg <= mod_q_inv;
-    s_step_data <= data;
-    s_step_tag <= TAG_W'($urandom());
+    step_weight <= weight;
+    step_mod_q <= mod_q;
+    step_mod_q_inv_neg <= mod_q_inv;
+    step_data <= data;
+    step_tag <= TAG_W'($urandom());
   endtask
 
   task automatic drive_step(tile_t tile, int j);
@@ -300,11 +336,11 @@ module tb_msa_array #(
     s_step_first <= (j == 0);
     s_step_last <= last;
     s_step_split <= tile.split;
-    s_step_weight <= weight;
-    s_step_mod_q <= mod_q;
-    s_step_mod_q_inv_neg <= mod_q_inv;
-    s_step_data <= data;
-    s_step_tag <= last ? tile.tag : TAG_W'($urandom());
+    step_weight <= weight;
+    step_mod_q <= mod_q;
+    step_mod_q_inv_neg <= mod_q_inv;
+    step_data <= data;
+    step_tag <= last ? tile.tag : TAG_W'($urandom());
   endtask
 
   // sends steps 0 to stop - 1 of a tile, one per edge, with random bubbles
