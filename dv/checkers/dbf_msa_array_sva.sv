@@ -181,7 +181,9 @@ module dbf_msa_array_sva #(
     input logic [        2*ROWS-1:0] stream_load_all,
     input logic [ 2*Q_INV_CHAIN-1:0] q_line_all,
     input logic [ 2*Q_INV_CHAIN-1:0] q_inv_line_all,
-    input logic                      tag_push,
+    input logic                      tag_pointer_root,
+    input logic                      tag_load_root,
+    input logic [     TAG_DEPTH-1:0] tag_load,
     input logic                      tag_pop,
     input logic [     TAG_DEPTH-1:0] tag_write,
     input logic [     TAG_DEPTH-1:0] tag_read,
@@ -342,14 +344,18 @@ module dbf_msa_array_sva #(
 
   always @(posedge clk) begin
     if (rst) tags_held <= 0;
-    else tags_held <= tags_held + int'(tag_push) - int'(tag_pop);
+    else tags_held <= tags_held + int'(last_line[0]) - int'(tag_pop);
   end
 
-  assert property (@(posedge clk) disable iff (rst) tag_push && !tag_pop |-> tags_held < TAG_DEPTH)
+  assert property (@(posedge clk) disable iff (rst) last_line[0] && !tag_pop |-> tags_held < TAG_DEPTH)
   else $error("dbf_msa_array: tag queue overflow");
   assert property (@(posedge clk) disable iff (rst) tag_pop |-> tags_held > 0)
   else $error("dbf_msa_array: tag queue underflow");
   assert property (@(posedge clk) disable iff (rst) $onehot(tag_write) && $onehot(tag_read));
+  assert property (@(posedge clk) disable iff (rst)
+      tag_pointer_root == last_root && tag_load_root == last_root
+      && (last_line[0] ? tag_load == $past(tag_write) : tag_load == '0))
+  else $error("dbf_msa_array: tag queue copy differs from the last-step line");
 
   assert property (@(posedge clk) disable iff (rst) m_out_valid != 2'b00 |-> busy);
 
@@ -452,7 +458,9 @@ bind dbf_msa_array dbf_msa_array_sva #(
     .stream_load_all(stream_load_all),
     .q_line_all(q_line_all),
     .q_inv_line_all(q_inv_line_all),
-    .tag_push(tag_push),
+    .tag_pointer_root(tag_pointer_root_reg),
+    .tag_load_root(tag_load_root_reg),
+    .tag_load(tag_load_reg),
     .tag_pop(tag_pop),
     .tag_write(tag_write_reg),
     .tag_read(tag_read_reg),

@@ -552,23 +552,38 @@ module dbf_msa_array #(
     end
   endgenerate
 
-  // tag queue with one-hot pointers; group 1 repeats group 0 exactly G
-  // cycles later
-  wire tag_push = last_line_reg[0];
+  // tag queue with one-hot pointers; the write pointer moves with the
+  // last-step roots, so each entry gets its own registered load
   wire tag_pop = m_out_valid[0] && (out_row_reg[0] == LAST_ROW);
+  reg tag_pointer_root_reg;
+  reg tag_load_root_reg;
   reg [TAG_DEPTH-1:0] tag_write_reg;
+  reg [TAG_DEPTH-1:0] tag_load_reg;
   reg [TAG_DEPTH-1:0] tag_read_reg;
   reg [TAG_W-1:0] tag_entry_reg[0:TAG_DEPTH-1];
   wire [TAG_W-1:0] tag_masked[0:TAG_DEPTH-1];
 
+  (* keep *)
+  always @(posedge clk) begin
+    if (rst) begin
+      tag_pointer_root_reg <= 1'b0;
+      tag_load_root_reg <= 1'b0;
+    end else begin
+      tag_pointer_root_reg <= s_step_valid && s_step_last;
+      tag_load_root_reg <= s_step_valid && s_step_last;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       tag_write_reg <= {{TAG_DEPTH - 1{1'b0}}, 1'b1};
+      tag_load_reg  <= {TAG_DEPTH{1'b0}};
       tag_read_reg  <= {{TAG_DEPTH - 1{1'b0}}, 1'b1};
     end else begin
-      if (tag_push) begin
+      if (tag_pointer_root_reg) begin
         tag_write_reg <= {tag_write_reg[TAG_DEPTH-2:0], tag_write_reg[TAG_DEPTH-1]};
       end
+      tag_load_reg <= tag_write_reg & {TAG_DEPTH{tag_load_root_reg}};
       if (tag_pop) begin
         tag_read_reg <= {tag_read_reg[TAG_DEPTH-2:0], tag_read_reg[TAG_DEPTH-1]};
       end
@@ -578,7 +593,7 @@ module dbf_msa_array #(
   generate
     for (copy = 0; copy < TAG_DEPTH; copy = copy + 1) begin : g_tag
       always @(posedge clk) begin
-        if (tag_push && tag_write_reg[copy]) begin
+        if (tag_load_reg[copy]) begin
           tag_entry_reg[copy] <= s_step_tag;
         end
       end

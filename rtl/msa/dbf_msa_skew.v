@@ -24,6 +24,7 @@ module dbf_msa_skew #(
   localparam ROOT_PAIRS = 16;
   localparam READ_PAIRS = 32;
   localparam TIME_PAIRS = 8;
+  localparam RAM_MAX_DELAY = 128;
   localparam ROOTS = (PAIRS + ROOT_PAIRS - 1) / ROOT_PAIRS;
   localparam READ_COPIES = (PAIRS + READ_PAIRS - 1) / READ_PAIRS;
   localparam TIME_COPIES = (PAIRS + TIME_PAIRS - 1) / TIME_PAIRS;
@@ -44,7 +45,8 @@ module dbf_msa_skew #(
       localparam EVEN = 2 * pair;
       localparam ODD = 2 * pair + 1;
       localparam SHARED = DESKEW ? COLS - 2 - EVEN : BASE + EVEN;
-      localparam READ_INDEX = DESKEW ? 0 : ((SHARED > 0) ? SHARED - 1 : 0);
+      localparam READ_DELAY = (SHARED > RAM_MAX_DELAY) ? RAM_MAX_DELAY : SHARED;
+      localparam READ_INDEX = (DESKEW || SHARED == 0) ? 0 : READ_DELAY - 1;
 
       wire [PAIR_W-1:0] pair_in;
       wire [PAIR_W-1:0] pair_out;
@@ -61,7 +63,8 @@ module dbf_msa_skew #(
       dbf_msa_delay #(
           .WIDTH(PAIR_W),
           .DELAY(SHARED),
-          .PTR_W(PTR_W)
+          .PTR_W(PTR_W),
+          .RAM_MAX_DELAY(RAM_MAX_DELAY)
       ) u_delay (
           .clk(clk),
           .rst(rst),

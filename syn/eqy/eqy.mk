@@ -28,8 +28,8 @@ eqy-msa-row35:
 	cp -r rtl/include $(EQY_WORK)/msa_row35/rtl/
 	cp rtl/common/dbf_ram_1r1w.v rtl/msa/dbf_msa_delay.v rtl/msa/dbf_msa_skew.v \
 		$(EQY_WORK)/msa_row35/gold/
-	sed "58s/$(EQY_ROW35_OLD)/$(EQY_ROW35_NEW)/" rtl/msa/dbf_msa_skew.v \
+	sed "60s/$(EQY_ROW35_OLD)/$(EQY_ROW35_NEW)/" rtl/msa/dbf_msa_skew.v \
 		> $(EQY_WORK)/msa_row35/gate/dbf_msa_skew.v
 	@test "$$(diff rtl/msa/dbf_msa_skew.v $(EQY_WORK)/msa_row35/gate/dbf_msa_skew.v | grep -c '^>')" = 1 \
-		|| (echo "row 35 text not found on line 58"; exit 1)
+		|| (echo "row 35 text not found on line 60"; exit 1)
 	cd $(EQY_WORK)/msa_row35 && $(EQY) -d run $(CURDIR)/syn/eqy/msa_row35.eqy
