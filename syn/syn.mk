@@ -112,3 +112,57 @@ $(eval $(call syn_block,aut,dbf_aut,rtl/common/common.f rtl/aut/aut.f,LANES 16 B
 synth-aut: export SYNTH_MEMORY_MAX_BITS = 8192
 $(eval $(call syn_block,p2u_lane,dbf_p2u_lane,rtl/common/common.f rtl/p2u/p2u.f))
 $(eval $(call syn_block,xch,dbf_xch,rtl/common/common.f rtl/xch/xch.f))
+
+# the full-size array core, flattened except for the PE and the edge
+# reducer, which are synthesized alone and timed in it through their
+# extracted models
+MSA_ARRAY_SYN = $(SYN_BUILD)/msa_array
+MSA_ARRAY_SOURCES = $(shell grep -hv '^+' rtl/common/common.f rtl/msa/msa_array.f)
+MSA_ARRAY_LEAVES = dbf_msa_pe dbf_msa_reducer
+MSA_ARRAY_PREP = read_liberty -lib $(SYN_LIB_DIR)/fakeregfile_128x64.lib; \
+	verilog_defaults -add -D SYNTHESIS -D DBF_RAM_MACROS -I rtl/include; \
+	read_verilog -defer $(MSA_ARRAY_SOURCES); \
+	hierarchy -check -top dbf_msa_array; \
+	$(foreach leaf,$(MSA_ARRAY_LEAVES),select $(leaf); \
+		write_rtlil -selected $(MSA_ARRAY_SYN)/rtlil/$(leaf).il; select -clear;) \
+	blackbox $(MSA_ARRAY_LEAVES); \
+	$(foreach leaf,$(MSA_ARRAY_LEAVES),select =$(leaf); \
+		write_rtlil -selected $(MSA_ARRAY_SYN)/rtlil/$(leaf).stub.il; select -clear;) \
+	proc; flatten; opt_clean -purge; \
+	select dbf_msa_array; write_rtlil -selected $(MSA_ARRAY_SYN)/rtlil/dbf_msa_array.il; \
+	design -reset; read_verilog rtl/common/dbf_clock_gate.v; blackbox dbf_clock_gate; \
+	write_rtlil $(MSA_ARRAY_SYN)/rtlil/dbf_clock_gate.stub.il
+MSA_ARRAY_SYNTH = $(YOSYS) -q -l $(MSA_ARRAY_SYN)/net/$(1).log -c syn/synth_module.tcl -- \
+	$(1) $(MSA_ARRAY_SYN)/rtlil $(MSA_ARRAY_SYN)/net $(2) > /dev/null \
+	|| (tail -n 20 $(MSA_ARRAY_SYN)/net/$(1).log; exit 1)
+MSA_ARRAY_TIME = SYN_MODULE=$(1) SYN_OUT=$(MSA_ARRAY_SYN)/model/$(1) \
+	SYN_NETLIST=$(MSA_ARRAY_SYN)/net/$(1).v SYN_MODELS="$(2)" SYN_DIR=syn \
+	$(STA) -no_splash -exit syn/time_block.tcl > $(MSA_ARRAY_SYN)/model/$(1).rpt 2>&1 \
+	|| (tail -n 20 $(MSA_ARRAY_SYN)/model/$(1).rpt; exit 1)
+MSA_ARRAY_MODELS = $(MSA_ARRAY_LEAVES:%=$(MSA_ARRAY_SYN)/model/%.lib)
+
+.PHONY: synth-msa_array
+synth-msa_array: export FLOW_HOME := $(FLOW_HOME)
+synth-msa_array: export SYN_LIBS = $(SYN_SPLIT_LIBS)
+synth-msa_array: export SYN_DFF_LIB = $(SYN_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+synth-msa_array: $(SYN_SPLIT_LIBS)
+	rm -rf $(MSA_ARRAY_SYN)
+	mkdir -p $(MSA_ARRAY_SYN)/rtlil $(MSA_ARRAY_SYN)/net $(MSA_ARRAY_SYN)/model
+	$(YOSYS) -q -l $(MSA_ARRAY_SYN)/prep.log -p "$(MSA_ARRAY_PREP)" > /dev/null
+	$(call MSA_ARRAY_SYNTH,dbf_msa_pe)
+	$(call MSA_ARRAY_TIME,dbf_msa_pe)
+	$(call MSA_ARRAY_SYNTH,dbf_msa_reducer)
+	$(call MSA_ARRAY_TIME,dbf_msa_reducer)
+	$(call MSA_ARRAY_SYNTH,dbf_msa_array,$(MSA_ARRAY_LEAVES))
+	$(call MSA_ARRAY_TIME,dbf_msa_array,$(MSA_ARRAY_MODELS))
+	$(foreach module,$(MSA_ARRAY_LEAVES) dbf_msa_array,SYN_TOP=$(module) \
+		SYN_NETLIST=$(MSA_ARRAY_SYN)/net/$(module).v \
+		SYN_MODELS="$(if $(filter dbf_msa_array,$(module)),$(MSA_ARRAY_MODELS))" \
+		$(STA) -no_splash -exit syn/report_fanout.tcl > $(MSA_ARRAY_SYN)/fanout_$(module).rpt 2>&1 \
+		|| { tail -n 20 $(MSA_ARRAY_SYN)/fanout_$(module).rpt; exit 1; };)
+	@for module in $(MSA_ARRAY_LEAVES) dbf_msa_array; do \
+		printf "%-16s cells %s, " $$module \
+			"$$(sed -nE 's/^ +([0-9]+) +[^ ]+ +cells$$/\1/p' $(MSA_ARRAY_SYN)/net/$$module.stat)"; \
+		grep -E "^worst slack" $(MSA_ARRAY_SYN)/model/$$module.rpt; \
+		grep -E "^largest" $(MSA_ARRAY_SYN)/fanout_$$module.rpt | sed "s/^/$$module /"; done
+	@grep -E "^(fanout|excluded)" $(MSA_ARRAY_SYN)/fanout_dbf_msa_array.rpt

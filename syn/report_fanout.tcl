@@ -1,0 +1,103 @@
+foreach lib [concat $::env(SYN_LIBS) $::env(SYN_MODELS)] {
+  read_liberty $lib
+}
+read_verilog $::env(SYN_NETLIST)
+link_design $::env(SYN_TOP)
+
+# loads are counted through the buffers that synthesis inserted, so a net
+# shows the fan-out that the RTL gave it
+array set net_loads {}
+proc logical_loads {net} {
+  global net_loads
+  set name [get_full_name $net]
+  if {[info exists net_loads($name)]} {
+    return $net_loads($name)
+  }
+  set loads 0
+  foreach pin [get_pins -quiet -of_objects $net] {
+    if {[get_property $pin direction] ne "input"} {
+      continue
+    }
+    set cell [get_cells -of_objects $pin]
+    if {[string match BUF* [get_property $cell ref_name]]} {
+      foreach out [get_pins -quiet -of_objects $cell -filter "direction == output"] {
+        incr loads [logical_loads [get_nets -of_objects $out]]
+      }
+    } else {
+      incr loads
+    }
+  }
+  foreach port [get_ports -quiet -of_objects $net] {
+    if {[get_property $port direction] eq "output"} {
+      incr loads
+    }
+  }
+  set net_loads($name) $loads
+  return $loads
+}
+
+# clock, reset and tie nets are buffered or split in layout, so they are
+# listed apart, with the buffered and inverted copies of the reset
+set reset_nets [list rst]
+set grown 1
+while {$grown} {
+  set grown 0
+  foreach name $reset_nets {
+    foreach pin [get_pins -quiet -of_objects [get_nets $name] -filter "direction == input"] {
+      set cell [get_cells -of_objects $pin]
+      if {[regexp {^(BUF|INV)} [get_property $cell ref_name]]} {
+        foreach out [get_pins -quiet -of_objects $cell -filter "direction == output"] {
+          set out_name [get_full_name [get_nets -of_objects $out]]
+          if {[lsearch -exact $reset_nets $out_name] < 0} {
+            lappend reset_nets $out_name
+            set grown 1
+          }
+        }
+      }
+    }
+  }
+}
+
+set rows {}
+set direct_loads 0
+set direct_net ""
+foreach net [get_nets *] {
+  set name [get_full_name $net]
+  set driver ""
+  foreach pin [get_pins -quiet -of_objects $net] {
+    if {[get_property $pin direction] eq "output"} {
+      set driver [get_property [get_cells -of_objects $pin] ref_name]
+    }
+  }
+  if {[string match BUF* $driver]} {
+    continue
+  }
+  set loads [logical_loads $net]
+  if {$name eq "clk" || [lsearch -exact $reset_nets $name] >= 0 || [string match TIE* $driver]} {
+    puts [format "excluded %-40s %8d loads" $name $loads]
+    continue
+  }
+  lappend rows [list $loads $name $driver]
+  set pins [llength [get_pins -quiet -of_objects $net -filter "direction == input"]]
+  if {$pins > $direct_loads} {
+    set direct_loads $pins
+    set direct_net $name
+  }
+}
+
+set rows [lsort -integer -decreasing -index 0 $rows]
+foreach row [lrange $rows 0 19] {
+  lassign $row loads name driver
+  puts [format "fanout %6d %-20s %s" $loads $driver $name]
+}
+
+# the largest net driven straight from a flip-flop
+foreach row $rows {
+  lassign $row loads name driver
+  if {[string match DFF* $driver]} {
+    puts [format "largest flop fanout %d on %s" $loads $name]
+    break
+  }
+}
+puts [format "largest fanout %d on %s" [lindex $rows 0 0] [lindex $rows 0 1]]
+puts [format "largest fanout without tracing buffers %d on %s" $direct_loads $direct_net]
