@@ -39,7 +39,7 @@ Missed or unmeasured targets
    * - Quiesced power under 5% of NTT-busy power (OpenSTA report_power with post-synthesis activity)
      - Not measured, because no reduced-size netlist has been simulated for activity.
    * - Timing at 2.5 ns
-     - Missed by 4.1 ps (total -656.7 ps) in the whole reduced cluster (``make synth-cluster-reduced``), on paths from the NTT modulus register into the flip-flop step table of NTT layer 0. The table builder's writes now leave through one more register to shorten that path, but the whole cluster has not been synthesized or timed again since, and that run predates this release's changes to the element-wise, key-expansion, array, power-of-two and command-processor units. Block synthesis without placement meets it for the Montgomery multiplier, Barrett multiply-add, NTT butterfly, element-wise lane, PE, edge reducer, array sequencer at full size, Keccak round stage, key-expansion sampler, automorphism unit (reduced size), power-of-two lane and exchange unit. The array core's shared time counter and valid lines reach hundreds of delay-line macros and thousands of enables at full size without a distribution tree, and ``dbf_msa_array`` has not been synthesized whole at full size. Reset nets are a false path before placement (doc/synthesis.rst).
+     - Missed by 4.1 ps (total -656.7 ps) in the whole reduced cluster (``make synth-cluster-reduced``), on paths from the NTT modulus register into the flip-flop step table of NTT layer 0. The table builder's writes now leave through one more register to shorten that path, but the whole cluster has not been synthesized or timed again since, and that run predates this release's changes to the element-wise, key-expansion, array, power-of-two and command-processor units. Block synthesis without placement meets it for the Montgomery multiplier, Barrett multiply-add, NTT butterfly, element-wise lane, PE, edge reducer, array sequencer at full size, Keccak round stage, key-expansion sampler, automorphism unit (reduced size), power-of-two lane and exchange unit. The full-size array core (``make synth-msa_array``) meets it by 1,093.8 ps with the PE and edge reducer as extracted models, after its step controls, time counters and modulus loads were spread over registered copies. Its ports are timed only in a parent run, which has not been made, and its largest control net still reaches 66 gate inputs, a copy that enables 32 bits. Reset nets are a false path before placement (doc/synthesis.rst).
    * - CI time under 30 minutes on eight cores
      - Missed. The last run of ``.ci/run`` on eight cores had not finished after 78 minutes and was stopped, with 76 of 77 tests passed, none failed, and the coverage stage not reached. The stages now share one job budget, mutants lint only their own module, and the longest tests start first, but every test waits for both top-level simulators, and the reduced-size top simulator (instrumented for coverage) took 1,977 s to build, most of it in one large compile unit, after which the full-size scratchpad unit test's own instrumented build was still compiling one unit after 40 minutes. The full-size unit simulators need not be instrumented, and building the unit simulators beside the top-level ones and splitting the large compile units are the next steps. A two-core machine would take several times as long.
 
@@ -94,7 +94,9 @@ Weaknesses
    * - Array output buffer
      - Each array output buffer holds 128 rows at full size, against about 120 rows in flight on the base-conversion stream, so a longer core latency would stall the sequencer.
    * - Array step latency
-     - The sequencer's step controls pass through three register stages to keep every control net at 32 loads or fewer, which adds two cycles of fill to each array instruction. The reduced top-level figures fell from 50.41% to 50.33% (matrix product) and from 47.96% to 47.88% (base conversion). The full-size unit figures are unchanged.
+     - The sequencer's step controls pass through three register stages to keep every control net at 32 loads or fewer, which adds two cycles of fill to each array instruction. The reduced top-level figures fell from 50.41% to 50.33% (matrix product) and from 47.96% to 47.88% (base conversion). The full-size unit figures are unchanged. The core takes its step controls from the first of these stages, two cycles ahead of the data, so its own copies add no latency.
+   * - Enable fan-out after mapping
+     - A register copy in the array core enables at most 32 bits, but ASAP7 has no enable flip-flop or 2:1 multiplexer, so each enabled bit becomes two gates and a copy reaches up to 66 gate inputs (``make synth-msa_array``), which synthesis buffers. Inside the PE and the edge reducer one stage valid enables a whole stage and reaches up to 133 and 155 gate inputs. None of these has been checked after placement.
    * - Full-size elaboration memory
      - ``make elab-full`` needs several gigabytes, because Yosys keeps one module per instance after ``read_slang --keep-hierarchy``. On a machine shared with other builds it has been killed by the kernel for lack of memory.
    * - Array split mode at the reduced size

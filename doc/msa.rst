@@ -220,9 +220,12 @@ A step is sent once its row is at the head of the queue and:
   ``K < GR``);
 * a last step finds the moduli of its row block loaded.
 
-A step reaches the core three cycles after it is taken, and every step is
-delayed alike, so the step rate is unchanged. The rows and step controls pass
-through three register stages:
+The data of a step reach the core three cycles after it is taken, and every
+step is delayed alike, so the step rate is unchanged. The step controls
+(valid, first, last and split) leave for the core from stage a, two cycles
+ahead of the data, because the core spreads them through its own registers
+(see "Control distribution" below). The rows and step controls pass through
+three register stages:
 
 .. list-table::
    :header-rows: 1
@@ -231,8 +234,8 @@ through three register stages:
      - Registers
    * - a
      - the row data, tag and moduli as sampled, the row load address, the
-       read address and one read enable per array row, and the root copies
-       of the step enable and operand select
+       read address and one read enable per array row, the root copies of
+       the step enable and operand select, and the step controls of the core
    * - b
      - the leaf registers of the row register file, the row data again, and
        one copy of the step enable per 32-bit operand word and of the
@@ -240,6 +243,8 @@ through three register stages:
    * - c
      - the step registers, loaded per word by their own enable copy, and one
        copy of the split flag per upper array row for the weight select
+       (the step valid and last flags are registered here too, for the bound
+       checkers only)
 
 The weights leave the macros in the cycle after stage b and reach the core
 through the block OR tree and the split select without another register.
@@ -537,20 +542,24 @@ Ports
    * - ``s_step_valid``
      - in
      - 1
-     - a step enters this cycle; low is a bubble, and every other input is
+     - the data of a step follow two cycles later; low is a bubble, and
+       the other controls of the cycle and the data two cycles later are
        then ignored
    * - ``s_step_first``, ``s_step_last``
      - in
      - 1
-     - first and last step of a tile, both set for ``K = 1``
+     - first and last step of a tile, both set for ``K = 1``, with
+       ``s_step_valid``
    * - ``s_step_split``
      - in
      - 1
-     - group 1 takes its operands from the upper half of ``s_step_data``
+     - group 1 takes its operands from the upper half of ``s_step_data``,
+       with ``s_step_valid``
    * - ``s_step_weight``
      - in
      - ``32 ROWS``
-     - weight of array row ``r`` at ``[32r +: 32]``
+     - weight of array row ``r`` at ``[32r +: 32]``, two cycles after the
+       step's controls, like the three data ports below
    * - ``s_step_data``
      - in
      - ``64 COLS``
@@ -585,6 +594,10 @@ Ports
      - 1
      - a tile is open, or a sum or output row of a taken tile is still inside
 
+The step controls lead the step data by two cycles so that the core can
+copy them through two register levels before the data arrive. In the rest
+of this section the cycle of a step is the cycle of its data.
+
 Group 0 row ``i`` is array row ``i`` and group 1 row ``i`` is array row
 ``GR + i``. Operands and weights are signed 32-bit integers. Moduli must be
 odd and lie between ``2^16`` and ``2^31``.
@@ -610,8 +623,9 @@ The bound checker flags a broken rule. Outputs are undefined after one.
 Output timing
 ~~~~~~~~~~~~~
 
-Every latency is fixed. If the last step of a tile is presented in cycle
-``t``, group ``g`` delivers its row ``i`` in cycle
+Every latency is fixed. If the data of the last step of a tile are presented
+in cycle ``t`` (its controls in cycle ``t - 2``), group ``g`` delivers its row
+``i`` in cycle
 
 ``t + COLS + GR + 13 + g GR + i``.
 
@@ -668,8 +682,17 @@ first step does not need yet. The reducer has no modulus registers of its
 own. Each group has one chain of ``q`` and one of ``q'`` that runs along its
 reducers one column per cycle, and the reducer of column ``c`` reads the
 stage that needs a modulus from chain position ``c + s``, where ``s`` is the
-stage. The chains are fed, one row per cycle, from a queue that holds the
-moduli of each tile from its last step until its drain begins.
+stage.
+
+The moduli of a tile are captured with its last step and copied to a hold
+register one cycle later, so the capture register is free again before the
+next last step, at least ``GR`` cycles later. ``GR + 1`` cycles after the last
+step the group-0 rows of the hold register load a shift register, which
+feeds the group-0 chains one row per cycle, and the group-1 rows move to a
+waiting register. ``GR`` cycles later the waiting rows load the shift
+register of group 1 in the same way. Every load happens at a fixed distance
+from the last step, so each is timed from the step timeline and no queue
+pointer selects among the rows.
 
 Skew and deskew
 ~~~~~~~~~~~~~~~
@@ -684,9 +707,13 @@ These delay lines are triangular, so at full size flops alone would cost
 about 1.08 million bits. Columns are instead paired into 64-bit lines with a
 shared delay and a single extra register for the later column. A shared
 delay of 16 cycles or more is a circular buffer in one ``dbf_ram_1r1w`` of
-at least 128 words, which synthesis maps to the ASAP7 ``fakeregfile_128x64``
-macro. Shorter delays are flop chains. All buffers write and read at a
-shared time counter, and only for valid entries.
+128 words, which synthesis maps to one ASAP7 ``fakeregfile_128x64`` macro.
+A delay of more than 128 cycles (the last three split-operand pairs at full
+size) reads the RAM after 128 cycles and ends in flops, because a second
+macro would need the wrapper's select between the two, which fans out to
+every bit of the line. Shorter delays are flop chains. Every line writes and reads only for
+valid entries, and the RAMs address their circular buffers with a time
+counter (see "Control distribution" below).
 
 .. list-table:: Delay storage at full size
    :header-rows: 1
@@ -701,28 +728,127 @@ shared time counter, and only for valid entries.
      - 5,632
      - 56 of 128 x 64
    * - split operands, group 1
-     - 4,864
-     - 57 of 128 x 64, 3 of 256 x 64
+     - 5,632
+     - 60 of 128 x 64
    * - output deskew, both groups
      - 11,264
      - 112 of 128 x 64
    * - total
-     - 25,600
-     - 228 RAMs, 231 macros
+     - 26,368
+     - 228 RAMs, 228 macros
 
 The other state of the core at full size is 382 flops per PE (782,336 in
 all), 758 per reducer after synthesis (194,048 in all), about 21,000 in the
-modulus queue, chains and held rows, and a few hundred in the step timeline,
-tag queue and output lines.
+modulus registers and chains, and about 2,400 in the control copies, step
+timelines, valid lines, time counters, tag queue pointers and output lines
+described below.
+
+Control distribution
+~~~~~~~~~~~~~~~~~~~~
+
+At full size a step control reaches thousands of enables and hundreds of
+RAM macros, spread over the whole array. Every such net is therefore split
+into registered copies, each placed near its loads and each serving at most
+32 register bits or RAM pins. The copies carry the ``keep`` attribute, since
+synthesis would otherwise merge registers with equal inputs.
+
+The step controls arrive two cycles before the step data. In the cycle
+before the data they load the roots: one register each for valid, first,
+last and split, one root per 32 modulus words, and in each input skew one
+write root per 16 pairs. In the cycle of the data the roots load the leaves,
+which are the first positions of the step timelines and the write valid
+register of every delay line. From there each control moves one position
+per cycle, and each position serves only the loads of that cycle.
+
+.. list-table:: Control copies at full size
+   :header-rows: 1
+
+   * - Copies
+     - Cycle, from the step data
+     - Number
+     - Served by each
+   * - valid, first, last and split roots, modulus capture root, two tag
+       queue roots
+     - -1
+     - 7
+     - up to 32 registers
+   * - write roots of the input skews
+     - -1
+     - 4 per skew
+     - up to 32 write valid registers
+   * - write valid of a RAM line
+     - 0, or the column's deskew cycle
+     - 1 per RAM, 228 in all
+     - 1 RAM
+   * - valid line of a flop line
+     - each stage
+     - 1 per 32-bit word and stage
+     - 32 bits
+   * - valid, split, first and last timelines
+     - 0 onward
+     - 1 per cycle of the line
+     - up to 32 bits, 1 RAM read and 1 PE
+   * - split operand select of row ``GR``
+     - ``GR + c`` for column ``c``
+     - 1 per column
+     - 32 bits
+   * - deskew RAM reads
+     - ``COLS - 2`` after column 0
+     - 1 per 32 pairs and group
+     - up to 32 RAMs
+   * - time counters
+     - every cycle
+     - 1 per 8 pairs of every skew and deskew
+     - 8 RAMs
+   * - modulus capture and hold enables
+     - 0 and 1
+     - 32 each
+     - 32 bits
+   * - modulus stream and waiting-row loads
+     - ``GR + 1`` and ``2 GR + 1``
+     - 32 and 16
+     - 32 bits
+   * - ``q`` and ``q'`` chain valid lines
+     - stream cycle onward
+     - 1 per chain position and chain
+     - 32 bits
+   * - tag queue loads
+     - 0
+     - 1 per tag entry (20)
+     - 1 tag of 31 bits
+
+A flop delay line keeps one valid line per 32-bit word, started from its own
+write valid register, so each valid register loads one word of one stage. A
+RAM delay line writes with its own write valid register and reads with the
+timeline position of its read cycle, which at that point only loads the
+later column of one pair and the PE of one row. The deskew lines of pair
+``p`` start from the output valid line at column ``2p``. Their RAMs all read
+in the same cycle, ``COLS - 2`` cycles after column 0, so they read through
+two copies registered from the output valid line one cycle earlier.
+
+Each skew and deskew has one time counter per 8 pairs, and every counter is
+reset with the core and counts every cycle, so all copies hold the same
+value. A counter bit drives the write address and the read-address
+subtractor of at most 8 RAMs. The weight lines have a counter of their own,
+which synthesis removes at the shipped sizes, because no weight line is a
+RAM there.
+
+The moduli of a tile are loaded at fixed distances from its last step, so
+their enables are copied from the last-step timeline: one copy per 32-bit
+word of the capture, hold, waiting and shift registers. The tag queue uses
+one-hot pointers. Its write pointer moves with a root of the last step, one
+cycle before the tag arrives, and a registered load per entry writes the
+tag, so no shared push signal reaches every tag bit.
 
 Reset
 ~~~~~
 
-``rst`` clears the step timeline, the control bits of every PE and reducer,
-the drain tokens, both queues, the modulus streams and the output row
-counters. Tiles that were open or draining are dropped, and no row of them
-leaves after the reset. A step may be presented in the first cycle after the
-reset. Datapath registers and RAM contents are not reset, because every
+``rst`` clears the control roots and copies, the step timeline, the valid
+lines of every delay line, the time counters, the control bits of every PE
+and reducer, the drain tokens, the modulus load copies and chain valid
+lines, the tag queue pointers and the output row counters. Tiles that were
+open or draining are dropped, and no row of them leaves after the reset. The
+controls of a step may be presented in the first cycle after the reset. Datapath registers and RAM contents are not reset, because every
 register is loaded before a valid bit reads it.
 
 Verification
@@ -739,7 +865,9 @@ per row, split and non-split tiles mixed, one-step and ``GR``-step tiles at
 the minimum spacing, and sums of ``511 x 2^62`` and about ``-511 x 2^62``.
 Six times a reset falls in the middle of a tile while an earlier tile
 drains, followed by a tile whose first step comes in the first cycle after
-the reset.
+the reset. The testbench presents the controls of each step and passes its
+data through two registers, so the data arrive two cycles later, and random
+values sit on every data port and control flag during bubbles.
 
 The bound checker (``dbf_msa_array_sva.sv``) asserts that no accumulating
 add leaves the signed 72-bit range, that operand registers and partial
@@ -747,8 +875,16 @@ products hold without a valid step, that every reducer result lies in
 ``[0, q)`` and its ``t2`` in ``(-q, 2q)``, that every output residue is below
 the modulus of its row, that each group's rows leave in order and
 consecutively, that the reducers and modulus chains move in step, that
-group 1 follows group 0 by ``GR`` cycles, that neither queue overflows, and
-that the sender keeps its rules.
+group 1 follows group 0 by ``GR`` cycles, that the tag queue neither
+overflows nor underflows and keeps one-hot pointers, and that the sender
+keeps its rules. For the control distribution it asserts that every root
+equals its port signal one cycle earlier, that the timelines start exactly
+two cycles after the step controls, that every split select, modulus load
+and chain valid copy equals the timeline position it stands for, that every
+delay line's write valid copies equal its early valid one cycle earlier and
+its read or last-stage valid equals it one line length later, that every
+deskew read copy equals its source, and that every time counter equals the
+number of cycles since reset.
 
 .. list-table::
    :header-rows: 1
@@ -774,8 +910,9 @@ that the sender keeps its rules.
      - 1, 12 random tiles
      - pass
 
-The 8 x 32 size is the smallest at which the skew lines use RAMs, and the
-full column count needs split-line RAMs of 256 words. The wide and
+The 8 x 32 size is the smallest at which the skew lines use RAMs. At the
+full column count the longest split line fills its 128-word RAM, and at the
+full size the three longest end in flops after it. The wide and
 full-size tests are left out of the regular test list because their
 simulators take about 2.5 and 8 minutes to build (at ``-j 2``). Every run
 starts from random register contents.
@@ -811,3 +948,48 @@ period as external delay).
 
 At full size the 2,048 PEs and 256 reducers come to about 24.4 million cells
 and 2.98 mm^2 before the skew RAMs.
+
+``make synth-msa_array`` synthesizes the whole core at full size, with the
+PE and the reducer synthesized once each and timed inside it through their
+extracted timing models (doc/synthesis.rst describes the flow). Its ports
+are not timed in this run. Cells count every PE, reducer and macro instance
+as one cell.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module in ``make synth-msa_array``
+     - Cells
+     - Flops
+     - Area (um^2)
+     - Worst slack (ps)
+     - Worst path
+   * - ``dbf_msa_pe``
+     - 9,176
+     - 382
+     - 1,118
+     - 1,037.3
+     - weight register into a stage 1 cross product
+   * - ``dbf_msa_reducer``
+     - 21,107
+     - 758
+     - 2,600
+     - 1,104.7
+     - ``t2`` into the final residue register
+   * - ``dbf_msa_array``
+     - 172,643
+     - 49,977
+     - 91,326 (62,700 in 228 macros)
+     - 1,093.8
+     - ``q`` chain register into the ``q_stage2`` input of a reducer
+
+The fan-out report of the core lists no net other than the clock, the reset
+and its buffered copies, and the two tie nets with more than 66 cell inputs,
+counted through the buffers that synthesis inserted. The nets at 66 are the
+copies that enable 32 bits. ASAP7 has neither an enable flip-flop nor a
+2:1 multiplexer, so synthesis builds each enabled bit from an AND2 and an
+AO21 gate, and a 32-bit enable reaches about twice as many gate inputs. The
+stage valids inside the PE and the reducer are not spread over copies. One
+valid register enables all partial products of its stage, and reaches up to
+133 gate inputs in the PE and 155 in the reducer, which synthesis buffers
+within each block.

@@ -103,10 +103,59 @@ Targets
      - leaf cells per top-level instance and the ten worst paths over all
        modules, each with its module and the number of instances of that
        module
+   * - ``make synth-msa_array``
+     - full array core (16 x 128)
+     - cells and worst slack of the PE, the edge reducer and the core, and
+       the 20 nets of the core with the most loads
 
 Reports are written under ``build/syn/reduced`` and ``build/syn/full``
 (``timing.rpt`` for the reduced run, and ``model/<module>.rpt`` per module
-for the full run).
+for the full run), and under ``build/syn/msa_array`` for the array core.
+
+Array core
+----------
+
+``make synth-msa_array`` builds the full-size array core without the
+cluster split. Yosys reads the core's own file list, writes the PE and the
+edge reducer as modules of their own and flattens everything else into
+``dbf_msa_array`` (skew and deskew lines, RAM wrappers and the modulus and
+tag registers), with the PE, the reducer and the ``fakeregfile_128x64``
+macros as black boxes. Each of the three is then synthesized by
+``syn/synth_module.tcl`` and timed by ``syn/time_block.tcl``, the PE and the
+reducer first, so that the core is timed with their extracted models. The
+core's run therefore times every path between its own registers, macros and
+the registers inside the PE and reducer models, and not its ports, which
+face the sequencer and the output writer. ``syn/report_fanout.tcl`` then
+counts the cell inputs on every net of the flattened core, through the
+buffers that synthesis inserted, and lists the clock, the reset with its
+buffered copies and the tie-cell nets apart, because layout buffers or
+splits them. It reports the PE and the reducer netlists the same way.
+
+.. list-table:: ``make synth-msa_array``
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Worst setup slack
+     - Largest net, through buffers
+   * - ``dbf_msa_pe``
+     - 9,176
+     - 1,037.3 ps
+     - 133 gate inputs (an inverted stage valid)
+   * - ``dbf_msa_reducer``
+     - 21,107
+     - 1,104.7 ps
+     - 155 gate inputs (an inverted stage valid)
+   * - ``dbf_msa_array`` (PE, reducer and macro instances count as one cell)
+     - 172,643
+     - 1,093.8 ps
+     - 66 gate inputs (an enable copy of 32 bits)
+
+The PE and the reducer are small blocks, so their stage valids are left to
+the buffering of synthesis, which keeps every net at 10 loads or fewer. In
+the core the same buffering leaves no net above 33 loads. The run took
+about 25 minutes on a shared machine, most of it in the Yosys frontend, and
+ran within a 3.5 GB memory limit.
 
 Results
 -------

@@ -24,7 +24,8 @@ endef
 $(eval $(call msa_array_test,msa_array,4,16,240,1 2 3 4))
 $(eval $(call msa_array_test,msa_array_mid,8,32,120,1 2))
 
-# the full column count needs split-line RAMs deeper than 128 words; these
-# two stay outside TESTS because their builds take minutes
+# the full column count fills the split-line RAMs, and the full size ends its
+# longest split lines in flops; these two stay outside TESTS because their
+# builds take minutes
 $(eval $(call msa_array_test,msa_array_wide,4,128,40,1))
 $(eval $(call msa_array_test,msa_array_full,16,128,12,1))

@@ -97,6 +97,7 @@ and calls it.
 | `make model` | the Murphi model of the exchange protocol (rumur), outside CI |
 | `make eqy-spm-row4` | equivalence proof of one mutant row |
 | `make synth-NAME` | ASAP7 synthesis and timing of one block (mont, barrett, butterfly, ram, ewu_lane, msa_pe, msa_reducer, msa_seq, msa_seq_reduced, keccak_round, kxu_sampler, aut, p2u_lane, xch) |
+| `make synth-msa_array` | ASAP7 synthesis and timing of the full-size array core, with the PE and edge reducer as extracted timing models, and its fan-out report (doc/synthesis.rst) |
 | `make synth-cluster-reduced` | module-by-module synthesis of the reduced cluster, timed whole in one OpenSTA run (doc/synthesis.rst) |
 | `make synth` | module-by-module synthesis of the full-size cluster, timed bottom-up with extracted timing models (doc/synthesis.rst) |
 | `make synth-split-reduced`, `make synth-split-full` | the split of either size into one netlist per module and parameter set |
@@ -148,6 +149,7 @@ Targets marked long run outside CI (`make long` or their own name).
 | worst setup slack and cells, array edge reducer | 0 ps or more | 687 ps, 21,044 cells | `make synth-msa_reducer` |
 | worst setup slack and cells, array sequencer with its row register file at full size | 0 ps or more | 1,338 ps, 125,331 cells | `make synth-msa_seq` |
 | worst setup slack, array sequencer at the reduced size | 0 ps or more | 1,326 ps | `make synth-msa_seq_reduced` |
+| worst setup slack and cells, array core at full size with the PE and edge reducer as extracted models (ports not timed) | 0 ps or more | 1,093.8 ps, 172,643 cells, largest control net 66 gate inputs | `make synth-msa_array` |
 | worst setup slack and cells, key-expansion sampler at 256 lanes | 0 ps or more | 1,095.7 ps, 225,855 cells | `make synth-kxu_sampler` |
 | worst setup slack and cells, one Keccak stage of four rounds | 0 ps or more | 513.7 ps, 60,986 cells | `make synth-keccak_round` |
 | worst setup slack, automorphism unit at the reduced size | 0 ps or more | 989 ps | `make synth-aut` |
