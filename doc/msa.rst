@@ -748,7 +748,7 @@ Control distribution
 
 At full size a step control reaches thousands of enables and hundreds of
 RAM macros, spread over the whole array. Every such net is therefore split
-into registered copies, each placed near its loads and each serving at most
+into registered copies, each meant to sit near its loads and each serving at most
 32 register bits or RAM pins. The copies carry the ``keep`` attribute, since
 synthesis would otherwise merge registers with equal inputs.
 
@@ -820,8 +820,8 @@ per cycle, and each position serves only the loads of that cycle.
 A flop delay line keeps one valid line per 32-bit word, started from its own
 write valid register, so each valid register loads one word of one stage. A
 RAM delay line writes with its own write valid register and reads with the
-timeline position of its read cycle, which at that point only loads the
-later column of one pair and the PE of one row. The deskew lines of pair
+timeline position of its read cycle, which besides serves at most the
+odd-column register of one pair and the PE of one row. The deskew lines of pair
 ``p`` start from the output valid line at column ``2p``. Their RAMs all read
 in the same cycle, ``COLS - 2`` cycles after column 0, so they read through
 two copies registered from the output valid line one cycle earlier.

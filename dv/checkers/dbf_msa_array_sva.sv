@@ -80,10 +80,14 @@ module dbf_msa_delay_sva #(
   // valid at the last stage or the RAM read by the length of the line
   if (DELAY > 0) begin : g_line
     assert property (@(posedge clk) disable iff (rst)
-        since_reset >= 1 |-> write_valid == {WORDS{$past(early_valid)}})
+        since_reset >= 1 |-> write_valid == {WORDS{$past(
+        early_valid
+    )}})
     else $error("dbf_msa_delay %m: write valid copy differs from its source");
     assert property (@(posedge clk) disable iff (rst)
-        since_reset >= DELAY |-> final_valid == {WORDS{$past(early_valid, DELAY)}})
+        since_reset >= DELAY |-> final_valid == {WORDS{$past(
+        early_valid, DELAY
+    )}})
     else $error("dbf_msa_delay %m: read valid not %0d cycles after the write", DELAY - 1);
   end
 
@@ -129,11 +133,14 @@ module dbf_msa_skew_sva #(
   // valid copies equal their source one cycle earlier
   if (DESKEW != 0) begin : g_deskew
     assert property (@(posedge clk) disable iff (rst)
-        out_of_reset |-> read_copy == {READ_COPIES{$past(valid_line[COLS-3])}})
+        out_of_reset |-> read_copy == {READ_COPIES{$past(
+        valid_line[COLS-3]
+    )}})
     else $error("dbf_msa_skew %m: read copy differs from its source");
   end else begin : g_skew
-    assert property (@(posedge clk) disable iff (rst)
-        out_of_reset |-> root == {ROOTS{$past(early_valid)}})
+    assert property (@(posedge clk) disable iff (rst) out_of_reset |-> root == {ROOTS{$past(
+        early_valid
+    )}})
     else $error("dbf_msa_skew %m: root copy differs from its source");
   end
 
@@ -153,43 +160,43 @@ module dbf_msa_array_sva #(
     parameter int Q_INV_CHAIN = 21,
     parameter int TAG_DEPTH = 16
 ) (
-    input logic                      clk,
-    input logic                      rst,
-    input logic                      s_step_valid,
-    input logic                      s_step_first,
-    input logic                      s_step_last,
-    input logic                      s_step_split,
-    input logic [       ROWS*32-1:0] s_step_mod_q,
-    input logic [               1:0] m_out_valid,
-    input logic [   2*ROW_IDX_W-1:0] m_out_row,
-    input logic [     2*COLS*32-1:0] m_out_data,
-    input logic [       2*TAG_W-1:0] m_out_tag,
-    input logic                      busy,
-    input logic                      valid_root,
-    input logic                      first_root,
-    input logic                      last_root,
-    input logic                      split_root,
-    input logic [ CAPTURE_ROOTS-1:0] capture_root,
-    input logic [  VALID_LINE_W-1:0] valid_line,
-    input logic [  SPLIT_LINE_W-1:0] split_line,
-    input logic [  FIRST_LINE_W-1:0] first_line,
-    input logic [   LAST_LINE_W-1:0] last_line,
-    input logic [          COLS-1:0] split_select,
-    input logic [        2*ROWS-1:0] capture_load,
-    input logic [        2*ROWS-1:0] hold_load,
-    input logic [          ROWS-1:0] wait_load,
-    input logic [        2*ROWS-1:0] stream_load_all,
-    input logic [ 2*Q_INV_CHAIN-1:0] q_line_all,
-    input logic [ 2*Q_INV_CHAIN-1:0] q_inv_line_all,
-    input logic                      tag_pointer_root,
-    input logic                      tag_load_root,
-    input logic [     TAG_DEPTH-1:0] tag_load,
-    input logic                      tag_pop,
-    input logic [     TAG_DEPTH-1:0] tag_write,
-    input logic [     TAG_DEPTH-1:0] tag_read,
-    input logic [               1:0] residue_valid_first,
-    input logic [        2*COLS-1:0] sum_valid_all,
-    input logic [        2*COLS-1:0] stream_valid_all
+    input logic                     clk,
+    input logic                     rst,
+    input logic                     s_step_valid,
+    input logic                     s_step_first,
+    input logic                     s_step_last,
+    input logic                     s_step_split,
+    input logic [      ROWS*32-1:0] s_step_mod_q,
+    input logic [              1:0] m_out_valid,
+    input logic [  2*ROW_IDX_W-1:0] m_out_row,
+    input logic [    2*COLS*32-1:0] m_out_data,
+    input logic [      2*TAG_W-1:0] m_out_tag,
+    input logic                     busy,
+    input logic                     valid_root,
+    input logic                     first_root,
+    input logic                     last_root,
+    input logic                     split_root,
+    input logic [CAPTURE_ROOTS-1:0] capture_root,
+    input logic [ VALID_LINE_W-1:0] valid_line,
+    input logic [ SPLIT_LINE_W-1:0] split_line,
+    input logic [ FIRST_LINE_W-1:0] first_line,
+    input logic [  LAST_LINE_W-1:0] last_line,
+    input logic [         COLS-1:0] split_select,
+    input logic [       2*ROWS-1:0] capture_load,
+    input logic [       2*ROWS-1:0] hold_load,
+    input logic [         ROWS-1:0] wait_load,
+    input logic [       2*ROWS-1:0] stream_load_all,
+    input logic [2*Q_INV_CHAIN-1:0] q_line_all,
+    input logic [2*Q_INV_CHAIN-1:0] q_inv_line_all,
+    input logic                     tag_pointer_root,
+    input logic                     tag_load_root,
+    input logic [    TAG_DEPTH-1:0] tag_load,
+    input logic                     tag_pop,
+    input logic [    TAG_DEPTH-1:0] tag_write,
+    input logic [    TAG_DEPTH-1:0] tag_read,
+    input logic [              1:0] residue_valid_first,
+    input logic [       2*COLS-1:0] sum_valid_all,
+    input logic [       2*COLS-1:0] stream_valid_all
 );
 
   localparam int G = ROWS / 2;
@@ -226,18 +233,25 @@ module dbf_msa_array_sva #(
   else $error("dbf_msa_array: split changed within a tile");
 
   // control roots and the start of each timeline follow the step controls
-  assert property (@(posedge clk) disable iff (rst)
-      since_reset >= 1 |-> valid_root == $past(s_step_valid)
-      && first_root == $past(s_step_valid && s_step_first)
-      && last_root == $past(s_step_valid && s_step_last)
-      && split_root == $past(s_step_valid && s_step_split)
-      && capture_root == {CAPTURE_ROOTS{last_root}})
+  assert property (@(posedge clk) disable iff (rst) since_reset >= 1 |-> valid_root == $past(
+      s_step_valid
+  ) && first_root == $past(
+      s_step_valid && s_step_first
+  ) && last_root == $past(
+      s_step_valid && s_step_last
+  ) && split_root == $past(
+      s_step_valid && s_step_split
+  ) && capture_root == {CAPTURE_ROOTS{last_root}})
   else $error("dbf_msa_array: control root differs from its source");
-  assert property (@(posedge clk) disable iff (rst)
-      since_reset >= LEAD |-> valid_line[0] == $past(s_step_valid, LEAD)
-      && split_line[0] == $past(s_step_valid && s_step_split, LEAD)
-      && first_line[0] == $past(s_step_valid && s_step_first, LEAD)
-      && last_line[0] == $past(s_step_valid && s_step_last, LEAD))
+  assert property (@(posedge clk) disable iff (rst) since_reset >= LEAD |-> valid_line[0] == $past(
+      s_step_valid, LEAD
+  ) && split_line[0] == $past(
+      s_step_valid && s_step_split, LEAD
+  ) && first_line[0] == $past(
+      s_step_valid && s_step_first, LEAD
+  ) && last_line[0] == $past(
+      s_step_valid && s_step_last, LEAD
+  ))
   else $error("dbf_msa_array: timeline not %0d cycles behind the step controls", LEAD);
 
   // every enable copy equals the timeline position it stands for
@@ -245,7 +259,9 @@ module dbf_msa_array_sva #(
       split_select[COLS-2:0] == split_line[SPLIT_LINE_W-1:G])
   else $error("dbf_msa_array: split select copy differs from the split line");
   assert property (@(posedge clk) disable iff (rst)
-      since_reset >= 1 |-> split_select[COLS-1] == $past(split_line[SPLIT_LINE_W-1]))
+      since_reset >= 1 |-> split_select[COLS-1] == $past(
+      split_line[SPLIT_LINE_W-1]
+  ))
   else $error("dbf_msa_array: split select copy differs from the split line");
   assert property (@(posedge clk) disable iff (rst)
       capture_load == {2 * ROWS{last_line[0]}} && hold_load == {2 * ROWS{last_line[1]}}
@@ -354,7 +370,9 @@ module dbf_msa_array_sva #(
   assert property (@(posedge clk) disable iff (rst) $onehot(tag_write) && $onehot(tag_read));
   assert property (@(posedge clk) disable iff (rst)
       tag_pointer_root == last_root && tag_load_root == last_root
-      && (last_line[0] ? tag_load == $past(tag_write) : tag_load == '0))
+      && (last_line[0] ? tag_load == $past(
+      tag_write
+  ) : tag_load == '0))
   else $error("dbf_msa_array: tag queue copy differs from the last-step line");
 
   assert property (@(posedge clk) disable iff (rst) m_out_valid != 2'b00 |-> busy);

@@ -10,7 +10,7 @@ module dbf_msa_array #(
     input wire clk,
     input wire rst,
 
-    // steps
+    // step controls, then the step data two cycles later
     input wire                          s_step_valid,
     input wire                          s_step_first,
     input wire                          s_step_last,
@@ -60,7 +60,7 @@ module dbf_msa_array #(
   localparam FIRST_LINE_W = ROWS;
   localparam LAST_LINE_W = STREAM_START + 2 * G - 1;
 
-  // the weight lines of a tall array may need a RAM and a time counter
+  // time counter width
   localparam MAX_DELAY = G + COLS;
   localparam PTR_W = ($clog2(MAX_DELAY) > 7) ? $clog2(MAX_DELAY) : 7;
 
