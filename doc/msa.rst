@@ -703,17 +703,17 @@ Split operands for group 1 are ``GR + c`` cycles late, because they enter at
 row ``GR``. Residues of column ``c`` leave the reducers ``c`` cycles after
 those of column 0 and are delayed by ``COLS - 1 - c`` cycles to line up.
 
-These delay lines are triangular, so at full size flops alone would cost
-about 1.08 million bits. Columns are instead paired into 64-bit lines with a
-shared delay and a single extra register for the later column. A shared
-delay of 16 cycles or more is a circular buffer in one ``dbf_ram_1r1w`` of
-128 words, which synthesis maps to one ASAP7 ``fakeregfile_128x64`` macro.
-A delay of more than 128 cycles (the last three split-operand pairs at full
-size) reads the RAM after 128 cycles and ends in flops, because a second
-macro would need the wrapper's select between the two, which fans out to
-every bit of the line. Shorter delays are flop chains. Every line writes and reads only for
-valid entries, and the RAMs address their circular buffers with a time
-counter (see "Control distribution" below).
+These delay lines are triangular, so at full size flops alone would cost about
+1.08 million bits. Columns are instead paired into 64-bit lines with a shared
+delay and a single extra register for the later column. A shared delay of 16
+cycles or more is a circular buffer in one ``dbf_ram_1r1w`` of 128 words,
+which synthesis maps to one ASAP7 ``fakeregfile_128x64`` macro. A delay of
+more than 128 cycles (the last three split-operand pairs at full size) reads
+the RAM after 128 cycles and ends in flops, because a second macro would need
+the wrapper's select between the two, which fans out to every bit of the line.
+Shorter delays are flop chains. Every line writes and reads only for valid
+entries, and the RAMs address their circular buffers with a time counter (see
+"Control distribution" below).
 
 .. list-table:: Delay storage at full size
    :header-rows: 1
@@ -746,9 +746,9 @@ described below.
 Control distribution
 ~~~~~~~~~~~~~~~~~~~~
 
-At full size a step control reaches thousands of enables and hundreds of
-RAM macros, spread over the whole array. Every such net is therefore split
-into registered copies, each meant to sit near its loads and each serving at most
+At full size a step control reaches thousands of enables and hundreds of RAM
+macros, spread over the whole array. Every such net is therefore split into
+registered copies, each meant to sit near its loads and each serving at most
 32 register bits or RAM pins. The copies carry the ``keep`` attribute, since
 synthesis would otherwise merge registers with equal inputs.
 
@@ -844,12 +844,13 @@ Reset
 ~~~~~
 
 ``rst`` clears the control roots and copies, the step timeline, the valid
-lines of every delay line, the time counters, the control bits of every PE
-and reducer, the drain tokens, the modulus load copies and chain valid
-lines, the tag queue pointers and the output row counters. Tiles that were
-open or draining are dropped, and no row of them leaves after the reset. The
-controls of a step may be presented in the first cycle after the reset. Datapath registers and RAM contents are not reset, because every
-register is loaded before a valid bit reads it.
+lines of every delay line, the time counters, the control bits of every PE and
+reducer, the drain tokens, the modulus load copies and chain valid lines, the
+tag queue pointers and the output row counters. Tiles that were open or
+draining are dropped, and no row of them leaves after the reset. The controls
+of a step may be presented in the first cycle after the reset. Datapath
+registers and RAM contents are not reset, because every register is loaded
+before a valid bit reads it.
 
 Verification
 ~~~~~~~~~~~~
