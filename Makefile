@@ -37,17 +37,14 @@ all: lint test elab formal
 ci:
 	BUILD=$(BUILD) scripts/ci.sh
 
-# The CI stages run as jobs of one make. The top-level simulators are built
-# first, while the mutants and the shorter checks fill the other slots. A failed
-# stage leaves the others running, and scripts/ci.sh reports it.
-CI_STAGES := build-top-full build-top-reduced elab-full mutants lint elab-reduced formal test coverage
+# The CI stages run as jobs of one make. The test stage builds every simulator
+# as a job of its own, the two top-level ones first, while the mutants and the
+# shorter checks fill the other slots. A failed stage leaves the others running,
+# and scripts/ci.sh reports it.
+CI_STAGES := test elab-full mutants lint elab-reduced formal coverage
 .PHONY: ci-stages $(addprefix ci-,$(CI_STAGES))
 ci-stages: $(addprefix ci-,$(CI_STAGES))
 
-ci-build-top-full ci-build-top-reduced: ci-build-top-%:
-	-@BUILD=$(BUILD) scripts/ci.sh --stage build-top-$* $(MAKE) -s $(BUILD)/top_$*/sim
-
-ci-test: ci-build-top-full ci-build-top-reduced
 ci-coverage: ci-test
 
 ci-elab-full ci-mutants ci-lint ci-elab-reduced ci-formal ci-test ci-coverage: ci-%:
@@ -62,9 +59,12 @@ include $(wildcard dv/formal/formal.mk)
 include $(wildcard dv/formal/sby.mk)
 include $(wildcard dv/coverage/coverage.mk)
 
-# the tests that take longest start first, so that none of them starts last
-TEST_FIRST := top_ntt_throughput top_size_change top_outstanding top_corner_moduli top_smoke \
-	cp_random_full ntt_full spm_full kxu_full xch_full ewu_full aut_full mem_full cp_random
+# The tests whose simulator and run take longest start first, so that none of
+# them starts last. A test's simulator is a prerequisite of its result, so the
+# first full-size and reduced-size top-level tests start both top-level builds.
+TEST_FIRST := top_ntt_throughput top_keyexp top_size_change top_outstanding top_corner_moduli \
+	top_smoke spm_full cp_random_full ntt_full kxu_full xch_full ewu_full aut_full mem_full \
+	cp_random
 ordered = $(foreach name,$(TEST_FIRST),$(filter $(name),$(1))) $(filter-out $(TEST_FIRST),$(1))
 
 test:

@@ -24,7 +24,7 @@ fi
 export COVERAGE=1
 
 start=$(date +%s)
-stages="build-top-full build-top-reduced elab-full mutants lint elab-reduced formal test coverage"
+stages="test elab-full mutants lint elab-reduced formal coverage"
 for name in $stages; do
   rm -f "$build/ci/$name.stage"
 done
@@ -41,10 +41,11 @@ done
 grep -h '^formal ' "$build/ci/formal.out" 2>/dev/null
 grep -h '^mutant' "$build/ci/mutants.out" 2>/dev/null
 grep -v '^cover ' "$build/ci/coverage.out" 2>/dev/null
-for size in full reduced; do
-  grep -h 'Walltime' "$build/top_$size.build.log" 2>/dev/null \
-    | sed "s/^.*Walltime/build-top-$size: Verilator walltime/"
-done
+# every simulator build of the test stage, longest first
+for log in "$build"/*.build.log; do
+  grep -h 'Walltime' "$log" 2>/dev/null | tail -n 1 \
+    | sed "s|^.*Walltime \([0-9.]*\) s (\([^)]*\)).*|build $(basename "$log" .build.log): \1 s (\2)|"
+done | sort -t ' ' -k 3 -g -r
 grep -v -E '^[0-9]+ passed, [0-9]+ failed' "$build/ci/test.out" 2>/dev/null
 
 # cpu time of every process the run waited for

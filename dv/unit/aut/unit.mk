@@ -6,6 +6,8 @@ AUT_TB_DEPS := rtl/common/common.f rtl/aut/aut.f $(AUT_SRCS) dv/checkers/dbf_aut
 
 # aut_<size>: lanes, bank depth, random instructions, seeds
 define aut_unit_test
+result-$(1): $(BUILD)/$(1)/sim
+
 $(BUILD)/$(1)/sim: $(AUT_TB_DEPS)
 	mkdir -p $(BUILD)
 	$$(VERILATOR_SIM) -j 2 --top-module tb_aut -GLANES=$(2) -GBANK_DEPTH=$(3) \

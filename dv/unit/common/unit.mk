@@ -4,6 +4,8 @@ COMMON_SRCS := $(shell cat rtl/common/common.f 2>/dev/null | grep -v '^+')
 COMMON_TB_DEPS := rtl/common/common.f $(COMMON_SRCS) dv/checkers/dbf_lib_sva.sv
 
 define common_unit_test
+result-$(1): $(BUILD)/$(1)/sim
+
 $(BUILD)/$(1)/sim: $(COMMON_TB_DEPS) dv/unit/common/$(2)
 	$$(VERILATOR_SIM) -j 2 --top-module $(3) -f rtl/common/common.f dv/checkers/dbf_lib_sva.sv \
 		dv/unit/common/$(2) --Mdir $(BUILD)/$(1) -o sim >$(BUILD)/$(1).build.log 2>&1 \

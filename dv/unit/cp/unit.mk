@@ -20,6 +20,7 @@ $(eval $(call cp_unit_build,cp_random_full,$(CP_FULL)))
 TESTS += cp_directed cp_random cp_reset cp_random_full
 
 result-cp_directed result-cp_random result-cp_reset: $(BUILD)/cp_reduced/sim
+result-cp_random_full: $(BUILD)/cp_random_full/sim
 
 .PHONY: test-cp_directed test-cp_random test-cp_reset test-cp_random_full
 test-cp_directed: $(BUILD)/cp_reduced/sim

@@ -6,6 +6,8 @@ EWU_TB_DEPS := rtl/common/common.f rtl/ewu/ewu.f $(EWU_SRCS) dv/checkers/dbf_lib
 
 # ewu_<size>: lanes, bank depth, random instructions, seeds
 define ewu_unit_test
+result-$(1): $(BUILD)/$(1)/sim
+
 $(BUILD)/$(1)/sim: $(EWU_TB_DEPS)
 	mkdir -p $(BUILD)
 	$$(VERILATOR_SIM) -j 2 --top-module tb_ewu -GLANES=$(2) -GBANK_DEPTH=$(3) \

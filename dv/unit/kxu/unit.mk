@@ -7,6 +7,8 @@ KXU_TB_DEPS := rtl/common/common.f rtl/kxu/kxu.f $(KXU_SRCS) dv/checkers/dbf_lib
 
 # the reference is C, which the simulator build would compile as C++, so it is archived first
 define kxu_unit_test
+result-$(1): $(BUILD)/$(1)/sim
+
 $(BUILD)/$(1)_ref/libkxu_ref.a: dv/unit/kxu/kxu_ref.c dv/model/dbf_keccak.c $(wildcard dv/model/*.h)
 	@mkdir -p $(BUILD)/$(1)_ref
 	cd $(BUILD)/$(1)_ref && for source in dv/unit/kxu/kxu_ref.c dv/model/dbf_keccak.c; do \

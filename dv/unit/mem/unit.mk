@@ -7,6 +7,8 @@ MEM_TB_DEPS := rtl/common/common.f rtl/mem/mem.f $(wildcard rtl/common/*.v) $(wi
 
 # $(1) test name, $(2) lanes, $(3) bank depth
 define mem_unit_test
+result-$(1): $(BUILD)/$(1)/sim
+
 $(BUILD)/$(1)/sim: $(MEM_TB_DEPS)
 	@mkdir -p $(BUILD)/$(1)
 	$$(VERILATOR_SIM) -j 2 --top-module tb_mem -GLANES=$(2) -GBANK_DEPTH=$(3) \

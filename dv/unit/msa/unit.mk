@@ -11,6 +11,8 @@ MSA_TB_DEPS := rtl/common/common.f rtl/msa/msa.f $(MSA_SRCS) dv/checkers/dbf_msa
 # msa_<size>: lanes, bank depth, array rows, array columns, row register depth, random
 # instructions, stream instructions, seeds
 define msa_unit_test
+result-$(1): $(BUILD)/$(1)/sim
+
 $(BUILD)/$(1)/sim: $(MSA_TB_DEPS)
 	mkdir -p $(BUILD)
 	$$(VERILATOR_SIM) -j 2 --top-module tb_msa -GLANES=$(2) -GBANK_DEPTH=$(3) -GARRAY_ROWS=$(4) \

@@ -7,6 +7,8 @@ MSA_ARRAY_TB_DEPS := rtl/common/common.f rtl/msa/msa_array.f $(MSA_ARRAY_SRCS) \
 
 # msa_array_<size>: rows, columns, random tiles, seeds
 define msa_array_test
+result-$(1): $(BUILD)/$(1)/sim
+
 $(BUILD)/$(1)/sim: $(MSA_ARRAY_TB_DEPS)
 	mkdir -p $(BUILD)
 	$$(VERILATOR_SIM) -j 2 --top-module tb_msa_array -GROWS=$(2) -GCOLS=$(3) -GTILES=$(4) \

@@ -18,6 +18,9 @@ $(BUILD)/ntt_full/sim: $(NTT_TB_DEPS) dv/unit/ntt/full.vlt
 		-GFIGURES=1 dv/unit/ntt/full.vlt $(NTT_TB_FILES) --Mdir $(BUILD)/ntt_full -o sim \
 		>$(BUILD)/ntt_full.build.log 2>&1 || (tail -n 40 $(BUILD)/ntt_full.build.log; exit 1)
 
+result-ntt: $(BUILD)/ntt/sim
+result-ntt_full: $(BUILD)/ntt_full/sim
+
 .PHONY: test-ntt test-ntt_full
 test-ntt: $(BUILD)/ntt/sim
 	$(BUILD)/ntt/sim $(COVERAGE_RUN) +verilator+seed+1

@@ -11,6 +11,8 @@ $(BUILD)/p2u_reduced/sim: $(P2U_TB_DEPS)
 		--Mdir $(BUILD)/p2u_reduced -o sim >$(BUILD)/p2u_reduced.build.log 2>&1 \
 		|| (tail -n 40 $(BUILD)/p2u_reduced.build.log; exit 1)
 
+result-p2u_reduced: $(BUILD)/p2u_reduced/sim
+
 .PHONY: test-p2u_reduced
 test-p2u_reduced: $(BUILD)/p2u_reduced/sim
 	set -e; for seed in 1 2 3; do $(BUILD)/p2u_reduced/sim $(COVERAGE_RUN) +verilator+seed+$$seed; done

@@ -12,6 +12,8 @@ $(BUILD)/pmr/sim: $(PMR_TB_DEPS)
 		--Mdir $(BUILD)/pmr -o sim >$(BUILD)/pmr.build.log 2>&1 \
 		|| (tail -n 40 $(BUILD)/pmr.build.log; exit 1)
 
+result-pmr: $(BUILD)/pmr/sim
+
 .PHONY: test-pmr
 test-pmr: $(BUILD)/pmr/sim
 	$(BUILD)/pmr/sim $(COVERAGE_RUN) +verilator+seed+11 +verilator+rand+reset+2

@@ -18,6 +18,9 @@ $(BUILD)/spm_full/sim: $(SPM_TB_DEPS) dv/unit/spm/full.vlt
 		dv/unit/spm/tb_spm.sv --Mdir $(BUILD)/spm_full -o sim \
 		>$(BUILD)/spm_full.build.log 2>&1 || (tail -n 40 $(BUILD)/spm_full.build.log; exit 1)
 
+result-spm: $(BUILD)/spm/sim
+result-spm_full: $(BUILD)/spm_full/sim
+
 .PHONY: test-spm test-spm_full
 test-spm: $(BUILD)/spm/sim
 	$(BUILD)/spm/sim $(COVERAGE_RUN) +verilator+seed+7 +verilator+rand+reset+2

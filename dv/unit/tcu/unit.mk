@@ -10,6 +10,8 @@ $(BUILD)/tcu/sim: $(TCU_TB_DEPS)
 		--Mdir $(BUILD)/tcu -o sim >$(BUILD)/tcu.build.log 2>&1 \
 		|| (tail -n 40 $(BUILD)/tcu.build.log; exit 1)
 
+result-tcu: $(BUILD)/tcu/sim
+
 .PHONY: test-tcu
 test-tcu: $(BUILD)/tcu/sim
 	$(BUILD)/tcu/sim $(COVERAGE_RUN) +verilator+seed+7 +verilator+rand+reset+2
@@ -23,6 +25,8 @@ $(BUILD)/tcu_small/sim: $(TCU_TB_DEPS)
 		-f rtl/common/common.f dv/checkers/dbf_lib_sva.sv dv/checkers/dbf_tcu_sva.sv \
 		dv/unit/tcu/tb_dbf_tcu.sv --Mdir $(BUILD)/tcu_small -o sim \
 		>$(BUILD)/tcu_small.build.log 2>&1 || (tail -n 40 $(BUILD)/tcu_small.build.log; exit 1)
+
+result-tcu_small: $(BUILD)/tcu_small/sim
 
 .PHONY: test-tcu_small
 test-tcu_small: $(BUILD)/tcu_small/sim

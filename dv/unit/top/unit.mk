@@ -9,6 +9,8 @@ $(BUILD)/stream_switch/sim: rtl/top/dbf_stream_switch.v dv/unit/top/tb_stream_sw
 		--Mdir $(BUILD)/stream_switch -o sim >$(BUILD)/stream_switch.build.log 2>&1 \
 		|| (tail -n 40 $(BUILD)/stream_switch.build.log; exit 1)
 
+result-stream_switch: $(BUILD)/stream_switch/sim
+
 .PHONY: test-stream_switch
 test-stream_switch: $(BUILD)/stream_switch/sim
 	$(BUILD)/stream_switch/sim $(COVERAGE_RUN) +verilator+seed+7 +verilator+rand+reset+2

@@ -8,6 +8,8 @@ XCH_TB_DEPS := rtl/common/common.f rtl/xch/xch.f $(XCH_SRCS) rtl/top/dbf_xch_fwd
 
 # xch_<size>: lanes, bank depth, random transfers, seeds
 define xch_unit_test
+result-$(1): $(BUILD)/$(1)/sim
+
 $(BUILD)/$(1)/sim: $(XCH_TB_DEPS)
 	mkdir -p $(BUILD)
 	$$(VERILATOR_SIM) -j 2 --top-module tb_xch -GLANES=$(2) -GBANK_DEPTH=$(3) \
