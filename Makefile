@@ -13,13 +13,14 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
 RTL_FULL_PARAMS :=
 RTL_REDUCED_PARAMS := -GLANES=16 -GBANK_DEPTH=256 -GARRAY_ROWS=4 -GARRAY_COLS=16 -GROWREG_DEPTH=512
+# hot code at -O1, and the code that runs once without optimization as Verilator's own default
 VERILATOR_SIM_PLAIN := $(VERILATOR) --binary --timing --assert -Wno-fatal -Irtl/include -O2 \
-	-CFLAGS -O1 --x-assign unique --x-initial unique
+	--MAKEFLAGS OPT_FAST=-O1 --x-assign unique --x-initial unique
 
-# COVERAGE=1 instruments every simulator but the full-size top, and each run writes its own data file
+# COVERAGE=1 instruments the reduced-size simulators, and each of their runs writes its own data file
 COVERAGE ?= 0
 ifeq ($(COVERAGE),1)
-VERILATOR_SIM := $(VERILATOR_SIM_PLAIN) --coverage-line --coverage-user
+VERILATOR_SIM := $(VERILATOR_SIM_PLAIN) --coverage-line --coverage-user dv/coverage/testbench.vlt
 COVERAGE_RUN = +verilator+coverage+file+$(abspath $(BUILD))/coverage/$(@:test-%=%).$$(date +%s%N).dat
 else
 VERILATOR_SIM := $(VERILATOR_SIM_PLAIN)

@@ -12,7 +12,8 @@ TB_TOP_SRCS := dv/top/dbf_tb_pkg.sv dv/top/dbf_tb_probe_pkg.sv dv/top/dbf_tb_axi
 	dv/checkers/dbf_chain_route_sva.sv \
 	dv/top/dbf_tb_binds.sv dv/top/dbf_tb_unit_binds.sv dv/top/dbf_tb_probe_binds.sv dv/top/dbf_tb_top.sv
 TB_TOP_DEPS := $(TB_TOP_RTL_LISTS) $(shell cat $(TB_TOP_RTL_LISTS) 2>/dev/null | grep -v '^[+-]') \
-	rtl/dbf_cluster.f $(TB_TOP_SRCS) $(wildcard dv/top/dbf_tb_tests*.svh) dv/top/dbf_tb.vlt $(TB_TOP_MODEL_SRCS) $(wildcard dv/model/*.h)
+	rtl/dbf_cluster.f $(TB_TOP_SRCS) $(wildcard dv/top/dbf_tb_tests*.svh) dv/top/dbf_tb.vlt $(TB_TOP_MODEL_SRCS) $(wildcard dv/model/*.h) \
+	dv/top/sim_compile.mk
 TB_TOP_RUN := +verilator+rand+reset+2
 
 # one simulator per size, shared by every test of that size; the reference model is C, which the
@@ -29,7 +30,7 @@ $(BUILD)/top_$(1)/sim: $(TB_TOP_DEPS) $(BUILD)/top_$(1)_model/libdbf_tb_model.a
 	@mkdir -p $(BUILD)/top_$(1)
 	$$($(4)) $(3) --top-module dbf_tb_top $(2) -Idv/top --timescale 1ps/1ps -Wno-lint -Wno-style \
 		dv/top/dbf_tb.vlt $(addprefix -f ,$(TB_TOP_RTL_LISTS)) $(TB_TOP_SRCS) \
-		$(abspath $(BUILD)/top_$(1)_model/libdbf_tb_model.a) \
+		$(abspath $(BUILD)/top_$(1)_model/libdbf_tb_model.a) --MAKEFLAGS "-f $(CURDIR)/dv/top/sim_compile.mk" \
 		--Mdir $(BUILD)/top_$(1) -o sim >$(BUILD)/top_$(1).build.log 2>&1 \
 		|| (tail -n 40 $(BUILD)/top_$(1).build.log; exit 1)
 endef
