@@ -204,7 +204,7 @@ def run_one(row, build):
         # polls the child twenty times a second for the whole run
         test = subprocess.run(
             ["timeout", "1800", "make", "-s", f"BUILD={os.path.join(work, 'build')}",
-             f"test-{row['test']}"],
+             "COVERAGE=0", f"test-{row['test']}"],
             cwd=work, stdout=out, stderr=subprocess.STDOUT)
         if test.returncode == 124:
             return row, "timeout", "wall-clock time-out, not a kill"
