@@ -4,6 +4,9 @@
 # Verilator inlines every test task of the testbench module into two
 # coroutines of about 10 MB of C++ each, which it cannot split. gcc takes
 # minutes to optimize each one, for code that runs only between clock edges,
-# so they are compiled like the slow code, without optimization.
-Vdbf_tb_top_dbf_tb_top__%.o: OPT_FAST = $(OPT_SLOW)
-Vdbf_tb_top_dbf_tb_top__%.o: VK_PCH_I_FAST = $(VK_PCH_I_SLOW)
+# so they are compiled like the slow code, without optimization and with its
+# precompiled header. The override beats the OPT_FAST given on the command line.
+TB_TOP_OBJS := $(filter Vdbf_tb_top_dbf_tb_top__%.o,$(VK_OBJS_FAST))
+$(TB_TOP_OBJS): override OPT_FAST = $(OPT_SLOW)
+$(TB_TOP_OBJS): VK_PCH_I_FAST = $(VK_PCH_I_SLOW)
+$(TB_TOP_OBJS): $(VK_PCH_H).slow.gch
