@@ -11,6 +11,10 @@ export TMPDIR ?= /tmp
 export OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
+# Absolute paths inside the tree are hashed as relative ones, so that the
+# mutant rows, each built in its own copy of the tree, share cached objects.
+export CCACHE_BASEDIR ?= $(CURDIR)
+
 RTL_FULL_PARAMS :=
 RTL_REDUCED_PARAMS := -GLANES=16 -GBANK_DEPTH=256 -GARRAY_ROWS=4 -GARRAY_COLS=16 -GROWREG_DEPTH=512
 # hot code at -O1, and the code that runs once without optimization as Verilator's own default
