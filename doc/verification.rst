@@ -591,13 +591,17 @@ Coverage
 --------
 
 Code and cover-point coverage come from the same simulators and runs as the
-tests. ``make test COVERAGE=1`` builds every simulator of the test target
-except the full-size top level with Verilator line and user coverage
-(``--coverage-line --coverage-user``, no toggle coverage) and runs the tests
-as usual. Each run of a simulator writes its own data file into
-``build/coverage``, named after the test and the time of the run. A run that
-fails stops without writing one, so only passing runs count, and the test
-target empties the folder before it starts. A change of ``COVERAGE`` between
+tests. ``make test COVERAGE=1`` builds every reduced-size simulator of the
+test target with Verilator line and user coverage (``--coverage-line
+--coverage-user``, no toggle coverage) and runs the tests as usual. The
+full-size simulators stay plain, because their instrumented builds were the
+longest of the test stage. ``dv/coverage/testbench.vlt`` turns coverage off
+in the testbench files under ``dv/top`` and ``dv/unit``, whose lines are not
+counted, and leaves it on in the bound checkers, whose cover points are.
+Each run of a simulator writes its own data file into ``build/coverage``,
+named after the test and the time of the run. A run that fails stops without
+writing one, so only passing runs count, and the test target empties the
+folder before it starts. A change of ``COVERAGE`` between
 two invocations rebuilds every simulator that it affects.
 
 ``make coverage`` then merges the data files with ``verilator_coverage
@@ -904,18 +908,74 @@ The following is not proved:
   and the simulation checker flags them as an error.
 * The scratchpad as a whole, the command processor and the datapath units.
 
+Elaboration
+-----------
+
+``make elab`` reads the whole cluster into Yosys at both sizes, converts the
+processes (``proc``) and removes unused logic. It then fails on any latch
+cell (``$dlatch``, ``$adlatch``, ``$sr`` or ``$dlatchsr``) and on every
+problem that ``check -assert`` reports: a combinational loop, an undriven
+net or a net with more than one driver. The clock-gate wrapper
+``dbf_clock_gate`` holds the only intended latch and is read as a black box.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Front end
+     - Checks
+   * - ``make elab-reduced``
+     - ``read_slang --keep-hierarchy`` at the reduced parameters
+     - every module of the hierarchy, then the flattened netlist, which is
+       where a loop through several modules shows
+   * - ``make elab-full``
+     - the Verilog front end of Yosys (``read_verilog -defer``, then
+       ``hierarchy``) at the full parameters
+     - every module, derived once per parameter set
+
+The full size is not flattened, so a loop that crosses module boundaries is
+found only at the reduced size, which has the same structure. Read by slang
+with hierarchy kept, the full size gave one module for every instance (each
+bank and each lane of each unit), took about 20 minutes and needed about
+6 GB, which is why it goes through the Verilog front end instead.
+
+The Verilog front end prints three kinds of warning that are expected. It
+replaces small register arrays by lists of registers. It reports a range
+select out of bounds on ``low_valid`` and ``high_valid`` in
+``dbf_kxu_sampler.v`` (lines 308 and 326), whose index is used only when
+``j + (1 << width) < CANDIDATES``. It infers latches for the ``integer``
+loop index ``wr_lane`` of the write merge in ``dbf_spm.v``, which nothing
+reads after the loop is unrolled, so ``opt_clean`` removes them before the
+latch check.
+
 Build cost
 ----------
 
 Verilator groups the generated C++ of each top-level simulator into as many
 compile units as there are build jobs, so ``top.mk`` passes the machine's
-core count. With every unit in the build, the reduced-size two-cluster
-simulator took 13 minutes to build and the full-size one 19 minutes, both on
-a loaded eight-core machine with the full-size C++ compiled at -O0. Before the
-array was added, the full-size simulator ran ``top_ntt_throughput`` (35,662
-cycles) in 642 s of CPU time, about 55 cycles a second. The
-full-size measurements of ``make long`` and ``util-matmul-full`` are too long
-for CI for that reason.
+core count. Under a calling make, Verilator leaves out its own ``-j`` and its
+C++ build takes job slots from the caller's jobserver, so every simulator
+build of the test stage shares the one budget of ``JOBS`` slots.
+
+The hot code of every simulator is compiled at -O1. The code that runs once
+(constructors and initial values, Verilator's slow code) is compiled without
+optimization, which is Verilator's default for it. The full-size top level is
+compiled without optimization throughout. Verilator inlines every test task
+of the top-level testbench module into two coroutines of about 10 MB of C++
+each. ``--output-split`` cannot split a coroutine, and Verilator 5.052 keeps
+no task out of line that uses the module's own signals (the IMPURE error), so
+``dv/top/sim_compile.mk`` has the two files compiled like the slow code
+instead. On the shared machine, at a load average of about 25, the two
+compiles took 1,326 s and 1,340 s of wall time at -O1, and 79 s of CPU time
+together, link included, without optimization. Four reduced-size top-level
+tests (``top_random1``, ``top_chain``, ``top_array`` and
+``top_random_chains1``) took the same CPU time on both simulators, within
+0.3 s.
+
+Before the array was added, the full-size simulator ran
+``top_ntt_throughput`` (35,662 cycles) in 642 s of CPU time, about 55 cycles
+a second. The full-size measurements of ``make long`` and
+``util-matmul-full`` are too long for CI for that reason.
 
 CI run
 ------
@@ -923,73 +983,72 @@ CI run
 ``make ci`` runs every stage as a job of one make with one job slot per core
 (``JOBS``, the core count by default). The Verilator builds, the tests, the
 mutant rows and the lint targets inside the stages take their slots from the
-same jobserver, so the machine is never oversubscribed, and the slots of a
-stage that ends early pass to the others. The stages start in this order:
+same jobserver, so the slots of a stage that ends early pass to the others.
+The stages start in this order:
 
 .. list-table::
    :header-rows: 1
 
    * - Stage
      - Contents
-   * - build-top-full, build-top-reduced
-     - the two-cluster simulators, which every top-level test shares
+   * - test
+     - every test in ``TESTS``, each after its own simulator
    * - elab-full
      - Yosys at the full size, on one core for its whole run
    * - mutants
      - every table row of the units in ``MUTANT_UNITS``
    * - lint, elab-reduced, formal
      - the shorter checks
-   * - test
-     - every test in ``TESTS``, started once both simulators are built
+   * - coverage
+     - the merge and check of the test stage's coverage data
 
-Each stage prints a ``STAGE`` line with its wall time, its CPU time (user and
-system, over all its processes) and its status. A failed stage does not stop
-the others. The tests start longest first, in the order of ``TEST_FIRST`` in
-the Makefile (the full-size two-cluster tests, then the full-size unit tests),
-and each test line carries its wall time. The three reduced-size
-command-processor tests share one simulator, which the runner builds before
-any of them starts.
+Each test's simulator is a prerequisite of its result, so the test stage
+starts every simulator build at once and a test starts as soon as its own
+simulator is built. The tests start in the order of ``TEST_FIRST`` in the
+Makefile: the full-size two-cluster tests, one reduced-size two-cluster test
+(which starts the other top-level build), then the full-size unit tests.
+Each test line carries the wall time of its run, and the summary lists every
+simulator build with its Verilator wall time, longest first. Each stage
+prints a ``STAGE`` line with its wall time, its CPU time (user and system,
+over all its processes) and its status. A failed stage does not stop the
+others.
 
 A mutant row lints only its mutated module, at the reduced size where the
-module takes the size parameters. A lint of the whole reduced cluster took
-about 170 s of CPU time, more than most rows spend on their test. Rows
+module takes the size parameters, and builds its simulator without coverage.
+Every row builds in its own copy of the tree, and ``CCACHE_BASEDIR`` makes
+the compiler cache hash the paths inside the tree as relative ones, so rows
+of one unit share the objects that the mutation does not change. Rows
 against full-size tests start first, and each row line carries its wall time.
 
-One run of ``make ci`` in this arrangement was made on a shared machine whose
-load stayed between 16 and 38 runnable jobs on eight cores, and it was stopped
-after 65 minutes. The stages that ended are listed below. The full-size
-elaboration was killed by the kernel for memory in its OPT_CLEAN pass, while
-other jobs on the machine held most of the 24 GB, and the full-size simulator
-was still being converted by Verilator. The run gives no total for an idle
-machine.
+This arrangement has not been measured end to end. Its parts were measured
+on the shared eight-core machine at a load average of 20 to 30 from other
+builds, so their wall times are several times those of an idle machine.
 
 .. list-table::
    :header-rows: 1
 
-   * - Stage
+   * - Part
      - Wall time
      - CPU time
      - Result
-   * - formal
-     - 155 s
-     - 23 s
-     - passed
-   * - elab-reduced
-     - 1,957 s
-     - 290 s
-     - passed
-   * - lint
-     - 2,526 s
-     - 388 s
-     - passed
-   * - elab-full
-     - 3,545 s
-     - 588 s
-     - killed for memory
+   * - every unit simulator built and every unit test run (``JOBS=4``,
+       ``COVERAGE=1``, full-size unit simulators plain)
+     - 2,106 s
+     - 2,433 s
+     - 34 passed, none failed
+   * - reduced-size top-level simulator, instrumented, testbench module
+       at -O1
+     - 1,658 s
+     - 1,681 s
+     - built
+   * - the same two testbench compile units and the link, without
+       optimization
+     - 69 s
+     - 79 s
+     - built
 
-Read with hierarchy kept, the full-size design gives Yosys one module for
-every instance (each lane of each unit), not one for every parameter set, so
-the elaboration grows with the instance count.
+The full-size unit simulators built plain in 130 s (``aut_full``) to
+1,092 s (``ntt_full``) of wall time at that load.
 
 Results
 -------
@@ -1052,10 +1111,11 @@ Choices where the specification is silent
 Not run
 -------
 
-* The full-size unit tests other than ``xch_full`` and ``mem_full``, and
-  ``cp_random``, ``cp_reset``, ``msa_array`` and ``msa_array_mid``, with
+* Coverage of the full-size unit tests, whose simulators are built without
+  instrumentation.
+* ``cp_random``, ``cp_reset``, ``msa_array`` and ``msa_array_mid`` with
   coverage. They are instrumented by ``COVERAGE=1`` like the others, but the
-  coverage figures do not include them.
+  coverage figures in the table above do not include them.
 * The plain build of the reduced-size top level for the cost comparison,
   which had not finished.
 * The full-size measurements of ``make long`` (``top_gate_share``,

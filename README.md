@@ -102,15 +102,18 @@ and calls it.
 | `make synth-split-reduced`, `make synth-split-full` | the split of either size into one netlist per module and parameter set |
 
 `make ci` runs every stage as a job of one make within JOBS slots and prints
-each stage's wall and CPU time. The last full run of `.ci/run`, in a fresh
-clone with an empty HOME on eight cores, beside two full-size simulations at the lowest scheduling priority, had not finished after 78 minutes and was stopped. Its finished stages, which
-overlap, took 251 s (lint), 114 s (elab-reduced), 25 s (formal), 1,166 s
-(elab-full), 1,336 s (mutants), 1,505 s (full-size top simulator build),
-1,977 s (reduced-size instrumented top simulator build). When it was stopped,
-76 of the 77 tests had passed and none had failed, and the last one
-(`spm_full`) was still compiling its instrumented simulator, which had started
-only after the top-level builds, so the test and coverage stages have no time. This
-is over the 30 minutes aimed at, as doc/known_issues.rst says.
+each stage's wall and CPU time and the wall time of every simulator build.
+The test stage starts every simulator build at once, the top-level ones
+first, and only the reduced-size simulators are instrumented for coverage.
+The last full run of `.ci/run` was made before this arrangement, when every
+test waited for both top-level simulators. On eight cores, beside two
+full-size simulations at the lowest scheduling priority, it had not finished
+after 78 minutes and was stopped, with 76 of 77 tests passed and none failed.
+Its finished stages, which overlap, took 251 s (lint), 114 s (elab-reduced),
+25 s (formal), 1,166 s (elab-full), 1,336 s (mutants), 1,505 s (full-size top
+simulator build) and 1,977 s (reduced-size instrumented top simulator
+build). The present arrangement has not been run end to end, so the
+30 minutes aimed at are not shown to be met, as doc/known_issues.rst says.
 
 ## Measured results
 
