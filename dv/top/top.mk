@@ -16,18 +16,18 @@ TB_TOP_DEPS := $(TB_TOP_RTL_LISTS) $(shell cat $(TB_TOP_RTL_LISTS) 2>/dev/null |
 	dv/top/sim_compile.mk
 TB_TOP_RUN := +verilator+rand+reset+2
 
-# one simulator per size, shared by every test of that size; the reference model is C, which the
-# simulator build would compile as C++, so it is archived first
+# One simulator per size, shared by every test of that size. The reference
+# model is C, which the simulator build would compile as C++, so it is archived
+# first. It is archived in the simulator's own recipe rather than as a
+# prerequisite, because make starts the build of a target with a pending
+# prerequisite only after it has started a job for every later test.
 define tb_top_build
-$(BUILD)/top_$(1)_model/libdbf_tb_model.a: $(TB_TOP_MODEL_SRCS) $(wildcard dv/model/*.h)
-	@mkdir -p $(BUILD)/top_$(1)_model
+$(BUILD)/top_$(1)/sim: $(TB_TOP_DEPS)
+	@mkdir -p $(BUILD)/top_$(1) $(BUILD)/top_$(1)_model
 	cd $(BUILD)/top_$(1)_model && for source in $(TB_TOP_MODEL_SRCS); do \
 		$(CC) -O2 -I$(CURDIR)/dv/model -c $(CURDIR)/$$$$source || exit 1; done
-	rm -f $$@
-	ar rcs $$@ $(BUILD)/top_$(1)_model/*.o
-
-$(BUILD)/top_$(1)/sim: $(TB_TOP_DEPS) $(BUILD)/top_$(1)_model/libdbf_tb_model.a
-	@mkdir -p $(BUILD)/top_$(1)
+	rm -f $(BUILD)/top_$(1)_model/libdbf_tb_model.a
+	ar rcs $(BUILD)/top_$(1)_model/libdbf_tb_model.a $(BUILD)/top_$(1)_model/*.o
 	$$($(4)) $(3) --top-module dbf_tb_top $(2) -Idv/top --timescale 1ps/1ps -Wno-lint -Wno-style \
 		dv/top/dbf_tb.vlt $(addprefix -f ,$(TB_TOP_RTL_LISTS)) $(TB_TOP_SRCS) \
 		$(abspath $(BUILD)/top_$(1)_model/libdbf_tb_model.a) --MAKEFLAGS "-f $(CURDIR)/dv/top/sim_compile.mk" \
