@@ -11,15 +11,20 @@ export TMPDIR ?= /tmp
 export OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
+# Absolute paths inside the tree are hashed as relative ones, so that the
+# mutant rows, each built in its own copy of the tree, share cached objects.
+export CCACHE_BASEDIR ?= $(CURDIR)
+
 RTL_FULL_PARAMS :=
 RTL_REDUCED_PARAMS := -GLANES=16 -GBANK_DEPTH=256 -GARRAY_ROWS=4 -GARRAY_COLS=16 -GROWREG_DEPTH=512
+# hot code at -O1, and the code that runs once without optimization as Verilator's own default
 VERILATOR_SIM_PLAIN := $(VERILATOR) --binary --timing --assert -Wno-fatal -Irtl/include -O2 \
-	-CFLAGS -O1 --x-assign unique --x-initial unique
+	--MAKEFLAGS OPT_FAST=-O1 --x-assign unique --x-initial unique
 
-# COVERAGE=1 instruments every simulator but the full-size top, and each run writes its own data file
+# COVERAGE=1 instruments the reduced-size simulators, and each of their runs writes its own data file
 COVERAGE ?= 0
 ifeq ($(COVERAGE),1)
-VERILATOR_SIM := $(VERILATOR_SIM_PLAIN) --coverage-line --coverage-user
+VERILATOR_SIM := $(VERILATOR_SIM_PLAIN) --coverage-line --coverage-user dv/coverage/testbench.vlt
 COVERAGE_RUN = +verilator+coverage+file+$(abspath $(BUILD))/coverage/$(@:test-%=%).$$(date +%s%N).dat
 else
 VERILATOR_SIM := $(VERILATOR_SIM_PLAIN)
@@ -37,17 +42,14 @@ all: lint test elab formal
 ci:
 	BUILD=$(BUILD) scripts/ci.sh
 
-# The CI stages run as jobs of one make. The top-level simulators are built
-# first, while the mutants and the shorter checks fill the other slots. A failed
-# stage leaves the others running, and scripts/ci.sh reports it.
-CI_STAGES := build-top-full build-top-reduced elab-full mutants lint elab-reduced formal test coverage
+# The CI stages run as jobs of one make. The test stage builds every simulator
+# as a job of its own, the two top-level ones first, while the mutants and the
+# shorter checks fill the other slots. A failed stage leaves the others running,
+# and scripts/ci.sh reports it.
+CI_STAGES := test elab-full mutants lint elab-reduced formal coverage
 .PHONY: ci-stages $(addprefix ci-,$(CI_STAGES))
 ci-stages: $(addprefix ci-,$(CI_STAGES))
 
-ci-build-top-full ci-build-top-reduced: ci-build-top-%:
-	-@BUILD=$(BUILD) scripts/ci.sh --stage build-top-$* $(MAKE) -s $(BUILD)/top_$*/sim
-
-ci-test: ci-build-top-full ci-build-top-reduced
 ci-coverage: ci-test
 
 ci-elab-full ci-mutants ci-lint ci-elab-reduced ci-formal ci-test ci-coverage: ci-%:
@@ -62,9 +64,12 @@ include $(wildcard dv/formal/formal.mk)
 include $(wildcard dv/formal/sby.mk)
 include $(wildcard dv/coverage/coverage.mk)
 
-# the tests that take longest start first, so that none of them starts last
-TEST_FIRST := top_ntt_throughput top_size_change top_outstanding top_corner_moduli top_smoke \
-	cp_random_full ntt_full spm_full kxu_full xch_full ewu_full aut_full mem_full cp_random
+# The tests whose simulator and run take longest start first, so that none of
+# them starts last. A test's simulator is a prerequisite of its result, so the
+# first full-size and reduced-size top-level tests start both top-level builds.
+TEST_FIRST := top_ntt_throughput top_keyexp top_size_change top_outstanding top_corner_moduli \
+	top_smoke spm_full cp_random_full ntt_full kxu_full xch_full ewu_full aut_full mem_full \
+	cp_random
 ordered = $(foreach name,$(TEST_FIRST),$(filter $(name),$(1))) $(filter-out $(TEST_FIRST),$(1))
 
 test:

@@ -62,7 +62,7 @@ Missed or unmeasured targets
    * - Timing at 2.5 ns
      - Missed by 4.1 ps (total -656.7 ps) in the whole reduced cluster (``make synth-cluster-reduced``), on paths from the NTT modulus register into the flip-flop step table of NTT layer 0. The table builder's writes now leave through one more register to shorten that path, but the whole cluster has not been synthesized or timed again since, and that run predates this release's changes to the element-wise, key-expansion, array, power-of-two and command-processor units. Block synthesis without placement meets it for the Montgomery multiplier, Barrett multiply-add, NTT butterfly, element-wise lane, PE, edge reducer, array sequencer at full size, Keccak round stage, key-expansion sampler, automorphism unit (reduced size), power-of-two lane and exchange unit. The full-size array core (``make synth-msa_array``) meets it by 1,093.8 ps with the PE and edge reducer as extracted models, after its step controls, time counters and modulus loads were spread over registered copies. Its ports are timed only in a parent run, which has not been made, and its largest control net still reaches 66 gate inputs, a copy that enables 32 bits. Reset nets are a false path before placement (doc/synthesis.rst).
    * - CI time under 30 minutes on eight cores
-     - Missed. The last run of ``.ci/run`` on eight cores had not finished after 78 minutes and was stopped, with 76 of 77 tests passed, none failed, and the coverage stage not reached. The stages now share one job budget, mutants lint only their own module, and the longest tests start first, but every test waits for both top-level simulators, and the reduced-size top simulator (instrumented for coverage) took 1,977 s to build, most of it in one large compile unit, after which the full-size scratchpad unit test's own instrumented build was still compiling one unit after 40 minutes. The full-size unit simulators need not be instrumented, and building the unit simulators beside the top-level ones and splitting the large compile units are the next steps. A two-core machine would take several times as long.
+     - Not shown. The last run of ``.ci/run`` on eight cores, made before the test stage started every simulator build at once, had not finished after 78 minutes and was stopped with 76 of 77 tests passed and none failed. The present arrangement (``make ci``) has not been run end to end. Its parts were measured on the shared machine at a load average of 20 to 30 from other builds: every unit simulator and unit test took 2,106 s of wall time and 2,433 s of CPU time, and the two testbench compile units of the reduced-size top level, which took 1,326 s and 1,340 s at -O1, took 79 s of CPU time together without optimization. The full-size two-cluster simulator, whose build took 1,505 s in the last run, and its five tests are expected to be the longest path. A two-core machine has not been tried.
 
 Mutants
 -------
@@ -127,7 +127,7 @@ Weaknesses
    * - Enable fan-out after mapping
      - A register copy in the array core enables at most 32 bits, but ASAP7 has no enable flip-flop or 2:1 multiplexer, so each enabled bit becomes two gates and a copy reaches up to 66 gate inputs (``make synth-msa_array``), which synthesis buffers. Inside the PE and the edge reducer one stage valid enables a whole stage and reaches up to 133 and 155 gate inputs. None of these has been checked after placement.
    * - Full-size elaboration memory
-     - ``make elab-full`` needs several gigabytes, because Yosys keeps one module per instance after ``read_slang --keep-hierarchy``. On a machine shared with other builds it has been killed by the kernel for lack of memory.
+     - Read with ``read_slang --keep-hierarchy``, the full size needed about 6 GB, because Yosys kept one module per instance, and on a machine shared with other builds it was killed by the kernel for lack of memory. ``make elab-full`` now goes through the Verilog front end of Yosys, which derives one module per parameter set. Its memory at the full size has not been measured. Through the same front end the reduced size, flattened, peaked at 1.47 GB.
    * - Array split mode at the reduced size
      - Split mode needs two reads per step where a scratchpad row is as wide as the array, so it runs at half rate there (design-review finding DR-17). ``top_bconv_util_reduced`` measures 48.0% for that reason, and the full-size figure is not affected.
    * - Power-of-two recovery inputs
