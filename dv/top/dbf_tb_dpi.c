@@ -1,5 +1,6 @@
 #include <stdint.h>
 #include <stdlib.h>
+#include <time.h>
 
 #include "dbf_model.h"
 
@@ -31,4 +32,11 @@ void dbf_tb_xch_copy(void *from, void *to, int from_id, int tag, int first_row, 
       words[(size_t)r * lanes + b] = dbf_model_spm_read((const dbf_model *)from, (uint32_t)(first_row + r), (uint32_t)b);
   dbf_model_xch_supply((dbf_model *)to, (uint32_t)from_id, (uint32_t)tag, words, count);
   free(words);
+}
+
+/* monotonic wall time, for the progress and speed lines */
+double dbf_tb_wall_seconds(void) {
+  struct timespec now;
+  clock_gettime(CLOCK_MONOTONIC, &now);
+  return (double)now.tv_sec + 1e-9 * (double)now.tv_nsec;
 }

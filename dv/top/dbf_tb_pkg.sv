@@ -36,6 +36,7 @@ package dbf_tb_pkg;
   import "DPI-C" function void dbf_model_reset(chandle m, int soft_reset);
   import "DPI-C" function int dbf_model_poisoned(chandle m, int unsigned buffer);
   import "DPI-C" function void dbf_model_xch_fail(chandle m, int unsigned peer, int unsigned tag, int status);
+  import "DPI-C" function real dbf_tb_wall_seconds();
 
   bit verbose;
 
@@ -54,6 +55,13 @@ package dbf_tb_pkg;
 
   function automatic void figure(string what, real measured, real target, string unit_name = "");
     $display("FIGURE %s: measured %0.2f%s, target %0.2f%s", what, measured, unit_name, target, unit_name);
+    $fflush();
+  endfunction
+
+  // a long run's log is read while it runs, so these lines are flushed at once
+  function automatic void progress(string what);
+    $display("[%0t] %s", $time, what);
+    $fflush();
   endfunction
 
   // shared memory behind every master

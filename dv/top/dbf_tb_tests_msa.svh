@@ -453,6 +453,7 @@
     host[c].doorbell(0);
     host[c].wait_quiet();
     host[c].replay();
+    progress($sformatf("cluster %0d %s: weights and %0d B images staged", c, shape, images));
 
     reset_array_span(c);
     for (int block = 0; block < blocks; block++) begin
@@ -469,9 +470,11 @@
                                    .addr(result + (64'd4 << store_logn) * s)));
       host[c].doorbell(0);
     end
+    progress($sformatf("cluster %0d %s: %0d blocks posted", c, shape, blocks));
     host[c].wait_quiet(.limit_cycles(blocks * 100000));
     cycles = array_last_done[c] - array_first_issue[c];
     macs = 64'(blocks) * m * k * LANES;
+    progress($sformatf("cluster %0d %s: stream drained, checking against the model", c, shape));
     check(array_done[c] == blocks, $sformatf("cluster %0d MATMUL stream finished %0d of %0d products", c,
                                               array_done[c], blocks));
     host[c].replay();
@@ -515,6 +518,7 @@
     host[c].doorbell(0);
     host[c].wait_quiet();
     host[c].replay();
+    progress($sformatf("cluster %0d %s: weights and %0d source limbs staged", c, shape, k));
 
     reset_array_span(c);
     for (int i = 0; i < conversions; i++)
@@ -524,6 +528,7 @@
     host[c].wait_quiet();
     cycles = array_last_done[c] - array_first_issue[c];
     macs = 64'(conversions) * m * k * (64'd1 << logn);
+    progress($sformatf("cluster %0d %s: stream drained, checking against the model", c, shape));
     check(array_done[c] == conversions, $sformatf("cluster %0d BCONV stream finished %0d of %0d conversions", c,
                                                    array_done[c], conversions));
     host[c].replay();

@@ -315,6 +315,21 @@ module dbf_tb_top #(
 
   `include "dbf_tb_tests.svh"
 
+  real wall_start;
+
+  // periodic progress with +progress=CYCLES
+  initial begin
+    int unsigned progress_cycles = 0;
+    void'($value$plusargs("progress=%d", progress_cycles));
+    if (progress_cycles != 0) begin
+      forever begin
+        repeat (progress_cycles) @(posedge clk);
+        progress($sformatf("cycle %0d, %0d checks passed, %0d failed, %0.0f s", cycle, checks_passed, checks_failed,
+                           dbf_tb_wall_seconds() - wall_start));
+      end
+    end
+  end
+
   initial begin
     string test_name;
     int unsigned timeout_cycles = 20000000;
@@ -327,6 +342,7 @@ module dbf_tb_top #(
     ring_rst = 1'b1;
     g_cluster[0].u_axil.idle();
     g_cluster[1].u_axil.idle();
+    wall_start = dbf_tb_wall_seconds();
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test= given");
     void'($value$plusargs("timeout=%d", timeout_cycles));
     verbose = $test$plusargs("verbose");
@@ -362,6 +378,8 @@ module dbf_tb_top #(
              g_cluster[1].u_hbm1.read_beats, g_cluster[1].u_hbm1.write_beats);
     $display("test %s: %0d checks passed, %0d failed, %0d cycles", test_name, checks_passed, checks_failed,
              cycle);
+    $display("simulation speed: %0d cycles in %0.1f s of wall time, %0.1f cycles a second", cycle,
+             dbf_tb_wall_seconds() - wall_start, real'(cycle) / (dbf_tb_wall_seconds() - wall_start));
     if (checks_failed != 0 || checks_passed == 0) $fatal(1, "test %s FAILED", test_name);
     $display("test %s PASSED", test_name);
     $finish;

@@ -116,12 +116,20 @@ $(eval $(call tb_top_test,top_chain_inplace_ksip,reduced,chain_inplace_ksip,58))
 $(eval $(call tb_top_test,top_matmul_util_reduced,reduced,matmul_util,35))
 $(eval $(call tb_top_test,top_bconv_util_reduced,reduced,bconv_util,36))
 $(eval $(call tb_top_long,top_array_errors_full,full,array_errors,41))
-$(eval $(call tb_top_long,top_matmul_util,full,matmul_util,42))
-$(eval $(call tb_top_long,top_bconv_util,full,bconv_util,43))
+$(eval $(call tb_top_long,top_matmul_util,full_opt,matmul_util,42,+progress=20000))
+$(eval $(call tb_top_long,top_bconv_util,full_opt,bconv_util,43,+progress=20000))
 
 # the whole 128 x 256 by 256 x 65,536 product, too long for the test target
 .PHONY: util-matmul-full
 util-matmul-full:
 	@mkdir -p $(BUILD)
-	flock $(BUILD)/top_full.lock $(MAKE) -s $(BUILD)/top_full/sim
-	$(BUILD)/top_full/sim +test=matmul_util +blocks=256 +verilator+seed+44 $(TB_TOP_RUN)
+	flock $(BUILD)/top_full_opt.lock $(MAKE) -s $(BUILD)/top_full_opt/sim
+	$(BUILD)/top_full_opt/sim +test=matmul_util +blocks=256 +verilator+seed+44 +progress=100000 $(TB_TOP_RUN)
+
+# The array measurements run for hours on the CI simulator, so they use a
+# second full-size simulator whose C++ is optimized like the reduced one. It
+# takes longer to build and is built only for make long.
+$(eval $(call tb_top_build,full_opt,$(RTL_FULL_PARAMS),-j $(JOBS),VERILATOR_SIM_PLAIN))
+
+.PHONY: sim-full-opt
+sim-full-opt: $(BUILD)/top_full_opt/sim
