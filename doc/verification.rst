@@ -457,6 +457,9 @@ program and different data.
    * - ``top_bconv_util``, ``top_bconv_util_reduced``
      - full, reduced
      - stated target, see below
+   * - ``top_kxu_rate``, ``top_kxu_rate_long``, ``top_kxu_rate_reduced``
+     - full, reduced
+     - stated target, see below
 
 Stated targets
 --------------
@@ -496,6 +499,12 @@ Each target is printed as a ``FIGURE`` line and also checked.
      - ``top_bconv_util``
      - inputs and weights loaded first, then four BCONVs (K = 12, M = 24,
        SPLIT) of the same inputs into four sets of outputs
+   * - key expansion at least 32 words per cycle for every loaded modulus
+     - ``top_kxu_rate`` (2 KEYEXPs per modulus), ``top_kxu_rate_long`` (8)
+     - one stream of back-to-back KEYEXPs at 2^16 into the scratchpad for each
+       of ``q`` = 65,537 and ``2^31 - 1`` (the smallest and largest that
+       MODLOAD accepts), ``2^30 + 3`` and 1,908,874,355 (the lowest kept
+       fraction, 8/9), every limb checked against the model
 
 MAC utilization is the useful multiply-accumulates (``M K L`` for a MATMUL,
 ``M K N`` for a BCONV) divided by ``ARRAY_ROWS ARRAY_COLS`` times the cycle
@@ -508,6 +517,14 @@ conversions from 12 to 24 limbs at 2^6, the largest size at which 36 limbs
 fit). They print their figure labelled as reduced and do not check it,
 because the targets are set for the full size and split mode runs at half
 rate where one scratchpad row cannot feed both row groups.
+
+The key-expansion rate is the words written (``N`` per KEYEXP) divided by the
+cycle span from the cycle in which the key-expansion unit takes the first
+KEYEXP of a stream to the cycle in which it reports the last one, both seen
+on the command processor's issue and done ports. The span includes the seed
+read and pipeline latency of the first KEYEXP, so a short stream reads low.
+``top_kxu_rate_reduced`` runs the same streams at 2^8 and prints its figures
+labelled as reduced without checking them.
 
 Cover points
 ------------
@@ -917,6 +934,17 @@ cycles) in 642 s of CPU time, about 55 cycles a second. The
 full-size measurements of ``make long`` and ``util-matmul-full`` are too long
 for CI for that reason.
 
+The array measurements of ``make long`` and ``util-matmul-full`` therefore
+run on a second full-size simulator (``make sim-full-opt``, in
+``build/top_full_opt``) whose C++ is compiled at -O1 like the reduced one. On
+the same machine under a load of 15 to 28 runnable jobs, its conversion by
+Verilator took 28 minutes and its C++ about 50 more. It ran
+``top_bconv_util`` (142,297 cycles) at 163 cycles a second and
+``top_matmul_util`` (85,345 cycles) at 91 cycles a second of wall time, with
+about half a core each. Every top-level test prints its own speed on a
+``simulation speed`` line at the end, and ``+progress=CYCLES`` adds a flushed
+progress line every ``CYCLES`` cycles.
+
 CI run
 ------
 
@@ -1058,7 +1086,7 @@ Not run
   coverage figures do not include them.
 * The plain build of the reduced-size top level for the cost comparison,
   which had not finished.
-* The full-size measurements of ``make long`` (``top_gate_share``,
-  ``top_array_errors_full``, ``top_matmul_util``, ``top_bconv_util``) and
-  ``util-matmul-full`` run outside CI. The README states which of them were
-  run and on which tree.
+* The full-size measurements of ``make long`` run outside CI. Of them,
+  ``top_matmul_util`` (seed 42) and ``top_bconv_util`` (seed 43) were run on
+  this tree, and ``top_gate_share``, ``top_array_errors_full`` and
+  ``util-matmul-full`` were not.

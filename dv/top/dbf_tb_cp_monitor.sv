@@ -19,6 +19,7 @@ module dbf_tb_cp_monitor #(
   localparam longint unsigned PERIOD = 2500;
   localparam int MSA = int'(`DBF_UNIT_MSA);
   localparam int P2U = int'(`DBF_UNIT_P2U);
+  localparam int KXU = int'(`DBF_UNIT_KXU);
 
   int cluster;
   bit [(1<<`DBF_SLOT_W)-1:0] compute_slot;
@@ -47,6 +48,14 @@ module dbf_tb_cp_monitor #(
           array_issued[cluster]++;
           compute_slot[int'(m_issue_slot[MSA*`DBF_SLOT_W+:`DBF_SLOT_W])] <= 1'b1;
         end
+      end
+      if (m_issue_valid[KXU] && m_issue_ready[KXU]) begin
+        if (kxu_issued[cluster] == 0) kxu_first_issue[cluster] = $time / PERIOD;
+        kxu_issued[cluster]++;
+      end
+      if (s_done_valid[KXU] && s_done_ready[KXU]) begin
+        kxu_last_done[cluster] = $time / PERIOD;
+        kxu_done[cluster]++;
       end
       if (m_issue_valid[P2U] && m_issue_ready[P2U]) p2u_issued[cluster]++;
       if (s_done_valid[P2U] && s_done_ready[P2U]) p2u_done[cluster]++;

@@ -164,6 +164,12 @@ package dbf_tb_pkg;
   int unsigned p2u_issued[NUM_CLUSTERS];
   int unsigned p2u_done[NUM_CLUSTERS];
 
+  // key expansions, seen on the same ports
+  longint unsigned kxu_first_issue[NUM_CLUSTERS];
+  longint unsigned kxu_last_done[NUM_CLUSTERS];
+  int unsigned kxu_issued[NUM_CLUSTERS];
+  int unsigned kxu_done[NUM_CLUSTERS];
+
   // moduli the host has loaded, for the bound residue checkers
   int unsigned tb_mod_q[NUM_CLUSTERS][64];
 

@@ -1030,6 +1030,7 @@
       "outstanding": test_outstanding(c);
       "outstanding_reduced": test_outstanding_reduced(c);
       "keyexp": test_keyexp(c);
+      "kxu_rate": test_kxu_rate(c);
       "auto": test_auto(c);
       "gate_share": test_gate_share(c);
       "qchannel_drain": test_qchannel_drain(c);

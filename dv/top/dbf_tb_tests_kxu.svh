@@ -128,3 +128,61 @@
     hbm_valid_pct = 80;
     expect_all_ok(c);
   endtask
+
+  // back-to-back KEYEXPs at the largest size to the scratchpad, one stream per modulus
+  task automatic test_kxu_rate(int c);
+    int unsigned rate_q[4] = '{32'd65537, 32'h7fff_ffff, 32'h4000_0003, 32'd1908874355};
+    int logn = LOGN_MAX;
+    int span = buffers_of(logn);
+    int count = 8;
+    bit present;
+    void'($value$plusargs("keyexps=%d", count));
+    host[c].setup();
+    require_unit(c, `DBF_UNIT_KXU, "key-expansion", present);
+    if (!present) return;
+    // KEYEXP reads only q, and 1,908,874,355 is not prime, so no root is searched for
+    foreach (rate_q[i]) begin
+      modulus_t entry = '{q: rate_q[i], root: 1, root_inv: 1};
+      host[c].load_modulus(0, i, entry);
+      group_q[c][i] = rate_q[i];
+    end
+    load_random(c, 0, 0, LOGN_MIN, 0);
+    host[c].wait_quiet();
+    host[c].replay();
+
+    foreach (rate_q[i]) begin
+      int checked[$];
+      int logns[$];
+      longint unsigned cycles;
+      longint unsigned words;
+      real rate;
+      string what = $sformatf("%0d KEYEXPs of 2^%0d for q = %0d", count, logn, rate_q[i]);
+      kxu_first_issue[c] = 0;
+      kxu_last_done[c] = 0;
+      kxu_issued[c] = 0;
+      kxu_done[c] = 0;
+      for (int j = 0; j < count; j++) begin
+        int dst = (1 + j) * span;
+        host[c].post(0, make_instr(`DBF_OP_KEYEXP, .logn(logn), .modulus(i), .src0(0), .dst0(dst),
+                                   .imm(keyexp_imm(c + 2 * i, j, i))));
+        checked.push_back(dst);
+        logns.push_back(logn);
+      end
+      host[c].doorbell(0);
+      finish_phase(c, checked, logns, what);
+      check(kxu_issued[c] == count && kxu_done[c] == count,
+            $sformatf("cluster %0d %s: %0d issued and %0d done", c, what, kxu_issued[c], kxu_done[c]));
+      cycles = kxu_last_done[c] - kxu_first_issue[c];
+      words = 64'(count) << logn;
+      rate = real'(words) / real'(cycles);
+      if (c == 0) begin
+        $display("%s: %0d words in %0d cycles", what, words, cycles);
+        if (LANES == 256) figure($sformatf("key-expansion rate, q = %0d", rate_q[i]), rate, 32.0, " words a cycle");
+        else figure($sformatf("key-expansion rate at the reduced size, q = %0d", rate_q[i]), rate, 32.0,
+                    " words a cycle");
+      end
+      if (LANES == 256)
+        check(rate >= 32.0, $sformatf("cluster %0d %s: %0.2f words a cycle reaches 32", c, what, rate));
+    end
+    expect_all_ok(c);
+  endtask

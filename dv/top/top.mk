@@ -133,3 +133,8 @@ $(eval $(call tb_top_build,full_opt,$(RTL_FULL_PARAMS),-j $(JOBS),VERILATOR_SIM_
 
 .PHONY: sim-full-opt
 sim-full-opt: $(BUILD)/top_full_opt/sim
+
+# key-expansion rate at the top level
+$(eval $(call tb_top_test,top_kxu_rate_reduced,reduced,kxu_rate,47))
+$(eval $(call tb_top_test,top_kxu_rate,full,kxu_rate,45,+keyexps=2))
+$(eval $(call tb_top_long,top_kxu_rate_long,full_opt,kxu_rate,46,+keyexps=8 +progress=20000))
