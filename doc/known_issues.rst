@@ -39,7 +39,7 @@ Missed or unmeasured targets
    * - Target
      - State
    * - Array utilization at the top level, full size
-     - Met for base conversion, missed for the matrix product. ``make test-top_bconv_util`` measures 99.51% against 70%. ``make test-top_matmul_util`` measures 44.96% against 85% over 8 column blocks (72,886 cycles for 8 MATMULs of 4,096 cycles each at full use), and every result matches the model. Its program posts the LOAD, MATMUL and STORE of each block in that order in one ring. The memory unit runs its instructions in order, so the LOAD of a block waits behind the STORE of the block before it, and that STORE waits for its MATMUL. The array therefore idles during most of each LOAD. A program that posts each LOAD ahead of the previous block's STORE has not been run. The array unit alone measures 98.9% on the matrix product (``make test-msa_full``). The whole product (``make util-matmul-full``) and ``make test-top_array_errors_full`` have not been run.
+     - Met for base conversion, missed for the matrix product. ``make test-top_bconv_util`` measures 99.51% against 70%. ``make test-top_matmul_util`` measures 44.96% against 85% over 8 column blocks (72,886 cycles for 8 MATMULs of 4,096 cycles each at full use), and every result matches the model. Its program posts the LOAD, MATMUL and STORE of each block in that order in one ring. The command processor offers each unit's instructions in window order, so the LOAD of a block waits behind the STORE of the block before it, and that STORE waits for its MATMUL. The array therefore idles during most of each LOAD. A program that posts each LOAD ahead of the previous block's STORE has not been run. The array unit alone measures 98.9% on the matrix product (``make test-msa_full``). The whole product (``make util-matmul-full``) and ``make test-top_array_errors_full`` have not been run.
    * - Key-expansion rate at the top level
      - Not measured. The rate is printed only by the unit testbench (``make test-kxu_full``: 33.81 to 56.93 words a cycle). No top-level test prints it for the smallest and largest moduli and a modulus just above a power of two.
    * - Quiesced power under 5% of NTT-busy power (OpenSTA report_power with post-synthesis activity)

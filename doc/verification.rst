@@ -938,7 +938,8 @@ The array measurements of ``make long`` and ``util-matmul-full`` therefore
 run on a second full-size simulator (``make sim-full-opt``, in
 ``build/top_full_opt``) whose C++ is compiled at -O1 like the reduced one. On
 the same machine under a load of 15 to 28 runnable jobs, its conversion by
-Verilator took 28 minutes and its C++ about 50 more. It ran
+Verilator took 28 minutes and its C++ about 50 more, including one compile
+that was killed for memory beside other builds and run again. It ran
 ``top_bconv_util`` (142,297 cycles) at 163 cycles a second and
 ``top_matmul_util`` (85,345 cycles) at 91 cycles a second of wall time, with
 about half a core each. Every top-level test prints its own speed on a
