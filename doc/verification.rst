@@ -1089,5 +1089,7 @@ Not run
   which had not finished.
 * The full-size measurements of ``make long`` run outside CI. Of them,
   ``top_matmul_util`` (seed 42) and ``top_bconv_util`` (seed 43) were run on
-  this tree, and ``top_gate_share``, ``top_array_errors_full`` and
-  ``util-matmul-full`` were not.
+  this tree, and ``top_gate_share``, ``top_array_errors_full``,
+  ``top_kxu_rate_long`` and ``util-matmul-full`` were not.
+* ``top_kxu_rate`` at full size. Its stream was run at the reduced size
+  only, where it passed.
