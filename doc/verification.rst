@@ -1091,5 +1091,5 @@ Not run
   ``top_matmul_util`` (seed 42) and ``top_bconv_util`` (seed 43) were run on
   this tree, and ``top_gate_share``, ``top_array_errors_full``,
   ``top_kxu_rate_long`` and ``util-matmul-full`` were not.
-* ``top_kxu_rate`` at full size. Its stream was run at the reduced size
-  only, where it passed.
+* ``top_kxu_rate`` at full size. The test was run only at the reduced size,
+  on a simulator built from the same sources with the C++ at -O0, and passed.
