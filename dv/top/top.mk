@@ -126,9 +126,9 @@ util-matmul-full:
 	flock $(BUILD)/top_full_opt.lock $(MAKE) -s $(BUILD)/top_full_opt/sim
 	$(BUILD)/top_full_opt/sim +test=matmul_util +blocks=256 +verilator+seed+44 +progress=100000 $(TB_TOP_RUN)
 
-# The array measurements run for hours on the CI simulator, so they use a
-# second full-size simulator whose C++ is optimized like the reduced one. It
-# takes longer to build and is built only for make long.
+# The long array and key-expansion runs use a second full-size simulator whose
+# C++ is optimized like the reduced one, because the CI simulator's unoptimized
+# code is too slow for them. It takes longer to build and only make long needs it.
 $(eval $(call tb_top_build,full_opt,$(RTL_FULL_PARAMS),-j $(JOBS),VERILATOR_SIM_PLAIN))
 
 .PHONY: sim-full-opt

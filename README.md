@@ -91,6 +91,7 @@ and calls it.
 | `make formal` | SymbiYosys proofs of the FIFO, skid buffer, scratchpad arbiters and stream switch |
 | `make test` | unit and top-level tests, printing each stated target beside its measured figure |
 | `make long` | full-size top-level measurements too long for CI |
+| `make sim-full-opt` | the optimized full-size simulator that the array and key-expansion runs of `make long` use |
 | `make mutants` | runs the mutant table (dv/mutants.tsv) of every unit whose own tests pass |
 | `make coverage` | merges the line, branch and cover-point data of a `make test COVERAGE=1` run and checks the 90% goals after the exclusions in dv/coverage/exclusions.txt |
 | `make ci` | every CI stage as one job of a single make: lint, elab, formal, mutants, test on instrumented simulators, then coverage, each with its wall and CPU time |
