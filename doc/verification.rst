@@ -934,7 +934,8 @@ cycles) in 642 s of CPU time, about 55 cycles a second. The
 full-size measurements of ``make long`` and ``util-matmul-full`` are too long
 for CI for that reason.
 
-The array measurements of ``make long`` and ``util-matmul-full`` therefore
+The array and key-expansion measurements of ``make long`` and
+``util-matmul-full`` therefore
 run on a second full-size simulator (``make sim-full-opt``, in
 ``build/top_full_opt``) whose C++ is compiled at -O1 like the reduced one. On
 the same machine under a load of 15 to 28 runnable jobs, its conversion by
