@@ -935,9 +935,9 @@ full-size measurements of ``make long`` and ``util-matmul-full`` are too long
 for CI for that reason.
 
 The array and key-expansion measurements of ``make long`` and
-``util-matmul-full`` therefore
-run on a second full-size simulator (``make sim-full-opt``, in
-``build/top_full_opt``) whose C++ is compiled at -O1 like the reduced one. On
+``util-matmul-full`` therefore run on a second full-size simulator
+(``make sim-full-opt``, in ``build/top_full_opt``) whose C++ is compiled at
+-O1 like the reduced one. On
 the same machine under a load of 15 to 28 runnable jobs, its conversion by
 Verilator took 28 minutes and its C++ about 50 more, including one compile
 that was killed for memory beside other builds and run again. It ran
