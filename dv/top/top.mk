@@ -117,12 +117,25 @@ $(eval $(call tb_top_test,top_chain_inplace_ksip,reduced,chain_inplace_ksip,58))
 $(eval $(call tb_top_test,top_matmul_util_reduced,reduced,matmul_util,35))
 $(eval $(call tb_top_test,top_bconv_util_reduced,reduced,bconv_util,36))
 $(eval $(call tb_top_long,top_array_errors_full,full,array_errors,41))
-$(eval $(call tb_top_long,top_matmul_util,full,matmul_util,42))
-$(eval $(call tb_top_long,top_bconv_util,full,bconv_util,43))
+$(eval $(call tb_top_long,top_matmul_util,full_opt,matmul_util,42,+progress=20000))
+$(eval $(call tb_top_long,top_bconv_util,full_opt,bconv_util,43,+progress=20000))
 
 # the whole 128 x 256 by 256 x 65,536 product, too long for the test target
 .PHONY: util-matmul-full
 util-matmul-full:
 	@mkdir -p $(BUILD)
-	flock $(BUILD)/top_full.lock $(MAKE) -s $(BUILD)/top_full/sim
-	$(BUILD)/top_full/sim +test=matmul_util +blocks=256 +verilator+seed+44 $(TB_TOP_RUN)
+	flock $(BUILD)/top_full_opt.lock $(MAKE) -s $(BUILD)/top_full_opt/sim
+	$(BUILD)/top_full_opt/sim +test=matmul_util +blocks=256 +verilator+seed+44 +progress=100000 $(TB_TOP_RUN)
+
+# The long array and key-expansion runs use a second full-size simulator whose
+# C++ is optimized like the reduced one, because the CI simulator's unoptimized
+# code is too slow for them. It takes longer to build and only make long needs it.
+$(eval $(call tb_top_build,full_opt,$(RTL_FULL_PARAMS),-j $(JOBS),VERILATOR_SIM_PLAIN))
+
+.PHONY: sim-full-opt
+sim-full-opt: $(BUILD)/top_full_opt/sim
+
+# key-expansion rate at the top level
+$(eval $(call tb_top_test,top_kxu_rate_reduced,reduced,kxu_rate,47))
+$(eval $(call tb_top_test,top_kxu_rate,full,kxu_rate,45,+keyexps=2))
+$(eval $(call tb_top_long,top_kxu_rate_long,full_opt,kxu_rate,46,+keyexps=8 +progress=20000))

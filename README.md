@@ -91,6 +91,7 @@ and calls it.
 | `make formal` | SymbiYosys proofs of the FIFO, skid buffer, scratchpad arbiters and stream switch |
 | `make test` | unit and top-level tests, printing each stated target beside its measured figure |
 | `make long` | full-size top-level measurements too long for CI |
+| `make sim-full-opt` | the optimized full-size simulator that the array and key-expansion runs of `make long` use |
 | `make mutants` | runs the mutant table (dv/mutants.tsv) of every unit whose own tests pass |
 | `make coverage` | merges the line, branch and cover-point data of a `make test COVERAGE=1` run and checks the 90% goals after the exclusions in dv/coverage/exclusions.txt |
 | `make ci` | every CI stage as one job of a single make: lint, elab, formal, mutants, test on instrumented simulators, then coverage, each with its wall and CPU time |
@@ -134,12 +135,13 @@ Targets marked long run outside CI (`make long` or their own name).
 | scratchpad write grants per loaded row | 1 | 1.00 | `make test-mem_full` |
 | MAC utilization, K = 256 and M = 128 products (4 of the 256 MATMULs of the 128 x 256 by 256 x 65,536 product), array unit alone at full size | 85% | 98.9% | `make test-msa_full` (long) |
 | MAC utilization, base conversion from 12 to 24 limbs at 2^16 in split mode, array unit alone at full size | 70% | 98.1% | `make test-msa_full` (long) |
-| MAC utilization, 128 x 256 by 256 x L product with B loaded from HBM and C stored, two clusters, full size | 85% | not measured: stopped after 35 minutes without a result on a loaded machine | `make test-top_matmul_util` (long) |
-| MAC utilization, base conversion from 12 to 24 limbs at 2^16 in split mode, two clusters, full size | 70% | not measured: stopped after 35 minutes without a result on a loaded machine | `make test-top_bconv_util` (long) |
+| MAC utilization, 128 x 256 by 256 x 2,048 product (8 of the 256 column blocks) with B loaded from HBM and C stored, two clusters, full size | 85% | 44.96%, missed | `make test-top_matmul_util` (long) |
+| MAC utilization, base conversion from 12 to 24 limbs at 2^16 in split mode, two clusters, full size | 70% | 99.51% | `make test-top_bconv_util` (long) |
 | clock-enabled share of the array, automorphism, key-expansion and power-of-two units during an NTT-only stream of 32 limbs of 2^16 | under 1% each | 0.00% each | `make test-top_gate_share` (long) |
 | the same over 32 limbs of 2^8 | under 1% each | 0.00% each | `make test-top_gate_share_reduced` |
 | idle cycles before a bank enters light sleep, and wake cycles a request waited | 1,024, at most 4 | 1,025 and 0; no request met a sleeping or waking bank | `make test-top_bank_sleep` |
 | key-expansion words per cycle at full size for q = 65,537, 2^31 - 1, 2^30 + 3 and 1,908,874,355 | 32 | 56.93, 39.06, 36.02 and 33.81 | `make test-kxu_full` |
+| key-expansion words per cycle for the same moduli, two clusters, full size | 32 | not measured: not yet run at full size | `make test-top_kxu_rate` |
 | automorphism words per cycle at full size | 256 | 256.0 | `make test-aut_full` |
 | exchange beats per cycle at 2^16 without stalls | 1 | 1.000 | `make test-xch_full` |
 | element-wise rows per cycle, ADD, KSIP, KSIP with ACC | 0.5, 0.333, 0.2 | 0.500, 0.333, 0.200 | `make test-ewu_full` |
@@ -161,7 +163,10 @@ Targets marked long run outside CI (`make long` or their own name).
 
 The array-unit figures come from its own testbench with a scratchpad model,
 so they exclude memory traffic. The two-cluster figures include loads and
-stores. The reduced-size top-level tests also print utilization (50.33% on the matrix product with `make test-top_matmul_util_reduced` and 47.88% on the base conversion with `make test-top_bconv_util_reduced`),
+stores. The two-cluster matrix-product figure covers the first 8 column
+blocks of the product, as `make test-top_matmul_util` runs it. The whole
+product of 256 blocks (`make util-matmul-full`) has not been run. Its miss
+is explained in doc/known_issues.rst. The reduced-size top-level tests also print utilization (50.33% on the matrix product with `make test-top_matmul_util_reduced` and 47.88% on the base conversion with `make test-top_bconv_util_reduced`),
 which is below the full-size targets by design: split mode runs at half rate
 where a row is as wide as the array, and the reduced matrix product has room
 for only two buffer sets. The full-size gate-share figure was measured on the
