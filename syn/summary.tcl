@@ -82,3 +82,30 @@ foreach path [lrange [lsort -real -index 0 $paths] 0 9] {
 }
 set worst [lindex [lsort -real -index 0 $paths] 0]
 puts [format "worst slack %.1f ps in %s" [lindex $worst 0] [lindex $worst 1]]
+
+# worst slack per level of the bottom-up order, leaves at level 0
+array set level {}
+proc module_level {module} {
+  global children level
+  if {![info exists level($module)]} {
+    set height 0
+    foreach {child instances} $children($module) {
+      set height [expr {max($height, [module_level $child] + 1)}]
+    }
+    set level($module) $height
+  }
+  return $level($module)
+}
+array set level_worst {}
+foreach path $paths {
+  set module [lindex $path 1]
+  set height [module_level $module]
+  if {![info exists level_worst($height)]
+      || [lindex $path 0] < [lindex $level_worst($height) 0]} {
+    set level_worst($height) $path
+  }
+}
+foreach height [lsort -integer [array names level_worst]] {
+  lassign $level_worst($height) slack module
+  puts [format "level %d worst slack %.1f ps in %s" $height $slack $module]
+}

@@ -40,7 +40,20 @@ set constraints [open $out_dir/$module.abc.constr w]
 puts $constraints "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $constraints "set_load 3.898"
 close $constraints
-abc -script $flow_scripts/abc_speed.script {*}$lib_args {*}$dont_use_args \
+
+# a module past this many gates before mapping is large because of
+# repeated logic (lanes, window entries), and it gets one round of the
+# speed script instead of five to bound its run time
+set large_module_gates 100000
+set gate_count [lindex [tee -q -s result.string select -count t:\$_*] 0]
+set abc_script $flow_scripts/abc_speed.script
+if {$gate_count > $large_module_gates} {
+  set abc_script $out_dir/$module.abc.script
+  set script [open $abc_script w]
+  puts $script [join {"&get -n" &st &dch &nf &put "buffer -c" topo "stime -c" "upsize -c" "dnsize -c"} "\n"]
+  close $script
+}
+abc -script $abc_script {*}$lib_args {*}$dont_use_args \
   -constr $out_dir/$module.abc.constr -D 2500
 
 splitnets
