@@ -63,6 +63,9 @@ foreach {match type instance} [regexp -all -inline -line {^\s+(\S+)\s+(\S+)\s+\(
 }
 puts [format "unit %-32s %12d cells" "(top level)" $top_leaf]
 puts [format "cells: %d" [leaf_cells $top]]
+if {[info exists ::env(SYN_SUMMARY)] && $::env(SYN_SUMMARY) eq "cells"} {
+  exit
+}
 
 # worst register-to-register paths, each timed once in the module that
 # holds both its ends, with the number of instances of that module

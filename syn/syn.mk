@@ -92,6 +92,7 @@ synth-cluster-reduced: synth-split-reduced
 .PHONY: synth
 synth: synth-split-full
 	$(SYN_SPLIT_MAKE) SYN_SPLIT=$(SYN_BUILD)/full netlists
+	SYN_SPLIT=$(SYN_BUILD)/full SYN_SUMMARY=cells $(STA) -no_splash -exit syn/summary.tcl
 	$(SYN_SPLIT_MAKE) SYN_SPLIT=$(SYN_BUILD)/full models
 	SYN_SPLIT=$(SYN_BUILD)/full $(STA) -no_splash -exit syn/summary.tcl
 
