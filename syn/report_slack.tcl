@@ -1,7 +1,9 @@
 foreach lib $::env(SYN_LIBS) {
   read_liberty $lib
 }
-read_verilog $::env(SYN_NETLIST)
+foreach netlist $::env(SYN_NETLIST) {
+  read_verilog $netlist
+}
 link_design $::env(SYN_TOP)
 read_sdc $::env(SYN_DIR)/constraint.sdc
 

@@ -68,11 +68,17 @@ SYN_PARAMS_reduced = LANES 16 BANK_DEPTH 256 ARRAY_ROWS 4 ARRAY_COLS 16 ROWREG_D
 	NUM_MODULI 16 WINDOW_DEPTH 16
 SYN_PARAMS_full =
 
+# the split is redone only when an RTL file or the split script changes,
+# because the full size takes about ten minutes
+SYN_RTL = $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.v rtl/include/*)
+
 .PHONY: synth-split-reduced synth-split-full
-synth-split-reduced synth-split-full: synth-split-%: $(SYN_SPLIT_LIBS)
-	@mkdir -p $(SYN_BUILD)/$*
-	SYN_MACRO_LIBS=$(SYN_LIB_DIR)/fakeregfile_128x64.lib $(YOSYS) -q -l $(SYN_BUILD)/$*/split.log \
-		-c syn/split.tcl -- $(SYN_BUILD)/$* $(SYN_PARAMS_$*) > /dev/null
+synth-split-reduced synth-split-full: synth-split-%: $(SYN_BUILD)/%/modules.mk
+
+$(SYN_BUILD)/%/modules.mk: $(SYN_RTL) syn/split.tcl | $(SYN_SPLIT_LIBS)
+	@mkdir -p $(@D)
+	SYN_MACRO_LIBS=$(SYN_LIB_DIR)/fakeregfile_128x64.lib $(YOSYS) -q -l $(@D)/split.log \
+		-c syn/split.tcl -- $(@D) $(SYN_PARAMS_$*) > /dev/null
 
 # the reduced cluster is linked whole and every register-to-register path
 # is timed in one run
@@ -86,6 +92,19 @@ synth-cluster-reduced: synth-split-reduced
 		|| (tail -n 40 $(SYN_BUILD)/reduced/timing.rpt; exit 1)
 	@sed -n '/^unit/p;/^Endpoint/,/^$$/p;/^worst slack/p;/^tns/p;/^cells/p' \
 		$(SYN_BUILD)/reduced/timing.rpt
+
+# one unit of the reduced cluster linked whole, with the port constraints
+# of a block, for a look at its own paths without the memory of the whole run
+.PHONY: synth-unit-reduced
+synth-unit-reduced: synth-split-reduced
+	@test -n "$(SYN_UNIT)" || (echo "set SYN_UNIT to a module of build/syn/reduced/modules.txt"; exit 1)
+	$(SYN_SPLIT_MAKE) SYN_SPLIT=$(SYN_BUILD)/reduced netlists
+	SYN_TOP=$(SYN_UNIT) SYN_DIR=$(CURDIR)/syn \
+		SYN_NETLIST="$(CURDIR)/syn/dbf_clock_gate.v $$(ls $(SYN_BUILD)/reduced/net/*.v)" \
+		SYN_LIBS="$(SYN_SPLIT_LIBS)" \
+		$(STA) -no_splash -exit syn/report_slack.tcl > $(SYN_BUILD)/reduced/$(SYN_UNIT).rpt 2>&1 \
+		|| (tail -n 40 $(SYN_BUILD)/reduced/$(SYN_UNIT).rpt; exit 1)
+	@sed -n '/^Startpoint/p;/^Endpoint/p;/^worst slack/p;/^tns/p' $(SYN_BUILD)/reduced/$(SYN_UNIT).rpt
 
 # the full size is timed bottom-up, each module once with its children
 # replaced by the timing models extracted from their own runs
