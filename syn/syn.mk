@@ -100,7 +100,8 @@ synth-unit-reduced: synth-split-reduced
 	@test -n "$(SYN_UNIT)" || (echo "set SYN_UNIT to a module of build/syn/reduced/modules.txt"; exit 1)
 	$(SYN_SPLIT_MAKE) SYN_SPLIT=$(SYN_BUILD)/reduced netlists
 	SYN_TOP=$(SYN_UNIT) SYN_DIR=$(CURDIR)/syn \
-		SYN_NETLIST="$(CURDIR)/syn/dbf_clock_gate.v $$(ls $(SYN_BUILD)/reduced/net/*.v)" \
+		SYN_NETLIST="$(CURDIR)/syn/dbf_clock_gate.v $$(awk -v top=$(SYN_UNIT) \
+			-v net=$(SYN_BUILD)/reduced/net -f syn/subtree.awk $(SYN_BUILD)/reduced/modules.txt)" \
 		SYN_LIBS="$(SYN_SPLIT_LIBS)" \
 		$(STA) -no_splash -exit syn/report_slack.tcl > $(SYN_BUILD)/reduced/$(SYN_UNIT).rpt 2>&1 \
 		|| (tail -n 40 $(SYN_BUILD)/reduced/$(SYN_UNIT).rpt; exit 1)
