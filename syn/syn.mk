@@ -80,11 +80,17 @@ $(SYN_BUILD)/%/modules.mk: $(SYN_RTL) syn/split.tcl | $(SYN_SPLIT_LIBS)
 	SYN_MACRO_LIBS=$(SYN_LIB_DIR)/fakeregfile_128x64.lib $(YOSYS) -q -l $(@D)/split.log \
 		-c syn/split.tcl -- $(@D) $(SYN_PARAMS_$*) > /dev/null
 
+# synth-netlists-<size> synthesizes every module of the split and prints
+# the leaf cells under each instance of the top level
+.PHONY: synth-netlists-reduced synth-netlists-full
+synth-netlists-reduced synth-netlists-full: synth-netlists-%: synth-split-%
+	$(SYN_SPLIT_MAKE) SYN_SPLIT=$(SYN_BUILD)/$* netlists
+	SYN_SPLIT=$(SYN_BUILD)/$* SYN_SUMMARY=cells $(STA) -no_splash -exit syn/summary.tcl
+
 # the reduced cluster is linked whole and every register-to-register path
 # is timed in one run
 .PHONY: synth-cluster-reduced
-synth-cluster-reduced: synth-split-reduced
-	$(SYN_SPLIT_MAKE) SYN_SPLIT=$(SYN_BUILD)/reduced netlists
+synth-cluster-reduced: synth-netlists-reduced
 	SYN_TOP=dbf_cluster SYN_DIR=$(CURDIR)/syn \
 		SYN_NETLIST="$(CURDIR)/syn/dbf_clock_gate.v $$(ls $(SYN_BUILD)/reduced/net/*.v)" \
 		SYN_LIBS="$(SYN_SPLIT_LIBS)" \
@@ -110,9 +116,7 @@ synth-unit-reduced: synth-split-reduced
 # the full size is timed bottom-up, each module once with its children
 # replaced by the timing models extracted from their own runs
 .PHONY: synth
-synth: synth-split-full
-	$(SYN_SPLIT_MAKE) SYN_SPLIT=$(SYN_BUILD)/full netlists
-	SYN_SPLIT=$(SYN_BUILD)/full SYN_SUMMARY=cells $(STA) -no_splash -exit syn/summary.tcl
+synth: synth-netlists-full
 	$(SYN_SPLIT_MAKE) SYN_SPLIT=$(SYN_BUILD)/full models
 	SYN_SPLIT=$(SYN_BUILD)/full $(STA) -no_splash -exit syn/summary.tcl
 
