@@ -7,7 +7,10 @@ SYN_MEMORY_LIMIT ?= 10000000
 SYN_CACHE ?= $(SYN_SPLIT)/../cache
 
 .PHONY: netlists models
-netlists: $(MODULES:%=$(SYN_SPLIT)/net/%.v)
+# the largest modules are started first, so that none of the jobs of an
+# hour or more is left to run alone at the end
+netlists: $(filter $(MODULES:%=$(SYN_SPLIT)/net/%.v), \
+	$(patsubst $(SYN_SPLIT)/rtlil/%.il,$(SYN_SPLIT)/net/%.v,$(shell ls -S $(SYN_SPLIT)/rtlil/*.il)))
 models: $(SYN_SPLIT)/model/dbf_cluster.lib
 
 # a module whose RTLIL and synthesis script match an earlier run, at either
