@@ -38,10 +38,24 @@ $(SYN_SPLIT)/net/%.v: $(SYN_SPLIT)/rtlil/%.il
 $(foreach module,$(MODULES),$(eval \
 	$(SYN_SPLIT)/model/$(module).lib: $($(module).CHILDREN:%=$(SYN_SPLIT)/model/%.lib)))
 
+# a module without registers of its own has no path to time alone, and its
+# model would hold an arc from nearly every input to every output (the NTT
+# rotators grew past 4 GB), so its netlist is linked into its parent's run
+# instead, and the empty .lib only marks it done
 $(SYN_SPLIT)/model/%.lib: $(SYN_SPLIT)/net/%.v
 	@mkdir -p $(@D)
-	@echo "timing $*"
-	@ulimit -v $(SYN_MEMORY_LIMIT); SYN_MODULE=$* SYN_OUT=$(@D)/$* SYN_NETLIST=$< \
-		SYN_MODELS="$(filter %.lib,$^)" SYN_DIR=syn \
-		$(STA) -no_splash -exit syn/time_block.tcl > $(@D)/$*.rpt 2>&1 \
-		|| (tail -n 20 $(@D)/$*.rpt; exit 1)
+	@if grep -qE "DFF|DHL|DLL|ICG|fakeregfile|dbf_clock_gate" $(SYN_SPLIT)/net/$*.stat; then \
+		echo "timing $*"; \
+		rm -f $(@D)/$*.link; \
+		(ulimit -v $(SYN_MEMORY_LIMIT); SYN_MODULE=$* SYN_OUT=$(@D)/$* SYN_NETLIST=$< \
+			SYN_MODELS="$(filter %.lib,$^)" SYN_DIR=syn \
+			$(STA) -no_splash -exit syn/time_block.tcl > $(@D)/$*.rpt 2>&1) \
+			|| (tail -n 20 $(@D)/$*.rpt; exit 1) || exit 1; \
+	else \
+		echo "linking $*"; \
+		(echo $<; for model in $(filter %.lib,$^); do \
+			if [ -f $${model%.lib}.link ]; then cat $${model%.lib}.link; else echo $$model; fi; \
+		done) > $(@D)/$*.link; \
+		: > $(@D)/$*.paths; \
+		: > $@; \
+	fi

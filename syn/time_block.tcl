@@ -1,11 +1,37 @@
 set module $::env(SYN_MODULE)
 set out $::env(SYN_OUT)
 
-foreach lib [concat $::env(SYN_LIBS) $::env(SYN_MODELS)] {
+proc read_text {file} {
+  set channel [open $file r]
+  set text [read $channel]
+  close $channel
+  return $text
+}
+
+# a linked child brings its netlists, and the models below them, in place
+# of a model of its own
+set libs $::env(SYN_LIBS)
+set netlists [list $::env(SYN_DIR)/dbf_clock_gate.v $::env(SYN_NETLIST)]
+foreach model $::env(SYN_MODELS) {
+  set link [file rootname $model].link
+  if {[file exists $link]} {
+    foreach file [split [string trim [read_text $link]] "\n"] {
+      if {[file extension $file] eq ".lib"} {
+        lappend libs $file
+      } else {
+        lappend netlists $file
+      }
+    }
+  } else {
+    lappend libs $model
+  }
+}
+foreach lib [lsort -unique $libs] {
   read_liberty $lib
 }
-read_verilog $::env(SYN_DIR)/dbf_clock_gate.v
-read_verilog $::env(SYN_NETLIST)
+foreach netlist [lsort -unique $netlists] {
+  read_verilog $netlist
+}
 link_design $module
 
 # the top level gets the port constraints, and a block is timed from its
