@@ -22,7 +22,7 @@ Features not yet built
    * - make pnr
      - Not written. The reduced-size layout of the whole cluster has not been attempted.
    * - make synth at full size
-     - Written and not completed. The split into 236 modules ran (about 22 minutes), and module synthesis was stopped after 7 of them, so no full-size cell count or timing exists. The bottom-up timing with extracted models has been run end to end only on the exchange unit's subtree at the reduced size. It times a path that crosses a module boundary less exactly than the linked reduced-size run (doc/synthesis.rst), and on the NTT unit it missed the path that the linked run found failing.
+     - Synthesis completes and timing does not. ``make synth-netlists-full`` synthesizes all 236 modules (about 2 hours on a loaded machine). The bottom-up timing of ``make synth`` was stopped at the end of the release before the scratchpad, command processor, key-expansion unit and top level had been timed, because ``write_timing_model`` times every input bit of a module separately and the scratchpad has 133,947 port bits, so the top level and the paths between units were not timed. Its per-module reports are dominated by nets that fan out from a unit into all its lanes, banks or macro tiles without buffers (down to -674,919.3 ps in the scratchpad, whose read row register drives the address pins of 65,536 macros), and they need a fan-out limit or placement buffering before they measure logic. The bottom-up timing also times a path that crosses a module boundary against an ideal input transition, so it is optimistic for a path that enters a module through a large fan-out (doc/synthesis.rst).
 
 Missed or unmeasured targets
 ----------------------------
@@ -39,7 +39,7 @@ Missed or unmeasured targets
    * - Quiesced power under 5% of NTT-busy power (OpenSTA report_power with post-synthesis activity)
      - Not measured, because no reduced-size netlist has been simulated for activity.
    * - Timing at 2.5 ns
-     - Missed by 4.1 ps (total -656.7 ps) in the whole reduced cluster (``make synth-cluster-reduced``), on paths from the NTT modulus register into the flip-flop step table of NTT layer 0. The table builder's writes now leave through one more register to shorten that path, but the whole cluster has not been synthesized or timed again since, and that run predates this release's changes to the element-wise, key-expansion, array, power-of-two and command-processor units. Block synthesis without placement meets it for the Montgomery multiplier, Barrett multiply-add, NTT butterfly, element-wise lane, PE, edge reducer, array sequencer at full size, Keccak round stage, key-expansion sampler, automorphism unit (reduced size), power-of-two lane and exchange unit. The array core's shared time counter and valid lines reach hundreds of delay-line macros and thousands of enables at full size without a distribution tree, and ``dbf_msa_array`` has not been synthesized whole at full size. Reset nets are a false path before placement (doc/synthesis.rst).
+     - Not shown for the whole cluster on this tree. The whole reduced cluster's one OpenSTA run (``make synth-cluster-reduced``) needs about 14 GB, which was not free during this release, so the -4.1 ps miss of its last run (total -656.7 ps, from the NTT modulus register into the flip-flop step table of NTT layer 0) has not been re-timed since the NTT table builder's writes were registered one more cycle and the element-wise, key-expansion, array, power-of-two and command-processor units changed. Every reduced unit except the NTT, array and power-of-two units meets 2.5 ns when linked and timed alone (``make synth-unit-reduced``, worst 163.0 ps in the command processor), but these runs do not time the paths between units, and the three largest units were not run for lack of memory. At the full size the issue stage of the command processor misses by 165.9 ps (``make synth``, ``dbf_cp_issue_p0``), from the head of one unit queue through the window lookups of its pair partner and the round-robin select to the pop of another queue, and no full-size slack exists for the paths between units. Block synthesis without placement meets 2.5 ns for the Montgomery multiplier, Barrett multiply-add, NTT butterfly, element-wise lane, PE, edge reducer, array sequencer at full size, Keccak round stage, key-expansion sampler, automorphism unit (reduced size), power-of-two lane and exchange unit. Nets that fan out from a unit into its lanes are timed without buffers, because ``abc`` buffers only inside a module, and at the reduced size one such cell of the element-wise unit already takes 654 ps to drive 16 lanes, so the full-size figures need placement buffering to mean much. The array core's shared time counter and valid lines reach hundreds of delay-line macros and thousands of enables at full size without a distribution tree. Reset nets are a false path before placement (doc/synthesis.rst).
    * - CI time under 30 minutes on eight cores
      - Missed. The last run of ``.ci/run`` on eight cores had not finished after 78 minutes and was stopped, with 76 of 77 tests passed, none failed, and the coverage stage not reached. The stages now share one job budget, mutants lint only their own module, and the longest tests start first, but every test waits for both top-level simulators, and the reduced-size top simulator (instrumented for coverage) took 1,977 s to build, most of it in one large compile unit, after which the full-size scratchpad unit test's own instrumented build was still compiling one unit after 40 minutes. The full-size unit simulators need not be instrumented, and building the unit simulators beside the top-level ones and splitting the large compile units are the next steps. A two-core machine would take several times as long.
 
@@ -80,7 +80,7 @@ Weaknesses
    * - Item
      - Detail
    * - Cell count
-     - The 2,048 PEs and 256 edge reducers come to about 24.4 million cells at full size and the element-wise lanes to about 5.5 million (21,511 cells a lane with one multiply-add), against the plan's estimate of 13 million for the whole cluster. The whole reduced cluster synthesizes to 5,912,601 cells (``make synth-cluster-reduced``), with the NTT unit at 1.66 million, the array at 1.38 million, the power-of-two unit at 1.21 million and the element-wise unit at 0.72 million, against the plan's estimate of about 800,000.
+     - The full-size cluster synthesizes to 91,211,503 cells (``make synth-netlists-full``), with the NTT unit at 34.5 million, the array at 24.9 million, the power-of-two unit at 18.6 million and the element-wise unit at 6.1 million, against the plan's estimate of 13 million. The whole reduced cluster synthesizes to 5,653,718 cells (``make synth-netlists-reduced``), with the NTT unit at 1.66 million, the array at 1.38 million, the power-of-two unit at 1.21 million and the element-wise unit at 0.40 million, against the plan's estimate of about 800,000.
    * - NTT twiddle multipliers
      - The plan's figure of at most L multipliers for the twiddles is exceeded. The NTT unit uses ``max(2^h, L / 2^(h+1))`` per layer, 480 at full size, because the first inverse layer and the last forward layer each need ``L/2`` distinct twiddles per beat in a fixed layer order.
    * - NTT after a modulus load

@@ -1,7 +1,7 @@
 Synthesis and timing
 ====================
 
-The cluster is synthesized for ASAP7 module by module and timed with
+The cluster is synthesized for ASAP7 one module at a time and timed with
 OpenSTA at the slow corner (RVT cells, SS libraries) against one 2,500 ps
 clock. The reduced size is linked whole and timed in one run. The full size
 is too large for one timing run and is timed bottom-up, with every module
@@ -14,17 +14,36 @@ Split
 ``syn/split.tcl`` reads the RTL of ``rtl/dbf_cluster.f`` with the Yosys
 Verilog frontend, sets the top-level parameters of the chosen size and
 elaborates the hierarchy. The frontend derives one module per module and
-parameter set, so the 128 butterflies of an NTT layer or the 2,048 PEs of the
-array are one module each. ``read_slang`` is not used for this step, because
-with ``--keep-hierarchy`` it writes one module per instance. Derived modules
-get short names (``dbf_fifo_p3``), and each is written as its own RTLIL file
-with a stub that gives its ports to its parents. ``modules.txt`` in the build
-folder lists every module with its children and their instance counts.
+parameter set, so a repeated block is one module however many instances it
+has. At the full size the 1,024 butterflies of the NTT unit are two modules,
+the 2,048 PEs one module and the 256 lanes of the element-wise, automorphism
+and power-of-two units one module each.
+``read_slang`` is not used for this step, because with ``--keep-hierarchy``
+it writes one module per instance. Derived modules get short names
+(``dbf_fifo_p3``), and each is written as its own RTLIL file with a stub that
+gives its ports to its parents. ``modules.txt`` in the build folder lists
+every module with its children and their instance counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - Modules
+     - Split time
+   * - reduced (16 lanes, 256-row banks, 4 by 16 array, 16-entry window and
+       modulus table)
+     - 147
+     - 9 s
+   * - full
+     - 236
+     - 10 min 32 s
 
 Both sizes are read with ``SYNTHESIS`` and ``DBF_RAM_MACROS`` defined, so
 every array of more than 4,096 bits behind ``dbf_ram_1r1w`` is tiled from
 ``fakeregfile_128x64`` macros. The clock-gate wrapper is replaced by the
 integrated clock-gate cell ``ICGx1_ASAP7_75t_R`` (``syn/dbf_clock_gate.v``).
+The split is redone only when an RTL file or ``syn/split.tcl`` has changed
+since the last one.
 
 Module synthesis
 ----------------
@@ -32,15 +51,26 @@ Module synthesis
 ``syn/synth_module.tcl`` synthesizes one module in its own Yosys process,
 with its children as black boxes. It follows the steps of the OpenROAD flow's
 synthesis script: coarse synthesis, the Kogge-Stone adder map, latch and
-flip-flop mapping, then ``abc`` with the flow's speed script, the platform's
-libraries and ``dont_use`` cells, a 2,500 ps target, and tie and buffer
-cells. Memories of up to 4,096 bits become flip-flops.
+flip-flop mapping, then ``abc`` with the platform's libraries and
+``dont_use`` cells, a 2,500 ps target, and tie and buffer cells. Memories of
+up to 4,096 bits become flip-flops.
 
-``syn/split.mk`` runs these jobs, two at a time, under a 10 GB memory limit
-each. A module whose RTLIL and script match an earlier run at either size is
-taken from a cache in the build folder, so the leaf blocks that do not
-depend on the size (Montgomery multiplier, PE, edge reducer, lanes, Keccak
-round) are synthesized once for both sizes.
+``abc`` runs the flow's speed script, five rounds of ``&syn2``, ``&if``,
+``&synch2`` and ``&nf`` after one ``&dch``. A module of more than 100,000
+gates before mapping gets one round (``&dch`` and ``&nf``, then the same
+buffering and sizing) instead, because even one round took an hour on the
+largest of them. These modules are large because of repeated
+logic, such as the lanes of the key-expansion sampler or the dependency
+compares of the 64-entry window, and they keep the same libraries, cells and
+target as every other module.
+
+``syn/split.mk`` runs these jobs ``SYN_JOBS`` at a time (2 unless given on
+the make command line), each under a virtual-memory limit of
+``SYN_MEMORY_LIMIT`` kilobytes (10 GB unless given). A module whose RTLIL and
+script match an earlier run at either size is taken from a cache in the
+build folder, so the leaf blocks that do not depend on the size (Montgomery
+multiplier, PE, edge reducer, lanes, Keccak round) are synthesized once for
+both sizes.
 
 Timing
 ------
@@ -48,7 +78,10 @@ Timing
 At the reduced size, ``syn/report_units.tcl`` links every module netlist
 under ``dbf_cluster`` and times the whole design with the port constraints of
 ``syn/constraint.sdc``. Every register-to-register path is timed, including
-those between units.
+those between units. ``make synth-unit-reduced SYN_UNIT=<module>`` links one
+unit's subtree alone and times it with the same port constraints as a block
+target, which needs a fraction of the memory of the whole run but does not
+time the paths between units.
 
 At the full size, ``syn/time_block.tcl`` times one module at a time, children
 first. A module below the top gets a clock on ``clk`` and no port delays, so
@@ -58,12 +91,25 @@ Liberty model of the module (``write_timing_model``) with its port-to-register,
 register-to-port and port-to-port arcs, which the parent reads in place of
 the module's netlist. A path is therefore timed once, in the lowest module
 that holds both of its ends, and the top level is timed with the port
-constraints of ``syn/constraint.sdc``. A path that leaves a child is
-reported from the child's output pin, and a path that enters a child ends at
-the child's input pin, where the model holds the setup time of the register
-behind it. A model is extracted for the input slews and output loads seen in
-the module's own run, so a path that crosses a module boundary is timed less
-exactly than in the linked reduced run.
+constraints of ``syn/constraint.sdc``.
+
+The bottom-up run times every register-to-register path of the design, but a
+path that crosses a module boundary is timed against the models and not
+against the cells on its far side. A model gives each input its pin load
+and a scalar setup time, and each output a delay from the clock, all found
+with an ideal transition at the module's inputs. The delay of the
+driving cell in the parent is therefore exact, but the slower transition
+that the driver gives to the cells behind the pin is not seen, and a path
+that enters a child through a large fan-out is timed optimistically. The
+linked reduced-size run has no such error.
+
+``write_timing_model`` times each input bit of a module separately against
+every endpoint of the module, so its run time grows with the number of input
+bits times the size of the module, and a model holds an arc for every input
+and output that a path joins. A module without registers of its own has no
+path to time alone and would get an arc from nearly every input to every
+output, so its netlist is linked into its parent's run instead of being
+modeled, together with the models below it.
 
 Exceptions
 ----------
@@ -72,10 +118,9 @@ The only exception is a false path through the reset nets: the ``rst`` port,
 the output of the reset synchronizer and the compute-domain and retained
 resets of the power manager (``u_reset_sync/rst_out``, ``u_pmr/compute_rst``,
 ``u_pmr/retained_rst``), and in the bottom-up runs every reset pin of a child
-instance. These nets reach tens of thousands of
-flip-flops and have no buffer tree before placement, so their delay is not
-meaningful at this stage. Every other pin of every flip-flop, macro and clock
-gate is timed.
+instance. These nets reach tens of thousands of flip-flops and have no
+buffer tree before placement, so their delay is not meaningful at this
+stage. Every other pin of every flip-flop, macro and clock gate is timed.
 
 Limits
 ------
@@ -94,27 +139,40 @@ Targets
      - Size
      - Result
    * - ``make synth-cluster-reduced``
-     - reduced, with the window and modulus table of the layout build (16
-       entries each)
+     - reduced
      - leaf cells per top-level instance, the ten worst endpoints and the
        worst path in full
+   * - ``make synth-unit-reduced SYN_UNIT=<module>``
+     - reduced, one unit
+     - the worst path of the unit, its worst slack and total negative slack
    * - ``make synth``
      - full
-     - leaf cells per top-level instance and the ten worst paths over all
-       modules, each with its module and the number of instances of that
-       module
+     - leaf cells per top-level instance once every module is synthesized,
+       then the ten worst paths over all modules, each with its module and
+       the number of instances of that module, and the worst slack of every
+       level of the bottom-up order (leaf modules at level 0, ``dbf_cluster``
+       at the highest)
 
 Reports are written under ``build/syn/reduced`` and ``build/syn/full``
-(``timing.rpt`` for the reduced run, and ``model/<module>.rpt`` per module
-for the full run).
+(``timing.rpt`` for the whole reduced run, ``<module>.rpt`` for one reduced
+unit, and ``model/<module>.rpt`` per module for the full run).
 
 Results
 -------
 
-The reduced cluster was synthesized once with this flow, two modules at a
-time on a shared machine, in about 2 hours 10 minutes for 148 modules.
-``make synth-cluster-reduced`` then linked and timed it in 9 minutes 53
-seconds.
+The figures below come from one run of each target on a shared machine of
+eight cores, which other builds kept at a load of 15 to 30 throughout, with
+every synthesis job at a lower scheduling priority. Run times are therefore
+several times those of an idle machine.
+
+Reduced size
+~~~~~~~~~~~~
+
+``make synth-netlists-reduced`` synthesized the 147 modules in about 35
+minutes, three at a time, with 92 minutes of job time. Only the
+key-expansion sampler (163,540 gates) passed the 100,000-gate limit. The
+longest jobs were the sampler (656 s), the edge reducer (491 s) and the
+Montgomery multiplier (275 s), and no job used more than 700 MB.
 
 .. list-table::
    :header-rows: 1
@@ -122,52 +180,237 @@ seconds.
    * - Unit
      - Leaf cells
    * - ``u_ntt``
-     - 1,662,971
+     - 1,663,023
    * - ``u_msa``
-     - 1,378,465
+     - 1,379,648
    * - ``u_p2u``
-     - 1,208,573
+     - 1,210,433
    * - ``u_ewu``
-     - 724,414
+     - 396,377
    * - ``u_kxu``
-     - 294,894
+     - 347,831
    * - ``u_cp``
-     - 253,499
+     - 253,658
    * - ``u_mem``
      - 148,388
    * - ``u_tcu``
-     - 46,101
+     - 59,003
    * - ``u_aut``
-     - 41,055
+     - 41,092
    * - ``u_spm``
      - 40,244
    * - ``u_xch``
      - 38,070
    * - ``u_switch``
-     - 25,581
+     - 25,597
    * - ``u_xch_fwd``
      - 16,364
    * - ``u_shim0``, ``u_shim1``
      - 13,861 each
    * - ``u_pmr``
      - 6,169
+   * - ``u_reset_sync`` and the top level
+     - 99
    * - whole cluster
-     - 5,912,601
+     - 5,653,718
 
-The worst setup slack is -4.1 ps and the total negative slack -656.7 ps.
-The worst path runs from the modulus register of the twiddle tables
-(``u_ntt/u_tables/q_reg``) into the flip-flop step table of the first NTT
-layer (``u_ntt/g_layer[0].u_layer/u_step_table/mem``), and its largest
-stage is an unbuffered fan-out buffer inside the step table (363 ps). The
-ten worst endpoints all lie in that table. Placement buffering would be
-expected to close it, but this was not checked.
+The whole-cluster timing of ``make synth-cluster-reduced`` was not run on
+this tree. Its one OpenSTA process needs about 14 GB, and the machine's
+memory was not free for it within the session. Its last run, on the tree
+before the NTT table builder's writes were registered one cycle later and
+before the last changes to the element-wise, key-expansion, array,
+power-of-two and command-processor units, found a worst slack of -4.1 ps
+(total -656.7 ps) from the modulus register of the twiddle tables
+(``u_ntt/u_tables/q_reg``) into the flip-flop step table of NTT layer 0.
+Whether the registered writes close that path has not been checked by a
+timing run.
 
-The seed and step table writes of the NTT table builder were then registered
-one cycle later, to take the fan-out of the step table off the path from the
-modulus register. The element-wise lane, the key-expansion unit, the array
-sequencer and row register file, the power-of-two unit and the command
-processor also changed after this run. The whole cluster has not been synthesized or timed again since these changes, so the figures above describe the design before them.
+Every unit except the NTT unit, the array and the power-of-two unit, which
+would need an estimated 4 to 6 GB each, was timed linked alone with ``make synth-unit-reduced``.
+Every one of them meets 2,500 ps with no negative slack.
 
-The full-size split (``make synth-split-full``) ran once and took about 22
-minutes. Its 236 modules were not all synthesized, so ``make synth`` has not
-produced a result.
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst slack
+     - Worst path
+   * - ``dbf_cp_p0``
+     - 163.0 ps
+     - issue queue of unit 4 to the window's ready bits
+   * - ``dbf_spm_p0``
+     - 475.7 ps
+     - write mode port to a bank idle counter
+   * - ``dbf_ewu_p0``
+     - 534.9 ps
+     - a unit register to the lane 0 product register, through one
+       unbuffered cell that drives all 16 lanes (654 ps)
+   * - ``dbf_kxu_p0``
+     - 1,027.3 ps
+     - Keccak state of stage 0 to stage 1
+   * - ``dbf_mem_p0``
+     - 1,158.8 ps
+     - fetch request port to its ready output
+   * - ``dbf_mem_shim``
+     - 1,174.6 ps
+     - compute-domain reset port to ``m_axi_rready``
+   * - ``dbf_xch_fwd_p0``
+     - 1,203.6 ps
+     - port to port
+   * - ``dbf_aut_p0``
+     - 1,209.2 ps
+     - tag register to the lane 0 result register
+   * - ``dbf_xch_p0``
+     - 1,236.3 ps
+     - port to port
+   * - ``dbf_tcu_p0``
+     - 1,257.2 ps
+     - Newton phase register of the constant engine to its multiplier
+   * - ``dbf_stream_switch_p0``
+     - 1,266.9 ps
+     - port to port
+   * - ``dbf_pmr_p0``
+     - 1,290.0 ps
+     - AXI4-Lite write address to ``s_axil_awready``
+
+Full size
+~~~~~~~~~
+
+``make synth-netlists-full`` synthesized all 236 modules. They were run as
+several makes over the same build folder, up to ten jobs at a time, over
+about 2 hours, with 470 minutes of job time for the 213 modules that were
+not taken from the cache. Ten modules passed the 100,000-gate limit: the
+command window, the scratchpad, the key-expansion unit and its sampler, the
+exchange sender, and five row FIFOs of about 8,200 bits by 10 or 11
+entries.
+The longest jobs and the largest memory were these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Gates before mapping
+     - Run time
+     - Peak memory
+   * - ``dbf_cp_window_p0`` (64-entry window)
+     - 302,049
+     - 63 min
+     - 2.3 GB
+   * - ``dbf_cp_issue_p0``
+     - 69,349
+     - 30 min
+     - 0.6 GB
+   * - ``dbf_spm_butterfly_p0`` to ``p3`` (permutation network halves)
+     - 32,852 to 38,791
+     - 20 to 25 min each
+     - 0.3 GB
+   * - ``dbf_spm_p0``
+     - 378,794
+     - 21 min
+     - 1.5 GB
+   * - ``dbf_fifo_p5``, ``p20``, ``p23`` (row FIFOs)
+     - 156,066 to 172,716
+     - 15 to 19 min each
+     - 1.2 to 1.3 GB
+   * - ``dbf_xch_send_p0``
+     - 115,109
+     - 17 min
+     - 2.7 GB
+
+Most of the time went to ``abc``. ``syn/split.mk`` starts the largest
+modules first, so that a job of an hour does not begin when the others are
+done.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Leaf cells
+   * - ``u_ntt``
+     - 34,544,222
+   * - ``u_msa``
+     - 24,931,607
+   * - ``u_p2u``
+     - 18,603,267
+   * - ``u_ewu``
+     - 6,121,700
+   * - ``u_spm``
+     - 2,896,096
+   * - ``u_kxu``
+     - 2,089,578
+   * - ``u_aut``
+     - 566,951
+   * - ``u_cp``
+     - 497,547
+   * - ``u_mem``
+     - 398,951
+   * - ``u_switch``
+     - 386,562
+   * - ``u_xch``
+     - 116,802
+   * - ``u_xch_fwd``
+     - 16,364
+   * - ``u_shim0``, ``u_shim1``
+     - 13,861 each
+   * - ``u_tcu``
+     - 7,874
+   * - ``u_pmr``
+     - 6,161
+   * - ``u_reset_sync`` and the top level
+     - 99
+   * - whole cluster
+     - 91,211,503
+
+The modulus tables of ``u_tcu`` hold 64 entries at the full size and become
+register-file macros, which count as one cell each, so the unit is smaller
+than at the reduced size.
+
+``make synth`` then timed the modules bottom-up, six at a time, until it
+was stopped. The per-module reports below come from that run
+(``model/<module>.rpt`` and ``.paths``). The model of the scratchpad
+(``dbf_spm_p0``, 133,947 port bits) was still being extracted when the run
+was stopped, and the command processor, key-expansion unit and top level
+had not been reached, so the paths between units were not timed and ``make synth``
+printed no summary. The models of the two NTT rotators, which have no
+registers, had grown to 3.4 and 4.1 GB in five to seven minutes when they
+were stopped, before such modules were linked into their parents' runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - Worst slack
+     - Module and path
+   * - 0 (leaf modules)
+     - 998.7 ps
+     - ``dbf_barrett_mul_add``, ``ab_high_reg`` to ``t1_reg``
+   * - 1
+     - -2,029.1 ps
+     - ``dbf_aut_p0``, tag register to the inputs of all 256 lanes
+   * - 2
+     - -674,919.3 ps
+     - ``dbf_spm_p0``, read row register to the forwarded read data, through
+       the address pins of every bank's register-file macros
+   * - 3
+     - -28,815.7 ps
+     - ``dbf_ntt_p0``, valid of the input join FIFO to the read address of
+       the 256 frame banks
+   * - 4
+     - 1,345.8 ps
+     - ``dbf_msa_p0``, feed identifier to the entry flags
+   * - 5 (``dbf_cluster``)
+     - not timed
+     -
+
+Every negative slack but one is set by a single cell that drives a net from
+a unit into all its lanes, banks or macro tiles without buffers, taking
+3.1 ns (array time counter), 3.6 ns (automorphism tags), 5.1 ns
+(power-of-two result queue ready), 10.1 ns (element-wise operands), 18.3 ns
+(NTT frame address) and 526 ns (scratchpad read row, which reaches every
+one of the 65,536 macros). These nets need the buffer trees that a fan-out
+limit or placement would build, and the figures say nothing about logic
+depth until then. The one path limited by logic is in the issue stage of
+the command processor (``dbf_cp_issue_p0``, -165.9 ps), from the head of
+one unit's queue through the partner slot and partner unit lookups of the
+64-entry window, the pair compare and the round-robin select, to the pop of
+another unit's queue.

@@ -40,7 +40,7 @@ $(foreach module,$(MODULES),$(eval \
 
 # a module without registers of its own has no path to time alone, and its
 # model would hold an arc from nearly every input to every output (the NTT
-# rotators grew past 4 GB), so its netlist is linked into its parent's run
+# rotators grew past 3 GB), so its netlist is linked into its parent's run
 # instead, and the empty .lib only marks it done
 $(SYN_SPLIT)/model/%.lib: $(SYN_SPLIT)/net/%.v
 	@mkdir -p $(@D)

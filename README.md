@@ -97,9 +97,23 @@ and calls it.
 | `make model` | the Murphi model of the exchange protocol (rumur), outside CI |
 | `make eqy-spm-row4` | equivalence proof of one mutant row |
 | `make synth-NAME` | ASAP7 synthesis and timing of one block (mont, barrett, butterfly, ram, ewu_lane, msa_pe, msa_reducer, msa_seq, msa_seq_reduced, keccak_round, kxu_sampler, aut, p2u_lane, xch) |
-| `make synth-cluster-reduced` | module-by-module synthesis of the reduced cluster, timed whole in one OpenSTA run (doc/synthesis.rst) |
-| `make synth` | module-by-module synthesis of the full-size cluster, timed bottom-up with extracted timing models (doc/synthesis.rst) |
 | `make synth-split-reduced`, `make synth-split-full` | the split of either size into one netlist per module and parameter set |
+| `make synth-netlists-reduced`, `make synth-netlists-full` | synthesis of every module of the split, with the cells per unit |
+| `make synth-cluster-reduced` | the reduced cluster linked whole and timed in one OpenSTA run |
+| `make synth-unit-reduced SYN_UNIT=MODULE` | one unit of the reduced cluster linked and timed alone |
+| `make synth` | the full-size cluster timed bottom-up with extracted timing models |
+
+Synthesis splits the cluster at its module boundaries. Every module and
+parameter set is synthesized once in its own Yosys run, however many
+instances it has (one run for the 2,048 PEs, one per kind for the 1,024 NTT
+butterflies), with the same ASAP7 libraries and 2.5 ns target. The split
+gives 147 modules at the reduced size and 236 at the full size, and
+`SYN_JOBS=N` runs N module jobs at a time. The reduced cluster is then timed
+whole. At the full size each module is timed once with its children
+replaced by the timing models of their own runs, so every
+register-to-register path is timed, but a path that crosses a module
+boundary is timed against a model of the far side, which sees an ideal
+input transition (doc/synthesis.rst).
 
 `make ci` runs every stage as a job of one make within JOBS slots and prints
 each stage's wall and CPU time. The last full run of `.ci/run`, in a fresh
@@ -153,6 +167,11 @@ Targets marked long run outside CI (`make long` or their own name).
 | worst setup slack, automorphism unit at the reduced size | 0 ps or more | 989 ps | `make synth-aut` |
 | worst setup slack and cells, one power-of-two lane | 0 ps or more | 513.7 ps, 67,513 cells | `make synth-p2u_lane` |
 | worst setup slack and cells, exchange unit at full size | 0 ps or more | 1,268 ps, 123,784 cells | `make synth-xch` |
+| cells, whole cluster at the reduced size | none | 5,653,718 | `make synth-netlists-reduced` |
+| worst setup slack, whole cluster at the reduced size, linked | 0 ps or more | not obtained: the one OpenSTA run needs about 14 GB, which was not free during this release | `make synth-cluster-reduced` |
+| worst setup slack of each reduced unit linked alone, except the NTT, array and power-of-two units | 0 ps or more | 163.0 ps (command processor) to 1,290.0 ps | `make synth-unit-reduced` |
+| cells, whole cluster at full size | none | 91,211,503 | `make synth-netlists-full` |
+| worst setup slack, whole cluster at full size, bottom-up | 0 ps or more | not obtained: the timing models of the modules with the widest ports take hours each, and the run was stopped before the scratchpad, command processor, key-expansion unit and top level had been timed | `make synth` |
 
 The array-unit figures come from its own testbench with a scratchpad model,
 so they exclude memory traffic. The two-cluster figures include loads and
@@ -166,9 +185,10 @@ units, which do not touch the clock-enable logic. The top-level test
 reduced size, where limbs are too short to fill the masters. Those lines are
 recorded, not checked.
 
-The whole reduced cluster, synthesized module by module and timed in one
-run (`make synth-cluster-reduced`), came to 5,912,601 cells with a worst
-slack of -4.1 ps in the NTT layer-0 step table, on the tree before this
-release's unit changes and the NTT fix for that path (doc/synthesis.rst).
-Not measured: quiesced power, layout, full-size synthesis of the whole
-design, and coverage of the released RTL. See doc/known_issues.rst.
+The unit timing runs do not time the paths between units, and the last
+whole-cluster timing, on the tree before this release's unit changes and the
+NTT table fix, missed by 4.1 ps in the NTT layer-0 step table
+(doc/synthesis.rst). At the full size every module has been
+synthesized, but the bottom-up timing has not finished (doc/synthesis.rst).
+Not measured: quiesced power, layout and coverage of the released RTL. See
+doc/known_issues.rst.
