@@ -216,7 +216,7 @@ Montgomery multiplier (275 s), and no job used more than 700 MB.
 
 The whole-cluster timing of ``make synth-cluster-reduced`` was not run on
 this tree. Its one OpenSTA process needs about 14 GB, and the machine's
-memory was not free for it within the session. Its last run, on the tree
+memory was not free for it during this release. Its last run, on the tree
 before the NTT table builder's writes were registered one cycle later and
 before the last changes to the element-wise, key-expansion, array,
 power-of-two and command-processor units, found a worst slack of -4.1 ps
