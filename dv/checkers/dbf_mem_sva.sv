@@ -119,34 +119,38 @@ module dbf_mem_sva #(
     parameter int LANES = 256,
     parameter int ROW_W = 15
 ) (
-    input logic             clk,
-    input logic             rst,
-    input logic             s_issue_valid,
-    input logic             s_issue_ready,
-    input logic             s_issue_chain_in,
-    input logic             s_issue_chain_out,
-    input logic             m_done_valid,
-    input logic             m_done_ready,
-    input logic [      5:0] m_done_slot,
-    input logic [      7:0] m_done_status,
-    input logic             m_rd_req_valid,
-    input logic             m_rd_req_ready,
-    input logic             s_rd_rsp_valid,
-    input logic             m_wr_req_valid,
-    input logic [LANES-1:0] m_wr_req_mask,
-    input logic             s_fetch_req_ready,
-    input logic             m_fetch_rsp_valid,
-    input logic             m_fetch_rsp_ready,
-    input logic [    511:0] m_fetch_rsp_data,
-    input logic             m_fetch_rsp_last,
-    input logic [      1:0] m_fetch_rsp_resp,
-    input logic             s_cpl_req_ready,
-    input logic             m_mod_valid,
-    input logic             m_mod_ready,
-    input logic [      5:0] m_mod_index,
-    input logic [     31:0] m_mod_q,
-    input logic [     31:0] m_mod_root,
-    input logic [     31:0] m_mod_root_inv
+    input logic                clk,
+    input logic                rst,
+    input logic                s_issue_valid,
+    input logic                s_issue_ready,
+    input logic                s_issue_chain_in,
+    input logic                s_issue_chain_out,
+    input logic                m_done_valid,
+    input logic                m_done_ready,
+    input logic [         5:0] m_done_slot,
+    input logic [         7:0] m_done_status,
+    input logic                m_rd_req_valid,
+    input logic                m_rd_req_ready,
+    input logic [   ROW_W-1:0] m_rd_req_row,
+    input logic                s_rd_rsp_valid,
+    input logic                m_wr_req_valid,
+    input logic                m_wr_req_ready,
+    input logic [   ROW_W-1:0] m_wr_req_row,
+    input logic [   LANES-1:0] m_wr_req_mask,
+    input logic [32*LANES-1:0] m_wr_req_data,
+    input logic                s_fetch_req_ready,
+    input logic                m_fetch_rsp_valid,
+    input logic                m_fetch_rsp_ready,
+    input logic [       511:0] m_fetch_rsp_data,
+    input logic                m_fetch_rsp_last,
+    input logic [         1:0] m_fetch_rsp_resp,
+    input logic                s_cpl_req_ready,
+    input logic                m_mod_valid,
+    input logic                m_mod_ready,
+    input logic [         5:0] m_mod_index,
+    input logic [        31:0] m_mod_q,
+    input logic [        31:0] m_mod_root,
+    input logic [        31:0] m_mod_root_inv
 );
 
   int taken;
@@ -174,6 +178,11 @@ module dbf_mem_sva #(
   assert property (@(posedge clk) disable iff (rst)
       m_fetch_rsp_valid && !m_fetch_rsp_ready |=> m_fetch_rsp_valid
       && $stable({m_fetch_rsp_data, m_fetch_rsp_last, m_fetch_rsp_resp}));
+  assert property (@(posedge clk) disable iff (rst)
+      m_rd_req_valid && !m_rd_req_ready |=> m_rd_req_valid && $stable(m_rd_req_row));
+  assert property (@(posedge clk) disable iff (rst)
+      m_wr_req_valid && !m_wr_req_ready |=> m_wr_req_valid
+      && $stable({m_wr_req_row, m_wr_req_mask, m_wr_req_data}));
 
   // one report per instruction taken, never ahead of it
   assert property (@(posedge clk) disable iff (rst) reported <= taken);
@@ -323,9 +332,13 @@ bind dbf_mem dbf_mem_sva #(
     .m_done_status    (m_done_status),
     .m_rd_req_valid   (m_rd_req_valid),
     .m_rd_req_ready   (m_rd_req_ready),
+    .m_rd_req_row     (m_rd_req_row),
     .s_rd_rsp_valid   (s_rd_rsp_valid),
     .m_wr_req_valid   (m_wr_req_valid),
+    .m_wr_req_ready   (m_wr_req_ready),
+    .m_wr_req_row     (m_wr_req_row),
     .m_wr_req_mask    (m_wr_req_mask),
+    .m_wr_req_data    (m_wr_req_data),
     .s_fetch_req_ready(s_fetch_req_ready),
     .m_fetch_rsp_valid(m_fetch_rsp_valid),
     .m_fetch_rsp_ready(m_fetch_rsp_ready),

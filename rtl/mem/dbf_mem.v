@@ -456,17 +456,31 @@ module dbf_mem #(
 
   // scratchpad write port, round robin between the read engines
   reg wr_turn_reg;
+  reg wr_hold_reg;
+  reg wr_hold_pick_reg;
   reg rd_turn_reg;
+  reg rd_hold_reg;
+  reg rd_hold_pick_reg;
   reg wake_reg;
-  wire wr_pick = seg_valid[1] && (!seg_valid[0] || wr_turn_reg);
-  wire rd_pick = fill_valid[1] && (!fill_valid[0] || rd_turn_reg);
+
+  // a waiting request keeps its engine, so the turn applies to fresh requests only
+  wire wr_fresh_pick = seg_valid[1] && (!seg_valid[0] || wr_turn_reg);
+  wire rd_fresh_pick = fill_valid[1] && (!fill_valid[0] || rd_turn_reg);
+  wire wr_pick = wr_hold_reg ? wr_hold_pick_reg : wr_fresh_pick;
+  wire rd_pick = rd_hold_reg ? rd_hold_pick_reg : rd_fresh_pick;
+  wire wr_stall = m_wr_req_valid && !m_wr_req_ready;
+  wire rd_stall = m_rd_req_valid && !m_rd_req_ready;
   wire [BEATS_PER_ROW-1:0] pick_mask = wr_pick ? seg_mask[BEATS_PER_ROW+:BEATS_PER_ROW]
       : seg_mask[0+:BEATS_PER_ROW];
 
   always @(posedge clk) begin
     if (rst) begin
       wr_turn_reg <= 1'b0;
+      wr_hold_reg <= 1'b0;
+      wr_hold_pick_reg <= 1'b0;
       rd_turn_reg <= 1'b0;
+      rd_hold_reg <= 1'b0;
+      rd_hold_pick_reg <= 1'b0;
       wake_reg <= 1'b0;
     end else begin
       if (m_wr_req_valid && m_wr_req_ready) begin
@@ -475,6 +489,10 @@ module dbf_mem #(
       if (m_rd_req_valid && m_rd_req_ready) begin
         rd_turn_reg <= !rd_pick;
       end
+      wr_hold_reg <= wr_stall;
+      wr_hold_pick_reg <= wr_pick;
+      rd_hold_reg <= rd_stall;
+      rd_hold_pick_reg <= rd_pick;
       wake_reg <= busy;
     end
   end
