@@ -29,6 +29,9 @@ module dbf_ntt_sva #(
     input logic                join_missing,
     input logic                out_push,
     input logic                out_ready,
+    input logic                m_rd_req_valid,
+    input logic                m_rd_req_ready,
+    input logic [   ROW_W-1:0] m_rd_req_row,
     input logic                m_wr_req_valid,
     input logic                m_wr_req_ready,
     input logic [   ROW_W-1:0] m_wr_req_row,
@@ -46,6 +49,12 @@ module dbf_ntt_sva #(
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     assert property (@(posedge clk) disable iff (rst) out_valid |-> out_data[32*lane+:32] < out_q);
   end
+
+  // read requests hold through a stall
+  assert property (@(posedge clk) disable iff (rst)
+                   m_rd_req_valid && !m_rd_req_ready |=> m_rd_req_valid && $stable(
+      m_rd_req_row
+  ));
 
   // output handshakes hold
   assert property (@(posedge clk) disable iff (rst)
@@ -159,6 +168,9 @@ bind dbf_ntt dbf_ntt_sva #(
     .join_missing  (join_missing),
     .out_push      (out_push),
     .out_ready     (u_out.s_ready),
+    .m_rd_req_valid(m_rd_req_valid),
+    .m_rd_req_ready(m_rd_req_ready),
+    .m_rd_req_row  (m_rd_req_row),
     .m_wr_req_valid(m_wr_req_valid),
     .m_wr_req_ready(m_wr_req_ready),
     .m_wr_req_row  (m_wr_req_row),

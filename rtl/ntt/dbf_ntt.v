@@ -262,8 +262,8 @@ module dbf_ntt #(
   wire [DATA_W-1:0] join_data;
   wire join_pop = advance && valid_reg[JOIN] && !tag_reg[JOIN][T_PASS2];
 
-  // the join queue has room by construction (a read is requested only for a beat
-  // that enters the pipe), so its ready and count are left open
+  // the join queue has room by construction (a read is granted only for the beat
+  // that enters the pipe next), so its ready and count are left open
   /* verilator lint_off PINCONNECTEMPTY */
   dbf_fifo #(
       .WIDTH(DATA_W),

@@ -153,6 +153,10 @@ module dbf_ntt_sched #(
   reg [COUNT_W-1:0] frame_used_reg;
   reg [3:0] reads_pending_reg;
 
+  // row read of the current beat
+  reg read_wait_reg;
+  reg read_done_reg;
+
   // candidate passes
   wire second_ready = (second_ptr_reg != first_ptr_reg) && written_reg[second_index];
   wire first_waiting = (first_ptr_reg != tail_reg);
@@ -193,8 +197,9 @@ module dbf_ntt_sched #(
   // beats of the running pass
   wire spm_read = pass_active_reg && !pass_second_reg && !pass_chain_in_reg;
   wire chain_read = pass_active_reg && !pass_second_reg && pass_chain_in_reg;
+  wire read_grant = m_rd_req_valid && m_rd_req_ready;
   wire emit = pass_active_reg && advance
-              && (pass_second_reg || (spm_read && m_rd_req_ready)
+              && (pass_second_reg || (spm_read && (read_grant || read_done_reg))
                   || (chain_read && chain_valid && (reads_pending_reg == 4'd0)));
   wire pass_end = emit && (pass_beat_reg == pass_last_reg);
   wire free_frame = pass_end && pass_second_reg;
@@ -214,6 +219,8 @@ module dbf_ntt_sched #(
       frame_head_reg <= {FRAME_W{1'b0}};
       frame_used_reg <= {COUNT_W{1'b0}};
       reads_pending_reg <= 4'd0;
+      read_wait_reg <= 1'b0;
+      read_done_reg <= 1'b0;
     end else begin
       if (issue_accept) begin
         tail_reg <= tail_reg + 1'b1;
@@ -247,8 +254,9 @@ module dbf_ntt_sched #(
       frame_used_reg <= frame_used_reg
                         + (start_first ? {{COUNT_W - LOG_L - 1{1'b0}}, first_rows} : {COUNT_W{1'b0}})
                         - (free_frame ? {{COUNT_W - LOG_L - 1{1'b0}}, pass_rows} : {COUNT_W{1'b0}});
-      reads_pending_reg <= reads_pending_reg + {3'd0, m_rd_req_valid && m_rd_req_ready}
-                           - {3'd0, s_rd_rsp_valid};
+      reads_pending_reg <= reads_pending_reg + {3'd0, read_grant} - {3'd0, s_rd_rsp_valid};
+      read_wait_reg <= m_rd_req_valid && !m_rd_req_ready;
+      read_done_reg <= (read_done_reg || read_grant) && !advance;
     end
   end
 
@@ -302,7 +310,9 @@ module dbf_ntt_sched #(
   assign beat_q_inv_neg = pass_q_inv_reg;
   assign beat_one = pass_one_reg;
 
-  assign m_rd_req_valid = spm_read && advance;
+  // a read granted in a stall is kept until its beat enters the pipe, so the
+  // join queue holds at most one row beyond the beats in the pipe
+  assign m_rd_req_valid = spm_read && !read_done_reg && (advance || read_wait_reg);
   assign m_rd_req_row = pass_row_reg + {{ROW_W - LOG_L{1'b0}}, pass_beat_reg};
   assign chain_pop = emit && chain_read;
 
