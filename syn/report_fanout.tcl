@@ -4,6 +4,33 @@ foreach lib [concat $::env(SYN_LIBS) $::env(SYN_MODELS)] {
 read_verilog $::env(SYN_NETLIST)
 link_design $::env(SYN_TOP)
 
+# a black-box child has pins of unknown direction, so its input ports come
+# from the list that the flattening step wrote
+array set leaf_inputs {}
+if {[info exists ::env(SYN_LEAF_INPUTS)]} {
+  set channel [open $::env(SYN_LEAF_INPUTS) r]
+  foreach line [split [read $channel] "\n"] {
+    if {[llength $line] == 2} {
+      set leaf_inputs([lindex $line 0],[lindex $line 1]) 1
+    }
+  }
+  close $channel
+}
+
+proc pin_is_load {pin} {
+  global leaf_inputs
+  set direction [get_property $pin direction]
+  if {$direction eq "input"} {
+    return 1
+  }
+  if {$direction ne "unknown"} {
+    return 0
+  }
+  set module [get_property [get_cells -of_objects $pin] ref_name]
+  regsub {\[[0-9]+\]$} [lindex [split [get_full_name $pin] /] end] "" port
+  return [info exists leaf_inputs($module,$port)]
+}
+
 # loads are counted through the buffers that synthesis inserted, so a net
 # shows the fan-out that the RTL gave it
 array set net_loads {}
@@ -15,7 +42,7 @@ proc logical_loads {net} {
   }
   set loads 0
   foreach pin [get_pins -quiet -of_objects $net] {
-    if {[get_property $pin direction] ne "input"} {
+    if {![pin_is_load $pin]} {
       continue
     }
     set cell [get_cells -of_objects $pin]
@@ -78,7 +105,10 @@ foreach net [get_nets *] {
     continue
   }
   lappend rows [list $loads $name $driver]
-  set pins [llength [get_pins -quiet -of_objects $net -filter "direction == input"]]
+  set pins 0
+  foreach pin [get_pins -quiet -of_objects $net] {
+    incr pins [pin_is_load $pin]
+  }
   if {$pins > $direct_loads} {
     set direct_loads $pins
     set direct_net $name

@@ -191,3 +191,37 @@ synth-msa_array: $(SYN_SPLIT_LIBS)
 		grep -E "^worst slack" $(MSA_ARRAY_SYN)/model/$$module.rpt; \
 		grep -E "^largest" $(MSA_ARRAY_SYN)/fanout_$$module.rpt | sed "s/^/$$module /"; done
 	@grep -E "^(fanout|excluded)" $(MSA_ARRAY_SYN)/fanout_dbf_msa_array.rpt
+
+# synth-<name> for a fan-out check: one module at full size, flattened except
+# for the listed leaves, which stay black boxes whose input ports count as one
+# load each, then synthesized and its nets counted (doc/synthesis.rst)
+define syn_fanout
+.PHONY: synth-$(1)
+synth-$(1): export FLOW_HOME := $(FLOW_HOME)
+synth-$(1): export SYN_LIBS = $(SYN_SPLIT_LIBS)
+synth-$(1): export SYN_DFF_LIB = $(SYN_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+synth-$(1): $(SYN_SPLIT_LIBS)
+	rm -rf $(SYN_BUILD)/$(1)
+	mkdir -p $(SYN_BUILD)/$(1)/net
+	SYN_LEAVES="$(5)" SYN_MACRO_LIBS=$(SYN_LIB_DIR)/fakeregfile_128x64.lib \
+		SYN_SOURCES="$$(shell grep -hv '^+' $(3))" \
+		$(YOSYS) -q -l $(SYN_BUILD)/$(1)/prep.log -c syn/flatten_block.tcl -- \
+		$(SYN_BUILD)/$(1) $(2) $(4) > /dev/null
+	$(YOSYS) -q -l $(SYN_BUILD)/$(1)/net/$(2).log -c syn/synth_module.tcl -- $(2) \
+		$(SYN_BUILD)/$(1)/rtlil $(SYN_BUILD)/$(1)/net $$$$(cat $(SYN_BUILD)/$(1)/children.txt) \
+		> /dev/null || (tail -n 20 $(SYN_BUILD)/$(1)/net/$(2).log; exit 1)
+	SYN_TOP=$(2) SYN_NETLIST=$(SYN_BUILD)/$(1)/net/$(2).v SYN_MODELS= \
+		SYN_LEAF_INPUTS=$(SYN_BUILD)/$(1)/leaf_inputs.txt \
+		$(STA) -no_splash -exit syn/report_fanout.tcl > $(SYN_BUILD)/$(1)/fanout.rpt 2>&1 \
+		|| (tail -n 20 $(SYN_BUILD)/$(1)/fanout.rpt; exit 1)
+	@printf "%s cells %s\n" $(2) \
+		"$$$$(sed -nE 's/^ +([0-9]+) +[^ ]+ +cells$$$$/\1/p' $(SYN_BUILD)/$(1)/net/$(2).stat)"
+	@grep -E "^(largest|fanout|excluded)" $(SYN_BUILD)/$(1)/fanout.rpt
+endef
+
+SPM_FANOUT_LEAVES := dbf_ram_1r1w dbf_spm_butterfly dbf_spm_rd_arb dbf_spm_wr_arb dbf_spm_sleep
+NTT_FANOUT_LEAVES := dbf_ntt_tables dbf_ntt_sched dbf_ntt_layer dbf_ntt_frames dbf_ntt_input \
+	dbf_ntt_output dbf_fifo dbf_skid
+$(eval $(call syn_fanout,spm,dbf_spm,rtl/common/common.f rtl/spm/spm.f,,$(SPM_FANOUT_LEAVES)))
+$(eval $(call syn_fanout,ntt_frames,dbf_ntt_frames,rtl/common/common.f rtl/ntt/ntt.f,,))
+$(eval $(call syn_fanout,ntt,dbf_ntt,rtl/common/common.f rtl/ntt/ntt.f,,$(NTT_FANOUT_LEAVES)))
