@@ -6,7 +6,8 @@ module dbf_spm_sva #(
     parameter int LOG_L = $clog2(LANES),
     parameter int ROW_W = $clog2(BANK_DEPTH),
     parameter int CLIENTS = `DBF_SPM_CLIENTS,
-    parameter int DATA_W = `DBF_WORD_W * LANES
+    parameter int DATA_W = `DBF_WORD_W * LANES,
+    parameter int GROUPS = 1
 ) (
     input logic                      clk,
     input logic                      rst,
@@ -30,7 +31,10 @@ module dbf_spm_sva #(
     input logic [       CLIENTS-1:0] s_wake,
     input logic [         LANES-1:0] bank_asleep,
     input logic [         LANES-1:0] bank_ready,
-    input logic                      rd_bank_en,
+    input logic [         LANES-1:0] rd_bank_en,
+    input logic [   LANES*ROW_W-1:0] rd_bank_row,
+    input logic [        GROUPS-1:0] rd_group_valid,
+    input logic [  GROUPS*ROW_W-1:0] rd_group_row,
     input logic [         LANES-1:0] wr_bank_en,
     input logic [         LANES-1:0] forward_hit
 );
@@ -139,11 +143,45 @@ module dbf_spm_sva #(
     else $error("write of client %0d waited past the age bound", i);
   end
 
-  // banks
-  assert property (@(posedge clk) rst |-> !rd_bank_en && wr_bank_en == '0)
-  else $error("bank enabled in reset");
+  // row and read enable copies, one per group of banks and then one per bank
+  logic             rd_granted;
+  logic [ROW_W-1:0] rd_granted_row;
+  logic [      1:0] rd_granted_line;
+  logic [ROW_W-1:0] rd_row_line        [2];
+  logic [      1:0] reset_line = 2'b11;
+
+  always_comb begin
+    rd_granted = s_rd_req_ready != '0;
+    rd_granted_row = '0;
+    for (int c = 0; c < CLIENTS; c++) begin
+      if (s_rd_req_ready[c]) rd_granted_row = s_rd_req_row[c*ROW_W+:ROW_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    reset_line <= {reset_line[0], rst};
+    rd_granted_line <= {rd_granted_line[0], rd_granted};
+    rd_row_line[0] <= rd_granted_row;
+    rd_row_line[1] <= rd_row_line[0];
+  end
+
   assert property (@(posedge clk) disable iff (rst)
-      ((wr_bank_en | {LANES{rd_bank_en}}) & bank_asleep) == '0)
+      !reset_line[0] |-> rd_group_valid == {GROUPS{rd_granted_line[0]}})
+  else $error("group copy of the read valid differs from the grant");
+  assert property (@(posedge clk) disable iff (rst)
+      rd_granted_line[0] |-> rd_group_row == {GROUPS{rd_row_line[0]}})
+  else $error("group copy of the read row differs from the granted row");
+  assert property (@(posedge clk) disable iff (rst)
+      reset_line == 2'b00 |-> rd_bank_en == {LANES{rd_granted_line[1]}})
+  else $error("bank copy of the read enable differs from the grant two cycles before");
+  assert property (@(posedge clk) disable iff (rst)
+      rd_granted_line[1] |-> rd_bank_row == {LANES{rd_row_line[1]}})
+  else $error("bank copy of the read row differs from the granted row");
+
+  // banks
+  assert property (@(posedge clk) rst |-> rd_bank_en == '0 && wr_bank_en == '0)
+  else $error("bank enabled in reset");
+  assert property (@(posedge clk) disable iff (rst) ((wr_bank_en | rd_bank_en) & bank_asleep) == '0)
   else $error("bank accessed in light sleep");
   assert property (@(posedge clk) disable iff (rst) !sleep_enable |=> bank_asleep == '0)
   else $error("bank asleep with sleep disabled");
@@ -174,7 +212,8 @@ bind dbf_spm dbf_spm_sva #(
     .LOG_L     (LOG_L),
     .ROW_W     (ROW_W),
     .CLIENTS   (CLIENTS),
-    .DATA_W    (DATA_W)
+    .DATA_W    (DATA_W),
+    .GROUPS    (GROUPS)
 ) u_spm_sva (
     .clk           (clk),
     .rst           (rst),
@@ -199,6 +238,9 @@ bind dbf_spm dbf_spm_sva #(
     .bank_asleep   (bank_asleep),
     .bank_ready    (bank_ready),
     .rd_bank_en    (rd_bank_en),
+    .rd_bank_row   (rd_bank_row),
+    .rd_group_valid(rd_group_valid),
+    .rd_group_row  (rd_group_row),
     .wr_bank_en    (wr_bank_en),
     .forward_hit   (forward_hit)
 );

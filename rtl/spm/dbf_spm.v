@@ -42,6 +42,9 @@ module dbf_spm #(
   localparam WR_FIRST_STAGES = (LOG_L + 1) / 2;
   localparam WR_LAST_STAGES = LOG_L - WR_FIRST_STAGES;
 
+  localparam GROUP_LANES = (LANES < 32) ? LANES : 32;
+  localparam GROUPS = LANES / GROUP_LANES;
+
   wire [  LANES-1:0] bank_ready;
   wire [  LANES-1:0] bank_claim;
   wire [  LANES-1:0] bank_wanted;
@@ -145,28 +148,26 @@ module dbf_spm #(
   end
 
   // read pipeline: grant, bank access, ram output, two network halves
-  reg [CLIENTS-1:0] rd_client_1_reg;
-  reg [CLIENTS-1:0] rd_client_2_reg;
-  reg [CLIENTS-1:0] rd_client_3_reg;
-  reg [CLIENTS-1:0] rd_client_4_reg;
-  reg [CLIENTS-1:0] rd_client_5_reg;
-  reg [CLIENTS-1:0] rd_client_6_reg;
-  reg [ROW_W-1:0] rd_row_1_reg;
-  reg [ROW_W-1:0] rd_row_2_reg;
-  reg [LOG_L-1:0] rd_k_1_reg;
-  reg [LOG_L-1:0] rd_k_2_reg;
-  reg [LOG_L-1:0] rd_k_3_reg;
-  reg [LOG_L-1:0] rd_k_4_reg;
-  reg [LOG_L-1:0] rd_k_5_reg;
-  reg [LOG_L-1:0] rd_c_1_reg;
-  reg [LOG_L-1:0] rd_c_2_reg;
-  reg [LOG_L-1:0] rd_c_3_reg;
-  reg [LOG_L-1:0] rd_c_4_reg;
-  reg [LOG_L-1:0] rd_c_5_reg;
-
-  // ram enables are held off in reset, so the first edge cannot write from
-  // registers that have not been reset yet
-  wire rd_bank_en = |rd_client_2_reg && !rst;
+  reg  [     CLIENTS-1:0] rd_client_1_reg;
+  reg  [     CLIENTS-1:0] rd_client_2_reg;
+  reg  [     CLIENTS-1:0] rd_client_3_reg;
+  reg  [     CLIENTS-1:0] rd_client_4_reg;
+  reg  [     CLIENTS-1:0] rd_client_5_reg;
+  reg  [     CLIENTS-1:0] rd_client_6_reg;
+  reg  [       LOG_L-1:0] rd_k_1_reg;
+  reg  [       LOG_L-1:0] rd_k_2_reg;
+  reg  [       LOG_L-1:0] rd_k_3_reg;
+  reg  [       LOG_L-1:0] rd_k_4_reg;
+  reg  [       LOG_L-1:0] rd_k_5_reg;
+  reg  [       LOG_L-1:0] rd_c_1_reg;
+  reg  [       LOG_L-1:0] rd_c_2_reg;
+  reg  [       LOG_L-1:0] rd_c_3_reg;
+  reg  [       LOG_L-1:0] rd_c_4_reg;
+  reg  [       LOG_L-1:0] rd_c_5_reg;
+  wire [      GROUPS-1:0] rd_group_valid;
+  wire [GROUPS*ROW_W-1:0] rd_group_row;
+  wire [       LANES-1:0] rd_bank_en;
+  wire [ LANES*ROW_W-1:0] rd_bank_row;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -189,14 +190,12 @@ module dbf_spm #(
   // row mode is the affine map with k = 1 and c = 0, and bit 0 of k is taken as 1
   always @(posedge clk) begin
     if (|rd_grant) begin
-      rd_row_1_reg <= rd_row;
-      rd_k_1_reg   <= rd_k | K_ONE;
-      rd_c_1_reg   <= rd_c;
+      rd_k_1_reg <= rd_k | K_ONE;
+      rd_c_1_reg <= rd_c;
     end
     if (|rd_client_1_reg) begin
-      rd_row_2_reg <= rd_row_1_reg;
-      rd_k_2_reg   <= rd_k_1_reg;
-      rd_c_2_reg   <= rd_c_1_reg;
+      rd_k_2_reg <= rd_k_1_reg;
+      rd_c_2_reg <= rd_c_1_reg;
     end
     if (|rd_client_2_reg) begin
       rd_k_3_reg <= rd_k_2_reg;
@@ -211,6 +210,61 @@ module dbf_spm #(
       rd_c_5_reg <= rd_c_4_reg;
     end
   end
+
+  // the row and the read enable reach the banks through one copy per group
+  // of banks and then one register per bank, kept apart so that synthesis
+  // does not merge them and no register drives more than one group
+  genvar g;
+  genvar b;
+  generate
+    for (g = 0; g < GROUPS; g = g + 1) begin : g_rd_group
+      reg             valid_reg;
+      reg [ROW_W-1:0] row_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (rst) begin
+          valid_reg <= 1'b0;
+        end else begin
+          valid_reg <= |rd_grant;
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (|rd_grant) begin
+          row_reg <= rd_row;
+        end
+      end
+
+      assign rd_group_valid[g] = valid_reg;
+      assign rd_group_row[g*ROW_W+:ROW_W] = row_reg;
+    end
+
+    for (b = 0; b < LANES; b = b + 1) begin : g_rd_bank
+      reg             valid_reg;
+      reg [ROW_W-1:0] row_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (rst) begin
+          valid_reg <= 1'b0;
+        end else begin
+          valid_reg <= rd_group_valid[b/GROUP_LANES];
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        row_reg <= rd_group_row[(b/GROUP_LANES)*ROW_W+:ROW_W];
+      end
+
+      // ram enables are held off in reset, so the first edge cannot write from
+      // registers that have not been reset yet
+      assign rd_bank_en[b] = valid_reg && !rst;
+      assign rd_bank_row[b*ROW_W+:ROW_W] = row_reg;
+    end
+  endgenerate
 
   // write winners merged per lane
   reg     [     DATA_W-1:0] wr_data;
@@ -250,8 +304,6 @@ module dbf_spm #(
   end
 
   // write pipeline: merge, two network halves, bank write
-  reg                     wr_busy_1_reg;
-  reg                     wr_busy_2_reg;
   reg  [       LANES-1:0] wr_mask_1_reg;
   reg  [       LANES-1:0] wr_mask_2_reg;
   reg  [       LANES-1:0] wr_mask_3_reg;
@@ -275,7 +327,6 @@ module dbf_spm #(
   wire [       LANES-1:0] wr_out_mask;
   wire [      DATA_W-1:0] wr_out_data;
 
-  genvar b;
   generate
     for (b = 0; b < LANES; b = b + 1) begin : g_wr_lane
       assign wr_net_in[b*LANE_W+:LANE_W] = {wr_mask_1_reg[b], wr_data_1_reg[b*WORD_W+:WORD_W]};
@@ -284,43 +335,47 @@ module dbf_spm #(
       assign wr_net_low_in[b*LANE_W+:LANE_W] = {wr_mask_2_reg[b], wr_data_2_reg[b*WORD_W+:WORD_W]};
       assign wr_out_mask[b] = wr_net_out[b*LANE_W+WORD_W];
       assign wr_out_data[b*WORD_W+:WORD_W] = wr_net_out[b*LANE_W+:WORD_W];
+
+      // a lane is loaded only when a granted write claims it, and with no
+      // affine write the network passes lanes straight through, so the claim
+      // of a lane is also the claim of the network position
+      always @(posedge clk) begin
+        if (wr_claim[b]) begin
+          wr_data_1_reg[b*WORD_W+:WORD_W] <= wr_data[b*WORD_W+:WORD_W];
+          wr_row_1_reg[b*ROW_W+:ROW_W] <= wr_row[b*ROW_W+:ROW_W];
+        end
+      end
     end
   endgenerate
 
   always @(posedge clk) begin
     if (rst) begin
-      wr_busy_1_reg <= 1'b0;
-      wr_busy_2_reg <= 1'b0;
       wr_mask_1_reg <= {LANES{1'b0}};
       wr_mask_2_reg <= {LANES{1'b0}};
       wr_mask_3_reg <= {LANES{1'b0}};
     end else begin
-      wr_busy_1_reg <= |wr_grant;
-      wr_busy_2_reg <= wr_busy_1_reg;
       wr_mask_1_reg <= wr_mask;
       wr_mask_2_reg <= wr_mid_mask;
       wr_mask_3_reg <= wr_out_mask;
     end
   end
 
-  // with no affine write the network passes lanes straight through
   always @(posedge clk) begin
     if (|wr_grant) begin
-      wr_data_1_reg <= wr_data;
-      wr_row_1_reg  <= wr_row;
-      wr_k_1_reg    <= wr_affine ? (wr_k | K_ONE) : K_ONE;
-      wr_c_1_reg    <= wr_affine ? wr_c : {LOG_L{1'b0}};
+      wr_k_1_reg <= wr_affine ? (wr_k | K_ONE) : K_ONE;
+      wr_c_1_reg <= wr_affine ? wr_c : {LOG_L{1'b0}};
     end
-    if (wr_busy_1_reg) begin
-      wr_data_2_reg <= wr_mid_data;
-      wr_row_2_reg  <= wr_row_1_reg;
-      wr_k_2_reg    <= wr_k_1_reg;
-      wr_c_2_reg    <= wr_c_1_reg;
-    end
-    if (wr_busy_2_reg) begin
-      wr_data_3_reg <= wr_out_data;
-      wr_row_3_reg  <= wr_row_2_reg;
-    end
+  end
+
+  // later stages change only after a grant has loaded the first, so they
+  // run without enables and no enable spans the lanes
+  always @(posedge clk) begin
+    wr_data_2_reg <= wr_mid_data;
+    wr_row_2_reg  <= wr_row_1_reg;
+    wr_k_2_reg    <= wr_k_1_reg;
+    wr_c_2_reg    <= wr_c_1_reg;
+    wr_data_3_reg <= wr_out_data;
+    wr_row_3_reg  <= wr_row_2_reg;
   end
 
   dbf_spm_butterfly #(
@@ -364,16 +419,16 @@ module dbf_spm #(
       ) u_bank (
           .clk    (clk),
           .sleep  (bank_asleep[b]),
-          .rd_en  (rd_bank_en),
-          .rd_addr(rd_row_2_reg),
+          .rd_en  (rd_bank_en[b]),
+          .rd_addr(rd_bank_row[b*ROW_W+:ROW_W]),
           .rd_data(ram_rd_data[b*WORD_W+:WORD_W]),
           .wr_en  (wr_bank_en[b]),
           .wr_addr(wr_row_3_reg[b*ROW_W+:ROW_W]),
           .wr_data(wr_data_3_reg[b*WORD_W+:WORD_W])
       );
 
-      assign forward_hit[b] = rd_bank_en && wr_bank_en[b] &&
-          (wr_row_3_reg[b*ROW_W+:ROW_W] == rd_row_2_reg);
+      assign forward_hit[b] = rd_bank_en[b] && wr_bank_en[b] &&
+          (wr_row_3_reg[b*ROW_W+:ROW_W] == rd_bank_row[b*ROW_W+:ROW_W]);
     end
   endgenerate
 
@@ -417,16 +472,12 @@ module dbf_spm #(
   reg  [DATA_W-1:0] rd_net_mid_reg;
   reg  [DATA_W-1:0] rd_rsp_data_reg;
 
+  // the ram output and the map registers change only after a read, so the
+  // data stages run without enables
   always @(posedge clk) begin
-    if (|rd_client_3_reg) begin
-      bank_data_reg <= bank_data;
-    end
-    if (|rd_client_4_reg) begin
-      rd_net_mid_reg <= rd_net_mid;
-    end
-    if (|rd_client_5_reg) begin
-      rd_rsp_data_reg <= rd_net_out;
-    end
+    bank_data_reg   <= bank_data;
+    rd_net_mid_reg  <= rd_net_mid;
+    rd_rsp_data_reg <= rd_net_out;
   end
 
   dbf_spm_butterfly #(
