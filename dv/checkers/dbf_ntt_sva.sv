@@ -42,7 +42,11 @@ module dbf_ntt_sva #(
     input logic                m_chain_last,
     input logic                m_done_valid,
     input logic                m_done_ready,
-    input logic [         5:0] m_done_slot
+    input logic [         5:0] m_done_slot,
+    input logic [   LANES-1:0] rsp_lane,
+    input logic                final_valid,
+    input logic                final_pass2,
+    input logic [   LANES-1:0] out_lane_pass2
 );
 
   // results below q
@@ -135,6 +139,13 @@ module dbf_ntt_sva #(
 
   assert property (@(posedge clk) disable iff (rst) tag_match);
 
+  // lane copies of the response valid and of the pass flag at the last layer
+  assert property (@(posedge clk) disable iff (rst) rsp_lane == {LANES{s_rd_rsp_valid}})
+  else $error("lane copy of the read response valid differs from the response");
+  assert property (@(posedge clk) disable iff (rst)
+      final_valid |-> out_lane_pass2 == {LANES{final_pass2}})
+  else $error("lane copy of the pass flag differs from the tag at the last layer");
+
 endmodule
 
 bind dbf_ntt dbf_ntt_sva #(
@@ -181,5 +192,150 @@ bind dbf_ntt dbf_ntt_sva #(
     .m_chain_last  (m_chain_last),
     .m_done_valid  (m_done_valid),
     .m_done_ready  (m_done_ready),
-    .m_done_slot   (m_done_slot)
+    .m_done_slot   (m_done_slot),
+    .rsp_lane      (rsp_lane),
+    .final_valid   (valid_reg[LAST_LAYER_OUT]),
+    .final_pass2   (tag_reg[LAST_LAYER_OUT][T_PASS2]),
+    .out_lane_pass2(out_lane_pass2)
+);
+
+module dbf_ntt_frames_sva #(
+    parameter int LANES   = 256,
+    parameter int GROUPS  = 16,
+    parameter int FRAME_W = 10,
+    parameter int LOG_L   = 8
+) (
+    input logic                      clk,
+    input logic                      rst,
+    input logic                      advance,
+    input logic                      rd_valid,
+    input logic [       FRAME_W-1:0] rd_base,
+    input logic [         LOG_L-1:0] rd_beat,
+    input logic                      rd_uniform,
+    input logic [               1:0] rd_size,
+    input logic                      wr_valid,
+    input logic [       FRAME_W-1:0] wr_base,
+    input logic [         LOG_L-1:0] wr_beat,
+    input logic                      wr_uniform,
+    input logic [               1:0] wr_size,
+    input logic [        GROUPS-1:0] rd_valid_copy,
+    input logic [GROUPS*FRAME_W-1:0] rd_base_copy,
+    input logic [  GROUPS*LOG_L-1:0] rd_beat_copy,
+    input logic [        GROUPS-1:0] rd_uniform_copy,
+    input logic [      GROUPS*2-1:0] rd_size_copy,
+    input logic [        GROUPS-1:0] wr_valid_copy,
+    input logic [GROUPS*FRAME_W-1:0] wr_base_copy,
+    input logic [  GROUPS*LOG_L-1:0] wr_beat_copy,
+    input logic [        GROUPS-1:0] wr_uniform_copy,
+    input logic [      GROUPS*2-1:0] wr_size_copy,
+    input logic [         LANES-1:0] rd_bank_valid,
+    input logic [         LANES-1:0] wr_bank_valid,
+    input logic [         LANES-1:0] advanced_copy
+);
+
+  localparam int FIELD_W = 1 + FRAME_W + LOG_L + 1 + 2;
+
+  logic [FIELD_W-1:0] rd_source;
+  logic [FIELD_W-1:0] wr_source;
+  logic [FIELD_W-1:0] rd_copy[GROUPS];
+  logic [FIELD_W-1:0] wr_copy[GROUPS];
+  logic out_of_reset = 1'b0;
+
+  assign rd_source = {rd_valid, rd_base, rd_beat, rd_uniform, rd_size};
+  assign wr_source = {wr_valid, wr_base, wr_beat, wr_uniform, wr_size};
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      rd_copy[g] = {
+        rd_valid_copy[g],
+        rd_base_copy[g*FRAME_W+:FRAME_W],
+        rd_beat_copy[g*LOG_L+:LOG_L],
+        rd_uniform_copy[g],
+        rd_size_copy[g*2+:2]
+      };
+      wr_copy[g] = {
+        wr_valid_copy[g],
+        wr_base_copy[g*FRAME_W+:FRAME_W],
+        wr_beat_copy[g*LOG_L+:LOG_L],
+        wr_uniform_copy[g],
+        wr_size_copy[g*2+:2]
+      };
+    end
+  end
+
+  always @(posedge clk) out_of_reset <= !rst;
+
+  // every group copy takes its source on advance and holds otherwise
+  logic [FIELD_W-1:0] rd_expect      [GROUPS];
+  logic [FIELD_W-1:0] wr_expect      [GROUPS];
+  logic [  LANES-1:0] rd_bank_expect;
+  logic [  LANES-1:0] wr_bank_expect;
+  logic               advance_last;
+
+  always @(posedge clk) begin
+    advance_last <= advance;
+    for (int b = 0; b < LANES; b++) begin
+      rd_bank_expect[b] <= !rst && (advance ? rd_valid_copy[b/(LANES/GROUPS)] : rd_bank_valid[b]);
+      wr_bank_expect[b] <= !rst && (advance ? wr_valid_copy[b/(LANES/GROUPS)] : wr_bank_valid[b]);
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      rd_expect[g] <= advance ? rd_source : rd_copy[g];
+      wr_expect[g] <= advance ? wr_source : wr_copy[g];
+      if (rst) begin
+        rd_expect[g][FIELD_W-1] <= 1'b0;
+        wr_expect[g][FIELD_W-1] <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    assert property (@(posedge clk) disable iff (rst) rd_copy[g] == rd_expect[g])
+    else $error("dbf_ntt_frames %m: read copy of group %0d differs from its source", g);
+    assert property (@(posedge clk) disable iff (rst) wr_copy[g] == wr_expect[g])
+    else $error("dbf_ntt_frames %m: write copy of group %0d differs from its source", g);
+  end
+
+  assert property (@(posedge clk) disable iff (rst) rd_bank_valid == rd_bank_expect)
+  else $error("dbf_ntt_frames %m: bank copy of the read valid differs from its group copy");
+  assert property (@(posedge clk) disable iff (rst) wr_bank_valid == wr_bank_expect)
+  else $error("dbf_ntt_frames %m: bank copy of the write valid differs from its group copy");
+
+  assert property (@(posedge clk) disable iff (rst)
+      out_of_reset |-> advanced_copy == {LANES{advance_last}})
+  else $error("dbf_ntt_frames %m: advance copy differs from the advance of the last cycle");
+
+endmodule
+
+bind dbf_ntt_frames dbf_ntt_frames_sva #(
+    .LANES  (LANES),
+    .GROUPS (GROUPS),
+    .FRAME_W(FRAME_W),
+    .LOG_L  (LOG_L)
+) u_frames_sva (
+    .clk            (clk),
+    .rst            (rst),
+    .advance        (advance),
+    .rd_valid       (rd_valid),
+    .rd_base        (rd_base),
+    .rd_beat        (rd_beat),
+    .rd_uniform     (rd_uniform),
+    .rd_size        (rd_size),
+    .wr_valid       (wr_valid),
+    .wr_base        (wr_base),
+    .wr_beat        (wr_beat),
+    .wr_uniform     (wr_uniform),
+    .wr_size        (wr_size),
+    .rd_valid_copy  (rd_valid_copy),
+    .rd_base_copy   (rd_base_copy),
+    .rd_beat_copy   (rd_beat_copy),
+    .rd_uniform_copy(rd_uniform_copy),
+    .rd_size_copy   (rd_size_copy),
+    .wr_valid_copy  (wr_valid_copy),
+    .wr_base_copy   (wr_base_copy),
+    .wr_beat_copy   (wr_beat_copy),
+    .wr_uniform_copy(wr_uniform_copy),
+    .wr_size_copy   (wr_size_copy),
+    .rd_bank_valid  (rd_bank_valid),
+    .wr_bank_valid  (wr_bank_valid),
+    .advanced_copy  (advanced_copy)
 );

@@ -262,6 +262,63 @@ module dbf_ntt #(
   wire [DATA_W-1:0] join_data;
   wire join_pop = advance && valid_reg[JOIN] && !tag_reg[JOIN][T_PASS2];
 
+  // the unit keeps its own line of read grants, which rises with every
+  // response of the scratchpad, and selects the join input through lane
+  // copies of it, because the response valid would reach all lanes from one
+  // register
+  localparam RSP_LINE = `DBF_SPM_RD_LATENCY - 2;
+  localparam GROUP_LANES = (LANES < 32) ? LANES : 32;
+  localparam GROUPS = LANES / GROUP_LANES;
+
+  reg  [RSP_LINE-1:0] rsp_line_reg;
+  wire [  GROUPS-1:0] rsp_group;
+  wire [   LANES-1:0] rsp_lane;
+  wire [  DATA_W-1:0] join_in;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rsp_line_reg <= {RSP_LINE{1'b0}};
+    end else begin
+      rsp_line_reg <= {rsp_line_reg[RSP_LINE-2:0], m_rd_req_valid && m_rd_req_ready};
+    end
+  end
+
+  genvar g;
+  genvar lane;
+  generate
+    for (g = 0; g < GROUPS; g = g + 1) begin : g_rsp_group
+      reg group_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (rst) begin
+          group_reg <= 1'b0;
+        end else begin
+          group_reg <= rsp_line_reg[RSP_LINE-1];
+        end
+      end
+
+      assign rsp_group[g] = group_reg;
+    end
+
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_rsp_lane
+      reg lane_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (rst) begin
+          lane_reg <= 1'b0;
+        end else begin
+          lane_reg <= rsp_group[lane/GROUP_LANES];
+        end
+      end
+
+      assign rsp_lane[lane] = lane_reg;
+      assign join_in[WORD_W*lane+:WORD_W] = rsp_lane[lane] ? s_rd_rsp_data[WORD_W*lane+:WORD_W] :
+          chain_data[WORD_W*lane+:WORD_W];
+    end
+  endgenerate
+
   // the join queue has room by construction (a read is granted only for the beat
   // that enters the pipe next), so its ready and count are left open
   /* verilator lint_off PINCONNECTEMPTY */
@@ -273,7 +330,7 @@ module dbf_ntt #(
       .rst    (rst),
       .s_valid(s_rd_rsp_valid || chain_pop),
       .s_ready(),
-      .s_data (s_rd_rsp_valid ? s_rd_rsp_data : chain_data),
+      .s_data (join_in),
       .m_valid(join_valid),
       .m_ready(join_pop),
       .m_data (join_data),
@@ -281,8 +338,8 @@ module dbf_ntt #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // transpose frames, read for the beat that will sit at the join stage
-  wire [TAG_W-1:0] frame_rd_tag = advance ? tag_reg[JOIN-1] : tag_reg[JOIN];
+  // transpose frames, which keep their own copies of the beats ahead of the
+  // join and of the frame write
   wire [DATA_W-1:0] frame_rd_data;
   wire [DATA_W-1:0] frame_wr_data;
   wire [DATA_W-1:0] out_row_data;
@@ -292,17 +349,19 @@ module dbf_ntt #(
       .LANES(LANES)
   ) u_frames (
       .clk       (clk),
-      .rd_en     (valid_reg[JOIN-1] || valid_reg[JOIN]),
-      .rd_base   (frame_rd_tag[T_FRAME+:FRAME_W]),
-      .rd_beat   (frame_rd_tag[T_BEAT+:LOG_L]),
-      .rd_uniform(frame_rd_tag[T_INV]),
-      .rd_size   (frame_rd_tag[T_SIZE+:2]),
+      .rst       (rst),
+      .advance   (advance),
+      .rd_valid  (valid_reg[JOIN-3] && tag_reg[JOIN-3][T_PASS2]),
+      .rd_base   (tag_reg[JOIN-2][T_FRAME+:FRAME_W]),
+      .rd_beat   (tag_reg[JOIN-2][T_BEAT+:LOG_L]),
+      .rd_uniform(tag_reg[JOIN-2][T_INV]),
+      .rd_size   (tag_reg[JOIN-2][T_SIZE+:2]),
       .rd_data   (frame_rd_data),
-      .wr_en     (frame_write),
-      .wr_base   (tag_reg[OUT][T_FRAME+:FRAME_W]),
-      .wr_beat   (tag_reg[OUT][T_BEAT+:LOG_L]),
-      .wr_uniform(!tag_reg[OUT][T_INV]),
-      .wr_size   (tag_reg[OUT][T_SIZE+:2]),
+      .wr_valid  (valid_reg[LAST_LAYER_OUT-1] && !tag_reg[LAST_LAYER_OUT-1][T_PASS2]),
+      .wr_base   (tag_reg[LAST_LAYER_OUT][T_FRAME+:FRAME_W]),
+      .wr_beat   (tag_reg[LAST_LAYER_OUT][T_BEAT+:LOG_L]),
+      .wr_uniform(!tag_reg[LAST_LAYER_OUT][T_INV]),
+      .wr_size   (tag_reg[LAST_LAYER_OUT][T_SIZE+:2]),
       .wr_data   (frame_wr_data)
   );
 
@@ -421,11 +480,46 @@ module dbf_ntt #(
       .frame_data(output_frame)
   );
 
-  always @(posedge clk) begin
-    if (advance && valid_reg[LAST_LAYER_OUT]) begin
-      out_reg <= tag_reg[LAST_LAYER_OUT][T_PASS2] ? output_row : output_frame;
+  // the pass flag reaches the output lanes through group and lane copies,
+  // and the register loads on every advance, because an idle last layer
+  // holds its outputs
+  wire [GROUPS-1:0] out_group_pass2;
+  wire [ LANES-1:0] out_lane_pass2;
+
+  generate
+    for (g = 0; g < GROUPS; g = g + 1) begin : g_out_group
+      reg pass2_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (advance) begin
+          pass2_reg <= tag_reg[LAST_LAYER_OUT-2][T_PASS2];
+        end
+      end
+
+      assign out_group_pass2[g] = pass2_reg;
     end
-  end
+
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_out_lane
+      reg pass2_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (advance) begin
+          pass2_reg <= out_group_pass2[lane/GROUP_LANES];
+        end
+      end
+
+      assign out_lane_pass2[lane] = pass2_reg;
+
+      always @(posedge clk) begin
+        if (advance) begin
+          out_reg[WORD_W*lane+:WORD_W] <= out_lane_pass2[lane] ? output_row[WORD_W*lane+:WORD_W] :
+              output_frame[WORD_W*lane+:WORD_W];
+        end
+      end
+    end
+  endgenerate
 
   assign frame_wr_data = out_reg;
   assign out_row_data  = out_reg;

@@ -4,16 +4,19 @@ module dbf_ntt_frames #(
     parameter LANES = 256,
     parameter LOG_L = $clog2(LANES),
     parameter FRAME_ROWS = 3 * LANES,
-    parameter FRAME_W = $clog2(FRAME_ROWS)
+    parameter FRAME_W = $clog2(FRAME_ROWS),
+    parameter GROUP_LANES = (LANES < 16) ? LANES : 16
 ) (
     input  wire                         clk,
-    input  wire                         rd_en,
+    input  wire                         rst,
+    input  wire                         advance,
+    input  wire                         rd_valid,
     input  wire [          FRAME_W-1:0] rd_base,
     input  wire [            LOG_L-1:0] rd_beat,
     input  wire                         rd_uniform,
     input  wire [                  1:0] rd_size,
     output wire [`DBF_WORD_W*LANES-1:0] rd_data,
-    input  wire                         wr_en,
+    input  wire                         wr_valid,
     input  wire [          FRAME_W-1:0] wr_base,
     input  wire [            LOG_L-1:0] wr_beat,
     input  wire                         wr_uniform,
@@ -23,43 +26,159 @@ module dbf_ntt_frames #(
 
   localparam WORD_W = `DBF_WORD_W;
   localparam ROW_SHIFT = LOG_L - 3;
+  localparam GROUPS = LANES / GROUP_LANES;
 
   localparam integer FRAME_LIMIT_VALUE = FRAME_ROWS;
   localparam [FRAME_W-1:0] FRAME_LIMIT = FRAME_LIMIT_VALUE[FRAME_W-1:0];
 
-  // rows of each bank: the beat itself, or (bank - beat) mod R; R = L wraps to a zero
-  // count and so gives the full mask
-  wire [LOG_L-1:0] rd_rows = {{LOG_L - 1{1'b0}}, 1'b1} << ROW_SHIFT << rd_size;
-  wire [LOG_L-1:0] wr_rows = {{LOG_L - 1{1'b0}}, 1'b1} << ROW_SHIFT << wr_size;
-  wire [LOG_L-1:0] rd_mask = rd_rows - 1'b1;
-  wire [LOG_L-1:0] wr_mask = wr_rows - 1'b1;
+  // group and bank copies, gathered for the bound checker
+  wire [        GROUPS-1:0] rd_valid_copy;
+  wire [GROUPS*FRAME_W-1:0] rd_base_copy;
+  wire [  GROUPS*LOG_L-1:0] rd_beat_copy;
+  wire [        GROUPS-1:0] rd_uniform_copy;
+  wire [      GROUPS*2-1:0] rd_size_copy;
+  wire [        GROUPS-1:0] wr_valid_copy;
+  wire [GROUPS*FRAME_W-1:0] wr_base_copy;
+  wire [  GROUPS*LOG_L-1:0] wr_beat_copy;
+  wire [        GROUPS-1:0] wr_uniform_copy;
+  wire [      GROUPS*2-1:0] wr_size_copy;
+  wire [         LANES-1:0] rd_bank_valid;
+  wire [         LANES-1:0] wr_bank_valid;
+  wire [         LANES-1:0] advanced_copy;
 
+  genvar g;
   genvar b;
   generate
-    for (b = 0; b < LANES; b = b + 1) begin : g_bank
-      wire [  LOG_L-1:0] bank = b;
-      wire [  LOG_L-1:0] rd_offset = rd_uniform ? rd_beat : ((bank - rd_beat) & rd_mask);
-      wire [  LOG_L-1:0] wr_offset = wr_uniform ? wr_beat : ((bank - wr_beat) & wr_mask);
-      wire [  FRAME_W:0] rd_sum = {1'b0, rd_base} + {{FRAME_W - LOG_L + 1{1'b0}}, rd_offset};
-      wire [  FRAME_W:0] wr_sum = {1'b0, wr_base} + {{FRAME_W - LOG_L + 1{1'b0}}, wr_offset};
-      wire [FRAME_W-1:0] rd_wrap = rd_sum[FRAME_W-1:0] - FRAME_LIMIT;
-      wire [FRAME_W-1:0] wr_wrap = wr_sum[FRAME_W-1:0] - FRAME_LIMIT;
-      wire [FRAME_W-1:0] rd_row = (rd_sum >= {1'b0, FRAME_LIMIT}) ? rd_wrap : rd_sum[FRAME_W-1:0];
-      wire [FRAME_W-1:0] wr_row = (wr_sum >= {1'b0, FRAME_LIMIT}) ? wr_wrap : wr_sum[FRAME_W-1:0];
+    for (g = 0; g < GROUPS; g = g + 1) begin : g_group
+      reg               rd_valid_reg;
+      reg [FRAME_W-1:0] rd_base_reg;
+      reg [  LOG_L-1:0] rd_beat_reg;
+      reg               rd_uniform_reg;
+      reg [        1:0] rd_size_reg;
+      reg               wr_valid_reg;
+      reg [FRAME_W-1:0] wr_base_reg;
+      reg [  LOG_L-1:0] wr_beat_reg;
+      reg               wr_uniform_reg;
+      reg [        1:0] wr_size_reg;
 
-      dbf_ram_1r1w #(
-          .WIDTH(WORD_W),
-          .DEPTH(FRAME_ROWS)
-      ) u_bank (
-          .clk    (clk),
-          .sleep  (1'b0),
-          .rd_en  (rd_en),
-          .rd_addr(rd_row),
-          .rd_data(rd_data[WORD_W*b+:WORD_W]),
-          .wr_en  (wr_en),
-          .wr_addr(wr_row),
-          .wr_data(wr_data[WORD_W*b+:WORD_W])
-      );
+      // group copies of the read beat one stage ahead of the join and of the
+      // write beat at the output stage, kept apart so that no address net
+      // leaves its group, with the valid bits one stage earlier because they
+      // pass through one more copy per bank
+      (* keep *)
+      always @(posedge clk) begin
+        if (rst) begin
+          rd_valid_reg <= 1'b0;
+          wr_valid_reg <= 1'b0;
+        end else if (advance) begin
+          rd_valid_reg <= rd_valid;
+          wr_valid_reg <= wr_valid;
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (advance) begin
+          rd_base_reg    <= rd_base;
+          rd_beat_reg    <= rd_beat;
+          rd_uniform_reg <= rd_uniform;
+          rd_size_reg    <= rd_size;
+          wr_base_reg    <= wr_base;
+          wr_beat_reg    <= wr_beat;
+          wr_uniform_reg <= wr_uniform;
+          wr_size_reg    <= wr_size;
+        end
+      end
+
+      assign rd_valid_copy[g] = rd_valid_reg;
+      assign rd_base_copy[g*FRAME_W+:FRAME_W] = rd_base_reg;
+      assign rd_beat_copy[g*LOG_L+:LOG_L] = rd_beat_reg;
+      assign rd_uniform_copy[g] = rd_uniform_reg;
+      assign rd_size_copy[g*2+:2] = rd_size_reg;
+      assign wr_valid_copy[g] = wr_valid_reg;
+      assign wr_base_copy[g*FRAME_W+:FRAME_W] = wr_base_reg;
+      assign wr_beat_copy[g*LOG_L+:LOG_L] = wr_beat_reg;
+      assign wr_uniform_copy[g] = wr_uniform_reg;
+      assign wr_size_copy[g*2+:2] = wr_size_reg;
+
+      // rows of each bank: the beat itself, or (bank - beat) mod R; R = L wraps to a zero
+      // count and so gives the full mask
+      wire [LOG_L-1:0] rd_rows = {{LOG_L - 1{1'b0}}, 1'b1} << ROW_SHIFT << rd_size_copy[g*2+:2];
+      wire [LOG_L-1:0] wr_rows = {{LOG_L - 1{1'b0}}, 1'b1} << ROW_SHIFT << wr_size_copy[g*2+:2];
+      wire [LOG_L-1:0] rd_mask = rd_rows - 1'b1;
+      wire [LOG_L-1:0] wr_mask = wr_rows - 1'b1;
+
+      for (b = g * GROUP_LANES; b < (g + 1) * GROUP_LANES; b = b + 1) begin : g_bank
+        localparam integer BANK_INDEX = b;
+        wire [LOG_L-1:0] bank = BANK_INDEX[LOG_L-1:0];
+        wire [LOG_L-1:0] rd_group_beat = rd_beat_copy[g*LOG_L+:LOG_L];
+        wire [LOG_L-1:0] wr_group_beat = wr_beat_copy[g*LOG_L+:LOG_L];
+        wire [LOG_L-1:0] rd_offset = rd_uniform_copy[g] ? rd_group_beat :
+            ((bank - rd_group_beat) & rd_mask);
+        wire [LOG_L-1:0] wr_offset = wr_uniform_copy[g] ? wr_group_beat :
+            ((bank - wr_group_beat) & wr_mask);
+        wire [FRAME_W:0] rd_sum = {1'b0, rd_base_copy[g*FRAME_W+:FRAME_W]} +
+            {{FRAME_W - LOG_L + 1{1'b0}}, rd_offset};
+        wire [FRAME_W:0] wr_sum = {1'b0, wr_base_copy[g*FRAME_W+:FRAME_W]} +
+            {{FRAME_W - LOG_L + 1{1'b0}}, wr_offset};
+        wire [FRAME_W-1:0] rd_wrap = rd_sum[FRAME_W-1:0] - FRAME_LIMIT;
+        wire [FRAME_W-1:0] wr_wrap = wr_sum[FRAME_W-1:0] - FRAME_LIMIT;
+        wire [FRAME_W-1:0] rd_row = (rd_sum >= {1'b0, FRAME_LIMIT}) ? rd_wrap : rd_sum[FRAME_W-1:0];
+        wire [FRAME_W-1:0] wr_row = (wr_sum >= {1'b0, FRAME_LIMIT}) ? wr_wrap : wr_sum[FRAME_W-1:0];
+        wire [WORD_W-1:0] ram_data;
+        reg rd_bank_valid_reg;
+        reg wr_bank_valid_reg;
+        reg advanced_reg;
+        reg [WORD_W-1:0] hold_reg;
+
+        (* keep *)
+        always @(posedge clk) begin
+          if (rst) begin
+            rd_bank_valid_reg <= 1'b0;
+            wr_bank_valid_reg <= 1'b0;
+          end else if (advance) begin
+            rd_bank_valid_reg <= rd_valid_copy[g];
+            wr_bank_valid_reg <= wr_valid_copy[g];
+          end
+        end
+
+        assign rd_bank_valid[b] = rd_bank_valid_reg;
+        assign wr_bank_valid[b] = wr_bank_valid_reg;
+
+        // the write is repeated while the pipe stands, which leaves the row
+        // unchanged, so the enable never waits for advance
+        dbf_ram_1r1w #(
+            .WIDTH(WORD_W),
+            .DEPTH(FRAME_ROWS)
+        ) u_bank (
+            .clk    (clk),
+            .sleep  (1'b0),
+            .rd_en  (rd_bank_valid[b]),
+            .rd_addr(rd_row),
+            .rd_data(ram_data),
+            .wr_en  (wr_bank_valid[b]),
+            .wr_addr(wr_row),
+            .wr_data(wr_data[WORD_W*b+:WORD_W])
+        );
+
+        // the bank is read for the beat one stage ahead, so while the pipe
+        // stands the word of the waiting beat is held here
+        (* keep *)
+        always @(posedge clk) begin
+          if (rst) begin
+            advanced_reg <= 1'b0;
+          end else begin
+            advanced_reg <= advance;
+          end
+        end
+
+        always @(posedge clk) begin
+          hold_reg <= rd_data[WORD_W*b+:WORD_W];
+        end
+
+        assign advanced_copy[b] = advanced_reg;
+        assign rd_data[WORD_W*b+:WORD_W] = advanced_copy[b] ? ram_data : hold_reg;
+      end
     end
   endgenerate
 
