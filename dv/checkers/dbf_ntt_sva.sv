@@ -209,31 +209,27 @@ module dbf_ntt_frames_sva #(
     input logic                      rst,
     input logic                      advance,
     input logic                      rd_valid,
-    input logic [       FRAME_W-1:0] rd_base,
+    input logic [       FRAME_W-1:0] rd_start,
     input logic [         LOG_L-1:0] rd_beat,
-    input logic                      rd_uniform,
-    input logic [               1:0] rd_size,
+    input logic [         LOG_L-1:0] rd_span,
     input logic                      wr_valid,
-    input logic [       FRAME_W-1:0] wr_base,
+    input logic [       FRAME_W-1:0] wr_start,
     input logic [         LOG_L-1:0] wr_beat,
-    input logic                      wr_uniform,
-    input logic [               1:0] wr_size,
+    input logic [         LOG_L-1:0] wr_span,
     input logic [        GROUPS-1:0] rd_valid_copy,
-    input logic [GROUPS*FRAME_W-1:0] rd_base_copy,
+    input logic [GROUPS*FRAME_W-1:0] rd_start_copy,
     input logic [  GROUPS*LOG_L-1:0] rd_beat_copy,
-    input logic [        GROUPS-1:0] rd_uniform_copy,
-    input logic [      GROUPS*2-1:0] rd_size_copy,
+    input logic [  GROUPS*LOG_L-1:0] rd_span_copy,
     input logic [        GROUPS-1:0] wr_valid_copy,
-    input logic [GROUPS*FRAME_W-1:0] wr_base_copy,
+    input logic [GROUPS*FRAME_W-1:0] wr_start_copy,
     input logic [  GROUPS*LOG_L-1:0] wr_beat_copy,
-    input logic [        GROUPS-1:0] wr_uniform_copy,
-    input logic [      GROUPS*2-1:0] wr_size_copy,
+    input logic [  GROUPS*LOG_L-1:0] wr_span_copy,
     input logic [         LANES-1:0] rd_bank_valid,
     input logic [         LANES-1:0] wr_bank_valid,
     input logic [         LANES-1:0] advanced_copy
 );
 
-  localparam int FIELD_W = 1 + FRAME_W + LOG_L + 1 + 2;
+  localparam int FIELD_W = 1 + FRAME_W + 2 * LOG_L;
 
   logic [FIELD_W-1:0] rd_source;
   logic [FIELD_W-1:0] wr_source;
@@ -241,24 +237,22 @@ module dbf_ntt_frames_sva #(
   logic [FIELD_W-1:0] wr_copy[GROUPS];
   logic out_of_reset = 1'b0;
 
-  assign rd_source = {rd_valid, rd_base, rd_beat, rd_uniform, rd_size};
-  assign wr_source = {wr_valid, wr_base, wr_beat, wr_uniform, wr_size};
+  assign rd_source = {rd_valid, rd_start, rd_beat, rd_span};
+  assign wr_source = {wr_valid, wr_start, wr_beat, wr_span};
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       rd_copy[g] = {
         rd_valid_copy[g],
-        rd_base_copy[g*FRAME_W+:FRAME_W],
+        rd_start_copy[g*FRAME_W+:FRAME_W],
         rd_beat_copy[g*LOG_L+:LOG_L],
-        rd_uniform_copy[g],
-        rd_size_copy[g*2+:2]
+        rd_span_copy[g*LOG_L+:LOG_L]
       };
       wr_copy[g] = {
         wr_valid_copy[g],
-        wr_base_copy[g*FRAME_W+:FRAME_W],
+        wr_start_copy[g*FRAME_W+:FRAME_W],
         wr_beat_copy[g*LOG_L+:LOG_L],
-        wr_uniform_copy[g],
-        wr_size_copy[g*2+:2]
+        wr_span_copy[g*LOG_L+:LOG_L]
       };
     end
   end
@@ -312,30 +306,26 @@ bind dbf_ntt_frames dbf_ntt_frames_sva #(
     .FRAME_W(FRAME_W),
     .LOG_L  (LOG_L)
 ) u_frames_sva (
-    .clk            (clk),
-    .rst            (rst),
-    .advance        (advance),
-    .rd_valid       (rd_valid),
-    .rd_base        (rd_base),
-    .rd_beat        (rd_beat),
-    .rd_uniform     (rd_uniform),
-    .rd_size        (rd_size),
-    .wr_valid       (wr_valid),
-    .wr_base        (wr_base),
-    .wr_beat        (wr_beat),
-    .wr_uniform     (wr_uniform),
-    .wr_size        (wr_size),
-    .rd_valid_copy  (rd_valid_copy),
-    .rd_base_copy   (rd_base_copy),
-    .rd_beat_copy   (rd_beat_copy),
-    .rd_uniform_copy(rd_uniform_copy),
-    .rd_size_copy   (rd_size_copy),
-    .wr_valid_copy  (wr_valid_copy),
-    .wr_base_copy   (wr_base_copy),
-    .wr_beat_copy   (wr_beat_copy),
-    .wr_uniform_copy(wr_uniform_copy),
-    .wr_size_copy   (wr_size_copy),
-    .rd_bank_valid  (rd_bank_valid),
-    .wr_bank_valid  (wr_bank_valid),
-    .advanced_copy  (advanced_copy)
+    .clk          (clk),
+    .rst          (rst),
+    .advance      (advance),
+    .rd_valid     (rd_valid),
+    .rd_start     (rd_start),
+    .rd_beat      (rd_beat),
+    .rd_span      (rd_span),
+    .wr_valid     (wr_valid),
+    .wr_start     (wr_start),
+    .wr_beat      (wr_beat),
+    .wr_span      (wr_span),
+    .rd_valid_copy(rd_valid_copy),
+    .rd_start_copy(rd_start_copy),
+    .rd_beat_copy (rd_beat_copy),
+    .rd_span_copy (rd_span_copy),
+    .wr_valid_copy(wr_valid_copy),
+    .wr_start_copy(wr_start_copy),
+    .wr_beat_copy (wr_beat_copy),
+    .wr_span_copy (wr_span_copy),
+    .rd_bank_valid(rd_bank_valid),
+    .wr_bank_valid(wr_bank_valid),
+    .advanced_copy(advanced_copy)
 );

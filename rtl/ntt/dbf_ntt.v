@@ -381,8 +381,10 @@ module dbf_ntt #(
       .lanes     (input_lanes)
   );
 
+  // loaded on every advance so that no stage valid spans the lanes, and the
+  // inputs of an empty join stage stay still, so the extra loads cost little
   always @(posedge clk) begin
-    if (advance && valid_reg[JOIN]) begin
+    if (advance) begin
       layer_in_reg <= input_lanes;
     end
   end

@@ -31,35 +31,44 @@ module dbf_ntt_frames #(
   localparam integer FRAME_LIMIT_VALUE = FRAME_ROWS;
   localparam [FRAME_W-1:0] FRAME_LIMIT = FRAME_LIMIT_VALUE[FRAME_W-1:0];
 
+  // a uniform beat reads row base + beat in every bank, so its beat is folded
+  // into the base and its span is zero, and otherwise bank b reads row
+  // base + ((b - beat) mod R), where R = L wraps to a zero count and so gives
+  // the full span
+  wire [LOG_L-1:0] rd_rows = {{LOG_L - 1{1'b0}}, 1'b1} << ROW_SHIFT << rd_size;
+  wire [LOG_L-1:0] wr_rows = {{LOG_L - 1{1'b0}}, 1'b1} << ROW_SHIFT << wr_size;
+  wire [FRAME_W-1:0] rd_start = rd_base +
+      (rd_uniform ? {{FRAME_W - LOG_L{1'b0}}, rd_beat} : {FRAME_W{1'b0}});
+  wire [FRAME_W-1:0] wr_start = wr_base +
+      (wr_uniform ? {{FRAME_W - LOG_L{1'b0}}, wr_beat} : {FRAME_W{1'b0}});
+  wire [LOG_L-1:0] rd_span = rd_uniform ? {LOG_L{1'b0}} : rd_rows - 1'b1;
+  wire [LOG_L-1:0] wr_span = wr_uniform ? {LOG_L{1'b0}} : wr_rows - 1'b1;
+
   // group and bank copies, gathered for the bound checker
-  wire [        GROUPS-1:0] rd_valid_copy;
-  wire [GROUPS*FRAME_W-1:0] rd_base_copy;
-  wire [  GROUPS*LOG_L-1:0] rd_beat_copy;
-  wire [        GROUPS-1:0] rd_uniform_copy;
-  wire [      GROUPS*2-1:0] rd_size_copy;
-  wire [        GROUPS-1:0] wr_valid_copy;
-  wire [GROUPS*FRAME_W-1:0] wr_base_copy;
-  wire [  GROUPS*LOG_L-1:0] wr_beat_copy;
-  wire [        GROUPS-1:0] wr_uniform_copy;
-  wire [      GROUPS*2-1:0] wr_size_copy;
-  wire [         LANES-1:0] rd_bank_valid;
-  wire [         LANES-1:0] wr_bank_valid;
-  wire [         LANES-1:0] advanced_copy;
+  wire [GROUPS-1:0] rd_valid_copy;
+  wire [GROUPS*FRAME_W-1:0] rd_start_copy;
+  wire [GROUPS*LOG_L-1:0] rd_beat_copy;
+  wire [GROUPS*LOG_L-1:0] rd_span_copy;
+  wire [GROUPS-1:0] wr_valid_copy;
+  wire [GROUPS*FRAME_W-1:0] wr_start_copy;
+  wire [GROUPS*LOG_L-1:0] wr_beat_copy;
+  wire [GROUPS*LOG_L-1:0] wr_span_copy;
+  wire [LANES-1:0] rd_bank_valid;
+  wire [LANES-1:0] wr_bank_valid;
+  wire [LANES-1:0] advanced_copy;
 
   genvar g;
   genvar b;
   generate
     for (g = 0; g < GROUPS; g = g + 1) begin : g_group
       reg               rd_valid_reg;
-      reg [FRAME_W-1:0] rd_base_reg;
+      reg [FRAME_W-1:0] rd_start_reg;
       reg [  LOG_L-1:0] rd_beat_reg;
-      reg               rd_uniform_reg;
-      reg [        1:0] rd_size_reg;
+      reg [  LOG_L-1:0] rd_span_reg;
       reg               wr_valid_reg;
-      reg [FRAME_W-1:0] wr_base_reg;
+      reg [FRAME_W-1:0] wr_start_reg;
       reg [  LOG_L-1:0] wr_beat_reg;
-      reg               wr_uniform_reg;
-      reg [        1:0] wr_size_reg;
+      reg [  LOG_L-1:0] wr_span_reg;
 
       // group copies of the read beat one stage ahead of the join and of the
       // write beat at the output stage, kept apart so that no address net
@@ -79,47 +88,34 @@ module dbf_ntt_frames #(
       (* keep *)
       always @(posedge clk) begin
         if (advance) begin
-          rd_base_reg    <= rd_base;
-          rd_beat_reg    <= rd_beat;
-          rd_uniform_reg <= rd_uniform;
-          rd_size_reg    <= rd_size;
-          wr_base_reg    <= wr_base;
-          wr_beat_reg    <= wr_beat;
-          wr_uniform_reg <= wr_uniform;
-          wr_size_reg    <= wr_size;
+          rd_start_reg <= rd_start;
+          rd_beat_reg  <= rd_beat;
+          rd_span_reg  <= rd_span;
+          wr_start_reg <= wr_start;
+          wr_beat_reg  <= wr_beat;
+          wr_span_reg  <= wr_span;
         end
       end
 
       assign rd_valid_copy[g] = rd_valid_reg;
-      assign rd_base_copy[g*FRAME_W+:FRAME_W] = rd_base_reg;
+      assign rd_start_copy[g*FRAME_W+:FRAME_W] = rd_start_reg;
       assign rd_beat_copy[g*LOG_L+:LOG_L] = rd_beat_reg;
-      assign rd_uniform_copy[g] = rd_uniform_reg;
-      assign rd_size_copy[g*2+:2] = rd_size_reg;
+      assign rd_span_copy[g*LOG_L+:LOG_L] = rd_span_reg;
       assign wr_valid_copy[g] = wr_valid_reg;
-      assign wr_base_copy[g*FRAME_W+:FRAME_W] = wr_base_reg;
+      assign wr_start_copy[g*FRAME_W+:FRAME_W] = wr_start_reg;
       assign wr_beat_copy[g*LOG_L+:LOG_L] = wr_beat_reg;
-      assign wr_uniform_copy[g] = wr_uniform_reg;
-      assign wr_size_copy[g*2+:2] = wr_size_reg;
-
-      // rows of each bank: the beat itself, or (bank - beat) mod R; R = L wraps to a zero
-      // count and so gives the full mask
-      wire [LOG_L-1:0] rd_rows = {{LOG_L - 1{1'b0}}, 1'b1} << ROW_SHIFT << rd_size_copy[g*2+:2];
-      wire [LOG_L-1:0] wr_rows = {{LOG_L - 1{1'b0}}, 1'b1} << ROW_SHIFT << wr_size_copy[g*2+:2];
-      wire [LOG_L-1:0] rd_mask = rd_rows - 1'b1;
-      wire [LOG_L-1:0] wr_mask = wr_rows - 1'b1;
+      assign wr_span_copy[g*LOG_L+:LOG_L] = wr_span_reg;
 
       for (b = g * GROUP_LANES; b < (g + 1) * GROUP_LANES; b = b + 1) begin : g_bank
         localparam integer BANK_INDEX = b;
         wire [LOG_L-1:0] bank = BANK_INDEX[LOG_L-1:0];
-        wire [LOG_L-1:0] rd_group_beat = rd_beat_copy[g*LOG_L+:LOG_L];
-        wire [LOG_L-1:0] wr_group_beat = wr_beat_copy[g*LOG_L+:LOG_L];
-        wire [LOG_L-1:0] rd_offset = rd_uniform_copy[g] ? rd_group_beat :
-            ((bank - rd_group_beat) & rd_mask);
-        wire [LOG_L-1:0] wr_offset = wr_uniform_copy[g] ? wr_group_beat :
-            ((bank - wr_group_beat) & wr_mask);
-        wire [FRAME_W:0] rd_sum = {1'b0, rd_base_copy[g*FRAME_W+:FRAME_W]} +
+        wire [LOG_L-1:0] rd_offset = (bank - rd_beat_copy[g*LOG_L+:LOG_L]) &
+            rd_span_copy[g*LOG_L+:LOG_L];
+        wire [LOG_L-1:0] wr_offset = (bank - wr_beat_copy[g*LOG_L+:LOG_L]) &
+            wr_span_copy[g*LOG_L+:LOG_L];
+        wire [FRAME_W:0] rd_sum = {1'b0, rd_start_copy[g*FRAME_W+:FRAME_W]} +
             {{FRAME_W - LOG_L + 1{1'b0}}, rd_offset};
-        wire [FRAME_W:0] wr_sum = {1'b0, wr_base_copy[g*FRAME_W+:FRAME_W]} +
+        wire [FRAME_W:0] wr_sum = {1'b0, wr_start_copy[g*FRAME_W+:FRAME_W]} +
             {{FRAME_W - LOG_L + 1{1'b0}}, wr_offset};
         wire [FRAME_W-1:0] rd_wrap = rd_sum[FRAME_W-1:0] - FRAME_LIMIT;
         wire [FRAME_W-1:0] wr_wrap = wr_sum[FRAME_W-1:0] - FRAME_LIMIT;
