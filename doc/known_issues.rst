@@ -45,7 +45,7 @@ Features not yet built
    * - make pnr
      - Not written. The reduced-size layout of the whole cluster has not been attempted.
    * - make synth at full size
-     - Synthesis completes and timing does not. ``make synth-netlists-full`` synthesizes all 236 modules (about 2 hours on a loaded machine). The bottom-up timing of ``make synth`` was stopped at the end of the release before the scratchpad, command processor, key-expansion unit and top level had been timed, because ``write_timing_model`` times every input bit of a module separately and the scratchpad has 133,947 port bits, so the top level and the paths between units were not timed. Its per-module reports are dominated by nets that fan out from a unit into all its lanes, banks or macro tiles without buffers (down to -674,919.3 ps in the scratchpad, whose read row register drives the address pins of 65,536 macros), and they need a fan-out limit or placement buffering before they measure logic. The bottom-up timing also times a path that crosses a module boundary against an ideal input transition, so it is optimistic for a path that enters a module through a large fan-out (doc/synthesis.rst).
+     - Synthesis completes and timing does not. ``make synth-netlists-full`` synthesizes all 236 modules (about 2 hours on a loaded machine). The bottom-up timing of ``make synth`` was stopped at the end of the release before the scratchpad, command processor, key-expansion unit and top level had been timed, because ``write_timing_model`` times every input bit of a module separately and the scratchpad has 133,947 port bits, so the top level and the paths between units were not timed. Its per-module reports are dominated by nets that fan out from a unit into all its lanes, banks or macro tiles without buffers (down to -674,919.3 ps in the scratchpad, whose read row register drives the address pins of 65,536 macros), and they need a fan-out limit or placement buffering before they measure logic. The scratchpad's read row and enables and the NTT unit's frame addresses have since been spread over registered copies (``make synth-spm``, ``make synth-ntt``, ``make synth-ntt_frames``), and neither module has been timed since. The bottom-up timing also times a path that crosses a module boundary against an ideal input transition, so it is optimistic for a path that enters a module through a large fan-out (doc/synthesis.rst).
 
 Missed or unmeasured targets
 ----------------------------
@@ -128,6 +128,18 @@ Weaknesses
      - The sequencer's step controls pass through three register stages to keep every control net at 32 loads or fewer, which adds two cycles of fill to each array instruction. The reduced top-level figures fell from 50.41% to 50.33% (matrix product) and from 47.96% to 47.88% (base conversion). The full-size unit figures are unchanged. The core takes its step controls from the first of these stages, two cycles ahead of the data, so its own copies add no latency.
    * - Enable fan-out after mapping
      - A register copy in the array core enables at most 32 bits, but ASAP7 has no enable flip-flop or 2:1 multiplexer, so each enabled bit becomes two gates and a copy reaches up to 66 gate inputs (``make synth-msa_array``), which synthesis buffers. Inside the PE and the edge reducer one stage valid enables a whole stage and reaches up to 133 and 155 gate inputs. None of these has been checked after placement.
+   * - Scratchpad write grants
+     - A write is granted and merged into the lanes in the same cycle, so each write grant reaches the merge and the load enables of every lane it can claim, up to 10,183 gate inputs for one grant bit after mapping (``make synth-spm``). The write mode and valid of each client reach the claim logic of all 256 lanes in the same way. Copies would need a registered stage ahead of the merge, which delays every write by a cycle and needs a second forwarding path to keep the read and write order of doc/spm.rst, so none has been added.
+   * - Scratchpad networks, sleep and bank tiles
+     - Inside each half of the read and write networks a switch setting is formed from ``k`` and ``c`` and drives every switch of its stage, up to 128 switches of 32 or 33 bits at stage 0. The sleep controller takes ``sleep_enable``, the wake request and the read claim as single nets into all 256 banks. A full-size bank of 32,768 words is built from 256 tiles of the 128 x 64 register-file macro, and the RAM wrapper connects its address, enable and data ports to every tile, so a per-bank register still reaches 256 macro pins per bit inside its bank. These nets are not measured by ``make synth-spm``, which keeps the networks, the sleep controller and the RAM wrapper as black boxes.
+   * - NTT advance
+     - The NTT pipe decides in each cycle, from the result-queue count and the join queue, whether all its stages move, and ``advance`` enables every stage register of the unit. In ``dbf_ntt`` alone it reaches 29,613 gate inputs (``make synth-ntt``), and it also enters every layer and the frames (1,041 gate inputs there, ``make synth-ntt_frames``). It can be spread over registered copies only if the stall is decided two or more cycles ahead, which needs more result-queue slack and a change to the scheduler's read requests, so it has not been done.
+   * - NTT frame copies
+     - A group copy of the frame fields serves 8 banks and reaches up to 51 gate inputs (``make synth-ntt_frames``), above the 32 loads that the copies of the array core and the scratchpad keep to, because each bank subtracts the beat index from its own number before it adds the start row. Groups of 4 banks would halve this at the cost of about 1,700 more flip-flops, each one more load on ``advance``.
+   * - NTT join queue
+     - The join queue is a ``dbf_fifo`` of ten 8,192-bit entries, whose write enable of each entry is decoded once from the write pointer and drives the whole entry. This is known from reading the code and is not measured by ``make synth-ntt``, which keeps the FIFO as a black box.
+   * - NTT frame writes in a stall
+     - A frame write is repeated in every cycle in which its beat waits at the last stage, so that the write enable does not depend on ``advance``. This leaves the row unchanged but spends write power on every repeat. The pipe stands only while the result queue is nearly full.
    * - Full-size elaboration memory
      - Read with ``read_slang --keep-hierarchy``, the full size needed about 6 GB, because Yosys kept one module per instance, and on a machine shared with other builds it was killed by the kernel for lack of memory. ``make elab-full`` now goes through the Verilog front end of Yosys, which derives one module per parameter set. Its memory at the full size has not been measured. Through the same front end the reduced size, flattened, peaked at 1.47 GB.
    * - Array split mode at the reduced size

@@ -128,7 +128,14 @@ only while a valid beat is inside that layer, so idle multipliers hold their
 inputs.
 
 Pass-one rows read from the scratchpad return ``DBF_SPM_RD_LATENCY`` cycles
-after the grant and are placed in a ten-entry join queue. A beat is sent down
+after the grant and are placed in a ten-entry join queue. The queue input
+takes the scratchpad row or the chained row under a select that the unit
+forms from its own line of read grants, delayed by ``DBF_SPM_RD_LATENCY``
+and held in one copy per group of 32 lanes and then one per lane, so that
+the response valid of the scratchpad does not drive all lanes. The output
+register of the last layer takes the pass flag of its beat through group
+and lane copies in the same way, and it loads on every ``advance``, because
+an idle last layer holds its outputs. A beat is sent down
 the pipe in the cycle its read is granted, so its data is in the queue before
 the beat reaches stage 8 and the queue never holds more than nine rows. A
 chained row is moved into the same queue when its beat enters. A pass that
@@ -239,7 +246,30 @@ Frames
 ------
 
 The frames are ``L`` banks of ``3 L`` words (``dbf_ram_1r1w``), each bank with
-its own row address. They form a ring of ``3 L`` frame rows in which a limb of
+its own row address. A bank is read in the cycle before its beat reaches
+stage 8 and written while the beat sits at the last stage. The frames keep
+their own copies of the read beat's frame fields (base row, beat index,
+direction and size) and of the write beat's, one copy per group of 8 banks,
+and compute every bank's row from the copy of its group. The read and write
+enables pass through one more copy per bank, so each enable register drives
+one bank. All copies move with ``advance`` like the stages they mirror, and
+carry the ``keep`` attribute so that synthesis does not merge them.
+
+Because the read address belongs to the beat one stage ahead, the bank is
+read every cycle for that beat, whether or not the pipe advances. A register
+per bank holds the word of the beat waiting at stage 8, and a per-bank copy
+of the last cycle's ``advance`` selects between the RAM output (the pipe
+moved, so the word read is the new beat's) and the held word (the pipe
+stood). The banks are read only for pass-two beats, which are the only ones
+that take frame data. The write is repeated in every cycle in which its beat
+waits at the last stage, which leaves the row unchanged, so the write
+enable does not depend on ``advance``. Because of the ring order below, no
+frame row is read while a write to it waits at the last stage, so the
+earlier write cannot be seen. ``make synth-ntt_frames`` and ``make
+synth-ntt`` measure the fan-out of the frames and of the unit's own nets
+(doc/synthesis.rst).
+
+They form a ring of ``3 L`` frame rows in which a limb of
 ``R`` rows is allocated in instruction order when its pass one starts and
 freed when the last beat of its pass two enters the pipe. Pass one of a later
 limb writes into the freed rows only after those reads, because all stages
@@ -335,7 +365,12 @@ Both resets together in the middle of a build must leave the unit idle.
 ``dbf_ntt_sva`` checks that
 every result word lies below ``q``, that every tag leaves the pipe as it
 entered, that the beats of a pass enter in order, the output handshakes and
-that the internal queues never overflow.
+that the internal queues never overflow. It also checks that every lane
+copy of the join select equals the scratchpad's response valid and every
+lane copy of the output pass flag equals the tag of its stage.
+``dbf_ntt_frames_sva`` checks that every group and bank copy of the frames
+takes its source on ``advance`` and holds otherwise, and that every copy of
+``advance`` equals its value in the cycle before.
 
 The mutant that also raises the position-row write enable for every other
 product of a build cannot change a table that an instruction reads. Each

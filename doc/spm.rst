@@ -178,10 +178,10 @@ settings from ``k`` and ``c`` in the cycle in which they use them.
      - arbitration
      - arbitration, lanes of the granted writes merged
    * - ``G + 1``
-     - row and map registered
+     - row and read valid registered once per group of banks, map registered
      - network stages ``LOG_L - 1`` down to ``LOG_L / 2``
    * - ``G + 2``
-     - bank read enable
+     - row and read enable registered per bank, bank read enable
      - network stages ``LOG_L / 2 - 1`` down to 0
    * - ``G + 3``
      - RAM output, forwarding, registered
@@ -195,6 +195,20 @@ settings from ``k`` and ``c`` in the cycle in which they use them.
    * - ``G + 6``
      - ``m_rd_rsp_valid`` and data
      -
+
+The read row and enable reach the banks through two register levels, so
+that no register drives more than one group of 32 banks and no net crosses
+more than one group in a cycle. In cycle ``G + 1`` each group of 32 banks has
+its own copy of the granted row and of a read valid (8 copies at full size,
+1 at reduced size). In cycle ``G + 2`` each bank has its own row and enable
+register, which drive its RAM read port and its forwarding compare and
+nothing else. The copies carry the ``keep`` attribute, so that synthesis
+does not merge them back into one register. Write rows, masks and data are
+registered per lane from the start. A write lane is loaded in cycle ``G``
+only when a granted write claims its bank. Every later stage of both
+pipelines changes only after a grant has loaded the stage before it, so
+these stages have no enable, and no enable spans the lanes. Neither change
+adds a cycle, and ``DBF_SPM_RD_LATENCY`` stays at 6.
 
 Row writes are merged into one lane vector before the write network, which
 then runs as the identity map, so the write network serves every write of the
@@ -281,10 +295,12 @@ slow corner against the 2.5 ns clock.
      - 1,544 ps
 
 The arbiter's worst path runs from a request mask through the pairwise
-overlap and the rank chain to a grant. The whole ``dbf_spm`` was not
-synthesized, because its banks need SRAM macros behind the RAM wrapper. The
-paths from the RAM outputs and the fan-out of the grants to the merge of the
-write lanes are therefore not timed.
+overlap and the rank chain to a grant. The whole ``dbf_spm`` has not been
+timed at full size since the copies above were added, so the paths from the
+RAM outputs and the fan-out of the grants to the merge of the write lanes
+are not timed. ``make synth-spm`` synthesizes the module with its RAM
+wrappers, networks, arbiters and sleep controller as black boxes and counts
+the loads of its nets (doc/synthesis.rst).
 
 Light sleep
 -----------
@@ -408,7 +424,9 @@ testbench and in the top-level testbench, and asserts:
   request has odd ``k``, and a row request has ``k`` and ``c`` zero;
 * no request waits more than ``64 + 8 + DBF_WAKE_CYCLES`` cycles;
 * no RAM port is enabled on a sleeping bank or in reset, and no bank sleeps
-  while ``sleep_enable`` is low.
+  while ``sleep_enable`` is low;
+* every group copy of the read row and valid equals the grant of the cycle
+  before, and every bank copy equals the grant two cycles before.
 
 Its cover points record a forwarded word, granted affine reads and writes, a
 granted boosted read, all eight writes granted in one cycle, and reads,

@@ -156,12 +156,20 @@ Targets
      - full array core (16 x 128)
      - cells and worst slack of the PE, the edge reducer and the core, and
        the 20 nets of the core with the most loads
+   * - ``make synth-spm``, ``make synth-ntt``, ``make synth-ntt_frames``
+     - full, one module
+     - cells of the module and its 20 nets with the most loads, without
+       timing
 
 Reports are written under ``build/syn/reduced`` and ``build/syn/full``
 (``timing.rpt`` for the whole reduced run, ``<module>.rpt`` for one reduced
 unit, and ``model/<module>.rpt`` per module for the full run).
 
 Reports of ``make synth-msa_array`` are written under ``build/syn/msa_array``.
+
+Reports of ``make synth-spm``, ``make synth-ntt`` and ``make
+synth-ntt_frames`` are written under ``build/syn/spm``, ``build/syn/ntt``
+and ``build/syn/ntt_frames``.
 
 Array core
 ----------
@@ -207,6 +215,82 @@ the buffering of synthesis, which keeps every net at 10 loads or fewer. In
 the core the same buffering leaves no net above 33 loads. The run took
 about 25 minutes on a shared machine, most of it in the Yosys frontend, and
 ran within a 3.5 GB memory limit.
+
+Scratchpad and NTT fan-out
+--------------------------
+
+``make synth-spm``, ``make synth-ntt`` and ``make synth-ntt_frames`` count
+the loads of the control nets of three full-size modules without the
+cluster split and without timing. ``syn/flatten_block.tcl`` reads the
+unit's file lists, keeps the named leaves as black boxes and flattens
+everything else into the module, which ``syn/synth_module.tcl`` then
+synthesizes. ``syn/report_fanout.tcl`` counts the cell inputs of every net
+through the buffers that synthesis inserted, as for the array core, and
+counts each input port of a black-box leaf as one load. It takes the
+leaves' input ports from a list that the flattening step writes, because
+the netlist gives their pins no direction.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Module
+     - Black-box leaves
+   * - ``make synth-spm``
+     - ``dbf_spm``
+     - RAM wrapper, the four network halves, both arbiters, sleep controller
+   * - ``make synth-ntt``
+     - ``dbf_ntt``
+     - tables, scheduler, layers, frames, input and output order, FIFOs,
+       skid buffer
+   * - ``make synth-ntt_frames``
+     - ``dbf_ntt_frames``
+     - none, the RAM wrappers are flattened and their macros are cells
+
+The first figures of each row below come from the same target run on the
+tree before the copies described in doc/spm.rst and doc/ntt.rst were added.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Cells before
+     - Largest register net before
+     - Cells after
+     - Largest register net after
+     - Largest net after
+   * - ``make synth-spm``
+     - 384,336
+     - 12,049 (``wr_busy_1_reg``)
+     - 290,623
+     - 33 (``forward_hit_reg[0]``)
+     - 10,183 (the write grant ``s_wr_req_ready[0]``)
+   * - ``make synth-ntt``
+     - 140,683
+     - 8,196 (``tag_reg[89][3]``, the pass flag at the output)
+     - 140,512
+     - 36 (a lane copy of the output pass flag)
+     - 29,613 (``advance``)
+   * - ``make synth-ntt_frames``
+     - 52,748
+     - 6 (a tile register of a RAM wrapper)
+     - 97,542
+     - 51 (a group copy of the beat index)
+     - 1,041 (the inverted ``advance`` port)
+
+Before the change the frame banks had no register of their own on the
+address path. Their row address came from the tag register through the
+``advance`` select in ``dbf_ntt``, and inside the frames one address bit
+reached 768 macro pins and the read enable port 1,704 cell inputs. After
+it, every net driven by a register in these three modules has at most 51
+loads. The large nets that remain are combinational nets of the cycle in
+which they are decided: the write grants of the scratchpad, which reach the
+merge and the load enables of every lane they claim, and ``advance`` of the
+NTT pipe, which enables every stage register. In ``dbf_ntt`` the largest
+``advance`` net grew from 21,207 to 29,613 gate inputs, because the layer
+input and output registers now load on ``advance`` alone instead of on
+``advance`` and a stage valid, whose own net reached 8,193 inputs.
+doc/known_issues.rst lists both.
 
 Results
 -------
@@ -465,3 +549,10 @@ the command processor (``dbf_cp_issue_p0``, -165.9 ps), from the head of
 one unit's queue through the partner slot and partner unit lookups of the
 64-entry window, the pair compare and the round-robin select, to the pop of
 another unit's queue.
+
+The scratchpad and NTT paths of levels 2 and 3 were found before the read
+row and enables of the scratchpad and the frame addresses of the NTT unit
+were spread over registered copies (doc/spm.rst, doc/ntt.rst). The
+bottom-up timing has not been run since, so no slack is known for these two
+modules after the change. Their fan-out is given under "Scratchpad and NTT
+fan-out" above.

@@ -99,6 +99,7 @@ and calls it.
 | `make eqy-spm-row4`, `make eqy-msa-row35`, `make eqy-p2u-row39`, `make sby-ntt-row9` | equivalence proofs of four mutant rows |
 | `make synth-NAME` | ASAP7 synthesis and timing of one block (mont, barrett, butterfly, ram, ewu_lane, msa_pe, msa_reducer, msa_seq, msa_seq_reduced, keccak_round, kxu_sampler, aut, p2u_lane, xch) |
 | `make synth-msa_array` | ASAP7 synthesis and timing of the full-size array core, with the PE and edge reducer as extracted timing models, and its fan-out report (doc/synthesis.rst) |
+| `make synth-spm`, `make synth-ntt`, `make synth-ntt_frames` | ASAP7 synthesis of the full-size scratchpad, NTT unit or NTT frames with the named children as black boxes, and its fan-out report, without timing (doc/synthesis.rst) |
 | `make synth-split-reduced`, `make synth-split-full` | the split of either size into one netlist per module and parameter set |
 | `make synth-netlists-reduced`, `make synth-netlists-full` | synthesis of every module of the split, with the cells per unit |
 | `make synth-cluster-reduced` | the reduced cluster linked whole and timed in one OpenSTA run |
@@ -169,6 +170,9 @@ Targets marked long run outside CI (`make long` or their own name).
 | worst setup slack and cells, array sequencer with its row register file at full size | 0 ps or more | 1,338 ps, 125,331 cells | `make synth-msa_seq` |
 | worst setup slack, array sequencer at the reduced size | 0 ps or more | 1,326 ps | `make synth-msa_seq_reduced` |
 | worst setup slack and cells, array core at full size with the PE and edge reducer as extracted models (ports not timed) | 0 ps or more | 1,093.8 ps, 172,643 cells, largest control net 66 gate inputs | `make synth-msa_array` |
+| cells and largest net driven by a register, scratchpad at full size with its children as black boxes | none | 290,623 cells, 33 loads (12,049 before its copies) | `make synth-spm` |
+| cells and largest net driven by a register, NTT unit at full size with its children as black boxes | none | 140,512 cells, 36 loads (8,196 before its copies) | `make synth-ntt` |
+| cells and largest net driven by a register, NTT frames at full size | none | 97,542 cells, 51 loads | `make synth-ntt_frames` |
 | worst setup slack and cells, key-expansion sampler at 256 lanes | 0 ps or more | 1,095.7 ps, 225,855 cells | `make synth-kxu_sampler` |
 | worst setup slack and cells, one Keccak stage of four rounds | 0 ps or more | 513.7 ps, 60,986 cells | `make synth-keccak_round` |
 | worst setup slack, automorphism unit at the reduced size | 0 ps or more | 989 ps | `make synth-aut` |
