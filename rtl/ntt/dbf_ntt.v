@@ -262,10 +262,8 @@ module dbf_ntt #(
   wire [DATA_W-1:0] join_data;
   wire join_pop = advance && valid_reg[JOIN] && !tag_reg[JOIN][T_PASS2];
 
-  // the unit keeps its own line of read grants, which rises with every
-  // response of the scratchpad, and selects the join input through lane
-  // copies of it, because the response valid would reach all lanes from one
-  // register
+  // the join select is rebuilt from the unit's own read grants and copied per
+  // lane, because the response valid of the scratchpad is a single register
   localparam RSP_LINE = `DBF_SPM_RD_LATENCY - 2;
   localparam GROUP_LANES = (LANES < 32) ? LANES : 32;
   localparam GROUPS = LANES / GROUP_LANES;
@@ -338,8 +336,7 @@ module dbf_ntt #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // transpose frames, which keep their own copies of the beats ahead of the
-  // join and of the frame write
+  // transpose frames
   wire [DATA_W-1:0] frame_rd_data;
   wire [DATA_W-1:0] frame_wr_data;
   wire [DATA_W-1:0] out_row_data;
@@ -381,8 +378,7 @@ module dbf_ntt #(
       .lanes     (input_lanes)
   );
 
-  // loaded on every advance so that no stage valid spans the lanes, and the
-  // inputs of an empty join stage stay still, so the extra loads cost little
+  // loads on every advance, because a stage valid would span the lanes
   always @(posedge clk) begin
     if (advance) begin
       layer_in_reg <= input_lanes;
@@ -482,9 +478,7 @@ module dbf_ntt #(
       .frame_data(output_frame)
   );
 
-  // the pass flag reaches the output lanes through group and lane copies,
-  // and the register loads on every advance, because an idle last layer
-  // holds its outputs
+  // output lane copies of the pass flag
   wire [GROUPS-1:0] out_group_pass2;
   wire [ LANES-1:0] out_lane_pass2;
 
@@ -514,6 +508,7 @@ module dbf_ntt #(
 
       assign out_lane_pass2[lane] = pass2_reg;
 
+      // loads on every advance, because an idle last layer holds its outputs
       always @(posedge clk) begin
         if (advance) begin
           out_reg[WORD_W*lane+:WORD_W] <= out_lane_pass2[lane] ? output_row[WORD_W*lane+:WORD_W] :

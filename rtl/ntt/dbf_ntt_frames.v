@@ -31,10 +31,9 @@ module dbf_ntt_frames #(
   localparam integer FRAME_LIMIT_VALUE = FRAME_ROWS;
   localparam [FRAME_W-1:0] FRAME_LIMIT = FRAME_LIMIT_VALUE[FRAME_W-1:0];
 
-  // a uniform beat reads row base + beat in every bank, so its beat is folded
-  // into the base and its span is zero, and otherwise bank b reads row
-  // base + ((b - beat) mod R), where R = L wraps to a zero count and so gives
-  // the full span
+  // bank b reads row start + ((b - beat) & span), where a uniform beat carries
+  // its beat in the start row and a zero span, and R = L wraps to a zero count
+  // that gives the full span
   wire [LOG_L-1:0] rd_rows = {{LOG_L - 1{1'b0}}, 1'b1} << ROW_SHIFT << rd_size;
   wire [LOG_L-1:0] wr_rows = {{LOG_L - 1{1'b0}}, 1'b1} << ROW_SHIFT << wr_size;
   wire [FRAME_W-1:0] rd_start = rd_base +
@@ -70,10 +69,8 @@ module dbf_ntt_frames #(
       reg [  LOG_L-1:0] wr_beat_reg;
       reg [  LOG_L-1:0] wr_span_reg;
 
-      // group copies of the read beat one stage ahead of the join and of the
-      // write beat at the output stage, kept apart so that no address net
-      // leaves its group, with the valid bits one stage earlier because they
-      // pass through one more copy per bank
+      // group copies, kept apart so that no address net leaves its group, with
+      // the valid bits taken a stage earlier because they pass a bank copy too
       (* keep *)
       always @(posedge clk) begin
         if (rst) begin
@@ -141,8 +138,7 @@ module dbf_ntt_frames #(
         assign rd_bank_valid[b] = rd_bank_valid_reg;
         assign wr_bank_valid[b] = wr_bank_valid_reg;
 
-        // the write is repeated while the pipe stands, which leaves the row
-        // unchanged, so the enable never waits for advance
+        // the write repeats while the pipe stands, which leaves the row unchanged
         dbf_ram_1r1w #(
             .WIDTH(WORD_W),
             .DEPTH(FRAME_ROWS)
@@ -157,8 +153,7 @@ module dbf_ntt_frames #(
             .wr_data(wr_data[WORD_W*b+:WORD_W])
         );
 
-        // the bank is read for the beat one stage ahead, so while the pipe
-        // stands the word of the waiting beat is held here
+        // word of a beat that waits at the join
         (* keep *)
         always @(posedge clk) begin
           if (rst) begin

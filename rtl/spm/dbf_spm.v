@@ -211,9 +211,7 @@ module dbf_spm #(
     end
   end
 
-  // the row and the read enable reach the banks through one copy per group
-  // of banks and then one register per bank, kept apart so that synthesis
-  // does not merge them and no register drives more than one group
+  // read row and enable copies per group and per bank, kept apart in synthesis
   genvar g;
   genvar b;
   generate
@@ -336,9 +334,8 @@ module dbf_spm #(
       assign wr_out_mask[b] = wr_net_out[b*LANE_W+WORD_W];
       assign wr_out_data[b*WORD_W+:WORD_W] = wr_net_out[b*LANE_W+:WORD_W];
 
-      // a lane is loaded only when a granted write claims it, and with no
-      // affine write the network passes lanes straight through, so the claim
-      // of a lane is also the claim of the network position
+      // a lane loads on its own claim, which also covers its network position
+      // because an affine write claims every lane
       always @(posedge clk) begin
         if (wr_claim[b]) begin
           wr_data_1_reg[b*WORD_W+:WORD_W] <= wr_data[b*WORD_W+:WORD_W];
@@ -367,8 +364,7 @@ module dbf_spm #(
     end
   end
 
-  // later stages change only after a grant has loaded the first, so they
-  // run without enables and no enable spans the lanes
+  // no enables, because these stages change only after a grant loads the first
   always @(posedge clk) begin
     wr_data_2_reg <= wr_mid_data;
     wr_row_2_reg  <= wr_row_1_reg;
@@ -472,8 +468,7 @@ module dbf_spm #(
   reg  [DATA_W-1:0] rd_net_mid_reg;
   reg  [DATA_W-1:0] rd_rsp_data_reg;
 
-  // the ram output and the map registers change only after a read, so the
-  // data stages run without enables
+  // no enables, because the ram output and the maps change only after a read
   always @(posedge clk) begin
     bank_data_reg   <= bank_data;
     rd_net_mid_reg  <= rd_net_mid;
