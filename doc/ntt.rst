@@ -247,9 +247,13 @@ Frames
 
 The frames are ``L`` banks of ``3 L`` words (``dbf_ram_1r1w``), each bank with
 its own row address. A bank is read in the cycle before its beat reaches
-stage 8 and written while the beat sits at the last stage. The frames keep
-their own copies of the read beat's frame fields (base row, beat index,
-direction and size) and of the write beat's, one copy per group of 8 banks,
+stage 8 and written while the beat sits at the last stage. Bank ``b`` reads
+or writes row ``start + ((b - beat) & span)`` modulo ``3 L``. A beat that
+uses the same row in every bank has its beat index folded into ``start``
+and a zero ``span``, and any other beat has its base row as ``start`` and
+``R - 1`` as ``span``.
+The frames keep their own copies of ``start``, the beat index and ``span``
+for the read beat and for the write beat, one copy per group of 8 banks,
 and compute every bank's row from the copy of its group. The read and write
 enables pass through one more copy per bank, so each enable register drives
 one bank. All copies move with ``advance`` like the stages they mirror, and
@@ -257,19 +261,19 @@ carry the ``keep`` attribute so that synthesis does not merge them.
 
 Because the read address belongs to the beat one stage ahead, the bank is
 read every cycle for that beat, whether or not the pipe advances. A register
-per bank holds the word of the beat waiting at stage 8, and a per-bank copy
-of the last cycle's ``advance`` selects between the RAM output (the pipe
-moved, so the word read is the new beat's) and the held word (the pipe
-stood). The banks are read only for pass-two beats, which are the only ones
-that take frame data. The write is repeated in every cycle in which its beat
-waits at the last stage, which leaves the row unchanged, so the write
-enable does not depend on ``advance``. Because of the ring order below, no
+per bank holds the word of the beat waiting at stage 8. A per-bank copy of
+the last cycle's ``advance`` selects the RAM output after a cycle in which
+the pipe moved and the held word after a cycle in which it stood. The banks
+are read only for pass-two beats, which are the only ones that take frame
+data. The write is repeated in every cycle in which its beat waits at the
+last stage, which leaves the row unchanged, so the write enable does not
+depend on ``advance``. Because of the ring order below, no
 frame row is read while a write to it waits at the last stage, so the
 earlier write cannot be seen. ``make synth-ntt_frames`` and ``make
 synth-ntt`` measure the fan-out of the frames and of the unit's own nets
 (doc/synthesis.rst).
 
-They form a ring of ``3 L`` frame rows in which a limb of
+The ``3 L`` frame rows form a ring in which a limb of
 ``R`` rows is allocated in instruction order when its pass one starts and
 freed when the last beat of its pass two enters the pipe. Pass one of a later
 limb writes into the freed rows only after those reads, because all stages
