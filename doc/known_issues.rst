@@ -133,9 +133,7 @@ Weaknesses
    * - Scratchpad networks, sleep and bank tiles
      - Inside each half of the read and write networks a switch setting is formed from ``k`` and ``c`` and drives every switch of its stage, up to 128 switches of 32 or 33 bits at stage 0. The sleep controller takes ``sleep_enable``, the wake request and the read claim as single nets into all 256 banks. A full-size bank of 32,768 words is built from 256 tiles of the 128 x 64 register-file macro, and the RAM wrapper connects its address, enable and data ports to every tile, so a per-bank register still reaches 256 macro pins per bit inside its bank. These nets are not measured by ``make synth-spm``, which keeps the networks, the sleep controller and the RAM wrapper as black boxes.
    * - NTT advance
-     - The NTT pipe decides in each cycle, from the result-queue count and the join queue, whether all its stages move, and ``advance`` enables every stage register of the unit. In ``dbf_ntt`` alone it reaches 29,613 gate inputs (``make synth-ntt``), and it also enters every layer and the frames (1,041 gate inputs there, ``make synth-ntt_frames``). It can be spread over registered copies only if the stall is decided two or more cycles ahead, which needs more result-queue slack and a change to the scheduler's read requests, so it has not been done.
-   * - NTT frame copies
-     - A group copy of the frame fields serves 8 banks and reaches up to 51 gate inputs (``make synth-ntt_frames``), above the 32 loads that the copies of the array core and the scratchpad keep to, because each bank subtracts the beat index from its own number before it adds the start row. Groups of 4 banks would halve this at the cost of about 1,700 more flip-flops, each one more load on ``advance``.
+     - The NTT pipe decides in each cycle, from the result-queue count and the join queue, whether all its stages move, and ``advance`` enables every stage register of the unit. In ``dbf_ntt`` alone it reaches 29,613 gate inputs (``make synth-ntt``), and it also enters every layer and the frames (1,927 gate inputs there, ``make synth-ntt_frames``). It can be spread over registered copies only if the stall is decided two or more cycles ahead, which needs more result-queue slack and a change to the scheduler's read requests, so it has not been done.
    * - NTT join queue
      - The join queue is a ``dbf_fifo`` of ten 8,192-bit entries, whose write enable of each entry is decoded once from the write pointer and drives the whole entry. This is known from reading the code and is not measured by ``make synth-ntt``, which keeps the FIFO as a black box.
    * - NTT frame writes in a stall

@@ -274,15 +274,15 @@ tree before the copies described in doc/spm.rst and doc/ntt.rst were added.
    * - ``make synth-ntt_frames``
      - 52,748
      - 6 (a tile register of a RAM wrapper)
-     - 97,542
-     - 51 (a group copy of the beat index)
-     - 1,041 (the inverted ``advance`` port)
+     - 101,884
+     - 37 (a group copy of the beat index)
+     - 1,927 (the inverted ``advance`` port)
 
 Before the change the frame banks had no register of their own on the
 address path. Their row address came from the tag register through the
 ``advance`` select in ``dbf_ntt``, and inside the frames one address bit
 reached 768 macro pins and the read enable port 1,704 cell inputs. After
-it, every net driven by a register in these three modules has at most 51
+it, every net driven by a register in these three modules has at most 37
 loads. The large nets that remain are combinational nets of the cycle in
 which they are decided: the write grants of the scratchpad, which reach the
 merge and the load enables of every lane they claim, and ``advance`` of the

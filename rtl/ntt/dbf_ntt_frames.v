@@ -5,7 +5,7 @@ module dbf_ntt_frames #(
     parameter LOG_L = $clog2(LANES),
     parameter FRAME_ROWS = 3 * LANES,
     parameter FRAME_W = $clog2(FRAME_ROWS),
-    parameter GROUP_LANES = (LANES < 16) ? LANES : 16
+    parameter GROUP_LANES = (LANES < 8) ? LANES : 8
 ) (
     input  wire                         clk,
     input  wire                         rst,

@@ -172,7 +172,7 @@ Targets marked long run outside CI (`make long` or their own name).
 | worst setup slack and cells, array core at full size with the PE and edge reducer as extracted models (ports not timed) | 0 ps or more | 1,093.8 ps, 172,643 cells, largest control net 66 gate inputs | `make synth-msa_array` |
 | cells and largest net driven by a register, scratchpad at full size with its children as black boxes | none | 290,623 cells, 33 loads (12,049 before its copies) | `make synth-spm` |
 | cells and largest net driven by a register, NTT unit at full size with its children as black boxes | none | 140,512 cells, 36 loads (8,196 before its copies) | `make synth-ntt` |
-| cells and largest net driven by a register, NTT frames at full size | none | 97,542 cells, 51 loads | `make synth-ntt_frames` |
+| cells and largest net driven by a register, NTT frames at full size | none | 101,884 cells, 37 loads | `make synth-ntt_frames` |
 | worst setup slack and cells, key-expansion sampler at 256 lanes | 0 ps or more | 1,095.7 ps, 225,855 cells | `make synth-kxu_sampler` |
 | worst setup slack and cells, one Keccak stage of four rounds | 0 ps or more | 513.7 ps, 60,986 cells | `make synth-keccak_round` |
 | worst setup slack, automorphism unit at the reduced size | 0 ps or more | 989 ps | `make synth-aut` |
