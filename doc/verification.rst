@@ -1185,6 +1185,17 @@ tests were not run with the new binding. The unit tests whose checkers or
 testbench changed passed: ``spm``, ``spm_full``, ``kxu_reduced``,
 ``kxu_full``, ``xch_reduced`` and ``xch_full``.
 
+After the scratchpad read row and enables and the NTT frame addresses were
+spread over registered copies, ``spm``, ``spm_full``, ``ntt`` and
+``ntt_full`` passed with the new copy assertions, ``make formal`` passed, and
+the mutant rows 4 to 12 of the two units were run again: 7 were killed and
+rows 4 and 9 were proved equivalent. A copy of the tree in which the frames
+ignore their held word fails ``ntt``, so the stall case of the frame hold is
+exercised. Lint of both sizes and ``make elab-reduced`` passed. The
+top-level tests of either size and ``make elab-full`` were not run after the
+change, because the memory of the shared machine was not free for the
+top-level simulator builds during this release.
+
 The figures of each test are in the README. At the reduced size the array
 utilization tests print 50.41% (matrix product) and 47.96% (base conversion
 in split mode), which are not comparable with the full-size targets, and the
