@@ -42,7 +42,11 @@ module dbf_ntt_sva #(
     input logic                m_chain_last,
     input logic                m_done_valid,
     input logic                m_done_ready,
-    input logic [         5:0] m_done_slot
+    input logic [         5:0] m_done_slot,
+    input logic [   LANES-1:0] rsp_lane,
+    input logic                final_valid,
+    input logic                final_pass2,
+    input logic [   LANES-1:0] out_lane_pass2
 );
 
   // results below q
@@ -135,6 +139,13 @@ module dbf_ntt_sva #(
 
   assert property (@(posedge clk) disable iff (rst) tag_match);
 
+  // lane copies of the response valid and of the pass flag at the last layer
+  assert property (@(posedge clk) disable iff (rst) rsp_lane == {LANES{s_rd_rsp_valid}})
+  else $error("lane copy of the read response valid differs from the response");
+  assert property (@(posedge clk) disable iff (rst)
+      final_valid |-> out_lane_pass2 == {LANES{final_pass2}})
+  else $error("lane copy of the pass flag differs from the tag at the last layer");
+
 endmodule
 
 bind dbf_ntt dbf_ntt_sva #(
@@ -181,5 +192,140 @@ bind dbf_ntt dbf_ntt_sva #(
     .m_chain_last  (m_chain_last),
     .m_done_valid  (m_done_valid),
     .m_done_ready  (m_done_ready),
-    .m_done_slot   (m_done_slot)
+    .m_done_slot   (m_done_slot),
+    .rsp_lane      (rsp_lane),
+    .final_valid   (valid_reg[LAST_LAYER_OUT]),
+    .final_pass2   (tag_reg[LAST_LAYER_OUT][T_PASS2]),
+    .out_lane_pass2(out_lane_pass2)
+);
+
+module dbf_ntt_frames_sva #(
+    parameter int LANES   = 256,
+    parameter int GROUPS  = 16,
+    parameter int FRAME_W = 10,
+    parameter int LOG_L   = 8
+) (
+    input logic                      clk,
+    input logic                      rst,
+    input logic                      advance,
+    input logic                      rd_valid,
+    input logic [       FRAME_W-1:0] rd_start,
+    input logic [         LOG_L-1:0] rd_beat,
+    input logic [         LOG_L-1:0] rd_span,
+    input logic                      wr_valid,
+    input logic [       FRAME_W-1:0] wr_start,
+    input logic [         LOG_L-1:0] wr_beat,
+    input logic [         LOG_L-1:0] wr_span,
+    input logic [        GROUPS-1:0] rd_valid_copy,
+    input logic [GROUPS*FRAME_W-1:0] rd_start_copy,
+    input logic [  GROUPS*LOG_L-1:0] rd_beat_copy,
+    input logic [  GROUPS*LOG_L-1:0] rd_span_copy,
+    input logic [        GROUPS-1:0] wr_valid_copy,
+    input logic [GROUPS*FRAME_W-1:0] wr_start_copy,
+    input logic [  GROUPS*LOG_L-1:0] wr_beat_copy,
+    input logic [  GROUPS*LOG_L-1:0] wr_span_copy,
+    input logic [         LANES-1:0] rd_bank_valid,
+    input logic [         LANES-1:0] wr_bank_valid,
+    input logic [         LANES-1:0] advanced_copy
+);
+
+  localparam int FIELD_W = 1 + FRAME_W + 2 * LOG_L;
+
+  logic [FIELD_W-1:0] rd_source;
+  logic [FIELD_W-1:0] wr_source;
+  logic [FIELD_W-1:0] rd_copy[GROUPS];
+  logic [FIELD_W-1:0] wr_copy[GROUPS];
+  logic out_of_reset = 1'b0;
+
+  assign rd_source = {rd_valid, rd_start, rd_beat, rd_span};
+  assign wr_source = {wr_valid, wr_start, wr_beat, wr_span};
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      rd_copy[g] = {
+        rd_valid_copy[g],
+        rd_start_copy[g*FRAME_W+:FRAME_W],
+        rd_beat_copy[g*LOG_L+:LOG_L],
+        rd_span_copy[g*LOG_L+:LOG_L]
+      };
+      wr_copy[g] = {
+        wr_valid_copy[g],
+        wr_start_copy[g*FRAME_W+:FRAME_W],
+        wr_beat_copy[g*LOG_L+:LOG_L],
+        wr_span_copy[g*LOG_L+:LOG_L]
+      };
+    end
+  end
+
+  always @(posedge clk) out_of_reset <= !rst;
+
+  // every group copy takes its source on advance and holds otherwise
+  logic [FIELD_W-1:0] rd_expect      [GROUPS];
+  logic [FIELD_W-1:0] wr_expect      [GROUPS];
+  logic [  LANES-1:0] rd_bank_expect;
+  logic [  LANES-1:0] wr_bank_expect;
+  logic               advance_last;
+
+  always @(posedge clk) begin
+    advance_last <= advance;
+    for (int b = 0; b < LANES; b++) begin
+      rd_bank_expect[b] <= !rst && (advance ? rd_valid_copy[b/(LANES/GROUPS)] : rd_bank_valid[b]);
+      wr_bank_expect[b] <= !rst && (advance ? wr_valid_copy[b/(LANES/GROUPS)] : wr_bank_valid[b]);
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      rd_expect[g] <= advance ? rd_source : rd_copy[g];
+      wr_expect[g] <= advance ? wr_source : wr_copy[g];
+      if (rst) begin
+        rd_expect[g][FIELD_W-1] <= 1'b0;
+        wr_expect[g][FIELD_W-1] <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    assert property (@(posedge clk) disable iff (rst) rd_copy[g] == rd_expect[g])
+    else $error("dbf_ntt_frames %m: read copy of group %0d differs from its source", g);
+    assert property (@(posedge clk) disable iff (rst) wr_copy[g] == wr_expect[g])
+    else $error("dbf_ntt_frames %m: write copy of group %0d differs from its source", g);
+  end
+
+  assert property (@(posedge clk) disable iff (rst) rd_bank_valid == rd_bank_expect)
+  else $error("dbf_ntt_frames %m: bank copy of the read valid differs from its group copy");
+  assert property (@(posedge clk) disable iff (rst) wr_bank_valid == wr_bank_expect)
+  else $error("dbf_ntt_frames %m: bank copy of the write valid differs from its group copy");
+
+  assert property (@(posedge clk) disable iff (rst)
+      out_of_reset |-> advanced_copy == {LANES{advance_last}})
+  else $error("dbf_ntt_frames %m: advance copy differs from the advance of the last cycle");
+
+endmodule
+
+bind dbf_ntt_frames dbf_ntt_frames_sva #(
+    .LANES  (LANES),
+    .GROUPS (GROUPS),
+    .FRAME_W(FRAME_W),
+    .LOG_L  (LOG_L)
+) u_frames_sva (
+    .clk          (clk),
+    .rst          (rst),
+    .advance      (advance),
+    .rd_valid     (rd_valid),
+    .rd_start     (rd_start),
+    .rd_beat      (rd_beat),
+    .rd_span      (rd_span),
+    .wr_valid     (wr_valid),
+    .wr_start     (wr_start),
+    .wr_beat      (wr_beat),
+    .wr_span      (wr_span),
+    .rd_valid_copy(rd_valid_copy),
+    .rd_start_copy(rd_start_copy),
+    .rd_beat_copy (rd_beat_copy),
+    .rd_span_copy (rd_span_copy),
+    .wr_valid_copy(wr_valid_copy),
+    .wr_start_copy(wr_start_copy),
+    .wr_beat_copy (wr_beat_copy),
+    .wr_span_copy (wr_span_copy),
+    .rd_bank_valid(rd_bank_valid),
+    .wr_bank_valid(wr_bank_valid),
+    .advanced_copy(advanced_copy)
 );
