@@ -188,10 +188,13 @@ whole row and takes one grant. A full-size load of ``2^16`` words takes about
 cycles when every beat comes from a different burst, because the two read engines then
 need two write grants a cycle from one write port.
 
-The two read engines share the unit's scratchpad write port, round robin. A
-burst is complete when the write that holds its last beat is granted. When the
-write port is slow, the engine lowers ``rready``, since read data is never
-buffered beyond one open segment and one output row.
+The two read engines share the unit's scratchpad write port. When both have
+a row ready they take turns, and the turn passes after every grant. A request
+that is not granted keeps the port, unchanged, until its grant, so the other
+engine waits even when the turn is its own. A burst is complete when the
+write that holds its last beat is granted. When the write port is slow, the
+engine lowers ``rready``, since read data is never buffered beyond one open
+segment and one output row.
 
 Write bursts
 ------------
@@ -202,13 +205,16 @@ issues ``aw`` as soon as an ID is free, and the row walker, which reads the
 burst's rows from the scratchpad ahead of the W channel. Read data returns
 exactly ``DBF_SPM_RD_LATENCY`` cycles after the grant without back-pressure, so
 the walker requests a row only while the row buffer has room for it and for
-every read still in flight. The row buffer holds two rows at full size and
-eight at reduced size, where a row drains in one beat. The W channel sends
-each row as ``L / 16`` beats with every strobe set and ``wlast`` on the last
-beat of the burst. A burst is complete when its ``b`` response arrives.
+every read still in flight. That count can only fall while a request waits,
+so a raised request is never withdrawn. The row buffer holds two rows at
+full size and eight at reduced size, where a row drains in one beat. The W
+channel sends each row as ``L / 16`` beats with every strobe set and
+``wlast`` on the last beat of the burst. A burst is complete when its ``b``
+response arrives.
 
-The two write engines share the unit's scratchpad read port, round robin, and
-each engine tracks its own reads in flight, so the data needs no tag.
+The two write engines share the unit's scratchpad read port in the same way,
+so a waiting row read keeps the port until it is granted. Each engine tracks
+its own reads in flight, so the data needs no tag.
 
 Ring traffic
 ------------
@@ -335,6 +341,10 @@ the memory image rule, applied to the testbench's own memory and scratchpad
 contents. Protocol checkers (``dbf_mem_axi_sva``, ``dbf_mem_sva`` and
 ``dbf_mem_shim_sva``) are bound to both masters of the unit, to the port side
 of each shim, to the unit's own ports and to the shim's drain.
+``dbf_mem_sva`` checks that each scratchpad request keeps its row, and a
+write its mask and data, until it is granted. Its cover points record a
+waiting request of each port kept while the turn belongs to the other
+engine.
 
 .. list-table::
    :header-rows: 1
@@ -362,8 +372,10 @@ a cluster reset once in the middle of a 2-D load and store with ring traffic,
 with scratchpad reads slowed so that started write bursts are short of data,
 followed by a load in the first cycle after the reset, no stale scratchpad
 write, only old or new words in the interrupted store's range, and new loads
-and stores. Last, with no back-pressure, it measures the bursts outstanding
-per master.
+and stores. Two rounds of stores then run with 30% of scratchpad reads
+granted, so that a waiting row read of one write engine meets the other
+engine's turn. Last, with no back-pressure, it measures the bursts
+outstanding per master.
 
 .. list-table::
    :header-rows: 1

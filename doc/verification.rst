@@ -630,6 +630,10 @@ Cover points
        an aged read, every write client granted in one cycle
      - ``dbf_spm_sva`` (``c_forward_hit``, ``c_read_mode``, ``c_write_mode``,
        ``c_read_boost``, ``c_all_writes_granted``), ``spm``
+   * - a waiting scratchpad request of the memory unit kept on each port
+       while the turn belongs to the other engine
+     - ``dbf_mem_sva`` (``c_write_held_over_turn``, ``c_read_held_over_turn``),
+       ``mem_reduced``
    * - both exchange engines busy at once, a clear-to-send between data rows
      - ``dbf_xch_sva`` (``c_both_engines``, ``c_cts_between_rows``)
    * - BCONV at K of 1 and 15, MATMUL at K of 64 and the largest K that fits,

@@ -150,7 +150,13 @@ module dbf_mem_sva #(
     input logic [         5:0] m_mod_index,
     input logic [        31:0] m_mod_q,
     input logic [        31:0] m_mod_root,
-    input logic [        31:0] m_mod_root_inv
+    input logic [        31:0] m_mod_root_inv,
+    input logic                wr_hold,
+    input logic                wr_fresh_pick,
+    input logic                wr_pick,
+    input logic                rd_hold,
+    input logic                rd_fresh_pick,
+    input logic                rd_pick
 );
 
   int taken;
@@ -183,6 +189,12 @@ module dbf_mem_sva #(
   assert property (@(posedge clk) disable iff (rst)
       m_wr_req_valid && !m_wr_req_ready |=> m_wr_req_valid
       && $stable({m_wr_req_row, m_wr_req_mask, m_wr_req_data}));
+
+  // a waiting request kept against the turn
+  c_write_held_over_turn :
+  cover property (@(posedge clk) disable iff (rst) wr_hold && wr_fresh_pick != wr_pick);
+  c_read_held_over_turn :
+  cover property (@(posedge clk) disable iff (rst) rd_hold && rd_fresh_pick != rd_pick);
 
   // one report per instruction taken, never ahead of it
   assert property (@(posedge clk) disable iff (rst) reported <= taken);
@@ -351,7 +363,13 @@ bind dbf_mem dbf_mem_sva #(
     .m_mod_index      (m_mod_index),
     .m_mod_q          (m_mod_q),
     .m_mod_root       (m_mod_root),
-    .m_mod_root_inv   (m_mod_root_inv)
+    .m_mod_root_inv   (m_mod_root_inv),
+    .wr_hold          (wr_hold_reg),
+    .wr_fresh_pick    (wr_fresh_pick),
+    .wr_pick          (wr_pick),
+    .rd_hold          (rd_hold_reg),
+    .rd_fresh_pick    (rd_fresh_pick),
+    .rd_pick          (rd_pick)
 );
 
 bind dbf_mem_shim dbf_mem_shim_sva u_shim_sva (

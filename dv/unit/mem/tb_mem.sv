@@ -991,6 +991,11 @@ module tb_mem
     ring_traffic = 1'b1;
     run_linear(1'b1, 2);
     ring_traffic = 1'b0;
+
+    // slow row reads, so that a waiting row read of one write engine meets the other's turn
+    spm_ready_percent = 30;
+    run_linear(1'b1, 2);
+    spm_ready_percent = 70;
     wait_quiet();
     run_figures();
     wait_quiet();
