@@ -259,8 +259,8 @@ is also its fixed priority (``DBF_CLIENT_*``).
      - wake every bank ahead of use; a unit may hold it high while it has work
 
 Read responses have no back-pressure, so a client requests a read only when
-it has room for the data. The arbiter decides afresh every cycle, so a client
-may withdraw a request that has not been granted.
+it has room for the data. The arbiter decides afresh every cycle, but a
+client must keep a request, with every field unchanged, until it is granted.
 
 ``dbf_cluster`` raises a client's ``s_wake`` bit while the unit's own
 ``m_wake`` or the command processor's ``unit_lookahead`` for that unit is

@@ -129,16 +129,21 @@ inputs.
 
 Pass-one rows read from the scratchpad return ``DBF_SPM_RD_LATENCY`` cycles
 after the grant and are placed in a ten-entry join queue. A beat is sent down
-the pipe in the cycle its read is granted, so its data is in the queue before
-the beat reaches stage 8 and the queue never holds more than nine rows. A
-chained row is moved into the same queue when its beat enters. A pass that
-reads the chain starts a beat only when no scratchpad read is still
-outstanding, which keeps the queue in beat order.
+the pipe in the cycle its read is granted. When the grant falls in a stall,
+the beat is held back and sent in the next cycle in which the pipe advances.
+Its data is therefore in the queue before the beat reaches stage 8. Stages 0
+to 8 hold at most nine beats and at most one granted beat waits outside the
+pipe, so the queue never holds more than ten rows. A chained row is moved
+into the same queue when its beat enters. A pass that reads the chain starts
+a beat only when no scratchpad read is still outstanding, which keeps the
+queue in beat order.
 
-Read requests are raised only in cycles in which the pipe advances, so a
-request can be withdrawn without a grant. Write requests and chained result
-rows come from the head of the result queue and stay asserted until they are
-taken.
+The read request for the next beat is raised only in a cycle in which the
+pipe advances. Once raised, it stays asserted with the same row until it is
+granted, even if the pipe stalls meanwhile. After a grant in a stall, the
+next read is requested no earlier than the cycle after the held beat has
+entered the pipe. Write requests and chained result rows come from the head
+of the result queue and stay asserted until they are taken.
 
 Twiddle generation
 ------------------
@@ -334,8 +339,10 @@ build of a new modulus, and each time transforms follow with no new push.
 Both resets together in the middle of a build must leave the unit idle.
 ``dbf_ntt_sva`` checks that
 every result word lies below ``q``, that every tag leaves the pipe as it
-entered, that the beats of a pass enter in order, the output handshakes and
-that the internal queues never overflow.
+entered, that the beats of a pass enter in order, that a read request holds
+its row until its grant, the output handshakes and that the internal queues
+never overflow. Its cover points record a read held and a read granted while
+the pipe stalls.
 
 The mutant that also raises the position-row write enable for every other
 product of a build cannot change a table that an instruction reads. Each

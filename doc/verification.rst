@@ -634,6 +634,9 @@ Cover points
        while the turn belongs to the other engine
      - ``dbf_mem_sva`` (``c_write_held_over_turn``, ``c_read_held_over_turn``),
        ``mem_reduced``
+   * - an NTT row read held and one granted while the pipe stalls
+     - ``dbf_ntt_sva`` (``c_read_held_in_stall``, ``c_read_granted_in_stall``),
+       ``ntt``
    * - both exchange engines busy at once, a clear-to-send between data rows
      - ``dbf_xch_sva`` (``c_both_engines``, ``c_cts_between_rows``)
    * - BCONV at K of 1 and 15, MATMUL at K of 64 and the largest K that fits,

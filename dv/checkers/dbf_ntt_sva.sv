@@ -56,6 +56,11 @@ module dbf_ntt_sva #(
       m_rd_req_row
   ));
 
+  c_read_held_in_stall :
+  cover property (@(posedge clk) disable iff (rst) m_rd_req_valid && !m_rd_req_ready && !advance);
+  c_read_granted_in_stall :
+  cover property (@(posedge clk) disable iff (rst) m_rd_req_valid && m_rd_req_ready && !advance);
+
   // output handshakes hold
   assert property (@(posedge clk) disable iff (rst)
                    m_wr_req_valid && !m_wr_req_ready |=> m_wr_req_valid && $stable(
