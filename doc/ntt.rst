@@ -131,12 +131,13 @@ Pass-one rows read from the scratchpad return ``DBF_SPM_RD_LATENCY`` cycles
 after the grant and are placed in a ten-entry join queue. A beat is sent down
 the pipe in the cycle its read is granted. When the grant falls in a stall,
 the beat is held back and sent in the next cycle in which the pipe advances.
-Its data is therefore in the queue before the beat reaches stage 8. Stages 0
-to 8 hold at most nine beats and at most one granted beat waits outside the
-pipe, so the queue never holds more than ten rows. A chained row is moved
-into the same queue when its beat enters. A pass that reads the chain starts
-a beat only when no scratchpad read is still outstanding, which keeps the
-queue in beat order.
+Its data is therefore in the queue before the beat reaches stage 8. The
+queue holds the rows of the beats in stages 0 to 8 and of a held beat. A
+held beat's request was raised in an advancing cycle that sent no beat, so
+stage 0 is empty while it waits, and the queue never holds more than nine
+rows of its ten. A chained row is moved into the same queue when its beat
+enters. A pass that reads the chain starts a beat only when no scratchpad
+read is still outstanding, which keeps the queue in beat order.
 
 The read request for the next beat is raised only in a cycle in which the
 pipe advances. Once raised, it stays asserted with the same row until it is
@@ -340,9 +341,9 @@ Both resets together in the middle of a build must leave the unit idle.
 ``dbf_ntt_sva`` checks that
 every result word lies below ``q``, that every tag leaves the pipe as it
 entered, that the beats of a pass enter in order, that a read request holds
-its row until its grant, the output handshakes and that the internal queues
-never overflow. Its cover points record a read held and a read granted while
-the pipe stalls.
+its row until its grant, the output handshakes, that the internal queues
+never overflow and that the join queue never fills. Its cover points record
+a read held and a read granted while the pipe stalls.
 
 The mutant that also raises the position-row write enable for every other
 product of a build cannot change a table that an instruction reads. Each

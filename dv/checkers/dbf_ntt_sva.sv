@@ -85,8 +85,8 @@ module dbf_ntt_sva #(
   assert property (@(posedge clk) disable iff (rst) s_issue_ready |-> !tables_busy);
   assert property (@(posedge clk) disable iff (rst) mod_ready |-> !tables_busy);
 
-  // internal queues never overflow, row data is always there in time
-  assert property (@(posedge clk) disable iff (rst) s_rd_rsp_valid |-> join_ready);
+  // queues never overflow, the join queue never fills, row data arrives in time
+  assert property (@(posedge clk) disable iff (rst) join_ready);
   assert property (@(posedge clk) disable iff (rst) chain_push |-> join_ready && !s_rd_rsp_valid);
   assert property (@(posedge clk) disable iff (rst) frame_used <= frame_rows);
   assert property (@(posedge clk) disable iff (rst) frame_head < frame_rows);
