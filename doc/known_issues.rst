@@ -9,28 +9,11 @@ mutants from ``dv/known_failures.txt``, which must agree with this list.
 Failing tests
 -------------
 
-Six reduced-size top-level tests stop at an assertion of ``dbf_spm_sva``,
-which is now bound in the top-level testbench. In each, a client drops or
-changes a scratchpad read request before its grant, which the scratchpad
-interface forbids (doc/spm.rst). Neither fault is fixed, and each test stops
-at the first failure, so its later checks do not run.
-
 .. list-table::
    :header-rows: 1
 
    * - Test
      - Reason
-   * - ``top_random1``, ``top_random2``, ``top_random3``,
-       ``top_random_chains2``, ``top_keyswitch``
-     - Client 7, the memory unit. Its read port chooses between its two
-       write engines round robin in every cycle, so the waiting request of
-       one engine is replaced when the other engine becomes valid. Its write
-       port chooses between its read engines the same way, so by inspection
-       it can break the rule as well.
-   * - ``top_random_chains1``
-     - Client 0, the NTT unit. Its read valid is gated by the pipe's advance,
-       so a waiting read is withdrawn when the result queue fills or a
-       row is missing at the join stage.
    * - ``top_matmul_util`` (``make long``)
      - Its utilization check fails at 44.96% against 85%. See "Array utilization at the top level, full size" below.
 
@@ -57,6 +40,8 @@ Missed or unmeasured targets
      - State
    * - Array utilization at the top level, full size
      - Met for base conversion, missed for the matrix product. ``make test-top_bconv_util`` measures 99.51% against 70%. ``make test-top_matmul_util`` measures 44.96% against 85% over 8 column blocks (72,886 cycles for 8 MATMULs of 4,096 cycles each at full use), and every result matches the model. Its program posts the LOAD, MATMUL and STORE of each block in that order in one ring. The command processor offers each unit's instructions in window order, so the LOAD of a block waits behind the STORE of the block before it, and that STORE waits for its MATMUL. The array therefore waits for each block's LOAD in turn, which is the likely cause of the miss. A program that posts each LOAD ahead of the previous block's STORE has not been run. The array unit alone measures 98.9% on the matrix product (``make test-msa_full``). The whole product (``make util-matmul-full``) and ``make test-top_array_errors_full`` have not been run.
+   * - NTT throughput and size-change loss at the top level, full size
+     - Not measured since the NTT unit's scratchpad read was made to hold through a stall and the memory unit's requests were made to hold until their grant. The figures in the README (``make test-top_ntt_throughput``, ``make test-top_size_change``) come from the tree before that change. The full-size top-level simulator could not be built afterwards because other builds held the machine's memory. The NTT unit alone still measures 99.0% and -0.9 cycles (``make test-ntt_full``), but with a scratchpad that grants every read, which never takes the changed path.
    * - Key-expansion rate at the top level
      - Not measured at full size. ``make test-top_kxu_rate`` (2 KEYEXPs per modulus, in ``make test``) and ``make test-top_kxu_rate_long`` (8) print the rate for 65,537, ``2^31 - 1``, ``2^30 + 3`` and 1,908,874,355 and check it against 32, but neither has run at full size. The test passed at the reduced size (on a simulator built from the same sources with the C++ at -O0), where its figures are not checked. The unit testbench measures 33.81 to 56.93 words a cycle (``make test-kxu_full``).
    * - Quiesced power under 5% of NTT-busy power (OpenSTA report_power with post-synthesis activity)

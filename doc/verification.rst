@@ -1183,17 +1183,20 @@ killed again. The whole mutant stage has not been run since.
 ``make eqy-p2u-row39`` took 266 s when run on its own. The time in the table
 was taken beside two simulator builds on a loaded machine.
 
-After ``dbf_spm_sva`` was bound in the top-level testbench, the 38
-reduced-size top-level tests were run through ``scripts/run_tests.sh`` with
-three at a time. 32 passed, and the 6 listed in the known issues failed on
-the scratchpad hold rule. No test reported a row request with ``k`` or ``c`` set,
-but the failing tests stopped at their first error. The full-size top-level
-tests were not run with the new binding. The unit tests whose checkers or
-testbench changed passed: ``spm``, ``spm_full``, ``kxu_reduced``,
-``kxu_full``, ``xch_reduced`` and ``xch_full``.
+After ``dbf_spm_sva`` was bound in the top-level testbench, six
+reduced-size top-level tests stopped at its hold rule, because the memory
+unit and the NTT unit changed or dropped a waiting read request. Once both
+units held their requests, every reduced-size top-level test of the test
+target (39 of them) was run through its own make target, three at a time,
+and all passed, the six among them. The unit tests ``mem_reduced``,
+``mem_full``, ``ntt`` and ``ntt_full`` passed with their new cover points
+and checks, and mutant rows 8 to 12 and 18 to 21 were run through
+``scripts/mutants.py``. Rows 8, 10, 11, 12 and 18 to 21 were killed, and row
+9 was proved equivalent by ``make sby-ntt-row9``. The full-size top-level
+tests were not run after the change.
 
 The figures of each test are in the README. At the reduced size the array
-utilization tests print 50.41% (matrix product) and 47.96% (base conversion
+utilization tests print 50.33% (matrix product) and 47.88% (base conversion
 in split mode), which are not comparable with the full-size targets, and the
 gate-share test prints 0.00% for the array, automorphism, key-expansion and
 power-of-two units over 32 NTT limbs of 2^8. ``top_gate_share`` printed
@@ -1248,8 +1251,14 @@ Not run
 * The plain build of the reduced-size top level for the cost comparison,
   which had not finished.
 * The full-size measurements of ``make long`` run outside CI. Of them,
-  ``top_matmul_util`` (seed 42) and ``top_bconv_util`` (seed 43) were run on
-  this tree, and ``top_gate_share``, ``top_array_errors_full``,
-  ``top_kxu_rate_long`` and ``util-matmul-full`` were not.
+  ``top_matmul_util`` (seed 42) and ``top_bconv_util`` (seed 43) were run
+  before the memory-unit and NTT request holds, and ``top_gate_share``,
+  ``top_array_errors_full``, ``top_kxu_rate_long`` and ``util-matmul-full``
+  were not.
+* The full-size top-level tests of the test target (``top_smoke``,
+  ``top_corner_moduli``, ``top_ntt_throughput``, ``top_size_change`` and
+  ``top_outstanding``) after the memory-unit and NTT request holds. Their
+  simulator could not be built, because other builds held the machine's
+  memory.
 * ``top_kxu_rate`` at full size. The test was run only at the reduced size,
   on a simulator built from the same sources with the C++ at -O0, and passed.

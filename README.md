@@ -182,8 +182,13 @@ Targets marked long run outside CI (`make long` or their own name).
 
 The array-unit figures come from its own testbench with a scratchpad model,
 so they exclude memory traffic. The two-cluster figures include loads and
-stores. The two-cluster matrix-product figure covers the first 8 column
-blocks of the product, as `make test-top_matmul_util` runs it. The whole
+stores. The full-size two-cluster figures were measured before the memory
+unit and the NTT unit were made to hold their scratchpad requests until
+granted, and have not been measured since. The reduced-size two-cluster
+tests and the memory and NTT unit tests were run again after that change,
+and their figures did not change. The two-cluster matrix-product figure
+covers the first 8 column blocks of the product, as
+`make test-top_matmul_util` runs it. The whole
 product of 256 blocks (`make util-matmul-full`) has not been run. Its miss
 is explained in doc/known_issues.rst. The reduced-size top-level tests also print utilization (50.33% on the matrix product with `make test-top_matmul_util_reduced` and 47.88% on the base conversion with `make test-top_bconv_util_reduced`),
 which is below the full-size targets by design: split mode runs at half rate
