@@ -135,17 +135,24 @@ and held in one copy per group of 32 lanes and then one per lane, so that
 the response valid of the scratchpad does not drive all lanes. The output
 register of the last layer takes the pass flag of its beat through group
 and lane copies in the same way, and it loads on every ``advance``, because
-an idle last layer holds its outputs. A beat is sent down
-the pipe in the cycle its read is granted, so its data is in the queue before
-the beat reaches stage 8 and the queue never holds more than nine rows. A
-chained row is moved into the same queue when its beat enters. A pass that
-reads the chain starts a beat only when no scratchpad read is still
-outstanding, which keeps the queue in beat order.
+an idle last layer holds its outputs.
 
-Read requests are raised only in cycles in which the pipe advances, so a
-request can be withdrawn without a grant. Write requests and chained result
-rows come from the head of the result queue and stay asserted until they are
-taken.
+A beat is sent down the pipe in the cycle its read is granted. When the
+grant falls in a stall, the beat is held back and sent in the next cycle in
+which the pipe advances. Its data is therefore in the queue before the beat
+reaches stage 8. The queue holds the rows of the beats in stages 0 to 8 and
+of a held beat. A held beat's request was raised in an advancing cycle that
+sent no beat, so stage 0 is empty while it waits, and the queue never holds
+more than nine rows of its ten. A chained row is moved into the same queue
+when its beat enters. A pass that reads the chain starts a beat only when no
+scratchpad read is still outstanding, which keeps the queue in beat order.
+
+The read request for the next beat is raised only in a cycle in which the
+pipe advances. Once raised, it stays asserted with the same row until it is
+granted, even if the pipe stalls meanwhile. After a grant in a stall, the
+next read is requested no earlier than the cycle after the held beat has
+entered the pipe. Write requests and chained result rows come from the head
+of the result queue and stay asserted until they are taken.
 
 Twiddle generation
 ------------------
@@ -368,10 +375,12 @@ build of a new modulus, and each time transforms follow with no new push.
 Both resets together in the middle of a build must leave the unit idle.
 ``dbf_ntt_sva`` checks that
 every result word lies below ``q``, that every tag leaves the pipe as it
-entered, that the beats of a pass enter in order, the output handshakes and
-that the internal queues never overflow. It also checks that every lane
-copy of the join select equals the scratchpad's response valid and every
-lane copy of the output pass flag equals the tag of its stage.
+entered, that the beats of a pass enter in order, that a read request holds
+its row until its grant, the output handshakes, that the internal queues
+never overflow and that the join queue never fills. Its cover points record
+a read held and a read granted while the pipe stalls. It also checks that
+every lane copy of the join select equals the scratchpad's response valid
+and every lane copy of the output pass flag equals the tag of its stage.
 ``dbf_ntt_frames_sva`` checks that every group and bank copy of the frames
 takes its source on ``advance`` and holds otherwise, and that every copy of
 ``advance`` equals its value in the cycle before.
