@@ -1185,6 +1185,30 @@ tests were not run with the new binding. The unit tests whose checkers or
 testbench changed passed: ``spm``, ``spm_full``, ``kxu_reduced``,
 ``kxu_full``, ``xch_reduced`` and ``xch_full``.
 
+``top_kxu_rate`` passed at the full size (seed 45, 24,199 cycles at about
+46 cycles a second on the loaded machine). Over 2 KEYEXPs of ``2^16`` per
+modulus it measured the rates below, which include the seed read and the
+pipeline fill of the first KEYEXP.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``q``
+     - Cycles for 131,072 words
+     - Words a cycle
+   * - 65,537
+     - 2,356
+     - 55.63
+   * - ``2^31 - 1``
+     - 3,414
+     - 38.39
+   * - ``2^30 + 3``
+     - 3,709
+     - 35.34
+   * - 1,908,874,355
+     - 3,936
+     - 33.30
+
 The figures of each test are in the README. At the reduced size the array
 utilization tests print 50.41% (matrix product) and 47.96% (base conversion
 in split mode), which are not comparable with the full-size targets, and the
@@ -1244,5 +1268,3 @@ Not run
   ``top_matmul_util`` (seed 42) and ``top_bconv_util`` (seed 43) were run on
   this tree, and ``top_gate_share``, ``top_array_errors_full``,
   ``top_kxu_rate_long`` and ``util-matmul-full`` were not.
-* ``top_kxu_rate`` at full size. The test was run only at the reduced size,
-  on a simulator built from the same sources with the C++ at -O0, and passed.

@@ -155,7 +155,7 @@ Targets marked long run outside CI (`make long` or their own name).
 | the same over 32 limbs of 2^8 | under 1% each | 0.00% each | `make test-top_gate_share_reduced` |
 | idle cycles before a bank enters light sleep, and wake cycles a request waited | 1,024, at most 4 | 1,025 and 0; no request met a sleeping or waking bank | `make test-top_bank_sleep` |
 | key-expansion words per cycle at full size for q = 65,537, 2^31 - 1, 2^30 + 3 and 1,908,874,355 | 32 | 56.93, 39.06, 36.02 and 33.81 | `make test-kxu_full` |
-| key-expansion words per cycle for the same moduli, two clusters, full size | 32 | not measured: not yet run at full size | `make test-top_kxu_rate` |
+| key-expansion words per cycle for the same moduli, two clusters, full size, 2 KEYEXPs per modulus | 32 | 55.63, 38.39, 35.34 and 33.30 | `make test-top_kxu_rate` |
 | automorphism words per cycle at full size | 256 | 256.0 | `make test-aut_full` |
 | exchange beats per cycle at 2^16 without stalls | 1 | 1.000 | `make test-xch_full` |
 | element-wise rows per cycle, ADD, KSIP, KSIP with ACC | 0.5, 0.333, 0.2 | 0.500, 0.333, 0.200 | `make test-ewu_full` |
