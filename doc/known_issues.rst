@@ -125,7 +125,7 @@ Weaknesses
    * - Array output buffer
      - Each array output buffer holds 128 rows at full size, against about 120 rows in flight on the base-conversion stream, so a longer core latency would stall the sequencer.
    * - Array step latency
-     - The sequencer's step controls pass through three register stages to keep every control net at 32 loads or fewer, which adds two cycles of fill to each array instruction. The reduced top-level figures fell from 50.41% to 50.33% (matrix product) and from 47.96% to 47.88% (base conversion). The full-size unit figures are unchanged. The core takes its step controls from the first of these stages, two cycles ahead of the data, so its own copies add no latency.
+     - The sequencer's step controls pass through three register stages to keep every control net at 32 loads or fewer, which adds two cycles of fill to each array instruction. The reduced top-level figures fell from 50.41% to 50.33% (matrix product, on the earlier program that posted each block's LOAD behind the STORE before it) and from 47.96% to 47.88% (base conversion). The full-size unit figures are unchanged. The core takes its step controls from the first of these stages, two cycles ahead of the data, so its own copies add no latency.
    * - Enable fan-out after mapping
      - A register copy in the array core enables at most 32 bits, but ASAP7 has no enable flip-flop or 2:1 multiplexer, so each enabled bit becomes two gates and a copy reaches up to 66 gate inputs (``make synth-msa_array``), which synthesis buffers. Inside the PE and the edge reducer one stage valid enables a whole stage and reaches up to 133 and 155 gate inputs. None of these has been checked after placement.
    * - Full-size elaboration memory

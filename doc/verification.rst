@@ -543,7 +543,9 @@ Each target is printed as a ``FIGURE`` line and also checked.
      - ``top_matmul_util`` (8 column blocks), ``util-matmul-full`` (all 256)
      - weights loaded once by ROWLOAD, then per block of 256 columns one LOAD
        of the block's 256 x 256 words, one MATMUL (K = 256, M = 128) and one
-       STORE of its 128 result rows, over four buffer sets in one ring
+       STORE of its 128 result rows, over ``S = 4`` buffer sets in one ring.
+       The LOAD of block ``b + S - 1`` is posted after the MATMUL of block
+       ``b`` and ahead of its STORE.
    * - MAC utilization at least 70% on base conversion from 12 to 24 limbs at
        2^16 in split mode
      - ``top_bconv_util``

@@ -17,12 +17,15 @@ module dbf_tb_cp_monitor #(
   import dbf_tb_pkg::*;
 
   localparam longint unsigned PERIOD = 2500;
+  localparam int MEM = int'(`DBF_UNIT_MEM);
   localparam int MSA = int'(`DBF_UNIT_MSA);
   localparam int P2U = int'(`DBF_UNIT_P2U);
   localparam int KXU = int'(`DBF_UNIT_KXU);
 
   int cluster;
   bit [(1<<`DBF_SLOT_W)-1:0] compute_slot;
+  unit_span_t array_slot_span[1<<`DBF_SLOT_W];
+  unit_span_t mem_slot_span[1<<`DBF_SLOT_W];
 
   initial cluster = cluster_of_path($sformatf("%m"));
 
@@ -38,6 +41,8 @@ module dbf_tb_cp_monitor #(
           array_last_done[cluster] = $time / PERIOD;
           array_done[cluster]++;
           compute_slot[slot] <= 1'b0;
+          array_slot_span[slot].done = $time / PERIOD;
+          array_spans[cluster].push_back(array_slot_span[slot]);
         end
       end
       if (m_issue_valid[MSA] && m_issue_ready[MSA]) begin
@@ -47,8 +52,18 @@ module dbf_tb_cp_monitor #(
           if (array_issued[cluster] == 0) array_first_issue[cluster] = $time / PERIOD;
           array_issued[cluster]++;
           compute_slot[int'(m_issue_slot[MSA*`DBF_SLOT_W+:`DBF_SLOT_W])] <= 1'b1;
+          array_slot_span[int'(m_issue_slot[MSA*`DBF_SLOT_W+:`DBF_SLOT_W])] = '{opcode, $time / PERIOD, 0};
         end
       end
+      if (s_done_valid[MEM] && s_done_ready[MEM]) begin
+        int slot;
+        slot = int'(s_done_slot[MEM*`DBF_SLOT_W+:`DBF_SLOT_W]);
+        mem_slot_span[slot].done = $time / PERIOD;
+        mem_spans[cluster].push_back(mem_slot_span[slot]);
+      end
+      if (m_issue_valid[MEM] && m_issue_ready[MEM])
+        mem_slot_span[int'(m_issue_slot[MEM*`DBF_SLOT_W+:`DBF_SLOT_W])] = '{m_issue_instr[MEM*`DBF_INSTR_W+:8],
+                                                                        $time / PERIOD, 0};
       if (m_issue_valid[KXU] && m_issue_ready[KXU]) begin
         if (kxu_issued[cluster] == 0) kxu_first_issue[cluster] = $time / PERIOD;
         kxu_issued[cluster]++;

@@ -164,6 +164,15 @@ package dbf_tb_pkg;
   int unsigned p2u_issued[NUM_CLUSTERS];
   int unsigned p2u_done[NUM_CLUSTERS];
 
+  // issue and done cycles of array products and memory-unit instructions, for stall reports
+  typedef struct {
+    bit [7:0] opcode;
+    longint unsigned issued;
+    longint unsigned done;
+  } unit_span_t;
+  unit_span_t array_spans[NUM_CLUSTERS][$];
+  unit_span_t mem_spans[NUM_CLUSTERS][$];
+
   // key expansions, seen on the same ports
   longint unsigned kxu_first_issue[NUM_CLUSTERS];
   longint unsigned kxu_last_done[NUM_CLUSTERS];

@@ -407,10 +407,59 @@
     array_last_done[c] = 0;
     array_issued[c] = 0;
     array_done[c] = 0;
+    array_spans[c].delete();
+    mem_spans[c].delete();
+  endtask
+
+  task automatic post_matmul_load(int c, int base, longint unsigned image, int loads, int load_logn);
+    int per_buffer = host[c].rows_per_buffer();
+    for (int l = 0; l < loads; l++)
+      host[c].post(0, make_instr(`DBF_OP_LOAD, .logn(load_logn), .dst0(base + l * (1 << load_logn) / LANES / per_buffer),
+                                 .addr(image + (64'd4 << load_logn) * l)));
+  endtask
+
+  task automatic post_matmul_store(int c, int base, longint unsigned result, int stores, int store_logn);
+    int per_buffer = host[c].rows_per_buffer();
+    for (int s = 0; s < stores; s++)
+      host[c].post(0, make_instr(`DBF_OP_STORE, .logn(store_logn), .src0(base + s * (1 << store_logn) / LANES / per_buffer),
+                                 .addr(result + (64'd4 << store_logn) * s)));
+  endtask
+
+  // stall report of a product stream, one line per product and a sum per memory opcode
+  task automatic report_matmul_spans(int c);
+    longint unsigned previous_done = 0;
+    longint unsigned load_cycles = 0;
+    longint unsigned store_cycles = 0;
+    int load_count = 0;
+    int store_count = 0;
+    foreach (array_spans[c][i]) begin
+      longint unsigned gap = i == 0 ? 0 : array_spans[c][i].issued > previous_done ?
+                                          array_spans[c][i].issued - previous_done : 0;
+      progress($sformatf("cluster %0d product %0d: issued at %0d, done at %0d, %0d cycles, issued %0d cycles after the last done",
+                         c, i, array_spans[c][i].issued, array_spans[c][i].done,
+                         array_spans[c][i].done - array_spans[c][i].issued, gap));
+      previous_done = array_spans[c][i].done;
+    end
+    foreach (mem_spans[c][i]) begin
+      if (mem_spans[c][i].opcode == `DBF_OP_LOAD) begin
+        load_cycles += mem_spans[c][i].done - mem_spans[c][i].issued;
+        load_count++;
+      end else if (mem_spans[c][i].opcode == `DBF_OP_STORE) begin
+        store_cycles += mem_spans[c][i].done - mem_spans[c][i].issued;
+        store_count++;
+      end
+      progress($sformatf("cluster %0d memory instruction %0d (opcode 0x%02x): issued at %0d, done at %0d", c, i,
+                         mem_spans[c][i].opcode, mem_spans[c][i].issued, mem_spans[c][i].done));
+    end
+    if (load_count != 0 && store_count != 0)
+      progress($sformatf("cluster %0d: %0d LOADs of %0d cycles and %0d STOREs of %0d cycles on average, issue to done",
+                         c, load_count, load_cycles / load_count, store_count, store_cycles / store_count));
   endtask
 
   // C = A B with A of M x K in the row register file and B of K x (blocks L) streamed from memory one
-  // block of L columns at a time (LOAD, MATMUL, STORE), over as many buffer sets as fit
+  // block of L columns at a time, over a ring of buffer sets. Each block's LOAD is posted ahead of the
+  // STORE of an earlier block, because the memory unit generates bursts in issue order and a STORE
+  // can start only when its product is done.
   task automatic test_matmul_util(int c);
     int k = LANES == 256 ? 256 : 64;
     int m = 8 * ARRAY_ROWS;
@@ -423,15 +472,25 @@
     int stores = (m * LANES) >> store_logn;
     int source_buffers = k / per_buffer;
     int set_buffers = (k + m) / per_buffer;
-    int sets = host[c].num_buffers() / set_buffers;
+    int fit = host[c].num_buffers() / set_buffers;
+    int sets = fit < 4 ? fit : 4;
+    int ahead;
     int weight[];
     longint unsigned image[];
+    longint unsigned result[];
     longint unsigned cycles;
     longint unsigned macs;
     real utilization;
     string shape;
     void'($value$plusargs("blocks=%d", blocks));
-    if (sets > 4) sets = 4;
+    void'($value$plusargs("sets=%d", sets));
+    check(sets >= 2 && sets <= fit, $sformatf("%0d buffer sets requested, 2 to %0d fit", sets, fit));
+    if (sets < 2) sets = 2;
+    if (sets > fit) sets = fit;
+
+    // The LOAD of block b + ahead + 1 is posted with the product of block b and goes into the set that
+    // the product of block b - 1 has finished reading, so no LOAD waits for the product just posted.
+    ahead = sets - 2;
     images = blocks < 8 ? blocks : 8;
     shape = $sformatf("%0d x %0d by %0d x %0d matrix product", m, k, k, blocks * LANES);
     host[c].setup(.cpl_size_log2(12), .ring_size_log2(12));
@@ -450,30 +509,32 @@
         host[c].mem_write_words(image[i] + (64'd4 << load_logn) * l, words);
       end
     end
+    result = new[blocks];
+    foreach (result[i]) result[i] = alloc(c, 64'd4 * m * LANES, 1024);
     host[c].doorbell(0);
     host[c].wait_quiet();
     host[c].replay();
     progress($sformatf("cluster %0d %s: weights and %0d B images staged", c, shape, images));
 
+    // pipelined stream
     reset_array_span(c);
+    for (int block = 0; block <= ahead && block < blocks; block++)
+      post_matmul_load(c, (block % sets) * set_buffers, image[block%images], loads, load_logn);
     for (int block = 0; block < blocks; block++) begin
       int base = (block % sets) * set_buffers;
-      longint unsigned result = alloc(c, 64'd4 * m * LANES, 1024);
-      for (int l = 0; l < loads; l++)
-        host[c].post(0, make_instr(`DBF_OP_LOAD, .logn(load_logn), .dst0(base + l * (1 << load_logn) / LANES / per_buffer),
-                                   .addr(image[block%images] + (64'd4 << load_logn) * l)));
+      int next = block + ahead + 1;
       host[c].post(0, array_instr(`DBF_OP_MATMUL, .logn(load_logn), .src0(base), .dst0(base + source_buffers), .k(k),
                                   .m(m), .amax(32'h7fff_ffff), .bmax(64'h8000_0000)));
-      for (int s = 0; s < stores; s++)
-        host[c].post(0, make_instr(`DBF_OP_STORE, .logn(store_logn),
-                                   .src0(base + source_buffers + s * (1 << store_logn) / LANES / per_buffer),
-                                   .addr(result + (64'd4 << store_logn) * s)));
+      if (next < blocks) post_matmul_load(c, (next % sets) * set_buffers, image[next%images], loads, load_logn);
+      post_matmul_store(c, base + source_buffers, result[block], stores, store_logn);
       host[c].doorbell(0);
     end
-    progress($sformatf("cluster %0d %s: %0d blocks posted", c, shape, blocks));
+    progress($sformatf("cluster %0d %s: %0d blocks posted over %0d buffer sets, LOADs %0d blocks ahead", c, shape,
+                       blocks, sets, ahead + 1));
     host[c].wait_quiet(.limit_cycles(blocks * 100000));
     cycles = array_last_done[c] - array_first_issue[c];
     macs = 64'(blocks) * m * k * LANES;
+    report_matmul_spans(c);
     progress($sformatf("cluster %0d %s: stream drained, checking against the model", c, shape));
     check(array_done[c] == blocks, $sformatf("cluster %0d MATMUL stream finished %0d of %0d products", c,
                                               array_done[c], blocks));
