@@ -57,8 +57,6 @@ Missed or unmeasured targets
      - State
    * - Array utilization at the top level, full size
      - Met for base conversion, missed for the matrix product. ``make test-top_bconv_util`` measures 99.51% against 70%. ``make test-top_matmul_util`` measures 44.96% against 85% over 8 column blocks (72,886 cycles for 8 MATMULs of 4,096 cycles each at full use), and every result matches the model. Its program posts the LOAD, MATMUL and STORE of each block in that order in one ring. The command processor offers each unit's instructions in window order, so the LOAD of a block waits behind the STORE of the block before it, and that STORE waits for its MATMUL. The array therefore waits for each block's LOAD in turn, which is the likely cause of the miss. A program that posts each LOAD ahead of the previous block's STORE has not been run. The array unit alone measures 98.9% on the matrix product (``make test-msa_full``). The whole product (``make util-matmul-full``) and ``make test-top_array_errors_full`` have not been run.
-   * - Key-expansion rate at the top level, long stream
-     - Not measured. ``make test-top_kxu_rate_long`` (8 KEYEXPs per modulus) has not been run at full size. The target is met over 2 KEYEXPs per modulus (``make test-top_kxu_rate``), whose lowest figure is 33.30 words a cycle for 1,908,874,355.
    * - Quiesced power under 5% of NTT-busy power (OpenSTA report_power with post-synthesis activity)
      - Not measured, because no reduced-size netlist has been simulated for activity.
    * - Timing at 2.5 ns

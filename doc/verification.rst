@@ -1187,29 +1187,40 @@ tests were not run with the new binding. The unit tests whose checkers or
 testbench changed passed: ``spm``, ``spm_full``, ``kxu_reduced``,
 ``kxu_full``, ``xch_reduced`` and ``xch_full``.
 
-``top_kxu_rate`` passed at the full size (seed 45, 24,199 cycles at about
-46 cycles a second on the loaded machine). Over 2 KEYEXPs of ``2^16`` per
-modulus it measured the rates below, which include the seed read and the
-pipeline fill of the first KEYEXP.
+``top_kxu_rate`` (seed 45, 24,199 cycles) and ``top_kxu_rate_long`` (seed
+46, 63,994 cycles, at 976 cycles a second on the optimized simulator) passed
+at the full size. Their rates include the seed read and the pipeline fill of
+the first KEYEXP of each stream, which the longer stream spreads over four
+times as many words.
 
 .. list-table::
    :header-rows: 1
 
    * - ``q``
-     - Cycles for 131,072 words
-     - Words a cycle
+     - 2 KEYEXPs, cycles
+     - 2 KEYEXPs, words a cycle
+     - 8 KEYEXPs, cycles
+     - 8 KEYEXPs, words a cycle
    * - 65,537
      - 2,356
      - 55.63
+     - 9,207
+     - 56.94
    * - ``2^31 - 1``
      - 3,414
      - 38.39
+     - 13,420
+     - 39.07
    * - ``2^30 + 3``
      - 3,709
      - 35.34
+     - 14,576
+     - 35.97
    * - 1,908,874,355
      - 3,936
      - 33.30
+     - 15,498
+     - 33.83
 
 The figures of each test are in the README. At the reduced size the array
 utilization tests print 50.41% (matrix product) and 47.96% (base conversion
@@ -1267,6 +1278,7 @@ Not run
 * The plain build of the reduced-size top level for the cost comparison,
   which had not finished.
 * The full-size measurements of ``make long`` run outside CI. Of them,
-  ``top_matmul_util`` (seed 42) and ``top_bconv_util`` (seed 43) were run on
-  this tree, and ``top_gate_share``, ``top_array_errors_full``,
-  ``top_kxu_rate_long`` and ``util-matmul-full`` were not.
+  ``top_matmul_util`` (seed 42), ``top_bconv_util`` (seed 43) and
+  ``top_kxu_rate_long`` (seed 46) were run on this tree, and
+  ``top_gate_share``, ``top_array_errors_full`` and ``util-matmul-full``
+  were not.

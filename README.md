@@ -156,6 +156,7 @@ Targets marked long run outside CI (`make long` or their own name).
 | idle cycles before a bank enters light sleep, and wake cycles a request waited | 1,024, at most 4 | 1,025 and 0; no request met a sleeping or waking bank | `make test-top_bank_sleep` |
 | key-expansion words per cycle at full size for q = 65,537, 2^31 - 1, 2^30 + 3 and 1,908,874,355 | 32 | 56.93, 39.06, 36.02 and 33.81 | `make test-kxu_full` |
 | key-expansion words per cycle for the same moduli, two clusters, full size, 2 KEYEXPs per modulus | 32 | 55.63, 38.39, 35.34 and 33.30 | `make test-top_kxu_rate` |
+| key-expansion words per cycle for the same moduli, two clusters, full size, 8 KEYEXPs per modulus | 32 | 56.94, 39.07, 35.97 and 33.83 | `make test-top_kxu_rate_long` (long) |
 | automorphism words per cycle at full size | 256 | 256.0 | `make test-aut_full` |
 | exchange beats per cycle at 2^16 without stalls | 1 | 1.000 | `make test-xch_full` |
 | element-wise rows per cycle, ADD, KSIP, KSIP with ACC | 0.5, 0.333, 0.2 | 0.500, 0.333, 0.200 | `make test-ewu_full` |
