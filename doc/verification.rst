@@ -1222,6 +1222,53 @@ times as many words.
      - 15,498
      - 33.83
 
+``top_matmul_util`` (seed 42) fails its utilization check. The runs below
+used the simulator of ``make sim-full-opt`` with the arguments of ``make
+test-top_matmul_util``, the last three with the plusargs shown, which set the
+buffer sets (``+sets``) and the column blocks (``+blocks``). Every result
+matched the model in each run. The steady-state column gives the mean issue
+interval of the products after the first STORE reached the head of the
+memory unit's queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Program
+     - Blocks
+     - Cycles
+     - Utilization
+     - Steady state
+   * - 4 sets, LOAD 3 blocks ahead of its product (the test's own)
+     - 8
+     - 49,003
+     - 66.87%
+     - a product every 7,843 cycles
+   * - 8 sets, LOAD 7 blocks ahead (``+sets=8``)
+     - 8
+     - 33,939
+     - 96.55%
+     - not reached
+   * - 8 sets (``+sets=8 +blocks=16``)
+     - 16
+     - 97,304
+     - 67.35%
+     - a product every 7,827 cycles
+   * - 4 sets (``+blocks=16``)
+     - 16
+     - 111,492
+     - 58.78%
+     - a product every 7,803 cycles
+
+These runs and the two key-expansion runs above are the only full-size
+top-level runs made with ``dbf_spm_sva`` bound, and no assertion failed in
+them.
+
+Each product takes 4,276 cycles from issue to done with nothing beside it
+and up to 5,101 cycles beside a STORE, whose aged reads take the read port
+from the array. Each later product waits for its LOAD, which the memory unit
+generates only after the STORE posted before it (doc/known_issues.rst,
+"Stores beside a running product").
+
 The figures of each test are in the README. At the reduced size the array
 utilization tests print 50.41% (matrix product) and 47.96% (base conversion
 in split mode), which are not comparable with the full-size targets, and the
