@@ -1259,6 +1259,18 @@ memory unit's queue.
      - 58.78%
      - a product every 7,803 cycles
 
+After the command processor's monitor began to record these issue and done
+cycles, 20 reduced-size top-level tests were run again and passed:
+``top_matmul_util_reduced`` (71.92%, against 50.33% for the earlier
+program), ``top_bconv_util_reduced``, ``top_array``,
+``top_kxu_rate_reduced``, ``top_smoke_reduced``, ``top_registers``,
+``top_ewise``, ``top_ntt``, ``top_chain``, ``top_memory_order``,
+``top_reset``, ``top_soft_reset``, ``top_array_errors``,
+``top_array_order``, ``top_p2u``, ``top_keyexp``, ``top_auto``,
+``top_qchannel_drain``, ``top_full_rings`` and ``top_axi_errors``. The other
+reduced-size tests and the full-size tests of ``make test`` were not run
+again.
+
 These runs and the two key-expansion runs above are the only full-size
 top-level runs made with ``dbf_spm_sva`` bound, and no assertion failed in
 them.
