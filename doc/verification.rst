@@ -1225,8 +1225,8 @@ times as many words.
 ``top_matmul_util`` (seed 42) fails its utilization check. The runs below
 used the simulator of ``make sim-full-opt`` with the arguments of ``make
 test-top_matmul_util``, the last three with the plusargs shown, which set the
-buffer sets (``+sets``) and the column blocks (``+blocks``). Every result
-matched the model in each run. The steady-state column gives the mean issue
+buffer sets (``+sets``) and the column blocks (``+blocks``). All results
+matched the model. The steady-state column gives the mean issue
 interval of the products after the first STORE reached the head of the
 memory unit's queue.
 
@@ -1259,6 +1259,16 @@ memory unit's queue.
      - 58.78%
      - a product every 7,803 cycles
 
+Each product takes 4,276 cycles from issue to done with nothing beside it
+and up to 5,101 cycles beside a STORE, whose aged reads take the read port
+from the array. Each later product waits for its LOAD, which the memory unit
+generates only after the STORE posted before it (doc/known_issues.rst,
+"Stores beside a running product").
+
+The four matrix-product runs and the two key-expansion runs above are the
+only full-size top-level runs made with ``dbf_spm_sva`` bound, and no
+assertion failed in them.
+
 After the command processor's monitor began to record these issue and done
 cycles, 20 reduced-size top-level tests were run again and passed:
 ``top_matmul_util_reduced`` (71.92%, against 50.33% for the earlier
@@ -1271,18 +1281,8 @@ program), ``top_bconv_util_reduced``, ``top_array``,
 reduced-size tests and the full-size tests of ``make test`` were not run
 again.
 
-These runs and the two key-expansion runs above are the only full-size
-top-level runs made with ``dbf_spm_sva`` bound, and no assertion failed in
-them.
-
-Each product takes 4,276 cycles from issue to done with nothing beside it
-and up to 5,101 cycles beside a STORE, whose aged reads take the read port
-from the array. Each later product waits for its LOAD, which the memory unit
-generates only after the STORE posted before it (doc/known_issues.rst,
-"Stores beside a running product").
-
 The figures of each test are in the README. At the reduced size the array
-utilization tests print 50.41% (matrix product) and 47.96% (base conversion
+utilization tests print 71.92% (matrix product) and 47.88% (base conversion
 in split mode), which are not comparable with the full-size targets, and the
 gate-share test prints 0.00% for the array, automorphism, key-expansion and
 power-of-two units over 32 NTT limbs of 2^8. ``top_gate_share`` printed
