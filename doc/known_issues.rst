@@ -56,7 +56,7 @@ Missed or unmeasured targets
    * - Target
      - State
    * - Array utilization at the top level, full size
-     - Met for base conversion, missed for the matrix product. ``make test-top_bconv_util`` measures 99.51% against 70%. ``make test-top_matmul_util`` measures 66.87% against 85% over 8 column blocks (49,003 cycles for 8 MATMULs of 4,096 cycles each at full use), and every result matches the model. Its program keeps 4 buffer sets and posts the LOAD of block ``b + 3`` after the MATMUL of block ``b`` and ahead of that block's STORE. The first four products run back to back, and each later one waits 3,400 to 4,369 cycles for its LOAD. The cause lies in the memory unit (see "Stores beside a running product" under Weaknesses), and no program tried reaches the target over a stream longer than its buffering. With 8 buffer sets every LOAD of an 8-block run is posted ahead of every STORE, and the run measures 96.55%, but over 16 blocks the same program measures 67.35% and 4 sets measure 58.78%. In the steady state of either one product issues every 7,800 cycles or so, about 52.5% (doc/verification.rst, "Results"). The earlier program, which posted each block's LOAD behind the STORE before it, measured 44.96%. The array unit alone measures 98.9% on the matrix product (``make test-msa_full``). The whole product (``make util-matmul-full``) and ``make test-top_array_errors_full`` have not been run.
+     - Met for base conversion, missed for the matrix product. ``make test-top_bconv_util`` measures 99.51% against 70%. ``make test-top_matmul_util`` measures 66.87% against 85% over 8 column blocks (49,003 cycles for 8 MATMULs of 4,096 cycles each at full use), and every result matches the model. Its program keeps 4 buffer sets and posts the LOAD of block ``b + 3`` after the MATMUL of block ``b`` and ahead of that block's STORE. The first four products run back to back, and each later one waits 3,400 to 4,369 cycles for its LOAD. The cause lies in the memory unit's order of work and in the read data interleaving of the memory model (see "Stores beside a running product" under Weaknesses), and no program tried reaches the target over a stream longer than its buffering. With 8 buffer sets every LOAD of an 8-block run is posted ahead of every STORE, and the run measures 96.55%, but over 16 blocks the same program measures 67.35% and 4 sets measure 58.78%. In the steady state of either one product issues every 7,800 cycles or so, about 52.5% (doc/verification.rst, "Results"). The earlier program, which posted each block's LOAD behind the STORE before it, measured 44.96%. The array unit alone measures 98.9% on the matrix product (``make test-msa_full``). The whole product (``make util-matmul-full``) and ``make test-top_array_errors_full`` have not been run.
    * - Quiesced power under 5% of NTT-busy power (OpenSTA report_power with post-synthesis activity)
      - Not measured, because no reduced-size netlist has been simulated for activity.
    * - Timing at 2.5 ns

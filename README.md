@@ -187,7 +187,9 @@ stores. The two-cluster matrix-product figure covers the first 8 column
 blocks of the product, as `make test-top_matmul_util` runs it. The whole
 product of 256 blocks (`make util-matmul-full`) has not been run. The miss
 comes from STOREs, whose scratchpad reads wait behind the array's while a
-product runs and hold back the LOADs behind them (doc/known_issues.rst). The reduced-size top-level tests also print utilization (71.92% on the matrix product with `make test-top_matmul_util_reduced` and 47.88% on the base conversion with `make test-top_bconv_util_reduced`),
+product runs and hold back the LOADs behind them, and from LOADs that take
+about as long as a product under the memory model's interleaved read data
+(doc/known_issues.rst). The reduced-size top-level tests also print utilization (71.92% on the matrix product with `make test-top_matmul_util_reduced` and 47.88% on the base conversion with `make test-top_bconv_util_reduced`),
 which is below the full-size targets by design: split mode runs at half rate
 where a row is as wide as the array, and the reduced matrix product has room
 for only two buffer sets. The full-size gate-share figure was measured on the
