@@ -1055,9 +1055,12 @@ Verilator took 28 minutes and its C++ about 50 more, including one compile
 that was killed for memory beside other builds and run again. It ran
 ``top_bconv_util`` (142,297 cycles) at 163 cycles a second and
 ``top_matmul_util`` (85,345 cycles) at 91 cycles a second of wall time, with
-about half a core each. Every top-level test prints its own speed on a
-``simulation speed`` line at the end, and ``+progress=CYCLES`` adds a flushed
-progress line every ``CYCLES`` cycles.
+about half a core each. A later build under a load of 10 to 22 took 4,422 s
+(1,919 s of conversion), and its testbench class file alone compiled for
+about 35 minutes. That simulator ran ``top_matmul_util`` at 174 cycles a
+second and ``top_kxu_rate_long`` at 976. Every top-level test prints its own
+speed on a ``simulation speed`` line at the end, and ``+progress=CYCLES``
+adds a flushed progress line every ``CYCLES`` cycles.
 
 CI run
 ------
@@ -1277,9 +1280,9 @@ program), ``top_bconv_util_reduced``, ``top_array``,
 ``top_ewise``, ``top_ntt``, ``top_chain``, ``top_memory_order``,
 ``top_reset``, ``top_soft_reset``, ``top_array_errors``,
 ``top_array_order``, ``top_p2u``, ``top_keyexp``, ``top_auto``,
-``top_qchannel_drain``, ``top_full_rings`` and ``top_axi_errors``. The other
-reduced-size tests and the full-size tests of ``make test`` were not run
-again.
+``top_qchannel_drain``, ``top_full_rings`` and ``top_axi_errors``. The
+other reduced-size tests and the full-size tests of ``make test`` were not
+run again.
 
 The figures of each test are in the README. At the reduced size the array
 utilization tests print 71.92% (matrix product) and 47.88% (base conversion
