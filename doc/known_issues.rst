@@ -117,7 +117,7 @@ Weaknesses
    * - Memory reads interleaved beat by beat
      - When a slave interleaves read data of different IDs beat by beat, each beat needs its own scratchpad write grant, and a full-size 2^16 load takes about 4,150 cycles instead of about 2,300.
    * - Stores beside a running product
-     - Scratchpad reads of the memory unit rank last among the clients and are never boosted, while the array reads one scratchpad row in every step of a product. A STORE that runs beside a product therefore gets a row only when its request reaches the age limit of 64 cycles. In ``make test-top_matmul_util`` the first STORE (128 rows) finished 5,414 cycles after the LOAD ahead of it while products ran, whereas STOREs with the array idle finished about 1,470 cycles apart (the 8-set run in doc/verification.rst, "Results"). The memory unit generates bursts and reports in issue order, so every LOAD posted after such a STORE waits for it too. The top-level memory model interleaves read beats of different bursts, so a full-size LOAD there takes 3,650 to 4,800 cycles, about as long as a product (4,276 cycles). Together these limit a long product stream to one block per about 7,800 cycles. The RTL has not been changed. Letting the memory unit generate the bursts of a LOAD while an older STORE waits for the read port, or ranking STORE reads ahead of the array's, would remove the wait.
+     - Scratchpad reads of the memory unit rank last among the clients and are never boosted, while the array reads one scratchpad row in every step of a product. A STORE that runs beside a product therefore gets a row only when its request reaches the age limit of 64 cycles. In ``make test-top_matmul_util`` the first STORE (128 rows) finished 5,414 cycles after the LOAD ahead of it while products ran, whereas STOREs with the array idle finished about 1,470 cycles apart (the 8-set run in doc/verification.rst, "Results"). The memory unit generates bursts and reports in issue order, so every LOAD posted after such a STORE waits for it too. The top-level memory model interleaves read beats of different bursts, so a full-size LOAD there takes 3,650 to 4,800 cycles, about as long as a product (4,276 cycles). Together these limit a long product stream to one block per about 7,800 cycles. In the 8-set run the first STORE, generated after the last LOAD, ran beside products for about 5,100 cycles and finished 535 cycles after the last one, at about 11.5 cycles a row once the array was idle. It therefore moved about 82 of its 128 rows at about 62 cycles a row while products ran, and a STORE beside products takes longer than a product. By this estimate a memory model that returns whole bursts would not bring a long stream to 85% either. No run was made with such a model. The RTL has not been changed. Letting the memory unit generate the bursts of a LOAD while an older STORE waits for the read port, or ranking STORE reads ahead of the array's, would remove the wait.
    * - Reduced-size 2-D transfers
      - A reduced-size row is 64 bytes, so 2-D transfers there use one-beat bursts, below the eight-beat minimum that holds at full size.
    * - Partial overlap
