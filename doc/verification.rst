@@ -543,7 +543,9 @@ Each target is printed as a ``FIGURE`` line and also checked.
      - ``top_matmul_util`` (8 column blocks), ``util-matmul-full`` (all 256)
      - weights loaded once by ROWLOAD, then per block of 256 columns one LOAD
        of the block's 256 x 256 words, one MATMUL (K = 256, M = 128) and one
-       STORE of its 128 result rows, over four buffer sets in one ring
+       STORE of its 128 result rows, over ``S = 4`` buffer sets in one ring.
+       The LOAD of block ``b + S - 1`` is posted after the MATMUL of block
+       ``b`` and ahead of its STORE.
    * - MAC utilization at least 70% on base conversion from 12 to 24 limbs at
        2^16 in split mode
      - ``top_bconv_util``
@@ -1060,9 +1062,12 @@ Verilator took 28 minutes and its C++ about 50 more, including one compile
 that was killed for memory beside other builds and run again. It ran
 ``top_bconv_util`` (142,297 cycles) at 163 cycles a second and
 ``top_matmul_util`` (85,345 cycles) at 91 cycles a second of wall time, with
-about half a core each. Every top-level test prints its own speed on a
-``simulation speed`` line at the end, and ``+progress=CYCLES`` adds a flushed
-progress line every ``CYCLES`` cycles.
+about half a core each. A later build under a load of 10 to 22 took 4,422 s
+(1,919 s of conversion), and its testbench class file alone compiled for
+about 35 minutes. That simulator ran ``top_matmul_util`` at 174 cycles a
+second and ``top_kxu_rate_long`` at 976. Every top-level test prints its own
+speed on a ``simulation speed`` line at the end, and ``+progress=CYCLES``
+adds a flushed progress line every ``CYCLES`` cycles.
 
 CI run
 ------
@@ -1206,8 +1211,102 @@ top-level tests of either size and ``make elab-full`` were not run after the
 change, because the memory of the shared machine was not free for the
 top-level simulator builds during this release.
 
+``top_kxu_rate`` (seed 45, 24,199 cycles) and ``top_kxu_rate_long`` (seed
+46, 63,994 cycles, at 976 cycles a second on the optimized simulator) passed
+at the full size. Their rates include the seed read and the pipeline fill of
+the first KEYEXP of each stream, which the longer stream spreads over four
+times as many words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``q``
+     - 2 KEYEXPs, cycles
+     - 2 KEYEXPs, words a cycle
+     - 8 KEYEXPs, cycles
+     - 8 KEYEXPs, words a cycle
+   * - 65,537
+     - 2,356
+     - 55.63
+     - 9,207
+     - 56.94
+   * - ``2^31 - 1``
+     - 3,414
+     - 38.39
+     - 13,420
+     - 39.07
+   * - ``2^30 + 3``
+     - 3,709
+     - 35.34
+     - 14,576
+     - 35.97
+   * - 1,908,874,355
+     - 3,936
+     - 33.30
+     - 15,498
+     - 33.83
+
+``top_matmul_util`` (seed 42) fails its utilization check. The runs below
+used the simulator of ``make sim-full-opt`` with the arguments of ``make
+test-top_matmul_util``, the last three with the plusargs shown, which set the
+buffer sets (``+sets``) and the column blocks (``+blocks``). All results
+matched the model. The steady-state column gives the mean issue
+interval of the products after the first STORE reached the head of the
+memory unit's queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Program
+     - Blocks
+     - Cycles
+     - Utilization
+     - Steady state
+   * - 4 sets, LOAD 3 blocks ahead of its product (the test's own)
+     - 8
+     - 49,003
+     - 66.87%
+     - a product every 7,843 cycles
+   * - 8 sets, LOAD 7 blocks ahead (``+sets=8``)
+     - 8
+     - 33,939
+     - 96.55%
+     - not reached
+   * - 8 sets (``+sets=8 +blocks=16``)
+     - 16
+     - 97,304
+     - 67.35%
+     - a product every 7,827 cycles
+   * - 4 sets (``+blocks=16``)
+     - 16
+     - 111,492
+     - 58.78%
+     - a product every 7,803 cycles
+
+Each product takes 4,276 cycles from issue to done with nothing beside it
+and up to 5,101 cycles beside a STORE, whose aged reads take the read port
+from the array. Each later product waits for its LOAD, which the memory unit
+generates only after the STORE posted before it (doc/known_issues.rst,
+"Stores beside a running product").
+
+The four matrix-product runs and the two key-expansion runs above are the
+only full-size top-level runs made with ``dbf_spm_sva`` bound, and no
+assertion failed in them.
+
+After the command processor's monitor began to record these issue and done
+cycles, 20 reduced-size top-level tests were run again and passed:
+``top_matmul_util_reduced`` (71.92%, against 50.33% for the earlier
+program), ``top_bconv_util_reduced``, ``top_array``,
+``top_kxu_rate_reduced``, ``top_smoke_reduced``, ``top_registers``,
+``top_ewise``, ``top_ntt``, ``top_chain``, ``top_memory_order``,
+``top_reset``, ``top_soft_reset``, ``top_array_errors``,
+``top_array_order``, ``top_p2u``, ``top_keyexp``, ``top_auto``,
+``top_qchannel_drain``, ``top_full_rings`` and ``top_axi_errors``. The
+other reduced-size tests and the full-size tests of ``make test`` were not
+run again.
+
 The figures of each test are in the README. At the reduced size the array
-utilization tests print 50.33% (matrix product) and 47.88% (base conversion
+utilization tests print 71.92% (matrix product) and 47.88% (base conversion
 in split mode), which are not comparable with the full-size targets, and the
 gate-share test prints 0.00% for the array, automorphism, key-expansion and
 power-of-two units over 32 NTT limbs of 2^8. ``top_gate_share`` printed
@@ -1262,14 +1361,12 @@ Not run
 * The plain build of the reduced-size top level for the cost comparison,
   which had not finished.
 * The full-size measurements of ``make long`` run outside CI. Of them,
-  ``top_matmul_util`` (seed 42) and ``top_bconv_util`` (seed 43) were run
-  before the memory-unit and NTT request holds, and ``top_gate_share``,
-  ``top_array_errors_full``, ``top_kxu_rate_long`` and ``util-matmul-full``
-  were not.
+  ``top_matmul_util`` (seed 42) and ``top_kxu_rate_long`` (seed 46) were
+  run after the memory-unit and NTT request holds, ``top_bconv_util``
+  (seed 43) before them, and ``top_gate_share``, ``top_array_errors_full``
+  and ``util-matmul-full`` were not.
 * The full-size top-level tests of the test target (``top_smoke``,
   ``top_corner_moduli``, ``top_ntt_throughput``, ``top_size_change`` and
   ``top_outstanding``) after the memory-unit and NTT request holds. Their
   simulator could not be built, because other builds held the machine's
   memory.
-* ``top_kxu_rate`` at full size. The test was run only at the reduced size,
-  on a simulator built from the same sources with the C++ at -O0, and passed.

@@ -150,13 +150,14 @@ Targets marked long run outside CI (`make long` or their own name).
 | scratchpad write grants per loaded row | 1 | 1.00 | `make test-mem_full` |
 | MAC utilization, K = 256 and M = 128 products (4 of the 256 MATMULs of the 128 x 256 by 256 x 65,536 product), array unit alone at full size | 85% | 98.9% | `make test-msa_full` (long) |
 | MAC utilization, base conversion from 12 to 24 limbs at 2^16 in split mode, array unit alone at full size | 70% | 98.1% | `make test-msa_full` (long) |
-| MAC utilization, 128 x 256 by 256 x 2,048 product (8 of the 256 column blocks) with B loaded from HBM and C stored, two clusters, full size | 85% | 44.96%, missed | `make test-top_matmul_util` (long) |
+| MAC utilization, 128 x 256 by 256 x 2,048 product (8 of the 256 column blocks) with B loaded from HBM and C stored, two clusters, full size | 85% | 66.87%, missed | `make test-top_matmul_util` (long) |
 | MAC utilization, base conversion from 12 to 24 limbs at 2^16 in split mode, two clusters, full size | 70% | 99.51% | `make test-top_bconv_util` (long) |
 | clock-enabled share of the array, automorphism, key-expansion and power-of-two units during an NTT-only stream of 32 limbs of 2^16 | under 1% each | 0.00% each | `make test-top_gate_share` (long) |
 | the same over 32 limbs of 2^8 | under 1% each | 0.00% each | `make test-top_gate_share_reduced` |
 | idle cycles before a bank enters light sleep, and wake cycles a request waited | 1,024, at most 4 | 1,025 and 0; no request met a sleeping or waking bank | `make test-top_bank_sleep` |
 | key-expansion words per cycle at full size for q = 65,537, 2^31 - 1, 2^30 + 3 and 1,908,874,355 | 32 | 56.93, 39.06, 36.02 and 33.81 | `make test-kxu_full` |
-| key-expansion words per cycle for the same moduli, two clusters, full size | 32 | not measured: not yet run at full size | `make test-top_kxu_rate` |
+| key-expansion words per cycle for the same moduli, two clusters, full size, 2 KEYEXPs per modulus | 32 | 55.63, 38.39, 35.34 and 33.30 | `make test-top_kxu_rate` |
+| key-expansion words per cycle for the same moduli, two clusters, full size, 8 KEYEXPs per modulus | 32 | 56.94, 39.07, 35.97 and 33.83 | `make test-top_kxu_rate_long` (long) |
 | automorphism words per cycle at full size | 256 | 256.0 | `make test-aut_full` |
 | exchange beats per cycle at 2^16 without stalls | 1 | 1.000 | `make test-xch_full` |
 | element-wise rows per cycle, ADD, KSIP, KSIP with ACC | 0.5, 0.333, 0.2 | 0.500, 0.333, 0.200 | `make test-ewu_full` |
@@ -186,15 +187,16 @@ Targets marked long run outside CI (`make long` or their own name).
 
 The array-unit figures come from its own testbench with a scratchpad model,
 so they exclude memory traffic. The two-cluster figures include loads and
-stores. The full-size two-cluster figures were measured before the memory
-unit and the NTT unit were made to hold their scratchpad requests until
-granted, and have not been measured since. The reduced-size two-cluster
-tests and the memory and NTT unit tests were run again after that change,
-and their figures did not change. The two-cluster matrix-product figure
-covers the first 8 column blocks of the product, as
-`make test-top_matmul_util` runs it. The whole
-product of 256 blocks (`make util-matmul-full`) has not been run. Its miss
-is explained in doc/known_issues.rst. The reduced-size top-level tests also print utilization (50.33% on the matrix product with `make test-top_matmul_util_reduced` and 47.88% on the base conversion with `make test-top_bconv_util_reduced`),
+stores. Of the full-size two-cluster figures, the matrix-product and
+key-expansion figures were measured after the memory unit and the NTT unit
+were made to hold their scratchpad requests until granted, and the others
+before. The two-cluster matrix-product figure covers the first 8 column
+blocks of the product, as `make test-top_matmul_util` runs it. The whole
+product of 256 blocks (`make util-matmul-full`) has not been run. The miss
+comes from STOREs, whose scratchpad reads wait behind the array's while a
+product runs and hold back the LOADs behind them, and from LOADs that take
+about as long as a product under the memory model's interleaved read data
+(doc/known_issues.rst). The reduced-size top-level tests also print utilization (71.92% on the matrix product with `make test-top_matmul_util_reduced` and 47.88% on the base conversion with `make test-top_bconv_util_reduced`),
 which is below the full-size targets by design: split mode runs at half rate
 where a row is as wide as the array, and the reduced matrix product has room
 for only two buffer sets. The full-size gate-share figure was measured on the
