@@ -85,6 +85,54 @@ foreach net [get_nets *] {
   }
 }
 
+# with SYN_LANE set, the inputs of the lane black boxes are counted apart
+if {[info exists ::env(SYN_LANE)] && $::env(SYN_LANE) ne ""} {
+  set lane_ref $::env(SYN_LANE)
+  array set lane_net_loads {}
+  proc lane_loads {net} {
+    global lane_net_loads lane_ref
+    set name [get_full_name $net]
+    if {[info exists lane_net_loads($name)]} {
+      return $lane_net_loads($name)
+    }
+    set loads 0
+    foreach pin [get_pins -quiet -of_objects $net -filter "direction == input"] {
+      set ref [get_property [get_cells -of_objects $pin] ref_name]
+      if {[string match BUF* $ref]} {
+        set cell [get_cells -of_objects $pin]
+        foreach out [get_pins -quiet -of_objects $cell -filter "direction == output"] {
+          incr loads [lane_loads [get_nets -of_objects $out]]
+        }
+      } elseif {$ref eq $lane_ref} {
+        incr loads
+      }
+    }
+    set lane_net_loads($name) $loads
+    return $loads
+  }
+  set lane_best 0
+  set lane_best_net ""
+  set lane_flop_best 0
+  set lane_flop_net ""
+  foreach row $rows {
+    lassign $row loads name driver
+    if {$loads <= $lane_best && $loads <= $lane_flop_best} {
+      continue
+    }
+    set lanes [lane_loads [get_nets $name]]
+    if {$lanes > $lane_best} {
+      set lane_best $lanes
+      set lane_best_net $name
+    }
+    if {[string match DFF* $driver] && $lanes > $lane_flop_best} {
+      set lane_flop_best $lanes
+      set lane_flop_net $name
+    }
+  }
+  puts [format "largest lane fanout %d on %s" $lane_best $lane_best_net]
+  puts [format "largest flop lane fanout %d on %s" $lane_flop_best $lane_flop_net]
+}
+
 set rows [lsort -integer -decreasing -index 0 $rows]
 foreach row [lrange $rows 0 19] {
   lassign $row loads name driver

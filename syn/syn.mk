@@ -191,3 +191,46 @@ synth-msa_array: $(SYN_SPLIT_LIBS)
 		grep -E "^worst slack" $(MSA_ARRAY_SYN)/model/$$module.rpt; \
 		grep -E "^largest" $(MSA_ARRAY_SYN)/fanout_$$module.rpt | sed "s/^/$$module /"; done
 	@grep -E "^(fanout|excluded)" $(MSA_ARRAY_SYN)/fanout_dbf_msa_array.rpt
+
+# a unit at full size, flattened with its lanes as black boxes, and the
+# loads of every net counted with each lane input as one load
+FANOUT_SYN = $(SYN_BUILD)/fanout_$(1)
+FANOUT_PREP = read_liberty -lib $(SYN_LIB_DIR)/fakeregfile_128x64.lib; \
+	verilog_defaults -add -D SYNTHESIS -D DBF_RAM_MACROS -I rtl/include; \
+	read_verilog -defer $(3); \
+	hierarchy -check -top $(1); \
+	blackbox $(2); \
+	select =$(2); write_rtlil -selected $(4)/rtlil/$(2).stub.il; \
+	write_verilog -noattr -blackboxes -selected $(4)/net/$(2).shell.v; select -clear; \
+	proc; flatten; opt_clean -purge; \
+	select $(1); write_rtlil -selected $(4)/rtlil/$(1).il; \
+	design -reset; read_verilog rtl/common/dbf_clock_gate.v; blackbox dbf_clock_gate; \
+	write_rtlil $(4)/rtlil/dbf_clock_gate.stub.il
+
+define syn_fanout
+.PHONY: synth-$(1)_fanout
+synth-$(1)_fanout: export FLOW_HOME := $$(FLOW_HOME)
+synth-$(1)_fanout: export SYN_LIBS = $$(SYN_SPLIT_LIBS)
+synth-$(1)_fanout: export SYN_DFF_LIB = $$(SYN_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+synth-$(1)_fanout: $$(SYN_SPLIT_LIBS)
+	rm -rf $$(call FANOUT_SYN,$(1))
+	mkdir -p $$(call FANOUT_SYN,$(1))/rtlil $$(call FANOUT_SYN,$(1))/net
+	TMPDIR=/tmp $$(YOSYS) -q -l $$(call FANOUT_SYN,$(1))/prep.log \
+		-p "$$(call FANOUT_PREP,$(2),$(3),$$(shell grep -hv '^+' $(4)),$$(call FANOUT_SYN,$(1)))" \
+		> /dev/null
+	TMPDIR=/tmp $$(YOSYS) -q -l $$(call FANOUT_SYN,$(1))/net/$(2).log -c syn/synth_module.tcl -- \
+		$(2) $$(call FANOUT_SYN,$(1))/rtlil $$(call FANOUT_SYN,$(1))/net $(3) > /dev/null \
+		|| (tail -n 20 $$(call FANOUT_SYN,$(1))/net/$(2).log; exit 1)
+	cat $$(call FANOUT_SYN,$(1))/net/$(3).shell.v $$(call FANOUT_SYN,$(1))/net/$(2).v \
+		> $$(call FANOUT_SYN,$(1))/net/linked.v
+	SYN_TOP=$(2) SYN_NETLIST=$$(call FANOUT_SYN,$(1))/net/linked.v SYN_MODELS= SYN_LANE=$(3) \
+		$$(STA) -no_splash -exit syn/report_fanout.tcl > $$(call FANOUT_SYN,$(1))/fanout.rpt 2>&1 \
+		|| (tail -n 20 $$(call FANOUT_SYN,$(1))/fanout.rpt; exit 1)
+	@printf "%s cells %s\n" $(2) \
+		"$$$$(sed -nE 's/^ +([0-9]+) +[^ ]+ +cells$$$$/\1/p' $$(call FANOUT_SYN,$(1))/net/$(2).stat)"
+	@grep -E "^(fanout|excluded|largest)" $$(call FANOUT_SYN,$(1))/fanout.rpt
+endef
+
+$(eval $(call syn_fanout,ewu,dbf_ewu,dbf_ewu_lane,rtl/common/common.f rtl/ewu/ewu.f))
+$(eval $(call syn_fanout,p2u,dbf_p2u,dbf_p2u_lane,rtl/common/common.f rtl/p2u/p2u.f))
+$(eval $(call syn_fanout,aut,dbf_aut,dbf_aut_lane,rtl/common/common.f rtl/aut/aut.f))
