@@ -218,11 +218,49 @@ both offsets while ``b`` is compared with ``(p - 1)/2``.
 
 The reduction needs the Barrett constant ``mu`` of ``q``, which the modulus
 table computes once at MODLOAD and returns on ``lookup_mu``. The unit keeps
-``q`` and ``mu`` with each instruction and broadcasts them to the lanes with
+``q`` and ``mu`` with each instruction and sends them to the lanes with
 every row it fires, so rows of different moduli follow each other without a
 gap. The constant factor of ADD and SUB (1) and of SMUL and RESCALE (IMM) is
 written at decode, and the rows of an instruction may fire from the cycle
 after it.
+
+Lane inputs
+-----------
+
+The row control (operand slots, fire, stall) is decided once for the whole
+unit, and every lane input is driven from a registered copy that serves at
+most 32 lanes (eight copies at full size, one at the reduced size). The
+copies are kept apart in synthesis. The lanes therefore act one cycle after
+the row control: a row that fires in cycle ``t`` is loaded into the
+multiply-add inputs at the end of cycle ``t + 1``. The operand words from the
+operand queue and from ``s_chain_data`` are registered in each lane for the
+same cycle, so a lane sees exactly the sequence of loads, fires and enables
+of the row control one cycle late.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Copy register, per 32 lanes
+     - Width
+     - Source
+   * - ``control_reg``
+     - 12
+     - lane enable, fire, scratchpad and chain slot loads
+   * - ``select_reg``
+     - 6
+     - ``x``, ``y`` and ``z`` selects and the front subtract
+   * - ``constant_reg``
+     - 128
+     - constant factor, both front offsets and ``(p - 1)/2``
+   * - ``q_reg``, ``mu_reg``
+     - 32 each
+     - modulus of the row that fired, loaded by their own copies of fire
+       (``q_load_reg``, ``mu_load_reg``)
+
+The stall is decided from registers alone. A row leaves the lanes one cycle
+after the control sees it leave the last stage, so the result queue holds
+three rows, and the lanes move only while the queue count plus the row on its
+way is below three. This keeps the rates of the table above.
 
 A lane starts at most one row, or one KSIP beat, per cycle, and the
 scratchpad and chain never supply more, so one multiply-add per lane
@@ -234,9 +272,11 @@ holds.
 Latency and results
 -------------------
 
-A row reaches the result queue 11 cycles after it fires, one cycle in the
-operand stage and ``DBF_BARRETT_LATENCY`` cycles in the multiply-add. The
-whole lane pipeline stalls while the two-row result queue is full. A result
+A row reaches the result queue 12 cycles after it fires: one cycle in the
+lane copies, one in the operand stage and ``DBF_BARRETT_LATENCY`` cycles in
+the multiply-add. The lane copies add that one cycle to every instruction
+and change no rate. The whole lane pipeline stalls while the three-row result
+queue has no room for the row on its way. A result
 row goes to ``m_chain_*`` through a skid buffer when the instruction is a
 chained producer, and otherwise becomes a write request to DST0 or DST1 at
 the same row of the limb. The done report of an instruction is raised after the grant
@@ -377,4 +417,7 @@ The checker in ``dv/checkers/dbf_ewu_sva.sv`` is bound to every
 below its modulus, that read, write, chain and done requests hold until
 taken, that read data arrives only for a granted read and always finds room,
 that no issue or chained row is taken in reset or the cycle after it, and
-that the lane enable stays low while the unit is idle.
+that the lane enable stays low while the unit is idle. It also checks that
+every lane copy equals its source one cycle later, that the modulus copies
+load the modulus of the row that fired, and that a row leaving the lanes
+always finds room in the result queue.

@@ -70,7 +70,12 @@ module dbf_ewu #(
   localparam USED_W = ID_W + 1;
   localparam RD_LATENCY = `DBF_SPM_RD_LATENCY;
   localparam OPERAND_DEPTH = RD_LATENCY + 4;
-  localparam OUT_DEPTH = 2;
+  localparam OUT_DEPTH = 3;
+  localparam OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam FANOUT = 32;
+  localparam GROUPS = (LANES + FANOUT - 1) / FANOUT;
+  localparam CONTROL_W = 2 + 2 * SLOTS;
+  localparam SELECT_W = 6;
   localparam PIPE_STAGES = 1 + `DBF_BARRETT_LATENCY;
   localparam FINAL_STAGE = PIPE_STAGES - 1;
   localparam [`DBF_WORD_W-1:0] CONSTANT_ONE = 1;
@@ -594,7 +599,7 @@ module dbf_ewu #(
     end
   end
 
-  // modulus broadcast to the lanes with the row that uses it
+  // modulus of the row that fires
   reg [WORD_W-1:0] product_q_reg;
   reg [WORD_W-1:0] product_mu_reg;
 
@@ -605,33 +610,110 @@ module dbf_ewu #(
     end
   end
 
-  // lanes
-  wire [ SLOTS-1:0] load_scratch = operand_pop ? operand_slot_mask : {SLOTS{1'b0}};
-  wire [ SLOTS-1:0] load_chain = chain_take ? chain_slot_mask : {SLOTS{1'b0}};
-  wire [DATA_W-1:0] lane_result;
+  // lane controls of this cycle
+  wire [SLOTS-1:0] load_scratch = operand_pop ? operand_slot_mask : {SLOTS{1'b0}};
+  wire [SLOTS-1:0] load_chain = chain_take ? chain_slot_mask : {SLOTS{1'b0}};
   wire [WORD_W-1:0] fire_offset_high = entry_offset_high[fire_id_reg];
+  wire [CONTROL_W-1:0] lane_control = {pipe_enable, fire, load_scratch, load_chain};
+  wire [SELECT_W-1:0] lane_select = {fire_x, fire_subtract, fire_y, fire_z};
+  wire [4*WORD_W-1:0] lane_constant = {
+    entry_constant[fire_id_reg],
+    entry_offset_low[fire_id_reg],
+    fire_offset_high,
+    1'b0,
+    fire_offset_high[WORD_W-1:1]
+  };
 
+  // Every lane input is driven from a registered copy that serves at most
+  // FANOUT lanes, so the lanes run one cycle behind the row control. The
+  // operand words are registered with them to keep each row intact.
+  wire [GROUPS*CONTROL_W-1:0] control_copy;
+  wire [GROUPS*SELECT_W-1:0] select_copy;
+  wire [GROUPS*4*WORD_W-1:0] constant_copy;
+  wire [GROUPS*2*WORD_W-1:0] modulus_copy;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // read only by the bound checker
+  wire [GROUPS*2-1:0] modulus_load_copy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [DATA_W-1:0] lane_result;
+
+  genvar group;
   genvar lane;
   generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      reg [CONTROL_W-1:0] control_reg;
+      reg [SELECT_W-1:0] select_reg;
+      reg [4*WORD_W-1:0] constant_reg;
+      reg q_load_reg;
+      reg mu_load_reg;
+      reg [WORD_W-1:0] q_reg;
+      reg [WORD_W-1:0] mu_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (rst) begin
+          control_reg <= {CONTROL_W{1'b0}};
+          q_load_reg  <= 1'b0;
+          mu_load_reg <= 1'b0;
+        end else begin
+          control_reg <= lane_control;
+          q_load_reg  <= fire;
+          mu_load_reg <= fire;
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        select_reg   <= lane_select;
+        constant_reg <= lane_constant;
+        if (q_load_reg) begin
+          q_reg <= product_q_reg;
+        end
+        if (mu_load_reg) begin
+          mu_reg <= product_mu_reg;
+        end
+      end
+
+      assign control_copy[group*CONTROL_W+:CONTROL_W] = control_reg;
+      assign select_copy[group*SELECT_W+:SELECT_W] = select_reg;
+      assign constant_copy[group*4*WORD_W+:4*WORD_W] = constant_reg;
+      assign modulus_copy[group*2*WORD_W+:2*WORD_W] = {q_reg, mu_reg};
+      assign modulus_load_copy[group*2+:2] = {q_load_reg, mu_load_reg};
+    end
+
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      localparam GROUP = lane / FANOUT;
+
+      wire [CONTROL_W-1:0] control = control_copy[GROUP*CONTROL_W+:CONTROL_W];
+      wire [SELECT_W-1:0] select = select_copy[GROUP*SELECT_W+:SELECT_W];
+      wire [4*WORD_W-1:0] constants = constant_copy[GROUP*4*WORD_W+:4*WORD_W];
+      wire [2*WORD_W-1:0] modulus = modulus_copy[GROUP*2*WORD_W+:2*WORD_W];
+      reg [WORD_W-1:0] scratch_word_reg;
+      reg [WORD_W-1:0] chain_word_reg;
+
+      always @(posedge clk) begin
+        scratch_word_reg <= operand_data[lane*WORD_W+:WORD_W];
+        chain_word_reg   <= s_chain_data[lane*WORD_W+:WORD_W];
+      end
+
       dbf_ewu_lane u_lane (
           .clk(clk),
-          .enable(pipe_enable),
-          .load_scratch(load_scratch),
-          .scratch_word(operand_data[lane*WORD_W+:WORD_W]),
-          .load_chain(load_chain),
-          .chain_word(s_chain_data[lane*WORD_W+:WORD_W]),
-          .fire(fire),
-          .x_select(fire_x),
-          .sum_subtract(fire_subtract),
-          .y_select(fire_y),
-          .z_select(fire_z),
-          .constant(entry_constant[fire_id_reg]),
-          .offset_low(entry_offset_low[fire_id_reg]),
-          .offset_high(fire_offset_high),
-          .drop_half({1'b0, fire_offset_high[WORD_W-1:1]}),
-          .product_q(product_q_reg),
-          .product_mu(product_mu_reg),
+          .enable(control[CONTROL_W-1]),
+          .load_scratch(control[2*SLOTS-1:SLOTS]),
+          .scratch_word(scratch_word_reg),
+          .load_chain(control[SLOTS-1:0]),
+          .chain_word(chain_word_reg),
+          .fire(control[2*SLOTS]),
+          .x_select(select[5]),
+          .sum_subtract(select[4]),
+          .y_select(select[3:2]),
+          .z_select(select[1:0]),
+          .constant(constants[3*WORD_W+:WORD_W]),
+          .offset_low(constants[2*WORD_W+:WORD_W]),
+          .offset_high(constants[WORD_W+:WORD_W]),
+          .drop_half(constants[WORD_W-1:0]),
+          .product_q(modulus[WORD_W+:WORD_W]),
+          .product_mu(modulus[WORD_W-1:0]),
           .result(lane_result[lane*WORD_W+:WORD_W])
       );
     end
@@ -640,20 +722,43 @@ module dbf_ewu #(
   // result queue
   localparam OUT_W = ID_W + LOG_L + 2 + DATA_W;
 
+  // the final row of a cycle reaches the queue one cycle later, with the lanes
+  reg push_reg;
+  reg [ID_W-1:0] push_id_reg;
+  reg [LOG_L-1:0] push_row_reg;
+  reg push_beat_reg;
+  reg push_last_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      push_reg <= 1'b0;
+    end else begin
+      push_reg <= stage_valid_reg[FINAL_STAGE] && pipe_enable;
+    end
+  end
+
+  always @(posedge clk) begin
+    push_id_reg   <= stage_id_reg[FINAL_STAGE];
+    push_row_reg  <= stage_row_reg[FINAL_STAGE];
+    push_beat_reg <= stage_beat_reg[FINAL_STAGE];
+    push_last_reg <= stage_last_reg[FINAL_STAGE];
+  end
+
   wire out_valid;
   wire out_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // read only by the bound checker
   wire out_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [ID_W-1:0] out_id;
   wire [LOG_L-1:0] out_row;
   wire out_beat;
   wire out_last;
   wire [DATA_W-1:0] out_data;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [$clog2(OUT_DEPTH+1)-1:0] out_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [OUT_COUNT_W-1:0] out_count;
 
-  // every lane stage moves only while the queue has room for the final row
-  assign advance = out_in_ready;
+  // the lanes move only while the queue has room for the row in flight to it
+  assign advance = ({1'b0, out_count} + {{OUT_COUNT_W{1'b0}}, push_reg}) < OUT_DEPTH[OUT_COUNT_W:0];
 
   dbf_fifo #(
       .WIDTH(OUT_W),
@@ -661,15 +766,9 @@ module dbf_ewu #(
   ) u_result_queue (
       .clk(clk),
       .rst(rst),
-      .s_valid(stage_valid_reg[FINAL_STAGE] && pipe_enable),
+      .s_valid(push_reg),
       .s_ready(out_in_ready),
-      .s_data({
-        stage_id_reg[FINAL_STAGE],
-        stage_row_reg[FINAL_STAGE],
-        stage_beat_reg[FINAL_STAGE],
-        stage_last_reg[FINAL_STAGE],
-        lane_result
-      }),
+      .s_data({push_id_reg, push_row_reg, push_beat_reg, push_last_reg, lane_result}),
       .m_valid(out_valid),
       .m_ready(out_pop),
       .m_data({out_id, out_row, out_beat, out_last, out_data}),
