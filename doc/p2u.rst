@@ -194,11 +194,22 @@ or takes a chained row only while the queue has a free place, counting the
 rows in flight, so read data always finds room.
 
 A beat fires into the lanes once its last word is in the assembly registers
-and the two-row result queue can take a row. The whole lane pipeline stalls
-while that queue is full. A result row becomes a write request to DST0 at
+and the three-row result queue has room for it. The whole lane pipeline
+stalls while the queue count plus the row on its way to it reaches three. A result row becomes a write request to DST0 at
 row ``i R + r`` of the destination limbs, or goes to ``m_chain_*`` through a
 skid buffer for a chained P2LIFT. The done report is raised after the grant
 of the last write, or when the last chained row enters the skid buffer.
+
+Every lane input is driven from a registered copy that serves at most 32
+lanes (eight copies at full size, one at the reduced size), and the copies
+are kept apart in synthesis. Each group of 32 lanes has one 5-bit copy of the
+lane enable, fire and slot loads (``control_reg``) and one 705-bit copy of the
+beat and stage constants (``constant_reg``), and each lane registers its
+operand word from the operand queue. The lanes therefore run one cycle
+behind the beat control and see exactly its sequence of loads, fires and
+enables, so a row reaches the result queue 25 cycles after its beat fires
+instead of 24. The stall is decided from registers alone, and the extra
+cycle changes no rate.
 
 With every request granted at once, P2LIFT writes one row per cycle, so it
 takes ``m R`` cycles, and P2RECOVER reads ``m`` rows per result row. While
@@ -327,7 +338,9 @@ word of an instruction that ran is below its prime (P2LIFT) or below
 taken, that read data arrives exactly for a granted read, never in the same
 cycle as a chained row, and always finds room, that the lanes and the set-up
 multiplier are idle while the unit holds no instruction, and that no issue or
-chained row is taken in reset or in the cycle after it.
+chained row is taken in reset or in the cycle after it. It also checks that
+every lane copy equals its source one cycle later and that a row leaving the
+lanes always finds room in the result queue.
 
 The mutant that sets every bit of the default ``b`` operand of the set-up
 multiplier cannot change a result, because the default applies only in

@@ -72,7 +72,12 @@ module dbf_p2u #(
   localparam USED_W = 3;
   localparam RD_LATENCY = `DBF_SPM_RD_LATENCY;
   localparam OPERAND_DEPTH = RD_LATENCY + 4;
-  localparam OUT_DEPTH = 2;
+  localparam OUT_DEPTH = 3;
+  localparam OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam FANOUT = 32;
+  localparam GROUPS = (LANES + FANOUT - 1) / FANOUT;
+  localparam CONTROL_W = 5;
+  localparam CONSTANT_W = 22 * WORD_W + 1;
   localparam MONT_LATENCY = `DBF_MONT_LATENCY;
   localparam PIPE_STAGES = 2 * MONT_LATENCY + 8;
   localparam FINAL_STAGE = PIPE_STAGES - 1;
@@ -534,58 +539,140 @@ module dbf_p2u #(
     end
   end
 
-  // lanes
+  // lane inputs of this cycle, constants in lane port order
+  wire [CONTROL_W-1:0] lane_control = {pipe_enable, fire, load_slot};
+  wire [CONSTANT_W-1:0] lane_constant = {
+    beat_lift_reg,
+    beat_half_reg,
+    beat_full_reg,
+    beat_mask_reg,
+    l0_a_constant_reg,
+    l0_a_q_reg,
+    l0_a_q_inv_reg,
+    l0_b_constant_reg,
+    l0_b_q_reg,
+    l0_b_q_inv_reg,
+    l8_a_q_reg,
+    l8_b_q_reg,
+    l9_c_constant_reg,
+    l9_c_q_reg,
+    l9_c_q_inv_reg,
+    l9_radix0_reg,
+    l9_half0_reg,
+    l9_half1_reg,
+    l17_c_q_reg,
+    l18_radix01_reg,
+    l18_half2_reg,
+    l22_product_reg,
+    l22_mask_reg
+  };
+
+  // Every lane input is driven from a registered copy that serves at most
+  // FANOUT lanes, so the lanes run one cycle behind the beat control. The
+  // operand words are registered with them to keep each beat intact.
+  wire [GROUPS*CONTROL_W-1:0] control_copy;
+  wire [GROUPS*CONSTANT_W-1:0] constant_copy;
   wire [DATA_W-1:0] lane_result;
 
+  genvar group;
   genvar lane;
   generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      reg [ CONTROL_W-1:0] control_reg;
+      reg [CONSTANT_W-1:0] constant_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (rst) begin
+          control_reg <= {CONTROL_W{1'b0}};
+        end else begin
+          control_reg <= lane_control;
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        constant_reg <= lane_constant;
+      end
+
+      assign control_copy[group*CONTROL_W+:CONTROL_W] = control_reg;
+      assign constant_copy[group*CONSTANT_W+:CONSTANT_W] = constant_reg;
+    end
+
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      localparam GROUP = lane / FANOUT;
+
+      wire [CONTROL_W-1:0] control = control_copy[GROUP*CONTROL_W+:CONTROL_W];
+      wire [CONSTANT_W-1:0] constants = constant_copy[GROUP*CONSTANT_W+:CONSTANT_W];
+      reg [WORD_W-1:0] load_word_reg;
+
+      always @(posedge clk) begin
+        load_word_reg <= operand_data[lane*WORD_W+:WORD_W];
+      end
+
       dbf_p2u_lane u_lane (
           .clk(clk),
-          .enable(pipe_enable),
-          .load_slot(load_slot),
-          .load_word(operand_data[lane*WORD_W+:WORD_W]),
-          .fire(fire),
-          .lift(beat_lift_reg),
-          .half(beat_half_reg),
-          .full(beat_full_reg),
-          .low_mask(beat_mask_reg),
-          .a_constant(l0_a_constant_reg),
-          .a_q(l0_a_q_reg),
-          .a_q_inv_neg(l0_a_q_inv_reg),
-          .b_constant(l0_b_constant_reg),
-          .b_q(l0_b_q_reg),
-          .b_q_inv_neg(l0_b_q_inv_reg),
-          .a_q8(l8_a_q_reg),
-          .b_q8(l8_b_q_reg),
-          .c_constant9(l9_c_constant_reg),
-          .c_q9(l9_c_q_reg),
-          .c_q_inv_neg9(l9_c_q_inv_reg),
-          .radix0_9(l9_radix0_reg),
-          .half0_9(l9_half0_reg),
-          .half1_9(l9_half1_reg),
-          .c_q17(l17_c_q_reg),
-          .radix01_18(l18_radix01_reg),
-          .half2_18(l18_half2_reg),
-          .product_low22(l22_product_reg),
-          .mask22(l22_mask_reg),
+          .enable(control[4]),
+          .load_slot(control[2:0]),
+          .load_word(load_word_reg),
+          .fire(control[3]),
+          .lift(constants[CONSTANT_W-1]),
+          .half(constants[21*WORD_W+:WORD_W]),
+          .full(constants[20*WORD_W+:WORD_W]),
+          .low_mask(constants[19*WORD_W+:WORD_W]),
+          .a_constant(constants[18*WORD_W+:WORD_W]),
+          .a_q(constants[17*WORD_W+:WORD_W]),
+          .a_q_inv_neg(constants[16*WORD_W+:WORD_W]),
+          .b_constant(constants[15*WORD_W+:WORD_W]),
+          .b_q(constants[14*WORD_W+:WORD_W]),
+          .b_q_inv_neg(constants[13*WORD_W+:WORD_W]),
+          .a_q8(constants[12*WORD_W+:WORD_W]),
+          .b_q8(constants[11*WORD_W+:WORD_W]),
+          .c_constant9(constants[10*WORD_W+:WORD_W]),
+          .c_q9(constants[9*WORD_W+:WORD_W]),
+          .c_q_inv_neg9(constants[8*WORD_W+:WORD_W]),
+          .radix0_9(constants[7*WORD_W+:WORD_W]),
+          .half0_9(constants[6*WORD_W+:WORD_W]),
+          .half1_9(constants[5*WORD_W+:WORD_W]),
+          .c_q17(constants[4*WORD_W+:WORD_W]),
+          .radix01_18(constants[3*WORD_W+:WORD_W]),
+          .half2_18(constants[2*WORD_W+:WORD_W]),
+          .product_low22(constants[WORD_W+:WORD_W]),
+          .mask22(constants[WORD_W-1:0]),
           .result(lane_result[lane*WORD_W+:WORD_W])
       );
     end
   endgenerate
 
   // result queue
+  // the final beat of a cycle reaches the queue one cycle later, with the lanes
+  reg push_reg;
+  reg [ROW_TAG_W-1:0] push_tag_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      push_reg <= 1'b0;
+    end else begin
+      push_reg <= stage_valid_reg[FINAL_STAGE] && pipe_enable;
+    end
+  end
+
+  always @(posedge clk) begin
+    push_tag_reg <= stage_tag_reg[FINAL_STAGE];
+  end
+
   wire out_valid;
   wire out_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // read only by the bound checker
   wire out_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [ROW_TAG_W-1:0] out_tag;
   wire [DATA_W-1:0] out_data;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [$clog2(OUT_DEPTH+1)-1:0] out_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [OUT_COUNT_W-1:0] out_count;
 
-  // every lane stage moves only while the queue has room for the final row
-  assign advance = out_in_ready;
+  // the lanes move only while the queue has room for the beat in flight to it
+  assign advance = ({1'b0, out_count} + {{OUT_COUNT_W{1'b0}}, push_reg}) < OUT_DEPTH[OUT_COUNT_W:0];
 
   dbf_fifo #(
       .WIDTH(ROW_TAG_W + DATA_W),
@@ -593,9 +680,9 @@ module dbf_p2u #(
   ) u_result_queue (
       .clk(clk),
       .rst(rst),
-      .s_valid(stage_valid_reg[FINAL_STAGE] && pipe_enable),
+      .s_valid(push_reg),
       .s_ready(out_in_ready),
-      .s_data({stage_tag_reg[FINAL_STAGE], lane_result}),
+      .s_data({push_tag_reg, lane_result}),
       .m_valid(out_valid),
       .m_ready(out_pop),
       .m_data({out_tag, out_data}),
