@@ -151,7 +151,16 @@ its tag. The tag travels in a shift register of ``DBF_SPM_RD_LATENCY`` stages
 and meets the read data. In the next stage every lane forms its position
 ``(k l + a) mod 2L`` from the constant ``l`` and replaces a non-zero word
 ``x`` by ``q - x`` when the instruction is in coefficient form and the
-position lies in the upper half. A zero word stays zero. The row then enters
+position lies in the upper half. A zero word stays zero.
+
+The lanes take their controls from the tag one stage before the last, so no
+cycle is added. In that cycle the tag's entry selects ``k mod 2L``, ``q`` and
+the form, and these are registered together with ``a`` and the expected read
+data valid into copies that are kept apart in synthesis. The enable, the
+negate flag and ``q`` have one copy per 32 lanes. ``k mod 2L`` and ``a`` have
+one copy per 8 lanes, because every bit of them enters several gates of each
+lane's position sum. The lane enable is the expected read data valid, which
+equals ``s_rd_rsp_valid`` at the fixed read latency. The row then enters
 an 11-row write queue, whose head is the write request.
 
 The sequencer loads a request only while fewer than 11 rows are requested,
@@ -271,4 +280,7 @@ hold until taken, that an affine request has odd ``k`` and a row access
 carries ``k = c = 0``, that read data arrives exactly for a granted read and
 always finds room in the queue, that ``m_wake`` is high while a request is
 raised, that nothing moves while the unit holds no instruction, and that no
-issue is taken in reset or in the cycle after it.
+issue is taken in reset or in the cycle after it. It also checks that every
+lane copy equals its source one cycle later, that the lane enable copies
+equal ``s_rd_rsp_valid``, and that the negate flag of every lane matches
+``(k l + a) mod 2L >= L`` recomputed from the tag that meets the data.

@@ -2,7 +2,10 @@ module dbf_aut_sva #(
     parameter int LANES = 256,
     parameter int LOG_L = 8,
     parameter int ROW_W = 15,
-    parameter int DATA_W = 32 * LANES
+    parameter int DATA_W = 32 * LANES,
+    parameter int POS_W = LOG_L + 1,
+    parameter int GROUPS = 8,
+    parameter int POSITION_GROUPS = 32
 ) (
     input logic              clk,
     input logic              rst,
@@ -30,7 +33,21 @@ module dbf_aut_sva #(
     input logic              queue_in_ready,
     input logic              lane_valid,
     input logic              unit_idle,
-    input logic              m_wake
+    input logic              m_wake,
+    input logic              early_valid,
+    input logic              early_negate,
+    input logic [      31:0] early_q,
+    input logic [ POS_W-1:0] early_k2l,
+    input logic [ POS_W-1:0] early_position,
+    input logic [GROUPS-1:0] enable_copy,
+    input logic [GROUPS-1:0] negate_copy,
+    input logic [GROUPS*32-1:0] q_copy,
+    input logic [POSITION_GROUPS*POS_W-1:0] k2l_copy,
+    input logic [POSITION_GROUPS*POS_W-1:0] position_copy,
+    input logic [ LANES-1:0] lane_negate,
+    input logic              rsp_negate,
+    input logic [ POS_W-1:0] rsp_k2l,
+    input logic [ POS_W-1:0] rsp_position
 );
 
   function automatic bit all_below(logic [DATA_W-1:0] data, logic [31:0] q);
@@ -100,6 +117,39 @@ module dbf_aut_sva #(
   assert property (@(posedge clk) disable iff (rst)
       unit_idle |-> !m_rd_req_valid && !m_wr_req_valid && !s_rd_rsp_valid && !lane_valid);
 
+  // lane b of a coefficient-form row is negated when (k b + a) mod 2L >= L
+  function automatic logic [LANES-1:0] negated_lanes(logic negate, logic [POS_W-1:0] k2l,
+                                                     logic [POS_W-1:0] position);
+    logic [LANES-1:0] lanes;
+    for (int b = 0; b < LANES; b++) begin
+      logic [POS_W-1:0] landing = POS_W'(k2l * b + position);
+      lanes[b] = negate && landing[LOG_L];
+    end
+    return lanes;
+  endfunction
+
+  // every lane copy repeats its source one cycle later, and the lanes are
+  // enabled exactly with the read data
+  a_enable_copy :
+  assert property (@(posedge clk) disable iff (rst)
+      !$past(rst) |-> enable_copy == {GROUPS{$past(early_valid)}});
+  a_enable_data :
+  assert property (@(posedge clk) disable iff (rst)
+      !$past(rst) |-> enable_copy == {GROUPS{s_rd_rsp_valid}});
+  a_negate_copy :
+  assert property (@(posedge clk) disable iff (rst)
+      !$past(rst) |-> negate_copy == {GROUPS{$past(early_negate)}});
+  a_q_copy :
+  assert property (@(posedge clk) disable iff (rst)
+      !$past(rst) |-> q_copy == {GROUPS{$past(early_q)}});
+  a_position_copy :
+  assert property (@(posedge clk) disable iff (rst)
+      !$past(rst) |-> k2l_copy == {POSITION_GROUPS{$past(early_k2l)}}
+      && position_copy == {POSITION_GROUPS{$past(early_position)}});
+  a_lane_negate :
+  assert property (@(posedge clk) disable iff (rst)
+      s_rd_rsp_valid |-> lane_negate == negated_lanes(rsp_negate, rsp_k2l, rsp_position));
+
   // nothing is taken in reset or in the cycle after it
   a_reset_ready :
   assert property (@(posedge clk) rst |=> !s_issue_ready);
@@ -110,7 +160,10 @@ bind dbf_aut dbf_aut_sva #(
     .LANES(LANES),
     .LOG_L(LOG_L),
     .ROW_W(ROW_W),
-    .DATA_W(DATA_W)
+    .DATA_W(DATA_W),
+    .POS_W(POS_W),
+    .GROUPS(GROUPS),
+    .POSITION_GROUPS(POSITION_GROUPS)
 ) u_aut_sva (
     .clk(clk),
     .rst(rst),
@@ -138,5 +191,19 @@ bind dbf_aut dbf_aut_sva #(
     .queue_in_ready(queue_in_ready),
     .lane_valid(lane_valid_reg),
     .unit_idle(used_reg == '0),
-    .m_wake(m_wake)
+    .m_wake(m_wake),
+    .early_valid(early_valid),
+    .early_negate(early_negate),
+    .early_q(early_q),
+    .early_k2l(early_k2l),
+    .early_position(early_position),
+    .enable_copy(enable_copy),
+    .negate_copy(negate_copy),
+    .q_copy(q_copy),
+    .k2l_copy(k2l_copy),
+    .position_copy(position_copy),
+    .lane_negate(lane_negate),
+    .rsp_negate(!entry_form[rsp_tag[TAG_W-1-:ID_W]]),
+    .rsp_k2l(entry_k2l[rsp_tag[TAG_W-1-:ID_W]]),
+    .rsp_position(rsp_tag[POS_W-1:0])
 );

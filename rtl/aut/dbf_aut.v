@@ -73,6 +73,10 @@ module dbf_aut #(
   localparam SHIFT_W = $clog2(LOG_L + 1);
   localparam BUF_SHIFT = LOG_L - 3;
   localparam TAG_W = ID_W + 1 + ROW_W + POS_W;
+  localparam FANOUT = 32;
+  localparam GROUPS = (LANES + FANOUT - 1) / FANOUT;
+  localparam POSITION_LANES = 8;
+  localparam POSITION_GROUPS = (LANES + POSITION_LANES - 1) / POSITION_LANES;
 
   integer i;
 
@@ -322,13 +326,15 @@ module dbf_aut #(
     end
   end
 
-  // sign of each lane in coefficient form
+  // response tags, one cycle ahead of the data
+  wire [TAG_W-1:0] early_tag = tag_reg[RD_LATENCY-2];
+  wire [ID_W-1:0] early_id = early_tag[TAG_W-1-:ID_W];
+  wire [POS_W-1:0] early_position = early_tag[POS_W-1:0];
+  wire [POS_W-1:0] early_k2l = entry_k2l[early_id];
+  wire early_negate = !entry_form[early_id];
+  wire [WORD_W-1:0] early_q = entry_q[early_id];
+  wire early_valid = tag_valid_reg[RD_LATENCY-2];
   wire [TAG_W-1:0] rsp_tag = tag_reg[RD_LATENCY-1];
-  wire [ID_W-1:0] rsp_id = rsp_tag[TAG_W-1-:ID_W];
-  wire [POS_W-1:0] rsp_position = rsp_tag[POS_W-1:0];
-  wire [POS_W-1:0] rsp_k2l = entry_k2l[rsp_id];
-  wire rsp_negate = !entry_form[rsp_id];
-  wire [WORD_W-1:0] rsp_q = entry_q[rsp_id];
 
   reg lane_valid_reg;
   reg [TAG_W-1:0] lane_tag_reg;
@@ -348,19 +354,77 @@ module dbf_aut #(
     end
   end
 
-  // data lane b lands at position (k b + a) mod 2L of the destination row,
-  // and the upper half of that range is negated
+  // The lane controls are registered from the tags a cycle ahead, in copies
+  // that serve at most FANOUT lanes, and the lane enable is the expected read
+  // data valid. The position terms go to groups of POSITION_LANES lanes,
+  // because each of their bits enters several gates of every lane's
+  // position sum.
+  wire [GROUPS-1:0] enable_copy;
+  wire [GROUPS-1:0] negate_copy;
+  wire [GROUPS*WORD_W-1:0] q_copy;
+  wire [POSITION_GROUPS*POS_W-1:0] k2l_copy;
+  wire [POSITION_GROUPS*POS_W-1:0] position_copy;
+  wire [LANES-1:0] lane_negate;
+
+  genvar group;
   genvar lane;
   generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      reg enable_reg;
+      reg negate_reg;
+      reg [WORD_W-1:0] q_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        if (rst) begin
+          enable_reg <= 1'b0;
+        end else begin
+          enable_reg <= early_valid;
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        negate_reg <= early_negate;
+        q_reg <= early_q;
+      end
+
+      assign enable_copy[group] = enable_reg;
+      assign negate_copy[group] = negate_reg;
+      assign q_copy[group*WORD_W+:WORD_W] = q_reg;
+    end
+
+    for (group = 0; group < POSITION_GROUPS; group = group + 1) begin : g_position
+      reg [POS_W-1:0] k2l_reg;
+      reg [POS_W-1:0] position_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        k2l_reg <= early_k2l;
+        position_reg <= early_position;
+      end
+
+      assign k2l_copy[group*POS_W+:POS_W] = k2l_reg;
+      assign position_copy[group*POS_W+:POS_W] = position_reg;
+    end
+
+    // data lane b lands at position (k b + a) mod 2L of the destination row,
+    // and the upper half of that range is negated
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      localparam GROUP = lane / FANOUT;
+      localparam POSITION_GROUP = lane / POSITION_LANES;
       localparam [POS_W-1:0] LANE_INDEX = lane;
-      wire [POS_W-1:0] position = rsp_k2l * LANE_INDEX + rsp_position;
+
+      wire [POS_W-1:0] position = k2l_copy[POSITION_GROUP*POS_W+:POS_W] * LANE_INDEX
+          + position_copy[POSITION_GROUP*POS_W+:POS_W];
+
+      assign lane_negate[lane] = negate_copy[GROUP] && position[LOG_L];
 
       dbf_aut_lane u_lane (
           .clk   (clk),
-          .enable(s_rd_rsp_valid),
-          .negate(rsp_negate && position[LOG_L]),
-          .q     (rsp_q),
+          .enable(enable_copy[GROUP]),
+          .negate(lane_negate[lane]),
+          .q     (q_copy[GROUP*WORD_W+:WORD_W]),
           .word  (s_rd_rsp_data[lane*WORD_W+:WORD_W]),
           .result(lane_result[lane*WORD_W+:WORD_W])
       );
