@@ -327,9 +327,8 @@ module dbf_aut #(
   end
 
   // response tags, one cycle ahead of the data
-  wire [TAG_W-1:0] early_tag = tag_reg[RD_LATENCY-2];
-  wire [ID_W-1:0] early_id = early_tag[TAG_W-1-:ID_W];
-  wire [POS_W-1:0] early_position = early_tag[POS_W-1:0];
+  wire [ID_W-1:0] early_id = tag_reg[RD_LATENCY-2][TAG_W-1-:ID_W];
+  wire [POS_W-1:0] early_position = tag_reg[RD_LATENCY-2][POS_W-1:0];
   wire [POS_W-1:0] early_k2l = entry_k2l[early_id];
   wire early_negate = !entry_form[early_id];
   wire [WORD_W-1:0] early_q = entry_q[early_id];
