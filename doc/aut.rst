@@ -212,8 +212,9 @@ Synthesis
 ``make synth-aut`` synthesizes ``dbf_aut`` at the reduced size (16 lanes,
 256-row banks) with the flow and constraints given in the common library
 section. The 11-row write queue is built from flops, so the target raises the
-flow's limit on inferred memories to 8,192 bits. The full size has not been
-synthesized.
+flow's limit on inferred memories to 8,192 bits. At the full size,
+``make synth-aut_fanout`` synthesizes the unit with its lanes as black boxes
+and counts the loads of every net (doc/synthesis.rst). It is not timed.
 
 .. list-table::
    :header-rows: 1
@@ -222,8 +223,15 @@ synthesized.
      - Worst setup slack
      - Cells
    * - ``dbf_aut``, reduced size
-     - 989.0 ps
-     - 39,941
+     - 1,119.1 ps
+     - 40,545
+   * - ``dbf_aut`` without lanes, full size
+     - not timed
+     - 469,657
+
+At the reduced size the worst path runs from the read data port, with its
+input delay, into a lane result register. At the full size no net drives
+more than 32 lane inputs.
 
 Verification
 ------------

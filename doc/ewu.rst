@@ -288,8 +288,9 @@ Synthesis
 
 ``make synth-ewu_lane`` synthesizes one lane (``dbf_ewu_lane``) and
 ``make synth-barrett`` its multiply-add alone, with the flow and constraints
-given in the common library section. The control logic of ``dbf_ewu`` has not
-been synthesized on its own.
+given in the common library section. ``make synth-ewu_fanout`` synthesizes
+the whole unit at full size with its lanes as black boxes and counts the
+loads of every net (doc/synthesis.rst). It is not timed.
 
 .. list-table::
    :header-rows: 1
@@ -303,11 +304,15 @@ been synthesized on its own.
    * - ``dbf_barrett_mul_add``
      - 793.2 ps
      - 19,368
+   * - ``dbf_ewu`` without lanes, full size
+     - not timed
+     - 627,386
 
 The worst path of the lane runs from the ``sum_subtract`` select, with 500 ps
 of input delay standing for its fan-out, through the front adder into the
 multiply-add input register. At 256 lanes the lanes come to about
-5.5 million cells, about nine tenths of them in the multiply-add.
+5.5 million cells, about nine tenths of them in the multiply-add. At the full
+size no net of the unit drives more than 32 lane inputs.
 
 Errors
 ------

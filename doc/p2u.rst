@@ -259,8 +259,9 @@ Synthesis
 ---------
 
 ``make synth-p2u_lane`` synthesizes one lane (``dbf_p2u_lane``) with the flow
-and constraints given in the common library section. The control logic and
-the set-up engine have not been synthesized on their own.
+and constraints given in the common library section. ``make synth-p2u_fanout``
+synthesizes the whole unit at full size with its lanes as black boxes and
+counts the loads of every net (doc/synthesis.rst). It is not timed.
 
 .. list-table::
    :header-rows: 1
@@ -271,10 +272,14 @@ the set-up engine have not been synthesized on their own.
    * - ``dbf_p2u_lane``
      - 513.7 ps
      - 67,513
+   * - ``dbf_p2u`` without lanes, full size
+     - not timed
+     - 664,758
 
 The worst path runs from the ``b_constant`` broadcast input, with 500 ps of
 input delay, into the first partial product of the second multiplier. At 256
-lanes the lanes come to about 17.3 million cells.
+lanes the lanes come to about 17.3 million cells. At the full size no net of
+the unit drives more than 32 lane inputs.
 
 Verification
 ------------

@@ -156,12 +156,18 @@ Targets
      - full array core (16 x 128)
      - cells and worst slack of the PE, the edge reducer and the core, and
        the 20 nets of the core with the most loads
+   * - ``make synth-ewu_fanout``, ``make synth-p2u_fanout``,
+       ``make synth-aut_fanout``
+     - full unit (256 lanes)
+     - cells of the unit without its lanes, the 20 nets with the most loads,
+       and the largest number of lane inputs on one net
 
 Reports are written under ``build/syn/reduced`` and ``build/syn/full``
 (``timing.rpt`` for the whole reduced run, ``<module>.rpt`` for one reduced
 unit, and ``model/<module>.rpt`` per module for the full run).
 
-Reports of ``make synth-msa_array`` are written under ``build/syn/msa_array``.
+Reports of ``make synth-msa_array`` are written under ``build/syn/msa_array``,
+and those of ``make synth-<unit>_fanout`` under ``build/syn/fanout_<unit>``.
 
 Array core
 ----------
@@ -207,6 +213,68 @@ the buffering of synthesis, which keeps every net at 10 loads or fewer. In
 the core the same buffering leaves no net above 33 loads. The run took
 about 25 minutes on a shared machine, most of it in the Yosys frontend, and
 ran within a 3.5 GB memory limit.
+
+Lane fan-out
+------------
+
+``make synth-ewu_fanout``, ``make synth-p2u_fanout`` and
+``make synth-aut_fanout`` build the element-wise, power-of-two and
+automorphism units at full size without the cluster split. Yosys flattens the
+unit with its reader, queues and set-up engine and keeps the lane module as a
+black box, and ``syn/synth_module.tcl`` synthesizes the result as one
+module. ``syn/report_fanout.tcl`` then links the netlist with an empty lane
+module, so that every lane input counts as one load, and counts the loads of
+every net through the buffers that synthesis inserted. It also counts the
+lane inputs alone on every net. The units are not timed in these runs,
+because the lanes have no timing model there.
+
+In the three units every control that reaches the lanes comes from
+registered copies that serve at most 32 lanes (doc/ewu.rst, doc/p2u.rst,
+doc/aut.rst). The figures before that
+change come from the same targets run on the tree before it. The reduced
+unit runs and the full-size bottom-up run under Results were made before the
+change and have not been repeated.
+
+.. list-table:: Lane fan-out at full size
+   :header-rows: 1
+
+   * - Target
+     - Cells without lanes, before and after
+     - Most lane inputs on one net, before
+     - Most lane inputs on one net, after
+   * - ``make synth-ewu_fanout``
+     - 571,608 and 627,386
+     - 512 (``fire_offset_high``, which also forms ``drop_half``), and 256 on
+       a register (``product_mu_reg``)
+     - 32 (a constant copy)
+   * - ``make synth-p2u_fanout``
+     - 613,773 and 664,758
+     - 512 on a register (``beat_full_reg``, which synthesis merged with
+       bits of ``beat_half_reg``)
+     - 32 (a constant copy)
+   * - ``make synth-aut_fanout``
+     - 462,527 and 469,657
+     - 256 (``q`` selected by the response tag), and 257 loads on the port
+       ``s_rd_rsp_valid``
+     - 32 (an enable copy)
+
+The Yosys runs took 7 to 15 minutes with a peak of 1.4 to 2.1 GB, and the
+fan-out reports 10 to 20 minutes, on the shared machine. The added cells
+are the copies, the operand word registers of the element-wise and
+power-of-two lanes and the third row of their result queues. After the
+change the largest net without counting through buffers has 33 loads in the
+element-wise unit (a modulus copy, which also feeds its own hold
+multiplexer) and 32 in the other two, against 512, 513 and 257 before.
+
+The largest register fan-out of every run, before and after, is inside a
+queue between the scratchpad and the lanes: 40,991 loads in the
+element-wise unit, 41,041 in the power-of-two unit and 41,091 in the
+automorphism unit, which by their counts are a read pointer bit of the 10-row
+operand queues and of the 11-row write queue, whose rows are about 8,200 bits
+wide. The write enables of these queues reach about 8,200 loads, and in the
+power-of-two unit the port ``s_rd_rsp_valid`` enables its operand queue
+directly (8,209 loads). These nets are left to the buffering of synthesis
+and placement (doc/known_issues.rst).
 
 Results
 -------

@@ -1185,6 +1185,19 @@ tests were not run with the new binding. The unit tests whose checkers or
 testbench changed passed: ``spm``, ``spm_full``, ``kxu_reduced``,
 ``kxu_full``, ``xch_reduced`` and ``xch_full``.
 
+After the lane inputs of the element-wise, power-of-two and automorphism
+units were moved onto registered copies, ``ewu_reduced``, ``ewu_full``,
+``p2u_reduced``, ``aut_reduced`` and ``aut_full`` passed with the same
+figures as before, and mutant rows 22 to 24 and 39 to 43 were rerun through
+``scripts/mutants.py``: seven were killed and row 39 was proved equivalent
+by ``make eqy-p2u-row39``. A copy fault planted in a copy of the tree (one
+flipped position bit in the automorphism unit, a modulus copy that missed
+some loads in the element-wise unit) stopped the unit test at the new copy
+assertions. The reduced-size top-level testbench passed a Verilator lint of
+the changed tree, but its simulator was not built and no top-level test was
+run on it, because the memory for the build was not free on the shared
+machine before the end of the release. There is no full-size unit test of the power-of-two unit.
+
 The figures of each test are in the README. At the reduced size the array
 utilization tests print 50.41% (matrix product) and 47.96% (base conversion
 in split mode), which are not comparable with the full-size targets, and the

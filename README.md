@@ -99,6 +99,7 @@ and calls it.
 | `make eqy-spm-row4`, `make eqy-msa-row35`, `make eqy-p2u-row39`, `make sby-ntt-row9` | equivalence proofs of four mutant rows |
 | `make synth-NAME` | ASAP7 synthesis and timing of one block (mont, barrett, butterfly, ram, ewu_lane, msa_pe, msa_reducer, msa_seq, msa_seq_reduced, keccak_round, kxu_sampler, aut, p2u_lane, xch) |
 | `make synth-msa_array` | ASAP7 synthesis and timing of the full-size array core, with the PE and edge reducer as extracted timing models, and its fan-out report (doc/synthesis.rst) |
+| `make synth-ewu_fanout`, `make synth-p2u_fanout`, `make synth-aut_fanout` | ASAP7 synthesis of the full-size element-wise, power-of-two or automorphism unit, flattened with its lanes as black boxes, and its fan-out report (doc/synthesis.rst) |
 | `make synth-split-reduced`, `make synth-split-full` | the split of either size into one netlist per module and parameter set |
 | `make synth-netlists-reduced`, `make synth-netlists-full` | synthesis of every module of the split, with the cells per unit |
 | `make synth-cluster-reduced` | the reduced cluster linked whole and timed in one OpenSTA run |
@@ -169,9 +170,12 @@ Targets marked long run outside CI (`make long` or their own name).
 | worst setup slack and cells, array sequencer with its row register file at full size | 0 ps or more | 1,338 ps, 125,331 cells | `make synth-msa_seq` |
 | worst setup slack, array sequencer at the reduced size | 0 ps or more | 1,326 ps | `make synth-msa_seq_reduced` |
 | worst setup slack and cells, array core at full size with the PE and edge reducer as extracted models (ports not timed) | 0 ps or more | 1,093.8 ps, 172,643 cells, largest control net 66 gate inputs | `make synth-msa_array` |
+| most lane inputs on one net, element-wise unit at full size (lanes as black boxes, not timed) | 32 or fewer | 32, 627,386 cells without lanes | `make synth-ewu_fanout` |
+| most lane inputs on one net, power-of-two unit at full size (lanes as black boxes, not timed) | 32 or fewer | 32, 664,758 cells without lanes | `make synth-p2u_fanout` |
+| most lane inputs on one net, automorphism unit at full size (lanes as black boxes, not timed) | 32 or fewer | 32, 469,657 cells without lanes | `make synth-aut_fanout` |
 | worst setup slack and cells, key-expansion sampler at 256 lanes | 0 ps or more | 1,095.7 ps, 225,855 cells | `make synth-kxu_sampler` |
 | worst setup slack and cells, one Keccak stage of four rounds | 0 ps or more | 513.7 ps, 60,986 cells | `make synth-keccak_round` |
-| worst setup slack, automorphism unit at the reduced size | 0 ps or more | 989 ps | `make synth-aut` |
+| worst setup slack and cells, automorphism unit at the reduced size | 0 ps or more | 1,119.1 ps, 40,545 cells | `make synth-aut` |
 | worst setup slack and cells, one power-of-two lane | 0 ps or more | 513.7 ps, 67,513 cells | `make synth-p2u_lane` |
 | worst setup slack and cells, exchange unit at full size | 0 ps or more | 1,268 ps, 123,784 cells | `make synth-xch` |
 | cells, whole cluster at the reduced size | none | 5,653,718 | `make synth-netlists-reduced` |
