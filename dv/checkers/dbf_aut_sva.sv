@@ -7,47 +7,47 @@ module dbf_aut_sva #(
     parameter int GROUPS = 8,
     parameter int POSITION_GROUPS = 32
 ) (
-    input logic              clk,
-    input logic              rst,
-    input logic              s_issue_ready,
-    input logic              m_done_valid,
-    input logic              m_done_ready,
-    input logic [       5:0] m_done_slot,
-    input logic [       7:0] m_done_status,
-    input logic              m_rd_req_valid,
-    input logic              m_rd_req_ready,
-    input logic [ ROW_W-1:0] m_rd_req_row,
-    input logic              m_rd_req_mode,
-    input logic [ LOG_L-1:0] m_rd_req_k,
-    input logic [ LOG_L-1:0] m_rd_req_c,
-    input logic              s_rd_rsp_valid,
-    input logic              m_wr_req_valid,
-    input logic              m_wr_req_ready,
-    input logic [ ROW_W-1:0] m_wr_req_row,
-    input logic              m_wr_req_mode,
-    input logic [ LOG_L-1:0] m_wr_req_k,
-    input logic [ LOG_L-1:0] m_wr_req_c,
-    input logic [DATA_W-1:0] m_wr_req_data,
-    input logic [      31:0] out_q,
-    input logic              tag_oldest_valid,
-    input logic              queue_in_ready,
-    input logic              lane_valid,
-    input logic              unit_idle,
-    input logic              m_wake,
-    input logic              early_valid,
-    input logic              early_negate,
-    input logic [      31:0] early_q,
-    input logic [ POS_W-1:0] early_k2l,
-    input logic [ POS_W-1:0] early_position,
-    input logic [GROUPS-1:0] enable_copy,
-    input logic [GROUPS-1:0] negate_copy,
-    input logic [GROUPS*32-1:0] q_copy,
+    input logic                             clk,
+    input logic                             rst,
+    input logic                             s_issue_ready,
+    input logic                             m_done_valid,
+    input logic                             m_done_ready,
+    input logic [                      5:0] m_done_slot,
+    input logic [                      7:0] m_done_status,
+    input logic                             m_rd_req_valid,
+    input logic                             m_rd_req_ready,
+    input logic [                ROW_W-1:0] m_rd_req_row,
+    input logic                             m_rd_req_mode,
+    input logic [                LOG_L-1:0] m_rd_req_k,
+    input logic [                LOG_L-1:0] m_rd_req_c,
+    input logic                             s_rd_rsp_valid,
+    input logic                             m_wr_req_valid,
+    input logic                             m_wr_req_ready,
+    input logic [                ROW_W-1:0] m_wr_req_row,
+    input logic                             m_wr_req_mode,
+    input logic [                LOG_L-1:0] m_wr_req_k,
+    input logic [                LOG_L-1:0] m_wr_req_c,
+    input logic [               DATA_W-1:0] m_wr_req_data,
+    input logic [                     31:0] out_q,
+    input logic                             tag_oldest_valid,
+    input logic                             queue_in_ready,
+    input logic                             lane_valid,
+    input logic                             unit_idle,
+    input logic                             m_wake,
+    input logic                             early_valid,
+    input logic                             early_negate,
+    input logic [                     31:0] early_q,
+    input logic [                POS_W-1:0] early_k2l,
+    input logic [                POS_W-1:0] early_position,
+    input logic [               GROUPS-1:0] enable_copy,
+    input logic [               GROUPS-1:0] negate_copy,
+    input logic [            GROUPS*32-1:0] q_copy,
     input logic [POSITION_GROUPS*POS_W-1:0] k2l_copy,
     input logic [POSITION_GROUPS*POS_W-1:0] position_copy,
-    input logic [ LANES-1:0] lane_negate,
-    input logic              rsp_negate,
-    input logic [ POS_W-1:0] rsp_k2l,
-    input logic [ POS_W-1:0] rsp_position
+    input logic [                LANES-1:0] lane_negate,
+    input logic                             rsp_negate,
+    input logic [                POS_W-1:0] rsp_k2l,
+    input logic [                POS_W-1:0] rsp_position
 );
 
   function automatic bit all_below(logic [DATA_W-1:0] data, logic [31:0] q);
@@ -131,24 +131,39 @@ module dbf_aut_sva #(
   // every lane copy repeats its source one cycle later, and the lanes are
   // enabled exactly with the read data
   a_enable_copy :
-  assert property (@(posedge clk) disable iff (rst)
-      !$past(rst) |-> enable_copy == {GROUPS{$past(early_valid)}});
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> enable_copy == {GROUPS{$past(
+      early_valid
+  )}});
   a_enable_data :
-  assert property (@(posedge clk) disable iff (rst)
-      !$past(rst) |-> enable_copy == {GROUPS{s_rd_rsp_valid}});
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> enable_copy == {GROUPS{s_rd_rsp_valid}});
   a_negate_copy :
-  assert property (@(posedge clk) disable iff (rst)
-      !$past(rst) |-> negate_copy == {GROUPS{$past(early_negate)}});
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> negate_copy == {GROUPS{$past(
+      early_negate
+  )}});
   a_q_copy :
-  assert property (@(posedge clk) disable iff (rst)
-      !$past(rst) |-> q_copy == {GROUPS{$past(early_q)}});
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> q_copy == {GROUPS{$past(
+      early_q
+  )}});
   a_position_copy :
-  assert property (@(posedge clk) disable iff (rst)
-      !$past(rst) |-> k2l_copy == {POSITION_GROUPS{$past(early_k2l)}}
-      && position_copy == {POSITION_GROUPS{$past(early_position)}});
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> k2l_copy == {POSITION_GROUPS{$past(
+      early_k2l
+  )}} && position_copy == {POSITION_GROUPS{$past(
+      early_position
+  )}});
   a_lane_negate :
-  assert property (@(posedge clk) disable iff (rst)
-      s_rd_rsp_valid |-> lane_negate == negated_lanes(rsp_negate, rsp_k2l, rsp_position));
+  assert property (@(posedge clk) disable iff (rst) s_rd_rsp_valid |-> lane_negate == negated_lanes(
+      rsp_negate, rsp_k2l, rsp_position
+  ));
 
   // nothing is taken in reset or in the cycle after it
   a_reset_ready :

@@ -7,49 +7,49 @@ module dbf_ewu_sva #(
     parameter int CONTROL_W = 12,
     parameter int SELECT_W = 6
 ) (
-    input logic              clk,
-    input logic              rst,
-    input logic              s_issue_valid,
-    input logic              s_issue_ready,
-    input logic              m_done_valid,
-    input logic              m_done_ready,
-    input logic [       5:0] m_done_slot,
-    input logic [       7:0] m_done_status,
-    input logic              m_rd_req_valid,
-    input logic              m_rd_req_ready,
-    input logic [ ROW_W-1:0] m_rd_req_row,
-    input logic              m_rd_req_boost,
-    input logic              s_rd_rsp_valid,
-    input logic              m_wr_req_valid,
-    input logic              m_wr_req_ready,
-    input logic [ ROW_W-1:0] m_wr_req_row,
-    input logic [DATA_W-1:0] m_wr_req_data,
-    input logic              s_chain_valid,
-    input logic              s_chain_ready,
-    input logic              m_chain_valid,
-    input logic              m_chain_ready,
-    input logic [DATA_W-1:0] m_chain_data,
-    input logic              m_chain_last,
-    input logic              out_valid,
-    input logic [DATA_W-1:0] out_data,
-    input logic [      31:0] out_q,
-    input logic              out_checked,
-    input logic              tag_oldest_valid,
-    input logic              operand_in_ready,
-    input logic              unit_idle,
-    input logic              lane_enable,
-    input logic [CONTROL_W-1:0] lane_control,
-    input logic [SELECT_W-1:0] lane_select,
-    input logic [127:0] lane_constant,
-    input logic fire,
-    input logic [63:0] product_modulus,
+    input logic                        clk,
+    input logic                        rst,
+    input logic                        s_issue_valid,
+    input logic                        s_issue_ready,
+    input logic                        m_done_valid,
+    input logic                        m_done_ready,
+    input logic [                 5:0] m_done_slot,
+    input logic [                 7:0] m_done_status,
+    input logic                        m_rd_req_valid,
+    input logic                        m_rd_req_ready,
+    input logic [           ROW_W-1:0] m_rd_req_row,
+    input logic                        m_rd_req_boost,
+    input logic                        s_rd_rsp_valid,
+    input logic                        m_wr_req_valid,
+    input logic                        m_wr_req_ready,
+    input logic [           ROW_W-1:0] m_wr_req_row,
+    input logic [          DATA_W-1:0] m_wr_req_data,
+    input logic                        s_chain_valid,
+    input logic                        s_chain_ready,
+    input logic                        m_chain_valid,
+    input logic                        m_chain_ready,
+    input logic [          DATA_W-1:0] m_chain_data,
+    input logic                        m_chain_last,
+    input logic                        out_valid,
+    input logic [          DATA_W-1:0] out_data,
+    input logic [                31:0] out_q,
+    input logic                        out_checked,
+    input logic                        tag_oldest_valid,
+    input logic                        operand_in_ready,
+    input logic                        unit_idle,
+    input logic                        lane_enable,
+    input logic [       CONTROL_W-1:0] lane_control,
+    input logic [        SELECT_W-1:0] lane_select,
+    input logic [               127:0] lane_constant,
+    input logic                        fire,
+    input logic [                63:0] product_modulus,
     input logic [GROUPS*CONTROL_W-1:0] control_copy,
-    input logic [GROUPS*SELECT_W-1:0] select_copy,
-    input logic [GROUPS*128-1:0] constant_copy,
-    input logic [GROUPS*2-1:0] modulus_load_copy,
-    input logic [GROUPS*64-1:0] modulus_copy,
-    input logic push,
-    input logic push_ready
+    input logic [ GROUPS*SELECT_W-1:0] select_copy,
+    input logic [      GROUPS*128-1:0] constant_copy,
+    input logic [        GROUPS*2-1:0] modulus_load_copy,
+    input logic [       GROUPS*64-1:0] modulus_copy,
+    input logic                        push,
+    input logic                        push_ready
 );
 
   function automatic bit all_below(logic [DATA_W-1:0] data, logic [31:0] q);
@@ -96,17 +96,32 @@ module dbf_ewu_sva #(
   assert property (@(posedge clk) disable iff (rst) $past(unit_idle) && unit_idle |-> !lane_enable);
 
   // every lane copy repeats its source one cycle later
-  assert property (@(posedge clk) disable iff (rst)
-      !$past(rst) |-> control_copy == {GROUPS{$past(lane_control)}});
-  assert property (@(posedge clk) disable iff (rst)
-      !$past(rst) |-> select_copy == {GROUPS{$past(lane_select)}});
-  assert property (@(posedge clk) disable iff (rst)
-      !$past(rst) |-> constant_copy == {GROUPS{$past(lane_constant)}});
-  assert property (@(posedge clk) disable iff (rst)
-      !$past(rst) |-> modulus_load_copy == {2 * GROUPS{$past(fire)}});
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> control_copy == {GROUPS{$past(
+      lane_control
+  )}});
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> select_copy == {GROUPS{$past(
+      lane_select
+  )}});
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> constant_copy == {GROUPS{$past(
+      lane_constant
+  )}});
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> modulus_load_copy == {2 * GROUPS{$past(
+      fire
+  )}});
   for (genvar g = 0; g < GROUPS; g++) begin : g_modulus
-    assert property (@(posedge clk) disable iff (rst)
-        $past(modulus_load_copy[2*g]) |-> modulus_copy[64*g+:64] == $past(product_modulus));
+    assert property (@(posedge clk) disable iff (rst) $past(
+        modulus_load_copy[2*g]
+    ) |-> modulus_copy[64*g+:64] == $past(
+        product_modulus
+    ));
   end
 
   // a row leaving the lanes always finds room in the result queue

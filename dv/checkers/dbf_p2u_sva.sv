@@ -6,43 +6,43 @@ module dbf_p2u_sva #(
     parameter int CONTROL_W = 5,
     parameter int CONSTANT_W = 705
 ) (
-    input logic              clk,
-    input logic              rst,
-    input logic              s_issue_ready,
-    input logic              m_done_valid,
-    input logic              m_done_ready,
-    input logic [       5:0] m_done_slot,
-    input logic [       7:0] m_done_status,
-    input logic              m_rd_req_valid,
-    input logic              m_rd_req_ready,
-    input logic [ ROW_W-1:0] m_rd_req_row,
-    input logic              s_rd_rsp_valid,
-    input logic              m_wr_req_valid,
-    input logic              m_wr_req_ready,
-    input logic [ ROW_W-1:0] m_wr_req_row,
-    input logic [DATA_W-1:0] m_wr_req_data,
-    input logic              s_chain_ready,
-    input logic              m_chain_valid,
-    input logic              m_chain_ready,
-    input logic [DATA_W-1:0] m_chain_data,
-    input logic              m_chain_last,
-    input logic              out_valid,
-    input logic              out_checked,
-    input logic [DATA_W-1:0] out_data,
-    input logic [      32:0] out_bound,
-    input logic              tag_oldest_valid,
-    input logic              operand_push,
-    input logic              operand_in_ready,
-    input logic              direct_push,
-    input logic              unit_idle,
-    input logic              lane_enable,
-    input logic              setup_idle,
-    input logic [CONTROL_W-1:0] lane_control,
-    input logic [CONSTANT_W-1:0] lane_constant,
-    input logic [GROUPS*CONTROL_W-1:0] control_copy,
+    input logic                         clk,
+    input logic                         rst,
+    input logic                         s_issue_ready,
+    input logic                         m_done_valid,
+    input logic                         m_done_ready,
+    input logic [                  5:0] m_done_slot,
+    input logic [                  7:0] m_done_status,
+    input logic                         m_rd_req_valid,
+    input logic                         m_rd_req_ready,
+    input logic [            ROW_W-1:0] m_rd_req_row,
+    input logic                         s_rd_rsp_valid,
+    input logic                         m_wr_req_valid,
+    input logic                         m_wr_req_ready,
+    input logic [            ROW_W-1:0] m_wr_req_row,
+    input logic [           DATA_W-1:0] m_wr_req_data,
+    input logic                         s_chain_ready,
+    input logic                         m_chain_valid,
+    input logic                         m_chain_ready,
+    input logic [           DATA_W-1:0] m_chain_data,
+    input logic                         m_chain_last,
+    input logic                         out_valid,
+    input logic                         out_checked,
+    input logic [           DATA_W-1:0] out_data,
+    input logic [                 32:0] out_bound,
+    input logic                         tag_oldest_valid,
+    input logic                         operand_push,
+    input logic                         operand_in_ready,
+    input logic                         direct_push,
+    input logic                         unit_idle,
+    input logic                         lane_enable,
+    input logic                         setup_idle,
+    input logic [        CONTROL_W-1:0] lane_control,
+    input logic [       CONSTANT_W-1:0] lane_constant,
+    input logic [ GROUPS*CONTROL_W-1:0] control_copy,
     input logic [GROUPS*CONSTANT_W-1:0] constant_copy,
-    input logic push,
-    input logic push_ready
+    input logic                         push,
+    input logic                         push_ready
 );
 
   function automatic bit all_below(logic [DATA_W-1:0] data, logic [32:0] bound);
@@ -94,16 +94,23 @@ module dbf_p2u_sva #(
 
   // lanes and the set-up multiplier hold while the unit has no instruction
   a_idle :
-  assert property (@(posedge clk) disable iff (rst) $past(unit_idle) && unit_idle |-> !lane_enable
-      && setup_idle);
+  assert property (@(posedge clk) disable iff (rst) $past(
+      unit_idle
+  ) && unit_idle |-> !lane_enable && setup_idle);
 
   // every lane copy repeats its source one cycle later
   a_control_copy :
-  assert property (@(posedge clk) disable iff (rst)
-      !$past(rst) |-> control_copy == {GROUPS{$past(lane_control)}});
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> control_copy == {GROUPS{$past(
+      lane_control
+  )}});
   a_constant_copy :
-  assert property (@(posedge clk) disable iff (rst)
-      !$past(rst) |-> constant_copy == {GROUPS{$past(lane_constant)}});
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> constant_copy == {GROUPS{$past(
+      lane_constant
+  )}});
 
   // a beat leaving the lanes always finds room in the result queue
   a_push_room :
