@@ -224,6 +224,13 @@ gap. The constant factor of ADD and SUB (1) and of SMUL and RESCALE (IMM) is
 written at decode, and the rows of an instruction may fire from the cycle
 after it.
 
+A lane starts at most one row, or one KSIP beat, per cycle, and the
+scratchpad and chain never supply more, so one multiply-add per lane
+sustains every rate in the table above. The multiply-add inputs load only
+when a row fires, so an unused multiplier does not toggle. While no row is in
+flight or waiting to fire, the lane enable is low and every lane register
+holds.
+
 Lane inputs
 -----------
 
@@ -260,14 +267,7 @@ of the row control one cycle late.
 The stall is decided from registers alone. A row leaves the lanes one cycle
 after the control sees it leave the last stage, so the result queue holds
 three rows, and the lanes move only while the queue count plus the row on its
-way is below three. This keeps the rates of the table above.
-
-A lane starts at most one row, or one KSIP beat, per cycle, and the
-scratchpad and chain never supply more, so one multiply-add per lane
-sustains every rate in the table above. The multiply-add inputs load only
-when a row fires, so an unused multiplier does not toggle. While no row is in
-flight or waiting to fire, the lane enable is low and every lane register
-holds.
+way is below three. This keeps the rates of the operation table.
 
 Latency and results
 -------------------
@@ -276,12 +276,11 @@ A row reaches the result queue 12 cycles after it fires: one cycle in the
 lane copies, one in the operand stage and ``DBF_BARRETT_LATENCY`` cycles in
 the multiply-add. The lane copies add that one cycle to every instruction
 and change no rate. The whole lane pipeline stalls while the three-row result
-queue has no room for the row on its way. A result
-row goes to ``m_chain_*`` through a skid buffer when the instruction is a
-chained producer, and otherwise becomes a write request to DST0 or DST1 at
-the same row of the limb. The done report of an instruction is raised after the grant
-of its last write, or after its last chained row has entered the skid
-buffer.
+queue has no room for the row on its way. A result row goes to ``m_chain_*``
+through a skid buffer when the instruction is a chained producer, and
+otherwise becomes a write request to DST0 or DST1 at the same row of the
+limb. The done report of an instruction is raised after the grant of its
+last write, or after its last chained row has entered the skid buffer.
 
 Synthesis
 ---------
