@@ -195,21 +195,35 @@ rows in flight, so read data always finds room.
 
 A beat fires into the lanes once its last word is in the assembly registers
 and the three-row result queue has room for it. The whole lane pipeline
-stalls while the queue count plus the row on its way to it reaches three. A result row becomes a write request to DST0 at
-row ``i R + r`` of the destination limbs, or goes to ``m_chain_*`` through a
-skid buffer for a chained P2LIFT. The done report is raised after the grant
-of the last write, or when the last chained row enters the skid buffer.
+stalls while the queue count plus the row on its way to it reaches three. A
+result row becomes a write request to DST0 at row ``i R + r`` of the
+destination limbs, or goes to ``m_chain_*`` through a skid buffer for a
+chained P2LIFT. The done report is raised after the grant of the last write,
+or when the last chained row enters the skid buffer.
 
 Every lane input is driven from a registered copy that serves at most 32
 lanes (eight copies at full size, one at the reduced size), and the copies
-are kept apart in synthesis. Each group of 32 lanes has one 5-bit copy of the
-lane enable, fire and slot loads (``control_reg``) and one 705-bit copy of the
-beat and stage constants (``constant_reg``), and each lane registers its
-operand word from the operand queue. The lanes therefore run one cycle
-behind the beat control and see exactly its sequence of loads, fires and
-enables, so a row reaches the result queue 25 cycles after its beat fires
-instead of 24. The stall is decided from registers alone, and the extra
-cycle changes no rate.
+are kept apart in synthesis. Each lane also registers its operand word from
+the operand queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Copy register, per 32 lanes
+     - Width
+     - Source
+   * - ``control_reg``
+     - 5
+     - lane enable, fire and slot loads
+   * - ``constant_reg``
+     - 705
+     - ``lift`` and the 22 beat and stage constants, in lane port order
+
+The lanes therefore run one cycle behind the beat control and see exactly
+its sequence of loads, fires and enables, so a row reaches the result queue
+25 cycles after its beat fires, one more than the 24 stages of the lane
+pipeline. The stall is decided from registers alone, and the extra cycle
+changes no rate.
 
 With every request granted at once, P2LIFT writes one row per cycle, so it
 takes ``m R`` cycles, and P2RECOVER reads ``m`` rows per result row. While
