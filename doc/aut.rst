@@ -156,11 +156,34 @@ position lies in the upper half. A zero word stays zero.
 The lanes take their controls from the tag one stage before the last, so no
 cycle is added. In that cycle the tag's entry selects ``k mod 2L``, ``q`` and
 the form, and these are registered together with ``a`` and the expected read
-data valid into copies that are kept apart in synthesis. The enable, the
-negate flag and ``q`` have one copy per 32 lanes. ``k mod 2L`` and ``a`` have
-one copy per 8 lanes, because every bit of them enters several gates of each
-lane's position sum. The lane enable is the expected read data valid, which
-equals ``s_rd_rsp_valid`` at the fixed read latency. The row then enters
+data valid into copies that are kept apart in synthesis. The position terms
+have a copy per 8 lanes, because every bit of them enters several gates of
+each lane's position sum. The lane enable is the expected read data valid,
+which equals ``s_rd_rsp_valid`` at the fixed read latency.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Copy register
+     - Lanes served
+     - Width
+     - Source
+   * - ``enable_reg``
+     - 32
+     - 1
+     - read data valid expected in the next cycle
+   * - ``negate_reg``
+     - 32
+     - 1
+     - coefficient form of the entry
+   * - ``q_reg``
+     - 32
+     - 32
+     - ``q`` of the entry
+   * - ``k2l_reg``, ``position_reg``
+     - 8
+     - ``log2 L + 1`` each
+     - ``k mod 2L`` of the entry and ``a`` of the tag The row then enters
 an 11-row write queue, whose head is the write request.
 
 The sequencer loads a request only while fewer than 11 rows are requested,
