@@ -128,8 +128,6 @@ Weaknesses
      - The sequencer's step controls pass through three register stages to keep every control net at 32 loads or fewer, which adds two cycles of fill to each array instruction. The reduced top-level figures fell from 50.41% to 50.33% (matrix product) and from 47.96% to 47.88% (base conversion). The full-size unit figures are unchanged. The core takes its step controls from the first of these stages, two cycles ahead of the data, so its own copies add no latency.
    * - Lane latency of the element-wise and power-of-two units
      - Their lanes act one cycle after the row control, behind the copies that keep every lane input at 32 lanes or fewer, so every element-wise row and power-of-two beat takes one cycle more from fire to the result queue (12 and 25 cycles). No rate depends on it, and the unit tests measure the same rates as before. The automorphism unit takes its copies from the tag a stage early and adds no cycle.
-   * - Top-level tests of the lane copies
-     - The element-wise, power-of-two and automorphism units with their lane copies have passed their unit tests and mutant rows, and the reduced-size top-level testbench passes a Verilator lint with them, but no top-level test has been run on them, because the memory for its simulator build was not free on the shared machine before the end of the release.
    * - Queue fan-out in the element-wise, power-of-two and automorphism units
      - The queues between the scratchpad and the lanes are flops whose read pointers and write enables span every lane, and they get no register copies. ``make synth-ewu_fanout``, ``make synth-p2u_fanout`` and ``make synth-aut_fanout`` find a queue register with 40,991, 41,041 and 41,091 loads through the buffers of synthesis, and write enables of about 8,200 loads (doc/synthesis.rst). These nets are left to the buffering of synthesis and placement, which has not been run or timed at full size, and they go away where the queues become RAM macros. The lane operand registers of the element-wise and power-of-two units add 16,384 and 8,192 flops at full size.
    * - Enable fan-out after mapping
