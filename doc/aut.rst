@@ -151,7 +151,39 @@ its tag. The tag travels in a shift register of ``DBF_SPM_RD_LATENCY`` stages
 and meets the read data. In the next stage every lane forms its position
 ``(k l + a) mod 2L`` from the constant ``l`` and replaces a non-zero word
 ``x`` by ``q - x`` when the instruction is in coefficient form and the
-position lies in the upper half. A zero word stays zero. The row then enters
+position lies in the upper half. A zero word stays zero.
+
+The lanes take their controls from the tag one stage before the last, so no
+cycle is added. In that cycle the tag's entry selects ``k mod 2L``, ``q`` and
+the form, and these are registered together with ``a`` and the expected read
+data valid into copies that are kept apart in synthesis. The position terms
+have a copy per 8 lanes, because every bit of them enters several gates of
+each lane's position sum. The lane enable is the expected read data valid,
+which equals ``s_rd_rsp_valid`` at the fixed read latency.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Copy register
+     - Lanes served
+     - Width
+     - Source
+   * - ``enable_reg``
+     - 32
+     - 1
+     - read data valid expected in the next cycle
+   * - ``negate_reg``
+     - 32
+     - 1
+     - coefficient form of the entry
+   * - ``q_reg``
+     - 32
+     - 32
+     - ``q`` of the entry
+   * - ``k2l_reg``, ``position_reg``
+     - 8
+     - ``log2 L + 1`` each
+     - ``k mod 2L`` of the entry and ``a`` of the tag The row then enters
 an 11-row write queue, whose head is the write request.
 
 The sequencer loads a request only while fewer than 11 rows are requested,
@@ -203,8 +235,9 @@ Synthesis
 ``make synth-aut`` synthesizes ``dbf_aut`` at the reduced size (16 lanes,
 256-row banks) with the flow and constraints given in the common library
 section. The 11-row write queue is built from flops, so the target raises the
-flow's limit on inferred memories to 8,192 bits. The full size has not been
-synthesized.
+flow's limit on inferred memories to 8,192 bits. At the full size,
+``make synth-aut_fanout`` synthesizes the unit with its lanes as black boxes
+and counts the loads of every net (doc/synthesis.rst). It is not timed.
 
 .. list-table::
    :header-rows: 1
@@ -213,8 +246,15 @@ synthesized.
      - Worst setup slack
      - Cells
    * - ``dbf_aut``, reduced size
-     - 989.0 ps
-     - 39,941
+     - 1,119.1 ps
+     - 40,545
+   * - ``dbf_aut`` without lanes, full size
+     - not timed
+     - 469,657
+
+At the reduced size the worst path runs from the read data port, with its
+input delay, into a lane result register. At the full size no net drives
+more than 32 lane inputs.
 
 Verification
 ------------
@@ -271,4 +311,7 @@ hold until taken, that an affine request has odd ``k`` and a row access
 carries ``k = c = 0``, that read data arrives exactly for a granted read and
 always finds room in the queue, that ``m_wake`` is high while a request is
 raised, that nothing moves while the unit holds no instruction, and that no
-issue is taken in reset or in the cycle after it.
+issue is taken in reset or in the cycle after it. It also checks that every
+lane copy equals its source one cycle later, that the lane enable copies
+equal ``s_rd_rsp_valid``, and that the negate flag of every lane matches
+``(k l + a) mod 2L >= L`` recomputed from the tag that meets the data.

@@ -1305,6 +1305,22 @@ program), ``top_bconv_util_reduced``, ``top_array``,
 other reduced-size tests and the full-size tests of ``make test`` were not
 run again.
 
+After the lane inputs of the element-wise, power-of-two and automorphism
+units were moved onto registered copies, ``ewu_reduced``, ``ewu_full``,
+``p2u_reduced``, ``aut_reduced`` and ``aut_full`` passed with the same
+figures as before, and mutant rows 22 to 24 and 39 to 43 were rerun through
+``scripts/mutants.py``: seven were killed and row 39 was proved equivalent
+by ``make eqy-p2u-row39``. A copy fault planted in a copy of the tree (one
+flipped position bit in the automorphism unit, a modulus copy that missed
+some loads in the element-wise unit) stopped the unit test at the new copy
+assertions. All 39 reduced-size top-level tests were then run through
+``scripts/run_tests.sh`` and passed, with the same figures as before (50.33%
+and 47.88% array utilization, 0.00% clock-enabled share for the four gated
+units). They include the six tests that the known issues list as failing on
+the scratchpad hold rule, which passed on this tree. The full-size top-level
+tests were not run. There is no full-size unit test of the power-of-two
+unit.
+
 The figures of each test are in the README. At the reduced size the array
 utilization tests print 71.92% (matrix product) and 47.88% (base conversion
 in split mode), which are not comparable with the full-size targets, and the

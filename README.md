@@ -100,6 +100,7 @@ and calls it.
 | `make synth-NAME` | ASAP7 synthesis and timing of one block (mont, barrett, butterfly, ram, ewu_lane, msa_pe, msa_reducer, msa_seq, msa_seq_reduced, keccak_round, kxu_sampler, aut, p2u_lane, xch) |
 | `make synth-msa_array` | ASAP7 synthesis and timing of the full-size array core, with the PE and edge reducer as extracted timing models, and its fan-out report (doc/synthesis.rst) |
 | `make synth-spm`, `make synth-ntt`, `make synth-ntt_frames` | ASAP7 synthesis of the full-size scratchpad, NTT unit or NTT frames with the named children as black boxes, and its fan-out report, without timing (doc/synthesis.rst) |
+| `make synth-ewu_fanout`, `make synth-p2u_fanout`, `make synth-aut_fanout` | ASAP7 synthesis of the full-size element-wise, power-of-two or automorphism unit, flattened with its lanes as black boxes, and its fan-out report (doc/synthesis.rst) |
 | `make synth-split-reduced`, `make synth-split-full` | the split of either size into one netlist per module and parameter set |
 | `make synth-netlists-reduced`, `make synth-netlists-full` | synthesis of every module of the split, with the cells per unit |
 | `make synth-cluster-reduced` | the reduced cluster linked whole and timed in one OpenSTA run |
@@ -174,9 +175,12 @@ Targets marked long run outside CI (`make long` or their own name).
 | cells and largest net driven by a register, scratchpad at full size with its children as black boxes | none | 290,623 cells, 33 loads (12,049 before its copies) | `make synth-spm` |
 | cells and largest net driven by a register, NTT unit at full size with its children as black boxes | none | 140,512 cells, 36 loads (8,196 before its copies) | `make synth-ntt` |
 | cells and largest net driven by a register, NTT frames at full size | none | 101,884 cells, 37 loads | `make synth-ntt_frames` |
+| most lane inputs on one net, element-wise unit at full size (lanes as black boxes, not timed) | 32 or fewer | 32, 627,386 cells without lanes | `make synth-ewu_fanout` |
+| most lane inputs on one net, power-of-two unit at full size (lanes as black boxes, not timed) | 32 or fewer | 32, 664,758 cells without lanes | `make synth-p2u_fanout` |
+| most lane inputs on one net, automorphism unit at full size (lanes as black boxes, not timed) | 32 or fewer | 32, 469,657 cells without lanes | `make synth-aut_fanout` |
 | worst setup slack and cells, key-expansion sampler at 256 lanes | 0 ps or more | 1,095.7 ps, 225,855 cells | `make synth-kxu_sampler` |
 | worst setup slack and cells, one Keccak stage of four rounds | 0 ps or more | 513.7 ps, 60,986 cells | `make synth-keccak_round` |
-| worst setup slack, automorphism unit at the reduced size | 0 ps or more | 989 ps | `make synth-aut` |
+| worst setup slack and cells, automorphism unit at the reduced size | 0 ps or more | 1,119.1 ps, 40,545 cells | `make synth-aut` |
 | worst setup slack and cells, one power-of-two lane | 0 ps or more | 513.7 ps, 67,513 cells | `make synth-p2u_lane` |
 | worst setup slack and cells, exchange unit at full size | 0 ps or more | 1,268 ps, 123,784 cells | `make synth-xch` |
 | cells, whole cluster at the reduced size | none | 5,653,718 | `make synth-netlists-reduced` |
