@@ -5,13 +5,17 @@ YOSYS ?= yosys
 STA ?= sta
 SYN_MEMORY_LIMIT ?= 10000000
 SYN_CACHE ?= $(SYN_SPLIT)/../cache
+SYN_MAX_FANOUT ?= 16
+SYN_MODEL_MAX_PORT_BITS ?= 32768
+SYN_TOP_MODULE ?= dbf_cluster
 
-.PHONY: netlists models
+.PHONY: netlists buffered models
 # the largest modules are started first, so that none of the jobs of an
 # hour or more is left to run alone at the end
 netlists: $(filter $(MODULES:%=$(SYN_SPLIT)/net/%.v), \
 	$(patsubst $(SYN_SPLIT)/rtlil/%.il,$(SYN_SPLIT)/net/%.v,$(shell ls -S $(SYN_SPLIT)/rtlil/*.il)))
-models: $(SYN_SPLIT)/model/dbf_cluster.lib
+buffered: $(MODULES:%=$(SYN_SPLIT)/buf/%.v)
+models: $(SYN_SPLIT)/model/$(SYN_TOP_MODULE).lib
 
 # a module whose RTLIL and synthesis script match an earlier run, at either
 # size, takes that run's netlist from the cache (the serial numbers that
@@ -34,6 +38,16 @@ $(SYN_SPLIT)/net/%.v: $(SYN_SPLIT)/rtlil/%.il
 	cp $(SYN_CACHE)/$$key.stat $(@D)/$*.stat; \
 	cp $(SYN_CACHE)/$$key.v $@
 
+# every module gets the buffer trees that placement would build for its
+# nets of more than SYN_MAX_FANOUT loads, before any timing run reads it
+$(SYN_SPLIT)/buf/%.v: $(SYN_SPLIT)/net/%.v syn/buffer_fanout.tcl
+	@mkdir -p $(@D)
+	@echo "buffering $*"
+	@SYN_MODULE=$* SYN_OUT=$@ SYN_NETLIST=$< SYN_MAX_FANOUT=$(SYN_MAX_FANOUT) \
+		SYN_STUBS="$(patsubst %,$(SYN_SPLIT)/rtlil/%.stub.il,dbf_clock_gate $($*.CHILDREN))" \
+		SYN_LIBS="$(SYN_LIBS)" $(STA) -no_splash -exit syn/buffer_fanout.tcl > $(@D)/$*.log 2>&1 \
+		|| (tail -n 20 $(@D)/$*.log; exit 1)
+
 # a module is timed once every child has its extracted model
 $(foreach module,$(MODULES),$(eval \
 	$(SYN_SPLIT)/model/$(module).lib: $($(module).CHILDREN:%=$(SYN_SPLIT)/model/%.lib)))
@@ -41,21 +55,32 @@ $(foreach module,$(MODULES),$(eval \
 # a module without registers of its own has no path to time alone, and its
 # model would hold an arc from nearly every input to every output (the NTT
 # rotators grew past 3 GB), so its netlist is linked into its parent's run
-# instead, and the empty .lib only marks it done
-$(SYN_SPLIT)/model/%.lib: $(SYN_SPLIT)/net/%.v
+# instead, and the empty .lib only marks it done.
+# write_timing_model times every input bit against the whole module, which
+# took hours on the scratchpad, so a module of more than
+# SYN_MODEL_MAX_PORT_BITS port bits is timed alone without a model and then
+# linked into its parent's run like a module without registers.
+# the top level is timed with its port constraints and needs no model.
+$(SYN_SPLIT)/model/%.lib: $(SYN_SPLIT)/buf/%.v
 	@mkdir -p $(@D)
-	@if grep -qE "DFF|DHL|DLL|ICG|fakeregfile|dbf_clock_gate" $(SYN_SPLIT)/net/$*.stat; then \
-		echo "timing $*"; \
+	@bits=$$(awk '$$1 == "wire" { width = ($$2 == "width") ? $$3 : 1; total += width } \
+		END { print total + 0 }' $(SYN_SPLIT)/rtlil/$*.stub.il); \
+	if [ "$*" = "$(SYN_TOP_MODULE)" ] || [ $$bits -gt $(SYN_MODEL_MAX_PORT_BITS) ]; then \
+		model=0; else model=1; fi; \
+	links() { echo $<; for lib in $(filter %.lib,$^); do \
+		if [ -f $${lib%.lib}.link ]; then cat $${lib%.lib}.link; else echo $$lib; fi; \
+	done; }; \
+	if grep -qE "DFF|DHL|DLL|ICG|fakeregfile|dbf_clock_gate" $(SYN_SPLIT)/net/$*.stat; then \
+		echo "timing $* ($$bits port bits$$([ $$model = 1 ] && echo ", modeled"))"; \
 		rm -f $(@D)/$*.link; \
 		(ulimit -v $(SYN_MEMORY_LIMIT); SYN_MODULE=$* SYN_OUT=$(@D)/$* SYN_NETLIST=$< \
-			SYN_MODELS="$(filter %.lib,$^)" SYN_DIR=syn \
+			SYN_MODELS="$(filter %.lib,$^)" SYN_WRITE_MODEL=$$model SYN_DIR=syn \
 			$(STA) -no_splash -exit syn/time_block.tcl > $(@D)/$*.rpt 2>&1) \
 			|| (tail -n 20 $(@D)/$*.rpt; exit 1) || exit 1; \
+		if [ $$model = 0 ]; then links > $(@D)/$*.link; : > $@; fi; \
 	else \
 		echo "linking $*"; \
-		(echo $<; for model in $(filter %.lib,$^); do \
-			if [ -f $${model%.lib}.link ]; then cat $${model%.lib}.link; else echo $$model; fi; \
-		done) > $(@D)/$*.link; \
+		links > $(@D)/$*.link; \
 		: > $(@D)/$*.paths; \
 		: > $@; \
 	fi

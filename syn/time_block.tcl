@@ -61,5 +61,7 @@ close $paths
 report_checks -path_delay max -format full_clock_expanded -digits 1
 report_worst_slack -max -digits 1
 report_tns -digits 1
-write_timing_model -library_name $module -cell_name $module $out.lib.tmp
-file rename -force $out.lib.tmp $out.lib
+if {![info exists ::env(SYN_WRITE_MODEL)] || $::env(SYN_WRITE_MODEL)} {
+  write_timing_model -library_name $module -cell_name $module $out.lib.tmp
+  file rename -force $out.lib.tmp $out.lib
+}
