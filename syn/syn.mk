@@ -87,12 +87,13 @@ synth-netlists-reduced synth-netlists-full: synth-netlists-%: synth-split-%
 	$(SYN_SPLIT_MAKE) SYN_SPLIT=$(SYN_BUILD)/$* netlists
 	SYN_SPLIT=$(SYN_BUILD)/$* SYN_SUMMARY=cells $(STA) -no_splash -exit syn/summary.tcl
 
-# the reduced cluster is linked whole and every register-to-register path
-# is timed in one run
+# the reduced cluster is linked whole, with the fan-out buffer trees of
+# every module, and every register-to-register path is timed in one run
 .PHONY: synth-cluster-reduced
 synth-cluster-reduced: synth-netlists-reduced
+	$(SYN_SPLIT_MAKE) SYN_SPLIT=$(SYN_BUILD)/reduced buffered
 	SYN_TOP=dbf_cluster SYN_DIR=$(CURDIR)/syn \
-		SYN_NETLIST="$(CURDIR)/syn/dbf_clock_gate.v $$(ls $(SYN_BUILD)/reduced/net/*.v)" \
+		SYN_NETLIST="$(CURDIR)/syn/dbf_clock_gate.v $$(ls $(SYN_BUILD)/reduced/buf/*.v)" \
 		SYN_LIBS="$(SYN_SPLIT_LIBS)" \
 		$(STA) -no_splash -exit syn/report_units.tcl > $(SYN_BUILD)/reduced/timing.rpt 2>&1 \
 		|| (tail -n 40 $(SYN_BUILD)/reduced/timing.rpt; exit 1)
@@ -104,21 +105,35 @@ synth-cluster-reduced: synth-netlists-reduced
 .PHONY: synth-unit-reduced
 synth-unit-reduced: synth-split-reduced
 	@test -n "$(SYN_UNIT)" || (echo "set SYN_UNIT to a module of build/syn/reduced/modules.txt"; exit 1)
-	$(SYN_SPLIT_MAKE) SYN_SPLIT=$(SYN_BUILD)/reduced netlists
+	$(SYN_SPLIT_MAKE) SYN_SPLIT=$(SYN_BUILD)/reduced buffered
 	SYN_TOP=$(SYN_UNIT) SYN_DIR=$(CURDIR)/syn \
 		SYN_NETLIST="$(CURDIR)/syn/dbf_clock_gate.v $$(awk -v top=$(SYN_UNIT) \
-			-v net=$(SYN_BUILD)/reduced/net -f syn/subtree.awk $(SYN_BUILD)/reduced/modules.txt)" \
+			-v net=$(SYN_BUILD)/reduced/buf -f syn/subtree.awk $(SYN_BUILD)/reduced/modules.txt)" \
 		SYN_LIBS="$(SYN_SPLIT_LIBS)" \
 		$(STA) -no_splash -exit syn/report_slack.tcl > $(SYN_BUILD)/reduced/$(SYN_UNIT).rpt 2>&1 \
 		|| (tail -n 40 $(SYN_BUILD)/reduced/$(SYN_UNIT).rpt; exit 1)
 	@sed -n '/^Startpoint/p;/^Endpoint/p;/^worst slack/p;/^tns/p' $(SYN_BUILD)/reduced/$(SYN_UNIT).rpt
 
 # the full size is timed bottom-up, each module once with its children
-# replaced by the timing models extracted from their own runs
+# replaced by the timing models extracted from their own runs, or linked
+# where a child has no registers or too many port bits for a model
 .PHONY: synth
 synth: synth-netlists-full
 	$(SYN_SPLIT_MAKE) SYN_SPLIT=$(SYN_BUILD)/full models
 	SYN_SPLIT=$(SYN_BUILD)/full $(STA) -no_splash -exit syn/summary.tcl
+
+# the full-size subtrees of the units in SYN_UNIT, synthesized and timed
+# bottom-up up to the units' own runs
+.PHONY: synth-unit-full
+synth-unit-full: synth-split-full
+	@test -n "$(SYN_UNIT)" || (echo "set SYN_UNIT to modules of build/syn/full/modules.txt"; exit 1)
+	$(SYN_SPLIT_MAKE) SYN_SPLIT=$(SYN_BUILD)/full $(SYN_UNIT:%=$(SYN_BUILD)/full/model/%.lib)
+	@for unit in $(SYN_UNIT); do \
+		echo "== $$unit"; \
+		SYN_SPLIT=$(SYN_BUILD)/full SYN_TOP=$$unit $(STA) -no_splash -exit syn/summary.tcl \
+			> $(SYN_BUILD)/full/$$unit.summary || exit 1; \
+		grep -v "^unit " $(SYN_BUILD)/full/$$unit.summary; \
+	done
 
 $(eval $(call syn_block,msa_pe,dbf_msa_pe,rtl/common/common.f rtl/msa/msa_array.f))
 $(eval $(call syn_block,msa_reducer,dbf_msa_reducer,rtl/common/common.f rtl/msa/msa_array.f))
