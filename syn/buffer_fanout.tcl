@@ -1,6 +1,10 @@
 set module $::env(SYN_MODULE)
 set out $::env(SYN_OUT)
 set fanout_limit $::env(SYN_MAX_FANOUT)
+set capacitance_limit 16.0
+if {[info exists ::env(SYN_MAX_LOAD_CAP)]} {
+  set capacitance_limit $::env(SYN_MAX_LOAD_CAP)
+}
 set buffer_name BUFx4_ASAP7_75t_R
 set clock_pins {clk clk_in CLK rclk wclk}
 set reset_pins {rst compute_rst retained_rst rst_out}
@@ -10,6 +14,15 @@ proc read_text {file} {
   set text [read $channel]
   close $channel
   return $text
+}
+
+# a child input is taken as one gate input, because its own netlist gets
+# its own trees
+proc load_capacitance {pin} {
+  if {[$pin is_leaf]} {
+    return [get_property [$pin liberty_port] capacitance]
+  }
+  return 1.0
 }
 
 proc verilog_name {name} {
@@ -52,10 +65,12 @@ link_design $module
 set buffer_cell [lindex [get_lib_cells */$buffer_name] 0]
 set buffer_input [[$buffer_cell cell] find_port A]
 set buffer_output [[$buffer_cell cell] find_port Y]
+set buffer_capacitance [get_property [$buffer_cell find_liberty_port A] capacitance]
 set top [sta::top_instance]
 
-# a net past the limit becomes a tree of buffers, each driving at most
-# fanout_limit loads, grouped in name order because there is no placement.
+# a net past either limit becomes a tree of buffers, each driving at most
+# fanout_limit loads and capacitance_limit femtofarads of pin load, grouped
+# in name order because there is no placement.
 # clock, reset and tie nets are left alone, because the clock is ideal,
 # the reset is a false path and layout splits the tie cells
 set serial 0
@@ -64,7 +79,7 @@ set net_count 0
 set deepest 0
 foreach net [get_nets *] {
   set pins [get_pins -of_objects $net]
-  if {[llength $pins] <= $fanout_limit} {
+  if {[llength $pins] <= 3} {
     continue
   }
   set loads {}
@@ -86,7 +101,7 @@ foreach net [get_nets *] {
       set skip 1
       break
     }
-    lappend loads [list [get_full_name $pin] $pin]
+    lappend loads [list [get_full_name $pin] $pin [load_capacitance $pin]]
   }
   set ports [get_ports -quiet -of_objects $net]
   foreach port $ports {
@@ -95,21 +110,46 @@ foreach net [get_nets *] {
     }
   }
   set port_loads [llength $ports]
-  if {$skip || [llength $loads] + $port_loads <= $fanout_limit} {
+  set total 0.0
+  foreach load $loads {
+    set total [expr {$total + [lindex $load 2]}]
+  }
+  if {$skip || ([llength $loads] + $port_loads <= $fanout_limit
+                && $total <= $capacitance_limit)} {
     continue
   }
 
-  set level {}
-  foreach load [lsort -dictionary -index 0 $loads] {
-    lappend level [lindex $load 1]
-  }
+  set level [lsort -dictionary -index 0 $loads]
   set depth 0
-  while {[llength $level] + $port_loads > $fanout_limit} {
+  while {[llength $level] + $port_loads > $fanout_limit || $total > $capacitance_limit} {
+
+    # groups of loads within both limits
+    set groups {}
+    set group {}
+    set group_capacitance 0.0
+    foreach load $level {
+      set capacitance [lindex $load 2]
+      if {[llength $group] > 0 && ([llength $group] == $fanout_limit
+          || $group_capacitance + $capacitance > $capacitance_limit)} {
+        lappend groups $group
+        set group {}
+        set group_capacitance 0.0
+      }
+      lappend group $load
+      set group_capacitance [expr {$group_capacitance + $capacitance}]
+    }
+    lappend groups $group
+    if {[llength $groups] == [llength $level]} {
+      break
+    }
+
+    # one buffer per group
     set next {}
-    for {set first 0} {$first < [llength $level]} {incr first $fanout_limit} {
-      set group [lrange $level $first [expr {$first + $fanout_limit - 1}]]
+    set total 0.0
+    foreach group $groups {
       if {[llength $group] == 1} {
         lappend next [lindex $group 0]
+        set total [expr {$total + [lindex $group 0 2]}]
         continue
       }
       while {[llength [get_cells -quiet fanout_buffer_$serial]] > 0
@@ -120,7 +160,8 @@ foreach net [get_nets *] {
       set buffer [sta::make_instance_cmd fanout_buffer_$serial $buffer_cell $top]
       incr serial
       incr buffer_count
-      foreach pin $group {
+      foreach load $group {
+        set pin [lindex $load 1]
         set instance [$pin instance]
         set port [$pin port]
         sta::disconnect_pin_cmd $pin
@@ -128,7 +169,9 @@ foreach net [get_nets *] {
       }
       sta::connect_pin_cmd $buffer $buffer_output $branch
       sta::connect_pin_cmd $buffer $buffer_input $net
-      lappend next [$buffer find_pin A]
+      set input [$buffer find_pin A]
+      lappend next [list [get_full_name $input] $input $buffer_capacitance]
+      set total [expr {$total + $buffer_capacitance}]
     }
     set level $next
     incr depth

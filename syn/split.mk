@@ -6,6 +6,7 @@ STA ?= sta
 SYN_MEMORY_LIMIT ?= 10000000
 SYN_CACHE ?= $(SYN_SPLIT)/../cache
 SYN_MAX_FANOUT ?= 16
+SYN_MAX_LOAD_CAP ?= 16
 SYN_MODEL_MAX_PORT_BITS ?= 32768
 SYN_TOP_MODULE ?= dbf_cluster
 
@@ -39,11 +40,13 @@ $(SYN_SPLIT)/net/%.v: $(SYN_SPLIT)/rtlil/%.il
 	cp $(SYN_CACHE)/$$key.v $@
 
 # every module gets the buffer trees that placement would build for its
-# nets of more than SYN_MAX_FANOUT loads, before any timing run reads it
+# nets of more than SYN_MAX_FANOUT loads or SYN_MAX_LOAD_CAP femtofarads,
+# before any timing run reads it
 $(SYN_SPLIT)/buf/%.v: $(SYN_SPLIT)/net/%.v syn/buffer_fanout.tcl
 	@mkdir -p $(@D)
 	@echo "buffering $*"
 	@SYN_MODULE=$* SYN_OUT=$@ SYN_NETLIST=$< SYN_MAX_FANOUT=$(SYN_MAX_FANOUT) \
+		SYN_MAX_LOAD_CAP=$(SYN_MAX_LOAD_CAP) \
 		SYN_STUBS="$(patsubst %,$(SYN_SPLIT)/rtlil/%.stub.il,dbf_clock_gate $($*.CHILDREN))" \
 		SYN_LIBS="$(SYN_LIBS)" $(STA) -no_splash -exit syn/buffer_fanout.tcl > $(@D)/$*.log 2>&1 \
 		|| (tail -n 20 $(@D)/$*.log; exit 1)
