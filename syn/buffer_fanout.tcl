@@ -7,7 +7,6 @@ if {[info exists ::env(SYN_MAX_LOAD_CAP)]} {
 }
 set buffer_name BUFx4_ASAP7_75t_R
 set clock_pins {clk clk_in CLK rclk wclk}
-set reset_pins {rst compute_rst retained_rst rst_out}
 
 proc read_text {file} {
   set channel [open $file r]
@@ -71,8 +70,8 @@ set top [sta::top_instance]
 # a net past either limit becomes a tree of buffers, each driving at most
 # fanout_limit loads and capacitance_limit femtofarads of pin load, grouped
 # in name order because there is no placement.
-# clock, reset and tie nets are left alone, because the clock is ideal,
-# the reset is a false path and layout splits the tie cells
+# clock and tie nets are left alone, because the clock is ideal and layout
+# splits the tie cells
 set serial 0
 set buffer_count 0
 set net_count 0
@@ -85,11 +84,6 @@ foreach net [get_nets *] {
   set loads {}
   set skip 0
   foreach pin $pins {
-    set name [$pin port_name]
-    if {[lsearch -exact $reset_pins $name] >= 0} {
-      set skip 1
-      break
-    }
     if {[get_property $pin direction] ne "input"} {
       if {[$pin is_leaf] && [string match TIE* [get_property [$pin instance] ref_name]]} {
         set skip 1
@@ -97,19 +91,13 @@ foreach net [get_nets *] {
       }
       continue
     }
-    if {[lsearch -exact $clock_pins $name] >= 0} {
+    if {[lsearch -exact $clock_pins [$pin port_name]] >= 0} {
       set skip 1
       break
     }
     lappend loads [list [get_full_name $pin] $pin [load_capacitance $pin]]
   }
-  set ports [get_ports -quiet -of_objects $net]
-  foreach port $ports {
-    if {[lsearch -exact $reset_pins [get_name $port]] >= 0} {
-      set skip 1
-    }
-  }
-  set port_loads [llength $ports]
+  set port_loads [llength [get_ports -quiet -of_objects $net]]
   set total 0.0
   foreach load $loads {
     set total [expr {$total + [lindex $load 2]}]
