@@ -277,19 +277,9 @@ first 16 by 16 partial product into stage 1. That of ``dbf_barrett_mul_add``
 runs from the ``a`` input through ``a[31:16] b[15:0] + c[31:16]`` into
 stage 1, and no path between stages has less slack.
 
-``make synth-cluster-reduced`` synthesizes the whole cluster at the reduced
-size (16 lanes, 256-row banks, a 4 by 16 array, 512-word row registers) with
-the 16-entry window and modulus table of the layout build. Every module keeps
-its hierarchy, so each parameter set of a module is mapped once, and the
-timing report lists the leaf cells under each instance of ``dbf_cluster`` and
-the ten worst endpoints. The flop FIFOs of the memory unit, the NTT unit and
-the element-wise reader hold up to 8,768 bits at this size, above the flow's
-default limit of 4,096 bits for an inferred memory, so this target raises the
-limit to 16,384 bits and keeps them as flops.
-
-The target has not yet completed a run. Its one attempt was ended by the
-operating system for lack of memory after 51 minutes, at a peak of 6.4 GB,
-before technology mapping, so it has no figures yet.
+The whole cluster is synthesized module by module and timed at both sizes
+by the targets of doc/synthesis.rst (``make synth-cluster-reduced`` and
+``make synth``).
 
 Verification
 ------------

@@ -45,7 +45,7 @@ Features not yet built
    * - make pnr
      - Not written. The reduced-size layout of the whole cluster has not been attempted.
    * - make synth at full size
-     - Synthesis completes and timing does not. ``make synth-netlists-full`` synthesizes all 236 modules (about 2 hours on a loaded machine). The bottom-up timing of ``make synth`` was stopped at the end of the release before the scratchpad, command processor, key-expansion unit and top level had been timed, because ``write_timing_model`` times every input bit of a module separately and the scratchpad has 133,947 port bits, so the top level and the paths between units were not timed. Its per-module reports are dominated by nets that fan out from a unit into all its lanes, banks or macro tiles without buffers (down to -674,919.3 ps in the scratchpad, whose read row register drives the address pins of 65,536 macros), and they need a fan-out limit or placement buffering before they measure logic. The bottom-up timing also times a path that crosses a module boundary against an ideal input transition, so it is optimistic for a path that enters a module through a large fan-out (doc/synthesis.rst).
+     - Not run to its end. Module synthesis at the full size takes about eight hours of job time, so ``make synth-unit-full`` synthesized and timed only the scratchpad, the NTT, element-wise, automorphism and power-of-two units, the issue stage of the command processor, the memory and exchange units, the forwarder, the shims, the modulus table, the power manager and the reset synchronizer (119 of 233 modules). The array unit, the rest of the command processor and the top level were not synthesized, the key-expansion unit's run was stopped while the model of its Keccak stage was being written, and the paths between units were not timed. Every module now gets buffer trees for nets of more than 16 loads or 16 fF, and a module of more than 32,768 port bits is linked into its parent instead of being modeled (doc/synthesis.rst). A path that crosses into a modeled child is still timed against an ideal input transition.
 
 Missed or unmeasured targets
 ----------------------------
@@ -62,7 +62,7 @@ Missed or unmeasured targets
    * - Quiesced power under 5% of NTT-busy power (OpenSTA report_power with post-synthesis activity)
      - Not measured, because no reduced-size netlist has been simulated for activity.
    * - Timing at 2.5 ns
-     - Not shown for the whole cluster on this tree. The whole reduced cluster's one OpenSTA run (``make synth-cluster-reduced``) needs about 14 GB, which was not free during this release, so the -4.1 ps miss of its last run (total -656.7 ps, from the NTT modulus register into the flip-flop step table of NTT layer 0) has not been re-timed since the NTT table builder's writes were registered one more cycle and the element-wise, key-expansion, array, power-of-two and command-processor units changed. Every reduced unit except the NTT, array and power-of-two units meets 2.5 ns when linked and timed alone (``make synth-unit-reduced``, worst 163.0 ps in the command processor), but these runs do not time the paths between units, and the three largest units were not run for lack of memory. At the full size the issue stage of the command processor misses by 165.9 ps (``make synth``, ``dbf_cp_issue_p0``), from the head of one unit queue through the window lookups of its pair partner and the round-robin select to the pop of another queue, and no full-size slack exists for the paths between units. Block synthesis without placement meets 2.5 ns for the Montgomery multiplier, Barrett multiply-add, NTT butterfly, element-wise lane, PE, edge reducer, array sequencer at full size, Keccak round stage, key-expansion sampler, automorphism unit (reduced size), power-of-two lane and exchange unit. Nets that fan out from a unit into its lanes are timed without buffers, because ``abc`` buffers only inside a module, and at the reduced size one such cell of the element-wise unit already takes 654 ps to drive 16 lanes, so the full-size figures need placement buffering to mean much. The full-size array core (``make synth-msa_array``) meets it by 1,093.8 ps with the PE and edge reducer as extracted models, after its step controls, time counters and modulus loads were spread over registered copies; its ports are timed only in a parent run, and the bottom-up run above predates that change (its array time counter took 3.1 ns to drive its loads). Reset nets are a false path before placement (doc/synthesis.rst).
+     - Missed in the issue stage of the command processor at the full size by 165.9 ps (total -1,179.5 ps, ``make synth-unit-full``), a logic path from the head of one unit's issue queue through the window's partner lookups, the pair compare and the round-robin select to the pop of another unit's queue. The whole reduced cluster missed by 205.0 ps without buffer trees (``make synth-cluster-reduced`` before the fan-out buffering), through the unbuffered compute-domain reset net into the power manager's clock-gate ready logic. The linked reduced run with buffer trees has not been made, so that path has not been re-timed. The full-size NTT, scratchpad, power-of-two, element-wise and automorphism units meet 2.5 ns with their subtrees (655.5 ps at worst), and the full-size paths between units, the array unit and the top level have not been timed. All figures are without placement, with buffer trees built by the flow in place of those of placement. Reset nets are a false path (doc/synthesis.rst).
    * - CI time under 30 minutes on eight cores
      - Not shown. The last run of ``.ci/run`` on eight cores, made before the test stage started every simulator build at once, had not finished after 78 minutes and was stopped with 76 of 77 tests passed and none failed. The present arrangement (``make ci``) has not been run end to end. Its parts were measured on the shared machine at a load average of 20 to 30 from other builds: every unit simulator and unit test took 2,106 s of wall time and 2,433 s of CPU time, and the two testbench compile units of the reduced-size top level, which took 1,326 s and 1,340 s at -O1, took 79 s of CPU time together without optimization. The full-size two-cluster simulator, whose build took 1,505 s in the last run, and its five tests are expected to be the longest path. A two-core machine has not been tried.
 
@@ -111,7 +111,7 @@ Weaknesses
    * - Item
      - Detail
    * - Cell count
-     - The full-size cluster synthesizes to 91,211,503 cells (``make synth-netlists-full``), with the NTT unit at 34.5 million, the array at 24.9 million, the power-of-two unit at 18.6 million and the element-wise unit at 6.1 million, against the plan's estimate of 13 million. The whole reduced cluster synthesizes to 5,653,718 cells (``make synth-netlists-reduced``), with the NTT unit at 1.66 million, the array at 1.38 million, the power-of-two unit at 1.21 million and the element-wise unit at 0.40 million, against the plan's estimate of about 800,000.
+     - The full-size cluster synthesizes to 91,211,503 cells (``make synth-netlists-full``), with the NTT unit at 34.5 million, the array at 24.9 million, the power-of-two unit at 18.6 million and the element-wise unit at 6.1 million, against the plan's estimate of 13 million. The whole reduced cluster synthesizes to 5,652,512 cells (``make synth-netlists-reduced``), with the NTT unit at 1.66 million, the array at 1.38 million, the power-of-two unit at 1.21 million and the element-wise unit at 0.40 million, against the plan's estimate of about 800,000.
    * - NTT twiddle multipliers
      - The plan's figure of at most L multipliers for the twiddles is exceeded. The NTT unit uses ``max(2^h, L / 2^(h+1))`` per layer, 480 at full size, because the first inverse layer and the last forward layer each need ``L/2`` distinct twiddles per beat in a fixed layer order.
    * - NTT after a modulus load

@@ -3,10 +3,12 @@ Synthesis and timing
 
 The cluster is synthesized for ASAP7 one module at a time and timed with
 OpenSTA at the slow corner (RVT cells, SS libraries) against one 2,500 ps
-clock. The reduced size is linked whole and timed in one run. The full size
-is too large for one timing run and is timed bottom-up, with every module
-timed once and replaced in its parent by a timing model extracted from its
-own run.
+clock. Every module netlist then gets the buffer trees that placement would
+build for its high-fanout nets. The reduced size is linked whole and timed in
+one run. The full size is too large for one timing run and is timed
+bottom-up, with every module timed once and replaced in its parent by a
+timing model extracted from its own run, or linked into its parent where a
+model cannot be extracted.
 
 Split
 -----
@@ -32,11 +34,11 @@ every module with its children and their instance counts.
      - Split time
    * - reduced (16 lanes, 256-row banks, 4 by 16 array, 16-entry window and
        modulus table)
-     - 147
-     - 9 s
+     - 145
+     - 14 s
    * - full
-     - 236
-     - 10 min 32 s
+     - 233
+     - 13 min
 
 Both sizes are read with ``SYNTHESIS`` and ``DBF_RAM_MACROS`` defined, so
 every array of more than 4,096 bits behind ``dbf_ram_1r1w`` is tiled from
@@ -72,16 +74,56 @@ build folder, so the leaf blocks that do not depend on the size (Montgomery
 multiplier, PE, edge reducer, lanes, Keccak round) are synthesized once for
 both sizes.
 
+Fan-out buffering
+-----------------
+
+``abc`` buffers the nets of the logic it maps, but a net that runs from a
+flip-flop or an input port straight to child instances, macro pins or other
+flip-flops never passes through it. Such a net reaches every lane, bank or
+macro tile of a unit from one driver. Before any timing run,
+``syn/buffer_fanout.tcl`` gives every module netlist the buffer trees that
+placement would build. It reads the module into OpenSTA with each child as
+an empty module of the child's own ports. A net with more than
+``SYN_MAX_FANOUT`` loads (16 unless given) or more than ``SYN_MAX_LOAD_CAP``
+of pin capacitance (16 fF unless given) is split into groups within both
+limits, each driven by a ``BUFx4_ASAP7_75t_R``, and the buffers are grouped
+again, level by level, until the original driver is within both limits.
+The capacitance limit matters for macros, whose pins load 5 fF each, so a
+bank address that reaches six register-file macros is split although it has
+only six loads. A child input pin counts as one load of 1 fF, because the
+net behind it gets its own tree in the child's netlist. An output port stays
+on the driving net. The buffered netlists are written to ``buf/`` in the
+build folder, and every timing target of the split reads them.
+
+Clock nets and the nets of tie cells are left as they are, because the
+clock is ideal and layout places one tie cell per group of loads anyway. A
+net counts as a clock net when one of its loads is a clock pin (``clk``,
+``clk_in``, ``CLK``, ``rclk`` or ``wclk``). Reset nets get trees like any
+other net, because the power manager also uses the compute-domain reset as
+data, in its clock-gate ready logic, and that path is timed.
+
+The trees stand in for placement and are not a placed design. Loads are
+grouped in the order of their names, which keeps the bits and lanes of one
+register together but knows nothing of distance. No wire load is modeled,
+no driver is resized and every buffer has the same size, so a tree adds the
+delay of its buffer stages and pin loads alone. The load behind a child pin
+is not known when its parent is buffered, so a parent net into many wide
+child inputs can still be slow. The buffered netlists of two modules, the
+element-wise unit at the reduced size and a full-size NTT frame bank
+(``dbf_ram_1r1w_p7``, split for capacitance), were compared with their
+unbuffered netlists by Yosys ``equiv_simple`` outside the make targets, and
+every output and register input was proved equal.
+
 Timing
 ------
 
-At the reduced size, ``syn/report_units.tcl`` links every module netlist
-under ``dbf_cluster`` and times the whole design with the port constraints of
-``syn/constraint.sdc``. Every register-to-register path is timed, including
-those between units. ``make synth-unit-reduced SYN_UNIT=<module>`` links one
-unit's subtree alone and times it with the same port constraints as a block
-target, which needs a fraction of the memory of the whole run but does not
-time the paths between units.
+At the reduced size, ``syn/report_units.tcl`` links every buffered module
+netlist under ``dbf_cluster`` and times the whole design with the port
+constraints of ``syn/constraint.sdc``. Every register-to-register path is
+timed, including those between units. ``make synth-unit-reduced
+SYN_UNIT=<module>`` links one unit's subtree alone and times it with the same
+port constraints as a block target, which needs a fraction of the memory of
+the whole run but does not time the paths between units.
 
 At the full size, ``syn/time_block.tcl`` times one module at a time, children
 first. A module below the top gets a clock on ``clk`` and no port delays, so
@@ -89,27 +131,41 @@ only paths that start and end at its own registers, or at registers inside
 the models of its children, are timed in its run. The run then writes a
 Liberty model of the module (``write_timing_model``) with its port-to-register,
 register-to-port and port-to-port arcs, which the parent reads in place of
-the module's netlist. A path is therefore timed once, in the lowest module
-that holds both of its ends, and the top level is timed with the port
-constraints of ``syn/constraint.sdc``.
-
-The bottom-up run times every register-to-register path of the design, but a
-path that crosses a module boundary is timed against the models and not
-against the cells on its far side. A model gives each input its pin load
-and a scalar setup time, and each output a delay from the clock, all found
-with an ideal transition at the module's inputs. The delay of the
-driving cell in the parent is therefore exact, but the slower transition
-that the driver gives to the cells behind the pin is not seen, and a path
-that enters a child through a large fan-out is timed optimistically. The
-linked reduced-size run has no such error.
+the module's netlist. The top level is timed with the port constraints of
+``syn/constraint.sdc`` and writes no model.
 
 ``write_timing_model`` times each input bit of a module separately against
 every endpoint of the module, so its run time grows with the number of input
-bits times the size of the module, and a model holds an arc for every input
-and output that a path joins. A module without registers of its own has no
-path to time alone and would get an arc from nearly every input to every
-output, so its netlist is linked into its parent's run instead of being
-modeled, together with the models below it.
+bits times the size of the module. Two kinds of module therefore get no model
+and are linked into their parent's run as netlists, together with the models
+below them:
+
+- a module without registers of its own, which has no path to time alone
+  and would get an arc from nearly every input to every output;
+- a module of more than ``SYN_MODEL_MAX_PORT_BITS`` port bits (32,768 unless
+  given). At the full size these are the scratchpad (133,947 port bits) and
+  the NTT, element-wise and power-of-two units (about 33,500 each). Each is
+  still timed alone first, so its own run reports its internal paths.
+
+Every register-to-register path is therefore timed in the run of the lowest
+modeled module (or the top level) whose netlist, linked netlists and child
+models hold both of its ends. A path with both ends inside one module or its
+linked children is timed against cells alone. A path that crosses into a
+modeled child is timed against the model of the far side. A model gives each
+input its pin load and a scalar setup time, and each output a delay from the
+clock, all found with an ideal transition at the module's inputs. The delay
+of the driving cell in the parent is therefore exact, but the slower
+transition that the driver gives to the cells behind the pin is not seen,
+so such a path is timed slightly optimistically. After fan-out buffering a
+model input drives at most 16 loads or 16 fF, which bounds the error. The
+linked reduced-size run has no such error. A path inside a module that is
+linked for its port count is timed twice, in the module's own run and in
+its parent's.
+
+``make synth-unit-full SYN_UNIT="<module> ..."`` synthesizes and times the
+full-size subtrees of the given modules bottom-up, up to and including their
+own runs, and prints the summary of each. It serves for units that a
+whole ``make synth`` cannot reach in the time at hand.
 
 Exceptions
 ----------
@@ -118,16 +174,16 @@ The only exception is a false path through the reset nets: the ``rst`` port,
 the output of the reset synchronizer and the compute-domain and retained
 resets of the power manager (``u_reset_sync/rst_out``, ``u_pmr/compute_rst``,
 ``u_pmr/retained_rst``), and in the bottom-up runs every reset pin of a child
-instance. These nets reach tens of thousands of flip-flops and have no
-buffer tree before placement, so their delay is not meaningful at this
-stage. Every other pin of every flip-flop, macro and clock gate is timed.
+instance. These nets span the whole cluster and reach tens of thousands of
+flip-flops, so their delay before placement says little even with buffer
+trees. Every other pin of every flip-flop, macro and clock gate is timed.
 
 Limits
 ------
 
-Timing is done without placement, wires or clock tree. The clock is ideal, a
-net has only its pin loads, and ``abc`` buffers nets only inside a module, so
-a net that fans out across module boundaries is timed without buffers.
+Timing is done without placement, wires or clock tree. The clock is ideal,
+a net has only its pin loads, and high-fanout nets have the buffer trees of
+the fan-out buffering above in place of those of placement.
 
 Targets
 -------
@@ -152,6 +208,10 @@ Targets
        the number of instances of that module, and the worst slack of every
        level of the bottom-up order (leaf modules at level 0, ``dbf_cluster``
        at the highest)
+   * - ``make synth-unit-full SYN_UNIT="<module> ..."``
+     - full, the subtrees of the given modules
+     - leaf cells of each module with its subtree, the ten worst paths of
+       the subtree and the worst slack of every level in it
    * - ``make synth-msa_array``
      - full array core (16 x 128)
      - cells and worst slack of the PE, the edge reducer and the core, and
@@ -159,7 +219,8 @@ Targets
 
 Reports are written under ``build/syn/reduced`` and ``build/syn/full``
 (``timing.rpt`` for the whole reduced run, ``<module>.rpt`` for one reduced
-unit, and ``model/<module>.rpt`` per module for the full run).
+unit, ``model/<module>.rpt`` per module for the full run, and
+``buf/<module>.log`` with the buffers added to each module).
 
 Reports of ``make synth-msa_array`` are written under ``build/syn/msa_array``.
 
@@ -219,11 +280,11 @@ several times those of an idle machine.
 Reduced size
 ~~~~~~~~~~~~
 
-``make synth-netlists-reduced`` synthesized the 147 modules in about 35
-minutes, three at a time, with 92 minutes of job time. Only the
-key-expansion sampler (163,540 gates) passed the 100,000-gate limit. The
-longest jobs were the sampler (656 s), the edge reducer (491 s) and the
-Montgomery multiplier (275 s), and no job used more than 700 MB.
+``make synth-netlists-reduced`` synthesized the 145 modules from an empty
+cache in 22 minutes, three at a time, with 62 minutes of job time. Only the
+key-expansion sampler passed the 100,000-gate limit. The longest jobs were
+the edge reducer (272 s), the exchange sender (234 s) and the Montgomery
+multiplier (226 s), and no job used more than 1.3 GB.
 
 .. list-table::
    :header-rows: 1
@@ -231,9 +292,9 @@ Montgomery multiplier (275 s), and no job used more than 700 MB.
    * - Unit
      - Leaf cells
    * - ``u_ntt``
-     - 1,663,023
+     - 1,663,085
    * - ``u_msa``
-     - 1,379,648
+     - 1,378,833
    * - ``u_p2u``
      - 1,210,433
    * - ``u_ewu``
@@ -243,9 +304,9 @@ Montgomery multiplier (275 s), and no job used more than 700 MB.
    * - ``u_cp``
      - 253,658
    * - ``u_mem``
-     - 148,388
+     - 148,347
    * - ``u_tcu``
-     - 59,003
+     - 58,591
    * - ``u_aut``
      - 41,092
    * - ``u_spm``
@@ -263,205 +324,171 @@ Montgomery multiplier (275 s), and no job used more than 700 MB.
    * - ``u_reset_sync`` and the top level
      - 99
    * - whole cluster
-     - 5,653,718
+     - 5,652,512
 
-The whole-cluster timing of ``make synth-cluster-reduced`` was not run on
-this tree. Its one OpenSTA process needs about 14 GB, and the machine's
-memory was not free for it during this release. Its last run, on the tree
-before the NTT table builder's writes were registered one cycle later and
-before the last changes to the element-wise, key-expansion, array,
-power-of-two and command-processor units, found a worst slack of -4.1 ps
-(total -656.7 ps) from the modulus register of the twiddle tables
-(``u_ntt/u_tables/q_reg``) into the flip-flop step table of NTT layer 0.
-Whether the registered writes close that path has not been checked by a
-timing run.
-
-Every unit except the NTT unit, the array and the power-of-two unit, which
-would need an estimated 4 to 6 GB each, was timed linked alone with ``make synth-unit-reduced``.
-Every one of them meets 2,500 ps with no negative slack.
+``make synth-cluster-reduced`` was run on this tree as it stood before the
+fan-out buffering was added. It took 8 minutes in OpenSTA and 18.0 GB at its
+peak.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
+   * - Run
      - Worst slack
+     - Total negative slack
      - Worst path
-   * - ``dbf_cp_p0``
-     - 163.0 ps
-     - issue queue of unit 4 to the window's ready bits
-   * - ``dbf_spm_p0``
-     - 475.7 ps
-     - write mode port to a bank idle counter
-   * - ``dbf_ewu_p0``
-     - 534.9 ps
-     - a unit register to the lane 0 product register, through one
-       unbuffered cell that drives all 16 lanes (654 ps)
-   * - ``dbf_kxu_p0``
-     - 1,027.3 ps
-     - Keccak state of stage 0 to stage 1
-   * - ``dbf_mem_p0``
-     - 1,158.8 ps
-     - fetch request port to its ready output
-   * - ``dbf_mem_shim``
-     - 1,174.6 ps
-     - compute-domain reset port to ``m_axi_rready``
-   * - ``dbf_xch_fwd_p0``
-     - 1,203.6 ps
-     - port to port
-   * - ``dbf_aut_p0``
-     - 1,209.2 ps
-     - tag register to the lane 0 result register
-   * - ``dbf_xch_p0``
-     - 1,236.3 ps
-     - port to port
-   * - ``dbf_tcu_p0``
-     - 1,257.2 ps
-     - Newton phase register of the constant engine to its multiplier
-   * - ``dbf_stream_switch_p0``
-     - 1,266.9 ps
-     - port to port
-   * - ``dbf_pmr_p0``
-     - 1,290.0 ps
-     - AXI4-Lite write address to ``s_axil_awready``
+   * - without buffer trees
+     - -205.0 ps
+     - -2,436.5 ps
+     - ``u_pmr/u_power/wake_rst_reg`` to ``u_pmr/u_gate/ready_reg[1]``
+   * - with buffer trees
+     - not run
+     -
+     -
+
+The failure of the first run is an unbuffered fan-out, not logic. The
+compute-domain reset is the output of one ``OR3x1`` in the power manager's
+power controller, which drives the reset pins of every unit in the compute
+domain and took 1,790 ps. The path then runs through the clock-gate ready
+logic of the power manager, which uses the same reset as data, so the false
+path on ``u_pmr/compute_rst`` does not cover it. Its ten worst endpoints
+are all ready and enable registers of that clock-gate block.
+
+The run with the buffer trees of every module, reset nets included, was not
+made on this tree, because the 18 GB it needs was not free on the shared
+machine before the end of this release. Whether the trees close the power
+manager path at the reduced size has therefore not been checked in the
+linked run.
+
+``make synth-unit-reduced`` was not run on this tree, because the whole
+cluster was timed linked.
 
 Full size
 ~~~~~~~~~
 
-``make synth-netlists-full`` synthesized all 236 modules. They were run as
-several makes over the same build folder, up to ten jobs at a time, over
-about 2 hours, with 470 minutes of job time for the 213 modules that were
-not taken from the cache. Ten modules passed the 100,000-gate limit: the
-command window, the scratchpad, the key-expansion unit and its sampler, the
-exchange sender, and five row FIFOs of about 8,200 bits by 10 or 11
-entries.
-The longest jobs and the largest memory were these.
+``make synth-netlists-full`` and ``make synth`` were not run whole on this
+tree, because the module synthesis alone takes about eight hours of job
+time. ``make synth-unit-full`` instead synthesized and timed the units whose
+earlier reports were worst, three jobs at a time: the scratchpad, the NTT,
+element-wise, automorphism and power-of-two units, the issue stage of the
+command processor, and then the memory unit, the exchange unit and
+forwarder, the port shims, the modulus table, the power manager, the reset
+synchronizer and the stream switch. These are 119 of the 233 modules, 27 of
+them taken from the cache of the reduced run, with 168 minutes of job time.
+The longest jobs were a row FIFO of the automorphism unit
+(``dbf_fifo_p5``, 988 s) and the scratchpad (773 s), and the exchange
+sender used the most memory (2.7 GB).
 
-.. list-table::
-   :header-rows: 1
+Not synthesized at the full size were the array unit (99 modules), the
+command processor apart from its issue stage (the window, fetch, decode,
+pairing, poison and completion stages) and the top level. The top level and
+the paths between units were therefore not timed at the full size. The
+key-expansion unit was synthesized, but its unit run was stopped because
+the model of its Keccak stage (``dbf_kxu_stage_p0``, 3,207 port bits, with
+its rounds linked in) was still being written after 20 minutes.
 
-   * - Module
-     - Gates before mapping
-     - Run time
-     - Peak memory
-   * - ``dbf_cp_window_p0`` (64-entry window)
-     - 302,049
-     - 63 min
-     - 2.3 GB
-   * - ``dbf_cp_issue_p0``
-     - 69,349
-     - 30 min
-     - 0.6 GB
-   * - ``dbf_spm_butterfly_p0`` to ``p3`` (permutation network halves)
-     - 32,852 to 38,791
-     - 20 to 25 min each
-     - 0.3 GB
-   * - ``dbf_spm_p0``
-     - 378,794
-     - 21 min
-     - 1.5 GB
-   * - ``dbf_fifo_p5``, ``p20``, ``p23`` (row FIFOs)
-     - 156,066 to 172,716
-     - 15 to 19 min each
-     - 1.2 to 1.3 GB
-   * - ``dbf_xch_send_p0``
-     - 115,109
-     - 17 min
-     - 2.7 GB
-
-Most of the time went to ``abc``. ``syn/split.mk`` starts the largest
-modules first, so that a job of an hour does not begin when the others are
-done.
-
-.. list-table::
+.. list-table:: ``make synth-unit-full``, units with their subtrees
    :header-rows: 1
 
    * - Unit
      - Leaf cells
-   * - ``u_ntt``
-     - 34,544,222
-   * - ``u_msa``
-     - 24,931,607
-   * - ``u_p2u``
-     - 18,603,267
-   * - ``u_ewu``
-     - 6,121,700
-   * - ``u_spm``
+     - Worst slack of the subtree
+     - Total negative slack
+     - Worst path
+     - Earlier run without buffer trees
+   * - ``dbf_ntt_p0``
+     - 34,544,245
+     - 655.5 ps
+     - 0
+     - twiddle table counter to its multiplier (``dbf_ntt_tables_p0``);
+       894.3 ps in the unit's own run, a tag register to layer 3
+     - -28,815.7 ps
+   * - ``dbf_spm_p0``
      - 2,896,096
-   * - ``u_kxu``
-     - 2,089,578
-   * - ``u_aut``
+     - 658.6 ps
+     - 0
+     - bank ready of the sleep controller through the write arbiter to a
+       bank claim
+     - -674,919.3 ps
+   * - ``dbf_p2u_p0``
+     - 18,603,267
+     - 829.3 ps
+     - 0
+     - round register of the setup stage to its Montgomery multiplier
+     - 5.1 ns on one net
+   * - ``dbf_ewu_p0``
+     - 6,121,700
+     - 971.9 ps
+     - 0
+     - product register of a lane to its multiply-add
+     - 10.1 ns on one net
+   * - ``dbf_aut_p0``
      - 566,951
-   * - ``u_cp``
-     - 497,547
-   * - ``u_mem``
-     - 398,951
-   * - ``u_switch``
-     - 386,562
-   * - ``u_xch``
-     - 116,802
-   * - ``u_xch_fwd``
-     - 16,364
-   * - ``u_shim0``, ``u_shim1``
-     - 13,861 each
-   * - ``u_tcu``
-     - 7,874
-   * - ``u_pmr``
-     - 6,161
-   * - ``u_reset_sync`` and the top level
-     - 99
-   * - whole cluster
-     - 91,211,503
+     - 1,296.4 ps
+     - 0
+     - tag register to the inputs of every lane
+     - -2,029.1 ps
+   * - ``dbf_cp_issue_p0``
+     - 176,930
+     - -165.9 ps
+     - -1,179.5 ps
+     - head of the unit 3 issue queue to the pop of the unit 7 queue
+     - -165.9 ps
 
-The modulus tables of ``u_tcu`` hold 64 entries at the full size and become
-register-file macros, which count as one cell each, so the unit is smaller
-than at the reduced size.
-
-``make synth`` then timed the modules bottom-up, six at a time, until it
-was stopped. The per-module reports below come from that run
-(``model/<module>.rpt`` and ``.paths``). The model of the scratchpad
-(``dbf_spm_p0``, 133,947 port bits) was still being extracted when the run
-was stopped, and the command processor, key-expansion unit and top level
-had not been reached, so the paths between units were not timed and ``make synth``
-printed no summary. The models of the two NTT rotators, which have no
-registers, had grown to 3.4 and 4.1 GB in five to seven minutes when they
-were stopped, before such modules were linked into their parents' runs.
-
-.. list-table::
+.. list-table:: ``make synth-unit-full``, the smaller units
    :header-rows: 1
 
-   * - Level
-     - Worst slack
-     - Module and path
-   * - 0 (leaf modules)
-     - 998.7 ps
-     - ``dbf_barrett_mul_add``, ``ab_high_reg`` to ``t1_reg``
-   * - 1
-     - -2,029.1 ps
-     - ``dbf_aut_p0``, tag register to the inputs of all 256 lanes
-   * - 2
-     - -674,919.3 ps
-     - ``dbf_spm_p0``, read row register to the forwarded read data, through
-       the address pins of every bank's register-file macros
-   * - 3
-     - -28,815.7 ps
-     - ``dbf_ntt_p0``, valid of the input join FIFO to the read address of
-       the 256 frame banks
-   * - 4
-     - 1,345.8 ps
-     - ``dbf_msa_p0``, feed identifier to the entry flags
-   * - 5 (``dbf_cluster``)
-     - not timed
-     -
+   * - Unit
+     - Worst slack of the subtree
+     - Worst path
+   * - ``dbf_mem_p0``
+     - 1,158.4 ps
+     - row compare to the high product register of the controller
+       (``dbf_mem_ctrl_p0``)
+   * - ``dbf_tcu_p0``
+     - 1,275.8 ps
+     - Newton phase register of the constant engine to its multiplier
+   * - ``dbf_mem_shim``
+     - 1,702.6 ps
+     - drain register to the beat credit counter
+   * - ``dbf_xch_fwd_p0``
+     - 1,784.7 ps
+     - input skid buffer to the output skid buffer
+   * - ``dbf_xch_p0``
+     - 1,812.0 ps
+     - send-open register to the sender's packet ready
+   * - ``dbf_pmr_p0``
+     - 1,819.5 ps
+     - compute-reset status of the power controller to the completion head
+       register
+   * - ``dbf_reset_sync``
+     - 2,361.3 ps
+     - first to second synchronizer stage
 
-Every negative slack but one is set by a single cell that drives a net from
-a unit into all its lanes, banks or macro tiles without buffers, taking
-3.1 ns (array time counter), 3.6 ns (automorphism tags), 5.1 ns
-(power-of-two result queue ready), 10.1 ns (element-wise operands), 18.3 ns
-(NTT frame address) and 526 ns (scratchpad read row, which reaches every
-one of the 65,536 macros). These nets need the buffer trees that a fan-out
-limit or placement would build, and the figures say nothing about logic
-depth until then. The one path limited by logic is in the issue stage of
-the command processor (``dbf_cp_issue_p0``, -165.9 ps), from the head of
-one unit's queue through the partner slot and partner unit lookups of the
-64-entry window, the pair compare and the round-robin select, to the pop of
-another unit's queue.
+The stream switch has no registers of its own, so its netlist is linked
+into the top level's run, which was not reached, and only its skid buffers
+were timed (2,039.8 ps). None of these units has negative slack.
+
+With the buffer trees in place, every unit above meets 2,500 ps except the
+issue stage of the command processor, whose failure is logic. Its worst path
+starts at the head entry of one unit's issue queue (``g_unit[3]``), runs
+through the partner slot and partner unit lookups of the 64-entry window,
+the pair compare and the round-robin select, about 45 cells, and ends at the
+pop of another unit's queue (``g_unit[7]``). It has to be shortened in the
+RTL.
+
+The unbuffered fan-outs of the earlier run were all closed by the trees.
+The NTT unit first failed by 1,141.6 ps with the count limit alone, from
+its input join FIFO into the read address of the frame banks, because a
+frame bank's address input drove six register-file macros of 5 fF each with
+no buffer. The capacitance limit split those nets, and the unit then met
+timing. The largest trees were added to the power-of-two unit (12,001 buffers), the
+scratchpad's bank wrapper (4,186 in each of its 256 instances) and the
+element-wise unit (3,459).
+
+``write_timing_model`` remains the slowest step. The model of the memory
+unit (20,436 port bits) took about 15 minutes and that of a 16,000-bit row
+FIFO several minutes, while a module timed without a model takes seconds
+to minutes. The whole ``make synth`` is estimated at 8 hours of synthesis
+job time, about 3 hours on three jobs, and an hour or more of bottom-up
+timing, and it has not been run to its end.

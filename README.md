@@ -101,21 +101,25 @@ and calls it.
 | `make synth-msa_array` | ASAP7 synthesis and timing of the full-size array core, with the PE and edge reducer as extracted timing models, and its fan-out report (doc/synthesis.rst) |
 | `make synth-split-reduced`, `make synth-split-full` | the split of either size into one netlist per module and parameter set |
 | `make synth-netlists-reduced`, `make synth-netlists-full` | synthesis of every module of the split, with the cells per unit |
-| `make synth-cluster-reduced` | the reduced cluster linked whole and timed in one OpenSTA run |
-| `make synth-unit-reduced SYN_UNIT=MODULE` | one unit of the reduced cluster linked and timed alone |
-| `make synth` | the full-size cluster timed bottom-up with extracted timing models |
+| `make synth-cluster-reduced` | the reduced cluster, with fan-out buffer trees in every module, linked whole and timed in one OpenSTA run |
+| `make synth-unit-reduced SYN_UNIT=MODULE` | one unit of the reduced cluster linked and timed alone, with the same buffer trees |
+| `make synth` | the full-size cluster, with the same buffer trees, timed bottom-up with extracted timing models |
+| `make synth-unit-full SYN_UNIT="MODULE ..."` | the full-size subtrees of the given modules synthesized and timed bottom-up |
 
 Synthesis splits the cluster at its module boundaries. Every module and
 parameter set is synthesized once in its own Yosys run, however many
 instances it has (one run for the 2,048 PEs, one per kind for the 1,024 NTT
 butterflies), with the same ASAP7 libraries and 2.5 ns target. The split
-gives 147 modules at the reduced size and 236 at the full size, and
-`SYN_JOBS=N` runs N module jobs at a time. The reduced cluster is then timed
+gives 145 modules at the reduced size and 233 at the full size, and
+`SYN_JOBS=N` runs N module jobs at a time. Before timing, every module
+netlist gets buffer trees of at most 16 loads and 16 fF a driver for its high-fanout
+nets, in place of those of placement. The reduced cluster is then timed
 whole. At the full size each module is timed once with its children
-replaced by the timing models of their own runs, so every
-register-to-register path is timed, but a path that crosses a module
-boundary is timed against a model of the far side, which sees an ideal
-input transition (doc/synthesis.rst).
+replaced by the timing models of their own runs, or linked as netlists
+where a child has no registers or too many port bits for a model, so every
+register-to-register path is timed, but a path that crosses into a modeled
+child is timed against a model of the far side, which sees an ideal input
+transition (doc/synthesis.rst).
 
 `make ci` runs every stage as a job of one make within JOBS slots and prints
 each stage's wall and CPU time and the wall time of every simulator build.
@@ -174,11 +178,14 @@ Targets marked long run outside CI (`make long` or their own name).
 | worst setup slack, automorphism unit at the reduced size | 0 ps or more | 989 ps | `make synth-aut` |
 | worst setup slack and cells, one power-of-two lane | 0 ps or more | 513.7 ps, 67,513 cells | `make synth-p2u_lane` |
 | worst setup slack and cells, exchange unit at full size | 0 ps or more | 1,268 ps, 123,784 cells | `make synth-xch` |
-| cells, whole cluster at the reduced size | none | 5,653,718 | `make synth-netlists-reduced` |
-| worst setup slack, whole cluster at the reduced size, linked | 0 ps or more | not obtained: the one OpenSTA run needs about 14 GB, which was not free during this release | `make synth-cluster-reduced` |
-| worst setup slack of each reduced unit linked alone, except the NTT, array and power-of-two units | 0 ps or more | 163.0 ps (command processor) to 1,290.0 ps | `make synth-unit-reduced` |
-| cells, whole cluster at full size | none | 91,211,503 | `make synth-netlists-full` |
-| worst setup slack, whole cluster at full size, bottom-up | 0 ps or more | not obtained: the timing models of the modules with the widest ports take hours each, and the run was stopped before the scratchpad, command processor, key-expansion unit and top level had been timed | `make synth` |
+| cells, whole cluster at the reduced size | none | 5,652,512 | `make synth-netlists-reduced` |
+| worst setup slack and total negative slack, whole cluster at the reduced size, linked, without buffer trees | 0 ps or more | -205.0 ps and -2,436.5 ps, missed (compute-domain reset net into the power manager's clock-gate ready logic) | `make synth-cluster-reduced` before the fan-out buffering |
+| worst setup slack, whole cluster at the reduced size, linked, with buffer trees | 0 ps or more | not obtained: not run, because the memory for the 18 GB run was not free | `make synth-cluster-reduced` |
+| worst setup slack of the full-size NTT, scratchpad, power-of-two, element-wise and automorphism units, each with its subtree | 0 ps or more | 655.5 ps (NTT twiddle tables) to 1,296.4 ps | `make synth-unit-full` |
+| worst setup slack, full-size issue stage of the command processor | 0 ps or more | -165.9 ps, total -1,179.5 ps, missed (logic) | `make synth-unit-full` |
+| worst setup slack of the full-size memory, exchange, modulus-table and power-manager units, forwarder, shims and reset synchronizer | 0 ps or more | 1,158.4 ps (memory controller) to 2,361.3 ps | `make synth-unit-full` |
+| cells, whole cluster at full size | none | 91,211,503 on the tree before this one; not rerun whole | `make synth-netlists-full` |
+| worst setup slack, whole cluster at full size, bottom-up | 0 ps or more | not obtained: not run whole, and the array unit, most of the command processor and the top level were not synthesized at full size | `make synth` |
 
 The array-unit figures come from its own testbench with a scratchpad model,
 so they exclude memory traffic. The two-cluster figures include loads and
@@ -195,10 +202,8 @@ units, which do not touch the clock-enable logic. The top-level test
 reduced size, where limbs are too short to fill the masters. Those lines are
 recorded, not checked.
 
-The unit timing runs do not time the paths between units, and the last
-whole-cluster timing, on the tree before this release's unit changes and the
-NTT table fix, missed by 4.1 ps in the NTT layer-0 step table
-(doc/synthesis.rst). At the full size every module has been
-synthesized, but the bottom-up timing has not finished (doc/synthesis.rst).
+Timing comes from module netlists with buffer trees in place of those of
+placement (doc/synthesis.rst). At the full size only the units named above
+were synthesized and timed, so the paths between units were not timed.
 Not measured: quiesced power, layout and coverage of the released RTL. See
 doc/known_issues.rst.
