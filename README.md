@@ -112,9 +112,9 @@ instances it has (one run for the 2,048 PEs, one per kind for the 1,024 NTT
 butterflies), with the same ASAP7 libraries and 2.5 ns target. The split
 gives 145 modules at the reduced size and 233 at the full size, and
 `SYN_JOBS=N` runs N module jobs at a time. Before timing, every module
-netlist gets buffer trees of at most 16 loads and 16 fF a driver for its high-fanout
-nets, in place of those of placement. The reduced cluster is then timed
-whole. At the full size each module is timed once with its children
+netlist gets buffer trees of at most 16 loads and 16 fF a driver for its
+high-fanout nets, in place of those of placement. The reduced cluster is
+then timed whole. At the full size each module is timed once with its children
 replaced by the timing models of their own runs, or linked as netlists
 where a child has no registers or too many port bits for a model, so every
 register-to-register path is timed, but a path that crosses into a modeled
