@@ -7,7 +7,8 @@ foreach netlist $::env(SYN_NETLIST) {
 link_design $::env(SYN_TOP)
 read_sdc $::env(SYN_DIR)/constraint.sdc
 
-# resets are not buffered before placement, so only data pins are timed
+# the reset nets span the whole cluster, so their delay before placement
+# says little and only data pins are timed
 set reset_ports [get_ports -quiet {rst rst_in}]
 if {[llength $reset_ports] > 0} {
   set_false_path -from $reset_ports

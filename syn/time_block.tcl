@@ -43,7 +43,8 @@ if {$module eq "dbf_cluster"} {
   create_clock -name core_clock -period 2500 [get_ports clk]
 }
 
-# resets are not buffered before placement, so only data pins are timed
+# the reset nets span the whole cluster, so their delay before placement
+# says little and only data pins are timed
 set reset_pins [get_pins -quiet {*/rst */compute_rst */retained_rst */rst_out}]
 if {[llength $reset_pins] > 0} {
   set_false_path -through $reset_pins
