@@ -62,7 +62,7 @@ Missed or unmeasured targets
    * - Quiesced power under 5% of NTT-busy power (OpenSTA report_power with post-synthesis activity)
      - Not measured, because no reduced-size netlist has been simulated for activity.
    * - Timing at 2.5 ns
-     - Missed in the issue stage of the command processor at the full size by 165.9 ps (total -1,179.5 ps, ``make synth-unit-full``), a logic path from the head of one unit's issue queue through the window's partner lookups, the pair compare and the round-robin select to the pop of another unit's queue. The whole reduced cluster missed by 205.0 ps without buffer trees (``make synth-cluster-reduced`` before the fan-out buffering), through the unbuffered compute-domain reset net into the power manager's clock-gate ready logic. The linked reduced run with buffer trees has not been made, so that path has not been re-timed. The full-size NTT, scratchpad, power-of-two, element-wise and automorphism units meet 2.5 ns with their subtrees (655.5 ps at worst), and the full-size paths between units, the array unit and the top level have not been timed. All figures are without placement, with buffer trees built by the flow in place of those of placement. Reset nets are a false path (doc/synthesis.rst).
+     - Missed in the issue stage of the command processor at the full size by 165.9 ps (total -1,179.5 ps, ``make synth-unit-full``), a logic path from the head of one unit's issue queue through the window's partner lookups, the pair compare and the round-robin select to the pop of another unit's queue. The whole reduced cluster missed by 205.0 ps without buffer trees (``make synth-cluster-reduced`` before the fan-out buffering), through the unbuffered compute-domain reset net into the power manager's clock-gate ready logic. With buffer trees in every module the whole reduced cluster meets 2.5 ns by 171.8 ps (``make synth-cluster-reduced``), its worst path running from an issue queue into the command window's ready bits. The full-size NTT, scratchpad, power-of-two, element-wise and automorphism units meet 2.5 ns with their subtrees (655.5 ps at worst), and the full-size paths between units, the array unit and the top level have not been timed. All figures are without placement, with buffer trees built by the flow in place of those of placement. Reset nets are a false path (doc/synthesis.rst).
    * - CI time under 30 minutes on eight cores
      - Not shown. The last run of ``.ci/run`` on eight cores, made before the test stage started every simulator build at once, had not finished after 78 minutes and was stopped with 76 of 77 tests passed and none failed. The present arrangement (``make ci``) has not been run end to end. Its parts were measured on the shared machine at a load average of 20 to 30 from other builds: every unit simulator and unit test took 2,106 s of wall time and 2,433 s of CPU time, and the two testbench compile units of the reduced-size top level, which took 1,326 s and 1,340 s at -O1, took 79 s of CPU time together without optimization. The full-size two-cluster simulator, whose build took 1,505 s in the last run, and its five tests are expected to be the longest path. A two-core machine has not been tried.
 

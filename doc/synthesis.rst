@@ -326,9 +326,10 @@ multiplier (226 s), and no job used more than 1.3 GB.
    * - whole cluster
      - 5,652,512
 
-``make synth-cluster-reduced`` was run on this tree as it stood before the
-fan-out buffering was added. It took 8 minutes in OpenSTA and 18.0 GB at its
-peak.
+``make synth-cluster-reduced`` was run twice on this tree, first as it
+stood before the fan-out buffering was added and then with the buffer trees
+of every module, reset nets included, which added 1,884 cells. Each run took
+8 minutes in OpenSTA and 18.0 GB at its peak.
 
 .. list-table::
    :header-rows: 1
@@ -342,9 +343,10 @@ peak.
      - -2,436.5 ps
      - ``u_pmr/u_power/wake_rst_reg`` to ``u_pmr/u_gate/ready_reg[1]``
    * - with buffer trees
-     - not run
-     -
-     -
+     - 171.8 ps
+     - 0
+     - head of the unit 6 issue queue (``u_cp/u_issue``) to
+       ``u_cp/u_window/ready_reg[7]``
 
 The failure of the first run is an unbuffered fan-out, not logic. The
 compute-domain reset is the output of one ``OR3x1`` in the power manager's
@@ -354,11 +356,13 @@ logic of the power manager, which uses the same reset as data, so the false
 path on ``u_pmr/compute_rst`` does not cover it. Its ten worst endpoints
 are all ready and enable registers of that clock-gate block.
 
-The run with the buffer trees of every module, reset nets included, was not
-made on this tree, because the 18 GB it needs was not free on the shared
-machine before the end of this release. Whether the trees close the power
-manager path at the reduced size has therefore not been checked in the
-linked run.
+With the buffer trees the reduced cluster meets 2,500 ps with no negative
+slack, and the power manager path of the first run is no longer among the
+ten worst. These ten endpoints are all ready bits of the command window
+(171.8 to 270.4 ps), at the end of a logic path of about 50 cells from the
+head of an issue queue through the issue stage's select into the window.
+It is the same logic that fails at the full size, where the window has
+64 entries instead of 16.
 
 ``make synth-unit-reduced`` was not run on this tree, because the whole
 cluster was timed linked.

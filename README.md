@@ -180,7 +180,7 @@ Targets marked long run outside CI (`make long` or their own name).
 | worst setup slack and cells, exchange unit at full size | 0 ps or more | 1,268 ps, 123,784 cells | `make synth-xch` |
 | cells, whole cluster at the reduced size | none | 5,652,512 | `make synth-netlists-reduced` |
 | worst setup slack and total negative slack, whole cluster at the reduced size, linked, without buffer trees | 0 ps or more | -205.0 ps and -2,436.5 ps, missed (compute-domain reset net into the power manager's clock-gate ready logic) | `make synth-cluster-reduced` before the fan-out buffering |
-| worst setup slack, whole cluster at the reduced size, linked, with buffer trees | 0 ps or more | not obtained: not run, because the memory for the 18 GB run was not free | `make synth-cluster-reduced` |
+| worst setup slack and total negative slack, whole cluster at the reduced size, linked, with buffer trees | 0 ps or more | 171.8 ps and 0 (issue queue to the command window's ready bits) | `make synth-cluster-reduced` |
 | worst setup slack of the full-size NTT, scratchpad, power-of-two, element-wise and automorphism units, each with its subtree | 0 ps or more | 655.5 ps (NTT twiddle tables) to 1,296.4 ps | `make synth-unit-full` |
 | worst setup slack, full-size issue stage of the command processor | 0 ps or more | -165.9 ps, total -1,179.5 ps, missed (logic) | `make synth-unit-full` |
 | worst setup slack of the full-size memory, exchange, modulus-table and power-manager units, forwarder, shims and reset synchronizer | 0 ps or more | 1,158.4 ps (memory controller) to 2,361.3 ps | `make synth-unit-full` |
