@@ -361,8 +361,8 @@ slack, and the power manager path of the first run is no longer among the
 ten worst. These ten endpoints are all ready bits of the command window
 (171.8 to 270.4 ps), at the end of a logic path of about 50 cells from the
 head of an issue queue through the issue stage's select into the window.
-It is the same logic that fails at the full size, where the window has
-64 entries instead of 16.
+The issue stage is also where the full size fails (see below), with a
+window of 64 entries instead of 16.
 
 ``make synth-unit-reduced`` was not run on this tree, because the whole
 cluster was timed linked.
