@@ -387,9 +387,11 @@ Not synthesized at the full size were the array unit (99 modules), the
 command processor apart from its issue stage (the window, fetch, decode,
 pairing, poison and completion stages) and the top level. The top level and
 the paths between units were therefore not timed at the full size. The
-key-expansion unit was synthesized, but its unit run was stopped because
-the model of its Keccak stage (``dbf_kxu_stage_p0``, 3,207 port bits, with
-its rounds linked in) was still being written after 20 minutes.
+key-expansion unit was synthesized, and its sampler (1,320.4 ps) and Keccak
+stage (2,355.1 ps) were timed in their own runs, but its unit run was
+stopped twice while the model of the Keccak stage (``dbf_kxu_stage_p0``,
+3,207 port bits, with its rounds linked in) was being written, the second
+time after 28 minutes.
 
 .. list-table:: ``make synth-unit-full``, units with their subtrees
    :header-rows: 1
