@@ -23,7 +23,9 @@ built from the modules below.
    * - ``dbf_cp_window``
      - window slots, dependency and age matrices, finish, leave, cancellation, halt
    * - ``dbf_cp_issue``
-     - per-unit queues in window order, issue choice, poison check, issue queues, done arbiter
+     - issue choice, poison check, issue queues, done arbiter
+   * - ``dbf_cp_queue``
+     - one unit's slots in window order, with a registered head
    * - ``dbf_cp_poison``
      - one poison bit per buffer, retained
    * - ``dbf_cp_cpl``
@@ -170,10 +172,24 @@ The age row of a new slot is the set of valid slots at entry, and the consumer
 of a pair also names its producer. It is used only to find the younger
 instructions of a ring at cancellation.
 
-Each unit has a queue of slots in window order, pushed at entry. The head of
-a queue is that unit's oldest waiting instruction, so ``unit_lookahead`` is
-the queue's valid. A head is offered when it is ready, its ring is not
-blocked, its unit's clock is ready and its issue queue has room. A pair is
+Each unit has a queue of slots in window order (``dbf_cp_queue``), pushed at
+entry. The head of a queue is that unit's oldest waiting instruction, so
+``unit_lookahead`` is the queue's valid. A head is offered when it is ready,
+its ring is not blocked, its unit's clock is ready and its issue queue has
+room.
+
+The head of each queue is held in a register together with its pair partner's
+slot and unit, so the choice at I0 starts from registers and reads the
+window's slot state (ready, finished, pair, producer, ring) with one lookup
+per head and per partner, none of them behind another. A slot pushed while
+its queue is empty, or while the last head is taken, goes straight to the
+head register, so a head is still offered in the cycle after entry. The two
+halves of a pair are the only pushes that share a cycle, so such a slot takes
+the slot and unit pushed beside it as its partner. A slot that moves up from
+the queue's storage entered at least a cycle earlier and takes its partner
+from the window's slot state as it moves. The queue's storage is written on
+every push, so that its write enables do not wait for the choice of the
+cycle. A pair is
 offered from its producer's unit when the consumer is also at the head of its
 unit's queue, both issue queues are empty, and the stream switch shows room in
 the producer's and the consumer's route queues (``chain_out_room``,
@@ -295,7 +311,10 @@ record. A further check takes, for every instruction, the last fetch beat
 without an error that delivered it before its first record, and requires
 ``cp_idle`` to be low from the cycle after that beat to the record, unless a
 reset falls in between. The bound checker ``dbf_cp_sva`` holds the handshake and reset
-properties of the ports.
+properties of the ports. ``dbf_cp_queue_sva`` compares every unit queue with
+a reference queue of the slots pushed, and ``dbf_cp_issue_sva`` checks that
+at most two slots are pushed in a cycle and that the partner held with a
+pair head is the one the window holds.
 
 .. list-table::
    :header-rows: 1

@@ -115,3 +115,106 @@ bind dbf_cp dbf_cp_sva #(
     .window_count(window_count),
     .cp_idle(cp_idle)
 );
+
+module dbf_cp_queue_sva #(
+    parameter int DEPTH = 64,
+    parameter int SLOT_W = 6
+) (
+    input logic              clk,
+    input logic              rst,
+    input logic              push,
+    input logic [SLOT_W-1:0] push_slot,
+    input logic              head_valid,
+    input logic [SLOT_W-1:0] head_slot,
+    input logic              pop
+);
+
+  // reference queue
+  logic [SLOT_W-1:0] shadow[$];
+  bit reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      shadow.delete();
+      reset_seen <= 1'b1;
+    end else begin
+      if (pop && shadow.size() != 0) begin
+        void'(shadow.pop_front());
+      end
+      if (push) begin
+        shadow.push_back(push_slot);
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) pop |-> head_valid)
+  else $error("dbf_cp_queue %m: pop of an empty queue");
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      head_valid == (shadow.size() != 0))
+  else $error("dbf_cp_queue %m: head valid differs from the slots held");
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      head_valid |-> head_slot == shadow[0])
+  else $error("dbf_cp_queue %m: slot lost, repeated or out of order");
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      shadow.size() + int'(push) - int'(pop) <= DEPTH)
+  else $error("dbf_cp_queue %m: more slots than the window holds");
+
+endmodule
+
+bind dbf_cp_queue dbf_cp_queue_sva #(
+    .DEPTH (DEPTH),
+    .SLOT_W(SLOT_W)
+) u_queue_sva (
+    .clk(clk),
+    .rst(rst),
+    .push(push),
+    .push_slot(push_slot),
+    .head_valid(head_valid),
+    .head_slot(head_slot),
+    .pop(pop)
+);
+
+module dbf_cp_issue_sva #(
+    parameter int WINDOW_DEPTH = 64
+) (
+    input logic                      clk,
+    input logic                      rst,
+    input logic [               8:0] queue_push,
+    input logic [  WINDOW_DEPTH-1:0] slot_pair,
+    input logic [WINDOW_DEPTH*6-1:0] slot_partner,
+    input logic [WINDOW_DEPTH*4-1:0] slot_unit,
+    input logic [               8:0] head_valid,
+    input logic [               5:0] head              [9],
+    input logic [               5:0] head_partner      [9],
+    input logic [               3:0] head_partner_unit [9]
+);
+
+  // only the two halves of a pair are pushed in one cycle
+  assert property (@(posedge clk) disable iff (rst) $countones(queue_push) <= 2)
+  else $error("dbf_cp_issue %m: more than two queue pushes in a cycle");
+
+  // the partner taken from the pushes is the one the window holds
+  for (genvar u = 1; u < 9; u++) begin : g_unit
+    assert property (@(posedge clk) disable iff (rst)
+        head_valid[u] && slot_pair[head[u]] |->
+        slot_partner[head[u]*6+:6] == head_partner[u]
+        && slot_unit[head_partner[u]*4+:4] == head_partner_unit[u])
+    else $error("dbf_cp_issue %m: unit %0d head has the wrong pair partner", u);
+  end
+
+endmodule
+
+bind dbf_cp_issue dbf_cp_issue_sva #(
+    .WINDOW_DEPTH(WINDOW_DEPTH)
+) u_issue_sva (
+    .clk(clk),
+    .rst(rst),
+    .queue_push(queue_push),
+    .slot_pair(slot_pair),
+    .slot_partner(slot_partner),
+    .slot_unit(slot_unit),
+    .head_valid(head_valid),
+    .head(head),
+    .head_partner(head_partner),
+    .head_partner_unit(head_partner_unit)
+);

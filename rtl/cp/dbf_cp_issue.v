@@ -76,7 +76,6 @@ module dbf_cp_issue #(
   localparam ISSUE_DEPTH = 4;
   localparam ISSUE_COUNT_W = 3;
   localparam ISSUE_W = `DBF_INSTR_W + SLOT_W + UNIT_W + 2;
-  localparam QUEUE_COUNT_W = $clog2(W + 1);
   localparam BUSY_W = 7;
 
   integer u;
@@ -91,32 +90,57 @@ module dbf_cp_issue #(
     end
   endfunction
 
-  // per-unit queues of waiting slots, in window order
+  // per-unit queues of waiting slots in window order, with the head's pair
+  // partner and the partner's unit held beside it
   wire [U-1:0] head_valid;
   wire [SLOT_W-1:0] head[0:U-1];
+  wire [SLOT_W-1:0] head_partner[0:U-1];
+  wire [UNIT_W-1:0] head_partner_unit[0:U-1];
   wire [U-1:0] head_pop;
   wire [U-1:0] issue_empty;
+
+  // The two halves of a pair are the only pushes that share a cycle, so the
+  // partner of a pushed slot is the slot pushed to the other unit.
+  reg [UNIT_W-1:0] push_partner_unit[0:U-1];
+  reg [SLOT_W-1:0] push_partner[0:U-1];
+  integer k;
+
+  always @(*) begin
+    for (u = 0; u < U; u = u + 1) begin
+      push_partner_unit[u] = {UNIT_W{1'b0}};
+      for (k = 0; k < U; k = k + 1) begin
+        if (queue_push[k] && k != u) begin
+          push_partner_unit[u] = k[UNIT_W-1:0];
+        end
+      end
+      push_partner[u] = queue_push_slot[push_partner_unit[u]*SLOT_W+:SLOT_W];
+    end
+  end
 
   genvar g;
   generate
     for (g = 0; g < U; g = g + 1) begin : g_unit
       if (g != 0 && UNITS_PRESENT[g]) begin : g_present
-        wire queue_ready_unused;
-        wire [QUEUE_COUNT_W-1:0] queue_count_unused;
+        wire [SLOT_W-1:0] next_slot;
+        wire [SLOT_W-1:0] next_partner = slot_partner[next_slot*SLOT_W+:SLOT_W];
+        wire [UNIT_W-1:0] next_partner_unit = slot_unit[next_partner*UNIT_W+:UNIT_W];
 
-        dbf_fifo #(
-            .WIDTH(SLOT_W),
-            .DEPTH(W)
+        dbf_cp_queue #(
+            .DEPTH(W),
+            .SLOT_W(SLOT_W),
+            .PARTNER_W(SLOT_W + UNIT_W)
         ) u_queue (
             .clk(clk),
             .rst(rst),
-            .s_valid(queue_push[g]),
-            .s_ready(queue_ready_unused),
-            .s_data(queue_push_slot[g*SLOT_W+:SLOT_W]),
-            .m_valid(head_valid[g]),
-            .m_ready(head_pop[g]),
-            .m_data(head[g]),
-            .count(queue_count_unused)
+            .push(queue_push[g]),
+            .push_slot(queue_push_slot[g*SLOT_W+:SLOT_W]),
+            .push_partner({push_partner_unit[g], push_partner[g]}),
+            .next_slot(next_slot),
+            .next_partner({next_partner_unit, next_partner}),
+            .head_valid(head_valid[g]),
+            .head_slot(head[g]),
+            .head_partner({head_partner_unit[g], head_partner[g]}),
+            .pop(head_pop[g])
         );
       end else begin : g_absent
         // unit 0 and absent units have no queue, and their port bits are constant
@@ -125,6 +149,8 @@ module dbf_cp_issue #(
         };
         assign head_valid[g] = 1'b0;
         assign head[g] = {SLOT_W{1'b0}};
+        assign head_partner[g] = {SLOT_W{1'b0}};
+        assign head_partner_unit[g] = {UNIT_W{1'b0}};
       end
     end
   endgenerate
@@ -144,7 +170,7 @@ module dbf_cp_issue #(
   reg [SLOT_W-1:0] s2_slot2_reg;
   reg [6*RANGE_W-1:0] s2_reads_reg;
   reg [6*RANGE_W-1:0] s2_reads2_reg;
-  reg [3:0] rr_reg;
+  reg [U-1:0] rr_mask_reg;
 
   // slots of a unit still between select and its issue queue
   reg [U-1:0] in_flight;
@@ -157,58 +183,71 @@ module dbf_cp_issue #(
     end
   end
 
-  // candidates
+  // candidates, from the registered heads
   reg [U-1:0] candidate;
   reg [U-1:0] dead;
-  reg [UNIT_W-1:0] partner_unit[0:U-1];
-  reg [SLOT_W-1:0] partner_slot[0:U-1];
+  reg [U-1:0] head_pair;
   reg [SLOT_W-1:0] h;
+  reg [SLOT_W-1:0] p;
   reg [UNIT_W-1:0] v;
 
   always @(*) begin
     for (u = 0; u < U; u = u + 1) begin
       h = head[u];
-      partner_slot[u] = slot_partner[h*SLOT_W+:SLOT_W];
-      partner_unit[u] = slot_unit[partner_slot[u]*UNIT_W+:UNIT_W];
-      v = partner_unit[u];
+      p = head_partner[u];
+      v = head_partner_unit[u];
+      head_pair[u] = slot_pair[h];
       dead[u] = head_valid[u] && slot_finished[h];
       candidate[u] = head_valid[u] && slot_ready[h] && !ring_block[slot_ring[h*2+:2]]
           && unit_clock_ready[u] && credit_ok[u];
-      if (slot_pair[h] && v < U) begin
-        candidate[u] = candidate[u] && slot_producer[h] && head_valid[v] && head[v] == partner_slot[u]
-            && slot_ready[partner_slot[u]] && unit_clock_ready[v] && issue_empty[u]
-            && issue_empty[v] && !in_flight[u] && !in_flight[v]
-            && chain_out_room[u] && chain_in_room[v];
+      if (slot_pair[h]) begin
+        candidate[u] = candidate[u] && slot_producer[h] && head_valid[v] && head[v] == p
+            && slot_ready[p] && unit_clock_ready[v] && issue_empty[u] && issue_empty[v]
+            && !in_flight[u] && !in_flight[v] && chain_out_room[u] && chain_in_room[v];
       end
     end
   end
 
-  reg select_valid;
+  // round robin, lowest candidate at or above the pointer, else lowest overall
+  wire [U-1:0] upper = candidate & rr_mask_reg;
+  wire [U-1:0] pool = (upper != {U{1'b0}}) ? upper : candidate;
+  wire [U-1:0] select_grant = pool & (~pool + 1'b1);
+  wire select_valid = (candidate != {U{1'b0}});
+
   reg [UNIT_W-1:0] select_unit;
+  reg select_pair;
+  reg [SLOT_W-1:0] select_slot;
+  reg [SLOT_W-1:0] select_slot2;
+  reg [UNIT_W-1:0] select_unit2;
 
   always @(*) begin
-    select_valid = 1'b0;
-    select_unit  = rr_reg;
-    for (u = U - 1; u >= 0; u = u - 1) begin
-      if (candidate[rotate(rr_reg, u[UNIT_W-1:0])]) begin
-        select_valid = 1'b1;
-        select_unit  = rotate(rr_reg, u[UNIT_W-1:0]);
-      end
+    select_unit  = {UNIT_W{1'b0}};
+    select_pair  = 1'b0;
+    select_slot  = {SLOT_W{1'b0}};
+    select_slot2 = {SLOT_W{1'b0}};
+    select_unit2 = {UNIT_W{1'b0}};
+    for (u = 0; u < U; u = u + 1) begin
+      select_unit  = select_unit | (select_grant[u] ? u[UNIT_W-1:0] : {UNIT_W{1'b0}});
+      select_pair  = select_pair | (select_grant[u] && head_pair[u]);
+      select_slot  = select_slot | (select_grant[u] ? head[u] : {SLOT_W{1'b0}});
+      select_slot2 = select_slot2 | (select_grant[u] ? head_partner[u] : {SLOT_W{1'b0}});
+      select_unit2 = select_unit2 | (select_grant[u] ? head_partner_unit[u] : {UNIT_W{1'b0}});
     end
   end
 
-  wire [SLOT_W-1:0] select_slot = head[select_unit];
-  wire select_pair = slot_pair[select_slot];
-  wire [UNIT_W-1:0] select_unit2 = partner_unit[select_unit];
-  wire [SLOT_W-1:0] select_slot2 = partner_slot[select_unit];
-
+  // a chosen pair also pops its consumer
   reg [W-1:0] pop_mask;
   reg [U-1:0] pop;
 
   always @(*) begin
     pop_mask = {W{1'b0}};
     for (u = 0; u < U; u = u + 1) begin
-      pop[u] = dead[u] || (select_valid && (select_unit == u[UNIT_W-1:0] || (select_pair && select_unit2 == u[UNIT_W-1:0])));
+      pop[u] = dead[u] || select_grant[u];
+      for (k = 0; k < U; k = k + 1) begin
+        if (select_grant[k] && head_pair[k] && head_partner_unit[k] == u[UNIT_W-1:0]) begin
+          pop[u] = 1'b1;
+        end
+      end
       if (pop[u]) begin
         pop_mask = pop_mask | ({{(W - 1) {1'b0}}, 1'b1} << head[u]);
       end
@@ -226,12 +265,12 @@ module dbf_cp_issue #(
     if (rst) begin
       s1_valid_reg <= 1'b0;
       s2_valid_reg <= 1'b0;
-      rr_reg <= 4'd0;
+      rr_mask_reg  <= {U{1'b1}};
     end else begin
       s1_valid_reg <= select_valid;
       s2_valid_reg <= s1_valid_reg;
       if (select_valid) begin
-        rr_reg <= (select_unit == U - 1) ? 4'd0 : select_unit + 4'd1;
+        rr_mask_reg <= ~(select_grant | (select_grant - 1'b1));
       end
     end
   end
