@@ -183,11 +183,13 @@ slot and unit, so the choice at I0 starts from registers and reads the
 window's slot state (ready, finished, pair, producer, ring) with one lookup
 per head and per partner, none of them behind another. A slot pushed while
 its queue is empty, or while the last head is taken, goes straight to the
-head register, so a head is still offered in the cycle after entry. The two
-halves of a pair are the only pushes that share a cycle, so such a slot takes
-the slot and unit pushed beside it as its partner. A slot that moves up from
-the queue's storage entered at least a cycle earlier and takes its partner
-from the window's slot state as it moves. The queue's storage is written on
+head register, so a head is still offered in the cycle after entry. Such a
+slot takes its partner from the push itself, because the window gives every
+push the slot and unit of the other half of its entry
+(``queue_push_partner``), which are known from the entry registers before
+the entry checks decide the push. A slot that moves up from the queue's
+storage entered at least a cycle earlier and takes its partner from the
+window's slot state as it moves. The queue's storage is written on
 every push, so that its write enables do not wait for the choice of the
 cycle. A pair is
 offered from its producer's unit when the consumer is also at the head of its
@@ -314,7 +316,10 @@ reset falls in between. The bound checker ``dbf_cp_sva`` holds the handshake and
 properties of the ports. ``dbf_cp_queue_sva`` compares every unit queue with
 a reference queue of the slots pushed, and ``dbf_cp_issue_sva`` checks that
 at most two slots are pushed in a cycle and that the partner held with a
-pair head is the one the window holds.
+pair head is the one the window holds. Each of the two fired in
+``cp_random`` on a copy of the RTL with a fault planted in it (a push taken
+straight to a head that was kept, and the wrong slot given as the partner
+of a push).
 
 .. list-table::
    :header-rows: 1

@@ -285,6 +285,7 @@ module dbf_cp #(
   // window and scoreboard
   wire [`DBF_NUM_UNITS-1:0] queue_push;
   wire [`DBF_NUM_UNITS*SLOT_W-1:0] queue_push_slot;
+  wire [`DBF_NUM_UNITS*(SLOT_W+`DBF_UNIT_W)-1:0] queue_push_partner;
   wire [W-1:0] queue_pop;
   wire ram_a_write;
   wire [SLOT_W-1:0] ram_a_slot;
@@ -362,6 +363,7 @@ module dbf_cp #(
       .modload_left(modload_left),
       .queue_push(queue_push),
       .queue_push_slot(queue_push_slot),
+      .queue_push_partner(queue_push_partner),
       .queue_pop(queue_pop),
       .ram_a_write(ram_a_write),
       .ram_a_slot(ram_a_slot),
@@ -417,6 +419,7 @@ module dbf_cp #(
       .rst(rst),
       .queue_push(queue_push),
       .queue_push_slot(queue_push_slot),
+      .queue_push_partner(queue_push_partner),
       .queue_pop(queue_pop),
       .ram_a_write(ram_a_write),
       .ram_a_slot(ram_a_slot),

@@ -8,9 +8,10 @@ module dbf_cp_issue #(
     input wire clk,
     input wire rst,
 
-    input  wire [            `DBF_NUM_UNITS-1:0] queue_push,
-    input  wire [`DBF_NUM_UNITS*`DBF_SLOT_W-1:0] queue_push_slot,
-    output wire [              WINDOW_DEPTH-1:0] queue_pop,
+    input  wire [                          `DBF_NUM_UNITS-1:0] queue_push,
+    input  wire [              `DBF_NUM_UNITS*`DBF_SLOT_W-1:0] queue_push_slot,
+    input  wire [`DBF_NUM_UNITS*(`DBF_SLOT_W+`DBF_UNIT_W)-1:0] queue_push_partner,
+    output wire [                            WINDOW_DEPTH-1:0] queue_pop,
 
     input wire                    ram_a_write,
     input wire [ `DBF_SLOT_W-1:0] ram_a_slot,
@@ -77,8 +78,10 @@ module dbf_cp_issue #(
   localparam ISSUE_COUNT_W = 3;
   localparam ISSUE_W = `DBF_INSTR_W + SLOT_W + UNIT_W + 2;
   localparam BUSY_W = 7;
+  localparam PARTNER_W = SLOT_W + UNIT_W;
 
   integer u;
+  integer k;
 
   function automatic [UNIT_W-1:0] rotate;
     input [UNIT_W-1:0] start;
@@ -99,24 +102,6 @@ module dbf_cp_issue #(
   wire [U-1:0] head_pop;
   wire [U-1:0] issue_empty;
 
-  // The two halves of a pair are the only pushes that share a cycle, so the
-  // partner of a pushed slot is the slot pushed to the other unit.
-  reg [UNIT_W-1:0] push_partner_unit[0:U-1];
-  reg [SLOT_W-1:0] push_partner[0:U-1];
-  integer k;
-
-  always @(*) begin
-    for (u = 0; u < U; u = u + 1) begin
-      push_partner_unit[u] = {UNIT_W{1'b0}};
-      for (k = 0; k < U; k = k + 1) begin
-        if (queue_push[k] && k != u) begin
-          push_partner_unit[u] = k[UNIT_W-1:0];
-        end
-      end
-      push_partner[u] = queue_push_slot[push_partner_unit[u]*SLOT_W+:SLOT_W];
-    end
-  end
-
   genvar g;
   generate
     for (g = 0; g < U; g = g + 1) begin : g_unit
@@ -128,13 +113,13 @@ module dbf_cp_issue #(
         dbf_cp_queue #(
             .DEPTH(W),
             .SLOT_W(SLOT_W),
-            .PARTNER_W(SLOT_W + UNIT_W)
+            .PARTNER_W(PARTNER_W)
         ) u_queue (
             .clk(clk),
             .rst(rst),
             .push(queue_push[g]),
             .push_slot(queue_push_slot[g*SLOT_W+:SLOT_W]),
-            .push_partner({push_partner_unit[g], push_partner[g]}),
+            .push_partner(queue_push_partner[g*PARTNER_W+:PARTNER_W]),
             .next_slot(next_slot),
             .next_partner({next_partner_unit, next_partner}),
             .head_valid(head_valid[g]),
@@ -144,8 +129,12 @@ module dbf_cp_issue #(
         );
       end else begin : g_absent
         // unit 0 and absent units have no queue, and their port bits are constant
-        wire [SLOT_W+2:0] port_unused = {
-          queue_push[g], queue_push_slot[g*SLOT_W+:SLOT_W], m_issue_ready[g], head_pop[g]
+        wire [SLOT_W+PARTNER_W+2:0] port_unused = {
+          queue_push[g],
+          queue_push_slot[g*SLOT_W+:SLOT_W],
+          queue_push_partner[g*PARTNER_W+:PARTNER_W],
+          m_issue_ready[g],
+          head_pop[g]
         };
         assign head_valid[g] = 1'b0;
         assign head[g] = {SLOT_W{1'b0}};

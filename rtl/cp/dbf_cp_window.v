@@ -42,9 +42,10 @@ module dbf_cp_window #(
     output wire [`DBF_RING_INDEX_W-1:0] halt_index,
     output wire                         modload_left,
 
-    output wire [            `DBF_NUM_UNITS-1:0] queue_push,
-    output wire [`DBF_NUM_UNITS*`DBF_SLOT_W-1:0] queue_push_slot,
-    input  wire [              WINDOW_DEPTH-1:0] queue_pop,
+    output wire [                          `DBF_NUM_UNITS-1:0] queue_push,
+    output wire [              `DBF_NUM_UNITS*`DBF_SLOT_W-1:0] queue_push_slot,
+    output wire [`DBF_NUM_UNITS*(`DBF_SLOT_W+`DBF_UNIT_W)-1:0] queue_push_partner,
+    input  wire [                            WINDOW_DEPTH-1:0] queue_pop,
 
     output wire                    ram_a_write,
     output wire [ `DBF_SLOT_W-1:0] ram_a_slot,
@@ -96,6 +97,7 @@ module dbf_cp_window #(
   localparam SLOT_W = `DBF_SLOT_W;
   localparam REC_W = `DBF_TAG_W + `DBF_RING_INDEX_W + `DBF_OP_W + 32;
   localparam RANGES_W = 10 * RANGE_W;
+  localparam PARTNER_W = SLOT_W + `DBF_UNIT_W;
 
   integer i;
   integer j;
@@ -510,6 +512,8 @@ module dbf_cp_window #(
       assign queue_push[g] = (g != 0) && ((a_ok && (!ent_pair || b_ok) && enter_a
           && ent_a_unit == g) || (a_ok && b_ok && enter_b && ent_b_unit == g));
       assign queue_push_slot[g*SLOT_W+:SLOT_W] = (enter_b && ent_b_unit == g) ? slot_b : slot_a;
+      assign queue_push_partner[g*PARTNER_W+:PARTNER_W] = (enter_b && ent_b_unit == g)
+          ? {ent_a_unit, slot_a} : {ent_b_unit, slot_b};
     end
     for (g = 0; g < `DBF_NUM_RINGS; g = g + 1) begin : g_ring_out
       assign ring_in_window[g] = (ring_count_reg[g] != 7'd0);
