@@ -37,7 +37,9 @@ Pipeline
 An instruction takes the stages below from the fetch buffer to its unit. Every
 stage ends in a register. The deepest logic is in window entry (a compare of
 the new ranges with every slot) and in the leave stage (status, cancellation
-and the next ready bits), and neither has been through synthesis timing yet.
+and the next ready bits). At the full size the command processor meets
+2.5 ns without placement, and its least margin (30.3 ps) is in the choice of
+the next slot to leave (doc/synthesis.rst).
 
 .. list-table::
    :header-rows: 1

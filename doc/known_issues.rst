@@ -62,7 +62,7 @@ Missed or unmeasured targets
    * - Quiesced power under 5% of NTT-busy power (OpenSTA report_power with post-synthesis activity)
      - Not measured, because no reduced-size netlist has been simulated for activity.
    * - Timing at 2.5 ns
-     - Not shown for the whole cluster on this tree. The whole reduced cluster's one OpenSTA run (``make synth-cluster-reduced``) needs about 14 GB, which was not free during this release, so the -4.1 ps miss of its last run (total -656.7 ps, from the NTT modulus register into the flip-flop step table of NTT layer 0) has not been re-timed since the NTT table builder's writes were registered one more cycle and the element-wise, key-expansion, array, power-of-two and command-processor units changed. Every reduced unit except the NTT, array and power-of-two units meets 2.5 ns when linked and timed alone (``make synth-unit-reduced``, worst 163.0 ps in the command processor), but these runs do not time the paths between units, and the three largest units were not run for lack of memory. At the full size the issue stage of the command processor misses by 165.9 ps (``make synth``, ``dbf_cp_issue_p0``), from the head of one unit queue through the window lookups of its pair partner and the round-robin select to the pop of another queue, and no full-size slack exists for the paths between units. Block synthesis without placement meets 2.5 ns for the Montgomery multiplier, Barrett multiply-add, NTT butterfly, element-wise lane, PE, edge reducer, array sequencer at full size, Keccak round stage, key-expansion sampler, automorphism unit (reduced size), power-of-two lane and exchange unit. Nets that fan out from a unit into its lanes are timed without buffers, because ``abc`` buffers only inside a module, and at the reduced size one such cell of the element-wise unit already takes 654 ps to drive 16 lanes, so the full-size figures need placement buffering to mean much. The full-size array core (``make synth-msa_array``) meets it by 1,093.8 ps with the PE and edge reducer as extracted models, after its step controls, time counters and modulus loads were spread over registered copies; its ports are timed only in a parent run, and the bottom-up run above predates that change (its array time counter took 3.1 ns to drive its loads). Reset nets are a false path before placement (doc/synthesis.rst).
+     - Not shown for the whole cluster on this tree. The whole reduced cluster's one OpenSTA run (``make synth-cluster-reduced``) needs about 14 GB, which was not free during this release, so the -4.1 ps miss of its last run (total -656.7 ps, from the NTT modulus register into the flip-flop step table of NTT layer 0) has not been re-timed since the NTT table builder's writes were registered one more cycle and the element-wise, key-expansion, array, power-of-two and command-processor units changed. Every reduced unit except the NTT, array and power-of-two units meets 2.5 ns when linked and timed alone (``make synth-unit-reduced``, worst 281.8 ps in the command processor), but these runs do not time the paths between units, and the three largest units were not run for lack of memory. At the full size the bottom-up run of ``make synth`` found the issue stage of the command processor 165.9 ps short (``dbf_cp_issue_p0``), from the head of one unit queue through the window lookups of its pair partner and the round-robin select to the pop of another queue. The issue stage now keeps each queue head in a register with its partner, and synthesized alone at full size it meets 2.5 ns by 1,254.1 ps between registers and by 444.9 ps through the port budgets (``make synth-cp_issue``). The whole full-size command processor, split at its own modules and linked (``make synth-cp``), meets 2.5 ns with no negative slack, and its worst path (30.3 ps) is the window's leave choice. The bottom-up run has not been repeated since, and no full-size slack exists for the paths between units. Block synthesis without placement meets 2.5 ns for the Montgomery multiplier, Barrett multiply-add, NTT butterfly, element-wise lane, PE, edge reducer, array sequencer at full size, Keccak round stage, key-expansion sampler, automorphism unit (reduced size), power-of-two lane and exchange unit. Nets that fan out from a unit into its lanes are timed without buffers, because ``abc`` buffers only inside a module, and at the reduced size one such cell of the element-wise unit already takes 654 ps to drive 16 lanes, so the full-size figures need placement buffering to mean much. The full-size array core (``make synth-msa_array``) meets it by 1,093.8 ps with the PE and edge reducer as extracted models, after its step controls, time counters and modulus loads were spread over registered copies; its ports are timed only in a parent run, and the bottom-up run above predates that change (its array time counter took 3.1 ns to drive its loads). Reset nets are a false path before placement (doc/synthesis.rst).
    * - CI time under 30 minutes on eight cores
      - Not shown. The last run of ``.ci/run`` on eight cores, made before the test stage started every simulator build at once, had not finished after 78 minutes and was stopped with 76 of 77 tests passed and none failed. The present arrangement (``make ci``) has not been run end to end. Its parts were measured on the shared machine at a load average of 20 to 30 from other builds: every unit simulator and unit test took 2,106 s of wall time and 2,433 s of CPU time, and the two testbench compile units of the reduced-size top level, which took 1,326 s and 1,340 s at -O1, took 79 s of CPU time together without optimization. The full-size two-cluster simulator, whose build took 1,505 s in the last run, and its five tests are expected to be the longest path. A two-core machine has not been tried.
 
@@ -140,5 +140,7 @@ Weaknesses
      - The Murphi model covers two clusters and does not cover the wrap of the 8-bit receive number.
    * - SEND status
      - A SEND that ends OK has sent every row. Only the RECV status says that the rows arrived.
+   * - Window leave choice at full size
+     - The leave choice of the 64-entry window reads each slot's partner field and the partner's finished bit before its round robin, and meets 2.5 ns by only 30.3 ps without placement (``make synth-cp``). Wires and clock skew after layout will likely take more than that.
    * - Flop FIFOs over 4,096 bits
      - FIFOs of the memory unit (4,104 and 8,240 bits at the reduced size), the NTT (5,120 and 8,768) and the element-wise operand queue (5,180, about 82 kbit at full size) are flops and will need RAM macros for layout.

@@ -78,10 +78,10 @@ Timing
 At the reduced size, ``syn/report_units.tcl`` links every module netlist
 under ``dbf_cluster`` and times the whole design with the port constraints of
 ``syn/constraint.sdc``. Every register-to-register path is timed, including
-those between units. ``make synth-unit-reduced SYN_UNIT=<module>`` links one
-unit's subtree alone and times it with the same port constraints as a block
-target, which needs a fraction of the memory of the whole run but does not
-time the paths between units.
+those between units. ``make synth-unit-reduced SYN_UNIT=<module>`` synthesizes
+the modules of one unit's subtree, links them alone and times them with the
+same port constraints as a block target, which needs a fraction of the
+memory of the whole run but does not time the paths between units.
 
 At the full size, ``syn/time_block.tcl`` times one module at a time, children
 first. A module below the top gets a clock on ``clk`` and no port delays, so
@@ -156,12 +156,23 @@ Targets
      - full array core (16 x 128)
      - cells and worst slack of the PE, the edge reducer and the core, and
        the 20 nets of the core with the most loads
+   * - ``make synth-cp_issue``
+     - full command-processor issue stage (64-entry window, all units)
+     - worst slack of each kind of path (register to register, input to
+       register, register to output, input to output), worst slack, total
+       negative slack and cells
+   * - ``make synth-cp``
+     - full command processor
+     - the same kinds of path over the linked command processor, and the
+       leaf cells of each of its modules
 
 Reports are written under ``build/syn/reduced`` and ``build/syn/full``
 (``timing.rpt`` for the whole reduced run, ``<module>.rpt`` for one reduced
 unit, and ``model/<module>.rpt`` per module for the full run).
 
-Reports of ``make synth-msa_array`` are written under ``build/syn/msa_array``.
+Reports of ``make synth-msa_array``, ``make synth-cp_issue`` and ``make
+synth-cp`` are written under ``build/syn/msa_array``, ``build/syn/cp_issue``
+and ``build/syn/cp``.
 
 Array core
 ----------
@@ -207,6 +218,119 @@ the buffering of synthesis, which keeps every net at 10 loads or fewer. In
 the core the same buffering leaves no net above 33 loads. The run took
 about 25 minutes on a shared machine, most of it in the Yosys frontend, and
 ran within a 3.5 GB memory limit.
+
+Command processor
+-----------------
+
+``make synth-cp_issue`` builds the issue stage of the command processor at
+the full size without the cluster split. Yosys reads the command
+processor's file list and flattens ``dbf_cp_issue`` with its unit queues,
+FIFOs and RAM wrappers, leaving the ``fakeregfile_128x64`` macros as black
+boxes, and ``syn/synth_module.tcl`` synthesizes it like a module of the
+split. ``syn/report_paths.tcl`` then times it with the port constraints of
+``syn/constraint.sdc`` and gives the worst path of each kind apart. The
+issue choice starts at the window's registers, which reach the stage through
+its ports, so the paths from its inputs are part of the figure. A path from
+an input to an output carries both port budgets (500 ps each) and is the
+most pessimistic of the four.
+
+``make synth-cp`` splits the command processor alone at the full size with
+``syn/split.tcl`` (``SYN_SPLIT_TOP`` and ``SYN_SPLIT_LISTS`` name the top
+and its file lists), synthesizes each of its modules in its own run as
+``make synth-netlists-full`` does, and links them in one OpenSTA run with
+the same report. The paths between the window and the issue stage, which
+the bottom-up run of ``make synth`` times only against timing models, are
+timed here through the cells on both sides.
+
+The issue stage was synthesized by the same steps before and after its unit
+queues got registered heads (doc/cp.rst). Before, the choice looked up the
+head's partner slot and the partner's unit in the window one after the
+other, then compared the pair, chose round robin and popped the queues.
+
+.. list-table:: ``make synth-cp_issue``
+   :header-rows: 1
+
+   * - Issue stage
+     - Cells
+     - Register to register
+     - Input to register
+     - Register to output
+     - Input to output
+     - Total negative slack
+   * - with the head read from each queue's storage
+     - 186,702
+     - -35.6 ps
+     - -148.7 ps
+     - -516.7 ps
+     - -628.7 ps
+     - -58,415.7 ps
+   * - with registered heads
+     - 178,866
+     - 1,254.1 ps
+     - 936.3 ps
+     - 769.3 ps
+     - 444.9 ps
+     - 0
+
+With registered heads the worst path between registers runs from the stage
+valid of I1 through the issue-queue credit, the choice and the pop to the
+occupancy count of a unit queue, and arrives at 1,226 ps. The worst path
+through the ports runs from a slot's ready bit through the choice to
+``queue_pop``. The stage has 140 more flip-flops (the head registers and the
+wider round-robin pointer) and 4.2% fewer cells. Each synthesis run needed 7
+to 9 minutes of processor time and at most 0.7 GB.
+
+``make synth-cp`` meets 2.5 ns over the whole full-size command processor
+with no negative slack. Its worst path lies in the window and not in the
+issue stage: the leave choice reads each slot's partner field, the
+partner's finished bit and the leave round robin, and reaches the leave
+pointer with 30.3 ps to spare. With the modules other than the window, the
+issue stage and the top level taken from the cache, the run took 26 minutes
+on the shared machine with three module jobs at a time, most of it in the
+window's synthesis, and no process used more than 2.4 GB.
+
+.. list-table:: ``make synth-cp``
+   :header-rows: 1
+
+   * - Path
+     - Worst slack
+     - Start and end
+   * - register to register
+     - 30.3 ps
+     - window partner field to the leave pointer
+   * - input to register
+     - 370.0 ps
+     - ``cfg_ring_size`` to the fetch stage's total of reserved slots
+   * - register to output
+     - 1,130.2 ps
+     - done arbiter pointer to ``s_done_ready``
+   * - input to output
+     - 735.7 ps
+     - ``s_done_valid`` to ``s_done_ready``
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Leaf cells
+   * - ``u_window``
+     - 192,139
+   * - ``u_issue``
+     - 170,588
+   * - ``u_fetch``
+     - 58,397
+   * - ``u_poison``
+     - 34,043
+   * - ``u_decode``
+     - 20,083
+   * - ``u_cpl``
+     - 10,368
+   * - ``u_pair``
+     - 5,789
+   * - top level
+     - 18
+   * - whole command processor
+     - 491,425
 
 Results
 -------
@@ -287,8 +411,9 @@ Every one of them meets 2,500 ps with no negative slack.
      - Worst slack
      - Worst path
    * - ``dbf_cp_p0``
-     - 163.0 ps
-     - issue queue of unit 4 to the window's ready bits
+     - 281.8 ps
+     - ring size configuration port to the fetch stage's total of reserved
+       slots
    * - ``dbf_spm_p0``
      - 475.7 ps
      - write mode port to a bank idle counter
@@ -464,4 +589,7 @@ depth until then. The one path limited by logic is in the issue stage of
 the command processor (``dbf_cp_issue_p0``, -165.9 ps), from the head of
 one unit's queue through the partner slot and partner unit lookups of the
 64-entry window, the pair compare and the round-robin select, to the pop of
-another unit's queue.
+another unit's queue. These figures predate the registered queue heads of
+the issue stage, which ``make synth-cp_issue`` and ``make synth-cp`` time
+(see "Command processor" above), and the bottom-up run has not been repeated
+since.

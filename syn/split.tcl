@@ -29,19 +29,37 @@ proc read_file_list {list_file} {
   return $sources
 }
 
+# the cluster, or another top and its file lists
+set top dbf_cluster
+set file_lists {rtl/dbf_cluster.f}
+if {[info exists ::env(SYN_SPLIT_TOP)]} {
+  set top $::env(SYN_SPLIT_TOP)
+  set file_lists $::env(SYN_SPLIT_LISTS)
+}
+set sources {}
+foreach list_file $file_lists {
+  foreach source [read_file_list $list_file] {
+    if {[lsearch -exact $sources $source] < 0} {
+      lappend sources $source
+    }
+  }
+}
+
 # the yosys frontend derives one module per parameter set, where read_slang
 # keeps one per instance, so repeated blocks are elaborated once
 read_liberty -lib $::env(SYN_MACRO_LIBS)
 verilog_defaults -add -D SYNTHESIS -D DBF_RAM_MACROS -I rtl/include
-foreach source [read_file_list rtl/dbf_cluster.f] {
+foreach source $sources {
   read_verilog -defer $source
 }
 set chparam_args {}
 foreach {name value} $top_params {
   lappend chparam_args -set $name $value
 }
-chparam {*}$chparam_args dbf_cluster
-hierarchy -check -top dbf_cluster
+if {[llength $chparam_args] > 0} {
+  chparam {*}$chparam_args $top
+}
+hierarchy -check -top $top
 
 # the clock gate is replaced by the platform's integrated cell
 blackbox dbf_clock_gate

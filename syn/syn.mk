@@ -99,15 +99,18 @@ synth-cluster-reduced: synth-netlists-reduced
 	@sed -n '/^unit/p;/^Endpoint/,/^$$/p;/^worst slack/p;/^tns/p;/^cells/p' \
 		$(SYN_BUILD)/reduced/timing.rpt
 
-# one unit of the reduced cluster linked whole, with the port constraints
-# of a block, for a look at its own paths without the memory of the whole run
+# One unit of the reduced cluster linked whole, with the port constraints
+# of a block, for a look at its own paths without the memory of the whole
+# run. Only the modules of the unit are synthesized.
+SYN_UNIT_NETS = $$(awk -v top=$(SYN_UNIT) -v net=$(SYN_BUILD)/reduced/net -f syn/subtree.awk \
+	$(SYN_BUILD)/reduced/modules.txt)
+
 .PHONY: synth-unit-reduced
 synth-unit-reduced: synth-split-reduced
 	@test -n "$(SYN_UNIT)" || (echo "set SYN_UNIT to a module of build/syn/reduced/modules.txt"; exit 1)
-	$(SYN_SPLIT_MAKE) SYN_SPLIT=$(SYN_BUILD)/reduced netlists
+	$(SYN_SPLIT_MAKE) SYN_SPLIT=$(SYN_BUILD)/reduced $(SYN_UNIT_NETS)
 	SYN_TOP=$(SYN_UNIT) SYN_DIR=$(CURDIR)/syn \
-		SYN_NETLIST="$(CURDIR)/syn/dbf_clock_gate.v $$(awk -v top=$(SYN_UNIT) \
-			-v net=$(SYN_BUILD)/reduced/net -f syn/subtree.awk $(SYN_BUILD)/reduced/modules.txt)" \
+		SYN_NETLIST="$(CURDIR)/syn/dbf_clock_gate.v $(SYN_UNIT_NETS)" \
 		SYN_LIBS="$(SYN_SPLIT_LIBS)" \
 		$(STA) -no_splash -exit syn/report_slack.tcl > $(SYN_BUILD)/reduced/$(SYN_UNIT).rpt 2>&1 \
 		|| (tail -n 40 $(SYN_BUILD)/reduced/$(SYN_UNIT).rpt; exit 1)
@@ -191,3 +194,54 @@ synth-msa_array: $(SYN_SPLIT_LIBS)
 		grep -E "^worst slack" $(MSA_ARRAY_SYN)/model/$$module.rpt; \
 		grep -E "^largest" $(MSA_ARRAY_SYN)/fanout_$$module.rpt | sed "s/^/$$module /"; done
 	@grep -E "^(fanout|excluded)" $(MSA_ARRAY_SYN)/fanout_dbf_msa_array.rpt
+
+# the issue stage of the command processor at full size, flattened with its
+# queues and timed with the port constraints of a block, because its choice
+# reads the window's registers through its ports
+CP_ISSUE_SYN = $(SYN_BUILD)/cp_issue
+CP_ISSUE_SOURCES = $(shell grep -hv '^+' rtl/common/common.f rtl/cp/cp.f)
+CP_ISSUE_PREP = read_liberty -lib $(SYN_LIB_DIR)/fakeregfile_128x64.lib; \
+	verilog_defaults -add -D SYNTHESIS -D DBF_RAM_MACROS -I rtl/include; \
+	read_verilog -defer $(CP_ISSUE_SOURCES); \
+	hierarchy -check -top dbf_cp_issue; proc; flatten; opt_clean -purge; \
+	select dbf_cp_issue; write_rtlil -selected $(CP_ISSUE_SYN)/rtlil/dbf_cp_issue.il; select -clear; \
+	design -reset; read_verilog rtl/common/dbf_clock_gate.v; blackbox dbf_clock_gate; \
+	write_rtlil $(CP_ISSUE_SYN)/rtlil/dbf_clock_gate.stub.il
+
+.PHONY: synth-cp_issue
+synth-cp_issue: export FLOW_HOME := $(FLOW_HOME)
+synth-cp_issue: export SYN_LIBS = $(SYN_SPLIT_LIBS)
+synth-cp_issue: export SYN_DFF_LIB = $(SYN_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+synth-cp_issue: $(SYN_SPLIT_LIBS)
+	rm -rf $(CP_ISSUE_SYN)
+	mkdir -p $(CP_ISSUE_SYN)/rtlil $(CP_ISSUE_SYN)/net
+	$(YOSYS) -q -l $(CP_ISSUE_SYN)/prep.log -p "$(CP_ISSUE_PREP)" > /dev/null
+	$(YOSYS) -q -l $(CP_ISSUE_SYN)/net/dbf_cp_issue.log -c syn/synth_module.tcl -- \
+		dbf_cp_issue $(CP_ISSUE_SYN)/rtlil $(CP_ISSUE_SYN)/net > /dev/null \
+		|| (tail -n 20 $(CP_ISSUE_SYN)/net/dbf_cp_issue.log; exit 1)
+	SYN_TOP=dbf_cp_issue SYN_DIR=$(CURDIR)/syn \
+		SYN_NETLIST="$(CURDIR)/syn/dbf_clock_gate.v $(CP_ISSUE_SYN)/net/dbf_cp_issue.v" \
+		$(STA) -no_splash -exit syn/report_paths.tcl > $(CP_ISSUE_SYN)/timing.rpt 2>&1 \
+		|| (tail -n 40 $(CP_ISSUE_SYN)/timing.rpt; exit 1)
+	@grep -E "^(register|input) to |^worst slack|^tns" $(CP_ISSUE_SYN)/timing.rpt
+	@printf "cells %s\n" "$$(sed -nE 's/^ +([0-9]+) +[^ ]+ +cells$$/\1/p' $(CP_ISSUE_SYN)/net/dbf_cp_issue.stat)"
+
+# the whole command processor at full size, split at its own module
+# boundaries like the cluster, every module synthesized in its own run and
+# the netlists linked and timed with the port constraints of a block
+CP_SYN = $(SYN_BUILD)/cp
+
+.PHONY: synth-cp
+synth-cp: $(SYN_SPLIT_LIBS)
+	mkdir -p $(CP_SYN)
+	SYN_SPLIT_TOP=dbf_cp SYN_SPLIT_LISTS="rtl/common/common.f rtl/cp/cp.f" \
+		SYN_MACRO_LIBS=$(SYN_LIB_DIR)/fakeregfile_128x64.lib \
+		$(YOSYS) -q -l $(CP_SYN)/split.log -c syn/split.tcl -- $(CP_SYN) > /dev/null
+	$(SYN_SPLIT_MAKE) SYN_SPLIT=$(CP_SYN) netlists
+	SYN_TOP=dbf_cp SYN_DIR=$(CURDIR)/syn \
+		SYN_NETLIST="$(CURDIR)/syn/dbf_clock_gate.v $$(ls $(CP_SYN)/net/*.v)" \
+		SYN_LIBS="$(SYN_SPLIT_LIBS)" \
+		$(STA) -no_splash -exit syn/report_paths.tcl > $(CP_SYN)/timing.rpt 2>&1 \
+		|| (tail -n 40 $(CP_SYN)/timing.rpt; exit 1)
+	@grep -E "^(register|input) to |^worst slack|^tns" $(CP_SYN)/timing.rpt
+	SYN_SPLIT=$(CP_SYN) SYN_TOP=dbf_cp SYN_SUMMARY=cells $(STA) -no_splash -exit syn/summary.tcl

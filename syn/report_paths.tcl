@@ -1,0 +1,38 @@
+foreach lib $::env(SYN_LIBS) {
+  read_liberty $lib
+}
+foreach netlist $::env(SYN_NETLIST) {
+  read_verilog $netlist
+}
+link_design $::env(SYN_TOP)
+read_sdc $::env(SYN_DIR)/constraint.sdc
+
+# resets are not buffered before placement, so only data pins are timed
+set reset_ports [get_ports -quiet {rst rst_in}]
+if {[llength $reset_ports] > 0} {
+  set_false_path -from $reset_ports
+}
+
+# A path between two ports carries both port budgets of the constraints,
+# so the worst path of each kind is given apart.
+set registers [all_registers]
+set inputs [all_inputs -no_clocks]
+set outputs [all_outputs]
+foreach {kind from to} [list \
+    "register to register" $registers $registers \
+    "input to register" $inputs $registers \
+    "register to output" $registers $outputs \
+    "input to output" $inputs $outputs] {
+  set paths [find_timing_paths -path_delay max -from $from -to $to -sort_by_slack]
+  if {[llength $paths] == 0} {
+    puts "$kind: no path"
+    continue
+  }
+  set path [lindex $paths 0]
+  puts [format "%s: %.1f ps from %s to %s" $kind [get_property $path slack] \
+    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+}
+
+report_checks -path_delay max -from $registers -to $registers -format full_clock_expanded -digits 1
+report_worst_slack -max -digits 1
+report_tns -digits 1

@@ -99,6 +99,8 @@ and calls it.
 | `make eqy-spm-row4`, `make eqy-msa-row35`, `make eqy-p2u-row39`, `make sby-ntt-row9` | equivalence proofs of four mutant rows |
 | `make synth-NAME` | ASAP7 synthesis and timing of one block (mont, barrett, butterfly, ram, ewu_lane, msa_pe, msa_reducer, msa_seq, msa_seq_reduced, keccak_round, kxu_sampler, aut, p2u_lane, xch) |
 | `make synth-msa_array` | ASAP7 synthesis and timing of the full-size array core, with the PE and edge reducer as extracted timing models, and its fan-out report (doc/synthesis.rst) |
+| `make synth-cp_issue` | ASAP7 synthesis and timing of the full-size command-processor issue stage, flattened, with the worst path of each kind |
+| `make synth-cp` | the full-size command processor split at its own modules, synthesized and timed linked |
 | `make synth-split-reduced`, `make synth-split-full` | the split of either size into one netlist per module and parameter set |
 | `make synth-netlists-reduced`, `make synth-netlists-full` | synthesis of every module of the split, with the cells per unit |
 | `make synth-cluster-reduced` | the reduced cluster linked whole and timed in one OpenSTA run |
@@ -169,6 +171,8 @@ Targets marked long run outside CI (`make long` or their own name).
 | worst setup slack and cells, array sequencer with its row register file at full size | 0 ps or more | 1,338 ps, 125,331 cells | `make synth-msa_seq` |
 | worst setup slack, array sequencer at the reduced size | 0 ps or more | 1,326 ps | `make synth-msa_seq_reduced` |
 | worst setup slack and cells, array core at full size with the PE and edge reducer as extracted models (ports not timed) | 0 ps or more | 1,093.8 ps, 172,643 cells, largest control net 66 gate inputs | `make synth-msa_array` |
+| worst setup slack and cells, command-processor issue stage at full size (register to register, and through the 500 ps port budgets) | 0 ps or more | 1,254.1 ps and 444.9 ps, 178,866 cells | `make synth-cp_issue` |
+| worst setup slack and cells, command processor at full size, linked alone | 0 ps or more | 30.3 ps (window leave choice), 491,425 cells | `make synth-cp` |
 | worst setup slack and cells, key-expansion sampler at 256 lanes | 0 ps or more | 1,095.7 ps, 225,855 cells | `make synth-kxu_sampler` |
 | worst setup slack and cells, one Keccak stage of four rounds | 0 ps or more | 513.7 ps, 60,986 cells | `make synth-keccak_round` |
 | worst setup slack, automorphism unit at the reduced size | 0 ps or more | 989 ps | `make synth-aut` |
@@ -176,7 +180,7 @@ Targets marked long run outside CI (`make long` or their own name).
 | worst setup slack and cells, exchange unit at full size | 0 ps or more | 1,268 ps, 123,784 cells | `make synth-xch` |
 | cells, whole cluster at the reduced size | none | 5,653,718 | `make synth-netlists-reduced` |
 | worst setup slack, whole cluster at the reduced size, linked | 0 ps or more | not obtained: the one OpenSTA run needs about 14 GB, which was not free during this release | `make synth-cluster-reduced` |
-| worst setup slack of each reduced unit linked alone, except the NTT, array and power-of-two units | 0 ps or more | 163.0 ps (command processor) to 1,290.0 ps | `make synth-unit-reduced` |
+| worst setup slack of each reduced unit linked alone, except the NTT, array and power-of-two units | 0 ps or more | 281.8 ps (command processor) to 1,290.0 ps | `make synth-unit-reduced` |
 | cells, whole cluster at full size | none | 91,211,503 | `make synth-netlists-full` |
 | worst setup slack, whole cluster at full size, bottom-up | 0 ps or more | not obtained: the timing models of the modules with the widest ports take hours each, and the run was stopped before the scratchpad, command processor, key-expansion unit and top level had been timed | `make synth` |
 
@@ -200,5 +204,7 @@ whole-cluster timing, on the tree before this release's unit changes and the
 NTT table fix, missed by 4.1 ps in the NTT layer-0 step table
 (doc/synthesis.rst). At the full size every module has been
 synthesized, but the bottom-up timing has not finished (doc/synthesis.rst).
+The full-size command processor meets 2.5 ns when linked and timed alone
+(`make synth-cp`).
 Not measured: quiesced power, layout and coverage of the released RTL. See
 doc/known_issues.rst.
