@@ -163,8 +163,9 @@ Targets
        negative slack and cells
    * - ``make synth-cp``
      - full command processor
-     - the same kinds of path over the linked command processor, and the
-       leaf cells of each of its modules
+     - the same kinds of path over the linked command processor, the worst
+       paths into and out of the issue stage's registers, and the leaf cells
+       of each of its modules
 
 Reports are written under ``build/syn/reduced`` and ``build/syn/full``
 (``timing.rpt`` for the whole reduced run, ``<module>.rpt`` for one reduced
@@ -307,6 +308,19 @@ window's synthesis, and no process used more than 2.4 GB.
    * - input to output
      - 735.7 ps
      - ``s_done_valid`` to ``s_done_ready``
+   * - into the issue stage's registers
+     - 122.5 ps
+     - window partner field to the storage of a unit queue
+   * - out of the issue stage's registers
+     - 861.5 ps
+     - read ranges of I2 to the window's ready bits
+
+The issue stage's own choice does not set the least margin of the issue
+stage in the linked run. The worst path into its registers is the window's
+push decision, which settles 2,078 ps into the cycle, after the leave
+stage's status and cancellation checks, and then enables the write of a
+unit queue's storage. That decision fed the same write enables before the
+queue heads were registered.
 
 .. list-table::
    :header-rows: 1

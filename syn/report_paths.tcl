@@ -33,6 +33,22 @@ foreach {kind from to} [list \
     [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
 }
 
+# paths that end or start in the registers of one instance, if one is named
+if {[info exists ::env(SYN_FOCUS)]} {
+  set focus {}
+  foreach cell $registers {
+    if {[string match $::env(SYN_FOCUS)/* [get_full_name $cell]]} {
+      lappend focus $cell
+    }
+  }
+  foreach {kind ends} [list "into $::env(SYN_FOCUS)" [list -to $focus] \
+      "out of $::env(SYN_FOCUS)" [list -from $focus]] {
+    set path [lindex [find_timing_paths -path_delay max {*}$ends -sort_by_slack] 0]
+    puts [format "%s: %.1f ps from %s to %s" $kind [get_property $path slack] \
+      [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+  }
+}
+
 report_checks -path_delay max -from $registers -to $registers -format full_clock_expanded -digits 1
 report_worst_slack -max -digits 1
 report_tns -digits 1

@@ -238,10 +238,10 @@ synth-cp: $(SYN_SPLIT_LIBS)
 		SYN_MACRO_LIBS=$(SYN_LIB_DIR)/fakeregfile_128x64.lib \
 		$(YOSYS) -q -l $(CP_SYN)/split.log -c syn/split.tcl -- $(CP_SYN) > /dev/null
 	$(SYN_SPLIT_MAKE) SYN_SPLIT=$(CP_SYN) netlists
-	SYN_TOP=dbf_cp SYN_DIR=$(CURDIR)/syn \
+	SYN_TOP=dbf_cp SYN_DIR=$(CURDIR)/syn SYN_FOCUS=u_issue \
 		SYN_NETLIST="$(CURDIR)/syn/dbf_clock_gate.v $$(ls $(CP_SYN)/net/*.v)" \
 		SYN_LIBS="$(SYN_SPLIT_LIBS)" \
 		$(STA) -no_splash -exit syn/report_paths.tcl > $(CP_SYN)/timing.rpt 2>&1 \
 		|| (tail -n 40 $(CP_SYN)/timing.rpt; exit 1)
-	@grep -E "^(register|input) to |^worst slack|^tns" $(CP_SYN)/timing.rpt
+	@grep -E "^(register|input) to |^(into|out of) |^worst slack|^tns" $(CP_SYN)/timing.rpt
 	SYN_SPLIT=$(CP_SYN) SYN_TOP=dbf_cp SYN_SUMMARY=cells $(STA) -no_splash -exit syn/summary.tcl
