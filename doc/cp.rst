@@ -340,7 +340,13 @@ of a push).
 Results
 -------
 
-Every test above passes. The directed test releases 56 independent
+Every test above passes. The registered queue heads leave the issue timing
+as it was: the completion records of every test above, with their cycle
+numbers, are the same as with heads read from the queue storage, and the 39
+reduced-size top-level tests pass with the same figures as in the README. The
+full-size top-level tests have not been run with registered heads.
+
+The directed test releases 56 independent
 instructions for seven units at once behind a FENCE and measures the issue
 rate from the first issue to the last.
 
