@@ -178,7 +178,17 @@ Each unit has a queue of slots in window order (``dbf_cp_queue``), pushed at
 entry. The head of a queue is that unit's oldest waiting instruction, so
 ``unit_lookahead`` is the queue's valid. A head is offered when it is ready,
 its ring is not blocked, its unit's clock is ready and its issue queue has
-room.
+room. A pair is offered from its producer's unit when the consumer is also
+at the head of its unit's queue, both issue queues are empty, and the stream switch shows room in
+the producer's and the consumer's route queues (``chain_out_room``,
+``chain_in_room``). The two halves then sit at the
+heads of their issue queues together, and each half's ``m_issue_valid`` is
+held low until the other half's unit shows ``m_issue_ready``, so both halves
+transfer in the same cycle. A unit must therefore drive ``s_issue_ready``
+without regard to ``s_issue_valid``, or the two ports would form a loop. Older instructions of either unit are ahead of the pair in
+their queues and issue first, so the pair never holds back an instruction it
+waits for. A cancelled head is dropped from its queue without issue. A slot
+cannot leave the window while it is still in a queue.
 
 The head of each queue is held in a register together with its pair partner's
 slot and unit, so the choice at I0 starts from registers and reads the
@@ -193,18 +203,7 @@ the entry checks decide the push. A slot that moves up from the queue's
 storage entered at least a cycle earlier and takes its partner from the
 window's slot state as it moves. The queue's storage is written on
 every push, so that its write enables do not wait for the choice of the
-cycle. A pair is
-offered from its producer's unit when the consumer is also at the head of its
-unit's queue, both issue queues are empty, and the stream switch shows room in
-the producer's and the consumer's route queues (``chain_out_room``,
-``chain_in_room``). The two halves then sit at the
-heads of their issue queues together, and each half's ``m_issue_valid`` is
-held low until the other half's unit shows ``m_issue_ready``, so both halves
-transfer in the same cycle. A unit must therefore drive ``s_issue_ready``
-without regard to ``s_issue_valid``, or the two ports would form a loop. Older instructions of either unit are ahead of the pair in
-their queues and issue first, so the pair never holds back an instruction it
-waits for. A cancelled head is dropped from its queue without issue. A slot
-cannot leave the window while it is still in a queue.
+cycle.
 
 Poison bits are checked at I2 for the read ranges of the chosen slots. The
 bits are final by then, because every older writer of those buffers has left
