@@ -342,8 +342,10 @@ Results
 Every test above passes. The registered queue heads leave the issue timing
 as it was: the completion records of every test above, with their cycle
 numbers, are the same as with heads read from the queue storage, and the 39
-reduced-size top-level tests pass with the same figures as in the README. The
-full-size top-level tests have not been run with registered heads.
+reduced-size top-level tests pass with the same figures as in the README.
+The five full-size top-level tests of ``make test`` pass as well, with
+99.05% NTT throughput, no cycle lost per size change and 32 reads and 16
+writes outstanding on both masters.
 
 The directed test releases 56 independent
 instructions for seven units at once behind a FENCE and measures the issue
