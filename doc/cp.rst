@@ -343,9 +343,11 @@ Every test above passes. The registered queue heads leave the issue timing
 as it was: the completion records of every test above, with their cycle
 numbers, are the same as with heads read from the queue storage, and the 39
 reduced-size top-level tests pass with the same figures as in the README.
-The five full-size top-level tests of ``make test`` pass as well, with
-99.05% NTT throughput, no cycle lost per size change and 32 reads and 16
-writes outstanding on both masters.
+At the full size ``top_smoke``, ``top_corner_moduli``,
+``top_ntt_throughput``, ``top_size_change`` and ``top_outstanding`` pass as
+well, with 99.05% NTT throughput, no cycle lost per size change and 32
+reads and 16 writes outstanding on both masters. ``top_kxu_rate`` was not
+run.
 
 The directed test releases 56 independent
 instructions for seven units at once behind a FENCE and measures the issue
