@@ -23,7 +23,9 @@ built from the modules below.
    * - ``dbf_cp_window``
      - window slots, dependency and age matrices, finish, leave, cancellation, halt
    * - ``dbf_cp_issue``
-     - per-unit queues in window order, issue choice, poison check, issue queues, done arbiter
+     - issue choice, poison check, issue queues, done arbiter
+   * - ``dbf_cp_queue``
+     - one unit's slots in window order, with a registered head
    * - ``dbf_cp_poison``
      - one poison bit per buffer, retained
    * - ``dbf_cp_cpl``
@@ -35,7 +37,9 @@ Pipeline
 An instruction takes the stages below from the fetch buffer to its unit. Every
 stage ends in a register. The deepest logic is in window entry (a compare of
 the new ranges with every slot) and in the leave stage (status, cancellation
-and the next ready bits), and neither has been through synthesis timing yet.
+and the next ready bits). At the full size the command processor meets
+2.5 ns without placement, and its least margin (30.3 ps) is in the choice of
+the next slot to leave (doc/synthesis.rst).
 
 .. list-table::
    :header-rows: 1
@@ -170,12 +174,12 @@ The age row of a new slot is the set of valid slots at entry, and the consumer
 of a pair also names its producer. It is used only to find the younger
 instructions of a ring at cancellation.
 
-Each unit has a queue of slots in window order, pushed at entry. The head of
-a queue is that unit's oldest waiting instruction, so ``unit_lookahead`` is
-the queue's valid. A head is offered when it is ready, its ring is not
-blocked, its unit's clock is ready and its issue queue has room. A pair is
-offered from its producer's unit when the consumer is also at the head of its
-unit's queue, both issue queues are empty, and the stream switch shows room in
+Each unit has a queue of slots in window order (``dbf_cp_queue``), pushed at
+entry. The head of a queue is that unit's oldest waiting instruction, so
+``unit_lookahead`` is the queue's valid. A head is offered when it is ready,
+its ring is not blocked, its unit's clock is ready and its issue queue has
+room. A pair is offered from its producer's unit when the consumer is also
+at the head of its unit's queue, both issue queues are empty, and the stream switch shows room in
 the producer's and the consumer's route queues (``chain_out_room``,
 ``chain_in_room``). The two halves then sit at the
 heads of their issue queues together, and each half's ``m_issue_valid`` is
@@ -185,6 +189,21 @@ without regard to ``s_issue_valid``, or the two ports would form a loop. Older i
 their queues and issue first, so the pair never holds back an instruction it
 waits for. A cancelled head is dropped from its queue without issue. A slot
 cannot leave the window while it is still in a queue.
+
+The head of each queue is held in a register together with its pair partner's
+slot and unit, so the choice at I0 starts from registers and reads the
+window's slot state (ready, finished, pair, producer, ring) with one lookup
+per head and per partner, none of them behind another. A slot pushed while
+its queue is empty, or while the last head is taken, goes straight to the
+head register, so a head is still offered in the cycle after entry. Such a
+slot takes its partner from the push itself, because the window gives every
+push the slot and unit of the other half of its entry
+(``queue_push_partner``), which are known from the entry registers before
+the entry checks decide the push. A slot that moves up from the queue's
+storage entered at least a cycle earlier and takes its partner from the
+window's slot state as it moves. The queue's storage is written on
+every push, so that its write enables do not wait for the choice of the
+cycle.
 
 Poison bits are checked at I2 for the read ranges of the chosen slots. The
 bits are final by then, because every older writer of those buffers has left
@@ -295,7 +314,13 @@ record. A further check takes, for every instruction, the last fetch beat
 without an error that delivered it before its first record, and requires
 ``cp_idle`` to be low from the cycle after that beat to the record, unless a
 reset falls in between. The bound checker ``dbf_cp_sva`` holds the handshake and reset
-properties of the ports.
+properties of the ports. ``dbf_cp_queue_sva`` compares every unit queue with
+a reference queue of the slots pushed, and ``dbf_cp_issue_sva`` checks that
+at most two slots are pushed in a cycle and that the partner held with a
+pair head is the one the window holds. Each of the two fired in
+``cp_random`` on a copy of the RTL with a fault planted in it (a push taken
+straight to a head that was kept, and the wrong slot given as the partner
+of a push).
 
 .. list-table::
    :header-rows: 1
@@ -314,7 +339,17 @@ properties of the ports.
 Results
 -------
 
-Every test above passes. The directed test releases 56 independent
+Every test above passes. The registered queue heads leave the issue timing
+as it was: the completion records of every test above, with their cycle
+numbers, are the same as with heads read from the queue storage, and the 39
+reduced-size top-level tests pass with the same figures as in the README.
+At the full size ``top_smoke``, ``top_corner_moduli``,
+``top_ntt_throughput``, ``top_size_change`` and ``top_outstanding`` pass as
+well, with 99.05% NTT throughput, no cycle lost per size change and 32
+reads and 16 writes outstanding on both masters. ``top_kxu_rate`` was not
+run.
+
+The directed test releases 56 independent
 instructions for seven units at once behind a FENCE and measures the issue
 rate from the first issue to the last.
 

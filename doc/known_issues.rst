@@ -45,7 +45,7 @@ Missed or unmeasured targets
    * - Quiesced power under 5% of NTT-busy power (OpenSTA report_power with post-synthesis activity)
      - Not measured, because no reduced-size netlist has been simulated for activity.
    * - Timing at 2.5 ns
-     - Missed in the issue stage of the command processor at the full size by 165.9 ps (total -1,179.5 ps, ``make synth-unit-full``), a logic path from the head of one unit's issue queue through the window's partner lookups, the pair compare and the round-robin select to the pop of another unit's queue. The whole reduced cluster missed by 205.0 ps without buffer trees (``make synth-cluster-reduced`` before the fan-out buffering), through the unbuffered compute-domain reset net into the power manager's clock-gate ready logic. With buffer trees in every module the whole reduced cluster meets 2.5 ns by 171.8 ps (``make synth-cluster-reduced``), its worst path running from an issue queue into the command window's ready bits. The full-size NTT, scratchpad, power-of-two, element-wise and automorphism units meet 2.5 ns with their subtrees (655.5 ps at worst), and the full-size paths between units, the array unit and the top level have not been timed. All figures are without placement, with buffer trees built by the flow in place of those of placement. Reset nets are a false path (doc/synthesis.rst). These timing runs were made on the tree before the scratchpad, NTT, element-wise, power-of-two and automorphism units were given their register copies (``make synth-spm``, ``make synth-ntt``, ``make synth-ntt_frames``, ``make synth-ewu_fanout``, ``make synth-p2u_fanout``, ``make synth-aut_fanout``), and have not been repeated since.
+     - Not shown for the whole full-size cluster. The issue stage of the command processor missed by 165.9 ps at the full size (total -1,179.5 ps, ``make synth-unit-full``), a logic path from the head of one unit's issue queue through the window's partner lookups, the pair compare and the round-robin select to the pop of another unit's queue. The issue stage now keeps each queue head in a register with its partner, and synthesized alone at full size it meets 2.5 ns by 1,254.1 ps between registers and by 444.9 ps through the port budgets (``make synth-cp_issue``). The whole full-size command processor, split at its own modules and linked without buffer trees (``make synth-cp``), meets 2.5 ns with no negative slack, and its worst path (30.3 ps) is the window's leave choice. The whole reduced cluster missed by 205.0 ps without buffer trees (``make synth-cluster-reduced`` before the fan-out buffering), through the unbuffered compute-domain reset net into the power manager's clock-gate ready logic. With buffer trees in every module the whole reduced cluster meets 2.5 ns by 171.8 ps (``make synth-cluster-reduced``), its worst path running from an issue queue into the command window's ready bits. The full-size NTT, scratchpad, power-of-two, element-wise and automorphism units meet 2.5 ns with their subtrees (655.5 ps at worst), and the full-size paths between units, the array unit and the top level have not been timed. All figures are without placement, with buffer trees built by the flow in place of those of placement. Reset nets are a false path (doc/synthesis.rst). These timing runs were made on the tree before the scratchpad, NTT, element-wise, power-of-two and automorphism units were given their register copies (``make synth-spm``, ``make synth-ntt``, ``make synth-ntt_frames``, ``make synth-ewu_fanout``, ``make synth-p2u_fanout``, ``make synth-aut_fanout``), and have not been repeated since.
    * - CI time under 30 minutes on eight cores
      - Not shown. The last run of ``.ci/run`` on eight cores, made before the test stage started every simulator build at once, had not finished after 78 minutes and was stopped with 76 of 77 tests passed and none failed. The present arrangement (``make ci``) has not been run end to end. Its parts were measured on the shared machine at a load average of 20 to 30 from other builds: every unit simulator and unit test took 2,106 s of wall time and 2,433 s of CPU time, and the two testbench compile units of the reduced-size top level, which took 1,326 s and 1,340 s at -O1, took 79 s of CPU time together without optimization. The full-size two-cluster simulator, whose build took 1,505 s in the last run, and its five tests are expected to be the longest path. A two-core machine has not been tried.
 
@@ -141,5 +141,7 @@ Weaknesses
      - The Murphi model covers two clusters and does not cover the wrap of the 8-bit receive number.
    * - SEND status
      - A SEND that ends OK has sent every row. Only the RECV status says that the rows arrived.
+   * - Window leave choice at full size
+     - The leave choice of the 64-entry window reads each slot's partner field and the partner's finished bit before its round robin, and meets 2.5 ns by only 30.3 ps without placement (``make synth-cp``). Wires and clock skew after layout will likely take more than that.
    * - Flop FIFOs over 4,096 bits
      - FIFOs of the memory unit (4,104 and 8,240 bits at the reduced size), the NTT (5,120 and 8,768) and the element-wise operand queue (5,180, about 82 kbit at full size) are flops and will need RAM macros for layout.

@@ -101,6 +101,8 @@ and calls it.
 | `make synth-msa_array` | ASAP7 synthesis and timing of the full-size array core, with the PE and edge reducer as extracted timing models, and its fan-out report (doc/synthesis.rst) |
 | `make synth-spm`, `make synth-ntt`, `make synth-ntt_frames` | ASAP7 synthesis of the full-size scratchpad, NTT unit or NTT frames with the named children as black boxes, and its fan-out report, without timing (doc/synthesis.rst) |
 | `make synth-ewu_fanout`, `make synth-p2u_fanout`, `make synth-aut_fanout` | ASAP7 synthesis of the full-size element-wise, power-of-two or automorphism unit, flattened with its lanes as black boxes, and its fan-out report (doc/synthesis.rst) |
+| `make synth-cp_issue` | ASAP7 synthesis and timing of the full-size command-processor issue stage, flattened, with the worst path of each kind |
+| `make synth-cp` | the full-size command processor split at its own modules, synthesized and timed linked |
 | `make synth-split-reduced`, `make synth-split-full` | the split of either size into one netlist per module and parameter set |
 | `make synth-netlists-reduced`, `make synth-netlists-full` | synthesis of every module of the split, with the cells per unit |
 | `make synth-cluster-reduced` | the reduced cluster, with fan-out buffer trees in every module, linked whole and timed in one OpenSTA run |
@@ -182,6 +184,8 @@ Targets marked long run outside CI (`make long` or their own name).
 | most lane inputs on one net, element-wise unit at full size (lanes as black boxes, not timed) | 32 or fewer | 32, 627,386 cells without lanes | `make synth-ewu_fanout` |
 | most lane inputs on one net, power-of-two unit at full size (lanes as black boxes, not timed) | 32 or fewer | 32, 664,758 cells without lanes | `make synth-p2u_fanout` |
 | most lane inputs on one net, automorphism unit at full size (lanes as black boxes, not timed) | 32 or fewer | 32, 469,657 cells without lanes | `make synth-aut_fanout` |
+| worst setup slack and cells, command-processor issue stage at full size (register to register, and through the 500 ps port budgets) | 0 ps or more | 1,254.1 ps and 444.9 ps, 178,866 cells | `make synth-cp_issue` |
+| worst setup slack and cells, command processor at full size, linked alone | 0 ps or more | 30.3 ps (window leave choice), 491,425 cells | `make synth-cp` |
 | worst setup slack and cells, key-expansion sampler at 256 lanes | 0 ps or more | 1,095.7 ps, 225,855 cells | `make synth-kxu_sampler` |
 | worst setup slack and cells, one Keccak stage of four rounds | 0 ps or more | 513.7 ps, 60,986 cells | `make synth-keccak_round` |
 | worst setup slack and cells, automorphism unit at the reduced size | 0 ps or more | 1,119.1 ps, 40,545 cells | `make synth-aut` |
@@ -191,10 +195,11 @@ Targets marked long run outside CI (`make long` or their own name).
 | worst setup slack and total negative slack, whole cluster at the reduced size, linked, without buffer trees | 0 ps or more | -205.0 ps and -2,436.5 ps, missed (compute-domain reset net into the power manager's clock-gate ready logic) | `make synth-cluster-reduced` before the fan-out buffering |
 | worst setup slack and total negative slack, whole cluster at the reduced size, linked, with buffer trees | 0 ps or more | 171.8 ps and 0 (issue queue to the command window's ready bits) | `make synth-cluster-reduced` |
 | worst setup slack of the full-size NTT, scratchpad, power-of-two, element-wise and automorphism units, each with its subtree | 0 ps or more | 655.5 ps (NTT twiddle tables) to 1,296.4 ps | `make synth-unit-full` |
-| worst setup slack, full-size issue stage of the command processor | 0 ps or more | -165.9 ps, total -1,179.5 ps, missed (logic) | `make synth-unit-full` |
+| worst setup slack, full-size issue stage of the command processor, before its registered queue heads | 0 ps or more | -165.9 ps, total -1,179.5 ps, missed (logic); fixed since, see `make synth-cp_issue` | `make synth-unit-full` |
 | worst setup slack of the full-size memory, exchange, modulus-table and power-manager units, forwarder, shims and reset synchronizer | 0 ps or more | 1,158.4 ps (memory controller) to 2,361.3 ps | `make synth-unit-full` |
 | cells, whole cluster at full size | none | 91,211,503 on the tree before this one; not rerun whole | `make synth-netlists-full` |
 | worst setup slack, whole cluster at full size, bottom-up | 0 ps or more | not obtained: not run whole, and the array unit, most of the command processor and the top level were not synthesized at full size | `make synth` |
+| worst setup slack, command processor at the reduced size, linked alone | 0 ps or more | 281.8 ps | `make synth-unit-reduced SYN_UNIT=dbf_cp_p0` |
 
 The array-unit figures come from its own testbench with a scratchpad model,
 so they exclude memory traffic. The two-cluster figures include loads and
@@ -220,5 +225,7 @@ recorded, not checked.
 Timing comes from module netlists with buffer trees in place of those of
 placement (doc/synthesis.rst). At the full size only the units named above
 were synthesized and timed, so the paths between units were not timed.
+The full-size command processor meets 2.5 ns when linked and timed
+alone (`make synth-cp`) since its issue stage keeps registered queue heads.
 Not measured: quiesced power, layout and coverage of the released RTL. See
 doc/known_issues.rst.
