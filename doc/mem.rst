@@ -210,6 +210,13 @@ beat of the burst. A burst is complete when its ``b`` response arrives.
 The two write engines share the unit's scratchpad read port, round robin, and
 each engine tracks its own reads in flight, so the data needs no tag.
 
+Every row read is boosted (``m_rd_req_boost``). A unit that reads a row in
+every cycle, such as the array during a product, would otherwise hold a STORE
+to one row per age limit of the scratchpad (64 cycles). Because a read is
+issued only into a free row buffer, the engines take at most two rows plus one
+row per ``L / 16`` W beats each, which at full size is one read grant in eight
+with both masters writing at full rate.
+
 Ring traffic
 ------------
 

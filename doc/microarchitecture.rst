@@ -220,7 +220,7 @@ is also its fixed priority (``DBF_CLIENT_*``).
    * - ``m_rd_req_boost``
      - out
      - 1
-     - rank this read ahead of every unboosted one (chain consumers)
+     - rank this read ahead of every unboosted one (chain consumers, memory unit)
    * - ``s_rd_rsp_valid``
      - in
      - 1

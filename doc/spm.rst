@@ -161,6 +161,42 @@ request waits more than ``64 + 8 + DBF_WAKE_CYCLES`` cycles. A low-rank
 request under constant traffic from one higher-ranked client is granted after
 exactly 64 cycles of waiting.
 
+The clients boost their reads as listed below. The memory unit's reads are
+bounded by its row buffers to the rate of its AXI write channels, one grant in
+eight at full size (doc/mem.rst, "Write bursts"), so a STORE beside a product
+or a transform leaves the other client at least seven grants in eight.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Client
+     - Rank
+     - Boosted reads
+   * - NTT unit
+     - 0
+     - none
+   * - systolic array
+     - 1
+     - none
+   * - element-wise unit
+     - 2
+     - reads of a chained consumer
+   * - automorphism unit
+     - 3
+     - none
+   * - power-of-two limb unit
+     - 4
+     - none
+   * - exchange unit
+     - 5
+     - none
+   * - key-expansion unit
+     - 6
+     - none
+   * - memory unit
+     - 7
+     - every row read
+
 Pipelines
 ---------
 

@@ -235,6 +235,50 @@ module dbf_mem_shim_sva (
 
 endmodule
 
+module dbf_mem_wr_sva #(
+    parameter int BEATS_PER_ROW = 16,
+    parameter int ROW_BUFFERS = 2
+) (
+    input logic clk,
+    input logic rst,
+    input logic m_rd_valid,
+    input logic m_rd_ready,
+    input logic m_axi_wvalid,
+    input logic m_axi_wready
+);
+
+  longint unsigned granted;
+  longint unsigned sent;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      granted = 0;
+      sent = 0;
+    end else begin
+      if (m_rd_valid && m_rd_ready) granted++;
+      if (m_axi_wvalid && m_axi_wready) sent++;
+    end
+  end
+
+  // Row reads are boosted, so the engine must never hold more rows than its buffers ahead of
+  // the w channel. The extra beat is the one waiting in the w register after its row was freed.
+  assert property (@(posedge clk) disable iff (rst)
+      granted * BEATS_PER_ROW <= sent + ROW_BUFFERS * BEATS_PER_ROW + 1);
+
+endmodule
+
+bind dbf_mem_wr dbf_mem_wr_sva #(
+    .BEATS_PER_ROW(BEATS_PER_ROW),
+    .ROW_BUFFERS  (ROW_BUFFERS)
+) u_wr_sva (
+    .clk         (clk),
+    .rst         (rst),
+    .m_rd_valid  (m_rd_valid),
+    .m_rd_ready  (m_rd_ready),
+    .m_axi_wvalid(m_axi_wvalid),
+    .m_axi_wready(m_axi_wready)
+);
+
 bind dbf_mem dbf_mem_axi_sva u_m0_axi_sva (
     .clk    (clk),
     .rst    (rst),

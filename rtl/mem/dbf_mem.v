@@ -518,7 +518,9 @@ module dbf_mem #(
   assign m_rd_req_mode = `DBF_SPM_MODE_ROW;
   assign m_rd_req_k = {LOG_L{1'b0}};
   assign m_rd_req_c = {LOG_L{1'b0}};
-  assign m_rd_req_boost = 1'b0;
+  // Boost every row read so that a store is not held to the age limit behind a unit that
+  // reads every cycle. The row buffers bound the grants to the rate the w channels drain.
+  assign m_rd_req_boost = 1'b1;
   assign m_wr_req_mode = `DBF_SPM_MODE_ROW;
   assign m_wr_req_k = {LOG_L{1'b0}};
   assign m_wr_req_c = {LOG_L{1'b0}};

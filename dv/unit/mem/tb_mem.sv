@@ -335,8 +335,8 @@ module tb_mem
           if (wr_req_mask[b]) spm[wr_req_row][32*b+:32] <= wr_req_data[32*b+:32];
         end
       end
-      if (rd_req_valid && rd_req_ready && (rd_req_mode != 1'b0 || rd_req_boost))
-        $fatal(1, "scratchpad read not in row mode");
+      if (rd_req_valid && rd_req_ready && (rd_req_mode != 1'b0 || !rd_req_boost))
+        $fatal(1, "scratchpad read not a boosted row read");
       rd_req_ready <= tb_roll() < spm_ready_percent;
       wr_req_ready <= tb_roll() < spm_ready_percent;
     end
