@@ -32,7 +32,7 @@ at the first failure, so its later checks do not run.
        so a waiting read is withdrawn when the result queue fills or a
        row is missing at the join stage.
    * - ``top_matmul_util`` (``make long``)
-     - Its utilization check fails at 66.87% against 85%. See "Array utilization at the top level, full size" below.
+     - Its utilization check failed at 66.87% against 85% in its last run, made before the memory unit's reads were boosted. See "Array utilization at the top level, full size" below.
 
 Features not yet built
 ----------------------
@@ -56,7 +56,7 @@ Missed or unmeasured targets
    * - Target
      - State
    * - Array utilization at the top level, full size
-     - Met for base conversion, missed for the matrix product. ``make test-top_bconv_util`` measures 99.51% against 70%. ``make test-top_matmul_util`` measures 66.87% against 85% over 8 column blocks (49,003 cycles for 8 MATMULs of 4,096 cycles each at full use), and every result matches the model. Its program keeps 4 buffer sets and posts the LOAD of block ``b + 3`` after the MATMUL of block ``b`` and ahead of that block's STORE. The first four products run back to back, and each later one waits 3,400 to 4,369 cycles for its LOAD. The cause lies in the memory unit's order of work and in the read data interleaving of the memory model (see "Stores beside a running product" under Weaknesses), and no program tried reaches the target over a stream longer than its buffering. With 8 buffer sets every LOAD of an 8-block run is posted ahead of every STORE, and the run measures 96.55%, but over 16 blocks the same program measures 67.35% and 4 sets measure 58.78%. In the steady state of either one product issues every 7,800 cycles or so, about 52.5% (doc/verification.rst, "Results"). The earlier program, which posted each block's LOAD behind the STORE before it, measured 44.96%. The array unit alone measures 98.9% on the matrix product (``make test-msa_full``). The whole product (``make util-matmul-full``) and ``make test-top_array_errors_full`` have not been run.
+     - Met for base conversion, missed for the matrix product. ``make test-top_bconv_util`` measures 99.51% against 70%. ``make test-top_matmul_util`` measured 66.87% against 85% over 8 column blocks, before the memory unit's reads were boosted, and has not been run since (49,003 cycles for 8 MATMULs of 4,096 cycles each at full use), and every result matches the model. Its program keeps 4 buffer sets and posts the LOAD of block ``b + 3`` after the MATMUL of block ``b`` and ahead of that block's STORE. The first four products run back to back, and each later one waits 3,400 to 4,369 cycles for its LOAD. The cause lay in STOREs held to the age limit beside products, with the LOADs behind them in the memory unit's order of work, and in the read data interleaving of the memory model (see "Stores beside a running product" under Weaknesses), and no program tried reaches the target over a stream longer than its buffering. With 8 buffer sets every LOAD of an 8-block run is posted ahead of every STORE, and the run measures 96.55%, but over 16 blocks the same program measures 67.35% and 4 sets measure 58.78%. In the steady state of either one product issues every 7,800 cycles or so, about 52.5% (doc/verification.rst, "Results"). The earlier program, which posted each block's LOAD behind the STORE before it, measured 44.96%. The array unit alone measures 98.9% on the matrix product (``make test-msa_full``). The whole product (``make util-matmul-full``) and ``make test-top_array_errors_full`` have not been run.
    * - Quiesced power under 5% of NTT-busy power (OpenSTA report_power with post-synthesis activity)
      - Not measured, because no reduced-size netlist has been simulated for activity.
    * - Timing at 2.5 ns
@@ -117,7 +117,7 @@ Weaknesses
    * - Memory reads interleaved beat by beat
      - When a slave interleaves read data of different IDs beat by beat, each beat needs its own scratchpad write grant, and a full-size 2^16 load takes about 4,150 cycles instead of about 2,300.
    * - Stores beside a running product
-     - Scratchpad reads of the memory unit rank last among the clients and are never boosted, while the array reads one scratchpad row in every step of a product. A STORE that runs beside a product therefore gets a row only when its request reaches the age limit of 64 cycles. In ``make test-top_matmul_util`` the first STORE (128 rows) finished 5,414 cycles after the LOAD ahead of it while products ran, whereas STOREs with the array idle finished about 1,470 cycles apart (the 8-set run in doc/verification.rst, "Results"). The memory unit generates bursts and reports in issue order, so every LOAD posted after such a STORE waits for it too. The top-level memory model interleaves read beats of different bursts, so a full-size LOAD there takes 3,650 to 4,800 cycles, about as long as a product (4,276 cycles). Together these limit a long product stream to one block per about 7,800 cycles. In the 8-set run the first STORE, generated after the last LOAD, ran beside products for about 5,100 cycles and finished 535 cycles after the last one, at about 11.5 cycles a row once the array was idle. It therefore moved about 82 of its 128 rows at about 62 cycles a row while products ran, and a STORE beside products takes longer than a product. By this estimate a memory model that returns whole bursts would not bring a long stream to 85% either. No run was made with such a model. The RTL has not been changed. Letting the memory unit generate the bursts of a LOAD while an older STORE waits for the read port, or ranking STORE reads ahead of the array's, would remove the wait.
+     - Before the memory unit's scratchpad reads were boosted, they ranked last among the clients, while the array reads one scratchpad row in every step of a product. A STORE that ran beside a product then got a row only when its request reached the age limit of 64 cycles, about 62 cycles a row, and every LOAD posted after it waited too, because the memory unit generates bursts and reports in issue order. In ``make test-top_matmul_util`` the first STORE (128 rows) finished 5,414 cycles after the LOAD ahead of it while products ran, against about 1,470 cycles with the array idle. Every row read of the memory unit is now boosted (doc/mem.rst, "Write bursts"), and ``make test-mem_reduced`` and ``make test-mem_full`` pass with the new rate check on the write engines. The full-size two-cluster measurement has not been repeated since, so the effect on a STORE beside a product is not measured. The second limit remains: the top-level memory model interleaves read beats of different bursts, each interleaved beat then takes its own scratchpad write grant, and a full-size LOAD there takes 3,650 to 4,800 cycles, about as long as a product (4,276 cycles). A LOAD and the STORE of one block together may therefore still exceed one product.
    * - Reduced-size 2-D transfers
      - A reduced-size row is 64 bytes, so 2-D transfers there use one-beat bursts, below the eight-beat minimum that holds at full size.
    * - Partial overlap

@@ -1272,6 +1272,15 @@ The four matrix-product runs and the two key-expansion runs above are the
 only full-size top-level runs made with ``dbf_spm_sva`` bound, and no
 assertion failed in them.
 
+After the NTT unit began to hold its scratchpad read request until the grant,
+``top_ntt_throughput`` (seed 23) and ``top_size_change`` (seed 24) were run
+again with the arguments of their make targets on the simulator of ``make
+sim-full-opt``, built before the memory unit's reads were boosted. Neither
+test moves data through the memory unit while it measures. Both passed.
+``top_ntt_throughput`` measured 99.05% (35,662 cycles) and
+``top_size_change`` 0.00 cycles per size change (32,183 cycles), at about
+290 cycles a second.
+
 After the command processor's monitor began to record these issue and done
 cycles, 20 reduced-size top-level tests were run again and passed:
 ``top_matmul_util_reduced`` (71.92%, against 50.33% for the earlier
