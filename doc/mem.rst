@@ -370,7 +370,13 @@ with scratchpad reads slowed so that started write bursts are short of data,
 followed by a load in the first cycle after the reset, no stale scratchpad
 write, only old or new words in the interrupted store's range, and new loads
 and stores. Last, with no back-pressure, it measures the bursts outstanding
-per master.
+per master. At full size it then repeats a STORE of ``2^16`` words with the
+scratchpad model granting reads as the arbiter would beside a higher-ranked
+client that reads every cycle (a boosted read at once, any other after 64
+cycles of waiting), and fails if the STORE takes more than 1.25 times as long
+as with the read port free. A write engine checker (``dbf_mem_wr_sva``)
+asserts that the rows an engine has been granted never run ahead of its W
+beats by more than its row buffers.
 
 .. list-table::
    :header-rows: 1
@@ -391,6 +397,10 @@ per master.
      - 1.00
      - 1.00
      - 1
+   * - STORE of ``2^16`` words beside a reader of every cycle, cycles
+     - 2,207 (2,266 alone)
+     - not run
+     - at most 1.25 times alone
 
 Choices not fixed by the contract
 ---------------------------------

@@ -319,6 +319,16 @@ module tb_mem
   logic [LATENCY-1:0] spm_pipe_valid;
   int unsigned spm_ready_percent = 70;
 
+  // A higher-ranked client that reads every cycle, as the array does during a product. The
+  // arbiter then grants the unit's read only when it is boosted or has waited the age limit.
+  bit spm_reader_beside = 1'b0;
+  int unsigned rd_age;
+
+  always @(posedge clk) begin
+    if (crst || !rd_req_valid || rd_req_ready) rd_age <= 0;
+    else rd_age <= rd_age + 1;
+  end
+
   always @(posedge clk) begin
     if (crst) begin
       rd_req_ready   <= 1'b0;
@@ -337,7 +347,9 @@ module tb_mem
       end
       if (rd_req_valid && rd_req_ready && (rd_req_mode != 1'b0 || !rd_req_boost))
         $fatal(1, "scratchpad read not a boosted row read");
-      rd_req_ready <= tb_roll() < spm_ready_percent;
+      if (spm_reader_beside)
+        rd_req_ready <= rd_req_boost || rd_age + 1 >= `DBF_SPM_AGE_LIMIT;
+      else rd_req_ready <= tb_roll() < spm_ready_percent;
       wr_req_ready <= tb_roll() < spm_ready_percent;
     end
   end
@@ -881,6 +893,8 @@ module tb_mem
   task automatic run_figures();
     int slot;
     longint unsigned start;
+    longint unsigned alone;
+    longint unsigned beside;
     longint unsigned addr = DMA_BASE + (32 << 20);
     int bytes;
     ready_percent = 100;
@@ -913,7 +927,27 @@ module tb_mem
           addr + 2 * bytes
       );
       wait_done(slot);
-      $display("mem store of %0d bytes took %0d cycles", bytes, cycle - start);
+      alone = cycle - start;
+      $display("mem store of %0d bytes took %0d cycles", bytes, alone);
+
+      // the same store beside a client that reads every cycle
+      spm_reader_beside = 1'b1;
+      start = cycle;
+      slot = issue(
+          make_instr(
+              `DBF_OP_STORE, LOG_N_MAX, 0, addr + bytes, 0, 0, 0
+          ),
+          addr + bytes,
+          addr + 2 * bytes
+      );
+      wait_done(slot);
+      spm_reader_beside = 1'b0;
+      beside = cycle - start;
+      $display("mem store of %0d bytes beside a client that reads every cycle took %0d cycles",
+               bytes, beside);
+      if (4 * beside > 5 * alone)
+        $fatal(1, "store took %0d cycles beside a reader against %0d alone", beside, alone);
+      checks++;
     end else begin
       interleave = 1'b0;
       write_grants = 0;
