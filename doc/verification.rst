@@ -1281,6 +1281,16 @@ test moves data through the memory unit while it measures. Both passed.
 ``top_size_change`` 0.00 cycles per size change (32,183 cycles), at about
 290 cycles a second.
 
+After the memory unit's scratchpad reads were boosted, ``mem_reduced`` and
+``mem_full`` passed (``mem_full`` with its STORE beside a client that reads
+every cycle in 2,207 cycles, against 2,266 alone), and mutant rows 18 to 21
+(``scripts/mutants.py run mem``) were all killed, on the tree before that
+STORE check was added. With the boost removed in a copy, the same STORE took
+3.83 times as long as alone and ``mem_full`` failed. ``make
+lint-verilator-reduced lint-slang-reduced`` passed. The optimized full-size
+simulator was not rebuilt, so ``top_matmul_util`` and the reduced-size and
+full-size top-level tests were not run on this change.
+
 After the command processor's monitor began to record these issue and done
 cycles, 20 reduced-size top-level tests were run again and passed:
 ``top_matmul_util_reduced`` (71.92%, against 50.33% for the earlier

@@ -149,7 +149,7 @@ Targets marked long run outside CI (`make long` or their own name).
 | scratchpad write grants per loaded row | 1 | 1.00 | `make test-mem_full` |
 | MAC utilization, K = 256 and M = 128 products (4 of the 256 MATMULs of the 128 x 256 by 256 x 65,536 product), array unit alone at full size | 85% | 98.9% | `make test-msa_full` (long) |
 | MAC utilization, base conversion from 12 to 24 limbs at 2^16 in split mode, array unit alone at full size | 70% | 98.1% | `make test-msa_full` (long) |
-| MAC utilization, 128 x 256 by 256 x 2,048 product (8 of the 256 column blocks) with B loaded from HBM and C stored, two clusters, full size | 85% | 66.87%, missed | `make test-top_matmul_util` (long) |
+| MAC utilization, 128 x 256 by 256 x 2,048 product (8 of the 256 column blocks) with B loaded from HBM and C stored, two clusters, full size | 85% | 66.87%, missed, measured before the memory unit's reads were boosted and not rerun since | `make test-top_matmul_util` (long) |
 | MAC utilization, base conversion from 12 to 24 limbs at 2^16 in split mode, two clusters, full size | 70% | 99.51% | `make test-top_bconv_util` (long) |
 | clock-enabled share of the array, automorphism, key-expansion and power-of-two units during an NTT-only stream of 32 limbs of 2^16 | under 1% each | 0.00% each | `make test-top_gate_share` (long) |
 | the same over 32 limbs of 2^8 | under 1% each | 0.00% each | `make test-top_gate_share_reduced` |
@@ -186,10 +186,13 @@ so they exclude memory traffic. The two-cluster figures include loads and
 stores. The two-cluster matrix-product figure covers the first 8 column
 blocks of the product, as `make test-top_matmul_util` runs it. The whole
 product of 256 blocks (`make util-matmul-full`) has not been run. The miss
-comes from STOREs, whose scratchpad reads wait behind the array's while a
-product runs and hold back the LOADs behind them, and from LOADs that take
+came from STOREs, whose scratchpad reads waited behind the array's while a
+product ran and held back the LOADs behind them, and from LOADs that take
 about as long as a product under the memory model's interleaved read data
-(doc/known_issues.rst). The reduced-size top-level tests also print utilization (71.92% on the matrix product with `make test-top_matmul_util_reduced` and 47.88% on the base conversion with `make test-top_bconv_util_reduced`),
+(doc/known_issues.rst). The memory unit now boosts its scratchpad reads, and
+its unit test shows a full-size STORE beside a client that reads every cycle
+taking no longer than alone (`make test-mem_full`), but the two-cluster
+figure has not been measured again. The reduced-size top-level tests also print utilization (71.92% on the matrix product with `make test-top_matmul_util_reduced` and 47.88% on the base conversion with `make test-top_bconv_util_reduced`),
 which is below the full-size targets by design: split mode runs at half rate
 where a row is as wide as the array, and the reduced matrix product has room
 for only two buffer sets. The full-size gate-share figure was measured on the
