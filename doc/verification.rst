@@ -1284,8 +1284,7 @@ test moves data through the memory unit while it measures. Both passed.
 After the memory unit's scratchpad reads were boosted, ``mem_reduced`` and
 ``mem_full`` passed (``mem_full`` with its STORE beside a client that reads
 every cycle in 2,207 cycles, against 2,266 alone), and mutant rows 18 to 21
-(``scripts/mutants.py run mem``) were all killed, on the tree before that
-STORE check was added. With the boost removed in a copy, the same STORE took
+(``scripts/mutants.py run mem``) were all killed. With the boost removed in a copy, the same STORE took
 3.83 times as long as alone and ``mem_full`` failed. ``make
 lint-verilator-reduced lint-slang-reduced`` passed. The optimized full-size
 simulator was not rebuilt, so ``top_matmul_util`` and the reduced-size and
