@@ -1286,8 +1286,9 @@ After the memory unit's scratchpad reads were boosted, ``mem_reduced`` and
 every cycle in 2,207 cycles, against 2,266 alone), and mutant rows 18 to 21
 (``scripts/mutants.py run mem``) were all killed. With the boost removed in a copy, the same STORE took
 3.83 times as long as alone and ``mem_full`` failed. ``make
-lint-verilator-reduced lint-slang-reduced`` passed. The optimized full-size
-simulator was not rebuilt, so ``top_matmul_util`` and the reduced-size and
+lint-verilator-reduced lint-slang-reduced`` passed. The rebuild of the
+optimized full-size simulator (``make sim-full-opt``) was stopped unfinished
+during its Verilator conversion, so ``top_matmul_util`` and the other
 full-size top-level tests were not run on this change.
 
 After the command processor's monitor began to record these issue and done
