@@ -216,6 +216,13 @@ The two write engines share the unit's scratchpad read port in the same way,
 so a waiting row read keeps the port until it is granted. Each engine tracks
 its own reads in flight, so the data needs no tag.
 
+Every row read is boosted (``m_rd_req_boost``). A unit that reads a row in
+every cycle, such as the array during a product, would otherwise hold a STORE
+to one row per age limit of the scratchpad (64 cycles). Because a read is
+issued only into a free row buffer, the engines take at most two rows plus one
+row per ``L / 16`` W beats each, which at full size is one read grant in eight
+with both masters writing at full rate.
+
 Ring traffic
 ------------
 
@@ -375,7 +382,13 @@ write, only old or new words in the interrupted store's range, and new loads
 and stores. Two rounds of stores then run with 30% of scratchpad reads
 granted, so that a waiting row read of one write engine meets the other
 engine's turn. Last, with no back-pressure, it measures the bursts
-outstanding per master.
+outstanding per master. At full size it then repeats a STORE of ``2^16``
+words with the scratchpad model granting reads as the arbiter would beside a
+higher-ranked client that reads every cycle (a boosted read at once, any
+other after 64 cycles of waiting), and fails if the STORE takes more than
+1.25 times as long as with the read port free. A write engine checker
+(``dbf_mem_wr_sva``) asserts that the rows an engine has been granted never
+run ahead of its W beats by more than its row buffers.
 
 .. list-table::
    :header-rows: 1
@@ -396,6 +409,10 @@ outstanding per master.
      - 1.00
      - 1.00
      - 1
+   * - STORE of ``2^16`` words beside a reader of every cycle, cycles
+     - 2,207 (2,266 alone)
+     - not run
+     - at most 1.25 times alone
 
 Choices not fixed by the contract
 ---------------------------------
