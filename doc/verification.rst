@@ -1288,8 +1288,10 @@ every cycle in 2,207 cycles, against 2,266 alone), and mutant rows 18 to 21
 3.83 times as long as alone and ``mem_full`` failed. ``make
 lint-verilator-reduced lint-slang-reduced`` passed. The rebuild of the
 optimized full-size simulator (``make sim-full-opt``) was stopped unfinished
-during its Verilator conversion, so ``top_matmul_util`` and the other
-full-size top-level tests were not run on this change.
+during its Verilator conversion, and the rebuild of the reduced-size top-level
+simulator was stopped unfinished while its testbench classes compiled. Neither
+``top_matmul_util`` nor any other top-level test, at either size, was run on
+this change.
 
 After the command processor's monitor began to record these issue and done
 cycles, 20 reduced-size top-level tests were run again and passed:
