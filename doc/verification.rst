@@ -739,8 +739,11 @@ instrumented full-size unit tests.
 The file excludes five functions that are called only to compute the
 localparams of generate loops (the Keccak rho and pi tables and the
 bit-reversal helpers of the NTT input, layer and output stages), which
-therefore never run in simulation, and four defensive defaults of ``case``
-statements that legal operation never selects.
+therefore never run in simulation, and three defensive defaults of ``case``
+statements that legal operation never selects. The default arm of the
+operand select in ``dbf_ewu_lane`` is not excluded, because it runs in the
+first cycles after power-up, while a lane's registered copy of the select
+still holds its power-up value.
 
 Results
 ~~~~~~~
