@@ -45,7 +45,7 @@ Missed or unmeasured targets
    * - Timing at 2.5 ns
      - Not shown for the whole full-size cluster. The issue stage of the command processor missed by 165.9 ps at the full size (total -1,179.5 ps, ``make synth-unit-full``), a logic path from the head of one unit's issue queue through the window's partner lookups, the pair compare and the round-robin select to the pop of another unit's queue. The issue stage now keeps each queue head in a register with its partner, and synthesized alone at full size it meets 2.5 ns by 1,254.1 ps between registers and by 444.9 ps through the port budgets (``make synth-cp_issue``). The whole full-size command processor, split at its own modules and linked without buffer trees (``make synth-cp``), meets 2.5 ns with no negative slack, and its worst path (30.3 ps) is the window's leave choice. The whole reduced cluster missed by 205.0 ps without buffer trees (``make synth-cluster-reduced`` before the fan-out buffering), through the unbuffered compute-domain reset net into the power manager's clock-gate ready logic. With buffer trees in every module the whole reduced cluster meets 2.5 ns by 171.8 ps (``make synth-cluster-reduced``), its worst path running from an issue queue into the command window's ready bits. The full-size NTT, scratchpad, power-of-two, element-wise and automorphism units meet 2.5 ns with their subtrees (655.5 ps at worst), and the full-size paths between units, the array unit and the top level have not been timed. All figures are without placement, with buffer trees built by the flow in place of those of placement. Reset nets are a false path (doc/synthesis.rst). These timing runs were made on the tree before the scratchpad, NTT, element-wise, power-of-two and automorphism units were given their register copies (``make synth-spm``, ``make synth-ntt``, ``make synth-ntt_frames``, ``make synth-ewu_fanout``, ``make synth-p2u_fanout``, ``make synth-aut_fanout``), and have not been repeated since.
    * - CI time under 30 minutes on eight cores
-     - Not shown. The last run of ``.ci/run`` on eight cores, made before the test stage started every simulator build at once, had not finished after 78 minutes and was stopped with 76 of 77 tests passed and none failed. The present arrangement (``make ci``) has not been run end to end. Its parts were measured on the shared machine at a load average of 20 to 30 from other builds: every unit simulator and unit test took 2,106 s of wall time and 2,433 s of CPU time, and the two testbench compile units of the reduced-size top level, which took 1,326 s and 1,340 s at -O1, took 79 s of CPU time together without optimization. The full-size two-cluster simulator, whose build took 1,505 s in the last run, and its five tests are expected to be the longest path. A two-core machine has not been tried.
+     - Met by one of two runs, with little margin. Two runs of ``.ci/run`` on the released RTL took 1,962 s and 1,747 s on eight cores, each beside a lower-priority simulator build for part of the time (doc/verification.rst, "Results"). The test stage sets the length. The full-size two-cluster simulator takes about 1,310 to 1,380 s to build, about 1,160 to 1,200 s of it in Verilator's single conversion of the full-size design, and its longest test, ``top_ntt_throughput`` (32 limbs of ``2^16``), then runs for 414 to 558 s. Running a shorter NTT stream in CI, with the 32-limb stream as a target of its own, and cutting the conversion time of the full-size testbench are the next steps to gain margin. A two-core machine has not been tried.
 
 Mutants
 -------
@@ -100,7 +100,7 @@ Weaknesses
    * - Memory reads interleaved beat by beat
      - When a slave interleaves read data of different IDs beat by beat, each beat needs its own scratchpad write grant, and a full-size 2^16 load takes about 4,150 cycles instead of about 2,300.
    * - Stores beside a running product
-     - Before the memory unit's scratchpad reads were boosted, they ranked last among the clients, while the array reads one scratchpad row in every step of a product. A STORE that ran beside a product then got a row only when its request reached the age limit of 64 cycles, about 62 cycles a row, and every LOAD posted after it waited too, because the memory unit generates bursts and reports in issue order. In ``make test-top_matmul_util`` the first STORE (128 rows) finished 5,414 cycles after the LOAD ahead of it while products ran, against about 1,470 cycles with the array idle. Every row read of the memory unit is now boosted (doc/mem.rst, "Write bursts"), and ``make test-mem_reduced`` and ``make test-mem_full`` pass with the new rate check on the write engines. No top-level test has been run since, at either size, so the effect on a STORE beside a product at the top level is not measured. The second limit remains: the top-level memory model interleaves read beats of different bursts, each interleaved beat then takes its own scratchpad write grant, and a full-size LOAD there takes 3,650 to 4,800 cycles, about as long as a product (4,276 cycles). A LOAD and the STORE of one block together may therefore still exceed one product.
+     - Before the memory unit's scratchpad reads were boosted, they ranked last among the clients, while the array reads one scratchpad row in every step of a product. A STORE that ran beside a product then got a row only when its request reached the age limit of 64 cycles, about 62 cycles a row, and every LOAD posted after it waited too, because the memory unit generates bursts and reports in issue order. In ``make test-top_matmul_util`` the first STORE (128 rows) finished 5,414 cycles after the LOAD ahead of it while products ran, against about 1,470 cycles with the array idle. Every row read of the memory unit is now boosted (doc/mem.rst, "Write bursts"), and ``make test-mem_reduced`` and ``make test-mem_full`` pass with the new rate check on the write engines. Every test of the test target passed with the boost in ``.ci/run``, where the reduced-size matrix-product stream (``make test-top_matmul_util_reduced``) rose from 71.92% to 91.55%. At the reduced size, where a row is one AXI beat, the boosted reads of a STORE can take the read port in every cycle, so the other clients are then held back until the age limit of 64 cycles, and no test measures that case. The second limit remains: the top-level memory model interleaves read beats of different bursts, each interleaved beat then takes its own scratchpad write grant, and a full-size LOAD there takes 3,650 to 4,800 cycles, about as long as a product (4,276 cycles). A LOAD and the STORE of one block together may therefore still exceed one product.
    * - Reduced-size 2-D transfers
      - A reduced-size row is 64 bytes, so 2-D transfers there use one-beat bursts, below the eight-beat minimum that holds at full size.
    * - Partial overlap

@@ -748,13 +748,13 @@ still holds its power-up value.
 Results
 ~~~~~~~
 
-The table gives the figures of one ``make coverage`` run over the instrumented
-reduced-size top level running every reduced-size top-level test of the test
-target, and the unit tests listed below it. That run was made before the
-element-wise, key-expansion, array-sequencer and power-of-two changes of this
-release, and the CI run on the released tree was stopped before its coverage
-stage, so the figures of the released RTL have not been measured. Each figure is covered points over
-points, after exclusions.
+The table gives the figures of the coverage stage of one ``.ci/run`` on the
+released RTL, merged again by ``make coverage`` after the exclusion of the
+element-wise operand-select default was dropped (see above): every test of
+the test target on the instrumented reduced-size simulators, the reduced-size
+top level and the reduced-size unit testbenches, 89 runs in all. The
+full-size unit simulators are not instrumented. Each figure is covered points
+over points, after exclusions.
 
 .. list-table::
    :header-rows: 1
@@ -763,57 +763,50 @@ points, after exclusions.
      - Lines
      - Branches
    * - ``rtl/aut``
-     - 21 of 21 (100.00%)
-     - 62 of 62 (100.00%)
+     - 24 of 24 (100.00%)
+     - 64 of 64 (100.00%)
    * - ``rtl/common``
-     - 28 of 28 (100.00%)
-     - 78 of 78 (100.00%)
+     - 35 of 35 (100.00%)
+     - 82 of 82 (100.00%)
    * - ``rtl/cp``
-     - 146 of 146 (100.00%)
-     - 328 of 332 (98.80%)
+     - 151 of 151 (100.00%)
+     - 353 of 354 (99.72%)
    * - ``rtl/ewu``
-     - 77 of 77 (100.00%)
-     - 132 of 132 (100.00%)
+     - 78 of 78 (100.00%)
+     - 122 of 122 (100.00%)
    * - ``rtl/kxu``
      - 126 of 126 (100.00%)
-     - 117 of 118 (99.15%)
+     - 122 of 122 (100.00%)
    * - ``rtl/mem``
      - 106 of 106 (100.00%)
-     - 221 of 222 (99.55%)
+     - 223 of 226 (98.67%)
    * - ``rtl/msa``
-     - 84 of 85 (98.82%)
-     - 196 of 196 (100.00%)
+     - 113 of 114 (99.12%)
+     - 253 of 254 (99.61%)
    * - ``rtl/ntt``
-     - 70 of 70 (100.00%)
-     - 164 of 164 (100.00%)
+     - 84 of 84 (100.00%)
+     - 186 of 186 (100.00%)
    * - ``rtl/p2u``
-     - 92 of 92 (100.00%)
-     - 188 of 188 (100.00%)
+     - 97 of 97 (100.00%)
+     - 192 of 192 (100.00%)
    * - ``rtl/pmr``
      - 110 of 110 (100.00%)
      - 107 of 108 (99.07%)
    * - ``rtl/spm``
-     - 31 of 31 (100.00%)
-     - 69 of 70 (98.57%)
+     - 37 of 37 (100.00%)
+     - 67 of 68 (98.53%)
    * - ``rtl/tcu``
-     - 32 of 32 (100.00%)
-     - 52 of 52 (100.00%)
+     - 34 of 34 (100.00%)
+     - 54 of 54 (100.00%)
    * - ``rtl/top``
-     - 20 of 20 (100.00%)
+     - 22 of 22 (100.00%)
      - 28 of 28 (100.00%)
    * - ``rtl/xch``
-     - 40 of 40 (100.00%)
-     - 88 of 88 (100.00%)
+     - 39 of 39 (100.00%)
+     - 84 of 86 (97.67%)
    * - all of ``rtl/``
-     - 983 of 984 (99.90%)
-     - 1830 of 1838 (99.56%)
-
-The unit tests in the run were ``aut_reduced``, ``cp_directed``,
-``ewu_reduced``, ``fifo``, ``kxu_reduced``, ``lib_misc``, ``mem_full``,
-``mem_reduced``, ``mod_arith``, ``mont_mul``, ``mont_mul_add``,
-``msa_reduced``, ``ntt``, ``p2u_reduced``, ``pmr``, ``skid``, ``spm``,
-``stream_switch``, ``tcu``, ``tcu_small``, ``xch_full`` and ``xch_reduced``.
-The other unit tests of the test target were not part of it.
+     - 1,056 of 1,057 (99.91%)
+     - 1,937 of 1,946 (99.54%)
 
 Every cover point of the test plan was hit. ``c_reads_full`` and
 ``c_writes_full`` at the reduced size are reached by ``mem_reduced``, where
@@ -821,9 +814,9 @@ Every cover point of the test plan was hit. ``c_reads_full`` and
 the reduced top level.
 
 The points still missed are listed below. None is excluded, because a test
-can reach each of them. The one marked full size is reached only by a
-full-size key-expansion run such as ``kxu_full``, which was not in the run
-above.
+can reach each of them. Five are reached only at the full size, where a row
+takes several AXI or exchange beats or the array has two column halves, and
+the full-size unit simulators are not instrumented.
 
 .. list-table::
    :header-rows: 1
@@ -833,24 +826,24 @@ above.
    * - ``dbf_cp_decode.v`` line 300, ``else`` arm
      - a modulus index past the table, possible only in the layout build
        with 16 moduli
-   * - ``dbf_cp_fetch.v`` lines 391 and 455
-     - a held chain producer whose consumer arrives while a MODLOAD is
-       pending, and a burst that starts with such a held producer
-   * - ``dbf_cp_window.v`` line 365
-     - a chained pair whose failing half leaves the window while the partner
-       still reads OK
-   * - ``dbf_kxu_sampler.v`` line 227, ``else`` arm
-     - a row block that fills without finishing the row (full size)
-   * - ``dbf_mem_ctrl.v`` line 395
+   * - ``dbf_mem_ctrl.v`` line 395, ``else`` arm
      - a MODLOAD record read held by back-pressure
+   * - ``dbf_mem_rd.v`` line 293
+     - a read beat merged into an open row segment (full size)
+   * - ``dbf_mem_wr.v`` line 277, ``else`` arm
+     - a W beat that does not end its row (full size)
    * - ``dbf_msa_feed.v`` line 203
      - a last tile that ends the first half of a pass without ending the
        pass
+   * - ``dbf_msa_seq.v`` line 139, ``else`` arm
+     - the operand select of an array with two column halves (full size)
    * - ``dbf_pmr_power.v`` line 177, ``else`` arm
      - a drain that runs for 2^32 - 1 cycles, which saturates the counter
    * - ``dbf_spm_rd_arb.v`` line 32, ``then`` arm
-     - a boosted read (a chain consumer's) that has waited past the age
-       limit
+     - a boosted read that has waited past the age limit
+   * - ``dbf_xch_recv.v`` line 170 and ``dbf_xch_send.v`` line 204,
+       ``else`` arms
+     - an exchange beat that does not end its row (full size)
 
 Cost and arrangement
 ~~~~~~~~~~~~~~~~~~~~
@@ -1148,15 +1141,59 @@ The full-size unit simulators built plain in 130 s (``aut_full``) to
 Results
 -------
 
-A full ``.ci/run`` of this landing ended with 68 tests passed and one
-failed, ``top_array_order``. Its failure was a fault in the test: a
-subtraction mod one modulus read limbs holding residues of another, which
-the interface specification leaves undefined. The test was corrected to
-subtract mod the modulus of its operands and then passed alone, with
-``top_array``, ``top_array_errors`` and ``msa_reduced``, on the corrected
-tree. The mutant rows of the exchange unit were drawn after that run and
-were run on their own: two killed and one survivor (row 44). The formal
-target passed every proof.
+Two full ``.ci/run`` runs were made on the released RTL, each in a fresh
+clone with an empty ``HOME`` and an empty compiler cache, on eight cores.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - First run, wall (CPU)
+     - Second run, wall (CPU)
+   * - lint
+     - 225 s (226 s)
+     - 218 s (225 s)
+   * - elab-reduced
+     - 82 s (76 s)
+     - 76 s (79 s)
+   * - formal
+     - 15 s (14 s)
+     - 16 s (17 s)
+   * - elab-full
+     - 710 s (642 s)
+     - 645 s (621 s)
+   * - mutants
+     - 889 s (2,478 s)
+     - 795 s (2,657 s)
+   * - test
+     - 1,939 s (6,670 s)
+     - 1,730 s (6,453 s)
+   * - coverage
+     - 3 s, failed
+     - 2 s (2 s)
+   * - whole run, with the installation
+     - 1,962 s
+     - 1,747 s
+
+The first run passed every stage but coverage, with 79 tests passed and none
+failed, 42 of 46 mutant rows killed and the other four proved equivalent,
+and every formal proof passed. Its coverage stage failed because the
+excluded default arm of the element-wise operand select was hit (see
+"Exclusions"), and the exclusion was dropped. The second run was made on
+the tree with that change. It passed every stage in 1,747 s, with 79 tests passed and
+none failed, the same mutant and formal results, and the coverage figures
+below. In both runs a build of the optimized full-size simulator ran beside
+CI at a lower scheduling priority for part of the time, so the wall times
+are somewhat above those of an idle machine, and the two runs differ by
+215 s.
+
+The test stage sets the length of the run. Its longest path is the
+full-size two-cluster simulator, whose build took 1,377 s and 1,314 s, 1,204 s and 1,159 s of it in
+Verilator's own conversion of the full-size design, followed by its longest
+test, ``top_ntt_throughput`` (558 s in the first run and 414 s in the
+second). The instrumented reduced-size top-level simulator took 773 s and
+678 s to build, and every other
+simulator less than 400 s. A two-core machine has not been tried.
 
 Rows 9, 36, 39 and 44 were later run alone through ``scripts/mutants.py``,
 after the row-request rule of the scratchpad was added to the checkers and

@@ -129,15 +129,15 @@ transition (doc/synthesis.rst).
 each stage's wall and CPU time and the wall time of every simulator build.
 The test stage starts every simulator build at once, the top-level ones
 first, and only the reduced-size simulators are instrumented for coverage.
-The last full run of `.ci/run` was made before this arrangement, when every
-test waited for both top-level simulators. On eight cores, beside two
-full-size simulations at the lowest scheduling priority, it had not finished
-after 78 minutes and was stopped, with 76 of 77 tests passed and none failed.
-Its finished stages, which overlap, took 251 s (lint), 114 s (elab-reduced),
-25 s (formal), 1,166 s (elab-full), 1,336 s (mutants), 1,505 s (full-size top
-simulator build) and 1,977 s (reduced-size instrumented top simulator
-build). The present arrangement has not been run end to end, so the
-30 minutes aimed at are not shown to be met, as doc/known_issues.rst says.
+Two full `.ci/run` runs on the released RTL, each in a fresh clone with an
+empty HOME and compiler cache on eight cores, took 1,962 s and 1,747 s. The
+first stopped at an out-of-date coverage exclusion, which was then dropped,
+and the second passed every stage. Their longest path is the full-size
+two-cluster simulator, built in about 22 minutes (19 of them in Verilator's
+conversion of the full-size design), and its longest test. The 30 minutes
+aimed at were met by the second run with about 50 s to spare and missed by
+the first, as doc/known_issues.rst says, and doc/verification.rst gives each
+stage's time.
 
 ## Measured results
 
@@ -169,6 +169,7 @@ Targets marked long run outside CI (`make long` or their own name).
 | exchange beats per cycle at 2^16 without stalls | 1 | 1.000 | `make test-xch_full` |
 | element-wise rows per cycle, ADD, KSIP, KSIP with ACC | 0.5, 0.333, 0.2 | 0.500, 0.333, 0.200 | `make test-ewu_full` |
 | command processor issue rate | 1 per cycle | 1.00 | `make test-cp_directed` |
+| line and branch coverage of `rtl/`, every instrumented reduced-size run of the test target, after exclusions | 90% each | 99.91% and 99.54%, every labelled cover point hit | `make coverage` after `make test COVERAGE=1` |
 | worst setup slack and cells, Montgomery multiplier | 0 ps or more | 675 ps | `make synth-mont` |
 | worst setup slack, NTT butterfly | 0 ps or more | 632 ps | `make synth-butterfly` |
 | worst setup slack and cells, one element-wise lane | 0 ps or more | 562.2 ps, 21,511 cells | `make synth-ewu_lane` |
@@ -203,32 +204,29 @@ Targets marked long run outside CI (`make long` or their own name).
 
 The array-unit figures come from its own testbench with a scratchpad model,
 so they exclude memory traffic. The two-cluster figures include loads and
-stores. Of the full-size two-cluster figures, the matrix-product and
-key-expansion figures were measured after the memory unit and the NTT unit
-were made to hold their scratchpad requests until granted, and the others
-before. The two-cluster matrix-product figure covers the first 8 column
-blocks of the product, as `make test-top_matmul_util` runs it. The whole
-product of 256 blocks (`make util-matmul-full`) has not been run. The miss
-came from STOREs, whose scratchpad reads waited behind the array's while a
-product ran and held back the LOADs behind them, and from LOADs that take
-about as long as a product under the memory model's interleaved read data
-(doc/known_issues.rst). The memory unit now boosts its scratchpad reads, and
-its unit test shows a full-size STORE beside a client that reads every cycle
-taking no longer than alone (`make test-mem_full`), but the two-cluster
-figure has not been measured again. The reduced-size top-level tests also print utilization (71.92% on the matrix product with `make test-top_matmul_util_reduced` and 47.88% on the base conversion with `make test-top_bconv_util_reduced`),
-which is below the full-size targets by design: split mode runs at half rate
-where a row is as wide as the array, and the reduced matrix product has room
-for only two buffer sets. The full-size gate-share figure was measured on the
-tree before the last changes to the array, key-expansion and power-of-two
-units, which do not touch the clock-enable logic. The top-level test
-`top_outstanding_reduced` prints the outstanding bursts it reaches at the
-reduced size, where limbs are too short to fill the masters. Those lines are
-recorded, not checked.
+stores. The full-size NTT, size-change, outstanding-burst and key-expansion
+figures of the two clusters were printed by `.ci/run` on the released RTL.
+The base-conversion and gate-share figures were measured on earlier trees,
+before the memory unit and the NTT unit held their scratchpad requests until
+granted and before the unit control copies, which do not change the
+clock-enable logic or the order of the array's work. The two-cluster
+matrix-product figure covers the first 8 column blocks of the product, as
+`make test-top_matmul_util` runs it, and the whole product of 256 blocks
+(`make util-matmul-full`) has not been run. Its last run, 66.87%, was made before the memory unit's reads were boosted (doc/known_issues.rst). The reduced-size
+top-level tests also print utilization (91.55% on the matrix product with
+`make test-top_matmul_util_reduced` and 47.88% on the base conversion with
+`make test-top_bconv_util_reduced`, in `.ci/run` on the released RTL). The
+reduced base conversion is below the full-size target by design, because
+split mode runs at half rate where a row is as wide as the array. The
+top-level test `top_outstanding_reduced` prints the outstanding bursts it
+reaches at the reduced size, where limbs are too short to fill the masters.
+Those lines are recorded, not checked.
 
 Timing comes from module netlists with buffer trees in place of those of
 placement (doc/synthesis.rst). At the full size only the units named above
 were synthesized and timed, so the paths between units were not timed.
 The full-size command processor meets 2.5 ns when linked and timed
 alone (`make synth-cp`) since its issue stage keeps registered queue heads.
-Not measured: quiesced power, layout and coverage of the released RTL. See
+Line and branch coverage of the released RTL is 99.91% and 99.54%
+(doc/verification.rst). Not measured: quiesced power and layout. See
 doc/known_issues.rst.
