@@ -1187,6 +1187,12 @@ CI at a lower scheduling priority for part of the time, so the wall times
 are somewhat above those of an idle machine, and the two runs differ by
 215 s.
 
+``make test-top_matmul_util`` was run on the released RTL after the second
+run, on the optimized full-size simulator, and passed with 911 checks and
+89.53% (49,597 cycles at 166 cycles a second). Its eight products per
+cluster took 4,276 to 5,028 cycles each, and each of the last three or four
+was issued 165 to 669 cycles after the one before it finished.
+
 The test stage sets the length of the run. Its longest path is the
 full-size two-cluster simulator, whose build took 1,377 s and 1,314 s, 1,204 s and 1,159 s of it in
 Verilator's own conversion of the full-size design, followed by its longest
