@@ -32,6 +32,8 @@ Missed or unmeasured targets
 
    * - Target
      - State
+   * - MAC utilization of the whole matrix product at the top level, full size
+     - Not shown. ``make test-top_matmul_util`` measures 89.53% over the first 8 of the 256 column blocks, with the first four products back to back. Each of the last three or four products is issued 165 to 669 cycles after the one before it finishes, behind its LOAD, so the steady state is about 5,000 cycles a block against 4,096 at full use, about 82%, which would miss 85% over the whole product. ``make util-matmul-full`` (about 2 million cycles) has not been run.
    * - Quiesced power under 5% of NTT-busy power (OpenSTA report_power with post-synthesis activity)
      - Not measured, because no reduced-size netlist has been simulated for activity.
    * - Timing at 2.5 ns

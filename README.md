@@ -212,7 +212,7 @@ granted and before the unit control copies, which do not change the
 clock-enable logic or the order of the array's work. The two-cluster
 matrix-product figure covers the first 8 column blocks of the product, as
 `make test-top_matmul_util` runs it, and the whole product of 256 blocks
-(`make util-matmul-full`) has not been run. It measured 66.87% before the memory unit's scratchpad reads were boosted and 89.53% after, on the released RTL. The reduced-size
+(`make util-matmul-full`) has not been run. It measured 66.87% before the memory unit's scratchpad reads were boosted and 89.53% after, on the released RTL. Its last blocks already wait for their LOADs, so the whole product is expected to fall below 85% (doc/known_issues.rst). The reduced-size
 top-level tests also print utilization (91.55% on the matrix product with
 `make test-top_matmul_util_reduced` and 47.88% on the base conversion with
 `make test-top_bconv_util_reduced`, in `.ci/run` on the released RTL). The
