@@ -770,7 +770,10 @@ Ordering and hazards
 An instruction issues when its unit can take it and no older unfinished
 instruction in the window writes a buffer it reads, or reads or writes a
 buffer it writes. Each unit runs its own instructions in window order, and
-units run out of order with respect to each other. An instruction leaves the
+units run out of order with respect to each other. The memory unit is the
+exception: its loads (LOAD, LOAD2D, MODLOAD) and its stores (STORE, STORE2D)
+form two streams, each run in window order, and the two streams are ordered
+only by the memory order below. An instruction leaves the
 window when its unit reports it finished. The outcome of any program is the
 outcome of running its instructions one at a time in window order.
 
@@ -779,6 +782,17 @@ memory range overlaps that of an older unfinished STORE or STORE2D, or a store
 whose range overlaps an older unfinished load or store, waits until the older
 one has received its last response. Stores are visible in memory when their
 completion record is written.
+
+A load and a store whose ranges do not overlap may therefore finish, and
+write their completion records, in either order. The host can rely on the
+following: two transfers whose ranges overlap finish in window order, loads
+finish in window order among themselves, and so do stores. A load that waits
+for an overlapping store also holds every younger load, even one that
+overlaps nothing.
+
+A load that waited for an overlapping store that then failed with SLVERR or
+DECERR issues no burst. It finishes with the store's status and poisons its
+destination buffers, because the memory it would read is undefined.
 
 A FENCE finishes when every older instruction in the window has finished, and
 no younger instruction issues before that.
@@ -927,7 +941,8 @@ the window takes the same value.
 
 A LOAD, LOAD2D or RECV that fails with an AXI or exchange error leaves its
 destination rows undefined and sets the poison bit of each buffer it was to
-write. An instruction that reads a poisoned buffer fails with POISONED at
+write. This includes a load that takes the error of an older overlapping
+store (see "Ordering and hazards"). An instruction that reads a poisoned buffer fails with POISONED at
 issue without running. An instruction that finishes OK clears the poison bits
 of the buffers it wrote. Poison bits are cleared by SOFT_RESET and cluster
 reset.
@@ -953,6 +968,9 @@ rounded down to 64 bytes, with WSTRB enabling only the record's 16 bytes. A
 burst of its own, so at the reduced size 2-D transfers use one-beat bursts. Every burst of an instruction that has been issued runs to
 its last response, even after an error response, and the instruction then
 finishes with the first error it saw (SLVERR before DECERR within one beat).
+A loaded row that holds an error beat is still written to the scratchpad.
+Read data of different IDs may interleave beat by beat without loss of
+rate.
 An EXOKAY response is taken as OKAY.
 
 Exchange ring
