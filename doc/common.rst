@@ -209,6 +209,35 @@ entry. During ``rst`` and in the cycle after it, ``s_ready`` is low.
      - ``log2(DEPTH + 1)``
      - FIFO occupancy (``dbf_fifo`` only)
 
+Register copies
+---------------
+
+``dbf_copy_reg`` registers one control or data net ``COPIES`` times, so that
+a net reaching a whole unit is driven from several registers, each serving one
+group of lanes, banks or stages. The copies are marked ``keep``, because
+synthesis would otherwise merge identical registers back into one. With
+``RESET`` set, every copy is reset to ``RESET_VALUE``. Datapath copies are
+built with ``RESET`` clear. A copy follows its input one cycle later, so the
+source must be decided a cycle ahead of its use. The bound checker
+``dbf_copy_reg_sva`` asserts that every copy equals the input of the cycle
+before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``d``
+     - in
+     - ``WIDTH``
+     - source
+   * - ``q``
+     - out
+     - ``COPIES x WIDTH``
+     - copy ``i`` in bits ``i WIDTH`` upward
+
 Wrappers
 --------
 

@@ -212,3 +212,30 @@ bind dbf_reset_sync dbf_reset_sync_sva u_reset_sync_sva (
     .rst_in(rst_in),
     .rst_out(rst_out)
 );
+
+module dbf_copy_reg_sva #(
+    parameter int WIDTH  = 1,
+    parameter int COPIES = 1
+) (
+    input logic                    clk,
+    input logic                    rst,
+    input logic [       WIDTH-1:0] d,
+    input logic [COPIES*WIDTH-1:0] q
+);
+
+  // every copy follows its source one cycle later
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
+    assert property (@(posedge clk) disable iff (rst) !$past(rst) |-> q[copy*WIDTH+:WIDTH] == $past(d));
+  end
+
+endmodule
+
+bind dbf_copy_reg dbf_copy_reg_sva #(
+    .WIDTH (WIDTH),
+    .COPIES(COPIES)
+) u_copy_reg_sva (
+    .clk(clk),
+    .rst(rst),
+    .d  (d),
+    .q  (q)
+);
