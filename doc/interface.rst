@@ -783,10 +783,15 @@ whose range overlaps an older unfinished load or store, waits until the older
 one has received its last response. Stores are visible in memory when their
 completion record is written.
 
-A load and a store whose ranges do not overlap may therefore finish, and
-write their completion records, in either order. The host can rely on the
-following: two transfers whose ranges overlap finish in window order, loads
-finish in window order among themselves, and so do stores. A load that waits
+A load and a store whose ranges do not overlap may therefore finish in
+either order. The memory unit finishes two transfers whose ranges overlap in
+window order, its loads in window order among themselves, and its stores
+likewise. Completion records follow the order in which instructions leave the
+window, and that order is free among instructions that have finished (see
+"Completion records"), so the records of any two instructions can appear out
+of window order. What the host can rely on is the meaning of a record: a
+store's record is written after its data is visible in memory, and a load
+that overlaps an older store has read that store's data. A load that waits
 for an overlapping store also holds every younger load, even one that
 overlaps nothing.
 
@@ -802,6 +807,8 @@ Completion records
 
 Every instruction that enters the window writes exactly one 16-byte record at
 ``CPL_BASE + 16 CPL_TAIL``, in the order the instructions leave the window.
+Finished instructions leave one a cycle, and the order among those that have
+finished is free, so it need not be window order even within one ring.
 
 .. list-table::
    :header-rows: 1
