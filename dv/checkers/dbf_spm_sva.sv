@@ -186,6 +186,31 @@ module dbf_spm_sva #(
   assert property (@(posedge clk) disable iff (rst) !sleep_enable |=> bank_asleep == '0)
   else $error("bank asleep with sleep disabled");
 
+  // banks claimed by grants in flight, up to the write three cycles on
+  logic [LANES-1:0] claim_now;
+  logic [LANES-1:0] claim_line[3];
+
+  always_comb begin
+    claim_now = (s_rd_req_ready != '0) ? '1 : '0;
+    for (int c = 0; c < CLIENTS; c++) begin
+      if (s_wr_req_ready[c]) claim_now |= wr_banks[c];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      claim_line <= '{default: '0};
+    end else begin
+      claim_line[0] <= claim_now;
+      claim_line[1] <= claim_line[0];
+      claim_line[2] <= claim_line[1];
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (rst)
+      ((claim_line[0] | claim_line[1] | claim_line[2]) & bank_asleep) == '0)
+  else $error("bank asleep with a granted access in flight");
+
   // cover points
   c_forward_hit :
   cover property (@(posedge clk) disable iff (rst) forward_hit != '0);
@@ -253,7 +278,8 @@ module dbf_spm_wr_arb_sva #(
     input logic                     clk,
     input logic                     rst,
     input logic [      CLIENTS-1:0] req_valid,
-    input logic [CLIENTS*LANES-1:0] req_banks,
+    input logic [      CLIENTS-1:0] req_affine,
+    input logic [CLIENTS*LANES-1:0] req_mask,
     input logic [        LANES-1:0] bank_ready,
     input logic [      CLIENTS-1:0] grant,
     input logic [      CLIENTS-1:0] aged
@@ -264,6 +290,14 @@ module dbf_spm_wr_arb_sva #(
 
   bit reset_seen = 1'b0;
   always_ff @(posedge clk) if (rst) reset_seen <= 1'b1;
+
+  // banks each request claims
+  logic [CLIENTS*LANES-1:0] req_banks;
+  always_comb begin
+    for (int c = 0; c < CLIENTS; c++) begin
+      req_banks[c*LANES+:LANES] = req_affine[c] ? '1 : req_mask[c*LANES+:LANES];
+    end
+  end
 
   assert property (@(posedge clk) rst |-> grant == '0)
   else $error("dbf_spm_wr_arb %m: grant in reset");
@@ -352,7 +386,8 @@ bind dbf_spm_wr_arb dbf_spm_wr_arb_sva #(
     .clk       (clk),
     .rst       (rst),
     .req_valid (req_valid),
-    .req_banks (req_banks),
+    .req_affine(req_affine),
+    .req_mask  (req_mask),
     .bank_ready(bank_ready),
     .grant     (grant),
     .aged      (aged)

@@ -67,14 +67,13 @@ module dbf_spm #(
   assign s_rd_req_ready = rd_grant;
 
   // an affine write claims every bank, so it holds the write network alone
-  wire [CLIENTS*LANES-1:0] wr_banks;
-  wire [      CLIENTS-1:0] wr_grant;
+  wire [CLIENTS-1:0] wr_affine;
+  wire [CLIENTS-1:0] wr_grant;
 
   genvar c;
   generate
-    for (c = 0; c < CLIENTS; c = c + 1) begin : g_wr_banks
-      assign wr_banks[c*LANES+:LANES] = (s_wr_req_mode[c] == `DBF_SPM_MODE_AFFINE) ?
-          {LANES{1'b1}} : s_wr_req_mask[c*LANES+:LANES];
+    for (c = 0; c < CLIENTS; c = c + 1) begin : g_wr_mode
+      assign wr_affine[c] = (s_wr_req_mode[c] == `DBF_SPM_MODE_AFFINE);
     end
   endgenerate
 
@@ -86,44 +85,88 @@ module dbf_spm #(
       .clk       (clk),
       .rst       (rst),
       .req_valid (s_wr_req_valid),
-      .req_banks (wr_banks),
+      .req_affine(wr_affine),
+      .req_mask  (s_wr_req_mask),
       .bank_ready(bank_ready),
       .grant     (wr_grant)
   );
 
   assign s_wr_req_ready = wr_grant;
 
-  // bank use and wake demand
-  reg     [LANES-1:0] wr_claim;
-  reg     [LANES-1:0] wr_wanted;
-  integer             claim_client;
+  // sleep inputs, registered per group of banks
+  wire [GROUPS-1:0] enable_1;
+  wire [GROUPS-1:0] wake_1;
+  wire [GROUPS-1:0] rd_claim_1;
+  wire [GROUPS-1:0] rd_wanted_1;
+  wire [ LANES-1:0] wr_claim_1;
+  wire [ LANES-1:0] wr_wanted_1;
+  wire [ LANES-1:0] bank_enable;
+  wire [ LANES-1:0] bank_wake;
 
-  always @(*) begin
-    wr_claim  = {LANES{1'b0}};
-    wr_wanted = {LANES{1'b0}};
-    for (claim_client = 0; claim_client < CLIENTS; claim_client = claim_client + 1) begin
-      wr_claim = wr_claim | ({LANES{wr_grant[claim_client]}} & wr_banks[claim_client*LANES+:LANES]);
-      wr_wanted = wr_wanted |
-          ({LANES{s_wr_req_valid[claim_client]}} & wr_banks[claim_client*LANES+:LANES]);
+  dbf_copy_reg #(
+      .WIDTH (1),
+      .COPIES(GROUPS)
+  ) u_enable (
+      .clk(clk),
+      .rst(rst),
+      .d  (sleep_enable),
+      .q  (enable_1)
+  );
+
+  dbf_copy_reg #(
+      .WIDTH (1),
+      .COPIES(GROUPS)
+  ) u_wake (
+      .clk(clk),
+      .rst(rst),
+      .d  (|s_wake),
+      .q  (wake_1)
+  );
+
+  dbf_copy_reg #(
+      .WIDTH (1),
+      .COPIES(GROUPS)
+  ) u_rd_claim (
+      .clk(clk),
+      .rst(rst),
+      .d  (|rd_grant),
+      .q  (rd_claim_1)
+  );
+
+  dbf_copy_reg #(
+      .WIDTH (1),
+      .COPIES(GROUPS)
+  ) u_rd_wanted (
+      .clk(clk),
+      .rst(rst),
+      .d  (|s_rd_req_valid),
+      .q  (rd_wanted_1)
+  );
+
+  genvar g;
+  genvar b;
+  generate
+    for (b = 0; b < LANES; b = b + 1) begin : g_sleep_input
+      assign bank_enable[b] = enable_1[b/GROUP_LANES];
+      assign bank_wake[b]   = wake_1[b/GROUP_LANES];
+      assign bank_claim[b]  = wr_claim_1[b] || rd_claim_1[b/GROUP_LANES];
+      assign bank_wanted[b] = wr_wanted_1[b] || rd_wanted_1[b/GROUP_LANES];
     end
-  end
-
-  assign bank_claim  = wr_claim | {LANES{|rd_grant}};
-  assign bank_wanted = wr_wanted | {LANES{|s_rd_req_valid}};
+  endgenerate
 
   dbf_spm_sleep #(
       .LANES      (LANES),
       .IDLE_CYCLES(`DBF_SLEEP_IDLE_CYCLES),
       .WAKE_CYCLES(`DBF_WAKE_CYCLES)
   ) u_sleep (
-      .clk         (clk),
-      .rst         (rst),
-      .sleep_enable(sleep_enable),
-      .bank_claim  (bank_claim),
-      .bank_wanted (bank_wanted),
-      .wake_all    (|s_wake),
-      .bank_ready  (bank_ready),
-      .bank_asleep (bank_asleep)
+      .clk        (clk),
+      .rst        (rst),
+      .bank_enable(bank_enable),
+      .bank_claim (bank_claim),
+      .bank_wanted(bank_wanted),
+      .bank_wake  (bank_wake),
+      .bank_ready (bank_ready),
+      .bank_asleep(bank_asleep)
   );
 
   // read winner fields
@@ -158,12 +201,10 @@ module dbf_spm #(
   reg  [       LOG_L-1:0] rd_k_2_reg;
   reg  [       LOG_L-1:0] rd_k_3_reg;
   reg  [       LOG_L-1:0] rd_k_4_reg;
-  reg  [       LOG_L-1:0] rd_k_5_reg;
   reg  [       LOG_L-1:0] rd_c_1_reg;
   reg  [       LOG_L-1:0] rd_c_2_reg;
   reg  [       LOG_L-1:0] rd_c_3_reg;
   reg  [       LOG_L-1:0] rd_c_4_reg;
-  reg  [       LOG_L-1:0] rd_c_5_reg;
   wire [      GROUPS-1:0] rd_group_valid;
   wire [GROUPS*ROW_W-1:0] rd_group_row;
   wire [       LANES-1:0] rd_bank_en;
@@ -205,199 +246,292 @@ module dbf_spm #(
       rd_k_4_reg <= rd_k_3_reg;
       rd_c_4_reg <= rd_c_3_reg;
     end
-    if (|rd_client_4_reg) begin
-      rd_k_5_reg <= rd_k_4_reg;
-      rd_c_5_reg <= rd_c_4_reg;
-    end
   end
 
-  // read row and enable copies per group and per bank, kept apart in synthesis
-  genvar g;
-  genvar b;
+  // read row and enable, copied per group of banks and then per bank
+  wire             rd_granted = |rd_grant;
+  wire [ROW_W-1:0] rd_row_next = rd_granted ? rd_row : rd_group_row[ROW_W-1:0];
+  wire [LANES-1:0] rd_bank_valid;
+
+  dbf_copy_reg #(
+      .WIDTH (1),
+      .COPIES(GROUPS)
+  ) u_rd_group_valid (
+      .clk(clk),
+      .rst(rst),
+      .d  (rd_granted),
+      .q  (rd_group_valid)
+  );
+
+  dbf_copy_reg #(
+      .WIDTH (ROW_W),
+      .COPIES(GROUPS),
+      .RESET (0)
+  ) u_rd_group_row (
+      .clk(clk),
+      .rst(rst),
+      .d  (rd_row_next),
+      .q  (rd_group_row)
+  );
+
   generate
     for (g = 0; g < GROUPS; g = g + 1) begin : g_rd_group
-      reg             valid_reg;
-      reg [ROW_W-1:0] row_reg;
+      dbf_copy_reg #(
+          .WIDTH (1),
+          .COPIES(GROUP_LANES)
+      ) u_bank_valid (
+          .clk(clk),
+          .rst(rst),
+          .d  (rd_group_valid[g]),
+          .q  (rd_bank_valid[g*GROUP_LANES+:GROUP_LANES])
+      );
 
-      (* keep *)
-      always @(posedge clk) begin
-        if (rst) begin
-          valid_reg <= 1'b0;
-        end else begin
-          valid_reg <= |rd_grant;
-        end
-      end
-
-      (* keep *)
-      always @(posedge clk) begin
-        if (|rd_grant) begin
-          row_reg <= rd_row;
-        end
-      end
-
-      assign rd_group_valid[g] = valid_reg;
-      assign rd_group_row[g*ROW_W+:ROW_W] = row_reg;
-    end
-
-    for (b = 0; b < LANES; b = b + 1) begin : g_rd_bank
-      reg             valid_reg;
-      reg [ROW_W-1:0] row_reg;
-
-      (* keep *)
-      always @(posedge clk) begin
-        if (rst) begin
-          valid_reg <= 1'b0;
-        end else begin
-          valid_reg <= rd_group_valid[b/GROUP_LANES];
-        end
-      end
-
-      (* keep *)
-      always @(posedge clk) begin
-        row_reg <= rd_group_row[(b/GROUP_LANES)*ROW_W+:ROW_W];
-      end
-
-      // ram enables are held off in reset, so the first edge cannot write from
-      // registers that have not been reset yet
-      assign rd_bank_en[b] = valid_reg && !rst;
-      assign rd_bank_row[b*ROW_W+:ROW_W] = row_reg;
+      dbf_copy_reg #(
+          .WIDTH (ROW_W),
+          .COPIES(GROUP_LANES),
+          .RESET (0)
+      ) u_bank_row (
+          .clk(clk),
+          .rst(rst),
+          .d  (rd_group_row[g*ROW_W+:ROW_W]),
+          .q  (rd_bank_row[g*GROUP_LANES*ROW_W+:GROUP_LANES*ROW_W])
+      );
     end
   endgenerate
 
-  // write winners merged per lane
-  reg     [     DATA_W-1:0] wr_data;
-  reg     [      LANES-1:0] wr_mask;
-  reg     [LANES*ROW_W-1:0] wr_row;
-  reg     [      LOG_L-1:0] wr_k;
-  reg     [      LOG_L-1:0] wr_c;
-  reg                       wr_affine;
-  integer                   wr_client;
-  integer                   wr_lane;
+  // ram enables are held off in reset, so the first edge cannot write from
+  // registers that have not been reset yet
+  assign rd_bank_en = rd_bank_valid & {LANES{!rst}};
+
+  // every client's write fields are registered in every cycle, because the
+  // grant that picks them is only known at the edge
+  wire [      GROUPS*CLIENTS-1:0] wr_grant_1;
+  wire [      GROUPS*CLIENTS-1:0] wr_valid_1;
+  wire [      GROUPS*CLIENTS-1:0] wr_affine_1;
+  wire [GROUPS*CLIENTS*ROW_W-1:0] wr_row_1;
+  wire [       CLIENTS*LANES-1:0] wr_mask_1;
+  wire [      CLIENTS*DATA_W-1:0] wr_data_1;
+
+  dbf_copy_reg #(
+      .WIDTH (CLIENTS),
+      .COPIES(GROUPS)
+  ) u_wr_grant (
+      .clk(clk),
+      .rst(rst),
+      .d  (wr_grant),
+      .q  (wr_grant_1)
+  );
+
+  dbf_copy_reg #(
+      .WIDTH (CLIENTS),
+      .COPIES(GROUPS)
+  ) u_wr_valid (
+      .clk(clk),
+      .rst(rst),
+      .d  (s_wr_req_valid),
+      .q  (wr_valid_1)
+  );
+
+  dbf_copy_reg #(
+      .WIDTH (CLIENTS),
+      .COPIES(GROUPS),
+      .RESET (0)
+  ) u_wr_affine (
+      .clk(clk),
+      .rst(rst),
+      .d  (wr_affine),
+      .q  (wr_affine_1)
+  );
+
+  dbf_copy_reg #(
+      .WIDTH (CLIENTS * ROW_W),
+      .COPIES(GROUPS),
+      .RESET (0)
+  ) u_wr_row (
+      .clk(clk),
+      .rst(rst),
+      .d  (s_wr_req_row),
+      .q  (wr_row_1)
+  );
+
+  dbf_copy_reg #(
+      .WIDTH (CLIENTS * LANES),
+      .COPIES(1),
+      .RESET (0)
+  ) u_wr_mask (
+      .clk(clk),
+      .rst(rst),
+      .d  (s_wr_req_mask),
+      .q  (wr_mask_1)
+  );
+
+  generate
+    for (c = 0; c < CLIENTS; c = c + 1) begin : g_wr_data
+      dbf_copy_reg #(
+          .WIDTH (DATA_W),
+          .COPIES(1),
+          .RESET (0)
+      ) u_data (
+          .clk(clk),
+          .rst(rst),
+          .d  (s_wr_req_data[c*DATA_W+:DATA_W]),
+          .q  (wr_data_1[c*DATA_W+:DATA_W])
+      );
+    end
+  endgenerate
+
+  // write map of the granted affine write, or the identity
+  reg     [LOG_L-1:0] wr_k;
+  reg     [LOG_L-1:0] wr_c;
+  reg     [LOG_L-1:0] wr_k_1_reg;
+  reg     [LOG_L-1:0] wr_c_1_reg;
+  integer             map_client;
 
   always @(*) begin
-    wr_data   = {DATA_W{1'b0}};
-    wr_mask   = {LANES{1'b0}};
-    wr_row    = {LANES * ROW_W{1'b0}};
-    wr_k      = {LOG_L{1'b0}};
-    wr_c      = {LOG_L{1'b0}};
-    wr_affine = 1'b0;
-    for (wr_client = 0; wr_client < CLIENTS; wr_client = wr_client + 1) begin
-      if (wr_grant[wr_client]) begin
-        wr_mask = wr_mask | s_wr_req_mask[wr_client*LANES+:LANES];
-        for (wr_lane = 0; wr_lane < LANES; wr_lane = wr_lane + 1) begin
-          if (wr_banks[wr_client*LANES+wr_lane]) begin
-            wr_data[wr_lane*WORD_W+:WORD_W] = wr_data[wr_lane*WORD_W+:WORD_W] |
-                s_wr_req_data[wr_client*DATA_W+wr_lane*WORD_W+:WORD_W];
-            wr_row[wr_lane*ROW_W+:ROW_W] = wr_row[wr_lane*ROW_W+:ROW_W] |
-                s_wr_req_row[wr_client*ROW_W+:ROW_W];
-          end
-        end
-        if (s_wr_req_mode[wr_client] == `DBF_SPM_MODE_AFFINE) begin
-          wr_affine = 1'b1;
-          wr_k      = wr_k | s_wr_req_k[wr_client*LOG_L+:LOG_L];
-          wr_c      = wr_c | s_wr_req_c[wr_client*LOG_L+:LOG_L];
-        end
+    wr_k = K_ONE;
+    wr_c = {LOG_L{1'b0}};
+    for (map_client = 0; map_client < CLIENTS; map_client = map_client + 1) begin
+      if (wr_grant[map_client] && wr_affine[map_client]) begin
+        wr_k = wr_k | s_wr_req_k[map_client*LOG_L+:LOG_L];
+        wr_c = wr_c | s_wr_req_c[map_client*LOG_L+:LOG_L];
       end
     end
   end
 
-  // write pipeline: merge, two network halves, bank write
-  reg  [       LANES-1:0] wr_mask_1_reg;
+  always @(posedge clk) begin
+    wr_k_1_reg <= wr_k;
+    wr_c_1_reg <= wr_c;
+  end
+
+  // switch settings registered per pair a cycle ahead of their stages
+  wire [WR_FIRST_STAGES*LANES/2-1:0] wr_high_swap;
+  wire [ WR_LAST_STAGES*LANES/2-1:0] wr_low_swap;
+
+  dbf_spm_switch_reg #(
+      .LANES      (LANES),
+      .LOG_L      (LOG_L),
+      .FIRST_STAGE(LOG_L - 1),
+      .NUM_STAGES (WR_FIRST_STAGES),
+      .ASCENDING  (0)
+  ) u_wr_high_swap (
+      .clk (clk),
+      .rst (rst),
+      .k   (wr_k),
+      .c   (wr_c),
+      .swap(wr_high_swap)
+  );
+
+  dbf_spm_switch_reg #(
+      .LANES      (LANES),
+      .LOG_L      (LOG_L),
+      .FIRST_STAGE(WR_LAST_STAGES - 1),
+      .NUM_STAGES (WR_LAST_STAGES),
+      .ASCENDING  (0)
+  ) u_wr_low_swap (
+      .clk (clk),
+      .rst (rst),
+      .k   (wr_k_1_reg),
+      .c   (wr_c_1_reg),
+      .swap(wr_low_swap)
+  );
+
+  // write pipeline: grant, merge and first network half, second half, bank write
   reg  [       LANES-1:0] wr_mask_2_reg;
   reg  [       LANES-1:0] wr_mask_3_reg;
-  reg  [      DATA_W-1:0] wr_data_1_reg;
   reg  [      DATA_W-1:0] wr_data_2_reg;
   reg  [      DATA_W-1:0] wr_data_3_reg;
-  reg  [ LANES*ROW_W-1:0] wr_row_1_reg;
   reg  [ LANES*ROW_W-1:0] wr_row_2_reg;
   reg  [ LANES*ROW_W-1:0] wr_row_3_reg;
-  reg  [       LOG_L-1:0] wr_k_1_reg;
-  reg  [       LOG_L-1:0] wr_k_2_reg;
-  reg  [       LOG_L-1:0] wr_c_1_reg;
-  reg  [       LOG_L-1:0] wr_c_2_reg;
 
   wire [LANE_W*LANES-1:0] wr_net_in;
   wire [LANE_W*LANES-1:0] wr_net_mid;
   wire [LANE_W*LANES-1:0] wr_net_low_in;
   wire [LANE_W*LANES-1:0] wr_net_out;
+  wire [ LANES*ROW_W-1:0] wr_row;
   wire [       LANES-1:0] wr_mid_mask;
   wire [      DATA_W-1:0] wr_mid_data;
   wire [       LANES-1:0] wr_out_mask;
   wire [      DATA_W-1:0] wr_out_data;
 
+  // lanes of the granted writes merged, each from its group copies
   generate
     for (b = 0; b < LANES; b = b + 1) begin : g_wr_lane
-      assign wr_net_in[b*LANE_W+:LANE_W] = {wr_mask_1_reg[b], wr_data_1_reg[b*WORD_W+:WORD_W]};
+      localparam integer GROUP = b / GROUP_LANES;
+
+      wire    [CLIENTS-1:0] grant = wr_grant_1[GROUP*CLIENTS+:CLIENTS];
+      wire    [CLIENTS-1:0] valid = wr_valid_1[GROUP*CLIENTS+:CLIENTS];
+      wire    [CLIENTS-1:0] affine = wr_affine_1[GROUP*CLIENTS+:CLIENTS];
+      reg     [CLIENTS-1:0] banks;
+      reg                   mask;
+      reg     [ WORD_W-1:0] data;
+      reg     [  ROW_W-1:0] row;
+      integer               client;
+
+      // an affine write takes every lane whatever its mask, because the mask
+      // bit travels through the network with its word
+      always @(*) begin
+        mask = 1'b0;
+        data = {WORD_W{1'b0}};
+        row  = {ROW_W{1'b0}};
+        for (client = 0; client < CLIENTS; client = client + 1) begin
+          banks[client] = affine[client] || wr_mask_1[client*LANES+b];
+          mask = mask || (grant[client] && wr_mask_1[client*LANES+b]);
+          if (grant[client] && banks[client]) begin
+            data = data | wr_data_1[client*DATA_W+b*WORD_W+:WORD_W];
+            row  = row | wr_row_1[(GROUP*CLIENTS+client)*ROW_W+:ROW_W];
+          end
+        end
+      end
+
+      assign wr_claim_1[b] = |(grant & banks);
+      assign wr_wanted_1[b] = |(valid & banks);
+      assign wr_net_in[b*LANE_W+:LANE_W] = {mask, data};
+      assign wr_row[b*ROW_W+:ROW_W] = row;
       assign wr_mid_mask[b] = wr_net_mid[b*LANE_W+WORD_W];
       assign wr_mid_data[b*WORD_W+:WORD_W] = wr_net_mid[b*LANE_W+:WORD_W];
       assign wr_net_low_in[b*LANE_W+:LANE_W] = {wr_mask_2_reg[b], wr_data_2_reg[b*WORD_W+:WORD_W]};
       assign wr_out_mask[b] = wr_net_out[b*LANE_W+WORD_W];
       assign wr_out_data[b*WORD_W+:WORD_W] = wr_net_out[b*LANE_W+:WORD_W];
-
-      // a lane loads on its own claim, which also covers its network position
-      // because an affine write claims every lane
-      always @(posedge clk) begin
-        if (wr_claim[b]) begin
-          wr_data_1_reg[b*WORD_W+:WORD_W] <= wr_data[b*WORD_W+:WORD_W];
-          wr_row_1_reg[b*ROW_W+:ROW_W] <= wr_row[b*ROW_W+:ROW_W];
-        end
-      end
     end
   endgenerate
 
   always @(posedge clk) begin
     if (rst) begin
-      wr_mask_1_reg <= {LANES{1'b0}};
       wr_mask_2_reg <= {LANES{1'b0}};
       wr_mask_3_reg <= {LANES{1'b0}};
     end else begin
-      wr_mask_1_reg <= wr_mask;
       wr_mask_2_reg <= wr_mid_mask;
       wr_mask_3_reg <= wr_out_mask;
     end
   end
 
   always @(posedge clk) begin
-    if (|wr_grant) begin
-      wr_k_1_reg <= wr_affine ? (wr_k | K_ONE) : K_ONE;
-      wr_c_1_reg <= wr_affine ? wr_c : {LOG_L{1'b0}};
-    end
-  end
-
-  // no enables, because these stages change only after a grant loads the first
-  always @(posedge clk) begin
     wr_data_2_reg <= wr_mid_data;
-    wr_row_2_reg  <= wr_row_1_reg;
-    wr_k_2_reg    <= wr_k_1_reg;
-    wr_c_2_reg    <= wr_c_1_reg;
+    wr_row_2_reg  <= wr_row;
     wr_data_3_reg <= wr_out_data;
     wr_row_3_reg  <= wr_row_2_reg;
   end
 
   dbf_spm_butterfly #(
       .LANES      (LANES),
-      .LOG_L      (LOG_L),
       .WIDTH      (LANE_W),
       .FIRST_STAGE(LOG_L - 1),
       .NUM_STAGES (WR_FIRST_STAGES),
       .ASCENDING  (0)
   ) u_wr_net_high (
-      .k       (wr_k_1_reg),
-      .c       (wr_c_1_reg),
+      .swap    (wr_high_swap),
       .in_data (wr_net_in),
       .out_data(wr_net_mid)
   );
 
   dbf_spm_butterfly #(
       .LANES      (LANES),
-      .LOG_L      (LOG_L),
       .WIDTH      (LANE_W),
       .FIRST_STAGE(WR_LAST_STAGES - 1),
       .NUM_STAGES (WR_LAST_STAGES),
       .ASCENDING  (0)
   ) u_wr_net_low (
-      .k       (wr_k_2_reg),
-      .c       (wr_c_2_reg),
+      .swap    (wr_low_swap),
       .in_data (wr_net_low_in),
       .out_data(wr_net_out)
   );
@@ -462,6 +596,38 @@ module dbf_spm #(
     end
   end
 
+  // read switch settings, registered per pair a cycle ahead of their stages
+  wire [RD_FIRST_STAGES*LANES/2-1:0] rd_low_swap;
+  wire [ RD_LAST_STAGES*LANES/2-1:0] rd_high_swap;
+
+  dbf_spm_switch_reg #(
+      .LANES      (LANES),
+      .LOG_L      (LOG_L),
+      .FIRST_STAGE(0),
+      .NUM_STAGES (RD_FIRST_STAGES),
+      .ASCENDING  (1)
+  ) u_rd_low_swap (
+      .clk (clk),
+      .rst (rst),
+      .k   (rd_k_3_reg),
+      .c   (rd_c_3_reg),
+      .swap(rd_low_swap)
+  );
+
+  dbf_spm_switch_reg #(
+      .LANES      (LANES),
+      .LOG_L      (LOG_L),
+      .FIRST_STAGE(RD_FIRST_STAGES),
+      .NUM_STAGES (RD_LAST_STAGES),
+      .ASCENDING  (1)
+  ) u_rd_high_swap (
+      .clk (clk),
+      .rst (rst),
+      .k   (rd_k_4_reg),
+      .c   (rd_c_4_reg),
+      .swap(rd_high_swap)
+  );
+
   // read network, low stages first
   wire [DATA_W-1:0] rd_net_mid;
   wire [DATA_W-1:0] rd_net_out;
@@ -477,28 +643,24 @@ module dbf_spm #(
 
   dbf_spm_butterfly #(
       .LANES      (LANES),
-      .LOG_L      (LOG_L),
       .WIDTH      (WORD_W),
       .FIRST_STAGE(0),
       .NUM_STAGES (RD_FIRST_STAGES),
       .ASCENDING  (1)
   ) u_rd_net_low (
-      .k       (rd_k_4_reg),
-      .c       (rd_c_4_reg),
+      .swap    (rd_low_swap),
       .in_data (bank_data_reg),
       .out_data(rd_net_mid)
   );
 
   dbf_spm_butterfly #(
       .LANES      (LANES),
-      .LOG_L      (LOG_L),
       .WIDTH      (WORD_W),
       .FIRST_STAGE(RD_FIRST_STAGES),
       .NUM_STAGES (RD_LAST_STAGES),
       .ASCENDING  (1)
   ) u_rd_net_high (
-      .k       (rd_k_5_reg),
-      .c       (rd_c_5_reg),
+      .swap    (rd_high_swap),
       .in_data (rd_net_mid_reg),
       .out_data(rd_net_out)
   );

@@ -5,10 +5,10 @@ module dbf_spm_sleep #(
 ) (
     input  wire             clk,
     input  wire             rst,
-    input  wire             sleep_enable,
+    input  wire [LANES-1:0] bank_enable,
     input  wire [LANES-1:0] bank_claim,
     input  wire [LANES-1:0] bank_wanted,
-    input  wire             wake_all,
+    input  wire [LANES-1:0] bank_wake,
     output wire [LANES-1:0] bank_ready,
     output wire [LANES-1:0] bank_asleep
 );
@@ -18,6 +18,8 @@ module dbf_spm_sleep #(
   localparam integer IDLE_LAST = IDLE_CYCLES - 1;
   localparam integer WAKE_START = WAKE_CYCLES - 1;
 
+  // every input is registered one cycle earlier, so each bank keeps its state
+  // one cycle behind and drives ready and asleep from the next state
   genvar b;
   generate
     for (b = 0; b < LANES; b = b + 1) begin : g_bank
@@ -29,8 +31,8 @@ module dbf_spm_sleep #(
       reg  [WAKE_W-1:0] wake_count_next;
 
       wire              waking = (wake_count_reg != {WAKE_W{1'b0}});
-      wire              wake_start = wake_all || bank_wanted[b] || !sleep_enable;
-      wire              busy = bank_claim[b] || wake_all || !sleep_enable;
+      wire              wake_start = bank_wake[b] || bank_wanted[b] || !bank_enable[b];
+      wire              busy = bank_claim[b] || bank_wake[b] || !bank_enable[b];
 
       always @(*) begin
         idle_next       = idle_reg;
@@ -65,8 +67,8 @@ module dbf_spm_sleep #(
         end
       end
 
-      assign bank_ready[b]  = !asleep_reg && !waking;
-      assign bank_asleep[b] = asleep_reg;
+      assign bank_ready[b]  = !asleep_next && (wake_count_next == {WAKE_W{1'b0}});
+      assign bank_asleep[b] = asleep_next;
     end
   endgenerate
 

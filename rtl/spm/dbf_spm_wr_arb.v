@@ -6,7 +6,8 @@ module dbf_spm_wr_arb #(
     input  wire                     clk,
     input  wire                     rst,
     input  wire [      CLIENTS-1:0] req_valid,
-    input  wire [CLIENTS*LANES-1:0] req_banks,
+    input  wire [      CLIENTS-1:0] req_affine,
+    input  wire [CLIENTS*LANES-1:0] req_mask,
     input  wire [        LANES-1:0] bank_ready,
     output wire [      CLIENTS-1:0] grant
 );
@@ -24,8 +25,9 @@ module dbf_spm_wr_arb #(
       .aged     (aged)
   );
 
-  // requests whose banks are all awake
+  // requests whose banks are all awake, where an affine request claims every bank
   wire [CLIENTS-1:0] eligible;
+  wire [CLIENTS-1:0] claims_any;
 
   // pairwise bank overlap, row i column j
   wire [CLIENTS*CLIENTS-1:0] overlap;
@@ -34,15 +36,18 @@ module dbf_spm_wr_arb #(
   genvar j;
   generate
     for (i = 0; i < CLIENTS; i = i + 1) begin : g_request
-      wire [LANES-1:0] banks = req_banks[i*LANES+:LANES];
+      wire [LANES-1:0] mask = req_mask[i*LANES+:LANES];
+      wire             masked_ready = ((mask & ~bank_ready) == {LANES{1'b0}});
 
-      assign eligible[i] = req_valid[i] && !rst && ((banks & ~bank_ready) == {LANES{1'b0}});
+      assign claims_any[i] = req_affine[i] || (|mask);
+      assign eligible[i]   = req_valid[i] && !rst && (req_affine[i] ? (&bank_ready) : masked_ready);
 
       for (j = 0; j < CLIENTS; j = j + 1) begin : g_other
         if (j < i) begin : g_compare
-          assign overlap[i*CLIENTS+j] = |(banks & req_banks[j*LANES+:LANES]);
+          assign overlap[i*CLIENTS+j] = (req_affine[i] && claims_any[j]) ||
+              (req_affine[j] && claims_any[i]) || (|(mask & req_mask[j*LANES+:LANES]));
         end else if (j == i) begin : g_self
-          assign overlap[i*CLIENTS+j] = |banks;
+          assign overlap[i*CLIENTS+j] = claims_any[i];
         end else begin : g_mirror
           assign overlap[i*CLIENTS+j] = overlap[j*CLIENTS+i];
         end

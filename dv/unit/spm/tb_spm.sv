@@ -689,6 +689,45 @@ module tb_spm;
     check(bank_asleep == '0, "banks asleep with sleep disabled");
   endtask
 
+  // a grant in the last idle cycle keeps its banks awake through its access
+  task automatic test_sleep_limit();
+    int   t;
+    req_t r;
+    req_t w;
+    logic [LANES-1:0] mask;
+    sleep_enable = 1'b1;
+
+    // a read granted as every bank ends its idle time
+    t = ((last_claim > cycle - 1) ? last_claim : cycle - 1) + IDLE_CYCLES;
+    r = make_read(9, 1'b1, 3, 1, 1'b0, t);
+    rd_queue[`DBF_CLIENT_AUT].push_back(r);
+    while (cycle <= t + LATENCY) begin
+      if (cycle > t) check(bank_asleep == '0, "bank asleep under a read granted at its idle limit");
+      wait_cycles(1);
+    end
+    drain();
+    check(grant_cycle(rd_log[`DBF_CLIENT_AUT], r.tag) == t, "read at the idle limit delayed");
+
+    // a masked write granted there, with the other banks falling asleep beside it
+    t = last_claim + IDLE_CYCLES;
+    mask = '0;
+    mask[0] = 1'b1;
+    mask[LANES/2+1] = 1'b1;
+    w = make_write(9, 1'b0, 0, 0, mask, t);
+    wr_queue[`DBF_CLIENT_MEM].push_back(w);
+    while (cycle <= t + LATENCY) begin
+      if (cycle > t) check(bank_asleep == ~mask, "write at the idle limit let its banks sleep");
+      wait_cycles(1);
+    end
+    check(grant_cycle(wr_log[`DBF_CLIENT_MEM], w.tag) == t, "write at the idle limit delayed");
+
+    // the written words are read back once the other banks have woken
+    r = make_read(9, 1'b0, 0, 0, 1'b0, cycle + 1);
+    rd_queue[`DBF_CLIENT_AUT].push_back(r);
+    drain();
+    sleep_enable = 1'b0;
+  endtask
+
   // reset under traffic, with requests held through it
   task automatic test_reset(int traffic_cycles);
     int   released;
@@ -856,6 +895,8 @@ module tb_spm;
     test_priority();
     test_aging();
     test_sleep();
+    wait_cycles(WAKE_CYCLES + 2);
+    test_sleep_limit();
     wait_cycles(WAKE_CYCLES + 2);
     test_reset_ages();
     test_reset_sleep();
