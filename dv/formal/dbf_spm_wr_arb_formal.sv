@@ -6,7 +6,8 @@ module dbf_spm_wr_arb_formal #(
     input logic                     clk,
     input logic                     rst,
     input logic [      CLIENTS-1:0] req_valid,
-    input logic [CLIENTS*LANES-1:0] req_banks,
+    input logic [      CLIENTS-1:0] req_affine,
+    input logic [CLIENTS*LANES-1:0] req_mask,
     input logic [        LANES-1:0] bank_ready
 );
 
@@ -14,6 +15,14 @@ module dbf_spm_wr_arb_formal #(
   localparam int WAIT_W = $clog2(WAIT_BOUND + 2);
 
   logic [CLIENTS-1:0] grant;
+
+  // banks each request claims
+  logic [CLIENTS*LANES-1:0] req_banks;
+  always_comb begin
+    for (int c = 0; c < CLIENTS; c++) begin
+      req_banks[c*LANES+:LANES] = req_affine[c] ? '1 : req_mask[c*LANES+:LANES];
+    end
+  end
 
   dbf_spm_wr_arb #(
       .CLIENTS  (CLIENTS),
@@ -23,7 +32,8 @@ module dbf_spm_wr_arb_formal #(
       .clk       (clk),
       .rst       (rst),
       .req_valid (req_valid),
-      .req_banks (req_banks),
+      .req_affine(req_affine),
+      .req_mask  (req_mask),
       .bank_ready(bank_ready),
       .grant     (grant)
   );
