@@ -49,3 +49,29 @@ sby-ntt-row9:
 	verdict=$$(cut -d' ' -f1 $(SBY_ROW9_WORK)/proof/status 2>/dev/null); \
 	echo "formal ntt_tables_row9: $${verdict:-ERROR} in $$(( $$(date +%s) - start )) s"; \
 	exit $$rc
+
+# mutant row 7 against the real sleep controller, both fed through the reset
+# copy of the sleep enable that dbf_spm places in front of them
+SBY_ROW7_WORK = $(abspath $(BUILD))/formal/spm_sleep_row7
+SBY_ROW7_ROW = awk -F'\t' '$$1 == "7" && $$4 == "rtl/spm/dbf_spm_sleep.v" {print $$$(1)}' dv/mutants.tsv
+
+.PHONY: sby-spm-row7
+sby-spm-row7:
+	rm -rf $(SBY_ROW7_WORK)
+	mkdir -p $(SBY_ROW7_WORK)
+	cp rtl/common/dbf_copy_reg.v rtl/spm/dbf_spm_sleep.v dv/formal/dbf_spm_sleep_row7_formal.sv \
+		dv/formal/spm_sleep_row7.sby $(SBY_ROW7_WORK)/
+	@line=$$($(call SBY_ROW7_ROW,5)); old=$$($(call SBY_ROW7_ROW,6)); new=$$($(call SBY_ROW7_ROW,7)); \
+	test -n "$$line" && test "$$(sed -n "$${line}s/^ *//p" rtl/spm/dbf_spm_sleep.v)" = "$$old" \
+		|| { echo "row 7 text not found in rtl/spm/dbf_spm_sleep.v"; exit 1; }; \
+	awk -v line="$$line" -v old="$$old" -v new="$$new" \
+		'NR == line { sub(/[^ ].*/, new) } { sub(/^module dbf_spm_sleep /, "module dbf_spm_sleep_row7 "); print }' \
+		rtl/spm/dbf_spm_sleep.v > $(SBY_ROW7_WORK)/dbf_spm_sleep_row7.v
+	@test "$$(diff rtl/spm/dbf_spm_sleep.v $(SBY_ROW7_WORK)/dbf_spm_sleep_row7.v | grep -c '^>')" = 2 \
+		|| { echo "row 7 mutant copy differs in more than its line and name"; exit 1; }
+	@start=$$(date +%s); \
+	(cd $(SBY_ROW7_WORK) && $(SBY) -f -d proof spm_sleep_row7.sby) >$(SBY_ROW7_WORK).log 2>&1; \
+	rc=$$?; \
+	verdict=$$(cut -d' ' -f1 $(SBY_ROW7_WORK)/proof/status 2>/dev/null); \
+	echo "formal spm_sleep_row7: $${verdict:-ERROR} in $$(( $$(date +%s) - start )) s"; \
+	exit $$rc
