@@ -199,12 +199,8 @@ module dbf_spm #(
   reg  [     CLIENTS-1:0] rd_client_6_reg;
   reg  [       LOG_L-1:0] rd_k_1_reg;
   reg  [       LOG_L-1:0] rd_k_2_reg;
-  reg  [       LOG_L-1:0] rd_k_3_reg;
-  reg  [       LOG_L-1:0] rd_k_4_reg;
   reg  [       LOG_L-1:0] rd_c_1_reg;
   reg  [       LOG_L-1:0] rd_c_2_reg;
-  reg  [       LOG_L-1:0] rd_c_3_reg;
-  reg  [       LOG_L-1:0] rd_c_4_reg;
   wire [      GROUPS-1:0] rd_group_valid;
   wire [GROUPS*ROW_W-1:0] rd_group_row;
   wire [       LANES-1:0] rd_bank_en;
@@ -237,14 +233,6 @@ module dbf_spm #(
     if (|rd_client_1_reg) begin
       rd_k_2_reg <= rd_k_1_reg;
       rd_c_2_reg <= rd_c_1_reg;
-    end
-    if (|rd_client_2_reg) begin
-      rd_k_3_reg <= rd_k_2_reg;
-      rd_c_3_reg <= rd_c_2_reg;
-    end
-    if (|rd_client_3_reg) begin
-      rd_k_4_reg <= rd_k_3_reg;
-      rd_c_4_reg <= rd_c_3_reg;
     end
   end
 
@@ -383,8 +371,6 @@ module dbf_spm #(
   // write map of the granted affine write, or the identity
   reg     [LOG_L-1:0] wr_k;
   reg     [LOG_L-1:0] wr_c;
-  reg     [LOG_L-1:0] wr_k_1_reg;
-  reg     [LOG_L-1:0] wr_c_1_reg;
   integer             map_client;
 
   always @(*) begin
@@ -398,10 +384,19 @@ module dbf_spm #(
     end
   end
 
-  always @(posedge clk) begin
-    wr_k_1_reg <= wr_k;
-    wr_c_1_reg <= wr_c;
-  end
+  // map copies, one per stage that the map sets
+  wire [WR_LAST_STAGES*2*LOG_L-1:0] wr_map_1;
+
+  dbf_copy_reg #(
+      .WIDTH (2 * LOG_L),
+      .COPIES(WR_LAST_STAGES),
+      .RESET (0)
+  ) u_wr_map_1 (
+      .clk(clk),
+      .rst(rst),
+      .d  ({wr_k, wr_c}),
+      .q  (wr_map_1)
+  );
 
   // switch settings registered per pair a cycle ahead of their stages
   wire [WR_FIRST_STAGES*LANES/2-1:0] wr_high_swap;
@@ -416,8 +411,7 @@ module dbf_spm #(
   ) u_wr_high_swap (
       .clk (clk),
       .rst (rst),
-      .k   (wr_k),
-      .c   (wr_c),
+      .map ({WR_FIRST_STAGES{wr_k, wr_c}}),
       .swap(wr_high_swap)
   );
 
@@ -430,8 +424,7 @@ module dbf_spm #(
   ) u_wr_low_swap (
       .clk (clk),
       .rst (rst),
-      .k   (wr_k_1_reg),
-      .c   (wr_c_1_reg),
+      .map (wr_map_1),
       .swap(wr_low_swap)
   );
 
@@ -596,6 +589,32 @@ module dbf_spm #(
     end
   end
 
+  // read map copies, one per stage that the map sets, held between reads
+  wire [RD_FIRST_STAGES*2*LOG_L-1:0] rd_map_3;
+  wire [ RD_LAST_STAGES*2*LOG_L-1:0] rd_map_4;
+
+  dbf_copy_reg #(
+      .WIDTH (2 * LOG_L),
+      .COPIES(RD_FIRST_STAGES),
+      .RESET (0)
+  ) u_rd_map_3 (
+      .clk(clk),
+      .rst(rst),
+      .d  ((|rd_client_2_reg) ? {rd_k_2_reg, rd_c_2_reg} : rd_map_3[2*LOG_L-1:0]),
+      .q  (rd_map_3)
+  );
+
+  dbf_copy_reg #(
+      .WIDTH (2 * LOG_L),
+      .COPIES(RD_LAST_STAGES),
+      .RESET (0)
+  ) u_rd_map_4 (
+      .clk(clk),
+      .rst(rst),
+      .d  ((|rd_client_3_reg) ? rd_map_3[2*LOG_L-1:0] : rd_map_4[2*LOG_L-1:0]),
+      .q  (rd_map_4)
+  );
+
   // read switch settings, registered per pair a cycle ahead of their stages
   wire [RD_FIRST_STAGES*LANES/2-1:0] rd_low_swap;
   wire [ RD_LAST_STAGES*LANES/2-1:0] rd_high_swap;
@@ -609,8 +628,7 @@ module dbf_spm #(
   ) u_rd_low_swap (
       .clk (clk),
       .rst (rst),
-      .k   (rd_k_3_reg),
-      .c   (rd_c_3_reg),
+      .map (rd_map_3),
       .swap(rd_low_swap)
   );
 
@@ -623,8 +641,7 @@ module dbf_spm #(
   ) u_rd_high_swap (
       .clk (clk),
       .rst (rst),
-      .k   (rd_k_4_reg),
-      .c   (rd_c_4_reg),
+      .map (rd_map_4),
       .swap(rd_high_swap)
   );
 

@@ -8,9 +8,8 @@ module dbf_spm_switch_reg #(
     input  wire                          clk,
     input  wire                          rst,
     /* verilator lint_off UNUSEDSIGNAL */
-    // stages short of the top one ignore the high bits
-    input  wire [             LOG_L-1:0] k,
-    input  wire [             LOG_L-1:0] c,
+    // one map {k, c} per stage, of which stages short of the top one ignore the high bits
+    input  wire [NUM_STAGES*2*LOG_L-1:0] map,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire [NUM_STAGES*LANES/2-1:0] swap
 );
@@ -24,6 +23,8 @@ module dbf_spm_switch_reg #(
       localparam integer S = ASCENDING ? FIRST_STAGE + i : FIRST_STAGE - i;
       localparam integer SPAN = 1 << S;
 
+      wire [     S:0] k = map[(2*i+1)*LOG_L+:S+1];
+      wire [     S:0] c = map[2*i*LOG_L+:S+1];
       wire [SPAN-1:0] setting;
 
       // one setting per pair position below bit S
@@ -31,7 +32,7 @@ module dbf_spm_switch_reg #(
         localparam [S:0] OFFSET = j;
         /* verilator lint_off UNUSEDSIGNAL */
         // only the top bit of the sum is a setting
-        wire [S:0] target = k[S:0] * OFFSET + c[S:0];
+        wire [S:0] target = k * OFFSET + c;
         /* verilator lint_on UNUSEDSIGNAL */
         assign setting[j] = target[S];
       end
