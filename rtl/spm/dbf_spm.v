@@ -44,6 +44,8 @@ module dbf_spm #(
 
   localparam GROUP_LANES = (LANES < 32) ? LANES : 32;
   localparam GROUPS = LANES / GROUP_LANES;
+  localparam MAP_GROUPS = (LANES < 64) ? 1 : LANES / 64;
+  localparam MAP_W = 2 * LOG_L;
 
   wire [  LANES-1:0] bank_ready;
   wire [  LANES-1:0] bank_claim;
@@ -384,12 +386,12 @@ module dbf_spm #(
     end
   end
 
-  // map copies, one per stage that the map sets
-  wire [WR_LAST_STAGES*2*LOG_L-1:0] wr_map_1;
+  // map copies, one per stage and group of 32 switches that the map sets
+  wire [WR_LAST_STAGES*MAP_GROUPS*MAP_W-1:0] wr_map_1;
 
   dbf_copy_reg #(
-      .WIDTH (2 * LOG_L),
-      .COPIES(WR_LAST_STAGES),
+      .WIDTH (MAP_W),
+      .COPIES(WR_LAST_STAGES * MAP_GROUPS),
       .RESET (0)
   ) u_wr_map_1 (
       .clk(clk),
@@ -403,6 +405,7 @@ module dbf_spm #(
   wire [ WR_LAST_STAGES*LANES/2-1:0] wr_low_swap;
 
   dbf_spm_switch_reg #(
+      .MAP_GROUPS (MAP_GROUPS),
       .LANES      (LANES),
       .LOG_L      (LOG_L),
       .FIRST_STAGE(LOG_L - 1),
@@ -411,11 +414,12 @@ module dbf_spm #(
   ) u_wr_high_swap (
       .clk (clk),
       .rst (rst),
-      .map ({WR_FIRST_STAGES{wr_k, wr_c}}),
+      .map ({WR_FIRST_STAGES * MAP_GROUPS{wr_k, wr_c}}),
       .swap(wr_high_swap)
   );
 
   dbf_spm_switch_reg #(
+      .MAP_GROUPS (MAP_GROUPS),
       .LANES      (LANES),
       .LOG_L      (LOG_L),
       .FIRST_STAGE(WR_LAST_STAGES - 1),
@@ -589,29 +593,29 @@ module dbf_spm #(
     end
   end
 
-  // read map copies, one per stage that the map sets, held between reads
-  wire [RD_FIRST_STAGES*2*LOG_L-1:0] rd_map_3;
-  wire [ RD_LAST_STAGES*2*LOG_L-1:0] rd_map_4;
+  // read map copies, one per stage and group of 32 switches, held between reads
+  wire [RD_FIRST_STAGES*MAP_GROUPS*MAP_W-1:0] rd_map_3;
+  wire [ RD_LAST_STAGES*MAP_GROUPS*MAP_W-1:0] rd_map_4;
 
   dbf_copy_reg #(
-      .WIDTH (2 * LOG_L),
-      .COPIES(RD_FIRST_STAGES),
+      .WIDTH (MAP_W),
+      .COPIES(RD_FIRST_STAGES * MAP_GROUPS),
       .RESET (0)
   ) u_rd_map_3 (
       .clk(clk),
       .rst(rst),
-      .d  ((|rd_client_2_reg) ? {rd_k_2_reg, rd_c_2_reg} : rd_map_3[2*LOG_L-1:0]),
+      .d  ((|rd_client_2_reg) ? {rd_k_2_reg, rd_c_2_reg} : rd_map_3[MAP_W-1:0]),
       .q  (rd_map_3)
   );
 
   dbf_copy_reg #(
-      .WIDTH (2 * LOG_L),
-      .COPIES(RD_LAST_STAGES),
+      .WIDTH (MAP_W),
+      .COPIES(RD_LAST_STAGES * MAP_GROUPS),
       .RESET (0)
   ) u_rd_map_4 (
       .clk(clk),
       .rst(rst),
-      .d  ((|rd_client_3_reg) ? rd_map_3[2*LOG_L-1:0] : rd_map_4[2*LOG_L-1:0]),
+      .d  ((|rd_client_3_reg) ? rd_map_3[MAP_W-1:0] : rd_map_4[MAP_W-1:0]),
       .q  (rd_map_4)
   );
 
@@ -620,6 +624,7 @@ module dbf_spm #(
   wire [ RD_LAST_STAGES*LANES/2-1:0] rd_high_swap;
 
   dbf_spm_switch_reg #(
+      .MAP_GROUPS (MAP_GROUPS),
       .LANES      (LANES),
       .LOG_L      (LOG_L),
       .FIRST_STAGE(0),
@@ -633,6 +638,7 @@ module dbf_spm #(
   );
 
   dbf_spm_switch_reg #(
+      .MAP_GROUPS (MAP_GROUPS),
       .LANES      (LANES),
       .LOG_L      (LOG_L),
       .FIRST_STAGE(RD_FIRST_STAGES),

@@ -3,51 +3,62 @@ module dbf_spm_switch_reg #(
     parameter LOG_L = 8,
     parameter FIRST_STAGE = 0,
     parameter NUM_STAGES = 4,
-    parameter ASCENDING = 1
+    parameter ASCENDING = 1,
+    parameter MAP_GROUPS = 4
 ) (
-    input  wire                          clk,
-    input  wire                          rst,
+    input  wire                                     clk,
+    input  wire                                     rst,
     /* verilator lint_off UNUSEDSIGNAL */
-    // one map {k, c} per stage, of which stages short of the top one ignore the high bits
-    input  wire [NUM_STAGES*2*LOG_L-1:0] map,
+    // one map {k, c} per stage and group of pairs, of which stages short of
+    // the top one ignore the high bits
+    input  wire [NUM_STAGES*MAP_GROUPS*2*LOG_L-1:0] map,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire [NUM_STAGES*LANES/2-1:0] swap
+    output wire [           NUM_STAGES*LANES/2-1:0] swap
 );
 
   localparam PAIRS = LANES / 2;
+  localparam GROUP_PAIRS = PAIRS / MAP_GROUPS;
 
   genvar i;
+  genvar g;
   genvar j;
   generate
     for (i = 0; i < NUM_STAGES; i = i + 1) begin : g_stage
       localparam integer S = ASCENDING ? FIRST_STAGE + i : FIRST_STAGE - i;
       localparam integer SPAN = 1 << S;
+      localparam integer WIDTH = (SPAN < GROUP_PAIRS) ? SPAN : GROUP_PAIRS;
 
-      wire [     S:0] k = map[(2*i+1)*LOG_L+:S+1];
-      wire [     S:0] c = map[2*i*LOG_L+:S+1];
-      wire [SPAN-1:0] setting;
+      for (g = 0; g < MAP_GROUPS; g = g + 1) begin : g_group
+        localparam integer BASE = (g * GROUP_PAIRS) % SPAN;
+        localparam integer MAP_AT = (i * MAP_GROUPS + g) * 2 * LOG_L;
 
-      // one setting per pair position below bit S
-      for (j = 0; j < SPAN; j = j + 1) begin : g_setting
-        localparam [S:0] OFFSET = j;
-        /* verilator lint_off UNUSEDSIGNAL */
-        // only the top bit of the sum is a setting
-        wire [S:0] target = k * OFFSET + c;
-        /* verilator lint_on UNUSEDSIGNAL */
-        assign setting[j] = target[S];
+        wire [      S:0] k = map[MAP_AT+LOG_L+:S+1];
+        wire [      S:0] c = map[MAP_AT+:S+1];
+        wire [WIDTH-1:0] setting;
+
+        // the settings of the pair positions below bit S that this group uses
+        for (j = 0; j < WIDTH; j = j + 1) begin : g_setting
+          localparam integer POSITION = BASE + j;
+          localparam [S:0] OFFSET = POSITION[S:0];
+          /* verilator lint_off UNUSEDSIGNAL */
+          // only the top bit of the sum is a setting
+          wire [S:0] target = k * OFFSET + c;
+          /* verilator lint_on UNUSEDSIGNAL */
+          assign setting[j] = target[S];
+        end
+
+        // pair p takes setting p mod SPAN
+        dbf_copy_reg #(
+            .WIDTH (WIDTH),
+            .COPIES(GROUP_PAIRS / WIDTH),
+            .RESET (0)
+        ) u_copy (
+            .clk(clk),
+            .rst(rst),
+            .d  (setting),
+            .q  (swap[i*PAIRS+g*GROUP_PAIRS+:GROUP_PAIRS])
+        );
       end
-
-      // pair p takes setting p mod SPAN from copy p / SPAN
-      dbf_copy_reg #(
-          .WIDTH (SPAN),
-          .COPIES(PAIRS / SPAN),
-          .RESET (0)
-      ) u_copy (
-          .clk(clk),
-          .rst(rst),
-          .d  (setting),
-          .q  (swap[i*PAIRS+:PAIRS])
-      );
     end
   endgenerate
 
