@@ -136,3 +136,8 @@ added the rows from DR-20 on. A row whose test does not exist yet says so.
      - serious
      - Clear-to-send and data carry a transfer tag and a receive number. A send takes only the newest clear-to-send with its tag, and a receiver discards data that matches no posted receive.
      - ``make model`` (the protocol model and its counterexample variants), ``xch_reduced`` (stale clear-to-send after a retry), ``top_xch_transfer`` (both stale clear-to-send cases at the top level)
+   * - DR-30
+     - Once the write grants are registered, a bank sees its claim a cycle late. A bank granted in its last idle cycle enters light sleep before the write reaches it, and the write is lost.
+     - minor
+     - Every input of the sleep controller is registered, and each bank keeps its state one cycle behind and drives ``bank_ready`` and ``bank_asleep`` from its next state, so a grant in flight counts as activity of its cycle.
+     - ``spm`` and ``spm_full`` (a read and a masked write granted in the last idle cycle of their banks), the ``dbf_spm_sva`` assertion that no bank sleeps within three cycles after a grant that claims it

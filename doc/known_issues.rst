@@ -47,7 +47,7 @@ Mutants
 The table ``dv/mutants.tsv`` holds 46 deliberate test bugs: the first 30
 were drawn across the units built first, and rows 31 to 46 across the array,
 key-expansion, power-of-two, automorphism and exchange units. No row survives
-or is waived, and ``dv/known_failures.txt`` lists no mutant. Four rows are
+or is waived, and ``dv/known_failures.txt`` lists no mutant. Five rows are
 proved equivalent:
 
 .. list-table::
@@ -59,6 +59,10 @@ proved equivalent:
    * - 4
      - ``make eqy-spm-row4``
      - the write arbiter at the reduced size
+   * - 7
+     - ``make sby-spm-row7``
+     - the scratchpad sleep controller behind the reset copy of its enable,
+       with 2 banks and 16 idle cycles (doc/spm.rst)
    * - 9
      - ``make sby-ntt-row9``
      - the NTT position tables of every index whose build has ended, at the
@@ -111,10 +115,14 @@ Weaknesses
      - A register copy in the array core enables at most 32 bits, but ASAP7 has no enable flip-flop or 2:1 multiplexer, so each enabled bit becomes two gates and a copy reaches up to 66 gate inputs (``make synth-msa_array``), which synthesis buffers. Inside the PE and the edge reducer one stage valid enables a whole stage and reaches up to 133 and 155 gate inputs. None of these has been checked after placement.
    * - Top-level tests after the scratchpad and NTT copies
      - The copies of the scratchpad read row and enables and of the NTT frame addresses, join select and output pass flag passed the unit tests of both sizes, but no top-level test of either size has been run with them, because the machine's memory was not free for the top-level simulator builds during this release (doc/verification.rst).
-   * - Scratchpad write grants
-     - A write is granted and merged into the lanes in the same cycle, so each write grant reaches the merge and the load enables of every lane it can claim, up to 10,183 gate inputs for one grant bit after mapping (``make synth-spm``). The write mode and valid of each client reach the claim logic of all 256 lanes in the same way. Copies would need a registered stage ahead of the merge, which delays every write by a cycle and needs a second forwarding path to keep the read and write order of doc/spm.rst, so none has been added.
-   * - Scratchpad networks, sleep and bank tiles
-     - Inside each half of the read and write networks a switch setting is formed from ``k`` and ``c`` and drives every switch of its stage, up to 128 switches of 32 or 33 bits at stage 0. The sleep controller takes ``sleep_enable``, the wake request and the read claim as single nets into all 256 banks. A full-size bank of 32,768 words is built from 256 tiles of the 128 x 64 register-file macro, and the RAM wrapper connects its address, enable and data ports to every tile, so a per-bank register still reaches 256 macro pins per bit inside its bank. These nets are not measured by ``make synth-spm``, which keeps the networks, the sleep controller and the RAM wrapper as black boxes.
+   * - Top-level tests after the scratchpad control registers
+     - The registered write grants, sleep inputs, network maps and switch settings of the scratchpad passed ``spm`` and ``spm_full``, but no top-level test of either size has been run with them, ``top_bank_sleep`` and the tests that use every client among them, because the reduced-size top-level simulator did not finish building in the time at hand on the shared machine (doc/verification.rst).
+   * - Scratchpad write request registers
+     - The write row, mode, mask and data of all eight clients are registered in every cycle, because the grant that picks them is known only at the edge. At full size these are 67,584 mask and data flops, which load whether or not a client requests. A clock gate per client on its request valid would hold them while the client is idle, but none has been added.
+   * - Scratchpad timing after the register copies
+     - The full-size ``dbf_spm`` has not been timed since its write grants, sleep inputs and switch settings were registered. The paths in the grant cycle from the write grant through the map select and the settings of the first write stages, and from the sleep registers through the next state of a bank to ``bank_ready`` and the arbiters, are not timed, and the arbiter and network figures in doc/spm.rst were measured before the change.
+   * - Scratchpad bank tiles
+     - A full-size bank of 32,768 words is built from 256 tiles of the 128 x 64 register-file macro, and the RAM wrapper connects its address, enable and data ports to every tile, so a per-bank register still reaches 256 macro pins per bit inside its bank. Copies per group of tiles would split each bank into several RAM wrappers in ``dbf_spm``, which changes the bank hierarchy that the unit and top-level testbenches reach through ``g_bank[b].u_bank.mem``, and the data copies alone would add 32 flops per bank and tile group, so none has been made. These nets are not measured by ``make synth-spm``, which keeps the RAM wrapper as a black box.
    * - NTT advance
      - The NTT pipe decides in each cycle, from the result-queue count and the join queue, whether all its stages move, and ``advance`` enables every stage register of the unit. In ``dbf_ntt`` alone it reaches 29,613 gate inputs (``make synth-ntt``), and it also enters every layer and the frames (1,927 gate inputs there, ``make synth-ntt_frames``). It can be spread over registered copies only if the stall is decided two or more cycles ahead, which needs more result-queue slack and a change to the scheduler's read requests, so it has not been done.
    * - NTT join queue

@@ -201,8 +201,9 @@ Pipelines
 ---------
 
 Cycle ``G`` is the cycle of the grant. The arbiter's decision and the request
-fields are registered at the end of ``G``, and the networks take their switch
-settings from ``k`` and ``c`` in the cycle in which they use them.
+fields are registered at the end of ``G``. Every switch of both networks has
+its own setting register, which is loaded in the cycle before its stage from
+the map of that cycle.
 
 .. list-table::
    :header-rows: 1
@@ -212,10 +213,13 @@ settings from ``k`` and ``c`` in the cycle in which they use them.
      - Write
    * - ``G``
      - arbitration
-     - arbitration, lanes of the granted writes merged
+     - arbitration, write fields of every client registered, map of the
+       granted affine write selected and the settings of the first write
+       stages registered
    * - ``G + 1``
      - row and read valid registered once per group of banks, map registered
-     - network stages ``LOG_L - 1`` down to ``LOG_L / 2``
+     - lanes of the granted writes merged, network stages ``LOG_L - 1`` down
+       to ``LOG_L / 2``
    * - ``G + 2``
      - row and read enable registered per bank, bank read enable
      - network stages ``LOG_L / 2 - 1`` down to 0
@@ -232,19 +236,33 @@ settings from ``k`` and ``c`` in the cycle in which they use them.
      - ``m_rd_rsp_valid`` and data
      -
 
-The read row and enable reach the banks through two register levels, so
-that no register drives more than one group of 32 banks and no net crosses
-more than one group in a cycle. In cycle ``G + 1`` each group of 32 banks has
-its own copy of the granted row and of a read valid (8 copies at full size,
-1 at reduced size). In cycle ``G + 2`` each bank has its own row and enable
-register, which drive its RAM read port and its forwarding compare and
-nothing else. The copies carry the ``keep`` attribute, so that synthesis
-does not merge them back into one register. Write rows, masks and data are
-registered per lane from the start. A write lane is loaded in cycle ``G``
-only when a granted write claims its bank. Every later stage of both
-pipelines changes only after a grant has loaded the stage before it, so
-these stages have no enable, and no enable spans the lanes. Neither change
-adds a cycle, and ``DBF_SPM_RD_LATENCY`` stays at 6.
+No register drives more than one group of 32 lanes or banks, and every
+register copy is a ``dbf_copy_reg`` instance, whose ``keep`` attribute stops
+synthesis from merging the copies back into one register.
+
+The read row and enable reach the banks through two register levels. In
+cycle ``G + 1`` each group of 32 banks has its own copy of the granted row and
+of a read valid (8 copies at full size, 1 at reduced size). In cycle ``G + 2``
+each bank has its own row and enable register, which drive its RAM read port
+and its forwarding compare and nothing else. The group row copies hold their
+value between reads.
+
+A write grant is registered before it reaches a lane. The write row, mode,
+mask and data of every client are registered at the end of every cycle,
+whether or not the client is granted, so that the lanes see in ``G + 1`` the
+fields that were sampled at the grant. The grant, the request valid and the
+mode of every client are copied once per group of 32 lanes, and the row of
+every client once per group. Each lane merges the granted writes from the
+copies of its own group in front of the first network half. The merge adds
+no cycle, and ``DBF_SPM_RD_LATENCY`` stays at 6.
+
+The map of the write network is taken in cycle ``G`` from the granted affine
+write, or is the identity when no affine write is granted. The settings of
+the first write half are computed from it and registered at the end of
+``G``. For the second half the map is registered once per stage and group of
+32 switches, and each copy sets only its own switches in the next cycle. The
+read pipeline keeps its map in the same kind of copies for its two halves,
+held between reads.
 
 Row writes are merged into one lane vector before the write network, which
 then runs as the identity map, so the write network serves every write of the
@@ -312,7 +330,8 @@ Timing
 ------
 
 Two parts of the full-size build were synthesized for ASAP7 and timed at the
-slow corner against the 2.5 ns clock.
+slow corner against the 2.5 ns clock, before the write grants, the sleep
+inputs and the switch settings were registered.
 
 .. list-table::
    :header-rows: 1
@@ -330,13 +349,17 @@ slow corner against the 2.5 ns clock.
      - 89,629
      - 1,544 ps
 
-The arbiter's worst path runs from a request mask through the pairwise
-overlap and the rank chain to a grant. The whole ``dbf_spm`` has not been
-timed at full size since the copies above were added, so the paths from the
-RAM outputs and the fan-out of the grants to the merge of the write lanes
-are not timed. ``make synth-spm`` synthesizes the module with its RAM
-wrappers, networks, arbiters and sleep controller as black boxes and counts
-the loads of its nets (doc/synthesis.rst).
+The arbiter's worst path then ran from a request mask through the pairwise
+overlap and the rank chain to a grant. The arbiter now takes the mode and
+the mask of a write apart, and a network half takes one registered setting
+per switch in place of ``k`` and ``c``, so neither figure belongs to the
+present design. The whole ``dbf_spm`` has not been timed at full size. Its
+paths in cycle ``G`` from the write grant through the map select and the
+settings of the first write stages, and from the sleep registers through
+the next state of a bank to ``bank_ready`` and the arbiters, are therefore
+not timed. ``make synth-spm`` counts the loads of the module's nets with its
+RAM wrappers, networks, arbiters and sleep controller as black boxes
+(doc/synthesis.rst).
 
 Light sleep
 -----------
@@ -357,6 +380,15 @@ presented, and a wake raised 4 or more cycles ahead hides the wake time. A
 wake to awake banks restarts their idle count. Sleep changes timing only.
 The RAM keeps its contents, and no RAM port is enabled while its bank
 sleeps.
+
+The sleep controller takes every input from a register loaded in the cycle
+before: ``sleep_enable``, the OR of the ``s_wake`` bits, the read claim and
+the pending reads once per group of 32 banks, and the write claim and the
+pending writes of each bank from the lane merge. Each bank keeps its state
+one cycle behind and drives ``bank_ready`` and ``bank_asleep`` from its next
+state, so the timing above holds as stated. A grant made in the last idle
+cycle of a bank is counted in the next state of that cycle, and the bank
+stays awake for the access (design-review finding DR-30).
 
 In the cluster, client ``c`` raises ``s_wake[c]`` while either of two
 signals of its unit is set. Both are needed, because each one alone leaves
@@ -430,6 +462,8 @@ them with ``ready``. Every register starts from a random value.
        a rank-7 request under constant rank-0 traffic, for reads and writes;
        sleep after 1,024 idle cycles, requests meeting sleeping banks, a masked write that wakes only its banks,
        a wake pulse, sleep disabled;
+       a read and then a masked write granted in the last idle cycle of their banks, with those banks
+       awake for the next cycles, the other banks asleep and the written words read back;
        a rank-0 and a rank-7 read presented as a reset ends, with rank 0 granted first and rank 7 after
        exactly 64 cycles of waiting under rank-0 traffic;
        a reset with sleep enabled, with every bank awake for the next 1,024 cycles and masked writes in
@@ -448,6 +482,13 @@ The mutant that sets every bit of the aged-grant default in
 assigns every bit before reading it. ``make eqy-spm-row4`` proves it equal to
 the real arbiter with eqy at the reduced size.
 
+The mutant that sets every bit of the idle count's reset value in
+``dbf_spm_sleep`` cannot change an output either. The reset copy of
+``sleep_enable`` holds the enable low in the first cycle after a reset, which
+counts as a claim and clears the count before it is compared. ``make
+sby-spm-row7`` proves the mutated controller equal to the real one, both
+behind that copy, with abc pdr at 2 banks and 16 idle cycles.
+
 The checker ``dbf_spm_sva`` is bound into every ``dbf_spm``, in the unit
 testbench and in the top-level testbench, and asserts:
 
@@ -461,8 +502,12 @@ testbench and in the top-level testbench, and asserts:
 * no request waits more than ``64 + 8 + DBF_WAKE_CYCLES`` cycles;
 * no RAM port is enabled on a sleeping bank or in reset, and no bank sleeps
   while ``sleep_enable`` is low;
+* no bank sleeps within three cycles after a grant that claims it;
 * every group copy of the read row and valid equals the grant of the cycle
   before, and every bank copy equals the grant two cycles before.
+
+The checker ``dbf_copy_reg_sva`` of the library asserts for every register
+copy of the scratchpad that it equals its source of the cycle before.
 
 Its cover points record a forwarded word, granted affine reads and writes, a
 granted boosted read, all eight writes granted in one cycle, and reads,

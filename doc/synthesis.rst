@@ -453,6 +453,9 @@ the netlist gives their pins no direction.
 
 The first figures of each row below come from the same target run on the
 tree before the copies described in doc/spm.rst and doc/ntt.rst were added.
+For ``make synth-spm`` that tree already held the read row and enable copies,
+and the figures after are those of the registered write grants, sleep inputs,
+network maps and switch settings.
 
 .. list-table::
    :header-rows: 1
@@ -464,11 +467,11 @@ tree before the copies described in doc/spm.rst and doc/ntt.rst were added.
      - Largest register net after
      - Largest net after
    * - ``make synth-spm``
-     - 384,336
-     - 12,049 (``wr_busy_1_reg``)
      - 290,623
      - 33 (``forward_hit_reg[0]``)
-     - 10,183 (the write grant ``s_wr_req_ready[0]``)
+     - 317,261
+     - 64 (a group copy of a write mode)
+     - 94 (a bit of the write map in the grant cycle)
    * - ``make synth-ntt``
      - 140,683
      - 8,196 (``tag_reg[89][3]``, the pass flag at the output)
@@ -486,15 +489,25 @@ Before the change the frame banks had no register of their own on the
 address path. Their row address came from the tag register through the
 ``advance`` select in ``dbf_ntt``, and inside the frames one address bit
 reached 768 macro pins and the read enable port 1,704 cell inputs. After
-it, every net driven by a register in these three modules has at most 37
-loads. The large nets that remain are combinational nets of the cycle in
-which they are decided: the write grants of the scratchpad, which reach the
-merge and the load enables of every lane they claim, and ``advance`` of the
-NTT pipe, which enables every stage register. In ``dbf_ntt`` the largest
-``advance`` net grew from 21,207 to 29,613 gate inputs, because the layer
-input and output registers now load on ``advance`` alone instead of on
-``advance`` and a stage valid, whose own net reached 8,193 inputs.
-doc/known_issues.rst lists both.
+it, every net driven by a register in the two NTT modules has at most 37
+loads. The large net that remains there is ``advance`` of the NTT pipe, a
+combinational net of the cycle in which it is decided, which enables every
+stage register. In ``dbf_ntt`` the largest ``advance`` net grew from 21,207
+to 29,613 gate inputs, because the layer input and output registers now load
+on ``advance`` alone instead of on ``advance`` and a stage valid, whose own
+net reached 8,193 inputs. doc/known_issues.rst lists it.
+
+In ``dbf_spm`` the write grant reached the merge and load enables of every
+lane it could claim, 10,183 gate inputs for one grant bit. Registered and
+copied per group of 32 lanes, the grants and every other control net of the
+module stay under 100 loads. The largest is the write map of the grant
+cycle, which is selected by the grant and sets the first write stages. The
+flip-flops grew from 74,265 to 133,470, mostly the write fields of the eight
+clients, which are now registered in every cycle, and the other cells fell
+from 216,358 to 183,791. The network halves, the arbiters, the sleep controller and the
+RAM wrappers stay black boxes here, so each setting register counts one load
+for the switch it drives, and the nets inside the sleep controller and a RAM
+wrapper are not counted.
 
 Lane fan-out
 ------------

@@ -1257,6 +1257,22 @@ top-level tests of either size and ``make elab-full`` were not run after the
 change, because the memory of the shared machine was not free for the
 top-level simulator builds during this release.
 
+After the scratchpad's write grants, sleep inputs, network maps and switch
+settings were registered, ``spm`` and ``spm_full`` passed with the new test
+of a grant in the last idle cycle and the new assertion, and a unit testbench
+build at 128 lanes (not a make target) passed all 8,192 affine maps, with
+two map copies per stage. A copy of the tree whose sleep controller saw the
+claims a cycle late without keeping its state behind failed ``spm`` at that
+test. ``make formal-spm_wr_arb`` passed with the arbiter's new inputs, and
+mutant rows 4 to 7 were run through ``scripts/mutants.py``: rows 5 and 6 were
+killed, and rows 4 and 7 were proved equivalent by ``make eqy-spm-row4`` and
+``make sby-spm-row7``. ``make lint-verilator-reduced``, ``make
+lint-slang-reduced`` and ``make lint-slang-full`` passed. No top-level test
+of either size was run after the change, because the reduced-size
+top-level simulator did not finish building in the time at hand on the
+shared machine, and ``make lint-verilator-full`` and both elab targets were
+not run.
+
 ``top_kxu_rate`` (seed 45, 24,199 cycles) and ``top_kxu_rate_long`` (seed
 46, 63,994 cycles, at 976 cycles a second on the optimized simulator) passed
 at the full size. Their rates include the seed read and the pipeline fill of

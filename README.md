@@ -96,7 +96,7 @@ and calls it.
 | `make coverage` | merges the line, branch and cover-point data of a `make test COVERAGE=1` run and checks the 90% goals after the exclusions in dv/coverage/exclusions.txt |
 | `make ci` | every CI stage as one job of a single make: lint, elab, formal, mutants, test on instrumented simulators, then coverage, each with its wall and CPU time |
 | `make model` | the Murphi model of the exchange protocol (rumur), outside CI |
-| `make eqy-spm-row4`, `make eqy-msa-row35`, `make eqy-p2u-row39`, `make sby-ntt-row9` | equivalence proofs of four mutant rows |
+| `make eqy-spm-row4`, `make sby-spm-row7`, `make eqy-msa-row35`, `make eqy-p2u-row39`, `make sby-ntt-row9` | equivalence proofs of five mutant rows |
 | `make synth-NAME` | ASAP7 synthesis and timing of one block (mont, barrett, butterfly, ram, ewu_lane, msa_pe, msa_reducer, msa_seq, msa_seq_reduced, keccak_round, kxu_sampler, aut, p2u_lane, xch) |
 | `make synth-msa_array` | ASAP7 synthesis and timing of the full-size array core, with the PE and edge reducer as extracted timing models, and its fan-out report (doc/synthesis.rst) |
 | `make synth-spm`, `make synth-ntt`, `make synth-ntt_frames` | ASAP7 synthesis of the full-size scratchpad, NTT unit or NTT frames with the named children as black boxes, and its fan-out report, without timing (doc/synthesis.rst) |
@@ -179,7 +179,7 @@ Targets marked long run outside CI (`make long` or their own name).
 | worst setup slack and cells, array sequencer with its row register file at full size | 0 ps or more | 1,338 ps, 125,331 cells | `make synth-msa_seq` |
 | worst setup slack, array sequencer at the reduced size | 0 ps or more | 1,326 ps | `make synth-msa_seq_reduced` |
 | worst setup slack and cells, array core at full size with the PE and edge reducer as extracted models (ports not timed) | 0 ps or more | 1,093.8 ps, 172,643 cells, largest control net 66 gate inputs | `make synth-msa_array` |
-| cells and largest net driven by a register, scratchpad at full size with its children as black boxes | none | 290,623 cells, 33 loads (12,049 before its copies) | `make synth-spm` |
+| cells and largest net driven by a register, scratchpad at full size with its children as black boxes | none | 317,261 cells, 64 loads (12,049 before its copies) | `make synth-spm` |
 | cells and largest net driven by a register, NTT unit at full size with its children as black boxes | none | 140,512 cells, 36 loads (8,196 before its copies) | `make synth-ntt` |
 | cells and largest net driven by a register, NTT frames at full size | none | 101,884 cells, 37 loads | `make synth-ntt_frames` |
 | most lane inputs on one net, element-wise unit at full size (lanes as black boxes, not timed) | 32 or fewer | 32, 627,386 cells without lanes | `make synth-ewu_fanout` |
