@@ -1266,12 +1266,11 @@ claims a cycle late without keeping its state behind failed ``spm`` at that
 test. ``make formal-spm_wr_arb`` passed with the arbiter's new inputs, and
 mutant rows 4 to 7 were run through ``scripts/mutants.py``: rows 5 and 6 were
 killed, and rows 4 and 7 were proved equivalent by ``make eqy-spm-row4`` and
-``make sby-spm-row7``. ``make lint-verilator-reduced``, ``make
-lint-slang-reduced`` and ``make lint-slang-full`` passed. No top-level test
-of either size was run after the change, because the reduced-size
+``make sby-spm-row7``. Both lint targets of both sizes passed. No top-level
+test of either size was run after the change, because the reduced-size
 top-level simulator did not finish building in the time at hand on the
-shared machine, and ``make lint-verilator-full`` and both elab targets were
-not run.
+shared machine. ``make elab-reduced`` passed, and ``make elab-full`` was not
+run.
 
 ``top_kxu_rate`` (seed 45, 24,199 cycles) and ``top_kxu_rate_long`` (seed
 46, 63,994 cycles, at 976 cycles a second on the optimized simulator) passed
