@@ -5,7 +5,10 @@ module dbf_copy_reg #(
     parameter [WIDTH-1:0] RESET_VALUE = {WIDTH{1'b0}}
 ) (
     input  wire                    clk,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // copies without reset leave it open
     input  wire                    rst,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [       WIDTH-1:0] d,
     output wire [COPIES*WIDTH-1:0] q
 );
@@ -13,10 +16,13 @@ module dbf_copy_reg #(
   genvar copy;
   generate
     for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
-      // kept apart so that synthesis does not merge the copies back into one net
+      // kept apart so that synthesis does not merge the copies back into one
+      // net, with keep on the processes too, because on the register alone it
+      // still lets the flops be merged
       (* keep *) reg [WIDTH-1:0] copy_reg;
 
       if (RESET != 0) begin : g_reset
+        (* keep *)
         always @(posedge clk) begin
           if (rst) begin
             copy_reg <= RESET_VALUE;
@@ -25,6 +31,7 @@ module dbf_copy_reg #(
           end
         end
       end else begin : g_data
+        (* keep *)
         always @(posedge clk) begin
           copy_reg <= d;
         end
