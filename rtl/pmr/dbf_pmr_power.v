@@ -99,7 +99,7 @@ module dbf_pmr_power (
   wire soft_busy = soft_state_reg != SOFT_IDLE;
   wire domain_up = (state_reg == PM_RUN) || (state_reg == PM_DRAIN) || (state_reg == PM_DENIED);
   wire soft_start = soft_reset_request && !soft_busy && domain_up;
-  wire drained = cp_idle && (&axi_idle) && !soft_busy;
+  wire drained = cp_idle && (&axi_idle) && !soft_busy && !soft_start;
 
   // soft reset
   always @* begin

@@ -1120,6 +1120,63 @@ module tb_dbf_pmr;
     write_reg(12'h088, 32'h0001_0000, 4'hf);
   endtask
 
+  // A SOFT_RESET written in the cycle in which the drain completes must run
+  // with the clock on, and the accept must wait until it has ended.
+  task automatic test_soft_reset_at_drain();
+    int request;
+    int reset_start;
+    int reset_end;
+    int accept;
+    int wake;
+    int at;
+
+    write_reg(12'h080, 32'h1, 4'hf);
+    write_reg(12'h010, 32'h0000000d, 4'hf);
+    cp_idle = 1'b0;
+    axi_idle = 2'b11;
+    shim_busy_cycles = 3;
+    shim_follow = 1;
+    drop_qreqn(request);
+    repeat (DRAIN_SETTLE + 3) @(negedge clk);
+    fork
+      write_reg(12'h010, 32'h0000000f, 4'h1);
+      begin
+        #1;
+        while (!dut.u_power.soft_reset_request) begin
+          @(negedge clk);
+          #1;
+        end
+        cp_idle = 1'b1;
+      end
+    join_none
+    wait_for(SIG_COMPUTE_RST, 1'b1, reset_start, 40);
+    check(qacceptn, "no accept in the cycle the soft reset starts");
+    while (compute_rst) begin
+      check(qacceptn, "no accept during the soft reset");
+      check(cluster_clock_enable, "clock runs for the soft reset");
+      @(negedge clk);
+      #1;
+    end
+    reset_end = cycle;
+    check(reset_end - reset_start == SOFT_RESET_CYCLES, "soft reset length before the accept");
+    wait fork;
+    wait_for(SIG_QACCEPTN, 1'b0, accept, 100);
+    check(accept > reset_end, $sformatf(
+          "accept in cycle %0d after the soft reset ended in %0d", accept, reset_end));
+    wait_for(SIG_ACK, 1'b1, at, 50);
+    shim_follow = 0;
+    raise_qreqn(wake);
+    wait_for(SIG_QACCEPTN, 1'b1, at, 100);
+    foreach (regs[i]) begin
+      if (regs[i].name.substr(6, 9) == "TAIL" || regs[i].name.substr(6, 9) == "CTRL") model[i] = 0;
+    end
+    model[find_reg(12'h03c)] = 0;
+    model[find_reg(12'h010)] = 32'hd;
+    write_reg(12'h010, 32'h0000000c, 4'hf);
+    model[find_reg(12'h010)] = 32'hc;
+    write_reg(12'h080, 32'h0, 4'hf);
+  endtask
+
   // full power-down and power-up, with a held write across the wake reset
   task automatic test_power_cycle(int drain_cycles, bit reads_in_flight);
     int request;
@@ -1429,6 +1486,7 @@ module tb_dbf_pmr;
     test_power_cycle(30, 0);
     test_power_cycle(0, 1);
     test_power_cycle(200, 0);
+    test_soft_reset_at_drain();
     test_qactive();
     test_gates();
     test_access(200);
