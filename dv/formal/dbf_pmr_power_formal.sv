@@ -1,0 +1,183 @@
+module dbf_pmr_power_formal (
+    input logic        clk,
+    input logic        rst,
+    input logic        soft_reset_request,
+    input logic        fetch_enable,
+    input logic        q_enable,
+    input logic [31:0] q_timeout,
+    input logic        cp_idle,
+    input logic [ 1:0] axi_idle,
+    input logic [ 1:0] shim_clear,
+    input logic        qreqn,
+    input logic        pwr_down_ack
+);
+
+  localparam logic [31:0] DRAIN_SETTLE = 32'd4;
+
+  logic       qacceptn;
+  logic       qdeny;
+  logic       pwr_iso_req;
+  logic       pwr_ret_req;
+  logic       pwr_down_req;
+  logic       compute_rst;
+  logic       retained_rst;
+  logic       cluster_clock_enable;
+  logic       cfg_fetch_enable;
+  logic       soft_reset_start;
+  logic       soft_reset_busy;
+  logic       compute_reset_status;
+  logic       compute_running;
+  logic       quiesced;
+  logic [2:0] pm_state;
+
+  dbf_pmr_power dut (
+      .clk                 (clk),
+      .rst                 (rst),
+      .soft_reset_request  (soft_reset_request),
+      .fetch_enable        (fetch_enable),
+      .q_enable            (q_enable),
+      .q_timeout           (q_timeout),
+      .cp_idle             (cp_idle),
+      .axi_idle            (axi_idle),
+      .shim_clear          (shim_clear),
+      .qreqn               (qreqn),
+      .qacceptn            (qacceptn),
+      .qdeny               (qdeny),
+      .pwr_iso_req         (pwr_iso_req),
+      .pwr_ret_req         (pwr_ret_req),
+      .pwr_down_req        (pwr_down_req),
+      .pwr_down_ack        (pwr_down_ack),
+      .compute_rst         (compute_rst),
+      .retained_rst        (retained_rst),
+      .cluster_clock_enable(cluster_clock_enable),
+      .cfg_fetch_enable    (cfg_fetch_enable),
+      .soft_reset_start    (soft_reset_start),
+      .soft_reset_busy     (soft_reset_busy),
+      .compute_reset_status(compute_reset_status),
+      .compute_running     (compute_running),
+      .quiesced            (quiesced),
+      .pm_state            (pm_state)
+  );
+
+  // start in reset
+  logic started = 1'b0;
+  always_ff @(posedge clk) started <= 1'b1;
+  always_comb if (!started) assume (rst);
+
+  // previous cycle
+  logic past_valid;
+  logic past_qreqn;
+  logic past_qacceptn;
+  logic past_qdeny;
+  logic past_iso;
+  logic past_ret;
+  logic past_down;
+  logic past_ack;
+  logic past_drained;
+  logic past_compute_rst;
+
+  always_ff @(posedge clk) begin
+    past_valid <= !rst;
+    past_qreqn <= qreqn;
+    past_qacceptn <= qacceptn;
+    past_qdeny <= qdeny;
+    past_iso <= pwr_iso_req;
+    past_ret <= pwr_ret_req;
+    past_down <= pwr_down_req;
+    past_ack <= pwr_down_ack;
+    past_drained <= cp_idle && (&axi_idle) && !soft_reset_busy && !soft_reset_start;
+    past_compute_rst <= compute_rst;
+  end
+
+  // controller and switch follow their four-phase handshakes
+  always_comb begin
+    if (!rst && past_valid) begin
+      if (!qreqn && past_qreqn) assume (past_qacceptn && !past_qdeny);
+      if (qreqn && !past_qreqn) assume (!past_qacceptn || past_qdeny);
+    end
+    if (started && !rst && pwr_down_ack && !past_ack) assume (past_valid && past_down);
+    if (started && !rst && !pwr_down_ack && past_ack) assume (!past_down);
+  end
+
+  // the cluster is reset only while its power switch is on
+  always_comb if (rst) assume (!pwr_down_ack);
+
+  // Q_TIMEOUT is set while no request is pending
+  logic [31:0] past_timeout;
+
+  always_ff @(posedge clk) past_timeout <= q_timeout;
+
+  always_comb begin
+    if (!rst && past_valid && !qreqn && !past_qreqn) assume (q_timeout == past_timeout);
+  end
+
+  // cycles since the request while the device has neither accepted nor denied
+  logic [32:0] wait_count;
+
+  always_ff @(posedge clk) begin
+    if (rst || qreqn || !qacceptn || qdeny) wait_count <= '0;
+    else wait_count <= wait_count + 1'b1;
+  end
+
+  wire [32:0] deny_after = (q_timeout > DRAIN_SETTLE) ? {1'b0, q_timeout} : {1'b0, DRAIN_SETTLE};
+
+  always_comb begin
+    if (!rst && past_valid) begin
+      // Q-channel device side
+      assert (!(!qacceptn && qdeny));
+      if (!qacceptn && past_qacceptn) assert (!past_qreqn && past_drained);
+      if (qacceptn && !past_qacceptn) assert (past_qreqn && !past_iso && !past_ack);
+      if (qdeny && !past_qdeny) assert (!past_qreqn && past_qacceptn);
+      if (!qdeny && past_qdeny) assert (past_qreqn);
+
+      // power switch order
+      assert (!pwr_ret_req || pwr_iso_req);
+      assert (!pwr_down_req || pwr_ret_req);
+      assert (!pwr_iso_req || !qacceptn);
+      if (pwr_iso_req && !past_iso) assert (!past_qacceptn);
+      if (pwr_ret_req && !past_ret) assert (past_iso);
+      if (pwr_down_req && !past_down) assert (past_ret);
+      if (!pwr_down_req && past_down) assert (past_ack && past_qreqn);
+      if (!pwr_ret_req && past_ret) assert (!past_down && !past_ack && !past_compute_rst);
+      if (!pwr_iso_req && past_iso) assert (!past_ret);
+      assert (!compute_running || qacceptn);
+
+      // request levels in each state and step
+      assert (dut.state_reg <= 3'd5);
+      assert (dut.soft_state_reg != 2'd3);
+      assert (dut.soft_rst_reg == (dut.soft_state_reg == 2'd1));
+      assert (dut.wake_rst_reg == (dut.state_reg == 3'd4 && dut.step_reg == 3'd1));
+      if (dut.soft_state_reg != 2'd0) assert (dut.state_reg <= 3'd1 || dut.state_reg == 3'd5);
+      case (dut.state_reg)
+        3'd2: begin
+          assert (dut.step_reg <= 3'd3);
+          assert (pwr_iso_req == (dut.step_reg >= 3'd1));
+          assert (pwr_ret_req == (dut.step_reg >= 3'd2));
+          assert (pwr_down_req == (dut.step_reg == 3'd3));
+          assert (!pwr_down_ack || dut.step_reg == 3'd3);
+        end
+        3'd3: assert (pwr_iso_req && pwr_ret_req && pwr_down_req && pwr_down_ack);
+        3'd4: begin
+          assert (dut.step_reg <= 3'd4);
+          assert (!pwr_down_req && qreqn);
+          assert (pwr_iso_req == (dut.step_reg <= 3'd3));
+          assert (pwr_ret_req == (dut.step_reg <= 3'd2));
+          assert (!pwr_down_ack || dut.step_reg == 3'd0);
+        end
+        default: assert (!pwr_iso_req && !pwr_ret_req && !pwr_down_req && !pwr_down_ack);
+      endcase
+
+      // answer within the time-out, with the drain count as its witness
+      assert (qdeny == (dut.state_reg == 3'd5));
+      assert (qacceptn == (dut.state_reg <= 3'd1 || dut.state_reg == 3'd5));
+      if (dut.state_reg == 3'd0) assert (wait_count == '0);
+      if (dut.state_reg == 3'd1) begin
+        assert (!qreqn);
+        assert (wait_count == {1'b0, dut.drain_count_reg} + 33'd1);
+        assert (dut.drain_count_reg <= deny_after[31:0]);
+      end
+      if (!qreqn && qacceptn && !qdeny) assert (wait_count <= deny_after + 33'd1);
+    end
+  end
+
+endmodule
