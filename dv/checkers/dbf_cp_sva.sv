@@ -117,7 +117,7 @@ bind dbf_cp dbf_cp_sva #(
 );
 
 module dbf_cp_queue_sva #(
-    parameter int DEPTH = 64,
+    parameter int DEPTH  = 64,
     parameter int SLOT_W = 6
 ) (
     input logic              clk,
@@ -184,9 +184,25 @@ module dbf_cp_issue_sva #(
     input logic [WINDOW_DEPTH*6-1:0] slot_partner,
     input logic [WINDOW_DEPTH*4-1:0] slot_unit,
     input logic [               8:0] head_valid,
-    input logic [               5:0] head              [9],
-    input logic [               5:0] head_partner      [9],
-    input logic [               3:0] head_partner_unit [9]
+    input logic [               5:0] head             [9],
+    input logic [               5:0] head_partner     [9],
+    input logic [               3:0] head_partner_unit[9],
+    input logic [  WINDOW_DEPTH-1:0] slot_ready,
+    input logic [WINDOW_DEPTH*2-1:0] slot_ring,
+    input logic [               3:0] ring_block,
+    input logic                      ram_a_write,
+    input logic [               5:0] ram_a_slot,
+    input logic                      ram_b_write,
+    input logic [               5:0] ram_b_slot,
+    input logic                      mark_valid,
+    input logic [               5:0] mark_slot,
+    input logic                      mark_pair_valid,
+    input logic [               5:0] mark_pair_slot,
+    input logic [               1:0] poison_valid,
+    input logic [              11:0] poison_slot,
+    input logic [               8:0] m_issue_valid,
+    input logic [               8:0] m_issue_ready,
+    input logic [              53:0] m_issue_slot
 );
 
   // only the two halves of a pair are pushed in one cycle
@@ -200,6 +216,65 @@ module dbf_cp_issue_sva #(
         slot_partner[head[u]*6+:6] == head_partner[u]
         && slot_unit[head_partner[u]*4+:4] == head_partner_unit[u])
     else $error("dbf_cp_issue %m: unit %0d head has the wrong pair partner", u);
+  end
+
+  // slots chosen, poisoned and sent since they entered
+  localparam int W = WINDOW_DEPTH;
+  logic [W-1:0] marked;
+  logic [W-1:0] poisoned;
+  logic [W-1:0] sent;
+  logic [W-1:0] send_now;
+  bit reset_seen = 1'b0;
+
+  wire [W-1:0] entry_bit = (ram_a_write ? W'(1) << ram_a_slot : '0)
+      | (ram_b_write ? W'(1) << ram_b_slot : '0);
+  wire [W-1:0] mark_bit = (mark_valid ? W'(1) << mark_slot : '0)
+      | (mark_pair_valid ? W'(1) << mark_pair_slot : '0);
+  wire [W-1:0] poison_bit = (poison_valid[0] ? W'(1) << poison_slot[5:0] : '0)
+      | (poison_valid[1] ? W'(1) << poison_slot[11:6] : '0);
+
+  always_comb begin
+    send_now = '0;
+    for (int u = 0; u < 9; u++) begin
+      if (m_issue_valid[u] && m_issue_ready[u]) send_now |= W'(1) << m_issue_slot[u*6+:6];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+      marked <= '0;
+      poisoned <= '0;
+      sent <= '0;
+    end else begin
+      marked <= (marked | mark_bit) & ~entry_bit;
+      poisoned <= (poisoned | poison_bit) & ~entry_bit;
+      sent <= (sent | send_now) & ~entry_bit;
+    end
+  end
+
+  // a choice is a ready slot of an unblocked ring, and a pair is chosen whole
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      mark_valid |-> slot_ready[mark_slot] && !ring_block[slot_ring[mark_slot*2+:2]])
+  else $error("dbf_cp_issue %m: slot %0d chosen while not ready", mark_slot);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      mark_valid |-> mark_pair_valid == slot_pair[mark_slot]
+      && (!mark_pair_valid || (mark_pair_slot == slot_partner[mark_slot*6+:6]
+      && slot_ready[mark_pair_slot])))
+  else $error("dbf_cp_issue %m: pair of slot %0d chosen apart", mark_slot);
+
+  // each slot goes to its unit once, after its choice, never after poison,
+  // and a pair's halves go together
+  for (genvar u = 0; u < 9; u++) begin : g_send
+    wire [5:0] slot = m_issue_slot[u*6+:6];
+
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        m_issue_valid[u] && m_issue_ready[u] |-> marked[slot] && !sent[slot] && !poisoned[slot])
+    else $error("dbf_cp_issue %m: slot %0d sent to unit %0d twice or unchosen", slot, u);
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        m_issue_valid[u] && m_issue_ready[u] && slot_pair[slot]
+        |-> send_now[slot_partner[slot*6+:6]])
+    else $error("dbf_cp_issue %m: slot %0d sent without its pair partner", slot);
   end
 
 endmodule
@@ -216,5 +291,255 @@ bind dbf_cp_issue dbf_cp_issue_sva #(
     .head_valid(head_valid),
     .head(head),
     .head_partner(head_partner),
-    .head_partner_unit(head_partner_unit)
+    .head_partner_unit(head_partner_unit),
+    .slot_ready(slot_ready),
+    .slot_ring(slot_ring),
+    .ring_block(ring_block),
+    .ram_a_write(ram_a_write),
+    .ram_a_slot(ram_a_slot),
+    .ram_b_write(ram_b_write),
+    .ram_b_slot(ram_b_slot),
+    .mark_valid(mark_valid),
+    .mark_slot(mark_slot),
+    .mark_pair_valid(mark_pair_valid),
+    .mark_pair_slot(mark_pair_slot),
+    .poison_valid(poison_valid),
+    .poison_slot(poison_slot),
+    .m_issue_valid(m_issue_valid),
+    .m_issue_ready(m_issue_ready),
+    .m_issue_slot(m_issue_slot)
+);
+
+module dbf_cp_window_sva #(
+    parameter int WINDOW_DEPTH = 64,
+    parameter int RANGE_W = 11
+) (
+    input logic                  clk,
+    input logic                  rst,
+    input logic                  ram_a_write,
+    input logic [           5:0] ram_a_slot,
+    input logic                  ram_b_write,
+    input logic [           5:0] ram_b_slot,
+    input logic                  ent_pair,
+    input logic [           1:0] ent_ring,
+    input logic [           7:0] ent_a_status,
+    input logic [           7:0] ent_b_status,
+    input logic                  ent_a_fence,
+    input logic                  ent_a_modload,
+    input logic [10*RANGE_W-1:0] ent_a_ranges,
+    input logic [10*RANGE_W-1:0] ent_b_ranges,
+    input logic [          31:0] ent_a_seq,
+    input logic [          31:0] ent_b_seq,
+    input logic [           3:0] ring_halted,
+    input logic                  halt_valid,
+    input logic [           1:0] halt_ring,
+    input logic                  rec_valid,
+    input logic [          31:0] rec_seq,
+    input logic [           5:0] leave_slot,
+    input logic                  mark_valid,
+    input logic [           5:0] mark_slot,
+    input logic                  mark_pair_valid,
+    input logic [           5:0] mark_pair_slot,
+    input logic                  done_valid,
+    input logic [           5:0] done_slot,
+    input logic [           1:0] poison_valid,
+    input logic [          11:0] poison_slot,
+    input logic [           6:0] window_count
+);
+
+  localparam int W = WINDOW_DEPTH;
+  localparam int RANGES_W = 10 * RANGE_W;
+
+  // shadow window
+  logic [W-1:0] sh_valid;
+  logic [W-1:0] sh_run;
+  logic [W-1:0] sh_wait_all;
+  logic [W-1:0] sh_barrier;
+  logic [W-1:0] sh_pair;
+  logic [W-1:0] sh_marked;
+  logic [W-1:0] sh_done;
+  logic [W-1:0] sh_poisoned;
+  logic [W-1:0] sh_cancelled;
+  logic [W-1:0] sh_older[W];
+  logic [5:0] sh_partner[W];
+  logic [1:0] sh_ring[W];
+  logic [31:0] sh_seq[W];
+  logic [RANGES_W-1:0] sh_ranges[W];
+  bit reset_seen = 1'b0;
+
+  function automatic logic overlap(
+      input logic [RANGE_W-1:0] a_start, input logic [RANGE_W-1:0] a_end,
+      input logic [RANGE_W-1:0] b_start, input logic [RANGE_W-1:0] b_end);
+    return (a_start < b_end) && (b_start < a_end);
+  endfunction
+
+  // ranges are SRC0 to SRC2 then DST0 and DST1
+  function automatic logic conflict(input logic [RANGES_W-1:0] younger,
+                                    input logic [RANGES_W-1:0] older);
+    logic hit = 1'b0;
+    for (int m = 0; m < 5; m++) begin
+      for (int n = 0; n < 5; n++) begin
+        if ((m >= 3 || n >= 3) && overlap(
+                younger[2*m*RANGE_W+:RANGE_W],
+                younger[(2*m+1)*RANGE_W+:RANGE_W],
+                older[2*n*RANGE_W+:RANGE_W],
+                older[(2*n+1)*RANGE_W+:RANGE_W]
+            )) begin
+          hit = 1'b1;
+        end
+      end
+    end
+    return hit;
+  endfunction
+
+  // slots the chosen one must wait for
+  function automatic logic blocked(input int s);
+    logic hit = 1'b0;
+    for (int t = 0; t < W; t++) begin
+      if (sh_valid[t] && sh_older[s][t] && !(sh_pair[s] && int'(sh_partner[s]) == t)
+          && (sh_barrier[t] || sh_wait_all[s]
+              || (sh_run[t] && conflict(
+              sh_ranges[s], sh_ranges[t]
+          )))) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
+  wire entry_cancel = ring_halted[ent_ring] || (halt_valid && halt_ring == ent_ring);
+  wire a_runs = !entry_cancel && ent_a_status == 8'h00 && (!ent_pair || ent_b_status == 8'h00);
+  wire [W-1:0] a_bit = ram_a_write ? W'(1) << ram_a_slot : '0;
+  wire [W-1:0] b_bit = ram_b_write ? W'(1) << ram_b_slot : '0;
+  wire [W-1:0] entry_bit = a_bit | b_bit;
+  wire [W-1:0] leave_bit = rec_valid ? W'(1) << leave_slot : '0;
+  wire [W-1:0] mark_bit = (mark_valid ? W'(1) << mark_slot : '0)
+      | (mark_pair_valid ? W'(1) << mark_pair_slot : '0);
+  wire [W-1:0] poison_bit = (poison_valid[0] ? W'(1) << poison_slot[5:0] : '0)
+      | (poison_valid[1] ? W'(1) << poison_slot[11:6] : '0);
+  wire [W-1:0] done_bit = done_valid ? W'(1) << done_slot : '0;
+  logic [W-1:0] cancel_bit;
+
+  always_comb begin
+    for (int t = 0; t < W; t++) begin
+      cancel_bit[t] = halt_valid && sh_valid[t] && !sh_marked[t] && sh_ring[t] == halt_ring
+          && sh_older[t][leave_slot];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      reset_seen <= 1'b1;
+      sh_valid <= '0;
+      sh_marked <= '0;
+      sh_done <= '0;
+      sh_poisoned <= '0;
+      sh_cancelled <= '0;
+    end else begin
+      sh_valid <= (sh_valid & ~leave_bit) | entry_bit;
+      sh_marked <= (sh_marked | mark_bit) & ~entry_bit & ~leave_bit;
+      sh_done <= (sh_done | done_bit) & ~entry_bit & ~leave_bit;
+      sh_poisoned <= (sh_poisoned | poison_bit) & ~entry_bit & ~leave_bit;
+      sh_cancelled <= (sh_cancelled | cancel_bit) & ~entry_bit & ~leave_bit;
+    end
+    for (int t = 0; t < W; t++) begin
+      sh_older[t] <= sh_older[t] & ~leave_bit;
+      if (rec_valid && sh_pair[leave_slot] && int'(sh_partner[leave_slot]) == t) sh_pair[t] <= 1'b0;
+      if (a_bit[t]) begin
+        sh_older[t] <= sh_valid & ~leave_bit;
+        sh_run[t] <= a_runs;
+        sh_wait_all[t] <= ent_a_fence || ent_a_modload;
+        sh_barrier[t] <= a_runs && (ent_a_fence || ent_a_modload);
+        sh_pair[t] <= ent_pair;
+        sh_partner[t] <= ram_b_slot;
+        sh_ring[t] <= ent_ring;
+        sh_seq[t] <= ent_a_seq;
+        sh_ranges[t] <= ent_a_ranges;
+      end
+      if (b_bit[t]) begin
+        sh_older[t] <= (sh_valid & ~leave_bit) | a_bit;
+        sh_run[t] <= a_runs;
+        sh_wait_all[t] <= 1'b0;
+        sh_barrier[t] <= 1'b0;
+        sh_pair[t] <= 1'b1;
+        sh_partner[t] <= ram_a_slot;
+        sh_ring[t] <= ent_ring;
+        sh_seq[t] <= ent_b_seq;
+        sh_ranges[t] <= ent_b_ranges;
+      end
+    end
+  end
+
+  // entry only into free slots
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) window_count == 7'($countones(
+      sh_valid
+  )))
+  else $error("dbf_cp_window %m: window count differs from the slots held");
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      ram_a_write |-> !sh_valid[ram_a_slot])
+  else $error("dbf_cp_window %m: entry into a held slot %0d", ram_a_slot);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      ram_b_write |-> ram_a_write && ram_b_slot != ram_a_slot && !sh_valid[ram_b_slot])
+  else $error("dbf_cp_window %m: pair entry into a held slot %0d", ram_b_slot);
+
+  // leave once, finished, with the record of that slot
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      rec_valid |-> sh_valid[leave_slot] && rec_seq == sh_seq[leave_slot])
+  else $error("dbf_cp_window %m: record of slot %0d left twice or with another SEQ", leave_slot);
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      rec_valid |-> !sh_marked[leave_slot] || sh_done[leave_slot] || sh_poisoned[leave_slot])
+  else $error("dbf_cp_window %m: slot %0d left before its unit reported", leave_slot);
+
+  // a chosen slot runs, is chosen once, is not cancelled and waits for no older slot
+  for (genvar h = 0; h < 2; h++) begin : g_mark
+    wire chosen = (h == 0) ? mark_valid : mark_pair_valid;
+    wire [5:0] slot = (h == 0) ? mark_slot : mark_pair_slot;
+
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        chosen |-> sh_valid[slot] && sh_run[slot] && !sh_marked[slot])
+    else $error("dbf_cp_window %m: slot %0d chosen twice or without running", slot);
+    assert property (@(posedge clk) disable iff (rst || !reset_seen)
+        chosen |-> !sh_cancelled[slot] && !cancel_bit[slot])
+    else $error("dbf_cp_window %m: cancelled slot %0d chosen", slot);
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) chosen |-> !blocked(slot))
+    else $error("dbf_cp_window %m: slot %0d chosen before an older conflicting slot left", slot);
+  end
+
+endmodule
+
+bind dbf_cp_window dbf_cp_window_sva #(
+    .WINDOW_DEPTH(WINDOW_DEPTH),
+    .RANGE_W     (RANGE_W)
+) u_window_sva (
+    .clk            (clk),
+    .rst            (rst),
+    .ram_a_write    (ram_a_write),
+    .ram_a_slot     (ram_a_slot),
+    .ram_b_write    (ram_b_write),
+    .ram_b_slot     (ram_b_slot),
+    .ent_pair       (ent_pair),
+    .ent_ring       (ent_ring),
+    .ent_a_status   (ent_a_status),
+    .ent_b_status   (ent_b_status),
+    .ent_a_fence    (ent_a_fence),
+    .ent_a_modload  (ent_a_modload),
+    .ent_a_ranges   (ent_a_ranges),
+    .ent_b_ranges   (ent_b_ranges),
+    .ent_a_seq      (ent_a_seq),
+    .ent_b_seq      (ent_b_seq),
+    .ring_halted    (ring_halted),
+    .halt_valid     (halt_valid),
+    .halt_ring      (halt_ring),
+    .rec_valid      (rec_valid),
+    .rec_seq        (rec_seq),
+    .leave_slot     (leave_slot_reg),
+    .mark_valid     (mark_valid),
+    .mark_slot      (mark_slot),
+    .mark_pair_valid(mark_pair_valid),
+    .mark_pair_slot (mark_pair_slot),
+    .done_valid     (done_valid),
+    .done_slot      (done_slot),
+    .poison_valid   (poison_valid),
+    .poison_slot    (poison_slot),
+    .window_count   (window_count)
 );

@@ -27,7 +27,12 @@ module dbf_pmr_sva (
     input logic        pwr_down_ack,
     input logic        cluster_clock_enable,
     input logic        compute_rst,
-    input logic        retained_rst
+    input logic        retained_rst,
+    input logic        cp_idle,
+    input logic [ 1:0] axi_idle,
+    input logic        soft_reset_start,
+    input logic        soft_reset_busy,
+    input logic [31:0] q_timeout
 );
 
   // no transfer in reset
@@ -116,6 +121,25 @@ module dbf_pmr_sva (
   // the retained reset never comes without the compute reset
   assert property (@(posedge clk) retained_rst |-> compute_rst);
 
+  // accept only once the drain is complete, with no AXI transaction and no
+  // soft reset open or starting
+  assert property (@(posedge clk) disable iff (rst) $fell(
+      qacceptn
+  ) |-> $past(
+      cp_idle && (&axi_idle) && !soft_reset_busy && !soft_reset_start
+  ));
+
+  // an answer within the time-out, counted from the request
+  logic [32:0] q_wait;
+
+  always @(posedge clk) begin
+    if (rst || qreqn || !qacceptn || qdeny) q_wait <= '0;
+    else q_wait <= q_wait + 1'b1;
+  end
+
+  assert property (@(posedge clk) disable iff (rst)
+      !qreqn && qacceptn && !qdeny |-> q_wait <= ((q_timeout > 32'd4) ? {1'b0, q_timeout} : 33'd4) + 33'd1);
+
 endmodule
 
 bind dbf_pmr dbf_pmr_sva u_pmr_sva (
@@ -147,5 +171,10 @@ bind dbf_pmr dbf_pmr_sva u_pmr_sva (
     .pwr_down_ack        (pwr_down_ack),
     .cluster_clock_enable(cluster_clock_enable),
     .compute_rst         (compute_rst),
-    .retained_rst        (retained_rst)
+    .retained_rst        (retained_rst),
+    .cp_idle             (cp_idle),
+    .axi_idle            (axi_idle),
+    .soft_reset_start    (soft_reset_start),
+    .soft_reset_busy     (soft_reset_busy),
+    .q_timeout           (q_timeout_reg)
 );
