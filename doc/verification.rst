@@ -892,20 +892,29 @@ Formal proofs
 -------------
 
 ``make formal`` runs SymbiYosys on the library FIFO and skid buffer, the two
-scratchpad arbiters and the chain-stream switch, each at the smallest size at
-which requests collide. Each module sits in a small SystemVerilog harness in
-``dv/formal`` that starts in reset, drives every input freely (reset included,
-so it may rise in any later cycle) and compares the module with a reference
-written from its description: a queue of words for the FIFO, the skid buffer
-and the switch outputs, route queues for the switch, and wait counters for the
-arbiters. Registers without reset start at arbitrary values. The harnesses use
-immediate assertions, because the slang front end of Yosys passes only those
-and single-expression property assertions to the prover.
+scratchpad arbiters, the chain-stream switch, the command window with its
+pair stage, and the power sequencer of the power manager, each at the
+smallest size at which requests collide. Each module sits in a small
+SystemVerilog harness in ``dv/formal`` that starts in reset, drives every
+input freely (reset included, so it may rise in any later cycle) and compares
+the module with a reference written from its description: a queue of words
+for the FIFO, the skid buffer and the switch outputs, route queues for the
+switch, wait counters for the arbiters, and shadow state for the window and
+the power sequencer. Registers without reset start at arbitrary values. The
+harnesses use immediate assertions, because the slang front end of Yosys
+passes only those and single-expression property assertions to the prover.
 
-Every proof uses the PDR engine of ABC, so a pass holds in every reachable
-state and has no depth. A proof is stopped after 300 seconds and an undecided
-or failed proof fails the target. The wall times below are from one run of
-``make formal`` on a shared machine, which took 26 seconds in all.
+The library, arbiter and switch proofs use the PDR engine of ABC. The window
+and power proofs use k-induction through ``smtbmc`` with Yices, because PDR
+did not converge on the window's range compares within the time limit. A pass
+of either method holds in every reachable state and has no depth. For
+k-induction the harness ties the design's own state to its shadow with
+further assertions (valid, age, dependency, queued, issued, finished and
+status bits of each slot, the free-slot choice and the record RAM contents),
+so that the rules are inductive at the depth given. A proof is stopped after
+300 seconds and an undecided or failed proof fails the target. The wall times
+below are from single runs of each proof on a shared machine under a load of
+about 20 on eight cores.
 
 .. list-table::
    :header-rows: 1
@@ -953,13 +962,78 @@ or failed proof fails the target. The wall times below are from one run of
        is raised exactly when a route meets a full queue.
      - PDR, unbounded
      - pass, 16 s
+   * - ``cp_window``
+     - ``dbf_cp_pair`` and ``dbf_cp_window``, ``WINDOW_DEPTH`` 4, ``RANGE_W``
+       3, four rings, units 1 to 3 present
+     - An entry takes only free slots, the two halves of a pair take two
+       different slots, and ``window_count`` equals the slots held. A slot is
+       ready only if it runs (it entered OK, with an OK partner, outside a
+       halted ring), has not been chosen, is not cancelled, and no older slot
+       still in the window writes a buffer it reads, reads or writes a buffer
+       it writes, or is a FENCE or MODLOAD (a FENCE or MODLOAD waits for
+       every older slot). A slot being cancelled is never chosen. A slot
+       leaves only while held, out of its queue and finished, after its unit
+       reported or it was poisoned, with its partner finished, and its record
+       carries its own SEQ. The slot fields read by issue match the entry.
+     - k-induction, depth 4
+     - pass, 28 to 32 s
+   * - ``pmr_power``
+     - ``dbf_pmr_power``
+     - ``qacceptn`` and ``qdeny`` are never active together. ``qacceptn``
+       falls only on a request and only after a cycle in which the command
+       processor was idle, both AXI masters had nothing outstanding and no
+       soft reset was open or starting. ``qdeny`` rises only on a request
+       and falls only after ``qreqn`` rises. With Q_TIMEOUT held, the request
+       is answered within ``max(Q_TIMEOUT, 4) + 2`` cycles. Isolation rises
+       only after the accept, retention only with isolation and power-down
+       only with retention, each one cycle after the one before. Power-down
+       falls only after the acknowledge and a wake-up, retention only after
+       the acknowledge has fallen and the compute reset has ended, and
+       isolation only after retention. ``qacceptn`` rises only after
+       isolation and the acknowledge have fallen.
+     - k-induction, depth 8
+     - pass, 1 to 2 s
 
 The same rules are written as concurrent assertions for simulation. The
 FIFO and skid rules extend ``dbf_fifo_sva`` and ``dbf_skid_sva``, which every
 unit test that loads the library checker runs. The arbiter rules are in
 ``dbf_spm_wr_arb_sva`` and ``dbf_spm_rd_arb_sva``, run by the scratchpad
 tests, and the switch rules are in ``dbf_stream_switch_sva``, run by
-``stream_switch``.
+``stream_switch``. The window rules are in ``dbf_cp_window_sva``, run by the
+command processor tests (``cp_directed``, ``cp_random``, ``cp_reset`` and
+``cp_random_full``), which checks the buffer order at the choice of each slot
+rather than at every ready bit, to keep the simulation fast. The transfer
+rules that the window proof takes from the issue stage are in
+``dbf_cp_issue_sva``: a chosen slot is ready and its ring is not blocked, a
+pair is chosen whole, each slot goes to its unit once, after its choice and
+never after poison, and the halves of a pair go in the same cycle. The accept
+and deny rules are in ``dbf_pmr_sva``, run by ``pmr``, and the switch order
+in ``dbf_qchannel_sva`` at the top level.
+
+The window harness stands in for the fetch, the decode and the issue stage,
+and holds their free inputs to the behavior that the window relies on:
+
+* an instruction enters the pair stage only while ``window_count`` plus the
+  instructions between decode and the window leaves a slot free, as the fetch
+  reserves slots;
+* the unit number is below 9, an absent unit is flagged, only a FENCE goes to
+  the command processor with an OK status, a MODLOAD goes to the memory unit,
+  and a consumer follows a held producer of its ring on another unit, neither
+  of them a FENCE or MODLOAD;
+* issue chooses only a queued, ready slot of an unblocked ring, and a pair
+  with its consumer, pops what it chooses or what has finished, reports a
+  slot done once, only after choosing it and with any status but
+  ``CANCELLED``, and poisons only chosen slots, with ``POISONED`` or
+  ``CHAIN_PARTNER``.
+
+Sequence numbers enter through three free bits, which is enough to tell the
+four slots apart, so a record read from another slot shows. Ranges are free
+over buffers 0 to 7.
+
+The power harness lets ``qreqn`` change only as the Q-channel allows, makes
+``pwr_down_ack`` follow ``pwr_down_req`` in four phases, keeps Q_TIMEOUT
+steady while a request waits, and applies the cluster reset only while the
+acknowledge is low.
 
 The arbiter bound needs ``AGE_LIMIT`` of at least ``CLIENTS - 1``, because
 otherwise a lower client can be granted, age again and win once more while a
@@ -978,7 +1052,21 @@ The following is not proved:
   ``s_chain_ready`` rule ties a waiting row to a free output.
 * Routes naming a unit that is not on the switch. The harness excludes them,
   and the simulation checker flags them as an error.
-* The scratchpad as a whole, the command processor and the datapath units.
+* The issue stage of the command processor (``dbf_cp_issue`` with its unit
+  queues). Its transfer rules above and per-unit window order are checked in
+  simulation only, by ``dbf_cp_issue_sva``, ``dbf_cp_queue_sva`` and the
+  scoreboard of the command processor testbench.
+* Progress of the command processor. No bound is proved for the issue of a
+  ready queue head or for the leave of a finished slot, so the window proof
+  shows that a slot leaves at most once, not that it leaves.
+* The exchange engines. That a SEND takes only the newest clear-to-send with
+  its tag, that a receiver accepts data only for a posted RECV and that each
+  posted RECV finishes once is checked only by ``dbf_xch_sva`` and the
+  exchange tests.
+* The power manager outside ``dbf_pmr_power``, and a cluster reset while the
+  power switch is off.
+* The scratchpad as a whole, the fetch, decode and completion stages of the
+  command processor, and the datapath units.
 
 Elaboration
 -----------
