@@ -1,7 +1,7 @@
 SBY ?= sby
 
 FORMAL_PROOFS := fifo_depth1 fifo_depth3 fifo_depth4 skid spm_wr_arb spm_rd_arb stream_switch \
-	cp_window pmr_power
+	cp_window pmr_power xch
 
 .PHONY: formal
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
@@ -22,8 +22,9 @@ formal-fifo_depth1 formal-fifo_depth3 formal-fifo_depth4: formal-fifo_%:
 	$(call formal_run,fifo_$*,fifo,$*)
 
 .PHONY: formal-skid formal-spm_wr_arb formal-spm_rd_arb formal-stream_switch
-.PHONY: formal-cp_window formal-pmr_power
-formal-skid formal-spm_wr_arb formal-spm_rd_arb formal-stream_switch formal-cp_window formal-pmr_power: formal-%:
+.PHONY: formal-cp_window formal-pmr_power formal-xch
+formal-skid formal-spm_wr_arb formal-spm_rd_arb formal-stream_switch formal-cp_window formal-pmr_power \
+formal-xch: formal-%:
 	$(call formal_run,$*,$*,)
 
 # mutant row 9 against the real NTT table builder
