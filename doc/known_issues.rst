@@ -139,8 +139,8 @@ Weaknesses
      - Not in ``make formal``. A harness of ``dbf_cp_issue`` with its unit queues behind a shadow window did not reach a result: bounded model checking took about 5 minutes to reach depth 6, and PDR did not converge. That a slot goes to its unit once, after its choice, in window order of its unit, never after poison and together with its pair partner is therefore checked in simulation only (``dbf_cp_issue_sva``, ``dbf_cp_queue_sva``). The window proof takes these rules as assumptions about the issue stage.
    * - Progress bound of the command processor
      - Not proved and not asserted. No bound is given for the issue of a ready queue head whose unit is ready, nor for the leave of a finished slot, so the proofs show that an instruction leaves the window at most once, not that it leaves.
-   * - Formal proof of the exchange engines
-     - Not written. The clear-to-send choice of a SEND, the match of a RECV and the single finish of each posted RECV are checked only by ``dbf_xch_sva`` and the exchange tests.
+   * - Finish of a posted RECV
+     - Not proved. ``make formal-xch`` shows that each RECV is reported at most once, with its own slot and outcome, but not that it is reported, because no bound is proved for the time-out. The exchange tests cover the time-out in simulation.
    * - Power proof assumptions
      - ``make formal-pmr_power`` assumes that Q_TIMEOUT does not change while a request waits and that the cluster reset comes only while the power switch acknowledge is low. A cluster reset while the cluster is powered down drops ``pwr_down_req`` without waiting for the acknowledge, and this case is neither proved nor tested.
    * - Flop FIFOs over 4,096 bits

@@ -893,28 +893,31 @@ Formal proofs
 
 ``make formal`` runs SymbiYosys on the library FIFO and skid buffer, the two
 scratchpad arbiters, the chain-stream switch, the command window with its
-pair stage, and the power sequencer of the power manager, each at the
-smallest size at which requests collide. Each module sits in a small
+pair stage, the power sequencer of the power manager, and the exchange unit
+with its forwarder, each at the smallest size at which requests collide. Each module sits in a small
 SystemVerilog harness in ``dv/formal`` that starts in reset, drives every
 input freely (reset included, so it may rise in any later cycle) and compares
 the module with a reference written from its description: a queue of words
 for the FIFO, the skid buffer and the switch outputs, route queues for the
-switch, wait counters for the arbiters, and shadow state for the window and
-the power sequencer. Registers without reset start at arbitrary values. The
+switch, wait counters for the arbiters, and shadow state for the window,
+the power sequencer and the exchange unit. Registers without reset start at arbitrary values. The
 harnesses use immediate assertions, because the slang front end of Yosys
 passes only those and single-expression property assertions to the prover.
 
-The library, arbiter and switch proofs use the PDR engine of ABC. The window
-and power proofs use k-induction through ``smtbmc`` with Yices, because PDR
-did not converge on the window's range compares within the time limit. A pass
+The library, arbiter and switch proofs use the PDR engine of ABC. The
+window, power and exchange proofs use k-induction through ``smtbmc`` with
+Yices, because PDR did not converge on the window's range compares or on the
+32-bit time-out counters within the time limit. A pass
 of either method holds in every reachable state and has no depth. For
 k-induction the harness ties the design's own state to its shadow with
 further assertions (valid, age, dependency, queued, issued, finished and
-status bits of each slot, the free-slot choice and the record RAM contents),
-so that the rules are inductive at the depth given. A proof is stopped after
+status bits of each slot, the free-slot choice and the record RAM contents,
+and likewise the engine states and the kept clear-to-send table), so that
+the rules are inductive at the depth given. A proof is stopped after
 300 seconds and an undecided or failed proof fails the target. The wall times
-below are from single runs of each proof on a shared machine under a load of
-about 20 on eight cores.
+below are the range over several runs of each proof on a shared machine under
+a load of about 20 on eight cores, where one whole run of ``make formal``
+took 101 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -976,7 +979,7 @@ about 20 on eight cores.
        reported or it was poisoned, with its partner finished, and its record
        carries its own SEQ. The slot fields read by issue match the entry.
      - k-induction, depth 4
-     - pass, 28 to 32 s
+     - pass, 28 to 61 s
    * - ``pmr_power``
      - ``dbf_pmr_power``
      - ``qacceptn`` and ``qdeny`` are never active together. ``qacceptn``
@@ -993,6 +996,20 @@ about 20 on eight cores.
        isolation and the acknowledge have fallen.
      - k-induction, depth 8
      - pass, 1 to 2 s
+   * - ``xch``
+     - ``dbf_xch`` and ``dbf_xch_fwd``, ``LANES`` 16, ``BANK_DEPTH`` 64,
+       four peers, one to eight rows a limb
+     - A SEND takes a clear-to-send only while it waits for one, only for its
+       own peer and tag, and only the one its peer sent last, and every data
+       beat of the SEND carries that receive number, its tag and its peer. A
+       RECV posts one clear-to-send with its peer, tag and the next receive
+       number, and takes a data beat only after that, only while it runs and
+       only with the same source, tag and number. Each SEND and RECV is
+       reported once with its own slot, and a RECV ends OK, with
+       ``XCH_TIMEOUT`` or with ``XCH_PROTOCOL``. The forwarder's kept
+       clear-to-send table matches the last one from each peer.
+     - k-induction, depth 6
+     - pass, 9 to 14 s
 
 The same rules are written as concurrent assertions for simulation. The
 FIFO and skid rules extend ``dbf_fifo_sva`` and ``dbf_skid_sva``, which every
@@ -1008,7 +1025,9 @@ rules that the window proof takes from the issue stage are in
 pair is chosen whole, each slot goes to its unit once, after its choice and
 never after poison, and the halves of a pair go in the same cycle. The accept
 and deny rules are in ``dbf_pmr_sva``, run by ``pmr``, and the switch order
-in ``dbf_qchannel_sva`` at the top level.
+in ``dbf_qchannel_sva`` at the top level. The exchange rules are in
+``dbf_xch_sva`` and ``dbf_xch_fwd_sva``, run by ``xch_reduced`` and
+``xch_full`` and by every top-level test.
 
 The window harness stands in for the fetch, the decode and the issue stage,
 and holds their free inputs to the behavior that the window relies on:
@@ -1029,6 +1048,11 @@ and holds their free inputs to the behavior that the window relies on:
 Sequence numbers enter through three free bits, which is enough to tell the
 four slots apart, so a record read from another slot shows. Ranges are free
 over buffers 0 to 7.
+
+The exchange harness drives the instruction fields that the unit reads
+(opcode, LOGN, buffer, tag and peer) and the ring input of the forwarder
+freely, keeps the cluster identity fixed, and answers only scratchpad reads
+that were granted. Data words are left out, because no rule reads them.
 
 The power harness lets ``qreqn`` change only as the Q-channel allows, makes
 ``pwr_down_ack`` follow ``pwr_down_req`` in four phases, keeps Q_TIMEOUT
@@ -1059,10 +1083,9 @@ The following is not proved:
 * Progress of the command processor. No bound is proved for the issue of a
   ready queue head or for the leave of a finished slot, so the window proof
   shows that a slot leaves at most once, not that it leaves.
-* The exchange engines. That a SEND takes only the newest clear-to-send with
-  its tag, that a receiver accepts data only for a posted RECV and that each
-  posted RECV finishes once is checked only by ``dbf_xch_sva`` and the
-  exchange tests.
+* That each posted RECV finishes. The exchange proof shows that it is
+  reported at most once, and the time-out that ends it is checked only in
+  simulation.
 * The power manager outside ``dbf_pmr_power``, and a cluster reset while the
   power switch is off.
 * The scratchpad as a whole, the fetch, decode and completion stages of the

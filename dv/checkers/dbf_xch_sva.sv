@@ -41,7 +41,24 @@ module dbf_xch_sva #(
     input logic                       send_idle,
     input logic                       recv_idle,
     input logic [          ROW_W-1:0] recv_row,
-    input logic [        COUNT_W-1:0] recv_rows
+    input logic [        COUNT_W-1:0] recv_rows,
+    input logic [                5:0] s_issue_slot,
+    input logic [               15:0] s_issue_tag,
+    input logic [                1:0] s_issue_peer,
+    input logic [                1:0] cts_peer,
+    input logic [               15:0] cts_tag,
+    input logic [                7:0] cts_number,
+    input logic [                7:0] recv_number,
+    input logic                       send_beat,
+    input logic [                1:0] send_dest,
+    input logic [`DBF_XCH_USER_W-1:0] send_user,
+    input logic                       cts_sent,
+    input logic [                1:0] cts_dest,
+    input logic [`DBF_XCH_USER_W-1:0] cts_user,
+    input logic                       recv_accept,
+    input logic [                1:0] s_local_tid,
+    input logic [`DBF_XCH_USER_W-1:0] s_local_tuser,
+    input logic                       report_send
 );
 
   localparam int BEATS = DATA_W / `DBF_XCH_DATA_W;
@@ -119,6 +136,90 @@ module dbf_xch_sva #(
   assert property (@(posedge clk) disable iff (rst)
     m_local_tvalid && m_local_tuser[`DBF_XU_KIND] == `DBF_XK_CTS |-> m_local_tlast && beat == 0);
 
+  // the running SEND and RECV as issued
+  wire send_start = s_issue_valid && s_issue_ready && s_issue_opcode == `DBF_OP_SEND;
+  wire recv_start = s_issue_valid && s_issue_ready && s_issue_opcode == `DBF_OP_RECV;
+  wire done_taken = m_done_valid && m_done_ready;
+  logic send_active;
+  logic send_taken;
+  logic [5:0] send_slot;
+  logic [15:0] send_tag;
+  logic [1:0] send_peer;
+  logic [7:0] send_number;
+  logic recv_active;
+  logic recv_posted;
+  logic [5:0] recv_slot;
+  logic [15:0] recv_tag;
+  logic [1:0] recv_peer;
+  logic [7:0] recv_expect;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      send_active <= 1'b0;
+      send_taken  <= 1'b0;
+      recv_active <= 1'b0;
+      recv_posted <= 1'b0;
+    end else begin
+      if (send_start) begin
+        send_active <= 1'b1;
+        send_taken  <= 1'b0;
+      end else if (done_taken && report_send) begin
+        send_active <= 1'b0;
+      end
+      if (cts_take) send_taken <= 1'b1;
+      if (recv_start) begin
+        recv_active <= 1'b1;
+        recv_posted <= 1'b0;
+      end else if (done_taken && !report_send) begin
+        recv_active <= 1'b0;
+      end
+      if (cts_sent) recv_posted <= 1'b1;
+    end
+    if (send_start) begin
+      send_slot <= s_issue_slot;
+      send_tag  <= s_issue_tag;
+      send_peer <= s_issue_peer;
+    end
+    if (cts_take) send_number <= cts_number;
+    if (recv_start) begin
+      recv_slot   <= s_issue_slot;
+      recv_tag    <= s_issue_tag;
+      recv_peer   <= s_issue_peer;
+      recv_expect <= recv_number + 1'b1;
+    end
+  end
+
+  // a SEND takes one clear-to-send of its peer with its tag, and each of its
+  // data beats carries that receive number
+  a_take_own :
+  assert property (@(posedge clk) disable iff (rst)
+    cts_take |-> send_active && !send_taken && cts_peer == send_peer && cts_tag == send_tag);
+  a_send_number :
+  assert property (@(posedge clk) disable iff (rst)
+    send_beat |-> send_active && send_taken && send_dest == send_peer
+      && send_user[`DBF_XU_XTAG] == send_tag && send_user[`DBF_XU_RECV_NUM] == send_number);
+
+  // a receiver takes data only for its posted RECV
+  a_cts_own :
+  assert property (@(posedge clk) disable iff (rst)
+    cts_sent |-> recv_active && !recv_posted && cts_dest == recv_peer
+      && cts_user[`DBF_XU_XTAG] == recv_tag && cts_user[`DBF_XU_RECV_NUM] == recv_expect);
+  a_accept_posted :
+  assert property (@(posedge clk) disable iff (rst)
+    recv_accept |-> recv_active && recv_posted && s_local_tid == recv_peer
+      && s_local_tuser[`DBF_XU_KIND] == `DBF_XK_DATA && s_local_tuser[`DBF_XU_XTAG] == recv_tag
+      && s_local_tuser[`DBF_XU_RECV_NUM] == recv_expect);
+
+  // each instruction is reported once, with its slot, a RECV with its outcome
+  a_report_once :
+  assert property (@(posedge clk) disable iff (rst)
+    done_taken |-> (report_send ? send_active && m_done_slot == send_slot
+      : recv_active && m_done_slot == recv_slot));
+  a_recv_outcome :
+  assert property (@(posedge clk) disable iff (rst) done_taken && !report_send |-> m_done_status ==
+  `DBF_ST_OK
+  || m_done_status == `DBF_ST_XCH_TIMEOUT || m_done_status == `DBF_ST_XCH_PROTOCOL);
+
   c_both_engines :
   cover property (@(posedge clk) disable iff (rst) !send_idle && !recv_idle);
   c_cts_between_rows :
@@ -168,5 +269,77 @@ bind dbf_xch dbf_xch_sva #(
     .send_idle       (send_idle),
     .recv_idle       (recv_idle),
     .recv_row        (u_recv.row_reg),
-    .recv_rows       (u_recv.rows_reg)
+    .recv_rows       (u_recv.rows_reg),
+    .s_issue_slot    (s_issue_slot),
+    .s_issue_tag     (s_issue_instr[207:192]),
+    .s_issue_peer    (s_issue_instr[225:224]),
+    .cts_peer        (cts_peer),
+    .cts_tag         (cts_tag),
+    .cts_number      (cts_number),
+    .recv_number     (recv_number),
+    .send_beat       (send_valid && send_ready),
+    .send_dest       (send_dest),
+    .send_user       (send_user),
+    .cts_sent        (cts_valid && cts_ready),
+    .cts_dest        (cts_dest),
+    .cts_user        (cts_user),
+    .recv_accept     (u_recv.accept),
+    .s_local_tid     (s_local_tid),
+    .s_local_tuser   (s_local_tuser),
+    .report_send     (report_send)
+);
+
+module dbf_xch_fwd_sva (
+    input logic                       clk,
+    input logic                       rst,
+    input logic                       cts_write,
+    input logic [                1:0] in_tid,
+    input logic [`DBF_XCH_USER_W-1:0] in_tuser,
+    input logic                       cts_take,
+    input logic                       local_open,
+    input logic [                1:0] cts_peer,
+    input logic [               15:0] cts_tag,
+    input logic                       cts_hit,
+    input logic [                7:0] cts_number
+);
+
+  // the last clear-to-send from each peer, until a SEND takes it
+  logic [3:0] kept;
+  logic [15:0] kept_tag[4];
+  logic [7:0] kept_number[4];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < 4; p++) begin
+      if (rst) begin
+        kept[p] <= 1'b0;
+      end else if (cts_write && in_tid == 2'(p)) begin
+        kept[p] <= 1'b1;
+        kept_tag[p] <= in_tuser[`DBF_XU_XTAG];
+        kept_number[p] <= in_tuser[`DBF_XU_RECV_NUM];
+      end else if (cts_take && local_open && cts_peer == 2'(p)) begin
+        kept[p] <= 1'b0;
+      end
+    end
+  end
+
+  a_hit_newest :
+  assert property (@(posedge clk) disable iff (rst)
+    cts_hit == (kept[cts_peer] && kept_tag[cts_peer] == cts_tag));
+  a_number_newest :
+  assert property (@(posedge clk) disable iff (rst) cts_hit |-> cts_number == kept_number[cts_peer]);
+
+endmodule
+
+bind dbf_xch_fwd dbf_xch_fwd_sva u_xch_fwd_sva (
+    .clk       (clk),
+    .rst       (rst),
+    .cts_write (cts_write),
+    .in_tid    (in_tid),
+    .in_tuser  (in_tuser),
+    .cts_take  (cts_take),
+    .local_open(local_open),
+    .cts_peer  (cts_peer),
+    .cts_tag   (cts_tag),
+    .cts_hit   (cts_hit),
+    .cts_number(cts_number)
 );
