@@ -281,9 +281,10 @@ different shim drain times and a held write accepted in the first cycle after
 each, a cluster reset in the middle of a write with an access in the first
 cycle after it, deny with Q_ENABLE 0, deny on time-out, three full power-down
 and power-up sequences with a behavioral power switch (one with reads in
-flight at the request), a doorbell and a ring resume written while the
-cluster is off, a held write across the power-up reset, ``qactive`` and the
-clock-gate enables. A monitor checks that every present unit's enable is high
+flight at the request), a SOFT_RESET written in the cycle in which a drain
+completes, which must run with the clock on and hold the accept until it has
+ended, a doorbell and a ring resume written while the cluster is off, a held
+write across the power-up reset, ``qactive`` and the clock-gate enables. A monitor checks that every present unit's enable is high
 in each cycle that follows a clock edge at which ``compute_rst`` was asserted.
 This covers the cluster reset, every soft reset and every power-up reset, and
 the first cycle after each. The register header is compiled into the
@@ -293,5 +294,8 @@ with the register map and with the shared definitions.
 The bound checker ``dbf_pmr_sva`` asserts the AXI4-Lite handshake rules on
 both sides, that every response answers a request, that no transfer is taken
 in reset, the Q-channel rules (``qacceptn`` and ``qdeny`` never both active,
-each transition only from its legal state), the order of the power-switch
-requests and that ``retained_rst`` never comes without ``compute_rst``.
+each transition only from its legal state), that the accept follows a cycle
+with the drain complete, no AXI transaction outstanding and no soft reset open
+or starting, that a request is answered within ``max(Q_TIMEOUT, 4) + 2``
+cycles, the order of the power-switch requests and that ``retained_rst``
+never comes without ``compute_rst``.
