@@ -137,6 +137,8 @@ Weaknesses
      - The leave choice of the 64-entry window reads each slot's partner field and the partner's finished bit before its round robin, and meets 2.5 ns by only 30.3 ps without placement (``make synth-cp``). Wires and clock skew after layout will likely take more than that.
    * - Formal proof of the issue stage
      - Not in ``make formal``. A harness of ``dbf_cp_issue`` with its unit queues behind a shadow window did not reach a result: bounded model checking took about 5 minutes to reach depth 6, and PDR did not converge. That a slot goes to its unit once, after its choice, in window order of its unit, never after poison and together with its pair partner is therefore checked in simulation only (``dbf_cp_issue_sva``, ``dbf_cp_queue_sva``). The window proof takes these rules as assumptions about the issue stage.
+   * - Tests not yet run with the order checkers
+     - ``cp_random_full`` has not been run with ``dbf_cp_window_sva`` and the new rules of ``dbf_cp_issue_sva``. ``xch_full`` and the top-level tests other than ``top_qchannel``, ``top_qchannel_drain``, ``top_soft_reset`` and ``top_exchange`` have not been run with the new rules of ``dbf_xch_sva`` and with ``dbf_xch_fwd_sva``.
    * - Progress bound of the command processor
      - Not proved and not asserted. No bound is given for the issue of a ready queue head whose unit is ready, nor for the leave of a finished slot, so the proofs show that an instruction leaves the window at most once, not that it leaves.
    * - Finish of a posted RECV

@@ -1016,18 +1016,22 @@ FIFO and skid rules extend ``dbf_fifo_sva`` and ``dbf_skid_sva``, which every
 unit test that loads the library checker runs. The arbiter rules are in
 ``dbf_spm_wr_arb_sva`` and ``dbf_spm_rd_arb_sva``, run by the scratchpad
 tests, and the switch rules are in ``dbf_stream_switch_sva``, run by
-``stream_switch``. The window rules are in ``dbf_cp_window_sva``, run by the
-command processor tests (``cp_directed``, ``cp_random``, ``cp_reset`` and
-``cp_random_full``), which checks the buffer order at the choice of each slot
-rather than at every ready bit, to keep the simulation fast. The transfer
+``stream_switch``. The window rules are in ``dbf_cp_window_sva``, bound in
+every command processor test, which checks the buffer order at the choice of
+each slot rather than at every ready bit, to keep the simulation fast. The transfer
 rules that the window proof takes from the issue stage are in
 ``dbf_cp_issue_sva``: a chosen slot is ready and its ring is not blocked, a
 pair is chosen whole, each slot goes to its unit once, after its choice and
 never after poison, and the halves of a pair go in the same cycle. The accept
 and deny rules are in ``dbf_pmr_sva``, run by ``pmr``, and the switch order
 in ``dbf_qchannel_sva`` at the top level. The exchange rules are in
-``dbf_xch_sva`` and ``dbf_xch_fwd_sva``, run by ``xch_reduced`` and
-``xch_full`` and by every top-level test.
+``dbf_xch_sva`` and ``dbf_xch_fwd_sva``, bound in the exchange unit tests and
+every top-level test. With these checkers ``cp_directed``, ``cp_random``,
+``cp_reset``, ``pmr``, ``xch_reduced``, ``top_qchannel``,
+``top_qchannel_drain``, ``top_soft_reset`` and ``top_exchange`` pass. On a
+copy of the window with the write-after-read compare removed, ``cp_random``
+stops at the order check of ``dbf_cp_window_sva``, and ``make formal-cp_window``
+fails.
 
 The window harness stands in for the fetch, the decode and the issue stage,
 and holds their free inputs to the behavior that the window relies on:
