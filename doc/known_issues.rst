@@ -139,8 +139,8 @@ Weaknesses
      - Not in ``make formal``. A harness of ``dbf_cp_issue`` with its unit queues behind a shadow window did not reach a result: bounded model checking took about 5 minutes to reach depth 6, and PDR did not converge. That a slot goes to its unit once, after its choice, in window order of its unit, never after poison and together with its pair partner is therefore checked in simulation only (``dbf_cp_issue_sva``, ``dbf_cp_queue_sva``). The window proof takes these rules as assumptions about the issue stage.
    * - Tests not yet run with the order checkers
      - ``cp_random_full`` has not been run with ``dbf_cp_window_sva`` and the new rules of ``dbf_cp_issue_sva``. ``xch_full`` and the top-level tests other than ``top_qchannel``, ``top_qchannel_drain``, ``top_soft_reset`` and ``top_exchange`` have not been run with the new rules of ``dbf_xch_sva`` and with ``dbf_xch_fwd_sva``.
-   * - Progress bound of the command processor
-     - Not proved and not asserted. No bound is given for the issue of a ready queue head whose unit is ready, nor for the leave of a finished slot, so the proofs show that an instruction leaves the window at most once, not that it leaves.
+   * - Progress bound of issue
+     - Not proved and not asserted. No bound is given for the issue of a ready queue head whose unit is ready. ``make formal-cp_window`` bounds only the leave of a slot that has finished and left its queue (``WINDOW_DEPTH + 1`` cycles while ``cpl_room`` is 2), so an instruction that is never issued is not shown to leave.
    * - Finish of a posted RECV
      - Not proved. ``make formal-xch`` shows that each RECV is reported at most once, with its own slot and outcome, but not that it is reported, because no bound is proved for the time-out. The exchange tests cover the time-out in simulation.
    * - Power proof assumptions

@@ -977,9 +977,11 @@ took 101 seconds.
        every older slot). A slot being cancelled is never chosen. A slot
        leaves only while held, out of its queue and finished, after its unit
        reported or it was poisoned, with its partner finished, and its record
-       carries its own SEQ. The slot fields read by issue match the entry.
+       carries its own SEQ. A slot that may leave does so within
+       ``WINDOW_DEPTH + 1`` cycles while ``cpl_room`` is 2. The slot fields
+       read by issue match the entry.
      - k-induction, depth 4
-     - pass, 28 to 61 s
+     - pass, 26 to 64 s
    * - ``pmr_power``
      - ``dbf_pmr_power``
      - ``qacceptn`` and ``qdeny`` are never active together. ``qacceptn``
@@ -1084,9 +1086,10 @@ The following is not proved:
   queues). Its transfer rules above and per-unit window order are checked in
   simulation only, by ``dbf_cp_issue_sva``, ``dbf_cp_queue_sva`` and the
   scoreboard of the command processor testbench.
-* Progress of the command processor. No bound is proved for the issue of a
-  ready queue head or for the leave of a finished slot, so the window proof
-  shows that a slot leaves at most once, not that it leaves.
+* Progress of issue. No bound is proved for the issue of a ready queue head
+  whose unit is ready, and the leave bound of the window holds only once the
+  slot's unit has reported and issue has popped it, so an instruction that
+  never issues is not shown to leave.
 * That each posted RECV finishes. The exchange proof shows that it is
   reported at most once, and the time-out that ends it is checked only in
   simulation.

@@ -620,4 +620,36 @@ module dbf_cp_window_formal #(
     end
   end
 
+  // A slot that may leave does so within WINDOW_DEPTH + 1 cycles while the
+  // completion queue has room for two records.
+  logic [W-1:0] may_leave;
+  logic [W-1:0][3:0] leave_wait;
+  wire [SLOT_W-1:0] leave_pointer = (u_window.leave_rr_reg < SLOT_W'(W)) ? u_window.leave_rr_reg : '0;
+
+  always_comb begin
+    for (int t = 0; t < W; t++) begin
+      may_leave[t] = sh_valid[t] && u_window.finished_reg[t] && !sh_queued[t]
+          && (!sh_pair[t] || u_window.finished_reg[sh_partner[t]]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < W; t++) begin
+      if (rst || !may_leave[t] || cpl_room != 2'd2 || leave_bit[t]) leave_wait[t] <= '0;
+      else if (leave_wait[t] != 4'hf) leave_wait[t] <= leave_wait[t] + 1'b1;
+    end
+  end
+
+  for (genvar s = 0; s < W; s++) begin : g_leave
+    wire [SLOT_W-1:0] distance = (SLOT_W'(s) >= leave_pointer) ? SLOT_W'(s) - leave_pointer
+        : SLOT_W'(s) + SLOT_W'(W) - leave_pointer;
+
+    always_comb begin
+      if (!rst) begin
+        assert (leave_wait[s] <= 4'(W + 1));
+        if (leave_wait[s] != '0 && !leave_bit[s]) assert (4'(distance) + leave_wait[s] <= 4'(W));
+      end
+    end
+  end
+
 endmodule
