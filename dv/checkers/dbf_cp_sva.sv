@@ -314,37 +314,42 @@ module dbf_cp_window_sva #(
     parameter int WINDOW_DEPTH = 64,
     parameter int RANGE_W = 11
 ) (
-    input logic                  clk,
-    input logic                  rst,
-    input logic                  ram_a_write,
-    input logic [           5:0] ram_a_slot,
-    input logic                  ram_b_write,
-    input logic [           5:0] ram_b_slot,
-    input logic                  ent_pair,
-    input logic [           1:0] ent_ring,
-    input logic [           7:0] ent_a_status,
-    input logic [           7:0] ent_b_status,
-    input logic                  ent_a_fence,
-    input logic                  ent_a_modload,
-    input logic [10*RANGE_W-1:0] ent_a_ranges,
-    input logic [10*RANGE_W-1:0] ent_b_ranges,
-    input logic [          31:0] ent_a_seq,
-    input logic [          31:0] ent_b_seq,
-    input logic [           3:0] ring_halted,
-    input logic                  halt_valid,
-    input logic [           1:0] halt_ring,
-    input logic                  rec_valid,
-    input logic [          31:0] rec_seq,
-    input logic [           5:0] leave_slot,
-    input logic                  mark_valid,
-    input logic [           5:0] mark_slot,
-    input logic                  mark_pair_valid,
-    input logic [           5:0] mark_pair_slot,
-    input logic                  done_valid,
-    input logic [           5:0] done_slot,
-    input logic [           1:0] poison_valid,
-    input logic [          11:0] poison_slot,
-    input logic [           6:0] window_count
+    input logic                      clk,
+    input logic                      rst,
+    input logic                      ram_a_write,
+    input logic [               5:0] ram_a_slot,
+    input logic                      ram_b_write,
+    input logic [               5:0] ram_b_slot,
+    input logic                      ent_pair,
+    input logic [               1:0] ent_ring,
+    input logic [               7:0] ent_a_status,
+    input logic [               7:0] ent_b_status,
+    input logic                      ent_a_fence,
+    input logic                      ent_a_modload,
+    input logic [    10*RANGE_W-1:0] ent_a_ranges,
+    input logic [    10*RANGE_W-1:0] ent_b_ranges,
+    input logic [              31:0] ent_a_seq,
+    input logic [              31:0] ent_b_seq,
+    input logic [               3:0] ring_halted,
+    input logic                      halt_valid,
+    input logic [               1:0] halt_ring,
+    input logic                      rec_valid,
+    input logic [              31:0] rec_seq,
+    input logic [               5:0] leave_slot,
+    input logic                      mark_valid,
+    input logic [               5:0] mark_slot,
+    input logic                      mark_pair_valid,
+    input logic [               5:0] mark_pair_slot,
+    input logic                      done_valid,
+    input logic [               5:0] done_slot,
+    input logic [               1:0] poison_valid,
+    input logic [              11:0] poison_slot,
+    input logic [               6:0] window_count,
+    input logic [  WINDOW_DEPTH-1:0] slot_finished,
+    input logic [  WINDOW_DEPTH-1:0] slot_pair,
+    input logic [WINDOW_DEPTH*6-1:0] slot_partner,
+    input logic [  WINDOW_DEPTH-1:0] queued,
+    input logic [               1:0] cpl_room
 );
 
   localparam int W = WINDOW_DEPTH;
@@ -505,6 +510,22 @@ module dbf_cp_window_sva #(
     else $error("dbf_cp_window %m: slot %0d chosen before an older conflicting slot left", slot);
   end
 
+  // a slot that may leave does so within W + 1 cycles while the completion
+  // queue has room for two records
+  for (genvar s = 0; s < W; s++) begin : g_leave
+    wire may_leave = sh_valid[s] && slot_finished[s] && !queued[s]
+        && (!slot_pair[s] || slot_finished[slot_partner[s*6+:6]]);
+    int leave_wait;
+
+    always_ff @(posedge clk) begin
+      if (rst || !may_leave || cpl_room != 2'd2 || leave_bit[s]) leave_wait <= 0;
+      else leave_wait <= leave_wait + 1;
+    end
+
+    assert property (@(posedge clk) disable iff (rst || !reset_seen) leave_wait <= W + 1)
+    else $error("dbf_cp_window %m: slot %0d waits %0d cycles to leave", s, leave_wait);
+  end
+
 endmodule
 
 bind dbf_cp_window dbf_cp_window_sva #(
@@ -541,5 +562,10 @@ bind dbf_cp_window dbf_cp_window_sva #(
     .done_slot      (done_slot),
     .poison_valid   (poison_valid),
     .poison_slot    (poison_slot),
-    .window_count   (window_count)
+    .window_count   (window_count),
+    .slot_finished  (slot_finished),
+    .slot_pair      (slot_pair),
+    .slot_partner   (slot_partner),
+    .queued         (queued_reg),
+    .cpl_room       (cpl_room)
 );
