@@ -916,8 +916,8 @@ and likewise the engine states and the kept clear-to-send table), so that
 the rules are inductive at the depth given. A proof is stopped after
 300 seconds and an undecided or failed proof fails the target. The wall times
 below are the range over several runs of each proof on a shared machine under
-a load of about 20 on eight cores, where one whole run of ``make formal``
-took 101 seconds.
+a load of 10 to 20 on eight cores, where two whole runs of ``make formal``
+took 44 and 101 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -981,7 +981,7 @@ took 101 seconds.
        ``WINDOW_DEPTH + 1`` cycles while ``cpl_room`` is 2. The slot fields
        read by issue match the entry.
      - k-induction, depth 4
-     - pass, 26 to 64 s
+     - pass, 25 to 64 s
    * - ``pmr_power``
      - ``dbf_pmr_power``
      - ``qacceptn`` and ``qdeny`` are never active together. ``qacceptn``
@@ -1011,7 +1011,7 @@ took 101 seconds.
        ``XCH_TIMEOUT`` or with ``XCH_PROTOCOL``. The forwarder's kept
        clear-to-send table matches the last one from each peer.
      - k-induction, depth 6
-     - pass, 9 to 14 s
+     - pass, 7 to 14 s
 
 The same rules are written as concurrent assertions for simulation. The
 FIFO and skid rules extend ``dbf_fifo_sva`` and ``dbf_skid_sva``, which every
