@@ -916,7 +916,7 @@ and likewise the engine states and the kept clear-to-send table), so that
 the rules are inductive at the depth given. A proof is stopped after
 300 seconds and an undecided or failed proof fails the target. The wall times
 below are the range over several runs of each proof on a shared machine under
-a load of 10 to 20 on eight cores, where two whole runs of ``make formal``
+a load of about 20 on eight cores, where two whole runs of ``make formal``
 took 44 and 101 seconds.
 
 .. list-table::
