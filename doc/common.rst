@@ -184,6 +184,18 @@ bits. ``m_data`` shows the oldest word whenever ``m_valid`` is high, and
 so a full FIFO does not take a word in the cycle it gives one out. Words are
 held in registers, so the FIFO suits shallow queues.
 
+``dbf_ram_fifo`` has the same ports and behaves like ``dbf_fifo``, except
+that its words are kept in a ``dbf_ram_1r1w`` and the head is the read
+register of that RAM. A word pushed in cycle ``t`` is shown on ``m_data``
+from cycle ``t + 2``, and a FIFO that is popped every cycle gives one word per
+cycle while it holds two or more. ``count`` includes the head, and ``s_ready``
+is low only while ``count`` equals ``DEPTH``. A write never meets a read of the
+same address, so the FIFO does not depend on the read-during-write behavior of
+the macro. It serves queues whose entries span many lanes, because no pointer
+or enable of its own reaches the data bits. Its bound checker
+``dbf_ram_fifo_sva`` checks the words against a reference queue and checks
+that a word held for a cycle without a pop is shown at the head.
+
 ``dbf_skid`` is a register slice of two entries that passes one word per
 cycle with a registered ``s_ready``. ``s_ready`` falls one cycle after the
 downstream side stalls, and the word arriving in that cycle goes to the skid
@@ -207,7 +219,7 @@ entry. During ``rst`` and in the cycle after it, ``s_ready`` is low.
    * - ``count``
      - out
      - ``log2(DEPTH + 1)``
-     - FIFO occupancy (``dbf_fifo`` only)
+     - FIFO occupancy (``dbf_fifo`` and ``dbf_ram_fifo``)
 
 Register copies
 ---------------
@@ -237,6 +249,60 @@ before.
      - out
      - ``COPIES x WIDTH``
      - copy ``i`` in bits ``i WIDTH`` upward
+
+Scratchpad row reader
+---------------------
+
+``dbf_row_reader`` is the read side shared by the lane units. A unit's
+sequencer offers the next read on ``s_valid`` with its row, mode, ``k``,
+``c``, boost and a tag of ``TAG_W`` bits. The reader takes it when
+``s_ready`` is high, holds it in a request register until
+``m_rd_req_ready``, and carries the tag down a line of
+``DBF_SPM_RD_LATENCY`` registers, so that ``rsp_tag`` is valid with the read
+data and ``early_tag`` a cycle before it. A read is taken only while one of
+the ``CREDITS`` places of the unit's queue is free. A place is taken by every
+accepted read and by ``credit_take``, and given back by ``credit_return``.
+``quiet`` is high while no request is held and no read is in flight.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``s_valid``, ``s_ready``
+     - in, out
+     - 1, 1
+     - next read offered and taken
+   * - ``s_row``, ``s_mode``, ``s_k``, ``s_c``, ``s_boost``
+     - in
+     - ``ROW_W``, 1, ``LOG_L``, ``LOG_L``, 1
+     - read request fields
+   * - ``s_tag``
+     - in
+     - ``TAG_W``
+     - tag returned with the data
+   * - ``credit_take``, ``credit_return``
+     - in
+     - 1, 1
+     - queue place taken without a read, place given back
+   * - ``credit_free``, ``quiet``
+     - out
+     - 1, 1
+     - a place is free, no read outstanding
+   * - ``m_rd_req_*``
+     - out, ``m_rd_req_ready`` in
+     - as the scratchpad client port
+     - read request
+   * - ``early_valid``, ``early_tag``
+     - out
+     - 1, ``TAG_W``
+     - tag one cycle ahead of the read data
+   * - ``rsp_valid``, ``rsp_tag``
+     - out
+     - 1, ``TAG_W``
+     - tag in the cycle of the read data
 
 Wrappers
 --------

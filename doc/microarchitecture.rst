@@ -89,6 +89,12 @@ Common library
    * - ``dbf_fifo``
      - ``clk``, ``rst``, ``s_valid``, ``s_ready``, ``s_data``, ``m_valid``, ``m_ready``, ``m_data``, ``count``
      - first-word-fall-through FIFO, parameters ``WIDTH`` and ``DEPTH``
+   * - ``dbf_ram_fifo``
+     - ``clk``, ``rst``, ``s_valid``, ``s_ready``, ``s_data``, ``m_valid``, ``m_ready``, ``m_data``, ``count``
+     - FIFO with its words in ``dbf_ram_1r1w``, parameters ``WIDTH`` and ``DEPTH``; the head is the RAM's read register, shown two cycles after the push
+   * - ``dbf_row_reader``
+     - ``clk``, ``rst``, ``s_*``, ``credit_take``, ``credit_return``, ``credit_free``, ``quiet``, ``m_rd_req_*``, ``early_valid``, ``early_tag``, ``rsp_valid``, ``rsp_tag``
+     - scratchpad read requests of a lane unit against queue credits, with the tag returned at the read latency, parameters ``ROW_W``, ``LOG_L``, ``TAG_W`` and ``CREDITS``
    * - ``dbf_skid``
      - ``clk``, ``rst``, ``s_valid``, ``s_ready``, ``s_data``, ``m_valid``, ``m_ready``, ``m_data``
      - full-rate register slice with registered ``s_ready``, parameter ``WIDTH``

@@ -179,6 +179,91 @@ bind dbf_fifo dbf_fifo_sva #(
     .count(count)
 );
 
+module dbf_ram_fifo_sva #(
+    parameter int WIDTH   = 32,
+    parameter int DEPTH   = 4,
+    parameter int COUNT_W = $clog2(DEPTH + 1)
+) (
+    input logic               clk,
+    input logic               rst,
+    input logic               s_valid,
+    input logic               s_ready,
+    input logic [  WIDTH-1:0] s_data,
+    input logic               m_valid,
+    input logic               m_ready,
+    input logic [  WIDTH-1:0] m_data,
+    input logic [COUNT_W-1:0] count
+);
+
+  wire push = s_valid && s_ready;
+  wire pop = m_valid && m_ready;
+
+  // output handshake
+  assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> m_valid);
+  assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> $stable(m_data));
+
+  // occupancy
+  assert property (@(posedge clk) disable iff (rst) count <= COUNT_W'(DEPTH));
+  assert property (@(posedge clk) disable iff (rst) s_ready == (count != COUNT_W'(DEPTH)));
+  assert property (@(posedge clk) disable iff (rst) m_valid |-> count != '0);
+  assert property (@(posedge clk) rst |=> !m_valid);
+
+  // a word held for a cycle without a pop is at the output
+  assert property (@(posedge clk) disable iff (rst)
+      !$past(rst) && $past(count != '0) && !$past(pop) && count != '0 |-> m_valid);
+
+  // reference queue
+  localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+
+  logic [WIDTH-1:0] shadow[DEPTH];
+  logic [PTR_W-1:0] shadow_head;
+  logic [PTR_W-1:0] shadow_tail;
+  int shadow_count;
+  bit reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      shadow_head  <= '0;
+      shadow_tail  <= '0;
+      shadow_count <= 0;
+      reset_seen   <= 1'b1;
+    end else begin
+      if (push) begin
+        shadow[shadow_tail] <= s_data;
+        shadow_tail <= (32'(shadow_tail) == DEPTH - 1) ? '0 : shadow_tail + 1'b1;
+      end
+      if (pop) begin
+        shadow_head <= (32'(shadow_head) == DEPTH - 1) ? '0 : shadow_head + 1'b1;
+      end
+      shadow_count <= shadow_count + int'(push) - int'(pop);
+    end
+  end
+
+  // same words in the same order
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) int'(count) == shadow_count)
+  else $error("dbf_ram_fifo %m: count differs from the words held");
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      m_valid |-> m_data == shadow[shadow_head])
+  else $error("dbf_ram_fifo %m: word lost, repeated or out of order");
+
+endmodule
+
+bind dbf_ram_fifo dbf_ram_fifo_sva #(
+    .WIDTH  (WIDTH),
+    .DEPTH  (DEPTH),
+    .COUNT_W(COUNT_W)
+) u_ram_fifo_sva (
+    .clk(clk),
+    .rst(rst),
+    .s_valid(s_valid),
+    .s_ready(s_ready),
+    .s_data(s_data),
+    .m_valid(m_valid),
+    .m_ready(m_ready),
+    .m_data(m_data),
+    .count(count)
+);
+
 bind dbf_skid dbf_skid_sva #(
     .WIDTH(WIDTH)
 ) u_skid_sva (

@@ -7,5 +7,7 @@ rtl/common/dbf_fifo.v
 rtl/common/dbf_skid.v
 rtl/common/dbf_copy_reg.v
 rtl/common/dbf_ram_1r1w.v
+rtl/common/dbf_ram_fifo.v
+rtl/common/dbf_row_reader.v
 rtl/common/dbf_clock_gate.v
 rtl/common/dbf_reset_sync.v

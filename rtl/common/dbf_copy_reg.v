@@ -5,7 +5,10 @@ module dbf_copy_reg #(
     parameter [WIDTH-1:0] RESET_VALUE = {WIDTH{1'b0}}
 ) (
     input  wire                    clk,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // copies without reset leave rst unused
     input  wire                    rst,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [       WIDTH-1:0] d,
     output wire [COPIES*WIDTH-1:0] q
 );
