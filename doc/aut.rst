@@ -145,10 +145,10 @@ status, form, first rows, ``R - 1``, the accumulator start, step and mask,
 ``k mod 2L`` and ``q``. The unit takes a new instruction every cycle while
 fewer than four are held, and reports them in issue order.
 
-The read sequencer takes the table entries in order and loads one read
-request per cycle, with the destination row, ``a`` and the entry number as
-its tag. The tag travels in a shift register of ``DBF_SPM_RD_LATENCY`` stages
-and meets the read data. In the next stage every lane forms its position
+The read sequencer takes the table entries in order and offers one read per
+cycle to ``dbf_row_reader``, with the destination row, ``a`` and the entry
+number as its tag. The tag travels in a shift register of
+``DBF_SPM_RD_LATENCY`` stages and meets the read data. In the next stage every lane forms its position
 ``(k l + a) mod 2L`` from the constant ``l`` and replaces a non-zero word
 ``x`` by ``q - x`` when the instruction is in coefficient form and the
 position lies in the upper half. A zero word stays zero.
@@ -156,7 +156,7 @@ position lies in the upper half. A zero word stays zero.
 The lanes take their controls from the tag one stage before the last, so no
 cycle is added. In that cycle the tag's entry selects ``k mod 2L``, ``q`` and
 the form, and these are registered together with ``a`` and the expected read
-data valid into copies that are kept apart in synthesis. The position terms
+data valid into ``dbf_copy_reg`` copies. The position terms
 have a copy per 8 lanes, because every bit of them enters several gates of
 each lane's position sum. The lane enable is the expected read data valid,
 which equals ``s_rd_rsp_valid`` at the fixed read latency.
@@ -168,32 +168,37 @@ which equals ``s_rd_rsp_valid`` at the fixed read latency.
      - Lanes served
      - Width
      - Source
-   * - ``enable_reg``
+   * - ``u_enable_copy``
      - 32
      - 1
      - read data valid expected in the next cycle
-   * - ``negate_reg``
+   * - ``u_negate_copy``
      - 32
      - 1
      - coefficient form of the entry
-   * - ``q_reg``
+   * - ``u_q_copy``
      - 32
      - 32
      - ``q`` of the entry
-   * - ``k2l_reg``, ``position_reg``
+   * - ``u_k2l_copy``, ``u_position_copy``
      - 8
      - ``log2 L + 1`` each
-     - ``k mod 2L`` of the entry and ``a`` of the tag The row then enters
-an 11-row write queue, whose head is the write request.
+     - ``k mod 2L`` of the entry and ``a`` of the tag
 
-The sequencer loads a request only while fewer than 11 rows are requested,
-in flight or queued, so read data always finds room. The first read is
+The row then enters a 12-row write queue, whose head is the write request.
+The queue is a ``dbf_ram_fifo``, so its rows are held in the RAM wrapper and
+a row reaches the head two cycles after it enters.
+
+The sequencer loads a request only while fewer than 12 rows are requested,
+in flight or queued, so read data always finds room. The twelfth row covers
+the cycle that the RAM read adds to the credit loop. The first read is
 requested in the fourth cycle after the issue handshake. A row reaches the
-write request 8 cycles after its read grant, and the done report is raised
+write request 9 cycles after its read grant, and the done report is raised
 in the cycle after the grant of the last write. With every request granted at
 once the unit moves one row per cycle, also across instruction boundaries.
 
-The write queue and the tag pipeline are the only storage on the data path.
+The write queue and the tag pipeline are the only storage on the data path
+besides the lane stage.
 The lane stage loads only in cycles with read data, so it holds its value
 while the unit is idle.
 
@@ -234,8 +239,8 @@ Synthesis
 
 ``make synth-aut`` synthesizes ``dbf_aut`` at the reduced size (16 lanes,
 256-row banks) with the flow and constraints given in the common library
-section. The 11-row write queue is built from flops, so the target raises the
-flow's limit on inferred memories to 8,192 bits. At the full size,
+section. The write queue is built from the register-file macro there, like
+every array over 4,096 bits behind the RAM wrapper. At the full size,
 ``make synth-aut_fanout`` synthesizes the unit with its lanes as black boxes
 and counts the loads of every net (doc/synthesis.rst). It is not timed.
 
@@ -311,7 +316,8 @@ hold until taken, that an affine request has odd ``k`` and a row access
 carries ``k = c = 0``, that read data arrives exactly for a granted read and
 always finds room in the queue, that ``m_wake`` is high while a request is
 raised, that nothing moves while the unit holds no instruction, and that no
-issue is taken in reset or in the cycle after it. It also checks that every
-lane copy equals its source one cycle later, that the lane enable copies
-equal ``s_rd_rsp_valid``, and that the negate flag of every lane matches
-``(k l + a) mod 2L >= L`` recomputed from the tag that meets the data.
+issue is taken in reset or in the cycle after it. It also checks that the
+lane enable copies equal ``s_rd_rsp_valid`` and that the negate flag of every
+lane matches ``(k l + a) mod 2L >= L`` recomputed from the tag that meets the
+data. The copies and the write queue are checked by the checkers of
+``dbf_copy_reg`` and ``dbf_ram_fifo``.

@@ -150,9 +150,6 @@ $(eval $(call syn_block,keccak_round,dbf_kxu_stage,rtl/kxu/kxu.f,ROUNDS 4))
 $(eval $(call syn_block,kxu_sampler,dbf_kxu_sampler,rtl/kxu/kxu.f,LANES 256))
 $(eval $(call syn_block,aut,dbf_aut,rtl/common/common.f rtl/aut/aut.f,LANES 16 BANK_DEPTH 256))
 
-# the 11-row write queue of dbf_aut is built from flops by design, and at 16 lanes it is
-# 5,808 bits, above the flow's default limit for an inferred memory
-synth-aut: export SYN_MEMORY_MAX_BITS = 8192
 $(eval $(call syn_block,p2u_lane,dbf_p2u_lane,rtl/common/common.f rtl/p2u/p2u.f))
 $(eval $(call syn_block,xch,dbf_xch,rtl/common/common.f rtl/xch/xch.f))
 

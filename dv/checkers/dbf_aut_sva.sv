@@ -4,8 +4,7 @@ module dbf_aut_sva #(
     parameter int ROW_W = 15,
     parameter int DATA_W = 32 * LANES,
     parameter int POS_W = LOG_L + 1,
-    parameter int GROUPS = 8,
-    parameter int POSITION_GROUPS = 32
+    parameter int GROUPS = 8
 ) (
     input logic                             clk,
     input logic                             rst,
@@ -34,16 +33,7 @@ module dbf_aut_sva #(
     input logic                             lane_valid,
     input logic                             unit_idle,
     input logic                             m_wake,
-    input logic                             early_valid,
-    input logic                             early_negate,
-    input logic [                     31:0] early_q,
-    input logic [                POS_W-1:0] early_k2l,
-    input logic [                POS_W-1:0] early_position,
     input logic [               GROUPS-1:0] enable_copy,
-    input logic [               GROUPS-1:0] negate_copy,
-    input logic [            GROUPS*32-1:0] q_copy,
-    input logic [POSITION_GROUPS*POS_W-1:0] k2l_copy,
-    input logic [POSITION_GROUPS*POS_W-1:0] position_copy,
     input logic [                LANES-1:0] lane_negate,
     input logic                             rsp_negate,
     input logic [                POS_W-1:0] rsp_k2l,
@@ -128,38 +118,11 @@ module dbf_aut_sva #(
     return lanes;
   endfunction
 
-  // every lane copy repeats its source one cycle later, and the lanes are
-  // enabled exactly with the read data
-  a_enable_copy :
-  assert property (@(posedge clk) disable iff (rst) !$past(
-      rst
-  ) |-> enable_copy == {GROUPS{$past(
-      early_valid
-  )}});
+  // the lanes are enabled exactly with the read data
   a_enable_data :
   assert property (@(posedge clk) disable iff (rst) !$past(
       rst
   ) |-> enable_copy == {GROUPS{s_rd_rsp_valid}});
-  a_negate_copy :
-  assert property (@(posedge clk) disable iff (rst) !$past(
-      rst
-  ) |-> negate_copy == {GROUPS{$past(
-      early_negate
-  )}});
-  a_q_copy :
-  assert property (@(posedge clk) disable iff (rst) !$past(
-      rst
-  ) |-> q_copy == {GROUPS{$past(
-      early_q
-  )}});
-  a_position_copy :
-  assert property (@(posedge clk) disable iff (rst) !$past(
-      rst
-  ) |-> k2l_copy == {POSITION_GROUPS{$past(
-      early_k2l
-  )}} && position_copy == {POSITION_GROUPS{$past(
-      early_position
-  )}});
   a_lane_negate :
   assert property (@(posedge clk) disable iff (rst) s_rd_rsp_valid |-> lane_negate == negated_lanes(
       rsp_negate, rsp_k2l, rsp_position
@@ -177,8 +140,7 @@ bind dbf_aut dbf_aut_sva #(
     .ROW_W(ROW_W),
     .DATA_W(DATA_W),
     .POS_W(POS_W),
-    .GROUPS(GROUPS),
-    .POSITION_GROUPS(POSITION_GROUPS)
+    .GROUPS(GROUPS)
 ) u_aut_sva (
     .clk(clk),
     .rst(rst),
@@ -202,21 +164,12 @@ bind dbf_aut dbf_aut_sva #(
     .m_wr_req_c(m_wr_req_c),
     .m_wr_req_data(m_wr_req_data),
     .out_q(entry_q[out_id]),
-    .tag_oldest_valid(tag_valid_reg[RD_LATENCY-1]),
+    .tag_oldest_valid(tag_oldest_valid),
     .queue_in_ready(queue_in_ready),
     .lane_valid(lane_valid_reg),
     .unit_idle(used_reg == '0),
     .m_wake(m_wake),
-    .early_valid(early_valid),
-    .early_negate(early_negate),
-    .early_q(early_q),
-    .early_k2l(early_k2l),
-    .early_position(early_position),
     .enable_copy(enable_copy),
-    .negate_copy(negate_copy),
-    .q_copy(q_copy),
-    .k2l_copy(k2l_copy),
-    .position_copy(position_copy),
     .lane_negate(lane_negate),
     .rsp_negate(!entry_form[rsp_tag[TAG_W-1-:ID_W]]),
     .rsp_k2l(entry_k2l[rsp_tag[TAG_W-1-:ID_W]]),

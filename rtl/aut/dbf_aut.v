@@ -11,21 +11,21 @@ module dbf_aut #(
     input wire rst,
 
     // issue and done
-    input  wire                    s_issue_valid,
-    output wire                    s_issue_ready,
+    input  wire                     s_issue_valid,
+    output wire                     s_issue_ready,
     /* verilator lint_off UNUSEDSIGNAL */
     // only the fields of AUTO are read
-    input  wire [`DBF_INSTR_W-1:0] s_issue_instr,
+    input  wire [ `DBF_INSTR_W-1:0] s_issue_instr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [ `DBF_SLOT_W-1:0] s_issue_slot,
+    input  wire [  `DBF_SLOT_W-1:0] s_issue_slot,
     /* verilator lint_off UNUSEDSIGNAL */
     // AUTO is never half of a chained pair
-    input  wire                    s_issue_chain_in,
-    input  wire                    s_issue_chain_out,
+    input  wire                     s_issue_chain_in,
+    input  wire                     s_issue_chain_out,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire                    m_done_valid,
-    input  wire                    m_done_ready,
-    output wire [ `DBF_SLOT_W-1:0] m_done_slot,
+    output wire                     m_done_valid,
+    input  wire                     m_done_ready,
+    output wire [  `DBF_SLOT_W-1:0] m_done_slot,
     output wire [`DBF_STATUS_W-1:0] m_done_status,
 
     // scratchpad client
@@ -64,8 +64,8 @@ module dbf_aut #(
   localparam ID_W = 2;
   localparam USED_W = ID_W + 1;
   localparam RD_LATENCY = `DBF_SPM_RD_LATENCY;
-  localparam QUEUE_DEPTH = RD_LATENCY + 5;
-  localparam CREDIT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam QUEUE_DEPTH = RD_LATENCY + 6;
+  localparam COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam LOGN_MAX = 2 * LOG_L;
   localparam LOGN_MIN = LOGN_MAX - 3;
   localparam ACC_W = LOGN_MAX + 1;
@@ -78,7 +78,6 @@ module dbf_aut #(
   localparam POSITION_LANES = 8;
   localparam POSITION_GROUPS = (LANES + POSITION_LANES - 1) / POSITION_LANES;
 
-  integer i;
 
   // instruction table
   reg [INSTR_DEPTH-1:0] entry_read_todo_reg;
@@ -124,7 +123,7 @@ module dbf_aut #(
   wire done_take = m_done_valid && m_done_ready;
 
   assign s_issue_ready = running_reg && (used_reg != INSTR_DEPTH[USED_W-1:0]);
-  assign lookup_index = i0_instr_reg[`DBF_F_MOD];
+  assign lookup_index  = i0_instr_reg[`DBF_F_MOD];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -220,24 +219,15 @@ module dbf_aut #(
   reg [LOG_L-1:0] read_row_reg;
   reg read_fresh_reg;
   reg [ACC_W-1:0] acc_reg;
-  reg [CREDIT_W-1:0] credit_reg;
-
-  reg request_valid_reg;
-  reg [ROW_W-1:0] request_row_reg;
-  reg request_mode_reg;
-  reg [LOG_L-1:0] request_k_reg;
-  reg [LOG_L-1:0] request_c_reg;
-  reg [TAG_W-1:0] request_tag_reg;
 
   wire read_active = entry_read_todo_reg[read_id_reg];
   wire read_error = entry_error[read_id_reg];
   wire read_form = entry_form[read_id_reg];
   wire read_last = (read_row_reg == entry_last_row[read_id_reg]);
   wire read_skip = read_active && read_error;
-  wire request_free = !request_valid_reg || m_rd_req_ready;
   wire out_pop;
-  wire request_load = read_active && !read_error && request_free
-      && (credit_reg != QUEUE_DEPTH[CREDIT_W-1:0]);
+  wire request_ready;
+  wire request_load = read_active && !read_error && request_ready;
   wire read_instr_done = read_skip || (request_load && read_last);
 
   wire [ACC_W-1:0] acc_now = read_fresh_reg ? entry_start[read_id_reg] : acc_reg;
@@ -260,8 +250,6 @@ module dbf_aut #(
       read_id_reg <= {ID_W{1'b0}};
       read_row_reg <= {LOG_L{1'b0}};
       read_fresh_reg <= 1'b1;
-      request_valid_reg <= 1'b0;
-      credit_reg <= {CREDIT_W{1'b0}};
     end else begin
       if (read_instr_done) begin
         read_id_reg <= read_id_reg + 1'b1;
@@ -271,69 +259,71 @@ module dbf_aut #(
         read_row_reg   <= read_row_reg + 1'b1;
         read_fresh_reg <= 1'b0;
       end
-      if (request_load) begin
-        request_valid_reg <= 1'b1;
-      end else if (m_rd_req_ready) begin
-        request_valid_reg <= 1'b0;
-      end
-      credit_reg <= credit_reg + {{CREDIT_W - 1{1'b0}}, request_load}
-          - {{CREDIT_W - 1{1'b0}}, out_pop};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (request_load) begin
+      acc_reg <= acc_next;
     end
   end
 
   // the source row is read whole in coefficient form and through the lane
   // map in evaluation form, and the destination row the other way round
-  always @(posedge clk) begin
-    if (request_load) begin
-      acc_reg <= acc_next;
-      request_row_reg <= src_row + (read_form ? mapped_offset : walk_offset);
-      request_mode_reg <= read_form ? `DBF_SPM_MODE_AFFINE : `DBF_SPM_MODE_ROW;
-      request_k_reg <= read_form ? k_low : {LOG_L{1'b0}};
-      request_c_reg <= read_form ? acc_position[LOG_L-1:0] : {LOG_L{1'b0}};
-      request_tag_reg <= {
-        read_id_reg, read_last, dst_row + (read_form ? walk_offset : mapped_offset), acc_position
-      };
-    end
-  end
-
-  assign m_rd_req_valid = request_valid_reg;
-  assign m_rd_req_row = request_row_reg;
-  assign m_rd_req_mode = request_mode_reg;
-  assign m_rd_req_k = request_k_reg;
-  assign m_rd_req_c = request_c_reg;
-  assign m_rd_req_boost = 1'b0;
-
-  // read tags, matched to the data by the fixed read latency
-  // the oldest bit is observed by the bound checker
+  wire [ROW_W-1:0] read_row = src_row + (read_form ? mapped_offset : walk_offset);
+  wire [TAG_W-1:0] read_tag = {
+    read_id_reg, read_last, dst_row + (read_form ? walk_offset : mapped_offset), acc_position
+  };
+  // observed by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [RD_LATENCY-1:0] tag_valid_reg;
+  wire tag_oldest_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [TAG_W-1:0] tag_reg[0:RD_LATENCY-1];
-  wire read_granted = request_valid_reg && m_rd_req_ready;
+  wire early_valid;
+  // only the entry number and position are read from the early tag
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TAG_W-1:0] early_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [TAG_W-1:0] rsp_tag;
 
-  always @(posedge clk) begin
-    if (rst) begin
-      tag_valid_reg <= {RD_LATENCY{1'b0}};
-    end else begin
-      tag_valid_reg <= {tag_valid_reg[RD_LATENCY-2:0], read_granted};
-    end
-  end
-
-  always @(posedge clk) begin
-    tag_reg[0] <= request_tag_reg;
-    for (i = 1; i < RD_LATENCY; i = i + 1) begin
-      tag_reg[i] <= tag_reg[i-1];
-    end
-  end
+  dbf_row_reader #(
+      .ROW_W  (ROW_W),
+      .LOG_L  (LOG_L),
+      .TAG_W  (TAG_W),
+      .CREDITS(QUEUE_DEPTH)
+  ) u_row_reader (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(read_active && !read_error),
+      .s_ready(request_ready),
+      .s_row(read_row),
+      .s_mode(read_form ? `DBF_SPM_MODE_AFFINE : `DBF_SPM_MODE_ROW),
+      .s_k(read_form ? k_low : {LOG_L{1'b0}}),
+      .s_c(read_form ? acc_position[LOG_L-1:0] : {LOG_L{1'b0}}),
+      .s_boost(1'b0),
+      .s_tag(read_tag),
+      .credit_take(1'b0),
+      .credit_return(out_pop),
+      .credit_free(),
+      .quiet(),
+      .m_rd_req_valid(m_rd_req_valid),
+      .m_rd_req_ready(m_rd_req_ready),
+      .m_rd_req_row(m_rd_req_row),
+      .m_rd_req_mode(m_rd_req_mode),
+      .m_rd_req_k(m_rd_req_k),
+      .m_rd_req_c(m_rd_req_c),
+      .m_rd_req_boost(m_rd_req_boost),
+      .early_valid(early_valid),
+      .early_tag(early_tag),
+      .rsp_valid(tag_oldest_valid),
+      .rsp_tag(rsp_tag)
+  );
 
   // response tags, one cycle ahead of the data
-  wire [ID_W-1:0] early_id = tag_reg[RD_LATENCY-2][TAG_W-1-:ID_W];
-  wire [POS_W-1:0] early_position = tag_reg[RD_LATENCY-2][POS_W-1:0];
+  wire [ID_W-1:0] early_id = early_tag[TAG_W-1-:ID_W];
+  wire [POS_W-1:0] early_position = early_tag[POS_W-1:0];
   wire [POS_W-1:0] early_k2l = entry_k2l[early_id];
   wire early_negate = !entry_form[early_id];
   wire [WORD_W-1:0] early_q = entry_q[early_id];
-  wire early_valid = tag_valid_reg[RD_LATENCY-2];
-  wire [TAG_W-1:0] rsp_tag = tag_reg[RD_LATENCY-1];
 
   reg lane_valid_reg;
   reg [TAG_W-1:0] lane_tag_reg;
@@ -365,48 +355,60 @@ module dbf_aut #(
   wire [POSITION_GROUPS*POS_W-1:0] position_copy;
   wire [LANES-1:0] lane_negate;
 
-  genvar group;
+  dbf_copy_reg #(
+      .COPIES(GROUPS)
+  ) u_enable_copy (
+      .clk(clk),
+      .rst(rst),
+      .d  (early_valid),
+      .q  (enable_copy)
+  );
+
+  dbf_copy_reg #(
+      .COPIES(GROUPS),
+      .RESET (0)
+  ) u_negate_copy (
+      .clk(clk),
+      .rst(rst),
+      .d  (early_negate),
+      .q  (negate_copy)
+  );
+
+  dbf_copy_reg #(
+      .WIDTH (WORD_W),
+      .COPIES(GROUPS),
+      .RESET (0)
+  ) u_q_copy (
+      .clk(clk),
+      .rst(rst),
+      .d  (early_q),
+      .q  (q_copy)
+  );
+
+  dbf_copy_reg #(
+      .WIDTH (POS_W),
+      .COPIES(POSITION_GROUPS),
+      .RESET (0)
+  ) u_k2l_copy (
+      .clk(clk),
+      .rst(rst),
+      .d  (early_k2l),
+      .q  (k2l_copy)
+  );
+
+  dbf_copy_reg #(
+      .WIDTH (POS_W),
+      .COPIES(POSITION_GROUPS),
+      .RESET (0)
+  ) u_position_copy (
+      .clk(clk),
+      .rst(rst),
+      .d  (early_position),
+      .q  (position_copy)
+  );
+
   genvar lane;
   generate
-    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
-      reg enable_reg;
-      reg negate_reg;
-      reg [WORD_W-1:0] q_reg;
-
-      (* keep *)
-      always @(posedge clk) begin
-        if (rst) begin
-          enable_reg <= 1'b0;
-        end else begin
-          enable_reg <= early_valid;
-        end
-      end
-
-      (* keep *)
-      always @(posedge clk) begin
-        negate_reg <= early_negate;
-        q_reg <= early_q;
-      end
-
-      assign enable_copy[group] = enable_reg;
-      assign negate_copy[group] = negate_reg;
-      assign q_copy[group*WORD_W+:WORD_W] = q_reg;
-    end
-
-    for (group = 0; group < POSITION_GROUPS; group = group + 1) begin : g_position
-      reg [POS_W-1:0] k2l_reg;
-      reg [POS_W-1:0] position_reg;
-
-      (* keep *)
-      always @(posedge clk) begin
-        k2l_reg <= early_k2l;
-        position_reg <= early_position;
-      end
-
-      assign k2l_copy[group*POS_W+:POS_W] = k2l_reg;
-      assign position_copy[group*POS_W+:POS_W] = position_reg;
-    end
-
     // data lane b lands at position (k b + a) mod 2L of the destination row,
     // and the upper half of that range is negated
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
@@ -437,10 +439,10 @@ module dbf_aut #(
   /* verilator lint_off UNUSEDSIGNAL */
   // observed by the bound checker
   wire queue_in_ready;
-  wire [CREDIT_W-1:0] queue_count;
+  wire [COUNT_W-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  dbf_fifo #(
+  dbf_ram_fifo #(
       .WIDTH(TAG_W + DATA_W),
       .DEPTH(QUEUE_DEPTH)
   ) u_write_queue (
@@ -472,8 +474,8 @@ module dbf_aut #(
   assign m_wr_req_data = out_data;
 
   // instruction flags and done reports, in issue order
-  assign m_done_valid  = entry_finished_reg[done_id_reg];
-  assign m_done_slot   = entry_slot[done_id_reg];
+  assign m_done_valid = entry_finished_reg[done_id_reg];
+  assign m_done_slot = entry_slot[done_id_reg];
   assign m_done_status = entry_status[done_id_reg];
 
   always @(posedge clk) begin
