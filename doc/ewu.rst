@@ -141,9 +141,12 @@ chained operand is skipped.
 
 The sequencer moves from one instruction to the next without a gap, so the
 read port is requested on every cycle while reads remain in the unit and the
-scratchpad grants them. Reads are issued against credits for a ten-row
-operand queue, which absorbs the read latency (``DBF_SPM_RD_LATENCY``) and
-back-pressure from the result side. Read responses have no back-pressure.
+scratchpad grants them. Reads are issued through ``dbf_row_reader`` against
+credits for an eleven-row operand queue, which absorbs the read latency
+(``DBF_SPM_RD_LATENCY``) and back-pressure from the result side. Read
+responses have no back-pressure. The queue is a ``dbf_ram_fifo``, so its rows
+are held in the RAM wrapper and a row reaches the head two cycles after it
+arrives. The eleventh row covers that extra cycle in the credit loop.
 
 Operands are gathered per row into five slots (``a``, ``b``, ``c``, ``d0``,
 ``d1``). A row fires into the lane pipeline once the slots it needs are full.
@@ -237,7 +240,8 @@ Lane inputs
 The row control (operand slots, fire, stall) is decided once for the whole
 unit, and every lane input is driven from a registered copy that serves at
 most 32 lanes (eight copies at full size, one at the reduced size). The
-copies are kept apart in synthesis. The lanes therefore act one cycle after
+copies are ``dbf_copy_reg`` instances in ``dbf_ewu_lanes``, which also holds
+the lanes. The lanes therefore act one cycle after
 the row control: a row that fires in cycle ``t`` is loaded into the
 multiply-add inputs at the end of cycle ``t + 1``. The operand words from the
 operand queue and from ``s_chain_data`` are registered in each lane for the
@@ -250,33 +254,41 @@ of the row control one cycle late.
    * - Copy register, per 32 lanes
      - Width
      - Source
-   * - ``control_reg``
+   * - ``u_control_copy``
      - 12
      - lane enable, fire, scratchpad and chain slot loads
-   * - ``select_reg``
+   * - ``u_select_copy``
      - 6
      - ``x``, ``y`` and ``z`` selects and the front subtract
-   * - ``constant_reg``
+   * - ``u_constant_copy``
      - 128
      - constant factor, both front offsets and ``(p - 1)/2``
-   * - ``q_reg``, ``mu_reg``
-     - 32 each
-     - modulus of the row that fired, loaded by their own copies of fire
-       (``q_load_reg``, ``mu_load_reg``)
+   * - ``u_modulus_copy``
+     - 64
+     - ``q`` and ``mu`` of the row that fired (``product_q_reg``,
+       ``product_mu_reg``)
+
+``product_q_reg`` and ``product_mu_reg`` change only in the cycle after a row
+fires, so their copies load in every cycle and need no load enable.
 
 The stall is decided from registers alone. A row leaves the lanes one cycle
-after the control sees it leave the last stage, so the result queue holds
-three rows, and the lanes move only while the queue count plus the row on its
-way is below three. This keeps the rates of the operation table.
+after the control sees it leave the last stage, and the lanes move only while
+the result queue count plus the row on its way is below four. The result
+queue is a four-row ``dbf_ram_fifo``. Because a row is at its head two cycles
+after the push, a stream of one row per cycle keeps two rows counted, and the
+fourth row keeps the lanes moving. This keeps the rates of the operation
+table.
 
 Latency and results
 -------------------
 
 A row reaches the result queue 12 cycles after it fires: one cycle in the
 lane copies, one in the operand stage and ``DBF_BARRETT_LATENCY`` cycles in
-the multiply-add. The lane copies add that one cycle to every instruction
-and change no rate. The whole lane pipeline stalls while the three-row result
-queue has no room for the row on its way. A result row goes to ``m_chain_*``
+the multiply-add. The lane copies add that one cycle to every instruction,
+and the RAM reads of the operand and result queues add one cycle each. None
+of them changes a rate. The whole lane pipeline stalls while the result
+queue has no room for the row on its way. The result queue and the write-back
+below are ``dbf_ewu_writer``. A result row goes to ``m_chain_*``
 through a skid buffer when the instruction is a chained producer, and
 otherwise becomes a write request to DST0 or DST1 at the same row of the
 limb. The done report of an instruction is raised after the grant of its
@@ -421,7 +433,7 @@ The checker in ``dv/checkers/dbf_ewu_sva.sv`` is bound to every
 below its modulus, that read, write, chain and done requests hold until
 taken, that read data arrives only for a granted read and always finds room,
 that no issue or chained row is taken in reset or the cycle after it, and
-that the lane enable stays low while the unit is idle. It also checks that
-every lane copy equals its source one cycle later, that the modulus copies
-load the modulus of the row that fired, and that a row leaving the lanes
-always finds room in the result queue.
+that the lane enable stays low while the unit is idle. It also checks that a
+row leaving the lanes always finds room in the result queue. The lane copies
+and the two queues are checked by the checkers of ``dbf_copy_reg`` and
+``dbf_ram_fifo``.

@@ -2,10 +2,7 @@ module dbf_ewu_sva #(
     parameter int LANES = 256,
     parameter int ROW_W = 15,
     parameter int DATA_W = 32 * LANES,
-    parameter int RD_LATENCY = 6,
-    parameter int GROUPS = 8,
-    parameter int CONTROL_W = 12,
-    parameter int SELECT_W = 6
+    parameter int RD_LATENCY = 6
 ) (
     input logic                        clk,
     input logic                        rst,
@@ -38,16 +35,6 @@ module dbf_ewu_sva #(
     input logic                        operand_in_ready,
     input logic                        unit_idle,
     input logic                        lane_enable,
-    input logic [       CONTROL_W-1:0] lane_control,
-    input logic [        SELECT_W-1:0] lane_select,
-    input logic [               127:0] lane_constant,
-    input logic                        fire,
-    input logic [                63:0] product_modulus,
-    input logic [GROUPS*CONTROL_W-1:0] control_copy,
-    input logic [ GROUPS*SELECT_W-1:0] select_copy,
-    input logic [      GROUPS*128-1:0] constant_copy,
-    input logic [        GROUPS*2-1:0] modulus_load_copy,
-    input logic [       GROUPS*64-1:0] modulus_copy,
     input logic                        push,
     input logic                        push_ready
 );
@@ -95,35 +82,6 @@ module dbf_ewu_sva #(
   // multiplier inputs hold while the unit has no work
   assert property (@(posedge clk) disable iff (rst) $past(unit_idle) && unit_idle |-> !lane_enable);
 
-  // every lane copy repeats its source one cycle later
-  assert property (@(posedge clk) disable iff (rst) !$past(
-      rst
-  ) |-> control_copy == {GROUPS{$past(
-      lane_control
-  )}});
-  assert property (@(posedge clk) disable iff (rst) !$past(
-      rst
-  ) |-> select_copy == {GROUPS{$past(
-      lane_select
-  )}});
-  assert property (@(posedge clk) disable iff (rst) !$past(
-      rst
-  ) |-> constant_copy == {GROUPS{$past(
-      lane_constant
-  )}});
-  assert property (@(posedge clk) disable iff (rst) !$past(
-      rst
-  ) |-> modulus_load_copy == {2 * GROUPS{$past(
-      fire
-  )}});
-  for (genvar g = 0; g < GROUPS; g++) begin : g_modulus
-    assert property (@(posedge clk) disable iff (rst) $past(
-        modulus_load_copy[2*g]
-    ) |-> modulus_copy[64*g+:64] == $past(
-        product_modulus
-    ));
-  end
-
   // a row leaving the lanes always finds room in the result queue
   assert property (@(posedge clk) disable iff (rst) push |-> push_ready);
 
@@ -136,10 +94,7 @@ bind dbf_ewu dbf_ewu_sva #(
     .LANES(LANES),
     .ROW_W(ROW_W),
     .DATA_W(DATA_W),
-    .RD_LATENCY(RD_LATENCY),
-    .GROUPS(GROUPS),
-    .CONTROL_W(CONTROL_W),
-    .SELECT_W(SELECT_W)
+    .RD_LATENCY(RD_LATENCY)
 ) u_ewu_sva (
     .clk(clk),
     .rst(rst),
@@ -164,24 +119,14 @@ bind dbf_ewu dbf_ewu_sva #(
     .m_chain_ready(m_chain_ready),
     .m_chain_data(m_chain_data),
     .m_chain_last(m_chain_last),
-    .out_valid(out_valid),
-    .out_data(out_data),
+    .out_valid(u_writer.out_valid),
+    .out_data(u_writer.out_data),
     .out_q(entry_q[out_id]),
     .out_checked(!entry_error[out_id]),
     .tag_oldest_valid(tag_oldest_valid),
     .operand_in_ready(operand_in_ready),
     .unit_idle((entry_fire_todo_reg == '0) && (stage_valid_reg == '0) && !i1_valid_reg),
     .lane_enable(pipe_enable),
-    .lane_control(lane_control),
-    .lane_select(lane_select),
-    .lane_constant(lane_constant),
-    .fire(fire),
-    .product_modulus({product_q_reg, product_mu_reg}),
-    .control_copy(control_copy),
-    .select_copy(select_copy),
-    .constant_copy(constant_copy),
-    .modulus_load_copy(modulus_load_copy),
-    .modulus_copy(modulus_copy),
-    .push(push_reg),
-    .push_ready(out_in_ready)
+    .push(u_writer.push_reg),
+    .push_ready(u_writer.out_in_ready)
 );

@@ -69,11 +69,8 @@ module dbf_ewu #(
   localparam ID_W = 3;
   localparam USED_W = ID_W + 1;
   localparam RD_LATENCY = `DBF_SPM_RD_LATENCY;
-  localparam OPERAND_DEPTH = RD_LATENCY + 4;
-  localparam OUT_DEPTH = 3;
-  localparam OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
-  localparam FANOUT = 32;
-  localparam GROUPS = (LANES + FANOUT - 1) / FANOUT;
+  localparam OPERAND_DEPTH = RD_LATENCY + 5;
+  localparam OUT_DEPTH = 4;
   localparam CONTROL_W = 2 + 2 * SLOTS;
   localparam SELECT_W = 6;
   localparam PIPE_STAGES = 1 + `DBF_BARRETT_LATENCY;
@@ -121,7 +118,6 @@ module dbf_ewu #(
   localparam [1:0] Z_D0 = 2'd2;
   localparam [1:0] Z_D1 = 2'd3;
 
-  integer i;
 
   // instruction table
   reg [INSTR_DEPTH-1:0] entry_read_todo_reg;
@@ -557,10 +553,6 @@ module dbf_ewu #(
 
   // pipeline control, one entry per lane register stage
   reg [PIPE_STAGES-1:0] stage_valid_reg;
-  reg [ID_W-1:0] stage_id_reg[0:PIPE_STAGES-1];
-  reg [LOG_L-1:0] stage_row_reg[0:PIPE_STAGES-1];
-  reg stage_beat_reg[0:PIPE_STAGES-1];
-  reg stage_last_reg[0:PIPE_STAGES-1];
 
   // the lane enable fans out to every multiplier stage, so it is formed from
   // a registered superset of the cycles with a row to fire or move.
@@ -581,21 +573,6 @@ module dbf_ewu #(
       stage_valid_reg <= {PIPE_STAGES{1'b0}};
     end else if (pipe_enable) begin
       stage_valid_reg <= {stage_valid_reg[PIPE_STAGES-2:0], fire};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pipe_enable) begin
-      stage_id_reg[0]   <= fire_id_reg;
-      stage_row_reg[0]  <= fire_row_reg;
-      stage_beat_reg[0] <= fire_beat_reg;
-      stage_last_reg[0] <= fire_instr_end;
-      for (i = 1; i < PIPE_STAGES; i = i + 1) begin
-        stage_id_reg[i]   <= stage_id_reg[i-1];
-        stage_row_reg[i]  <= stage_row_reg[i-1];
-        stage_beat_reg[i] <= stage_beat_reg[i-1];
-        stage_last_reg[i] <= stage_last_reg[i-1];
-      end
     end
   end
 
@@ -624,187 +601,66 @@ module dbf_ewu #(
     fire_offset_high[WORD_W-1:1]
   };
 
-  // Every lane input is driven from a registered copy that serves at most
-  // FANOUT lanes, so the lanes run one cycle behind the row control. The
-  // operand words are registered with them to keep each row intact.
-  wire [GROUPS*CONTROL_W-1:0] control_copy;
-  wire [GROUPS*SELECT_W-1:0] select_copy;
-  wire [GROUPS*4*WORD_W-1:0] constant_copy;
-  wire [GROUPS*2*WORD_W-1:0] modulus_copy;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // read only by the bound checker
-  wire [GROUPS*2-1:0] modulus_load_copy;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [DATA_W-1:0] lane_result;
 
-  genvar group;
-  genvar lane;
-  generate
-    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
-      reg [CONTROL_W-1:0] control_reg;
-      reg [SELECT_W-1:0] select_reg;
-      reg [4*WORD_W-1:0] constant_reg;
-      reg q_load_reg;
-      reg mu_load_reg;
-      reg [WORD_W-1:0] q_reg;
-      reg [WORD_W-1:0] mu_reg;
-
-      (* keep *)
-      always @(posedge clk) begin
-        if (rst) begin
-          control_reg <= {CONTROL_W{1'b0}};
-          q_load_reg  <= 1'b0;
-          mu_load_reg <= 1'b0;
-        end else begin
-          control_reg <= lane_control;
-          q_load_reg  <= fire;
-          mu_load_reg <= fire;
-        end
-      end
-
-      (* keep *)
-      always @(posedge clk) begin
-        select_reg   <= lane_select;
-        constant_reg <= lane_constant;
-        if (q_load_reg) begin
-          q_reg <= product_q_reg;
-        end
-        if (mu_load_reg) begin
-          mu_reg <= product_mu_reg;
-        end
-      end
-
-      assign control_copy[group*CONTROL_W+:CONTROL_W] = control_reg;
-      assign select_copy[group*SELECT_W+:SELECT_W] = select_reg;
-      assign constant_copy[group*4*WORD_W+:4*WORD_W] = constant_reg;
-      assign modulus_copy[group*2*WORD_W+:2*WORD_W] = {q_reg, mu_reg};
-      assign modulus_load_copy[group*2+:2] = {q_load_reg, mu_load_reg};
-    end
-
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      localparam GROUP = lane / FANOUT;
-
-      wire [CONTROL_W-1:0] control = control_copy[GROUP*CONTROL_W+:CONTROL_W];
-      wire [SELECT_W-1:0] select = select_copy[GROUP*SELECT_W+:SELECT_W];
-      wire [4*WORD_W-1:0] constants = constant_copy[GROUP*4*WORD_W+:4*WORD_W];
-      wire [2*WORD_W-1:0] modulus = modulus_copy[GROUP*2*WORD_W+:2*WORD_W];
-      reg [WORD_W-1:0] scratch_word_reg;
-      reg [WORD_W-1:0] chain_word_reg;
-
-      always @(posedge clk) begin
-        scratch_word_reg <= operand_data[lane*WORD_W+:WORD_W];
-        chain_word_reg   <= s_chain_data[lane*WORD_W+:WORD_W];
-      end
-
-      dbf_ewu_lane u_lane (
-          .clk(clk),
-          .enable(control[CONTROL_W-1]),
-          .load_scratch(control[2*SLOTS-1:SLOTS]),
-          .scratch_word(scratch_word_reg),
-          .load_chain(control[SLOTS-1:0]),
-          .chain_word(chain_word_reg),
-          .fire(control[2*SLOTS]),
-          .x_select(select[5]),
-          .sum_subtract(select[4]),
-          .y_select(select[3:2]),
-          .z_select(select[1:0]),
-          .constant(constants[3*WORD_W+:WORD_W]),
-          .offset_low(constants[2*WORD_W+:WORD_W]),
-          .offset_high(constants[WORD_W+:WORD_W]),
-          .drop_half(constants[WORD_W-1:0]),
-          .product_q(modulus[WORD_W+:WORD_W]),
-          .product_mu(modulus[WORD_W-1:0]),
-          .result(lane_result[lane*WORD_W+:WORD_W])
-      );
-    end
-  endgenerate
-
-  // result queue
-  localparam OUT_W = ID_W + LOG_L + 2 + DATA_W;
-
-  // the final row of a cycle reaches the queue one cycle later, with the lanes
-  reg push_reg;
-  reg [ID_W-1:0] push_id_reg;
-  reg [LOG_L-1:0] push_row_reg;
-  reg push_beat_reg;
-  reg push_last_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      push_reg <= 1'b0;
-    end else begin
-      push_reg <= stage_valid_reg[FINAL_STAGE] && pipe_enable;
-    end
-  end
-
-  always @(posedge clk) begin
-    push_id_reg   <= stage_id_reg[FINAL_STAGE];
-    push_row_reg  <= stage_row_reg[FINAL_STAGE];
-    push_beat_reg <= stage_beat_reg[FINAL_STAGE];
-    push_last_reg <= stage_last_reg[FINAL_STAGE];
-  end
-
-  wire out_valid;
-  wire out_pop;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // read only by the bound checker
-  wire out_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [ID_W-1:0] out_id;
-  wire [LOG_L-1:0] out_row;
-  wire out_beat;
-  wire out_last;
-  wire [DATA_W-1:0] out_data;
-  wire [OUT_COUNT_W-1:0] out_count;
-
-  // the lanes move only while the queue has room for the row in flight to it
-  assign advance = ({1'b0, out_count} + {{OUT_COUNT_W{1'b0}}, push_reg}) < OUT_DEPTH[OUT_COUNT_W:0];
-
-  dbf_fifo #(
-      .WIDTH(OUT_W),
-      .DEPTH(OUT_DEPTH)
-  ) u_result_queue (
+  dbf_ewu_lanes #(
+      .LANES(LANES),
+      .SLOTS(SLOTS)
+  ) u_lanes (
       .clk(clk),
       .rst(rst),
-      .s_valid(push_reg),
-      .s_ready(out_in_ready),
-      .s_data({push_id_reg, push_row_reg, push_beat_reg, push_last_reg, lane_result}),
-      .m_valid(out_valid),
-      .m_ready(out_pop),
-      .m_data({out_id, out_row, out_beat, out_last, out_data}),
-      .count(out_count)
+      .control(lane_control),
+      .select(lane_select),
+      .constants(lane_constant),
+      .product_q(product_q_reg),
+      .product_mu(product_mu_reg),
+      .scratch_data(operand_data),
+      .chain_data(s_chain_data),
+      .result(lane_result)
   );
 
-  // results go to the chain, to a buffer, or nowhere after a failure
-  wire out_to_chain = entry_chain_out[out_id];
-  wire out_drop = entry_error[out_id] && !out_to_chain;
-  wire out_write = !entry_error[out_id] && !out_to_chain;
-  wire chain_in_ready;
-  wire [ROW_W-1:0] out_base = out_beat ? entry_base[out_id][SLOT_D1*ROW_W+:ROW_W] :
-      entry_base[out_id][SLOT_D0*ROW_W+:ROW_W];
+  // result queue and write-back
+  wire [ID_W-1:0] out_id;
+  wire out_finished;
 
-  assign out_pop = out_valid && (out_drop || (out_to_chain && chain_in_ready)
-      || (out_write && m_wr_req_ready));
-
-  assign m_wr_req_valid = out_valid && out_write;
-  assign m_wr_req_row = out_base + {{ROW_W - LOG_L{1'b0}}, out_row};
-  assign m_wr_req_mode = `DBF_SPM_MODE_ROW;
-  assign m_wr_req_k = {LOG_L{1'b0}};
-  assign m_wr_req_c = {LOG_L{1'b0}};
-  assign m_wr_req_mask = {LANES{1'b1}};
-  assign m_wr_req_data = out_data;
-
-  dbf_skid #(
-      .WIDTH(DATA_W + 1)
-  ) u_chain_skid (
+  dbf_ewu_writer #(
+      .LANES(LANES),
+      .BANK_DEPTH(BANK_DEPTH),
+      .LOG_L(LOG_L),
+      .ROW_W(ROW_W),
+      .DATA_W(DATA_W),
+      .ID_W(ID_W),
+      .PIPE_STAGES(PIPE_STAGES),
+      .OUT_DEPTH(OUT_DEPTH)
+  ) u_writer (
       .clk(clk),
       .rst(rst),
-      .s_valid(out_valid && out_to_chain),
-      .s_ready(chain_in_ready),
-      .s_data({out_last, out_data}),
-      .m_valid(m_chain_valid),
-      .m_ready(m_chain_ready),
-      .m_data({m_chain_last, m_chain_data})
+      .pipe_enable(pipe_enable),
+      .fire_id(fire_id_reg),
+      .fire_row(fire_row_reg),
+      .fire_beat(fire_beat_reg),
+      .fire_last(fire_instr_end),
+      .final_valid(stage_valid_reg[FINAL_STAGE]),
+      .lane_result(lane_result),
+      .advance(advance),
+      .out_id(out_id),
+      .out_to_chain(entry_chain_out[out_id]),
+      .out_error(entry_error[out_id]),
+      .out_base0(entry_base[out_id][SLOT_D0*ROW_W+:ROW_W]),
+      .out_base1(entry_base[out_id][SLOT_D1*ROW_W+:ROW_W]),
+      .out_finished(out_finished),
+      .m_wr_req_valid(m_wr_req_valid),
+      .m_wr_req_ready(m_wr_req_ready),
+      .m_wr_req_row(m_wr_req_row),
+      .m_wr_req_mode(m_wr_req_mode),
+      .m_wr_req_k(m_wr_req_k),
+      .m_wr_req_c(m_wr_req_c),
+      .m_wr_req_mask(m_wr_req_mask),
+      .m_wr_req_data(m_wr_req_data),
+      .m_chain_valid(m_chain_valid),
+      .m_chain_ready(m_chain_ready),
+      .m_chain_data(m_chain_data),
+      .m_chain_last(m_chain_last)
   );
 
   // instruction flags and done reports, in issue order
@@ -829,7 +685,7 @@ module dbf_ewu #(
       if (fire_instr_end) begin
         entry_fire_todo_reg[fire_id_reg] <= 1'b0;
       end
-      if (out_pop && out_last) begin
+      if (out_finished) begin
         entry_finished_reg[out_id] <= 1'b1;
       end
       if (done_take) begin

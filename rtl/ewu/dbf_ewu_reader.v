@@ -9,7 +9,7 @@ module dbf_ewu_reader #(
     parameter ID_W = 3,
     parameter SLOTS = 5,
     parameter SLOT_W = 3,
-    parameter OPERAND_DEPTH = `DBF_SPM_RD_LATENCY + 4
+    parameter OPERAND_DEPTH = `DBF_SPM_RD_LATENCY + 5
 ) (
     input wire clk,
     input wire rst,
@@ -44,9 +44,6 @@ module dbf_ewu_reader #(
     output wire              operand_in_ready
 );
 
-  localparam RD_LATENCY = `DBF_SPM_RD_LATENCY;
-  localparam CREDIT_W = $clog2(OPERAND_DEPTH + 1);
-
   integer i;
 
   // read sequencer
@@ -54,13 +51,6 @@ module dbf_ewu_reader #(
   reg [LOG_L-1:0] read_row_reg;
   reg [SLOTS-1:0] read_left_reg;
   reg read_fresh_reg;
-  reg [CREDIT_W-1:0] credit_reg;
-
-  reg request_valid_reg;
-  reg [ROW_W-1:0] request_row_reg;
-  reg [SLOT_W-1:0] request_slot_reg;
-  reg [ID_W-1:0] request_id_reg;
-  reg request_boost_reg;
 
   wire [SLOTS-1:0] read_left = read_fresh_reg ? read_mask : read_left_reg;
   wire [SLOTS-1:0] read_pick = read_left & (~read_left + 1'b1);
@@ -68,10 +58,8 @@ module dbf_ewu_reader #(
   wire read_row_done = (read_rest == {SLOTS{1'b0}});
   wire read_row_last = (read_row_reg == read_last_row);
   wire read_skip = read_active && (read_left == {SLOTS{1'b0}});
-  wire request_free = !request_valid_reg || m_rd_req_ready;
-  wire operand_pop = m_operand_ready;
-  wire request_load = read_active && !read_skip && request_free
-      && (credit_reg != OPERAND_DEPTH[CREDIT_W-1:0]);
+  wire request_ready;
+  wire request_load = read_active && !read_skip && request_ready;
   assign read_instr_done = read_skip || (request_load && read_row_done && read_row_last);
 
   reg [SLOT_W-1:0] read_slot;
@@ -92,8 +80,6 @@ module dbf_ewu_reader #(
       read_id_reg <= {ID_W{1'b0}};
       read_row_reg <= {LOG_L{1'b0}};
       read_fresh_reg <= 1'b1;
-      request_valid_reg <= 1'b0;
-      credit_reg <= {CREDIT_W{1'b0}};
     end else begin
       if (read_instr_done) begin
         read_id_reg <= read_id_reg + 1'b1;
@@ -105,55 +91,51 @@ module dbf_ewu_reader #(
       end else if (request_load) begin
         read_fresh_reg <= 1'b0;
       end
-      if (request_load) begin
-        request_valid_reg <= 1'b1;
-      end else if (m_rd_req_ready) begin
-        request_valid_reg <= 1'b0;
-      end
-      credit_reg <= credit_reg + {{CREDIT_W - 1{1'b0}}, request_load}
-          - {{CREDIT_W - 1{1'b0}}, operand_pop};
     end
   end
 
   always @(posedge clk) begin
     if (request_load) begin
       read_left_reg <= read_rest;
-      request_row_reg <= read_base + {{ROW_W - LOG_L{1'b0}}, read_row_reg};
-      request_slot_reg <= read_slot;
-      request_id_reg <= read_id_reg;
-      request_boost_reg <= read_boost;
     end
   end
 
-  assign m_rd_req_valid = request_valid_reg;
-  assign m_rd_req_row = request_row_reg;
-  assign m_rd_req_mode = `DBF_SPM_MODE_ROW;
-  assign m_rd_req_k = {LOG_L{1'b0}};
-  assign m_rd_req_c = {LOG_L{1'b0}};
-  assign m_rd_req_boost = request_boost_reg;
+  // requests and credits
+  wire [SLOT_W-1:0] rsp_slot;
+  wire [  ID_W-1:0] rsp_id;
 
-  // read tags, matched to the data by the fixed read latency
-  reg [RD_LATENCY-1:0] tag_valid_reg;
-  reg [SLOT_W-1:0] tag_slot_reg[0:RD_LATENCY-1];
-  reg [ID_W-1:0] tag_id_reg[0:RD_LATENCY-1];
-  wire read_granted = request_valid_reg && m_rd_req_ready;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      tag_valid_reg <= {RD_LATENCY{1'b0}};
-    end else begin
-      tag_valid_reg <= {tag_valid_reg[RD_LATENCY-2:0], read_granted};
-    end
-  end
-
-  always @(posedge clk) begin
-    tag_slot_reg[0] <= request_slot_reg;
-    tag_id_reg[0]   <= request_id_reg;
-    for (i = 1; i < RD_LATENCY; i = i + 1) begin
-      tag_slot_reg[i] <= tag_slot_reg[i-1];
-      tag_id_reg[i]   <= tag_id_reg[i-1];
-    end
-  end
+  dbf_row_reader #(
+      .ROW_W  (ROW_W),
+      .LOG_L  (LOG_L),
+      .TAG_W  (SLOT_W + ID_W),
+      .CREDITS(OPERAND_DEPTH)
+  ) u_row_reader (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(read_active && !read_skip),
+      .s_ready(request_ready),
+      .s_row(read_base + {{ROW_W - LOG_L{1'b0}}, read_row_reg}),
+      .s_mode(`DBF_SPM_MODE_ROW),
+      .s_k({LOG_L{1'b0}}),
+      .s_c({LOG_L{1'b0}}),
+      .s_boost(read_boost),
+      .s_tag({read_slot, read_id_reg}),
+      .credit_take(1'b0),
+      .credit_return(m_operand_ready),
+      .credit_free(),
+      .quiet(),
+      .m_rd_req_valid(m_rd_req_valid),
+      .m_rd_req_ready(m_rd_req_ready),
+      .m_rd_req_row(m_rd_req_row),
+      .m_rd_req_mode(m_rd_req_mode),
+      .m_rd_req_k(m_rd_req_k),
+      .m_rd_req_c(m_rd_req_c),
+      .m_rd_req_boost(m_rd_req_boost),
+      .early_valid(),
+      .early_tag(),
+      .rsp_valid(tag_oldest_valid),
+      .rsp_tag({rsp_slot, rsp_id})
+  );
 
   // operand queue, sized by the read credits
   // count is not needed beside the credits
@@ -161,7 +143,7 @@ module dbf_ewu_reader #(
   wire [$clog2(OPERAND_DEPTH+1)-1:0] operand_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  dbf_fifo #(
+  dbf_ram_fifo #(
       .WIDTH(SLOT_W + ID_W + DATA_W),
       .DEPTH(OPERAND_DEPTH)
   ) u_operand_queue (
@@ -169,7 +151,7 @@ module dbf_ewu_reader #(
       .rst(rst),
       .s_valid(s_rd_rsp_valid),
       .s_ready(operand_in_ready),
-      .s_data({tag_slot_reg[RD_LATENCY-1], tag_id_reg[RD_LATENCY-1], s_rd_rsp_data}),
+      .s_data({rsp_slot, rsp_id, s_rd_rsp_data}),
       .m_valid(m_operand_valid),
       .m_ready(m_operand_ready),
       .m_data({m_operand_slot, m_operand_id, m_operand_data}),
@@ -177,6 +159,5 @@ module dbf_ewu_reader #(
   );
 
   assign read_id = read_id_reg;
-  assign tag_oldest_valid = tag_valid_reg[RD_LATENCY-1];
 
 endmodule
