@@ -189,22 +189,28 @@ looking up the table entry it names. P2LIFT reads source row
 P2RECOVER reads row ``r`` of each of its ``m`` limbs in turn, and the ``m``
 words form one beat. A chained P2RECOVER takes its beats from ``s_chain_*``
 instead, only while no read of an earlier instruction is in flight. Read data
-and chained rows share one 10-row operand queue. The sequencer issues a read
-or takes a chained row only while the queue has a free place, counting the
-rows in flight, so read data always finds room.
+and chained rows share one 11-row operand queue. The sequencer issues a read
+through ``dbf_row_reader`` or takes a chained row only while the queue has a
+free place, counting the rows in flight, so read data always finds room. The
+operand queue is a ``dbf_ram_fifo``, whose rows are held in the RAM wrapper
+and reach its head two cycles after they arrive. The eleventh row covers that
+extra cycle in the credit loop.
 
 A beat fires into the lanes once its last word is in the assembly registers
-and the three-row result queue has room for it. The whole lane pipeline
-stalls while the queue count plus the row on its way to it reaches three. A
+and the four-row result queue has room for it. The whole lane pipeline
+stalls while the queue count plus the row on its way to it reaches four. The
+result queue is a ``dbf_ram_fifo`` as well. A row stays counted for two
+cycles in a stream of one row per cycle, and the fourth row keeps such a
+stream moving. A
 result row becomes a write request to DST0 at row ``i R + r`` of the
 destination limbs, or goes to ``m_chain_*`` through a skid buffer for a
 chained P2LIFT. The done report is raised after the grant of the last write,
 or when the last chained row enters the skid buffer.
 
 Every lane input is driven from a registered copy that serves at most 32
-lanes (eight copies at full size, one at the reduced size), and the copies
-are kept apart in synthesis. Each lane also registers its operand word from
-the operand queue.
+lanes (eight copies at full size, one at the reduced size). The copies are
+``dbf_copy_reg`` instances in ``dbf_p2u_lanes``, which also holds the lanes.
+Each lane also registers its operand word from the operand queue.
 
 .. list-table::
    :header-rows: 1
@@ -212,18 +218,18 @@ the operand queue.
    * - Copy register, per 32 lanes
      - Width
      - Source
-   * - ``control_reg``
+   * - ``u_control_copy``
      - 5
      - lane enable, fire and slot loads
-   * - ``constant_reg``
+   * - ``u_constant_copy``
      - 705
      - ``lift`` and the 22 beat and stage constants, in lane port order
 
 The lanes therefore run one cycle behind the beat control and see exactly
 its sequence of loads, fires and enables, so a row reaches the result queue
 25 cycles after its beat fires, one more than the 24 stages of the lane
-pipeline. The stall is decided from registers alone, and the extra cycle
-changes no rate.
+pipeline. The stall is decided from registers alone. The extra cycle and
+the RAM reads of the two queues change no rate.
 
 With every request granted at once, P2LIFT writes one row per cycle, so it
 takes ``m R`` cycles, and P2RECOVER reads ``m`` rows per result row. While
@@ -357,9 +363,10 @@ word of an instruction that ran is below its prime (P2LIFT) or below
 taken, that read data arrives exactly for a granted read, never in the same
 cycle as a chained row, and always finds room, that the lanes and the set-up
 multiplier are idle while the unit holds no instruction, and that no issue or
-chained row is taken in reset or in the cycle after it. It also checks that
-every lane copy equals its source one cycle later and that a row leaving the
-lanes always finds room in the result queue.
+chained row is taken in reset or in the cycle after it. It also checks that a
+row leaving the lanes always finds room in the result queue. The lane copies
+and the two queues are checked by the checkers of ``dbf_copy_reg`` and
+``dbf_ram_fifo``.
 
 The mutant that sets every bit of the default ``b`` operand of the set-up
 multiplier cannot change a result, because the default applies only in

@@ -1,10 +1,7 @@
 module dbf_p2u_sva #(
     parameter int LANES = 256,
     parameter int ROW_W = 15,
-    parameter int DATA_W = 32 * LANES,
-    parameter int GROUPS = 8,
-    parameter int CONTROL_W = 5,
-    parameter int CONSTANT_W = 705
+    parameter int DATA_W = 32 * LANES
 ) (
     input logic                         clk,
     input logic                         rst,
@@ -37,10 +34,6 @@ module dbf_p2u_sva #(
     input logic                         unit_idle,
     input logic                         lane_enable,
     input logic                         setup_idle,
-    input logic [        CONTROL_W-1:0] lane_control,
-    input logic [       CONSTANT_W-1:0] lane_constant,
-    input logic [ GROUPS*CONTROL_W-1:0] control_copy,
-    input logic [GROUPS*CONSTANT_W-1:0] constant_copy,
     input logic                         push,
     input logic                         push_ready
 );
@@ -98,20 +91,6 @@ module dbf_p2u_sva #(
       unit_idle
   ) && unit_idle |-> !lane_enable && setup_idle);
 
-  // every lane copy repeats its source one cycle later
-  a_control_copy :
-  assert property (@(posedge clk) disable iff (rst) !$past(
-      rst
-  ) |-> control_copy == {GROUPS{$past(
-      lane_control
-  )}});
-  a_constant_copy :
-  assert property (@(posedge clk) disable iff (rst) !$past(
-      rst
-  ) |-> constant_copy == {GROUPS{$past(
-      lane_constant
-  )}});
-
   // a beat leaving the lanes always finds room in the result queue
   a_push_room :
   assert property (@(posedge clk) disable iff (rst) push |-> push_ready);
@@ -125,10 +104,7 @@ endmodule
 bind dbf_p2u dbf_p2u_sva #(
     .LANES(LANES),
     .ROW_W(ROW_W),
-    .DATA_W(DATA_W),
-    .GROUPS(GROUPS),
-    .CONTROL_W(CONTROL_W),
-    .CONSTANT_W(CONSTANT_W)
+    .DATA_W(DATA_W)
 ) u_p2u_sva (
     .clk(clk),
     .rst(rst),
@@ -162,10 +138,6 @@ bind dbf_p2u dbf_p2u_sva #(
     .unit_idle(used_reg == '0),
     .lane_enable(pipe_enable),
     .setup_idle(setup_idle),
-    .lane_control(lane_control),
-    .lane_constant(lane_constant),
-    .control_copy(control_copy),
-    .constant_copy(constant_copy),
     .push(push_reg),
     .push_ready(out_in_ready)
 );

@@ -71,11 +71,9 @@ module dbf_p2u #(
   localparam ID_W = 2;
   localparam USED_W = 3;
   localparam RD_LATENCY = `DBF_SPM_RD_LATENCY;
-  localparam OPERAND_DEPTH = RD_LATENCY + 4;
-  localparam OUT_DEPTH = 3;
+  localparam OPERAND_DEPTH = RD_LATENCY + 5;
+  localparam OUT_DEPTH = 4;
   localparam OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
-  localparam FANOUT = 32;
-  localparam GROUPS = (LANES + FANOUT - 1) / FANOUT;
   localparam CONTROL_W = 5;
   localparam CONSTANT_W = 22 * WORD_W + 1;
   localparam MONT_LATENCY = `DBF_MONT_LATENCY;
@@ -203,8 +201,7 @@ module dbf_p2u #(
   always @(posedge clk) begin
     if (i0_valid_reg) begin
       entry_recover[i0_id_reg] <= (i0_opcode == `DBF_OP_P2RECOVER);
-      entry_known[i0_id_reg] <= (i0_opcode == `DBF_OP_P2LIFT)
-          || (i0_opcode == `DBF_OP_P2RECOVER);
+      entry_known[i0_id_reg] <= (i0_opcode == `DBF_OP_P2LIFT) || (i0_opcode == `DBF_OP_P2RECOVER);
       entry_beta_bad[i0_id_reg] <= (i0_beta > 6'd31);
       entry_chain_bad[i0_id_reg] <= i0_chained && ((i0_m != 2'd1) || (i0_beta == 6'd0));
       entry_chain_in[i0_id_reg] <= i0_chain_in_reg;
@@ -403,7 +400,7 @@ module dbf_p2u #(
 
   always @(posedge clk) begin
     if (operand_pop && operand_last_slot) begin
-      beat_tag_reg <= operand_tag[ROW_TAG_W-1:0];
+      beat_tag_reg  <= operand_tag[ROW_TAG_W-1:0];
       beat_lift_reg <= !entry_recover[operand_id];
       beat_half_reg <= {1'b0, operand_full[WORD_W-1:1]};
       beat_full_reg <= operand_full;
@@ -419,7 +416,7 @@ module dbf_p2u #(
 
   always @(posedge clk) begin
     if (rst) begin
-      pipe_busy_reg <= 1'b0;
+      pipe_busy_reg   <= 1'b0;
       stage_valid_reg <= {PIPE_STAGES{1'b0}};
     end else begin
       pipe_busy_reg <= (used_reg != {USED_W{1'b0}}) || (stage_valid_reg != {PIPE_STAGES{1'b0}});
@@ -567,82 +564,20 @@ module dbf_p2u #(
     l22_mask_reg
   };
 
-  // Every lane input is driven from a registered copy that serves at most
-  // FANOUT lanes, so the lanes run one cycle behind the beat control. The
-  // operand words are registered with them to keep each beat intact.
-  wire [GROUPS*CONTROL_W-1:0] control_copy;
-  wire [GROUPS*CONSTANT_W-1:0] constant_copy;
   wire [DATA_W-1:0] lane_result;
 
-  genvar group;
-  genvar lane;
-  generate
-    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
-      reg [ CONTROL_W-1:0] control_reg;
-      reg [CONSTANT_W-1:0] constant_reg;
-
-      (* keep *)
-      always @(posedge clk) begin
-        if (rst) begin
-          control_reg <= {CONTROL_W{1'b0}};
-        end else begin
-          control_reg <= lane_control;
-        end
-      end
-
-      (* keep *)
-      always @(posedge clk) begin
-        constant_reg <= lane_constant;
-      end
-
-      assign control_copy[group*CONTROL_W+:CONTROL_W] = control_reg;
-      assign constant_copy[group*CONSTANT_W+:CONSTANT_W] = constant_reg;
-    end
-
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      localparam GROUP = lane / FANOUT;
-
-      wire [CONTROL_W-1:0] control = control_copy[GROUP*CONTROL_W+:CONTROL_W];
-      wire [CONSTANT_W-1:0] constants = constant_copy[GROUP*CONSTANT_W+:CONSTANT_W];
-      reg [WORD_W-1:0] load_word_reg;
-
-      always @(posedge clk) begin
-        load_word_reg <= operand_data[lane*WORD_W+:WORD_W];
-      end
-
-      dbf_p2u_lane u_lane (
-          .clk(clk),
-          .enable(control[4]),
-          .load_slot(control[2:0]),
-          .load_word(load_word_reg),
-          .fire(control[3]),
-          .lift(constants[CONSTANT_W-1]),
-          .half(constants[21*WORD_W+:WORD_W]),
-          .full(constants[20*WORD_W+:WORD_W]),
-          .low_mask(constants[19*WORD_W+:WORD_W]),
-          .a_constant(constants[18*WORD_W+:WORD_W]),
-          .a_q(constants[17*WORD_W+:WORD_W]),
-          .a_q_inv_neg(constants[16*WORD_W+:WORD_W]),
-          .b_constant(constants[15*WORD_W+:WORD_W]),
-          .b_q(constants[14*WORD_W+:WORD_W]),
-          .b_q_inv_neg(constants[13*WORD_W+:WORD_W]),
-          .a_q8(constants[12*WORD_W+:WORD_W]),
-          .b_q8(constants[11*WORD_W+:WORD_W]),
-          .c_constant9(constants[10*WORD_W+:WORD_W]),
-          .c_q9(constants[9*WORD_W+:WORD_W]),
-          .c_q_inv_neg9(constants[8*WORD_W+:WORD_W]),
-          .radix0_9(constants[7*WORD_W+:WORD_W]),
-          .half0_9(constants[6*WORD_W+:WORD_W]),
-          .half1_9(constants[5*WORD_W+:WORD_W]),
-          .c_q17(constants[4*WORD_W+:WORD_W]),
-          .radix01_18(constants[3*WORD_W+:WORD_W]),
-          .half2_18(constants[2*WORD_W+:WORD_W]),
-          .product_low22(constants[WORD_W+:WORD_W]),
-          .mask22(constants[WORD_W-1:0]),
-          .result(lane_result[lane*WORD_W+:WORD_W])
-      );
-    end
-  endgenerate
+  dbf_p2u_lanes #(
+      .LANES(LANES),
+      .CONTROL_W(CONTROL_W),
+      .CONSTANT_W(CONSTANT_W)
+  ) u_lanes (
+      .clk(clk),
+      .rst(rst),
+      .control(lane_control),
+      .constants(lane_constant),
+      .load_data(operand_data),
+      .result(lane_result)
+  );
 
   // result queue
   // the final beat of a cycle reaches the queue one cycle later, with the lanes
@@ -674,7 +609,7 @@ module dbf_p2u #(
   // the lanes move only while the queue has room for the beat in flight to it
   assign advance = ({1'b0, out_count} + {{OUT_COUNT_W{1'b0}}, push_reg}) < OUT_DEPTH[OUT_COUNT_W:0];
 
-  dbf_fifo #(
+  dbf_ram_fifo #(
       .WIDTH(ROW_TAG_W + DATA_W),
       .DEPTH(OUT_DEPTH)
   ) u_result_queue (
@@ -704,8 +639,7 @@ module dbf_p2u #(
       || (out_write && m_wr_req_ready));
 
   assign m_wr_req_valid = out_valid && out_write;
-  assign m_wr_req_row = entry_dst_row[out_id] + out_limb_offset
-      + {{ROW_W - LOG_L{1'b0}}, out_row};
+  assign m_wr_req_row = entry_dst_row[out_id] + out_limb_offset + {{ROW_W - LOG_L{1'b0}}, out_row};
   assign m_wr_req_mode = `DBF_SPM_MODE_ROW;
   assign m_wr_req_k = {LOG_L{1'b0}};
   assign m_wr_req_c = {LOG_L{1'b0}};

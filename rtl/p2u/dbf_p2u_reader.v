@@ -9,7 +9,7 @@ module dbf_p2u_reader #(
     parameter ID_W = 2,
     parameter SHIFT_W = $clog2(LOG_L + 1),
     parameter ELEMENT_W = 3 + ID_W + 2 + LOG_L + 1,
-    parameter OPERAND_DEPTH = `DBF_SPM_RD_LATENCY + 4
+    parameter OPERAND_DEPTH = `DBF_SPM_RD_LATENCY + 5
 ) (
     input wire clk,
     input wire rst,
@@ -56,23 +56,11 @@ module dbf_p2u_reader #(
     output wire                 direct_push
 );
 
-  localparam RD_LATENCY = `DBF_SPM_RD_LATENCY;
-  localparam CREDIT_W = $clog2(OPERAND_DEPTH + 1);
-
-  integer i;
-
   // element sequencer: reads, chained rows or filler rows, in beat order
   reg [ID_W-1:0] read_id_reg;
   reg [LOG_L-1:0] read_row_reg;
   reg [1:0] read_limb_reg;
   reg [1:0] read_slot_reg;
-  reg [CREDIT_W-1:0] credit_reg;
-
-  reg request_valid_reg;
-  reg [ROW_W-1:0] request_row_reg;
-  reg [ELEMENT_W-1:0] request_tag_reg;
-  reg [RD_LATENCY-1:0] tag_valid_reg;
-  reg [ELEMENT_W-1:0] tag_reg[0:RD_LATENCY-1];
 
   wire operand_pop = m_operand_valid && m_operand_ready;
   wire read_filler = read_chain_out && read_error;
@@ -83,13 +71,13 @@ module dbf_p2u_reader #(
   wire read_row_last = (read_row_reg == read_last_row);
   wire read_limb_last = (read_limb_reg == read_last_limb);
   wire read_final = read_slot_last && read_row_last && read_limb_last;
-  wire credit_free = (credit_reg != OPERAND_DEPTH[CREDIT_W-1:0]);
-  wire reads_quiet = !request_valid_reg && (tag_valid_reg == {RD_LATENCY{1'b0}});
-  wire request_free = !request_valid_reg || m_rd_req_ready;
+  wire credit_free;
+  wire reads_quiet;
+  wire request_ready;
 
   assign read_skip = read_active && read_skip_flag;
 
-  wire element_read = read_active && !read_skip && !read_direct && request_free && credit_free;
+  wire element_read = read_active && !read_skip && !read_direct && request_ready;
   wire element_direct = read_active && !read_skip && read_direct && credit_free && reads_quiet
       && (read_filler || s_chain_valid);
   wire element_take = element_read || element_direct;
@@ -108,12 +96,10 @@ module dbf_p2u_reader #(
 
   always @(posedge clk) begin
     if (rst) begin
-      read_id_reg <= {ID_W{1'b0}};
-      read_row_reg <= {LOG_L{1'b0}};
+      read_id_reg   <= {ID_W{1'b0}};
+      read_row_reg  <= {LOG_L{1'b0}};
       read_limb_reg <= 2'd0;
       read_slot_reg <= 2'd0;
-      request_valid_reg <= 1'b0;
-      credit_reg <= {CREDIT_W{1'b0}};
     end else begin
       if (read_instr_done) begin
         read_id_reg   <= read_id_reg + 1'b1;
@@ -133,55 +119,51 @@ module dbf_p2u_reader #(
           end
         end
       end
-      if (element_read) begin
-        request_valid_reg <= 1'b1;
-      end else if (m_rd_req_ready) begin
-        request_valid_reg <= 1'b0;
-      end
-      credit_reg <= credit_reg + {{CREDIT_W - 1{1'b0}}, element_take}
-          - {{CREDIT_W - 1{1'b0}}, operand_pop};
     end
   end
 
-  always @(posedge clk) begin
-    if (element_read) begin
-      request_row_reg <= read_src_row + read_offset;
-      request_tag_reg <= element_tag;
-    end
-  end
+  // requests and credits, a direct row taking a credit without a read
+  wire [ELEMENT_W-1:0] rsp_tag;
 
-  assign m_rd_req_valid = request_valid_reg;
-  assign m_rd_req_row = request_row_reg;
-  assign m_rd_req_mode = `DBF_SPM_MODE_ROW;
-  assign m_rd_req_k = {LOG_L{1'b0}};
-  assign m_rd_req_c = {LOG_L{1'b0}};
-  assign m_rd_req_boost = 1'b0;
+  dbf_row_reader #(
+      .ROW_W  (ROW_W),
+      .LOG_L  (LOG_L),
+      .TAG_W  (ELEMENT_W),
+      .CREDITS(OPERAND_DEPTH)
+  ) u_row_reader (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(read_active && !read_skip && !read_direct),
+      .s_ready(request_ready),
+      .s_row(read_src_row + read_offset),
+      .s_mode(`DBF_SPM_MODE_ROW),
+      .s_k({LOG_L{1'b0}}),
+      .s_c({LOG_L{1'b0}}),
+      .s_boost(1'b0),
+      .s_tag(element_tag),
+      .credit_take(element_direct),
+      .credit_return(operand_pop),
+      .credit_free(credit_free),
+      .quiet(reads_quiet),
+      .m_rd_req_valid(m_rd_req_valid),
+      .m_rd_req_ready(m_rd_req_ready),
+      .m_rd_req_row(m_rd_req_row),
+      .m_rd_req_mode(m_rd_req_mode),
+      .m_rd_req_k(m_rd_req_k),
+      .m_rd_req_c(m_rd_req_c),
+      .m_rd_req_boost(m_rd_req_boost),
+      .early_valid(),
+      .early_tag(),
+      .rsp_valid(tag_oldest_valid),
+      .rsp_tag(rsp_tag)
+  );
 
-  // read tags, matched to the data by the fixed read latency
-  wire read_granted = request_valid_reg && m_rd_req_ready;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      tag_valid_reg <= {RD_LATENCY{1'b0}};
-    end else begin
-      tag_valid_reg <= {tag_valid_reg[RD_LATENCY-2:0], read_granted};
-    end
-  end
-
-  always @(posedge clk) begin
-    tag_reg[0] <= request_tag_reg;
-    for (i = 1; i < RD_LATENCY; i = i + 1) begin
-      tag_reg[i] <= tag_reg[i-1];
-    end
-  end
-
-  assign tag_oldest_valid = tag_valid_reg[RD_LATENCY-1];
   assign direct_push = element_direct;
 
   // operand queue: read data, or a chained or filler row while no read is out
   wire [DATA_W-1:0] direct_data = read_filler ? {DATA_W{1'b0}} : s_chain_data;
 
-  dbf_fifo #(
+  dbf_ram_fifo #(
       .WIDTH(ELEMENT_W + DATA_W),
       .DEPTH(OPERAND_DEPTH)
   ) u_operand_queue (
@@ -189,7 +171,7 @@ module dbf_p2u_reader #(
       .rst(rst),
       .s_valid(s_rd_rsp_valid || element_direct),
       .s_ready(operand_in_ready),
-      .s_data(s_rd_rsp_valid ? {tag_reg[RD_LATENCY-1], s_rd_rsp_data} : {element_tag, direct_data}),
+      .s_data(s_rd_rsp_valid ? {rsp_tag, s_rd_rsp_data} : {element_tag, direct_data}),
       .m_valid(m_operand_valid),
       .m_ready(operand_pop),
       .m_data({m_operand_tag, m_operand_data}),
