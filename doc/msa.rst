@@ -205,8 +205,9 @@ selected by a shared register.
 Steps
 -----
 
-The feeder requests a read only while the ten-row queue has room for its
-data, counting the reads in flight, and tags each read with its step. A read
+The feeder requests a read through ``dbf_row_reader`` only while the ten-row
+queue has room for its data, counting the reads in flight, and tags each read
+with its step. A read
 that is not granted delays the step, and an empty queue sends a bubble (step
 valid low). In split mode at the reduced size the first of the two reads of a
 step is held in a register until the second arrives.
@@ -249,9 +250,10 @@ three register stages:
 The weights leave the macros in the cycle after stage b and reach the core
 through the block OR tree and the split select without another register.
 Every register copy drives at most 32 loads (48 for the upper address bit of
-a leaf, which also selects a macro inside each block). The copies carry the
-``keep`` attribute, because synthesis would otherwise merge registers with
-equal inputs and restore the original fan-out. The row data, tag and moduli
+a leaf, which also selects a macro inside each block). The copies of the
+sequencer are ``dbf_copy_reg`` instances, which carry the ``keep``
+attribute, because synthesis would otherwise merge registers with equal
+inputs and restore the original fan-out. The row data, tag and moduli
 stages load in every cycle. Only the step registers of stage c hold while no
 step is sent, so the array sees no operand change while it idles.
 

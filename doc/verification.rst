@@ -832,7 +832,7 @@ the full-size unit simulators are not instrumented.
      - a read beat merged into an open row segment (full size)
    * - ``dbf_mem_wr.v`` line 277, ``else`` arm
      - a W beat that does not end its row (full size)
-   * - ``dbf_msa_feed.v`` line 203
+   * - ``dbf_msa_feed.v`` line 184
      - a last tile that ends the first half of a pass without ending the
        pass
    * - ``dbf_msa_seq.v`` line 139, ``else`` arm

@@ -68,15 +68,11 @@ module dbf_msa_feed #(
     output wire row_in_ready
 );
 
-  localparam RD_LATENCY = `DBF_SPM_RD_LATENCY;
-  localparam CREDIT_W = $clog2(FEED_DEPTH + 1);
   localparam HALVES = LANES / ARRAY_COLS;
   localparam GROUP_ROWS = ARRAY_ROWS / 2;
   localparam GROUP_W = LANES / ARRAY_ROWS;
   localparam POS_W = LOG_L + 1;
   localparam META_W = 9 + ID_W + WORD_ADDR_W + ROW_W + SHIFT_W + VALID_W;
-
-  integer i;
 
   // walk state
   reg [ID_W-1:0] feed_id_reg;
@@ -112,15 +108,9 @@ module dbf_msa_feed #(
   wire block_end = tile_last && pass_end && position_end;
   wire instr_end_rowload = (load_left_reg == {{M_W - 1{1'b0}}, 1'b1});
 
-  // read request register
-  reg request_valid_reg;
-  reg [ROW_W-1:0] request_row_reg;
-  reg [META_W-1:0] request_meta_reg;
-  reg [CREDIT_W-1:0] credit_reg;
-
-  wire request_free = !request_valid_reg || m_rd_req_ready;
-  wire request_load = feed_active && running_reg && request_free
-      && (credit_reg != FEED_DEPTH[CREDIT_W-1:0]);
+  // read requests
+  wire request_ready;
+  wire request_load = feed_active && running_reg && request_ready;
   wire row_pop = m_row_valid && m_row_ready;
   wire product_step_end = request_load && !feed_rowload && step_end;
   wire instr_end = feed_rowload ? instr_end_rowload : (block_end && step_end
@@ -155,8 +145,6 @@ module dbf_msa_feed #(
     if (rst) begin
       feed_id_reg <= {ID_W{1'b0}};
       running_reg <= 1'b0;
-      request_valid_reg <= 1'b0;
-      credit_reg <= {CREDIT_W{1'b0}};
     end else begin
       if (feed_instr_done) begin
         feed_id_reg <= feed_id_reg + 1'b1;
@@ -164,13 +152,6 @@ module dbf_msa_feed #(
       end else if (feed_active) begin
         running_reg <= 1'b1;
       end
-      if (request_load) begin
-        request_valid_reg <= 1'b1;
-      end else if (m_rd_req_ready) begin
-        request_valid_reg <= 1'b0;
-      end
-      credit_reg <= credit_reg + {{CREDIT_W - 1{1'b0}}, request_load}
-          - {{CREDIT_W - 1{1'b0}}, row_pop};
     end
   end
 
@@ -221,39 +202,40 @@ module dbf_msa_feed #(
     end
   end
 
-  always @(posedge clk) begin
-    if (request_load) begin
-      request_row_reg  <= read_row;
-      request_meta_reg <= read_meta;
-    end
-  end
+  wire [META_W-1:0] rsp_meta;
 
-  assign m_rd_req_valid = request_valid_reg;
-  assign m_rd_req_row = request_row_reg;
-  assign m_rd_req_mode = `DBF_SPM_MODE_ROW;
-  assign m_rd_req_k = {LOG_L{1'b0}};
-  assign m_rd_req_c = {LOG_L{1'b0}};
-  assign m_rd_req_boost = 1'b0;
-
-  // read tags, matched to the data by the fixed read latency
-  reg [RD_LATENCY-1:0] tag_valid_reg;
-  reg [META_W-1:0] tag_meta_reg[0:RD_LATENCY-1];
-  wire read_granted = request_valid_reg && m_rd_req_ready;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      tag_valid_reg <= {RD_LATENCY{1'b0}};
-    end else begin
-      tag_valid_reg <= {tag_valid_reg[RD_LATENCY-2:0], read_granted};
-    end
-  end
-
-  always @(posedge clk) begin
-    tag_meta_reg[0] <= request_meta_reg;
-    for (i = 1; i < RD_LATENCY; i = i + 1) begin
-      tag_meta_reg[i] <= tag_meta_reg[i-1];
-    end
-  end
+  dbf_row_reader #(
+      .ROW_W  (ROW_W),
+      .LOG_L  (LOG_L),
+      .TAG_W  (META_W),
+      .CREDITS(FEED_DEPTH)
+  ) u_row_reader (
+      .clk(clk),
+      .rst(rst),
+      .s_valid(feed_active && running_reg),
+      .s_ready(request_ready),
+      .s_row(read_row),
+      .s_mode(`DBF_SPM_MODE_ROW),
+      .s_k({LOG_L{1'b0}}),
+      .s_c({LOG_L{1'b0}}),
+      .s_boost(1'b0),
+      .s_tag(read_meta),
+      .credit_take(1'b0),
+      .credit_return(row_pop),
+      .credit_free(),
+      .quiet(),
+      .m_rd_req_valid(m_rd_req_valid),
+      .m_rd_req_ready(m_rd_req_ready),
+      .m_rd_req_row(m_rd_req_row),
+      .m_rd_req_mode(m_rd_req_mode),
+      .m_rd_req_k(m_rd_req_k),
+      .m_rd_req_c(m_rd_req_c),
+      .m_rd_req_boost(m_rd_req_boost),
+      .early_valid(),
+      .early_tag(),
+      .rsp_valid(tag_oldest_valid),
+      .rsp_tag(rsp_meta)
+  );
 
   // row queue, sized by the read credits
   wire [META_W-1:0] row_meta;
@@ -270,7 +252,7 @@ module dbf_msa_feed #(
       .rst(rst),
       .s_valid(s_rd_rsp_valid),
       .s_ready(row_in_ready),
-      .s_data({tag_meta_reg[RD_LATENCY-1], s_rd_rsp_data}),
+      .s_data({rsp_meta, s_rd_rsp_data}),
       .m_valid(m_row_valid),
       .m_ready(m_row_ready),
       .m_data({row_meta, m_row_data}),
@@ -293,7 +275,5 @@ module dbf_msa_feed #(
     m_row_shift,
     m_row_rows_valid
   } = row_meta;
-
-  assign tag_oldest_valid = tag_valid_reg[RD_LATENCY-1];
 
 endmodule

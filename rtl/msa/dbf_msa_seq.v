@@ -191,34 +191,25 @@ module dbf_msa_seq #(
     mod_q_inv_neg_a_reg <= moduli_q_inv_neg;
   end
 
-  // replicas are kept, because merging them would restore the fan-out
-  generate
-    for (copy = 0; copy < STEP_ROOTS; copy = copy + 1) begin : g_step_a
-      reg copy_reg;
+  // step and select roots
+  dbf_copy_reg #(
+      .COPIES(STEP_ROOTS)
+  ) u_step_a (
+      .clk(clk),
+      .rst(rst),
+      .d  (step_go),
+      .q  (step_a)
+  );
 
-      (* keep *)
-      always @(posedge clk) begin
-        if (rst) begin
-          copy_reg <= 1'b0;
-        end else begin
-          copy_reg <= step_go;
-        end
-      end
-
-      assign step_a[copy] = copy_reg;
-    end
-
-    for (copy = 0; copy < SELECT_ROOTS; copy = copy + 1) begin : g_select_a
-      reg copy_reg;
-
-      (* keep *)
-      always @(posedge clk) begin
-        copy_reg <= operand_select;
-      end
-
-      assign select_a[copy] = copy_reg;
-    end
-  endgenerate
+  dbf_copy_reg #(
+      .COPIES(SELECT_ROOTS),
+      .RESET (0)
+  ) u_select_a (
+      .clk(clk),
+      .rst(rst),
+      .d  (operand_select),
+      .q  (select_a)
+  );
 
   // row load words, one lane of each array row
   wire [WEIGHTS_W-1:0] load_words;
@@ -227,17 +218,22 @@ module dbf_msa_seq #(
     for (array_row = 0; array_row < ARRAY_ROWS; array_row = array_row + 1) begin : g_load
       wire [GROUP_W*WORD_W-1:0] lanes = data_a_reg[array_row*GROUP_W*WORD_W+:GROUP_W*WORD_W];
       wire [GROUP_W*WORD_W-1:0] picked;
-      reg [LANE_SEL_W-1:0] lane_copy_reg;
+      wire [LANE_SEL_W-1:0] lane_copy;
 
-      (* keep *)
-      always @(posedge clk) begin
-        lane_copy_reg <= lane_reg;
-      end
+      dbf_copy_reg #(
+          .WIDTH(LANE_SEL_W),
+          .RESET(0)
+      ) u_lane_copy (
+          .clk(clk),
+          .rst(rst),
+          .d  (lane_reg),
+          .q  (lane_copy)
+      );
 
       for (lane = 0; lane < GROUP_W; lane = lane + 1) begin : g_lane
         localparam [LANE_SEL_W-1:0] LANE = lane;
 
-        assign picked[lane*WORD_W+:WORD_W] = (lane_copy_reg == LANE) ?
+        assign picked[lane*WORD_W+:WORD_W] = (lane_copy == LANE) ?
             lanes[lane*WORD_W+:WORD_W] : {WORD_W{1'b0}};
       end
 
@@ -292,31 +288,34 @@ module dbf_msa_seq #(
     mod_q_inv_neg_b_reg <= mod_q_inv_neg_a_reg;
   end
 
+  // each root drives up to FANOUT word copies
   generate
-    for (copy = 0; copy < STEP_WORDS; copy = copy + 1) begin : g_step_b
-      reg copy_reg;
+    for (copy = 0; copy < STEP_ROOTS; copy = copy + 1) begin : g_step_b
+      localparam WORDS = (STEP_WORDS - copy * FANOUT < FANOUT) ? STEP_WORDS - copy * FANOUT : FANOUT;
 
-      (* keep *)
-      always @(posedge clk) begin
-        if (rst) begin
-          copy_reg <= 1'b0;
-        end else begin
-          copy_reg <= step_a[copy/FANOUT];
-        end
-      end
-
-      assign step_b[copy] = copy_reg;
+      dbf_copy_reg #(
+          .COPIES(WORDS)
+      ) u_copy (
+          .clk(clk),
+          .rst(rst),
+          .d  (step_a[copy]),
+          .q  (step_b[copy*FANOUT+:WORDS])
+      );
     end
 
-    for (copy = 0; copy < SELECT_WORDS; copy = copy + 1) begin : g_select_b
-      reg copy_reg;
+    for (copy = 0; copy < SELECT_ROOTS; copy = copy + 1) begin : g_select_b
+      localparam WORDS = (SELECT_WORDS - copy * FANOUT < FANOUT) ?
+          SELECT_WORDS - copy * FANOUT : FANOUT;
 
-      (* keep *)
-      always @(posedge clk) begin
-        copy_reg <= select_a[copy/FANOUT];
-      end
-
-      assign select_b[copy] = copy_reg;
+      dbf_copy_reg #(
+          .COPIES(WORDS),
+          .RESET (0)
+      ) u_copy (
+          .clk(clk),
+          .rst(rst),
+          .d  (select_a[copy]),
+          .q  (select_b[copy*FANOUT+:WORDS])
+      );
     end
   endgenerate
 
@@ -329,21 +328,20 @@ module dbf_msa_seq #(
     if (HALVES == 1) begin : g_paired
       // the first read of a split step waits here for the second
       reg [COLUMNS_W-1:0] pair_hold_reg;
+      wire [SELECT_WORDS-1:0] pair_b;
+
+      dbf_copy_reg #(
+          .COPIES(SELECT_WORDS)
+      ) u_pair_b (
+          .clk(clk),
+          .rst(rst),
+          .d  (pair_a_reg),
+          .q  (pair_b)
+      );
 
       for (copy = 0; copy < SELECT_WORDS; copy = copy + 1) begin : g_pair_b
-        reg copy_reg;
-
-        (* keep *)
         always @(posedge clk) begin
-          if (rst) begin
-            copy_reg <= 1'b0;
-          end else begin
-            copy_reg <= pair_a_reg;
-          end
-        end
-
-        always @(posedge clk) begin
-          if (copy_reg) begin
+          if (pair_b[copy]) begin
             pair_hold_reg[copy*WORD_W+:WORD_W] <= data_b_reg[copy*WORD_W+:WORD_W];
           end
         end
@@ -409,17 +407,17 @@ module dbf_msa_seq #(
       end
     end
 
-    for (copy = 0; copy < UPPER_ROWS; copy = copy + 1) begin : g_split_c
-      reg copy_reg;
-
-      (* keep *)
-      always @(posedge clk) begin
-        copy_reg <= split_b_reg;
-      end
-
-      assign split_c[copy] = copy_reg;
-    end
   endgenerate
+
+  dbf_copy_reg #(
+      .COPIES(UPPER_ROWS),
+      .RESET (0)
+  ) u_split_c (
+      .clk(clk),
+      .rst(rst),
+      .d  (split_b_reg),
+      .q  (split_c)
+  );
 
   // split mode feeds both groups from the lower half of the file
   generate

@@ -4,7 +4,7 @@ TESTS += msa_reduced
 LONG_TESTS += msa_full
 
 MSA_SRCS := $(shell grep -hv '^[+-]' rtl/common/common.f rtl/msa/msa.f 2>/dev/null)
-MSA_TB_DEPS := rtl/common/common.f rtl/msa/msa.f $(MSA_SRCS) dv/checkers/dbf_msa_sva.sv \
+MSA_TB_DEPS := rtl/common/common.f rtl/msa/msa.f $(MSA_SRCS) dv/checkers/dbf_lib_sva.sv dv/checkers/dbf_msa_sva.sv \
 	dv/checkers/dbf_msa_array_sva.sv dv/unit/common/tb_unit.f $(shell cat dv/unit/common/tb_unit.f) \
 	dv/unit/msa/tb_msa.sv dv/unit/msa/msa.vlt
 
@@ -18,7 +18,8 @@ $(BUILD)/$(1)/sim: $(MSA_TB_DEPS)
 	$$(VERILATOR_SIM) -j 2 --top-module tb_msa -GLANES=$(2) -GBANK_DEPTH=$(3) -GARRAY_ROWS=$(4) \
 		-GARRAY_COLS=$(5) -GROWREG_DEPTH=$(6) -GRANDOM_INSTRUCTIONS=$(7) \
 		-GSTREAM_INSTRUCTIONS=$(8) dv/unit/msa/msa.vlt -f rtl/common/common.f -f rtl/msa/msa.f \
-		dv/checkers/dbf_msa_array_sva.sv dv/checkers/dbf_msa_sva.sv -f dv/unit/common/tb_unit.f \
+		dv/checkers/dbf_lib_sva.sv dv/checkers/dbf_msa_array_sva.sv dv/checkers/dbf_msa_sva.sv \
+		-f dv/unit/common/tb_unit.f \
 		dv/unit/msa/tb_msa.sv \
 		--Mdir $(BUILD)/$(1) -o sim >$(BUILD)/$(1).build.log 2>&1 \
 		|| (tail -n 40 $(BUILD)/$(1).build.log; exit 1)
