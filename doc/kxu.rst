@@ -138,7 +138,7 @@ Keccak ring
 ~~~~~~~~~~~
 
 Each pair of rows of a limb is one context that circulates in a ring of
-``KECCAK_STAGES + 4`` registers. ``KECCAK_STAGES`` of them are followed by
+``KECCAK_STAGES + 4`` registers (``dbf_kxu_ring``). ``KECCAK_STAGES`` of them are followed by
 four Keccak rounds each (``dbf_kxu_stage``, built from ``dbf_kxu_round``),
 and the last four hold the finished state while the sampler counts its
 block. A new pair enters the ring with its absorbed block, which is the

@@ -189,8 +189,8 @@ bind dbf_kxu dbf_kxu_sva #(
     .sample_slot_valid(sample_slot_valid),
     .sample_words(sample_words),
     .sample_q(u_sampler.reduce_q[4]),
-    .return_valid(ctx_valid_reg[RETURN_POS]),
-    .return_final(return_final),
+    .return_valid(u_ring.return_valid),
+    .return_final(u_ring.return_final),
     .count_valid(count_valid),
     .count_fill(count_fill),
     .count_pair_done(count_pair_done),
@@ -203,5 +203,5 @@ bind dbf_kxu dbf_kxu_sva #(
     .seeds_outstanding((entry_requested_reg & ~entry_seeded_reg) != 0),
     .s_rd_rsp_valid(s_rd_rsp_valid),
     .ring_enable(ring_enable),
-    .ring_probe(ring_in_reg[63:0])
+    .ring_probe(u_ring.ring_in_reg[63:0])
 );

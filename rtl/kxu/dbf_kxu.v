@@ -75,13 +75,6 @@ module dbf_kxu #(
   localparam LIMIT_W = 34;
   localparam Q_W = 31;
   localparam SEED_W = 256;
-  localparam KECCAK_ROUNDS = 24;
-  localparam PASSES = KECCAK_ROUNDS / (KECCAK_STAGES * STAGE_ROUNDS);
-  localparam PASS_W = (PASSES > 1) ? $clog2(PASSES) : 1;
-  localparam DELAY = 4;
-  localparam RING = KECCAK_STAGES + DELAY;
-  localparam BLOCK_POS = KECCAK_STAGES;
-  localparam RETURN_POS = RING - 1;
   localparam PAIR_W = LOG_L - 1;
   localparam PAIR_LANES = 2 * LANES;
   localparam FILL_W = LOG_L + 2;
@@ -317,7 +310,7 @@ module dbf_kxu #(
 
   always @(posedge clk) begin
     if (rst) begin
-      start_id_reg <= {ID_W{1'b0}};
+      start_id_reg   <= {ID_W{1'b0}};
       start_pair_reg <= {PAIR_W{1'b0}};
       row_in_seq_reg <= {SEQ_W{1'b0}};
     end else if (start_take) begin
@@ -357,18 +350,18 @@ module dbf_kxu #(
     start_seed
   };
 
-  // keccak ring: a context per position, the state in the stages
-  reg [RING-1:0] ctx_valid_reg;
-  reg [PASS_W-1:0] ctx_pass[0:RING-1];
-  reg [ID_W-1:0] ctx_id[0:RING-1];
-  reg [ENTRY_W-1:0] ctx_entry[0:RING-1];
-  reg [FILL_W-1:0] ctx_fill[0:RING-1];
-  reg [5:0] ctx_tail_count[0:RING-1];
-  reg [TAIL_W-1:0] ctx_tail[0:RING-1];
-
-  reg [STATE_W-1:0] ring_in_reg;
-  reg [(DELAY-1)*STATE_W-1:0] delay_reg;
-  wire [STATE_W-1:0] stage_state[0:KECCAK_STAGES];
+  // keccak ring
+  // the enable is observed by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ring_enable;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire block_valid;
+  wire [BLOCK_W-1:0] block_state;
+  wire [TAIL_W-1:0] block_tail;
+  wire [5:0] block_tail_count;
+  wire [FILL_W-1:0] block_fill;
+  wire [ID_W-1:0] block_id;
+  wire [ENTRY_W-1:0] block_entry;
 
   // observed by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -378,85 +371,38 @@ module dbf_kxu #(
   wire [5:0] count_tail_count;
   wire count_pair_done;
 
-  wire ring_enable = (ctx_valid_reg != {RING{1'b0}}) || start_ring;
-  wire return_final = (ctx_pass[RETURN_POS] == PASSES[PASS_W-1:0] - 1'b1);
-  wire return_continue = ctx_valid_reg[RETURN_POS] && (!return_final || !count_pair_done);
-  wire [STATE_W-1:0] return_state = delay_reg[(DELAY-1)*STATE_W-1-:STATE_W];
-
-  assign ring_slot_free = !return_continue;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      ctx_valid_reg <= {RING{1'b0}};
-    end else if (ring_enable) begin
-      ctx_valid_reg <= {ctx_valid_reg[RING-2:0], return_continue || start_ring};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ring_enable) begin
-      for (i = 1; i < RING; i = i + 1) begin
-        ctx_pass[i] <= ctx_pass[i-1];
-        ctx_id[i] <= ctx_id[i-1];
-        ctx_entry[i] <= ctx_entry[i-1];
-        ctx_fill[i] <= ctx_fill[i-1];
-        ctx_tail_count[i] <= ctx_tail_count[i-1];
-        ctx_tail[i] <= ctx_tail[i-1];
-      end
-      delay_reg <= {delay_reg[(DELAY-2)*STATE_W-1:0], stage_state[KECCAK_STAGES]};
-      if (return_continue) begin
-        ring_in_reg <= return_state;
-        ctx_pass[0] <= return_final ? {PASS_W{1'b0}} : ctx_pass[RETURN_POS] + 1'b1;
-        ctx_id[0] <= ctx_id[RETURN_POS];
-        ctx_entry[0] <= ctx_entry[RETURN_POS];
-        ctx_fill[0] <= return_final ? count_fill : ctx_fill[RETURN_POS];
-        ctx_tail_count[0] <= return_final ? count_tail_count : ctx_tail_count[RETURN_POS];
-        ctx_tail[0] <= return_final ? return_state[BLOCK_W-1-:TAIL_W] : ctx_tail[RETURN_POS];
-      end else begin
-        ring_in_reg <= start_state;
-        ctx_pass[0] <= {PASS_W{1'b0}};
-        ctx_id[0] <= start_id_reg;
-        ctx_entry[0] <= start_entry;
-        ctx_fill[0] <= {FILL_W{1'b0}};
-        ctx_tail_count[0] <= 6'd0;
-        ctx_tail[0] <= {TAIL_W{1'b0}};
-      end
-    end
-  end
-
-  assign stage_state[0] = ring_in_reg;
-
-  genvar stage;
-  generate
-    for (stage = 0; stage < KECCAK_STAGES; stage = stage + 1) begin : g_stage
-      localparam [4:0] FIRST_ROUND = stage * STAGE_ROUNDS;
-      localparam [4:0] PASS_ROUNDS = KECCAK_STAGES * STAGE_ROUNDS;
-      wire [4:0] pass_base;
-
-      if (PASSES > 1) begin : g_passes
-        assign pass_base = ctx_pass[stage] * PASS_ROUNDS;
-      end else begin : g_single
-        assign pass_base = 5'd0;
-      end
-
-      dbf_kxu_stage #(
-          .ROUNDS(STAGE_ROUNDS)
-      ) u_stage (
-          .clk       (clk),
-          .enable    (ring_enable),
-          .round_base(pass_base + FIRST_ROUND),
-          .state_in  (stage_state[stage]),
-          .state_out (stage_state[stage+1])
-      );
-    end
-  endgenerate
+  dbf_kxu_ring #(
+      .KECCAK_STAGES(KECCAK_STAGES),
+      .STAGE_ROUNDS(STAGE_ROUNDS),
+      .STATE_W(STATE_W),
+      .BLOCK_W(BLOCK_W),
+      .TAIL_W(TAIL_W),
+      .ID_W(ID_W),
+      .ENTRY_W(ENTRY_W),
+      .FILL_W(FILL_W)
+  ) u_ring (
+      .clk(clk),
+      .rst(rst),
+      .start_ring(start_ring),
+      .start_state(start_state),
+      .start_id(start_id_reg),
+      .start_entry(start_entry),
+      .slot_free(ring_slot_free),
+      .enable(ring_enable),
+      .count_fill(count_fill),
+      .count_tail_count(count_tail_count),
+      .count_pair_done(count_pair_done),
+      .block_valid(block_valid),
+      .block_state(block_state),
+      .block_tail(block_tail),
+      .block_tail_count(block_tail_count),
+      .block_fill(block_fill),
+      .block_id(block_id),
+      .block_entry(block_entry)
+  );
 
   // sampler on every finished permutation
   localparam TAG_W = ENTRY_W;
-
-  wire block_final = (ctx_pass[BLOCK_POS] == PASSES[PASS_W-1:0] - 1'b1);
-  wire block_valid = ring_enable && ctx_valid_reg[BLOCK_POS] && block_final;
-  wire [ID_W-1:0] block_id = ctx_id[BLOCK_POS];
 
   wire sample_valid;
   // a block always starts below lane 2 L
@@ -478,14 +424,14 @@ module dbf_kxu #(
       .clk             (clk),
       .rst             (rst),
       .s_valid         (block_valid),
-      .s_block         (stage_state[KECCAK_STAGES][BLOCK_W-1:0]),
-      .s_tail          (ctx_tail[BLOCK_POS]),
-      .s_tail_count    (ctx_tail_count[BLOCK_POS]),
-      .s_fill          (ctx_fill[BLOCK_POS]),
+      .s_block         (block_state),
+      .s_tail          (block_tail),
+      .s_tail_count    (block_tail_count),
+      .s_fill          (block_fill),
       .s_width         (entry_width[block_id]),
       .s_limit         (entry_limit[block_id]),
       .s_q             (entry_q[block_id]),
-      .s_tag           (ctx_entry[BLOCK_POS]),
+      .s_tag           (block_entry),
       .count_valid     (count_valid),
       .count_fill      (count_fill),
       .count_tail_count(count_tail_count),
@@ -500,7 +446,7 @@ module dbf_kxu #(
 
   // place the kept words at the fill position of their pair, which spans
   // lanes 0 to L - 1 of the even row and L to 2 L - 1 of the odd row
-  wire [2*DATA_W-1:0] packed_words;
+  wire [  2*DATA_W-1:0] packed_words;
   wire [PAIR_LANES-1:0] packed_valid = {{PAIR_LANES - OUT_SLOTS{1'b0}}, sample_slot_valid};
 
   generate
@@ -529,10 +475,10 @@ module dbf_kxu #(
 
   always @(posedge clk) begin
     if (sample_valid) begin
-      place_done_reg <= sample_pair_done;
+      place_done_reg  <= sample_pair_done;
       place_entry_reg <= sample_entry;
-      place_mask_reg <= packed_valid << sample_fill[LOG_L:0];
-      place_data_reg <= packed_words << {sample_fill[LOG_L:0], 5'd0};
+      place_mask_reg  <= packed_valid << sample_fill[LOG_L:0];
+      place_data_reg  <= packed_words << {sample_fill[LOG_L:0], 5'd0};
     end
   end
 
@@ -585,7 +531,7 @@ module dbf_kxu #(
           pair_complete_reg[out_entry] <= 1'b0;
         end
         row_out_seq_reg <= row_out_seq_reg + 1'b1;
-        out_valid_reg <= 1'b1;
+        out_valid_reg   <= 1'b1;
       end else if (out_pop) begin
         out_valid_reg <= 1'b0;
       end
