@@ -201,8 +201,8 @@ and the four-row result queue has room for it. The whole lane pipeline
 stalls while the queue count plus the row on its way to it reaches four. The
 result queue is a ``dbf_ram_fifo`` as well. A row stays counted for two
 cycles in a stream of one row per cycle, and the fourth row keeps such a
-stream moving. A
-result row becomes a write request to DST0 at row ``i R + r`` of the
+stream moving. The result queue and the write-back are ``dbf_p2u_writer``.
+A result row becomes a write request to DST0 at row ``i R + r`` of the
 destination limbs, or goes to ``m_chain_*`` through a skid buffer for a
 chained P2LIFT. The done report is raised after the grant of the last write,
 or when the last chained row enters the skid buffer.

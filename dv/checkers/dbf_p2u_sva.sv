@@ -126,9 +126,9 @@ bind dbf_p2u dbf_p2u_sva #(
     .m_chain_ready(m_chain_ready),
     .m_chain_data(m_chain_data),
     .m_chain_last(m_chain_last),
-    .out_valid(out_valid),
+    .out_valid(u_writer.out_valid),
     .out_checked(!entry_error[out_id]),
-    .out_data(out_data),
+    .out_data(u_writer.out_data),
     .out_bound(entry_recover[out_id] ? (33'd1 << entry_beta[out_id]) :
                                        {1'b0, entry_q[3*out_id+out_limb]}),
     .tag_oldest_valid(tag_oldest_valid),
@@ -138,6 +138,6 @@ bind dbf_p2u dbf_p2u_sva #(
     .unit_idle(used_reg == '0),
     .lane_enable(pipe_enable),
     .setup_idle(setup_idle),
-    .push(push_reg),
-    .push_ready(out_in_ready)
+    .push(u_writer.push_reg),
+    .push_ready(u_writer.out_in_ready)
 );

@@ -73,7 +73,6 @@ module dbf_p2u #(
   localparam RD_LATENCY = `DBF_SPM_RD_LATENCY;
   localparam OPERAND_DEPTH = RD_LATENCY + 5;
   localparam OUT_DEPTH = 4;
-  localparam OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam CONTROL_W = 5;
   localparam CONSTANT_W = 22 * WORD_W + 1;
   localparam MONT_LATENCY = `DBF_MONT_LATENCY;
@@ -579,84 +578,50 @@ module dbf_p2u #(
       .result(lane_result)
   );
 
-  // result queue
-  // the final beat of a cycle reaches the queue one cycle later, with the lanes
-  reg push_reg;
-  reg [ROW_TAG_W-1:0] push_tag_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      push_reg <= 1'b0;
-    end else begin
-      push_reg <= stage_valid_reg[FINAL_STAGE] && pipe_enable;
-    end
-  end
-
-  always @(posedge clk) begin
-    push_tag_reg <= stage_tag_reg[FINAL_STAGE];
-  end
-
-  wire out_valid;
-  wire out_pop;
+  // result queue and write-back
+  wire [ID_W-1:0] out_id;
+  // observed by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  // read only by the bound checker
-  wire out_in_ready;
+  wire [1:0] out_limb;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [ROW_TAG_W-1:0] out_tag;
-  wire [DATA_W-1:0] out_data;
-  wire [OUT_COUNT_W-1:0] out_count;
+  wire out_finished;
 
-  // the lanes move only while the queue has room for the beat in flight to it
-  assign advance = ({1'b0, out_count} + {{OUT_COUNT_W{1'b0}}, push_reg}) < OUT_DEPTH[OUT_COUNT_W:0];
-
-  dbf_ram_fifo #(
-      .WIDTH(ROW_TAG_W + DATA_W),
-      .DEPTH(OUT_DEPTH)
-  ) u_result_queue (
+  dbf_p2u_writer #(
+      .LANES(LANES),
+      .BANK_DEPTH(BANK_DEPTH),
+      .LOG_L(LOG_L),
+      .ROW_W(ROW_W),
+      .DATA_W(DATA_W),
+      .ID_W(ID_W),
+      .SHIFT_W(SHIFT_W),
+      .OUT_DEPTH(OUT_DEPTH)
+  ) u_writer (
       .clk(clk),
       .rst(rst),
-      .s_valid(push_reg),
-      .s_ready(out_in_ready),
-      .s_data({push_tag_reg, lane_result}),
-      .m_valid(out_valid),
-      .m_ready(out_pop),
-      .m_data({out_tag, out_data}),
-      .count(out_count)
-  );
-
-  // results go to the chain, to a buffer, or nowhere after a failure
-  wire [ID_W-1:0] out_id = tag_id(out_tag);
-  wire [1:0] out_limb = tag_limb(out_tag);
-  wire [LOG_L-1:0] out_row = out_tag[LOG_L:1];
-  wire out_last = out_tag[0];
-  wire out_to_chain = entry_chain_out[out_id];
-  wire out_drop = entry_error[out_id] && !out_to_chain;
-  wire out_write = !entry_error[out_id] && !out_to_chain;
-  wire chain_in_ready;
-  wire [ROW_W-1:0] out_limb_offset = {{ROW_W - 2{1'b0}}, out_limb} << entry_row_shift[out_id];
-
-  assign out_pop = out_valid && (out_drop || (out_to_chain && chain_in_ready)
-      || (out_write && m_wr_req_ready));
-
-  assign m_wr_req_valid = out_valid && out_write;
-  assign m_wr_req_row = entry_dst_row[out_id] + out_limb_offset + {{ROW_W - LOG_L{1'b0}}, out_row};
-  assign m_wr_req_mode = `DBF_SPM_MODE_ROW;
-  assign m_wr_req_k = {LOG_L{1'b0}};
-  assign m_wr_req_c = {LOG_L{1'b0}};
-  assign m_wr_req_mask = {LANES{1'b1}};
-  assign m_wr_req_data = out_data;
-
-  dbf_skid #(
-      .WIDTH(DATA_W + 1)
-  ) u_chain_skid (
-      .clk(clk),
-      .rst(rst),
-      .s_valid(out_valid && out_to_chain),
-      .s_ready(chain_in_ready),
-      .s_data({out_last, out_data}),
-      .m_valid(m_chain_valid),
-      .m_ready(m_chain_ready),
-      .m_data({m_chain_last, m_chain_data})
+      .pipe_enable(pipe_enable),
+      .final_valid(stage_valid_reg[FINAL_STAGE]),
+      .final_tag(stage_tag_reg[FINAL_STAGE]),
+      .lane_result(lane_result),
+      .advance(advance),
+      .out_id(out_id),
+      .out_limb(out_limb),
+      .out_to_chain(entry_chain_out[out_id]),
+      .out_error(entry_error[out_id]),
+      .out_dst_row(entry_dst_row[out_id]),
+      .out_row_shift(entry_row_shift[out_id]),
+      .out_finished(out_finished),
+      .m_wr_req_valid(m_wr_req_valid),
+      .m_wr_req_ready(m_wr_req_ready),
+      .m_wr_req_row(m_wr_req_row),
+      .m_wr_req_mode(m_wr_req_mode),
+      .m_wr_req_k(m_wr_req_k),
+      .m_wr_req_c(m_wr_req_c),
+      .m_wr_req_mask(m_wr_req_mask),
+      .m_wr_req_data(m_wr_req_data),
+      .m_chain_valid(m_chain_valid),
+      .m_chain_ready(m_chain_ready),
+      .m_chain_data(m_chain_data),
+      .m_chain_last(m_chain_last)
   );
 
   // instruction flags and done reports, in issue order
@@ -686,7 +651,7 @@ module dbf_p2u #(
       if (read_skip) begin
         entry_finished_reg[read_id] <= 1'b1;
       end
-      if (out_pop && out_last) begin
+      if (out_finished) begin
         entry_finished_reg[out_id] <= 1'b1;
       end
       if (done_take) begin
