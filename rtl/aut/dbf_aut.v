@@ -78,7 +78,6 @@ module dbf_aut #(
   localparam POSITION_LANES = 8;
   localparam POSITION_GROUPS = (LANES + POSITION_LANES - 1) / POSITION_LANES;
 
-
   // instruction table
   reg [INSTR_DEPTH-1:0] entry_read_todo_reg;
   reg [INSTR_DEPTH-1:0] entry_finished_reg;

@@ -118,7 +118,6 @@ module dbf_ewu #(
   localparam [1:0] Z_D0 = 2'd2;
   localparam [1:0] Z_D1 = 2'd3;
 
-
   // instruction table
   reg [INSTR_DEPTH-1:0] entry_read_todo_reg;
   reg [INSTR_DEPTH-1:0] entry_fire_todo_reg;

@@ -75,7 +75,6 @@ module dbf_ewu_writer #(
     end
   end
 
-
   // the final row of a cycle reaches the queue one cycle later, with the lanes
   reg push_reg;
   reg [ID_W-1:0] push_id_reg;
