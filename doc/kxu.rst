@@ -138,10 +138,10 @@ Keccak ring
 ~~~~~~~~~~~
 
 Each pair of rows of a limb is one context that circulates in a ring of
-``KECCAK_STAGES + 4`` registers (``dbf_kxu_ring``). ``KECCAK_STAGES`` of them are followed by
-four Keccak rounds each (``dbf_kxu_stage``, built from ``dbf_kxu_round``),
-and the last four hold the finished state while the sampler counts its
-block. A new pair enters the ring with its absorbed block, which is the
+``KECCAK_STAGES + 4`` registers (``dbf_kxu_ring``). ``KECCAK_STAGES`` of
+them are followed by four Keccak rounds each (``dbf_kxu_stage``, built from
+``dbf_kxu_round``), and the last four hold the finished state while the
+sampler counts its block. A new pair enters the ring with its absorbed block, which is the
 42-byte string, the SHAKE byte 0x1F at byte 42 and 0x80 at byte 167, over a
 zero state. Because the string fits in one block of 168 bytes, the first
 permutation already yields the first output block, and each further
