@@ -22,7 +22,7 @@ Features not yet built
    * - make pnr
      - Not written. The reduced-size layout of the whole cluster has not been attempted.
    * - make synth at full size
-     - Not run to its end. Module synthesis at the full size takes about eight hours of job time, so ``make synth-unit-full`` synthesized and timed only the scratchpad, the NTT, element-wise, automorphism and power-of-two units, the issue stage of the command processor, the memory and exchange units, the forwarder, the shims, the modulus table, the power manager and the reset synchronizer (119 of 233 modules). The array unit, the rest of the command processor and the top level were not synthesized, the key-expansion unit's run was stopped while the model of its Keccak stage was being written, and the paths between units were not timed. Every module now gets buffer trees for nets of more than 16 loads or 16 fF, and a module of more than 32,768 port bits is linked into its parent instead of being modeled (doc/synthesis.rst). A path that crosses into a modeled child is still timed against an ideal input transition. These timing runs were made on the tree before the scratchpad, NTT, element-wise, power-of-two and automorphism units were given their register copies (``make synth-spm``, ``make synth-ntt``, ``make synth-ntt_frames``, ``make synth-ewu_fanout``, ``make synth-p2u_fanout``, ``make synth-aut_fanout``), and have not been repeated since.
+     - Not run to its end. Module synthesis at the full size takes about eight hours of job time, so ``make synth-unit-full`` synthesized and timed only the scratchpad, the NTT, element-wise, automorphism and power-of-two units, the issue stage of the command processor, the memory and exchange units, the forwarder, the shims, the modulus table, the power manager and the reset synchronizer (119 of 233 modules). The array unit, the rest of the command processor and the top level were not synthesized, the key-expansion unit's run was stopped while the model of its Keccak stage was being written, and the paths between units were not timed. Every module now gets buffer trees for nets of more than 16 loads or 16 fF, and a module of more than 32,768 port bits is linked into its parent instead of being modeled (doc/synthesis.rst). A path that crosses into a modeled child is still timed against an ideal input transition. These timing runs were made on the tree before the scratchpad, NTT, element-wise, power-of-two and automorphism units were given their register copies (``make synth-spm``, ``make synth-ntt``, ``make synth-ntt_frames``, ``make synth-ewu_fanout``, ``make synth-p2u_fanout``, ``make synth-aut_fanout``) and before the queues of the last three were moved behind the RAM wrapper, and have not been repeated since.
 
 Missed or unmeasured targets
 ----------------------------
@@ -37,7 +37,7 @@ Missed or unmeasured targets
    * - Quiesced power under 5% of NTT-busy power (OpenSTA report_power with post-synthesis activity)
      - Not measured, because no reduced-size netlist has been simulated for activity.
    * - Timing at 2.5 ns
-     - Not shown for the whole full-size cluster. The issue stage of the command processor missed by 165.9 ps at the full size (total -1,179.5 ps, ``make synth-unit-full``), a logic path from the head of one unit's issue queue through the window's partner lookups, the pair compare and the round-robin select to the pop of another unit's queue. The issue stage now keeps each queue head in a register with its partner, and synthesized alone at full size it meets 2.5 ns by 1,254.1 ps between registers and by 444.9 ps through the port budgets (``make synth-cp_issue``). The whole full-size command processor, split at its own modules and linked without buffer trees (``make synth-cp``), meets 2.5 ns with no negative slack, and its worst path (30.3 ps) is the window's leave choice. The whole reduced cluster missed by 205.0 ps without buffer trees (``make synth-cluster-reduced`` before the fan-out buffering), through the unbuffered compute-domain reset net into the power manager's clock-gate ready logic. With buffer trees in every module the whole reduced cluster meets 2.5 ns by 171.8 ps (``make synth-cluster-reduced``), its worst path running from an issue queue into the command window's ready bits. The full-size NTT, scratchpad, power-of-two, element-wise and automorphism units meet 2.5 ns with their subtrees (655.5 ps at worst), and the full-size paths between units, the array unit and the top level have not been timed. All figures are without placement, with buffer trees built by the flow in place of those of placement. Reset nets are a false path (doc/synthesis.rst). These timing runs were made on the tree before the scratchpad, NTT, element-wise, power-of-two and automorphism units were given their register copies (``make synth-spm``, ``make synth-ntt``, ``make synth-ntt_frames``, ``make synth-ewu_fanout``, ``make synth-p2u_fanout``, ``make synth-aut_fanout``), and have not been repeated since.
+     - Not shown for the whole full-size cluster. The issue stage of the command processor missed by 165.9 ps at the full size (total -1,179.5 ps, ``make synth-unit-full``), a logic path from the head of one unit's issue queue through the window's partner lookups, the pair compare and the round-robin select to the pop of another unit's queue. The issue stage now keeps each queue head in a register with its partner, and synthesized alone at full size it meets 2.5 ns by 1,254.1 ps between registers and by 444.9 ps through the port budgets (``make synth-cp_issue``). The whole full-size command processor, split at its own modules and linked without buffer trees (``make synth-cp``), meets 2.5 ns with no negative slack, and its worst path (30.3 ps) is the window's leave choice. The whole reduced cluster missed by 205.0 ps without buffer trees (``make synth-cluster-reduced`` before the fan-out buffering), through the unbuffered compute-domain reset net into the power manager's clock-gate ready logic. With buffer trees in every module the whole reduced cluster meets 2.5 ns by 171.8 ps (``make synth-cluster-reduced``), its worst path running from an issue queue into the command window's ready bits. The full-size NTT, scratchpad, power-of-two, element-wise and automorphism units meet 2.5 ns with their subtrees (655.5 ps at worst), and the full-size paths between units, the array unit and the top level have not been timed. All figures are without placement, with buffer trees built by the flow in place of those of placement. Reset nets are a false path (doc/synthesis.rst). These timing runs were made on the tree before the scratchpad, NTT, element-wise, power-of-two and automorphism units were given their register copies (``make synth-spm``, ``make synth-ntt``, ``make synth-ntt_frames``, ``make synth-ewu_fanout``, ``make synth-p2u_fanout``, ``make synth-aut_fanout``) and before the queues of the last three were moved behind the RAM wrapper, and have not been repeated since.
    * - CI time under 30 minutes on eight cores
      - Met by one of two runs, with little margin. Two runs of ``.ci/run`` on the released RTL took 1,962 s and 1,747 s on eight cores, each beside a lower-priority simulator build for part of the time (doc/verification.rst, "Results"). The test stage sets the length. The full-size two-cluster simulator takes about 1,310 to 1,380 s to build, about 1,160 to 1,200 s of it in Verilator's single conversion of the full-size design, and its longest test, ``top_ntt_throughput`` (32 limbs of ``2^16``), then runs for 414 to 558 s. Running a shorter NTT stream in CI, with the 32-limb stream as a target of its own, and cutting the conversion time of the full-size testbench are the next steps to gain margin. A two-core machine has not been tried.
 
@@ -104,9 +104,11 @@ Weaknesses
    * - Array step latency
      - The sequencer's step controls pass through three register stages to keep every control net at 32 loads or fewer, which adds two cycles of fill to each array instruction. The reduced top-level figures fell from 50.41% to 50.33% (matrix product, on the earlier program that posted each block's LOAD behind the STORE before it) and from 47.96% to 47.88% (base conversion). The full-size unit figures are unchanged. The core takes its step controls from the first of these stages, two cycles ahead of the data, so its own copies add no latency.
    * - Lane latency of the element-wise and power-of-two units
-     - Their lanes act one cycle after the row control, behind the copies that keep every lane input at 32 lanes or fewer, so every element-wise row and power-of-two beat takes one cycle more from fire to the result queue (12 and 25 cycles). No rate depends on it, and the unit tests measure the same rates as before. The automorphism unit takes its copies from the tag a stage early and adds no cycle.
+     - Their lanes act one cycle after the row control, behind the copies that keep every lane input at 32 lanes or fewer, so every element-wise row and power-of-two beat takes one cycle more from fire to the result queue (12 and 25 cycles). No rate depends on it, and the unit tests measure the same rates as before. The automorphism unit takes its copies from the tag a stage early and adds no cycle. The RAM reads of the queues behind the RAM wrapper add one more cycle per queue, two in the element-wise and power-of-two units and one in the automorphism unit, again with the same rates in the unit tests.
    * - Queue fan-out in the element-wise, power-of-two and automorphism units
-     - The queues between the scratchpad and the lanes are flops whose read pointers and write enables span every lane, and they get no register copies. ``make synth-ewu_fanout``, ``make synth-p2u_fanout`` and ``make synth-aut_fanout`` find a queue register with 40,991, 41,041 and 41,091 loads through the buffers of synthesis, and write enables of about 8,200 loads (doc/synthesis.rst). These nets are left to the buffering of synthesis and placement, which has not been run or timed at full size, and they go away where the queues become RAM macros. The lane operand registers of the element-wise and power-of-two units add 16,384 and 8,192 flops at full size.
+     - The queues between the scratchpad and the lanes are ``dbf_ram_fifo`` instances, whose rows are kept behind the RAM wrapper and map to register-file macros at full size. A queue row of about 8,200 bits spans 129 macros of 128 rows, of which a queue uses 4 to 12, so the five queues take 645 macros at full size, and the read enable, read address, write enable and write address of each queue still reach 129 macro pins. In the power-of-two unit the port ``s_rd_rsp_valid`` also selects between read data and a chained row on every data bit of the operand queue input (8,209 loads before the queues moved). The lane operand registers of the element-wise and power-of-two units add 16,384 and 8,192 flops at full size. ``make synth-ewu_fanout``, ``make synth-p2u_fanout`` and ``make synth-aut_fanout`` have not been run since the queues moved, so the loads in doc/synthesis.rst are those of the flop queues, and none of these nets has been checked after placement.
+   * - Library checkers at the top level
+     - The top-level testbench does not compile ``dv/checkers/dbf_lib_sva.sv``, so the checkers of ``dbf_copy_reg``, ``dbf_ram_fifo``, ``dbf_fifo`` and ``dbf_skid`` run only in the unit testbenches. The lane-copy checks that the automorphism and power-of-two checkers made at the top level were dropped in favour of the library checker, and so no longer run there.
    * - Enable fan-out after mapping
      - A register copy in the array core enables at most 32 bits, but ASAP7 has no enable flip-flop or 2:1 multiplexer, so each enabled bit becomes two gates and a copy reaches up to 66 gate inputs (``make synth-msa_array``), which synthesis buffers. Inside the PE and the edge reducer one stage valid enables a whole stage and reaches up to 133 and 155 gate inputs. None of these has been checked after placement.
    * - Top-level tests after the scratchpad and NTT copies
@@ -136,4 +138,4 @@ Weaknesses
    * - Window leave choice at full size
      - The leave choice of the 64-entry window reads each slot's partner field and the partner's finished bit before its round robin, and meets 2.5 ns by only 30.3 ps without placement (``make synth-cp``). Wires and clock skew after layout will likely take more than that.
    * - Flop FIFOs over 4,096 bits
-     - FIFOs of the memory unit (4,104 and 8,240 bits at the reduced size), the NTT (5,120 and 8,768) and the element-wise operand queue (5,180, about 82 kbit at full size) are flops and will need RAM macros for layout.
+     - FIFOs of the memory unit (4,104 and 8,240 bits at the reduced size), the NTT (5,120 and 8,768) and the row queue of the array feeder (ten rows, 5,480 bits at the reduced size and about 82 kbit at full size) are flops and will need RAM macros for layout. The feeder's queue was kept in flops because its head starts the step path of the array sequencer (doc/msa.rst), which a RAM read would lengthen.

@@ -555,8 +555,12 @@ automorphism unit, which by their counts are a read pointer bit of the 10-row
 operand queues and of the 11-row write queue, whose rows are about 8,200 bits
 wide. The write enables of these queues reach about 8,200 loads, and in the
 power-of-two unit the port ``s_rd_rsp_valid`` enables its operand queue
-directly (8,209 loads). These nets are left to the buffering of synthesis
-and placement (doc/known_issues.rst).
+directly (8,209 loads). The queues have since been moved into
+``dbf_ram_fifo``, whose rows are held behind the RAM wrapper and are built
+from register-file macros in these runs, so that no queue pointer or enable
+reaches the data bits. The three targets have not been run again since that
+change, and the figures above are those of the flop queues
+(doc/known_issues.rst).
 
 Results
 -------
