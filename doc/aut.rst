@@ -251,11 +251,11 @@ and counts the loads of every net (doc/synthesis.rst). It is not timed.
      - Worst setup slack
      - Cells
    * - ``dbf_aut``, reduced size
-     - 1,119.1 ps
-     - 40,545
+     - 1,176.3 ps
+     - 9,699
    * - ``dbf_aut`` without lanes, full size
      - not timed
-     - 469,657
+     - 23,439
 
 At the reduced size the worst path runs from the read data port, with its
 input delay, into a lane result register. At the full size no net drives

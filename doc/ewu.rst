@@ -317,15 +317,15 @@ loads of every net (doc/synthesis.rst). It is not timed.
      - 19,368
    * - ``dbf_ewu`` without lanes, full size
      - not timed
-     - 627,386
+     - 112,867
 
 The worst path of the lane runs from the ``sum_subtract`` select, with 500 ps
 of input delay standing for its fan-out, through the front adder into the
 multiply-add input register. At 256 lanes the lanes come to about
 5.5 million cells, about nine tenths of them in the multiply-add. At the full
-size no net of the unit drives more than 32 lane inputs. The full-size figures
-were measured before the queues moved behind the RAM wrapper and have not
-been measured since.
+size no net of the unit drives more than 32 lane inputs. The lane and
+multiply-add figures were measured before the queues moved behind the RAM
+wrapper, and the full-size unit after it.
 
 Errors
 ------

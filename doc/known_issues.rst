@@ -106,7 +106,7 @@ Weaknesses
    * - Lane latency of the element-wise and power-of-two units
      - Their lanes act one cycle after the row control, behind the copies that keep every lane input at 32 lanes or fewer, so every element-wise row and power-of-two beat takes one cycle more from fire to the result queue (12 and 25 cycles). No rate depends on it, and the unit tests measure the same rates as before. The automorphism unit takes its copies from the tag a stage early and adds no cycle. The RAM reads of the queues behind the RAM wrapper add one more cycle per queue, two in the element-wise and power-of-two units and one in the automorphism unit, again with the same rates in the unit tests.
    * - Queue fan-out in the element-wise, power-of-two and automorphism units
-     - The queues between the scratchpad and the lanes are ``dbf_ram_fifo`` instances, whose rows are kept behind the RAM wrapper and map to register-file macros at full size. A queue row of about 8,200 bits spans 129 macros of 128 rows, of which a queue uses 4 to 12, so the five queues take 645 macros at full size, and the read enable, read address, write enable and write address of each queue still reach 129 macro pins. In the power-of-two unit the port ``s_rd_rsp_valid`` also selects between read data and a chained row on every data bit of the operand queue input (8,209 loads before the queues moved). The lane operand registers of the element-wise and power-of-two units add 16,384 and 8,192 flops at full size. ``make synth-ewu_fanout``, ``make synth-p2u_fanout`` and ``make synth-aut_fanout`` have not been run since the queues moved, so the loads in doc/synthesis.rst are those of the flop queues, and none of these nets has been checked after placement.
+     - The queues between the scratchpad and the lanes are ``dbf_ram_fifo`` instances, whose rows are kept behind the RAM wrapper and map to register-file macros at full size. A queue row of about 8,200 bits spans 129 macros of 128 rows, of which a queue uses 4 to 12, so the five queues take 645 macros at full size, and the read enable, read address, write enable and write address of each queue still reach 129 macro pins. In the power-of-two unit the port ``s_rd_rsp_valid`` also selects between read data and a chained row on every data bit of the operand queue input (8,210 loads, ``make synth-p2u_fanout``). The largest register fan-out of the element-wise and power-of-two units is now ``skid_valid_reg`` of the chain skid buffer, which selects and enables both 8,193-bit entries (16,387 loads through the buffers of synthesis, ``make synth-ewu_fanout`` and ``make synth-p2u_fanout``). The lane operand registers of the element-wise and power-of-two units add 16,384 and 8,192 flops at full size. None of these nets has been checked after placement.
    * - Library checkers at the top level
      - The top-level testbench does not compile ``dv/checkers/dbf_lib_sva.sv``, so the checkers of ``dbf_copy_reg``, ``dbf_ram_fifo``, ``dbf_fifo`` and ``dbf_skid`` run only in the unit testbenches. The lane-copy checks that the automorphism and power-of-two checkers made at the top level were dropped in favour of the library checker, and so no longer run there.
    * - Enable fan-out after mapping

@@ -294,14 +294,14 @@ counts the loads of every net (doc/synthesis.rst). It is not timed.
      - 67,513
    * - ``dbf_p2u`` without lanes, full size
      - not timed
-     - 664,758
+     - 162,962
 
 The worst path runs from the ``b_constant`` broadcast input, with 500 ps of
 input delay, into the first partial product of the second multiplier. At 256
 lanes the lanes come to about 17.3 million cells. At the full size no net of
-the unit drives more than 32 lane inputs. The full-size figures were measured
-before the queues moved behind the RAM wrapper and have not been measured
-since.
+the unit drives more than 32 lane inputs. The lane figures were measured
+before the queues moved behind the RAM wrapper, and the full-size unit after
+it.
 
 Verification
 ------------

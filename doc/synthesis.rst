@@ -555,12 +555,47 @@ automorphism unit, which by their counts are a read pointer bit of the 10-row
 operand queues and of the 11-row write queue, whose rows are about 8,200 bits
 wide. The write enables of these queues reach about 8,200 loads, and in the
 power-of-two unit the port ``s_rd_rsp_valid`` enables its operand queue
-directly (8,209 loads). The queues have since been moved into
-``dbf_ram_fifo``, whose rows are held behind the RAM wrapper and are built
-from register-file macros in these runs, so that no queue pointer or enable
-reaches the data bits. The three targets have not been run again since that
-change, and the figures above are those of the flop queues
-(doc/known_issues.rst).
+directly (8,209 loads).
+
+The queues have since been moved into ``dbf_ram_fifo``, whose rows are held
+behind the RAM wrapper and are built from register-file macros in these
+runs, and the lane copies into ``dbf_copy_reg``. The three targets were run
+again on that tree. Each Yosys run then took about one minute.
+
+.. list-table:: Lane fan-out at full size, queues behind the RAM wrapper
+   :header-rows: 1
+
+   * - Target
+     - Cells without lanes
+     - Most lane inputs on one net
+     - Largest register fan-out
+   * - ``make synth-ewu_fanout``
+     - 112,867
+     - 32 (a constant copy)
+     - 16,387 (``skid_valid_reg`` of the chain skid buffer)
+   * - ``make synth-p2u_fanout``
+     - 162,962
+     - 32 (a constant copy)
+     - 16,387 (``skid_valid_reg`` of the chain skid buffer)
+   * - ``make synth-aut_fanout``
+     - 23,439
+     - 32 (an enable copy)
+     - 249 (a register whose name synthesis dropped)
+
+Without counting through buffers no queue register drives more than 136
+loads, a read or write address bit that reaches the 129 macros of a queue
+row. The largest nets are now in the chain skid buffer (``dbf_skid``) of the
+element-wise and power-of-two units, whose ``skid_valid_reg`` selects and
+enables both 8,193-bit entries, and in the power-of-two unit the port
+``s_rd_rsp_valid`` still selects the operand queue input on every data bit
+(8,210 loads). These nets are left to the buffering of synthesis and
+placement (doc/known_issues.rst).
+
+A first run of ``make synth-aut_fanout`` on that tree found every lane copy
+merged back into one register of 256 lane inputs, because the library copy
+marked only its register net ``keep``. ``dbf_copy_reg`` now marks its
+processes ``keep`` as well, and the figures above come from the run after
+that change.
 
 Results
 -------

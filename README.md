@@ -182,14 +182,14 @@ Targets marked long run outside CI (`make long` or their own name).
 | cells and largest net driven by a register, scratchpad at full size with its children as black boxes | none | 290,623 cells, 33 loads (12,049 before its copies) | `make synth-spm` |
 | cells and largest net driven by a register, NTT unit at full size with its children as black boxes | none | 140,512 cells, 36 loads (8,196 before its copies) | `make synth-ntt` |
 | cells and largest net driven by a register, NTT frames at full size | none | 101,884 cells, 37 loads | `make synth-ntt_frames` |
-| most lane inputs on one net, element-wise unit at full size (lanes as black boxes, not timed) | 32 or fewer | 32, 627,386 cells without lanes | `make synth-ewu_fanout` |
-| most lane inputs on one net, power-of-two unit at full size (lanes as black boxes, not timed) | 32 or fewer | 32, 664,758 cells without lanes | `make synth-p2u_fanout` |
-| most lane inputs on one net, automorphism unit at full size (lanes as black boxes, not timed) | 32 or fewer | 32, 469,657 cells without lanes | `make synth-aut_fanout` |
+| most lane inputs on one net, element-wise unit at full size (lanes as black boxes, not timed) | 32 or fewer | 32, 112,867 cells without lanes | `make synth-ewu_fanout` |
+| most lane inputs on one net, power-of-two unit at full size (lanes as black boxes, not timed) | 32 or fewer | 32, 162,962 cells without lanes | `make synth-p2u_fanout` |
+| most lane inputs on one net, automorphism unit at full size (lanes as black boxes, not timed) | 32 or fewer | 32, 23,439 cells without lanes | `make synth-aut_fanout` |
 | worst setup slack and cells, command-processor issue stage at full size (register to register, and through the 500 ps port budgets) | 0 ps or more | 1,254.1 ps and 444.9 ps, 178,866 cells | `make synth-cp_issue` |
 | worst setup slack and cells, command processor at full size, linked alone | 0 ps or more | 30.3 ps (window leave choice), 491,425 cells | `make synth-cp` |
 | worst setup slack and cells, key-expansion sampler at 256 lanes | 0 ps or more | 1,095.7 ps, 225,855 cells | `make synth-kxu_sampler` |
 | worst setup slack and cells, one Keccak stage of four rounds | 0 ps or more | 513.7 ps, 60,986 cells | `make synth-keccak_round` |
-| worst setup slack and cells, automorphism unit at the reduced size | 0 ps or more | 1,119.1 ps, 40,545 cells | `make synth-aut` |
+| worst setup slack and cells, automorphism unit at the reduced size | 0 ps or more | 1,176.3 ps, 9,699 cells | `make synth-aut` |
 | worst setup slack and cells, one power-of-two lane | 0 ps or more | 513.7 ps, 67,513 cells | `make synth-p2u_lane` |
 | worst setup slack and cells, exchange unit at full size | 0 ps or more | 1,268 ps, 123,784 cells | `make synth-xch` |
 | cells, whole cluster at the reduced size | none | 5,652,512 | `make synth-netlists-reduced` |
