@@ -71,11 +71,8 @@ module dbf_p2u #(
   localparam ID_W = 2;
   localparam USED_W = 3;
   localparam RD_LATENCY = `DBF_SPM_RD_LATENCY;
-  localparam OPERAND_DEPTH = RD_LATENCY + 4;
-  localparam OUT_DEPTH = 3;
-  localparam OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
-  localparam FANOUT = 32;
-  localparam GROUPS = (LANES + FANOUT - 1) / FANOUT;
+  localparam OPERAND_DEPTH = RD_LATENCY + 5;
+  localparam OUT_DEPTH = 4;
   localparam CONTROL_W = 5;
   localparam CONSTANT_W = 22 * WORD_W + 1;
   localparam MONT_LATENCY = `DBF_MONT_LATENCY;
@@ -203,8 +200,7 @@ module dbf_p2u #(
   always @(posedge clk) begin
     if (i0_valid_reg) begin
       entry_recover[i0_id_reg] <= (i0_opcode == `DBF_OP_P2RECOVER);
-      entry_known[i0_id_reg] <= (i0_opcode == `DBF_OP_P2LIFT)
-          || (i0_opcode == `DBF_OP_P2RECOVER);
+      entry_known[i0_id_reg] <= (i0_opcode == `DBF_OP_P2LIFT) || (i0_opcode == `DBF_OP_P2RECOVER);
       entry_beta_bad[i0_id_reg] <= (i0_beta > 6'd31);
       entry_chain_bad[i0_id_reg] <= i0_chained && ((i0_m != 2'd1) || (i0_beta == 6'd0));
       entry_chain_in[i0_id_reg] <= i0_chain_in_reg;
@@ -403,7 +399,7 @@ module dbf_p2u #(
 
   always @(posedge clk) begin
     if (operand_pop && operand_last_slot) begin
-      beat_tag_reg <= operand_tag[ROW_TAG_W-1:0];
+      beat_tag_reg  <= operand_tag[ROW_TAG_W-1:0];
       beat_lift_reg <= !entry_recover[operand_id];
       beat_half_reg <= {1'b0, operand_full[WORD_W-1:1]};
       beat_full_reg <= operand_full;
@@ -419,7 +415,7 @@ module dbf_p2u #(
 
   always @(posedge clk) begin
     if (rst) begin
-      pipe_busy_reg <= 1'b0;
+      pipe_busy_reg   <= 1'b0;
       stage_valid_reg <= {PIPE_STAGES{1'b0}};
     end else begin
       pipe_busy_reg <= (used_reg != {USED_W{1'b0}}) || (stage_valid_reg != {PIPE_STAGES{1'b0}});
@@ -567,162 +563,65 @@ module dbf_p2u #(
     l22_mask_reg
   };
 
-  // Every lane input is driven from a registered copy that serves at most
-  // FANOUT lanes, so the lanes run one cycle behind the beat control. The
-  // operand words are registered with them to keep each beat intact.
-  wire [GROUPS*CONTROL_W-1:0] control_copy;
-  wire [GROUPS*CONSTANT_W-1:0] constant_copy;
   wire [DATA_W-1:0] lane_result;
 
-  genvar group;
-  genvar lane;
-  generate
-    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
-      reg [ CONTROL_W-1:0] control_reg;
-      reg [CONSTANT_W-1:0] constant_reg;
-
-      (* keep *)
-      always @(posedge clk) begin
-        if (rst) begin
-          control_reg <= {CONTROL_W{1'b0}};
-        end else begin
-          control_reg <= lane_control;
-        end
-      end
-
-      (* keep *)
-      always @(posedge clk) begin
-        constant_reg <= lane_constant;
-      end
-
-      assign control_copy[group*CONTROL_W+:CONTROL_W] = control_reg;
-      assign constant_copy[group*CONSTANT_W+:CONSTANT_W] = constant_reg;
-    end
-
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      localparam GROUP = lane / FANOUT;
-
-      wire [CONTROL_W-1:0] control = control_copy[GROUP*CONTROL_W+:CONTROL_W];
-      wire [CONSTANT_W-1:0] constants = constant_copy[GROUP*CONSTANT_W+:CONSTANT_W];
-      reg [WORD_W-1:0] load_word_reg;
-
-      always @(posedge clk) begin
-        load_word_reg <= operand_data[lane*WORD_W+:WORD_W];
-      end
-
-      dbf_p2u_lane u_lane (
-          .clk(clk),
-          .enable(control[4]),
-          .load_slot(control[2:0]),
-          .load_word(load_word_reg),
-          .fire(control[3]),
-          .lift(constants[CONSTANT_W-1]),
-          .half(constants[21*WORD_W+:WORD_W]),
-          .full(constants[20*WORD_W+:WORD_W]),
-          .low_mask(constants[19*WORD_W+:WORD_W]),
-          .a_constant(constants[18*WORD_W+:WORD_W]),
-          .a_q(constants[17*WORD_W+:WORD_W]),
-          .a_q_inv_neg(constants[16*WORD_W+:WORD_W]),
-          .b_constant(constants[15*WORD_W+:WORD_W]),
-          .b_q(constants[14*WORD_W+:WORD_W]),
-          .b_q_inv_neg(constants[13*WORD_W+:WORD_W]),
-          .a_q8(constants[12*WORD_W+:WORD_W]),
-          .b_q8(constants[11*WORD_W+:WORD_W]),
-          .c_constant9(constants[10*WORD_W+:WORD_W]),
-          .c_q9(constants[9*WORD_W+:WORD_W]),
-          .c_q_inv_neg9(constants[8*WORD_W+:WORD_W]),
-          .radix0_9(constants[7*WORD_W+:WORD_W]),
-          .half0_9(constants[6*WORD_W+:WORD_W]),
-          .half1_9(constants[5*WORD_W+:WORD_W]),
-          .c_q17(constants[4*WORD_W+:WORD_W]),
-          .radix01_18(constants[3*WORD_W+:WORD_W]),
-          .half2_18(constants[2*WORD_W+:WORD_W]),
-          .product_low22(constants[WORD_W+:WORD_W]),
-          .mask22(constants[WORD_W-1:0]),
-          .result(lane_result[lane*WORD_W+:WORD_W])
-      );
-    end
-  endgenerate
-
-  // result queue
-  // the final beat of a cycle reaches the queue one cycle later, with the lanes
-  reg push_reg;
-  reg [ROW_TAG_W-1:0] push_tag_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      push_reg <= 1'b0;
-    end else begin
-      push_reg <= stage_valid_reg[FINAL_STAGE] && pipe_enable;
-    end
-  end
-
-  always @(posedge clk) begin
-    push_tag_reg <= stage_tag_reg[FINAL_STAGE];
-  end
-
-  wire out_valid;
-  wire out_pop;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // read only by the bound checker
-  wire out_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [ROW_TAG_W-1:0] out_tag;
-  wire [DATA_W-1:0] out_data;
-  wire [OUT_COUNT_W-1:0] out_count;
-
-  // the lanes move only while the queue has room for the beat in flight to it
-  assign advance = ({1'b0, out_count} + {{OUT_COUNT_W{1'b0}}, push_reg}) < OUT_DEPTH[OUT_COUNT_W:0];
-
-  dbf_fifo #(
-      .WIDTH(ROW_TAG_W + DATA_W),
-      .DEPTH(OUT_DEPTH)
-  ) u_result_queue (
+  dbf_p2u_lanes #(
+      .LANES(LANES),
+      .CONTROL_W(CONTROL_W),
+      .CONSTANT_W(CONSTANT_W)
+  ) u_lanes (
       .clk(clk),
       .rst(rst),
-      .s_valid(push_reg),
-      .s_ready(out_in_ready),
-      .s_data({push_tag_reg, lane_result}),
-      .m_valid(out_valid),
-      .m_ready(out_pop),
-      .m_data({out_tag, out_data}),
-      .count(out_count)
+      .control(lane_control),
+      .constants(lane_constant),
+      .load_data(operand_data),
+      .result(lane_result)
   );
 
-  // results go to the chain, to a buffer, or nowhere after a failure
-  wire [ID_W-1:0] out_id = tag_id(out_tag);
-  wire [1:0] out_limb = tag_limb(out_tag);
-  wire [LOG_L-1:0] out_row = out_tag[LOG_L:1];
-  wire out_last = out_tag[0];
-  wire out_to_chain = entry_chain_out[out_id];
-  wire out_drop = entry_error[out_id] && !out_to_chain;
-  wire out_write = !entry_error[out_id] && !out_to_chain;
-  wire chain_in_ready;
-  wire [ROW_W-1:0] out_limb_offset = {{ROW_W - 2{1'b0}}, out_limb} << entry_row_shift[out_id];
+  // result queue and write-back
+  wire [ID_W-1:0] out_id;
+  // observed by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] out_limb;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire out_finished;
 
-  assign out_pop = out_valid && (out_drop || (out_to_chain && chain_in_ready)
-      || (out_write && m_wr_req_ready));
-
-  assign m_wr_req_valid = out_valid && out_write;
-  assign m_wr_req_row = entry_dst_row[out_id] + out_limb_offset
-      + {{ROW_W - LOG_L{1'b0}}, out_row};
-  assign m_wr_req_mode = `DBF_SPM_MODE_ROW;
-  assign m_wr_req_k = {LOG_L{1'b0}};
-  assign m_wr_req_c = {LOG_L{1'b0}};
-  assign m_wr_req_mask = {LANES{1'b1}};
-  assign m_wr_req_data = out_data;
-
-  dbf_skid #(
-      .WIDTH(DATA_W + 1)
-  ) u_chain_skid (
+  dbf_p2u_writer #(
+      .LANES(LANES),
+      .BANK_DEPTH(BANK_DEPTH),
+      .LOG_L(LOG_L),
+      .ROW_W(ROW_W),
+      .DATA_W(DATA_W),
+      .ID_W(ID_W),
+      .SHIFT_W(SHIFT_W),
+      .OUT_DEPTH(OUT_DEPTH)
+  ) u_writer (
       .clk(clk),
       .rst(rst),
-      .s_valid(out_valid && out_to_chain),
-      .s_ready(chain_in_ready),
-      .s_data({out_last, out_data}),
-      .m_valid(m_chain_valid),
-      .m_ready(m_chain_ready),
-      .m_data({m_chain_last, m_chain_data})
+      .pipe_enable(pipe_enable),
+      .final_valid(stage_valid_reg[FINAL_STAGE]),
+      .final_tag(stage_tag_reg[FINAL_STAGE]),
+      .lane_result(lane_result),
+      .advance(advance),
+      .out_id(out_id),
+      .out_limb(out_limb),
+      .out_to_chain(entry_chain_out[out_id]),
+      .out_error(entry_error[out_id]),
+      .out_dst_row(entry_dst_row[out_id]),
+      .out_row_shift(entry_row_shift[out_id]),
+      .out_finished(out_finished),
+      .m_wr_req_valid(m_wr_req_valid),
+      .m_wr_req_ready(m_wr_req_ready),
+      .m_wr_req_row(m_wr_req_row),
+      .m_wr_req_mode(m_wr_req_mode),
+      .m_wr_req_k(m_wr_req_k),
+      .m_wr_req_c(m_wr_req_c),
+      .m_wr_req_mask(m_wr_req_mask),
+      .m_wr_req_data(m_wr_req_data),
+      .m_chain_valid(m_chain_valid),
+      .m_chain_ready(m_chain_ready),
+      .m_chain_data(m_chain_data),
+      .m_chain_last(m_chain_last)
   );
 
   // instruction flags and done reports, in issue order
@@ -752,7 +651,7 @@ module dbf_p2u #(
       if (read_skip) begin
         entry_finished_reg[read_id] <= 1'b1;
       end
-      if (out_pop && out_last) begin
+      if (out_finished) begin
         entry_finished_reg[out_id] <= 1'b1;
       end
       if (done_take) begin
