@@ -114,10 +114,9 @@ elab-full elab-reduced: elab-%:
 	@mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/$*.log -c scripts/elab.tcl -- $*
 
-# mutants: the table's rows of every unit whose own tests pass
-MUTANT_UNITS := common spm ntt cp mem ewu tcu pmr top msa kxu p2u aut xch
+# mutants: every row of the table, with one count line over all of them
 mutants:
-	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) $(MUTANT_UNITS)
+	$(PYTHON) scripts/mutants.py run --jobs $(JOBS) --all
 
 clean:
 	rm -rf $(BUILD)

@@ -172,11 +172,11 @@ def lint_top(lines):
 def run_one(row, build):
     if row["waiver"].startswith("equivalent: make "):
         target = row["waiver"].split("make ", 1)[1].split()[0]
-        proof = subprocess.run(["make", "-s", target], cwd=ROOT,
+        proof = subprocess.run(["make", "-s", f"BUILD={build}", target], cwd=ROOT,
                                stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
         if proof.returncode == 0:
-            return row, "equivalent", f"proved by make {target}"
-        return row, "survived", f"equivalence proof make {target} failed"
+            return row, "equivalent", f"make {target} passed"
+        return row, "survived", f"make {target} failed, so the row is not proved"
     work = os.path.join(build, "mutants", row["id"])
     os.makedirs(os.path.join(build, "mutants"), exist_ok=True)
     shutil.rmtree(work, ignore_errors=True)
@@ -237,11 +237,28 @@ class JobSlots:
             os.write(self.fifo, token)
 
 
+# verdicts in the order of the count line
+VERDICTS = [
+    ("killed", "killed"),
+    ("equivalent", "proved equivalent"),
+    ("waived", "waived"),
+    ("known", "known survivors"),
+    ("survived", "survived"),
+    ("gone", "line gone"),
+    ("no-build", "no build"),
+    ("timeout", "time-out"),
+]
+MAX_WAIVED = 2
+
+
 def run(args):
-    rows = [row for row in read_table() if row["unit"] in args.units]
+    table = read_table()
+    if args.all:
+        rows = table
+    else:
+        rows = [row for row in table if row["unit"] in args.units or row["id"] in args.ids]
     if not rows:
-        print("no mutant rows for the units named")
-        print("0 killed, 1 not run")
+        print("mutants: no rows for the units or ids named")
         return 1
     build = os.path.abspath(os.environ.get("BUILD", os.path.join(ROOT, "build")))
 
@@ -265,25 +282,40 @@ def run(args):
         threads.append(thread)
     for thread in threads:
         thread.join()
+
     known = set()
     known_path = os.path.join(ROOT, "dv", "known_failures.txt")
     if os.path.exists(known_path):
         known = {line.strip() for line in open(known_path)}
-    bad = 0
-    counts = {"killed": 0, "equivalent": 0}
+    counts = {verdict: 0 for verdict, _ in VERDICTS}
+    names = dict(VERDICTS)
     for row, verdict, note, wall in results:
-        waived = bool(row["waiver"]) and verdict != "equivalent"
-        listed = f"mutant-{row['id']}" in known
-        if verdict in counts:
-            counts[verdict] += 1
-        elif not waived and not listed:
-            bad += 1
-        flag = " (waived)" if waived else (" (known issue)" if listed else "")
+        # only a surviving row can be waived, and a failed proof is no waiver
+        if verdict == "survived" and row["waiver"].startswith("waived:"):
+            verdict = "waived"
+        elif verdict == "survived" and f"mutant-{row['id']}" in known:
+            verdict = "known"
+        elif verdict != "survived" and f"mutant-{row['id']}" in known:
+            note = (note + ", still listed in dv/known_failures.txt").lstrip(", ")
+        counts[verdict] += 1
         print(f"mutant {row['id']:>3} {row['unit']:<6} {row['file']}:{row['line']} "
-              f"{verdict}{flag} {wall:.0f} s {note}".rstrip())
-    print(f"mutants: {counts['killed']} of {len(results)} killed, "
-          f"{counts['equivalent']} proved equivalent")
-    return 1 if bad else 0
+              f"{names[verdict]} {wall:.0f} s {note}".rstrip())
+
+    scope = "the whole table" if len(rows) == len(table) else f"{len(rows)} of {len(table)} rows"
+    print(f"mutants, {scope}: " + ", ".join(f"{counts[verdict]} {name}" for verdict, name in VERDICTS))
+
+    # the waiver limit holds over the whole table, whichever rows were run
+    waivers = [row["id"] for row in table if row["waiver"].startswith("waived:")]
+    status = 0
+    if len(waivers) > MAX_WAIVED:
+        print(f"mutants: {len(waivers)} rows waived (rows {', '.join(waivers)}), "
+              f"more than {MAX_WAIVED}")
+        status = 1
+    failing = sum(counts[verdict] for verdict in ("survived", "gone", "no-build", "timeout"))
+    if failing:
+        print(f"mutants: {failing} rows neither killed, proved, waived nor listed")
+        status = 1
+    return status
 
 
 def main():
@@ -293,7 +325,9 @@ def main():
     draw_parser.add_argument("units", nargs="+", help="unit:share:tests[:file-regex]")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=4)
-    run_parser.add_argument("units", nargs="+")
+    run_parser.add_argument("--all", action="store_true", help="every row of the table")
+    run_parser.add_argument("--ids", nargs="+", default=[], help="rows by id, beside any units")
+    run_parser.add_argument("units", nargs="*")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 
