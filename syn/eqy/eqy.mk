@@ -50,3 +50,40 @@ eqy-p2u-row39:
 	@test "$$(diff rtl/p2u/dbf_p2u_setup.v $(EQY_WORK)/p2u_row39/gate/dbf_p2u_setup.v | grep -c '^>')" = 1 \
 		|| (echo "row 39 text not found on line 206"; exit 1)
 	cd $(EQY_WORK)/p2u_row39 && $(EQY) -d run $(CURDIR)/syn/eqy/p2u_row39.eqy
+
+# Rows 36 and 44 set the affine offset of a unit's row-mode read. The unit's
+# read-request field lines, taken from the file with and without the row's
+# fault, drive its client slot of the reduced scratchpad, and eqy compares
+# every scratchpad output.
+define eqy_client_row
+.PHONY: eqy-$(1)-row$(2)
+eqy-$(1)-row$(2):
+	rm -rf $(EQY_WORK)/$(1)_row$(2)
+	mkdir -p $(EQY_WORK)/$(1)_row$(2)/gold $(EQY_WORK)/$(1)_row$(2)/gate $(EQY_WORK)/$(1)_row$(2)/rtl
+	cp -r rtl/include $(EQY_WORK)/$(1)_row$(2)/rtl/
+	cp rtl/common/dbf_ram_1r1w.v rtl/spm/dbf_spm_butterfly.v rtl/spm/dbf_spm_age.v rtl/spm/dbf_spm_rd_arb.v \
+		rtl/spm/dbf_spm_wr_arb.v rtl/spm/dbf_spm_sleep.v rtl/spm/dbf_spm.v syn/eqy/dbf_spm_client_eqy.v \
+		$(EQY_WORK)/$(1)_row$(2)/gold/
+	@field() { awk -F'\t' -v column=$$$$1 '$$$$1 == "$(2)" { print $$$$column }' dv/mutants.tsv; }; \
+	file=$$$$(field 4); line=$$$$(field 5); old=$$$$(field 6); new=$$$$(field 7); \
+	test "$$$$file" = "$(3)" && test "$$$$(sed -n "$$$${line}s/^ *//p" $(3))" = "$$$$old" \
+		|| { echo "row $(2) text not found in $(3)"; exit 1; }; \
+	awk -v line="$$$$line" -v text="$$$$new" \
+		'NR == line { match($$$$0, /^ */); print substr($$$$0, 1, RLENGTH) text; next } { print }' \
+		$(3) >$(EQY_WORK)/$(1)_row$(2)/mutated.v; \
+	for side in gold gate; do \
+		source=$(3); [ $$$$side = gold ] || source=$(EQY_WORK)/$(1)_row$(2)/mutated.v; \
+		fields=$$$$(grep -E '^ *assign m_rd_req_(mode|k|c) = ' $$$$source); \
+		test "$$$$(printf '%s\n' "$$$$fields" | wc -l)" = 3 || { echo "read-request fields not found in $(3)"; exit 1; }; \
+		printf '`include "dbf_defs.vh"\n\nmodule dbf_spm_client_port #(\n    parameter LOG_L = 4\n) (\n    output wire             m_rd_req_mode,\n    output wire [LOG_L-1:0] m_rd_req_k,\n    output wire [LOG_L-1:0] m_rd_req_c\n);\n\n%s\n\nendmodule\n' \
+			"$$$$fields" >$(EQY_WORK)/$(1)_row$(2)/$$$$side/dbf_spm_client_port.v; \
+	done
+	@test "$$$$(diff $(EQY_WORK)/$(1)_row$(2)/gold/dbf_spm_client_port.v $(EQY_WORK)/$(1)_row$(2)/gate/dbf_spm_client_port.v | grep -c '^>')" = 1 \
+		|| { echo "row $(2) does not change one read-request field"; exit 1; }
+	echo "chparam -set CLIENT $$$$(sed -n 's/^`define DBF_CLIENT_$(4) [0-9]*'"'"'d\([0-9]*\).*/\1/p' rtl/include/dbf_defs.vh) dbf_spm_client_eqy" \
+		>$(EQY_WORK)/$(1)_row$(2)/client.ys
+	cd $(EQY_WORK)/$(1)_row$(2) && $(EQY) -d run $(CURDIR)/syn/eqy/spm_client_row.eqy
+endef
+
+$(eval $(call eqy_client_row,kxu,36,rtl/kxu/dbf_kxu.v,KXU))
+$(eval $(call eqy_client_row,xch,44,rtl/xch/dbf_xch.v,XCH))
