@@ -38,6 +38,10 @@ for name in $stages; do
     [ "$name" = test ] || tail -n 20 "$build/ci/$name.out" 2>/dev/null | sed 's/^/    /'
   fi
 done
+# every stage's wall and cpu time again, in start order
+for name in $stages; do
+  cat "$build/ci/$name.stage" 2>/dev/null || echo "STAGE $name did not report, status 1"
+done
 grep -h '^formal ' "$build/ci/formal.out" 2>/dev/null
 grep -h '^mutant' "$build/ci/mutants.out" 2>/dev/null
 grep -v '^cover ' "$build/ci/coverage.out" 2>/dev/null
