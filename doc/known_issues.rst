@@ -44,38 +44,56 @@ Missed or unmeasured targets
 Mutants
 -------
 
-The table ``dv/mutants.tsv`` holds 46 deliberate test bugs: the first 30
-were drawn across the units built first, and rows 31 to 46 across the array,
-key-expansion, power-of-two, automorphism and exchange units. No row survives
-or is waived, and ``dv/known_failures.txt`` lists no mutant. Four rows are
-proved equivalent:
+The table ``dv/mutants.tsv`` holds 46 deliberate test bugs. Rows 1 to 30
+were drawn across the units built first, rows 31 to 43 across the array,
+key-expansion, power-of-two and automorphism units, and rows 44 to 46 across
+the exchange unit. No row is waived and ``dv/known_failures.txt`` lists no
+mutant. The other forty rows were killed by their tests in the last run of
+the whole table, and six rows rest on the equivalence proofs below
+(doc/verification.rst, "Mutants").
 
 .. list-table::
    :header-rows: 1
 
    * - Row
      - Proof
-     - Scope
+     - Limit of the proof
    * - 4
      - ``make eqy-spm-row4``
-     - the write arbiter at the reduced size
+     - The write arbiter is proved at 16 lanes only. The full size rests on
+       the loop that assigns every bit of the aged grant before reading it.
    * - 9
      - ``make sby-ntt-row9``
-     - the NTT position tables of every index whose build has ended, at the
-       reduced size with two moduli and the multiplier product left free
-       (doc/ntt.rst)
+     - The mutant writes the position table more often, and the rows differ
+       while a build is under way or after one cut short. The proof covers
+       only indices whose build has ended. That no transform reads an index
+       before then, because issue is held while the tables are busy, is taken
+       from the RTL and is not proved. The proof runs at 16 lanes with two
+       moduli and the multiplier product left free.
    * - 35
      - ``make eqy-msa-row35``
-     - the skew and deskew lines of four array columns
+     - Proved for four columns. The faulty line exists only in a pair whose
+       delay is zero, where the delay line is a wire, so the size does not
+       change the result.
+   * - 36, 44
+     - ``make eqy-kxu-row36``, ``make eqy-xch-row44``
+     - The scratchpad is proved at 4 lanes and 4 rows with its banks as
+       black boxes. That the unit's read-request mode, ``k`` and ``c`` are
+       constants and that the cluster wires them only to the scratchpad is
+       taken from the RTL.
    * - 39
      - ``make eqy-p2u-row39``
-     - the power-of-two set-up engine (doc/p2u.rst)
+     - None. The set-up engine has no parameters.
 
 Row 8 is caught only by a bound assertion on the frame-ring head, because the
 frame RAM addressing wraps the out-of-range head back onto the same rows.
-Rows 36 and 44 set the affine offset ``c`` of a row-mode scratchpad read,
-which the scratchpad ignores, and are caught by the unit checkers because a
-row request must leave ``k`` and ``c`` at zero (doc/spm.rst).
+
+The rule that a row-mode scratchpad request leaves ``k`` and ``c`` at zero
+(doc/spm.rst, "Access modes") and its assertions in ``dbf_spm_sva``,
+``dbf_kxu_sva`` and ``dbf_xch_sva`` were added after rows 36 and 44 had
+survived, while row 36 was waived and row 44 was listed as a known survivor.
+The rule stays in the checkers, but its failure is not counted as the kill of
+either row, and both now rest on their equivalence proofs.
 
 Weaknesses
 ----------

@@ -980,6 +980,172 @@ The following is not proved:
   and the simulation checker flags them as an error.
 * The scratchpad as a whole, the command processor and the datapath units.
 
+Mutants
+-------
+
+The mutant table ``dv/mutants.tsv`` holds one-line faults, each with its
+file, line, old text, new text and the test that must catch it.
+``scripts/mutants.py run`` applies each row to its own copy of the tree,
+lints the mutated module, builds the row's test without coverage and runs it.
+A row whose last column reads ``equivalent: make TARGET`` runs that target
+instead of its test. ``make mutants`` runs every row of the table, and it is
+the CI stage ``mutants``. ``--ids`` and unit names select rows for a run by
+hand.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Verdict
+     - Meaning
+     - Stage result
+   * - killed
+     - the test failed, by a check, a bound assertion or the cycle watchdog
+     - pass
+   * - proved equivalent
+     - the row's proof target passed
+     - pass
+   * - waived
+     - the test passed and the row carries ``waived:`` with its reason
+     - pass, for at most two rows of the table
+   * - known survivors
+     - the test passed and ``dv/known_failures.txt`` lists ``mutant-ID``
+     - pass
+   * - survived
+     - the test passed, or the proof target failed, with neither of the above
+     - fail
+   * - line gone
+     - the row's line no longer holds its old text
+     - fail
+   * - no build
+     - the mutated module does not lint
+     - fail
+   * - time-out
+     - the test ran for more than 1,800 s of wall time
+     - fail
+
+The script prints one line per row with its verdict and wall time, then one
+count line over the rows run, which names the whole table when every row was
+run. It fails on every row in a failing verdict and when more than two rows
+of the table are waived, whichever rows were run.
+
+Six rows are proved equivalent. Each proof target takes the row's fault
+from the table or checks that the line still holds it, and a proof that
+fails, stops undecided or cannot run fails the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Target
+     - Design and size
+     - What is proved
+     - Method
+   * - 4
+     - ``make eqy-spm-row4``
+     - ``dbf_spm_wr_arb`` at 16 lanes
+     - every output and register of the mutated arbiter equals the original
+     - eqy, bit partitions, SAT induction
+   * - 9
+     - ``make sby-ntt-row9``
+     - ``dbf_ntt_tables`` at 16 lanes, two moduli, the multiplier product
+       free, starting in reset, ``retained_rst`` only with ``rst``
+     - for every index whose build has ended since its MODLOAD, the
+       position row that the mutant's writes leave equals the original's
+     - SymbiYosys, 2-induction
+   * - 35
+     - ``make eqy-msa-row35``
+     - ``dbf_msa_skew`` at four columns, skew and deskew
+     - both outputs equal the original
+     - eqy, bit partitions, SAT induction
+   * - 36
+     - ``make eqy-kxu-row36``
+     - the read-request field lines of ``dbf_kxu.v``, with and without the
+       fault, on the key-expansion client of ``dbf_spm`` at 4 lanes and
+       4 rows, banks as black boxes
+     - every scratchpad output, register and bank input equals the original
+     - eqy, joined partitions, SAT induction or PDR
+   * - 44
+     - ``make eqy-xch-row44``
+     - the same, for ``dbf_xch.v`` on the exchange client
+     - the same
+     - the same
+   * - 39
+     - ``make eqy-p2u-row39``
+     - ``dbf_p2u_setup``, which has no parameters
+     - every output and register equals the original
+     - eqy, PDR after SAT sweeping
+
+Every eqy proof matches the registers of the two designs by name and proves
+each partition for any equal values of its matched inputs, so it holds in
+every state and has no depth bound. Row 9 is equivalent only at the table
+contents that a transform can read. The mutant raises ``pos_wr_en`` in more
+cycles, and the rows differ while a build is under way or after one that was
+cut short. The NTT holds issue while the tables are busy, so no transform
+reads them then, but this is read from the RTL and is not part of the proof.
+For rows 36 and 44 the unit's three field lines are constants, and the
+cluster wires them only to the scratchpad, which is also read from the RTL.
+A copy of the row 36 setup in which the unit drives an affine read with
+``k`` and ``c`` set fails, so the proof does see the offset where the
+scratchpad uses it.
+
+Each proof target was run on its own, and then the six rows were run through
+``python3 scripts/mutants.py run --jobs 2 --ids 4 9 35 36 39 44``, on the
+shared machine at a load average of about 27. Every run passed. The whole
+table has not been run since rows 36 and 44 were given their proofs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Target
+     - Alone, wall time
+     - Through the script, wall time
+   * - 4
+     - ``make eqy-spm-row4``
+     - 38 s
+     - 103 s
+   * - 9
+     - ``make sby-ntt-row9``
+     - 3 s
+     - 17 s
+   * - 35
+     - ``make eqy-msa-row35``
+     - 25 s
+     - 91 s
+   * - 36
+     - ``make eqy-kxu-row36``
+     - 233 s
+     - 284 s
+   * - 39
+     - ``make eqy-p2u-row39``
+     - 741 s
+     - 288 s
+   * - 44
+     - ``make eqy-xch-row44``
+     - 248 s
+     - 156 s
+
+The script printed ``mutants, 6 of 46 rows: 0 killed, 6 proved equivalent,
+0 waived, 0 known survivors, 0 survived, 0 line gone, 0 no build, 0
+time-out`` and took 543 s.
+
+The table was drawn three times, with rows 1 to 30, 31 to 43 and 44 to 46.
+Since then no row has been redrawn, no old or new text has changed and no row
+has left the table, so none was added back. Rows 6, 8, 16, 22, 24, 25, 30,
+31, 35, 36, 37, 41, 42 and 43 followed their unchanged text to new line
+numbers, and each of those texts occurs once in its file. The test column
+changed for three rows. Row 15 moved from ``cp_random`` to ``cp_directed``
+when a check that ``cp_idle`` stays low between an instruction's fetch beat
+and its first record was added to kill it. Row 37 moved from ``kxu_full`` to
+``kxu_reduced``, which kills it, with no record of its result against
+``kxu_full``. Row 36 moved from ``kxu_full`` to ``kxu_reduced``. The last
+column changed for six rows. Rows 4 and 35 gained their proofs. Row 9 was
+waived by argument and later proved. Row 39 was listed as a known survivor
+and later proved. Row 36 was waived and row 44 listed as a known survivor,
+and both were then counted as killed by the row-request rule of the
+scratchpad, which had been added after they survived (doc/known_issues.rst,
+"Mutants"). They now rest on their own proofs.
+
 Elaboration
 -----------
 
@@ -1084,7 +1250,7 @@ The stages start in this order:
    * - elab-full
      - Yosys at the full size, on one core for its whole run
    * - mutants
-     - every table row of the units in ``MUTANT_UNITS``
+     - every row of the mutant table
    * - lint, elab-reduced, formal
      - the shorter checks
    * - coverage
@@ -1176,7 +1342,9 @@ clone with an empty ``HOME`` and an empty compiler cache, on eight cores.
      - 1,747 s
 
 The first run passed every stage but coverage, with 79 tests passed and none
-failed, 42 of 46 mutant rows killed and the other four proved equivalent,
+failed, 42 of 46 mutant rows killed and the other four proved equivalent
+(rows 36 and 44 among the killed, by the row-request rule that no longer
+counts as their kill, see "Mutants"),
 and every formal proof passed. Its coverage stage failed because the
 excluded default arm of the element-wise operand select was hit (see
 "Exclusions"), and the exclusion was dropped. The second run was made on
@@ -1219,7 +1387,7 @@ killed again. The whole mutant stage has not been run since.
      - ``make sby-ntt-row9``
      - 8 s
    * - 36
-     - killed
+     - killed, no longer counted
      - ``make test-kxu_reduced``, the row-request rule in ``dbf_kxu_sva``
      - 50 s
    * - 39
@@ -1227,7 +1395,7 @@ killed again. The whole mutant stage has not been run since.
      - ``make eqy-p2u-row39``
      - 1,087 s
    * - 44
-     - killed
+     - killed, no longer counted
      - ``make test-xch_reduced``, the row-request rule in ``dbf_xch_sva``
      - 42 s
 
