@@ -92,11 +92,11 @@ and calls it.
 | `make test` | unit and top-level tests, printing each stated target beside its measured figure |
 | `make long` | full-size top-level measurements too long for CI |
 | `make sim-full-opt` | the optimized full-size simulator that the array and key-expansion runs of `make long` use |
-| `make mutants` | runs the mutant table (dv/mutants.tsv) of every unit whose own tests pass |
+| `make mutants` | runs every row of the mutant table (dv/mutants.tsv) and prints a count of each verdict |
 | `make coverage` | merges the line, branch and cover-point data of a `make test COVERAGE=1` run and checks the 90% goals after the exclusions in dv/coverage/exclusions.txt |
 | `make ci` | every CI stage as one job of a single make: lint, elab, formal, mutants, test on instrumented simulators, then coverage, each with its wall and CPU time |
 | `make model` | the Murphi model of the exchange protocol (rumur), outside CI |
-| `make eqy-spm-row4`, `make eqy-msa-row35`, `make eqy-p2u-row39`, `make sby-ntt-row9` | equivalence proofs of four mutant rows |
+| `make eqy-spm-row4`, `make eqy-msa-row35`, `make eqy-kxu-row36`, `make eqy-p2u-row39`, `make eqy-xch-row44`, `make sby-ntt-row9` | equivalence proofs of six mutant rows |
 | `make synth-NAME` | ASAP7 synthesis and timing of one block (mont, barrett, butterfly, ram, ewu_lane, msa_pe, msa_reducer, msa_seq, msa_seq_reduced, keccak_round, kxu_sampler, aut, p2u_lane, xch) |
 | `make synth-msa_array` | ASAP7 synthesis and timing of the full-size array core, with the PE and edge reducer as extracted timing models, and its fan-out report (doc/synthesis.rst) |
 | `make synth-spm`, `make synth-ntt`, `make synth-ntt_frames` | ASAP7 synthesis of the full-size scratchpad, NTT unit or NTT frames with the named children as black boxes, and its fan-out report, without timing (doc/synthesis.rst) |
