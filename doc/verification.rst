@@ -1210,6 +1210,26 @@ tests (``top_random1``, ``top_chain``, ``top_array`` and
 ``top_random_chains1``) took the same CPU time on both simulators, within
 0.3 s.
 
+Most of Verilator's conversion time goes to its gate pass, which removes
+intermediate nets. A conversion of the reduced-size top level alone (plain,
+``--stats``, two jobs, on the shared machine at a load average of about 27)
+took 2,192 s of wall time and 390 s of CPU time, 1,888 s of the wall time in
+the gate pass. With ``-fno-gate`` the same conversion took 113 s of wall
+time and 34 s of CPU time. The full-size simulator is therefore converted
+with ``-fno-gate`` (``TB_TOP_FULL_CONVERT`` in ``dv/top/top.mk``), and the
+reduced one, which is not on the longest path of CI, is converted as before.
+Verilator warns that ``-fno-gate`` can upset its ordering. To check this, a
+reduced-size simulator was built with ``-fno-gate`` and C++ without
+optimization (156 s of wall time), and every reduced-size top-level test of
+the test target (39) ran on it and passed.
+
+The full-size build was timed before the change, with two jobs at low
+priority. Beside other full-size jobs on the shared machine it was stopped
+by the kernel for lack of memory after 3,818 s of wall time and 905 s of CPU
+time, still in the conversion, at a peak of 4.1 GB. The full-size build with ``-fno-gate`` has not been run, so its build
+time, its simulation speed and the full-size top-level tests on it are not
+known, and the CI time of 25 minutes is not shown (doc/known_issues.rst).
+
 Before the array was added, the full-size simulator ran
 ``top_ntt_throughput`` (35,662 cycles) in 642 s of CPU time, about 55 cycles
 a second. The full-size measurements of ``make long`` and
@@ -1264,8 +1284,8 @@ Makefile: the full-size two-cluster tests, one reduced-size two-cluster test
 Each test line carries the wall time of its run, and the summary lists every
 simulator build with its Verilator wall time, longest first. Each stage
 prints a ``STAGE`` line with its wall time, its CPU time (user and system,
-over all its processes) and its status. A failed stage does not stop the
-others.
+over all its processes) and its status, as the stage ends and again in
+start order at the end of the run. A failed stage does not stop the others.
 
 A mutant row lints only its mutated module, at the reduced size where the
 module takes the size parameters, and builds its simulator without coverage.

@@ -36,9 +36,13 @@ $(BUILD)/top_$(1)/sim: $(TB_TOP_DEPS)
 endef
 
 # The full-size simulator is compiled without C++ optimization, which cuts
-# its build from hours to minutes for a slower but still short run.
+# its build from hours to minutes for a slower but still short run. Its
+# conversion skips Verilator's gate pass, which takes most of the conversion
+# time on this design. Verilator warns that this can upset its ordering, and
+# the reduced-size top-level tests pass with the same setting.
+TB_TOP_FULL_CONVERT := -fno-gate
 $(eval $(call tb_top_build,reduced,$(RTL_REDUCED_PARAMS),-j $(JOBS),VERILATOR_SIM))
-$(eval $(call tb_top_build,full,$(RTL_FULL_PARAMS),-O1 -CFLAGS -O0 -j $(JOBS),VERILATOR_SIM_PLAIN))
+$(eval $(call tb_top_build,full,$(RTL_FULL_PARAMS),-O1 -CFLAGS -O0 $(TB_TOP_FULL_CONVERT) -j $(JOBS),VERILATOR_SIM_PLAIN))
 
 # test name, size, test argument, seed, extra arguments
 define tb_top_test
