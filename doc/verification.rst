@@ -1076,8 +1076,8 @@ fails, stops undecided or cannot run fails the target.
      - eqy, PDR after SAT sweeping
 
 Every eqy proof matches the registers of the two designs by name and proves
-each partition for any equal values of its matched inputs, so it holds in
-every state and has no depth bound. Row 9 is equivalent only at the table
+each partition for any equal values of its matched inputs, so the two
+designs agree in every cycle from any common state, with no depth bound. Row 9 is equivalent only at the table
 contents that a transform can read. The mutant raises ``pos_wr_en`` in more
 cycles, and the rows differ while a build is under way or after one that was
 cut short. The NTT holds issue while the tables are busy, so no transform

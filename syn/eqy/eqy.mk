@@ -53,8 +53,8 @@ eqy-p2u-row39:
 
 # Rows 36 and 44 set the affine offset of a unit's row-mode read. The unit's
 # read-request field lines, taken from the file with and without the row's
-# fault, drive its client slot of the reduced scratchpad, and eqy compares
-# every scratchpad output.
+# fault, drive its client slot of a scratchpad of 4 lanes and 4 rows, and eqy
+# compares every scratchpad output, register and bank input.
 define eqy_client_row
 .PHONY: eqy-$(1)-row$(2)
 eqy-$(1)-row$(2):
