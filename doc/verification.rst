@@ -1090,8 +1090,7 @@ scratchpad uses it.
 
 Each proof target was run on its own, and then the six rows were run through
 ``python3 scripts/mutants.py run --jobs 2 --ids 4 9 35 36 39 44``, on the
-shared machine at a load average of about 27. Every run passed. The whole
-table has not been run since rows 36 and 44 were given their proofs.
+shared machine at a load average of about 27. Every run passed.
 
 .. list-table::
    :header-rows: 1
@@ -1128,6 +1127,14 @@ table has not been run since rows 36 and 44 were given their proofs.
 The script printed ``mutants, 6 of 46 rows: 0 killed, 6 proved equivalent,
 0 waived, 0 known survivors, 0 survived, 0 line gone, 0 no build, 0
 time-out`` and took 543 s.
+
+Every row but 38 was then run with ``--jobs 2`` on the same machine, in
+2,351 s. Row 38 was left out because its test, ``kxu_full``, is a full-size
+build. The log of every killed row was searched for its cause, and each
+shows a failed check or bound assertion of its test and no build error. The
+script printed
+``mutants, 45 of 46 rows: 39 killed, 6 proved equivalent, 0 waived, 0 known
+survivors, 0 survived, 0 line gone, 0 no build, 0 time-out``.
 
 The table was drawn three times, with rows 1 to 30, 31 to 43 and 44 to 46.
 Since then no row has been redrawn, no old or new text has changed and no row
@@ -1226,9 +1233,14 @@ the test target (39) ran on it and passed.
 The full-size build was timed before the change, with two jobs at low
 priority. Beside other full-size jobs on the shared machine it was stopped
 by the kernel for lack of memory after 3,818 s of wall time and 905 s of CPU
-time, still in the conversion, at a peak of 4.1 GB. The full-size build with ``-fno-gate`` has not been run, so its build
-time, its simulation speed and the full-size top-level tests on it are not
-known, and the CI time of 25 minutes is not shown (doc/known_issues.rst).
+time, still in the conversion, at a peak of 4.1 GB. The full-size build
+with ``-fno-gate`` was then started in the same way. Its conversion ended
+after 1,358 s of wall time and 467 s of CPU time, with 386 C++ files, and
+its C++ compile was stopped unfinished to free the machine. No full-size
+simulator has therefore been built with ``-fno-gate``, its simulation speed
+and the full-size top-level tests on it are not known, and the CI time of 25
+minutes is not shown (doc/known_issues.rst). At the reduced size the
+generated C++ grew from 59.6 MB to 61.9 MB without the gate pass.
 
 Before the array was added, the full-size simulator ran
 ``top_ntt_throughput`` (35,662 cycles) in 642 s of CPU time, about 55 cycles
@@ -1641,3 +1653,10 @@ Not run
   ``top_outstanding``) after the memory-unit and NTT request holds. Their
   simulator could not be built, because other builds held the machine's
   memory.
+* The full-size two-cluster simulator converted without the gate pass, past
+  its conversion, and every full-size top-level test on it. The full-size
+  build before the change ran out of memory in its conversion, so neither
+  whole build time is known on this machine.
+* Mutant row 37 against ``kxu_full``, its test as first drawn, and row 38,
+  whose test ``kxu_full`` is a full-size build, in the run of the table
+  described under "Mutants".

@@ -138,8 +138,9 @@ conversion of the full-size design), and its longest test. The 30 minutes
 aimed at were met by the second run with about 50 s to spare and missed by
 the first, as doc/known_issues.rst says, and doc/verification.rst gives each
 stage's time. The full-size simulator is now converted without Verilator's
-gate pass, which took most of the conversion time. That build has not yet
-been run at the full size, so no CI time is given for it.
+gate pass, which took most of the conversion time. That simulator has been
+converted but not yet compiled or run at the full size, so no CI time is
+given for it.
 
 ## Measured results
 
