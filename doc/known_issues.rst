@@ -41,47 +41,68 @@ Missed or unmeasured targets
    * - Full-size unit figures after the lane queues moved behind the RAM wrapper
      - Not measured again for the element-wise, key-expansion and array units. ``make test-aut_full`` passed after the change with 256.0 words per cycle, while ``make test-ewu_full``, ``make test-kxu_full`` and ``make test-msa_full`` were not run for lack of machine time. The full-size column of the element-wise rates in doc/ewu.rst therefore comes from the tree before the change. The reduced-size unit tests of all five units and the 39 reduced-size top-level tests passed after it, with the same unit figures as before.
    * - CI time under 30 minutes on eight cores
-     - Met by one of two runs, with little margin. Two runs of ``.ci/run`` on the released RTL took 1,962 s and 1,747 s on eight cores, each beside a lower-priority simulator build for part of the time (doc/verification.rst, "Results"). The test stage sets the length. The full-size two-cluster simulator takes about 1,310 to 1,380 s to build, about 1,160 to 1,200 s of it in Verilator's single conversion of the full-size design, and its longest test, ``top_ntt_throughput`` (32 limbs of ``2^16``), then runs for 414 to 558 s. Running a shorter NTT stream in CI, with the 32-limb stream as a target of its own, and cutting the conversion time of the full-size testbench are the next steps to gain margin. A two-core machine has not been tried.
+     - Met by one of two runs, with little margin. Two runs of ``.ci/run`` on the released RTL took 1,962 s and 1,747 s on eight cores, each beside a lower-priority simulator build for part of the time (doc/verification.rst, "Results"). The test stage sets the length. The full-size two-cluster simulator takes about 1,310 to 1,380 s to build, about 1,160 to 1,200 s of it in Verilator's single conversion of the full-size design, and its longest test, ``top_ntt_throughput`` (32 limbs of ``2^16``), then runs for 414 to 558 s. The full-size conversion now skips Verilator's gate pass, which cut the reduced-size conversion from 390 s to 34 s of CPU time. At the full size the conversion without it took 467 s of CPU time, where the build before the change had spent 905 s without finishing its conversion (doc/verification.rst, "Build cost"). The full-size simulator has not been compiled with this setting, no full-size top-level test has run on it, and the aim of 25 minutes is not shown. The NTT stream still runs 32 limbs in CI. A two-core machine has not been tried.
+   * - Full-size simulator without the gate pass
+     - Converted but not compiled or tested. Verilator warns that ``-fno-gate`` can upset its ordering, and only the reduced-size top-level tests (39, all passed) have run on a simulator converted that way. The full-size tests of the test target (``top_smoke``, ``top_corner_moduli``, ``top_ntt_throughput``, ``top_size_change``, ``top_outstanding``, ``top_kxu_rate``) will first run on it in CI. Their simulation speed without the gate pass is not known.
 
 Mutants
 -------
 
-The table ``dv/mutants.tsv`` holds 46 deliberate test bugs: the first 30
-were drawn across the units built first, and rows 31 to 46 across the array,
-key-expansion, power-of-two, automorphism and exchange units. No row survives
-or is waived, and ``dv/known_failures.txt`` lists no mutant. Five rows are
-proved equivalent:
+The table ``dv/mutants.tsv`` holds 46 deliberate test bugs. Rows 1 to 30
+were drawn across the units built first, rows 31 to 43 across the array,
+key-expansion, power-of-two and automorphism units, and rows 44 to 46 across
+the exchange unit. No row is waived and ``dv/known_failures.txt`` lists no
+mutant. Seven rows rest on the equivalence proofs below, and the other
+thirty-nine are killed by their tests. Row 7 became equivalent when the
+scratchpad's sleep controller took its enable from a reset copy, and it is
+proved so by ``make sby-spm-row7``.
 
 .. list-table::
    :header-rows: 1
 
    * - Row
      - Proof
-     - Scope
+     - Limit of the proof
    * - 4
      - ``make eqy-spm-row4``
-     - the write arbiter at the reduced size
+     - The write arbiter is proved at 16 lanes only. The full size rests on
+       the loop that assigns every bit of the aged grant before reading it.
    * - 7
      - ``make sby-spm-row7``
-     - the scratchpad sleep controller behind the reset copy of its enable,
-       with 2 banks and 16 idle cycles (doc/spm.rst)
+     - The scratchpad sleep controller behind the reset copy of its enable,
+       proved with 2 banks and 16 idle cycles (doc/spm.rst).
    * - 9
      - ``make sby-ntt-row9``
-     - the NTT position tables of every index whose build has ended, at the
-       reduced size with two moduli and the multiplier product left free
-       (doc/ntt.rst)
+     - The mutant writes the position table more often, and the rows differ
+       while a build is under way or after one cut short. The proof covers
+       only indices whose build has ended. That no transform reads an index
+       before then, because issue is held while the tables are busy, is taken
+       from the RTL and is not proved. The proof runs at 16 lanes with two
+       moduli and the multiplier product left free.
    * - 35
      - ``make eqy-msa-row35``
-     - the skew and deskew lines of four array columns
+     - Proved for four columns. The faulty line exists only in a pair whose
+       delay is zero, where the delay line is a wire, so the size does not
+       change the result.
+   * - 36, 44
+     - ``make eqy-kxu-row36``, ``make eqy-xch-row44``
+     - The scratchpad is proved at 4 lanes and 4 rows with its banks as
+       black boxes. That the unit's read-request mode, ``k`` and ``c`` are
+       constants and that the cluster wires them only to the scratchpad is
+       taken from the RTL.
    * - 39
      - ``make eqy-p2u-row39``
-     - the power-of-two set-up engine (doc/p2u.rst)
+     - None. The set-up engine has no parameters.
 
 Row 8 is caught only by a bound assertion on the frame-ring head, because the
 frame RAM addressing wraps the out-of-range head back onto the same rows.
-Rows 36 and 44 set the affine offset ``c`` of a row-mode scratchpad read,
-which the scratchpad ignores, and are caught by the unit checkers because a
-row request must leave ``k`` and ``c`` at zero (doc/spm.rst).
+
+The rule that a row-mode scratchpad request leaves ``k`` and ``c`` at zero
+(doc/spm.rst, "Access modes") and its assertions in ``dbf_spm_sva``,
+``dbf_kxu_sva`` and ``dbf_xch_sva`` were added after rows 36 and 44 had
+survived, while row 36 was waived and row 44 was listed as a known survivor.
+The rule stays in the checkers, but its failure is not counted as the kill of
+either row, and both now rest on their equivalence proofs.
 
 Weaknesses
 ----------
