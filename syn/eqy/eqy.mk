@@ -61,7 +61,7 @@ eqy-$(1)-row$(2):
 	rm -rf $(EQY_WORK)/$(1)_row$(2)
 	mkdir -p $(EQY_WORK)/$(1)_row$(2)/gold $(EQY_WORK)/$(1)_row$(2)/gate $(EQY_WORK)/$(1)_row$(2)/rtl
 	cp -r rtl/include $(EQY_WORK)/$(1)_row$(2)/rtl/
-	cp rtl/common/dbf_ram_1r1w.v rtl/common/dbf_copy_reg.v $$(grep -v '^+' rtl/spm/spm.f) \
+	cp rtl/common/dbf_ram_1r1w.v rtl/common/dbf_copy_reg.v $$(shell grep -v '^+' rtl/spm/spm.f) \
 		syn/eqy/dbf_spm_client_eqy.v $(EQY_WORK)/$(1)_row$(2)/gold/
 	@field() { awk -F'\t' -v column=$$$$1 '$$$$1 == "$(2)" { print $$$$column }' dv/mutants.tsv; }; \
 	file=$$$$(field 4); line=$$$$(field 5); old=$$$$(field 6); new=$$$$(field 7); \

@@ -1,0 +1,20 @@
+# worst setup and hold slack of a routed block at each corner, from its
+# final database and extracted parasitics
+set work $::env(PNR_RESULTS)
+
+define_corners WC BC
+foreach corner {WC BC} {
+  foreach lib $::env(${corner}_LIB_FILES) {
+    read_liberty -corner $corner $lib
+  }
+}
+read_db $work/6_final.odb
+read_sdc $work/6_final.sdc
+foreach corner {WC BC} {
+  read_spef -corner $corner $work/6_final.spef
+}
+
+foreach corner {WC BC} {
+  puts "corner $corner setup [format %.1f [worst_slack -corner $corner -max]]"
+  puts "corner $corner hold [format %.1f [worst_slack -corner $corner -min]]"
+}
