@@ -12,9 +12,9 @@ read_sdc $::env(SYN_DIR)/constraint.sdc
 set_false_path -from [get_ports rst]
 # the exception is given on the hierarchical driver pins, because OpenSTA
 # does not carry a net name of the top level down to the leaf pins
-set_false_path -through [get_pins {u_reset_sync/rst_out u_pmr/compute_rst u_pmr/retained_rst}]
+set_false_path -through [get_pins {u_aon/u_reset_sync/rst_out u_aon/u_pmr/compute_rst u_aon/u_pmr/retained_rst}]
 
-# leaf cells per instance of the top level
+# leaf cells per unit, with the units of both power domains listed apart
 set total 0
 array set unit_cells {}
 foreach cell [get_cells -hierarchical *] {
@@ -22,8 +22,11 @@ foreach cell [get_cells -hierarchical *] {
     continue
   }
   set path [get_full_name $cell]
-  set unit [lindex [split $path /] 0]
-  if {$unit eq $path} {
+  set levels [split $path /]
+  set unit [lindex $levels 0]
+  if {$unit in {u_aon u_core} && [llength $levels] > 2} {
+    set unit [join [lrange $levels 0 1] /]
+  } elseif {[llength $levels] == 1} {
     set unit "(top level)"
   }
   if {![info exists unit_cells($unit)]} {

@@ -63,7 +63,8 @@ $(foreach module,$(MODULES),$(eval \
 # took hours on the scratchpad, so a module of more than
 # SYN_MODEL_MAX_PORT_BITS port bits is timed alone without a model and then
 # linked into its parent's run like a module without registers.
-# the top level is timed with its port constraints and needs no model.
+# the top level is timed with its port constraints and needs no model, and
+# it is timed even though the cluster's own level holds only the two domains.
 $(SYN_SPLIT)/model/%.lib: $(SYN_SPLIT)/buf/%.v
 	@mkdir -p $(@D)
 	@bits=$$(awk '$$1 == "wire" { width = ($$2 == "width") ? $$3 : 1; total += width } \
@@ -73,7 +74,8 @@ $(SYN_SPLIT)/model/%.lib: $(SYN_SPLIT)/buf/%.v
 	links() { echo $<; for lib in $(filter %.lib,$^); do \
 		if [ -f $${lib%.lib}.link ]; then cat $${lib%.lib}.link; else echo $$lib; fi; \
 	done; }; \
-	if grep -qE "DFF|DHL|DLL|ICG|fakeregfile|dbf_clock_gate" $(SYN_SPLIT)/net/$*.stat; then \
+	if [ "$*" = "$(SYN_TOP_MODULE)" ] || \
+		grep -qE "DFF|DHL|DLL|ICG|fakeregfile|dbf_clock_gate" $(SYN_SPLIT)/net/$*.stat; then \
 		echo "timing $* ($$bits port bits$$([ $$model = 1 ] && echo ", modeled"))"; \
 		rm -f $(@D)/$*.link; \
 		(ulimit -v $(SYN_MEMORY_LIMIT); SYN_MODULE=$* SYN_OUT=$(@D)/$* SYN_NETLIST=$< \

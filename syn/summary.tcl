@@ -52,16 +52,27 @@ if {[info exists ::env(SYN_TOP)]} {
 }
 count_instances $top 1
 
-# cells per unit, by instance of the top level
-set top_leaf [local_cells $top]
-set netlist [read_text $split/net/$top.v]
-foreach {match type instance} [regexp -all -inline -line {^\s+(\S+)\s+(\S+)\s+\($} $netlist] {
-  if {[info exists children($type)]} {
-    puts [format "unit %-32s %12d cells" $instance [leaf_cells $type]]
-    incr top_leaf -1
+# cells per unit, by instance of the top level, and for the cluster by
+# instance of its two power domains
+proc list_units {module prefix} {
+  global split children
+  set own [local_cells $module]
+  set netlist [read_text $split/net/$module.v]
+  foreach {match type instance} [regexp -all -inline -line {^\s+(\S+)\s+(\S+)\s+\($} $netlist] {
+    if {![info exists children($type)]} {
+      continue
+    }
+    incr own -1
+    if {[regexp {^dbf_cluster_(aon|core)} $type]} {
+      list_units $type $prefix$instance/
+    } else {
+      puts [format "unit %-32s %12d cells" $prefix$instance [leaf_cells $type]]
+    }
   }
+  set label [expr {$prefix eq "" ? "(top level)" : "$prefix (own cells)"}]
+  puts [format "unit %-32s %12d cells" $label $own]
 }
-puts [format "unit %-32s %12d cells" "(top level)" $top_leaf]
+list_units $top ""
 puts [format "cells: %d" [leaf_cells $top]]
 if {[info exists ::env(SYN_SUMMARY)] && $::env(SYN_SUMMARY) eq "cells"} {
   exit

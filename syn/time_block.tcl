@@ -41,6 +41,8 @@ if {$module eq "dbf_cluster"} {
   set_false_path -from [get_ports rst]
 } elseif {[llength [get_ports -quiet clk]] > 0} {
   create_clock -name core_clock -period 2500 [get_ports clk]
+} elseif {[llength [get_ports -quiet clk_compute]] > 0} {
+  create_clock -name core_clock -period 2500 [get_ports clk_compute]
 }
 
 # the reset nets span the whole cluster, so their delay before placement

@@ -138,13 +138,13 @@ bind dbf_cluster dbf_cluster_sva #(
 ) u_cluster_sva (
     .clk(clk),
     .clk_compute(clk_compute),
-    .rst(rst_sync),
+    .rst(u_aon.rst_sync),
     .compute_rst(compute_rst),
     .window_count(window_count),
-    .cpl_room(u_cp.cpl_room),
-    .cpl_valid(cpl_req_valid),
-    .cpl_ready(cpl_req_ready),
-    .cpl_data(cpl_req_data),
+    .cpl_room(u_core.u_cp.cpl_room),
+    .cpl_valid(u_core.cpl_req_valid),
+    .cpl_ready(u_core.cpl_req_ready),
+    .cpl_data(u_core.cpl_req_data),
     .register_access(s_axil_awvalid || s_axil_arvalid),
     .axi_busy(m0_axi_awvalid || m0_axi_wvalid || m0_axi_arvalid || m0_axi_rvalid || m0_axi_bvalid ||
               m1_axi_awvalid || m1_axi_wvalid || m1_axi_arvalid || m1_axi_rvalid || m1_axi_bvalid)

@@ -46,7 +46,7 @@ package dbf_tb_probe_pkg;
 
   // the gate of a unit, by unit number
   function automatic string unit_gate(int unit);
-    return $sformatf("g_unit_gate[%0d].u_gate", unit);
+    return $sformatf("u_core.g_unit_gate[%0d].u_gate", unit);
   endfunction
 
   function automatic longint unsigned enabled_between(int c, string gate, longint unsigned first,

@@ -9,3 +9,4 @@ rtl/common/dbf_copy_reg.v
 rtl/common/dbf_ram_1r1w.v
 rtl/common/dbf_clock_gate.v
 rtl/common/dbf_reset_sync.v
+rtl/common/dbf_iso_clamp.v
