@@ -1,3 +1,5 @@
+`include "dbf_defs.vh"
+
 module dbf_tb_power (
     input  logic clk,
     input  logic rst,
@@ -35,6 +37,249 @@ module dbf_tb_power (
         switch_count = 0;
       end
       if (pwr_down_ack) off_cycles++;
+    end
+  end
+
+  // The compute domain's outputs are driven with new random values in every
+  // cycle from the switch-off request until the switch has closed again. The
+  // nets are those between the two halves of the cluster, so the forces stand
+  // for the unpowered domain and leave the product untouched.
+  logic [1535:0] noise;
+  bit noise_on;
+  longint unsigned noise_cycles;
+
+  always @(posedge clk) begin
+    for (int i = 0; i < 48; i++) noise[i*32+:32] <= $urandom();
+  end
+
+  task automatic corrupt_domain();
+    force u_cluster.ring_head = noise >> 0;
+    force u_cluster.ring_halted = noise >> 7;
+    force u_cluster.ring_fail_status = noise >> 14;
+    force u_cluster.ring_fail_index = noise >> 21;
+    force u_cluster.ring_in_window = noise >> 28;
+    force u_cluster.cpl_tail = noise >> 35;
+    force u_cluster.evt_cpl_written = noise >> 42;
+    force u_cluster.evt_ring_halt = noise >> 49;
+    force u_cluster.evt_cpl_error = noise >> 56;
+    force u_cluster.evt_cpl_error_resp = noise >> 63;
+    force u_cluster.evt_cpl_error_addr = noise >> 70;
+    force u_cluster.cp_idle = noise >> 77;
+    force u_cluster.window_count = noise >> 84;
+    force u_cluster.unit_lookahead = noise >> 91;
+    force u_cluster.unit_busy = noise >> 98;
+    force u_cluster.mem0_awvalid = noise >> 105;
+    force u_cluster.mem0_awid = noise >> 112;
+    force u_cluster.mem0_awaddr = noise >> 119;
+    force u_cluster.mem0_awlen = noise >> 126;
+    force u_cluster.mem0_wvalid = noise >> 133;
+    force u_cluster.mem0_wdata = noise >> 140;
+    force u_cluster.mem0_wstrb = noise >> 147;
+    force u_cluster.mem0_wlast = noise >> 154;
+    force u_cluster.mem0_bready = noise >> 161;
+    force u_cluster.mem0_arvalid = noise >> 168;
+    force u_cluster.mem0_arid = noise >> 175;
+    force u_cluster.mem0_araddr = noise >> 182;
+    force u_cluster.mem0_arlen = noise >> 189;
+    force u_cluster.mem0_rready = noise >> 196;
+    force u_cluster.mem1_awvalid = noise >> 203;
+    force u_cluster.mem1_awid = noise >> 210;
+    force u_cluster.mem1_awaddr = noise >> 217;
+    force u_cluster.mem1_awlen = noise >> 224;
+    force u_cluster.mem1_wvalid = noise >> 231;
+    force u_cluster.mem1_wdata = noise >> 238;
+    force u_cluster.mem1_wstrb = noise >> 245;
+    force u_cluster.mem1_wlast = noise >> 252;
+    force u_cluster.mem1_bready = noise >> 259;
+    force u_cluster.mem1_arvalid = noise >> 266;
+    force u_cluster.mem1_arid = noise >> 273;
+    force u_cluster.mem1_araddr = noise >> 280;
+    force u_cluster.mem1_arlen = noise >> 287;
+    force u_cluster.mem1_rready = noise >> 294;
+    force u_cluster.xch_out_tvalid = noise >> 301;
+    force u_cluster.xch_out_tdata = noise >> 308;
+    force u_cluster.xch_out_tlast = noise >> 315;
+    force u_cluster.xch_out_tdest = noise >> 322;
+    force u_cluster.xch_out_tuser = noise >> 329;
+    force u_cluster.xch_in_tready = noise >> 336;
+    force u_cluster.xch_recv_number_step = noise >> 343;
+    force u_cluster.xch_cts_peer = noise >> 350;
+    force u_cluster.xch_cts_tag = noise >> 357;
+    force u_cluster.xch_cts_take = noise >> 364;
+  endtask
+
+  task automatic restore_domain();
+    release u_cluster.ring_head;
+    release u_cluster.ring_halted;
+    release u_cluster.ring_fail_status;
+    release u_cluster.ring_fail_index;
+    release u_cluster.ring_in_window;
+    release u_cluster.cpl_tail;
+    release u_cluster.evt_cpl_written;
+    release u_cluster.evt_ring_halt;
+    release u_cluster.evt_cpl_error;
+    release u_cluster.evt_cpl_error_resp;
+    release u_cluster.evt_cpl_error_addr;
+    release u_cluster.cp_idle;
+    release u_cluster.window_count;
+    release u_cluster.unit_lookahead;
+    release u_cluster.unit_busy;
+    release u_cluster.mem0_awvalid;
+    release u_cluster.mem0_awid;
+    release u_cluster.mem0_awaddr;
+    release u_cluster.mem0_awlen;
+    release u_cluster.mem0_wvalid;
+    release u_cluster.mem0_wdata;
+    release u_cluster.mem0_wstrb;
+    release u_cluster.mem0_wlast;
+    release u_cluster.mem0_bready;
+    release u_cluster.mem0_arvalid;
+    release u_cluster.mem0_arid;
+    release u_cluster.mem0_araddr;
+    release u_cluster.mem0_arlen;
+    release u_cluster.mem0_rready;
+    release u_cluster.mem1_awvalid;
+    release u_cluster.mem1_awid;
+    release u_cluster.mem1_awaddr;
+    release u_cluster.mem1_awlen;
+    release u_cluster.mem1_wvalid;
+    release u_cluster.mem1_wdata;
+    release u_cluster.mem1_wstrb;
+    release u_cluster.mem1_wlast;
+    release u_cluster.mem1_bready;
+    release u_cluster.mem1_arvalid;
+    release u_cluster.mem1_arid;
+    release u_cluster.mem1_araddr;
+    release u_cluster.mem1_arlen;
+    release u_cluster.mem1_rready;
+    release u_cluster.xch_out_tvalid;
+    release u_cluster.xch_out_tdata;
+    release u_cluster.xch_out_tlast;
+    release u_cluster.xch_out_tdest;
+    release u_cluster.xch_out_tuser;
+    release u_cluster.xch_in_tready;
+    release u_cluster.xch_recv_number_step;
+    release u_cluster.xch_cts_peer;
+    release u_cluster.xch_cts_tag;
+    release u_cluster.xch_cts_take;
+  endtask
+
+  // The forced nets are the unit ports themselves after elaboration, so the
+  // noise stays off in reset, where the power ports still hold initial values
+  // and the unit checkers are clocked.
+  always @(posedge clk) begin
+    if (!noise_on && !rst && (pwr_down_req || pwr_down_ack)) begin
+      corrupt_domain();
+      noise_on = 1;
+    end else if (noise_on && (rst || (!pwr_down_req && !pwr_down_ack))) begin
+      restore_domain();
+      noise_on = 0;
+    end
+    if (noise_on) noise_cycles++;
+  end
+
+  // isolation checks
+  localparam int KEPT_W = 2 * `DBF_NUM_RINGS * `DBF_RING_INDEX_W + `DBF_NUM_RINGS * `DBF_STATUS_W
+      + `DBF_NUM_RINGS + `DBF_RING_INDEX_W;
+  localparam int PORT_W = 2 * (2 * `DBF_AXI_ID_W + 2 * `DBF_ADDR_W + 2 * `DBF_AXI_LEN_W + `DBF_AXI_DATA_W
+      + `DBF_AXI_STRB_W + 32);
+
+  bit iso_seen;
+  logic [KEPT_W-1:0] kept_expected;
+  logic [PORT_W-1:0] ports_at_iso;
+  longint unsigned iso_cycles;
+  int clamp_leaks;
+  int kept_leaks;
+  int port_leaks;
+  int retained_lost;
+  int not_reset;
+  int power_ups;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      iso_seen = 0;
+    end else if (pwr_iso_req) begin
+      if (!iso_seen) begin
+        kept_expected = {u_cluster.ring_head, u_cluster.ring_halted, u_cluster.ring_fail_status, u_cluster.ring_fail_index, u_cluster.cpl_tail};
+        ports_at_iso = {u_cluster.m0_axi_awvalid, u_cluster.m0_axi_awid, u_cluster.m0_axi_awaddr, u_cluster.m0_axi_awlen, u_cluster.m0_axi_awsize, u_cluster.m0_axi_awburst, u_cluster.m0_axi_awlock, u_cluster.m0_axi_awcache, u_cluster.m0_axi_awprot, u_cluster.m0_axi_wvalid, u_cluster.m0_axi_wdata, u_cluster.m0_axi_wstrb, u_cluster.m0_axi_wlast, u_cluster.m0_axi_bready, u_cluster.m0_axi_arvalid, u_cluster.m0_axi_arid, u_cluster.m0_axi_araddr, u_cluster.m0_axi_arlen, u_cluster.m0_axi_arsize, u_cluster.m0_axi_arburst, u_cluster.m0_axi_arlock, u_cluster.m0_axi_arcache, u_cluster.m0_axi_arprot, u_cluster.m0_axi_rready, u_cluster.m1_axi_awvalid, u_cluster.m1_axi_awid, u_cluster.m1_axi_awaddr, u_cluster.m1_axi_awlen, u_cluster.m1_axi_awsize, u_cluster.m1_axi_awburst, u_cluster.m1_axi_awlock, u_cluster.m1_axi_awcache, u_cluster.m1_axi_awprot, u_cluster.m1_axi_wvalid, u_cluster.m1_axi_wdata, u_cluster.m1_axi_wstrb, u_cluster.m1_axi_wlast, u_cluster.m1_axi_bready, u_cluster.m1_axi_arvalid, u_cluster.m1_axi_arid, u_cluster.m1_axi_araddr, u_cluster.m1_axi_arlen, u_cluster.m1_axi_arsize, u_cluster.m1_axi_arburst, u_cluster.m1_axi_arlock, u_cluster.m1_axi_arcache, u_cluster.m1_axi_arprot, u_cluster.m1_axi_rready};
+        iso_seen = 1;
+      end
+      iso_cycles++;
+      if (u_cluster.u_aon.ring_in_window != '0 ||
+        u_cluster.u_aon.evt_cpl_written != '0 ||
+        u_cluster.u_aon.evt_ring_halt != '0 ||
+        u_cluster.u_aon.evt_cpl_error != '0 ||
+        u_cluster.u_aon.evt_cpl_error_resp != '0 ||
+        u_cluster.u_aon.evt_cpl_error_addr != '0 ||
+        u_cluster.u_aon.cp_idle != '1 ||
+        u_cluster.u_aon.window_count != '0 ||
+        u_cluster.u_aon.unit_lookahead != '0 ||
+        u_cluster.u_aon.unit_busy != '0 ||
+        u_cluster.u_aon.mem0_awvalid != '0 ||
+        u_cluster.u_aon.mem0_awid != '0 ||
+        u_cluster.u_aon.mem0_awaddr != '0 ||
+        u_cluster.u_aon.mem0_awlen != '0 ||
+        u_cluster.u_aon.mem0_wvalid != '0 ||
+        u_cluster.u_aon.mem0_wdata != '0 ||
+        u_cluster.u_aon.mem0_wstrb != '0 ||
+        u_cluster.u_aon.mem0_wlast != '0 ||
+        u_cluster.u_aon.mem0_bready != '0 ||
+        u_cluster.u_aon.mem0_arvalid != '0 ||
+        u_cluster.u_aon.mem0_arid != '0 ||
+        u_cluster.u_aon.mem0_araddr != '0 ||
+        u_cluster.u_aon.mem0_arlen != '0 ||
+        u_cluster.u_aon.mem0_rready != '0 ||
+        u_cluster.u_aon.mem1_awvalid != '0 ||
+        u_cluster.u_aon.mem1_awid != '0 ||
+        u_cluster.u_aon.mem1_awaddr != '0 ||
+        u_cluster.u_aon.mem1_awlen != '0 ||
+        u_cluster.u_aon.mem1_wvalid != '0 ||
+        u_cluster.u_aon.mem1_wdata != '0 ||
+        u_cluster.u_aon.mem1_wstrb != '0 ||
+        u_cluster.u_aon.mem1_wlast != '0 ||
+        u_cluster.u_aon.mem1_bready != '0 ||
+        u_cluster.u_aon.mem1_arvalid != '0 ||
+        u_cluster.u_aon.mem1_arid != '0 ||
+        u_cluster.u_aon.mem1_araddr != '0 ||
+        u_cluster.u_aon.mem1_arlen != '0 ||
+        u_cluster.u_aon.mem1_rready != '0 ||
+        u_cluster.u_aon.xch_out_tvalid != '0 ||
+        u_cluster.u_aon.xch_out_tdata != '0 ||
+        u_cluster.u_aon.xch_out_tlast != '0 ||
+        u_cluster.u_aon.xch_out_tdest != '0 ||
+        u_cluster.u_aon.xch_out_tuser != '0 ||
+        u_cluster.u_aon.xch_in_tready != '0 ||
+        u_cluster.u_aon.xch_recv_number_step != '0 ||
+        u_cluster.u_aon.xch_cts_peer != '0 ||
+        u_cluster.u_aon.xch_cts_tag != '0 ||
+        u_cluster.u_aon.xch_cts_take != '0)
+        clamp_leaks++;
+      if ({u_cluster.u_aon.ring_head_kept, u_cluster.u_aon.ring_halted_kept, u_cluster.u_aon.ring_fail_status_kept, u_cluster.u_aon.ring_fail_index_kept, u_cluster.u_aon.cpl_tail_kept} != kept_expected) kept_leaks++;
+      if ({u_cluster.m0_axi_awvalid, u_cluster.m0_axi_awid, u_cluster.m0_axi_awaddr, u_cluster.m0_axi_awlen, u_cluster.m0_axi_awsize, u_cluster.m0_axi_awburst, u_cluster.m0_axi_awlock, u_cluster.m0_axi_awcache, u_cluster.m0_axi_awprot, u_cluster.m0_axi_wvalid, u_cluster.m0_axi_wdata, u_cluster.m0_axi_wstrb, u_cluster.m0_axi_wlast, u_cluster.m0_axi_bready, u_cluster.m0_axi_arvalid, u_cluster.m0_axi_arid, u_cluster.m0_axi_araddr, u_cluster.m0_axi_arlen, u_cluster.m0_axi_arsize, u_cluster.m0_axi_arburst, u_cluster.m0_axi_arlock, u_cluster.m0_axi_arcache, u_cluster.m0_axi_arprot, u_cluster.m0_axi_rready, u_cluster.m1_axi_awvalid, u_cluster.m1_axi_awid, u_cluster.m1_axi_awaddr, u_cluster.m1_axi_awlen, u_cluster.m1_axi_awsize, u_cluster.m1_axi_awburst, u_cluster.m1_axi_awlock, u_cluster.m1_axi_awcache, u_cluster.m1_axi_awprot, u_cluster.m1_axi_wvalid, u_cluster.m1_axi_wdata, u_cluster.m1_axi_wstrb, u_cluster.m1_axi_wlast, u_cluster.m1_axi_bready, u_cluster.m1_axi_arvalid, u_cluster.m1_axi_arid, u_cluster.m1_axi_araddr, u_cluster.m1_axi_arlen, u_cluster.m1_axi_arsize, u_cluster.m1_axi_arburst, u_cluster.m1_axi_arlock, u_cluster.m1_axi_arcache, u_cluster.m1_axi_arprot, u_cluster.m1_axi_rready} != ports_at_iso || u_cluster.m0_axi_awvalid || u_cluster.m0_axi_wvalid ||
+          u_cluster.m0_axi_arvalid || u_cluster.m1_axi_awvalid || u_cluster.m1_axi_wvalid || u_cluster.m1_axi_arvalid)
+        port_leaks++;
+    end else if (iso_seen) begin
+      // first cycle after isolation ends: retained state as before, control outputs at reset values
+      iso_seen = 0;
+      power_ups++;
+      if ({u_cluster.ring_head, u_cluster.ring_halted, u_cluster.ring_fail_status, u_cluster.ring_fail_index, u_cluster.cpl_tail} != kept_expected) retained_lost++;
+      if (!u_cluster.cp_idle || u_cluster.ring_in_window != '0 ||
+          u_cluster.evt_cpl_written != '0 ||
+          u_cluster.evt_ring_halt != '0 ||
+          u_cluster.evt_cpl_error != '0 ||
+          u_cluster.window_count != '0 ||
+          u_cluster.unit_lookahead != '0 ||
+          u_cluster.unit_busy != '0 ||
+          u_cluster.mem0_awvalid != '0 ||
+          u_cluster.mem0_wvalid != '0 ||
+          u_cluster.mem0_arvalid != '0 ||
+          u_cluster.mem1_awvalid != '0 ||
+          u_cluster.mem1_wvalid != '0 ||
+          u_cluster.mem1_arvalid != '0 ||
+          u_cluster.xch_out_tvalid != '0 ||
+          u_cluster.xch_recv_number_step != '0 ||
+          u_cluster.xch_cts_take != '0)
+        not_reset++;
     end
   end
 

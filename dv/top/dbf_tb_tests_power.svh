@@ -68,6 +68,54 @@
     return g_cluster[1].qactive;
   endfunction
 
+  // what the power switch saw of the compute domain while it was isolated
+  task automatic check_isolation(int c, int power_ups);
+    longint unsigned noise_cycles;
+    longint unsigned iso_cycles;
+    int leaks[3];
+    int lost;
+    int not_reset;
+    int seen_ups;
+    if (c == 0) begin
+      noise_cycles = g_cluster[0].u_power.noise_cycles;
+      iso_cycles = g_cluster[0].u_power.iso_cycles;
+      leaks = '{g_cluster[0].u_power.clamp_leaks, g_cluster[0].u_power.kept_leaks, g_cluster[0].u_power.port_leaks};
+      lost = g_cluster[0].u_power.retained_lost;
+      not_reset = g_cluster[0].u_power.not_reset;
+      seen_ups = g_cluster[0].u_power.power_ups;
+    end else begin
+      noise_cycles = g_cluster[1].u_power.noise_cycles;
+      iso_cycles = g_cluster[1].u_power.iso_cycles;
+      leaks = '{g_cluster[1].u_power.clamp_leaks, g_cluster[1].u_power.kept_leaks, g_cluster[1].u_power.port_leaks};
+      lost = g_cluster[1].u_power.retained_lost;
+      not_reset = g_cluster[1].u_power.not_reset;
+      seen_ups = g_cluster[1].u_power.power_ups;
+    end
+    check(seen_ups == power_ups && noise_cycles > 300 && iso_cycles > noise_cycles,
+          $sformatf("cluster %0d compute domain driven with random values for %0d of %0d isolated cycles in %0d power-ups",
+                    c, noise_cycles, iso_cycles, seen_ups));
+    check(leaks[0] == 0, $sformatf("cluster %0d clamps hold their values while isolated (%0d cycles differ)", c,
+                                   leaks[0]));
+    check(leaks[1] == 0, $sformatf("cluster %0d register file sees the ring positions from before isolation (%0d cycles differ)",
+                                   c, leaks[1]));
+    check(leaks[2] == 0, $sformatf("cluster %0d memory ports hold still while isolated (%0d cycles differ)", c,
+                                   leaks[2]));
+    check(lost == 0, $sformatf("cluster %0d ring positions and halt status retained at power-up (%0d lost)", c, lost));
+    check(not_reset == 0, $sformatf("cluster %0d compute-domain outputs at reset values when isolation ends (%0d not)",
+                                    c, not_reset));
+  endtask
+
+  // packets through cluster 0 while it is off, absorbed past cluster 1
+  function automatic xch_beat_t ring_beat(int p, int k);
+    xch_beat_t beat;
+    beat.data = {16{$urandom()}};
+    beat.last = k == 2;
+    beat.id = 2;
+    beat.dest = 3;
+    beat.user = 32'h5a00_0000 | 32'(p);
+    return beat;
+  endfunction
+
   // clock-gate share of the units an NTT stream does not use
   task automatic test_gate_share(int c);
     string idle_gates[4] = '{unit_gate(`DBF_UNIT_MSA), unit_gate(`DBF_UNIT_AUT), unit_gate(`DBF_UNIT_KXU),
@@ -125,6 +173,9 @@
     int unfetched;
     int in_flight_at_accept = -1;
     int fail_index;
+    bit [31:0] heads_off;
+    xch_beat_t ring_sent[$];
+    int ring_differ;
     host[c].setup();
     host[c].write_reg(`DBF_R_PM_CTRL, 1);
     load_moduli(c, 0, 0, 1);
@@ -182,6 +233,37 @@
     power_wait_off(c);
     host[c].read_reg(`DBF_R_PM_STATUS, value);
     check(value[2:0] == 3, $sformatf("cluster %0d PM_STATUS reads off (%0d)", c, value[2:0]));
+
+    // the ring keeps forwarding through a cluster that is off
+    if (c == 0) begin
+      int absorbed_before = g_cluster[1].u_link.absorbed.size();
+      for (int p = 0; p < 4; p++) begin
+        for (int k = 0; k < 3; k++) begin
+          xch_beat_t beat = ring_beat(p, k);
+          g_cluster[1].u_link.inject(beat);
+          ring_sent.push_back(beat);
+        end
+      end
+      repeat (200) @(posedge clk);
+      ring_differ = 0;
+      for (int i = 0; i < ring_sent.size(); i++) begin
+        if (absorbed_before + i >= g_cluster[1].u_link.absorbed.size() ||
+            g_cluster[1].u_link.absorbed[absorbed_before+i] != ring_sent[i])
+          ring_differ++;
+      end
+      check(ring_differ == 0, $sformatf("cluster 0 forwards %0d ring beats while off (%0d missing or changed)",
+                                        ring_sent.size(), ring_differ));
+    end
+
+    // a doorbell while off raises qactive and fetches nothing until power-up
+    heads_off = heads[2];
+    host[c].post(2, make_instr(`DBF_OP_NTT, .logn(logn), .src0(0), .dst0(8 * span)));
+    host[c].doorbell(2);
+    repeat (20) @(posedge clk);
+    check(cluster_qactive(c), $sformatf("cluster %0d qactive rises after a doorbell while off", c));
+    host[c].read_reg(host[c].ring_reg(2, `DBF_RR_HEAD), value);
+    check(value == heads_off, $sformatf("cluster %0d fetches nothing while off (HEAD %0d, was %0d)", c, value,
+                                        heads_off));
     check(pin_rise[c][PIN_RET] == pin_rise[c][PIN_ISO] + 1 && pin_rise[c][PIN_DOWN] == pin_rise[c][PIN_RET] + 1,
           $sformatf("cluster %0d raises isolation, retention, power-off one cycle apart (%0d, %0d, %0d)", c,
                     pin_rise[c][PIN_ISO], pin_rise[c][PIN_RET], pin_rise[c][PIN_DOWN]));
@@ -213,9 +295,9 @@
     host[c].resume(3, (fail_index + 1) & ((1 << host[c].ring_log2[3]) - 1));
     expect_failure(c, 1, make_instr(`DBF_OP_SMUL, .logn(logn), .src0(2 * span), .dst0(7 * span), .imm(9)),
                    `DBF_ST_POISONED, "reader of a buffer poisoned before power-down");
-    host[c].submit(2, make_instr(`DBF_OP_NTT, .logn(logn), .src0(0), .dst0(8 * span)));
     host[c].submit(2, make_instr(`DBF_OP_MUL, .logn(logn), .src0(span), .src1(3 * span), .dst0(9 * span)));
     finish_phase(c, '{8 * span, 9 * span}, '{logn, logn}, "after power-up");
+    check_isolation(c, 1);
 
     // a drain that outlasts Q_TIMEOUT is denied and fetching resumes
     host[c].write_reg(`DBF_R_Q_TIMEOUT, 16);
