@@ -266,6 +266,12 @@ mapped to the integrated clock-gating cell of the standard-cell library.
 clock, and releases it on the second rising edge of ``clk`` after ``rst_in``
 falls. Its two flops are the only ones in the design with an asynchronous set.
 
+``dbf_iso_clamp`` drives ``q`` with its parameter ``CLAMP_VALUE`` while ``iso``
+is high and with ``d`` otherwise. It has no state. It stands for the
+isolation cells that a power-aware flow places at the outputs of a switched
+domain, and the ASAP7 library has none, so synthesis maps it to ordinary
+gates.
+
 Synthesis
 ---------
 

@@ -5,7 +5,8 @@ The cluster plan was reviewed before design work by reviewers who had no part
 in it and worked from the requirements and the plan alone. Each row below is
 a fault they showed with a concrete case, the change made to the plan, and
 the test or run that shows the change holds. A second review of the plan
-added the rows from DR-20 on. A row whose test does not exist yet says so.
+added the rows from DR-20 on. Row DR-25 was found in a reading of the RTL
+after it was written. A row whose test does not exist yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -136,3 +137,8 @@ added the rows from DR-20 on. A row whose test does not exist yet says so.
      - serious
      - Clear-to-send and data carry a transfer tag and a receive number. A send takes only the newest clear-to-send with its tag, and a receiver discards data that matches no posted receive.
      - ``make model`` (the protocol model and its counterexample variants), ``xch_reduced`` (stale clear-to-send after a retry), ``top_xch_transfer`` (both stale clear-to-send cases at the top level)
+   * - DR-25
+     - The compute domain is powered off while the always-on slice reads its outputs directly. Its floating outputs reach the port shims, the forwarder and the register file, so a random ``awvalid`` starts an AXI write, a random event bit sets IRQ_STATUS, and RING_HEAD and ``qactive`` show random ring positions. The compute domain and the always-on slice were also one module, so the domain boundary could not be checked.
+     - serious
+     - The cluster is split into ``dbf_cluster_aon`` and ``dbf_cluster_core``. Every net from the compute domain passes a ``dbf_iso_clamp`` in the always-on slice, held at its inactive value while ``pwr_iso_req`` is high. The retained ring positions are shown from a copy in the always-on slice that is held during isolation.
+     - ``top_qchannel_drain`` (the testbench switch drives every compute-domain output with random values while off, and the clamps, the register file's view and the memory ports are checked in every isolated cycle)

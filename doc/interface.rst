@@ -1029,8 +1029,9 @@ every master's ``*valid`` are low. ``rst`` is applied together with the reset
 of the AXI interconnect and the exchange ring.
 
 The compute domain is everything except the always-on slice, which holds the
-register file, the Q-channel and power-switch control, the AXI port shims
-and exchange forwarding. Writing CTRL.SOFT_RESET resets the compute domain
+register file, the Q-channel and power-switch control, the AXI port shims,
+exchange forwarding, the reset synchronizer, the cluster clock gate and the
+isolation clamps. Writing CTRL.SOFT_RESET resets the compute domain
 for 16 cycles. The window is dropped without completion records, every ring
 is disabled and un-halted with HEAD and TAIL at zero, CPL_HEAD and CPL_TAIL
 return to zero, the modulus table is unloaded and every poison bit is
@@ -1058,9 +1059,60 @@ needs the clock, because every reset in the cluster is synchronous. ``qactive`` 
 is not empty, a ring has HEAD different from TAIL, or an exchange packet is
 waiting for this cluster.
 
-The scratchpad, the modulus table and the row register file keep their
-contents through power-down, and so do the poison bits, ring positions and
-every register. A drained window holds nothing else.
+Isolation
+~~~~~~~~~
+
+While ``pwr_iso_req`` is high, every signal that leaves the compute domain is
+clamped in the always-on slice to the value below, whatever the domain drives.
+``pwr_iso_req`` rises one cycle after ``qacceptn`` falls and falls one cycle
+before ``qacceptn`` rises, so isolation covers the switch handshake, the time
+off and the 16-cycle reset at power-up.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signals from the compute domain
+     - Clamped to
+     - Seen at the ports
+   * - memory unit requests, write data and response ready of both masters
+     - 0
+     - no address or write beat is offered on ``m0_axi`` or ``m1_axi``
+   * - exchange unit send stream, receive ready, receive-number step and clear-to-send lookup
+     - 0
+     - the ring forwards as usual, and packets for this cluster are discarded as while its gate is closed
+   * - completion, halt and record-error events, window occupancy, ring in-window bits, unit look-ahead and busy bits
+     - 0
+     - IRQ_STATUS and ERR_STATUS do not change, STATUS shows an empty window, and ``qactive`` counts the window as empty
+   * - command processor idle
+     - 1
+     - STATUS.IDLE reads 1
+   * - ring HEAD, halt status, failing status and index, CPL_TAIL
+     - value in the last cycle before isolation
+     - RING_HEAD, RING_STATUS and CPL_TAIL read the retained values, and ``qactive`` compares HEAD with TAIL as before
+
+Retained state
+~~~~~~~~~~~~~~
+
+The state below keeps its contents through power-down. The power-up reset
+clears every other register of the compute domain, and a drained window holds
+nothing else. Every register of the register map is in the always-on slice
+and keeps its value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Contents
+   * - scratchpad
+     - every bank
+   * - modulus table
+     - loaded entries with their constants, and the NTT unit's twiddle tables built from them
+   * - row register file
+     - the array unit's row registers
+   * - poison bits
+     - one per buffer
+   * - ring positions
+     - HEAD, halt status, failing status and index of every ring, CPL_TAIL with its phase, the completion sequence number
 
 Scratchpad power
 ----------------

@@ -21,6 +21,8 @@ Features not yet built
      - State
    * - make pnr
      - Not written. The reduced-size layout of the whole cluster has not been attempted.
+   * - make gate-sim, make gate-reset and make power
+     - Not written. They need a synthesized netlist of the whole reduced cluster, which takes the module synthesis of ``make synth-netlists-reduced`` (5,652,512 cells) and was not run on the split hierarchy. A netlist of this size has not been tried in a gate-level simulator with the ASAP7 cell models and the macro models. Linking the same netlist whole in OpenSTA took 18.0 GB (Synthesis, "Reduced size"), which is most of the machine. No build time or memory has been measured for either simulator, so the feasibility of a two-cluster test and of a start from X is unknown. The start from X needs a four-state simulator such as Icarus, because the cell models' flip-flops are user-defined primitives whose X state a two-state simulator cannot hold.
    * - make synth at full size
      - Not run to its end. Module synthesis at the full size takes about eight hours of job time, so ``make synth-unit-full`` synthesized and timed only the scratchpad, the NTT, element-wise, automorphism and power-of-two units, the issue stage of the command processor, the memory and exchange units, the forwarder, the shims, the modulus table, the power manager and the reset synchronizer (119 of 233 modules). The array unit, the rest of the command processor and the top level were not synthesized, the key-expansion unit's run was stopped while the model of its Keccak stage was being written, and the paths between units were not timed. Every module now gets buffer trees for nets of more than 16 loads or 16 fF, and a module of more than 32,768 port bits is linked into its parent instead of being modeled (doc/synthesis.rst). A path that crosses into a modeled child is still timed against an ideal input transition. These timing runs were made on the tree before the scratchpad, NTT, element-wise, power-of-two and automorphism units were given their register copies (``make synth-spm``, ``make synth-ntt``, ``make synth-ntt_frames``, ``make synth-ewu_fanout``, ``make synth-p2u_fanout``, ``make synth-aut_fanout``), and have not been repeated since.
 
@@ -35,7 +37,9 @@ Missed or unmeasured targets
    * - MAC utilization of the whole matrix product at the top level, full size
      - Not shown. ``make test-top_matmul_util`` measures 89.53% over the first 8 of the 256 column blocks, with the first four products back to back. Each of the last three or four products is issued 165 to 669 cycles after the one before it finishes, behind its LOAD, so the steady state is about 5,000 cycles a block against 4,096 at full use, about 82%, which would miss 85% over the whole product. ``make util-matmul-full`` (about 2 million cycles) has not been run.
    * - Quiesced power under 5% of NTT-busy power (OpenSTA report_power with post-synthesis activity)
-     - Not measured, because no reduced-size netlist has been simulated for activity.
+     - Not measured, because no reduced-size netlist has been simulated for activity (``make power`` is not written).
+   * - Synthesized netlist passes one top-level test, and leaves reset with every control output known from X in Icarus
+     - Not shown, because ``make gate-sim`` and ``make gate-reset`` are not written.
    * - Timing at 2.5 ns
      - Not shown for the whole full-size cluster. The issue stage of the command processor missed by 165.9 ps at the full size (total -1,179.5 ps, ``make synth-unit-full``), a logic path from the head of one unit's issue queue through the window's partner lookups, the pair compare and the round-robin select to the pop of another unit's queue. The issue stage now keeps each queue head in a register with its partner, and synthesized alone at full size it meets 2.5 ns by 1,254.1 ps between registers and by 444.9 ps through the port budgets (``make synth-cp_issue``). The whole full-size command processor, split at its own modules and linked without buffer trees (``make synth-cp``), meets 2.5 ns with no negative slack, and its worst path (30.3 ps) is the window's leave choice. The whole reduced cluster missed by 205.0 ps without buffer trees (``make synth-cluster-reduced`` before the fan-out buffering), through the unbuffered compute-domain reset net into the power manager's clock-gate ready logic. With buffer trees in every module the whole reduced cluster meets 2.5 ns by 171.8 ps (``make synth-cluster-reduced``), its worst path running from an issue queue into the command window's ready bits. The full-size NTT, scratchpad, power-of-two, element-wise and automorphism units meet 2.5 ns with their subtrees (655.5 ps at worst), and the full-size paths between units, the array unit and the top level have not been timed. All figures are without placement, with buffer trees built by the flow in place of those of placement. Reset nets are a false path (doc/synthesis.rst). These timing runs were made on the tree before the scratchpad, NTT, element-wise, power-of-two and automorphism units were given their register copies (``make synth-spm``, ``make synth-ntt``, ``make synth-ntt_frames``, ``make synth-ewu_fanout``, ``make synth-p2u_fanout``, ``make synth-aut_fanout``), and have not been repeated since.
    * - CI time under 30 minutes on eight cores
@@ -135,5 +139,9 @@ Weaknesses
      - A SEND that ends OK has sent every row. Only the RECV status says that the rows arrived.
    * - Window leave choice at full size
      - The leave choice of the 64-entry window reads each slot's partner field and the partner's finished bit before its round robin, and meets 2.5 ns by only 30.3 ps without placement (``make synth-cp``). Wires and clock skew after layout will likely take more than that.
+   * - Power-off model in the testbench
+     - The testbench's power switch drives random values only onto the nets from the compute domain to the always-on slice. The flops inside the domain keep their values through power-down, so a register that the power-up reset fails to clear is found only where it reaches an output at the end of isolation or changes a later result. Retention of the row register file is stated but no top-level test runs an array instruction across a power-down.
+   * - Isolation cells
+     - ``dbf_iso_clamp`` is synthesized to ordinary gates, because the ASAP7 library has no isolation cell, and no power intent file describes the two domains. The clamps sit in the always-on slice and their enable ``pwr_iso_req`` is a single register output that drives 2,324 clamp bits at either size, left to the buffering of synthesis.
    * - Flop FIFOs over 4,096 bits
      - FIFOs of the memory unit (4,104 and 8,240 bits at the reduced size), the NTT (5,120 and 8,768) and the element-wise operand queue (5,180, about 82 kbit at full size) are flops and will need RAM macros for layout.

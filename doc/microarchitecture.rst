@@ -1,8 +1,17 @@
 Dibbler-FHE cluster microarchitecture
 =====================================
 
-The cluster top level (``dbf_cluster``) joins the units below through the
-interfaces defined here. Every unit is a synchronous module on ``clk`` with an
+The cluster top level (``dbf_cluster``) joins two modules, one per power
+domain, and holds no logic of its own. The always-on slice
+(``dbf_cluster_aon``) holds the power manager and register file, the AXI port
+shims, exchange forwarding, the reset synchronizer, the cluster clock gate
+and the isolation clamps. The compute domain (``dbf_cluster_core``) holds
+every other unit and the unit clock gates, and runs on the gated cluster
+clock. Every net from the compute domain enters the always-on slice through a
+``dbf_iso_clamp``, and nets in the other direction need none. The units are
+joined through the interfaces defined here.
+
+Every unit is a synchronous module on ``clk`` with an
 active-high synchronous ``rst``. Widths, opcodes, field positions and codes
 come from ``rtl/include/dbf_defs.vh``. ``L`` is the lane count, ``ROW_W`` is
 ``log2 D`` and ``LOG_L`` is ``log2 L``.
@@ -101,6 +110,9 @@ Common library
    * - ``dbf_reset_sync``
      - ``clk``, ``rst_in``, ``rst_out``
      - reset synchronizer wrapper, two stages, asserts at once and releases synchronously
+   * - ``dbf_iso_clamp``
+     - ``iso``, ``d[WIDTH-1:0]``, ``q[WIDTH-1:0]``
+     - isolation clamp wrapper, ``q = iso ? CLAMP_VALUE : d``
 
 The simulation model of ``dbf_ram_1r1w`` keeps its words in an array named
 ``mem``, and ``dbf_spm`` names its banks ``g_bank[b].u_bank``, so a testbench

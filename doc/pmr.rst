@@ -236,6 +236,39 @@ raises ``qactive``.
 
 STATUS.QUIESCED reads as 1 while ``qacceptn`` is low.
 
+Isolation
+---------
+
+``pwr_iso_req`` also drives the isolation clamps of the always-on slice
+(``dbf_cluster_aon``), one ``dbf_iso_clamp`` per group of compute-domain
+outputs, so the block's status inputs and the port shims and forwarder see
+the clamped values of the cluster interface specification, section
+"Isolation", for as long as isolation is requested. The clamps are
+combinational and take effect in the cycle in which ``pwr_iso_req`` is high.
+
+The register file and ``qactive`` still need the retained ring positions
+while the domain is off. ``ring_head``, ``ring_halted``, ``ring_fail_status``,
+``ring_fail_index`` and ``cpl_tail`` therefore reach the block through a
+register in the always-on slice that follows them while isolation is not
+requested and holds them while it is. In a cycle with ``pwr_iso_req`` high the
+block sees the held copy, which is the value of the last cycle before
+isolation. The domain was drained and its clock gate closed one cycle before
+isolation is raised, so the copy equals the retained state. After power-up
+the same values come from the retained registers themselves, and the change
+from the copy back to the live nets cannot be seen.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - While isolated
+   * - ``ring_head``, ``ring_halted``, ``ring_fail_status``, ``ring_fail_index``, ``cpl_tail``
+     - held copy
+   * - ``cp_idle``
+     - 1
+   * - ``ring_in_window``, ``evt_*``, ``window_count``, ``unit_lookahead``, ``unit_busy``
+     - 0
+
 Clock gates
 -----------
 

@@ -573,7 +573,11 @@ Reduced size
 cache in 22 minutes, three at a time, with 62 minutes of job time. Only the
 key-expansion sampler passed the 100,000-gate limit. The longest jobs were
 the edge reducer (272 s), the exchange sender (234 s) and the Montgomery
-multiplier (226 s), and no job used more than 1.3 GB.
+multiplier (226 s), and no job used more than 1.3 GB. The figures of this
+section were measured before the cluster was split into its two power
+domains, when every unit was an instance of ``dbf_cluster`` itself. The
+reports now list each unit under ``u_aon`` or ``u_core``, and time the top
+level although it holds no cells of its own.
 
 .. list-table::
    :header-rows: 1

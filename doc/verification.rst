@@ -39,14 +39,22 @@ Testbench
        back-pressure on both links.
    * - power controller
      - Drives ``qreqn`` per cluster and models the power switch, which
-       follows ``pwr_down_req`` on ``pwr_down_ack`` after 24 cycles.
+       follows ``pwr_down_req`` on ``pwr_down_ack`` after 24 cycles. From the
+       rise of ``pwr_down_req`` until ``pwr_down_ack`` has fallen again it
+       forces every net from ``u_core`` to ``u_aon`` to new random values in
+       each cycle. While ``pwr_iso_req`` is high it counts the cycles in which
+       a clamp output differs from its clamp value, the held ring positions
+       differ from those of the first isolated cycle, or an output of either
+       memory master changes or offers a request. In the first cycle after
+       isolation ends it checks the retained ring positions and that every
+       other compute-domain output is at its reset value.
    * - scratchpad backdoor
      - A module bound into ``dbf_spm`` reads ``g_bank[b].u_bank.mem[row]`` for
        the rows a test compares.
    * - clock-gate probe
      - A module bound into every ``dbf_clock_gate`` records, under the gate's
-       instance path below the cluster (``u_cluster_gate`` or
-       ``g_unit_gate[u].u_gate`` for unit number ``u``), the cycles in which
+       instance path below the cluster (``u_aon.u_cluster_gate`` or
+       ``u_core.g_unit_gate[u].u_gate`` for unit number ``u``), the cycles in which
        its ``enable`` input is high while a test asks for it.
    * - route probe
      - A module bound into ``dbf_stream_switch`` counts the cycles in which a
@@ -387,7 +395,12 @@ program and different data.
        through power-down, with the poisoned buffer failing its reader and the
        retained rows and modulus table serving NTT and MUL without a reload; a
        drain that outlasts Q_TIMEOUT denied with PM_STATUS reading denied, and
-       the work finishing after the request is withdrawn
+       the work finishing after the request is withdrawn; while the cluster is
+       off, the domain's outputs driven with random values and none of them
+       reaching the clamps, the register file or the memory ports, twelve ring
+       beats forwarded through cluster 0 unchanged, and a doorbell that raises
+       ``qactive`` and fetches nothing until power-up, after which its NTT
+       runs
    * - ``top_bank_sleep``
      - reduced
      - every bank asleep after 1,300 idle cycles, each one after 1,024 to 1,026
@@ -1387,6 +1400,17 @@ units). They include the six tests that the known issues list as failing on
 the scratchpad hold rule, which passed on this tree. The full-size top-level
 tests were not run. There is no full-size unit test of the power-of-two
 unit.
+
+After the cluster was split into the always-on slice and the compute domain
+with isolation clamps, and the testbench's power switch began to drive the
+domain's outputs with random values while it is off, ``make
+lint-verilator-reduced``, ``make lint-slang-reduced`` and ``make
+elab-reduced`` passed, and all 39 reduced-size top-level tests were run
+through ``scripts/run_tests.sh`` and passed. They printed 91.78% and 47.88%
+array utilization and a 0.00% clock-enabled share for the four gated units. ``make synth-split-reduced`` read the split hierarchy, and the
+always-on slice alone was synthesized to 867 cells of its own. The full-size
+top-level tests, ``make synth-netlists-reduced`` and ``make
+synth-cluster-reduced`` were not run on the split hierarchy.
 
 The figures of each test are in the README. At the reduced size the array
 utilization tests print 71.92% (matrix product) and 47.88% (base conversion

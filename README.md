@@ -58,7 +58,8 @@ Built and tested in this release:
   compute-domain reset
 - exchange unit with tagged clear-to-send, time-outs and always-on
   forwarding on the AXI4-Stream ring
-- register file, interrupt, Q-channel, power-switch control and a clock
+- register file, interrupt, Q-channel, power-switch control, isolation clamps
+  on every output of the compute domain and a clock
   enable for every unit
 
 Known failures, missed targets and weaknesses are listed in
