@@ -173,9 +173,9 @@ Exceptions
 
 The only exception is a false path through the reset nets: the ``rst`` port,
 the output of the reset synchronizer and the compute-domain and retained
-resets of the power manager (``u_reset_sync/rst_out``, ``u_pmr/compute_rst``,
-``u_pmr/retained_rst``), and in the bottom-up runs every reset pin of a child
-instance. These nets span the whole cluster and reach tens of thousands of
+resets of the power manager (``u_aon/u_reset_sync/rst_out``,
+``u_aon/u_pmr/compute_rst``, ``u_aon/u_pmr/retained_rst``), and in the
+bottom-up runs every reset pin of a child instance. These nets span the whole cluster and reach tens of thousands of
 flip-flops, so their delay before placement says little even with buffer
 trees. Every other pin of every flip-flop, macro and clock gate is timed.
 

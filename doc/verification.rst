@@ -1403,14 +1403,17 @@ unit.
 
 After the cluster was split into the always-on slice and the compute domain
 with isolation clamps, and the testbench's power switch began to drive the
-domain's outputs with random values while it is off, ``make
-lint-verilator-reduced``, ``make lint-slang-reduced`` and ``make
-elab-reduced`` passed, and all 39 reduced-size top-level tests were run
+domain's outputs with random values while it is off, ``make lint`` and
+``make elab-reduced`` passed, and all 39 reduced-size top-level tests were run
 through ``scripts/run_tests.sh`` and passed. They printed 91.78% and 47.88%
 array utilization and a 0.00% clock-enabled share for the four gated units. ``make synth-split-reduced`` read the split hierarchy, and the
 always-on slice alone was synthesized to 867 cells of its own. The full-size
 top-level tests, ``make synth-netlists-reduced`` and ``make
-synth-cluster-reduced`` were not run on the split hierarchy.
+synth-cluster-reduced`` were not run on the split hierarchy. With the clamp
+of the command processor's events, window count and look-ahead and busy bits
+held open in a copy of the tree, ``top_qchannel_drain`` failed on both
+clusters: STATUS read a random window count while quiesced, and the clamp
+check counted 404 and 604 isolated cycles that differed.
 
 The figures of each test are in the README. At the reduced size the array
 utilization tests print 71.92% (matrix product) and 47.88% (base conversion
