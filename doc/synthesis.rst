@@ -173,9 +173,9 @@ Exceptions
 
 The only exception is a false path through the reset nets: the ``rst`` port,
 the output of the reset synchronizer and the compute-domain and retained
-resets of the power manager (``u_reset_sync/rst_out``, ``u_pmr/compute_rst``,
-``u_pmr/retained_rst``), and in the bottom-up runs every reset pin of a child
-instance. These nets span the whole cluster and reach tens of thousands of
+resets of the power manager (``u_aon/u_reset_sync/rst_out``,
+``u_aon/u_pmr/compute_rst``, ``u_aon/u_pmr/retained_rst``), and in the
+bottom-up runs every reset pin of a child instance. These nets span the whole cluster and reach tens of thousands of
 flip-flops, so their delay before placement says little even with buffer
 trees. Every other pin of every flip-flop, macro and clock gate is timed.
 
@@ -625,7 +625,11 @@ Reduced size
 cache in 22 minutes, three at a time, with 62 minutes of job time. Only the
 key-expansion sampler passed the 100,000-gate limit. The longest jobs were
 the edge reducer (272 s), the exchange sender (234 s) and the Montgomery
-multiplier (226 s), and no job used more than 1.3 GB.
+multiplier (226 s), and no job used more than 1.3 GB. The figures of this
+section were measured before the cluster was split into its two power
+domains, when every unit was an instance of ``dbf_cluster`` itself. The
+reports now list each unit under ``u_aon`` or ``u_core``, and time the top
+level although it holds no cells of its own.
 
 .. list-table::
    :header-rows: 1

@@ -11,3 +11,4 @@ rtl/common/dbf_ram_fifo.v
 rtl/common/dbf_row_reader.v
 rtl/common/dbf_clock_gate.v
 rtl/common/dbf_reset_sync.v
+rtl/common/dbf_iso_clamp.v
