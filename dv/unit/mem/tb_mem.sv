@@ -269,7 +269,8 @@ module tb_mem
     );
 
     tb_mem_axi_slave #(
-        .SEED(17 + 40 * m)
+        .SEED(17 + 40 * m),
+        .PORT(m)
     ) u_slave (
         .clk    (clk),
         .rst    (rst),
@@ -318,6 +319,7 @@ module tb_mem
   logic [DATA_W-1:0] spm_pipe_data[LATENCY];
   logic [LATENCY-1:0] spm_pipe_valid;
   int unsigned spm_ready_percent = 70;
+  int spm_read_percent = -1;
 
   // A higher-ranked client that reads every cycle, as the array does during a product. The
   // arbiter then grants the unit's read only when it is boosted or has waited the age limit.
@@ -347,8 +349,8 @@ module tb_mem
       end
       if (rd_req_valid && rd_req_ready && (rd_req_mode != 1'b0 || !rd_req_boost))
         $fatal(1, "scratchpad read not a boosted row read");
-      if (spm_reader_beside)
-        rd_req_ready <= rd_req_boost || rd_age + 1 >= `DBF_SPM_AGE_LIMIT;
+      if (spm_reader_beside) rd_req_ready <= rd_req_boost || rd_age + 1 >= `DBF_SPM_AGE_LIMIT;
+      else if (spm_read_percent >= 0) rd_req_ready <= tb_roll() < spm_read_percent;
       else rd_req_ready <= tb_roll() < spm_ready_percent;
       wr_req_ready <= tb_roll() < spm_ready_percent;
     end
@@ -356,7 +358,7 @@ module tb_mem
   assign rd_rsp_valid = spm_pipe_valid[LATENCY-1];
   assign rd_rsp_data  = spm_pipe_data[LATENCY-1];
 
-  // command processor: issue in order, reports in order
+  // command processor: issue in order, loads and stores each reported in order
   typedef struct {
     logic [255:0] instr;
     int           slot;
@@ -369,7 +371,13 @@ module tb_mem
   longint unsigned reg_lo[64];
   longint unsigned reg_hi[64];
   bit reg_active[64];
+  bit reg_store[64];
   logic [7:0] reg_first_error[64];
+  longint unsigned issue_cycle[64];
+  longint unsigned done_cycle[64];
+  longint unsigned first_ar_cycle[64];
+  longint unsigned last_b_cycle[64];
+  int unsigned done_overtakes = 0;
   int unsigned issue_percent = 80;
 
   always @(posedge clk) begin
@@ -381,6 +389,7 @@ module tb_mem
     end else begin
       if (issue_valid && issue_ready) begin
         slot_order.push_back(issue_slot);
+        issue_cycle[issue_slot] = cycle;
         issue_valid <= 1'b0;
       end
       if ((!issue_valid || issue_ready) && issue_q.size() > 0 && tb_roll() < issue_percent) begin
@@ -390,10 +399,34 @@ module tb_mem
         void'(issue_q.pop_front());
       end
       if (done_valid && done_ready) begin
-        if (slot_order.size() == 0) $fatal(1, "done for slot %0d never issued", done_slot);
-        if (slot_order[0] != done_slot)
-          $fatal(1, "done out of order: slot %0d, expected %0d", done_slot, slot_order[0]);
-        void'(slot_order.pop_front());
+        int position;
+        position = -1;
+        foreach (slot_order[i]) begin
+          if (slot_order[i] == int'(done_slot)) begin
+            position = i;
+            break;
+          end
+        end
+        if (position < 0) $fatal(1, "done for slot %0d never issued", done_slot);
+        for (int i = 0; i < position; i++) begin
+          int older;
+          older = slot_order[i];
+          if (reg_store[older] == reg_store[done_slot])
+            $fatal(
+                1,
+                "%s in slot %0d finished ahead of the older one in slot %0d",
+                reg_store[older] ? "store" : "load",
+                done_slot,
+                older
+            );
+          if (reg_lo[older] < reg_hi[done_slot] && reg_lo[done_slot] < reg_hi[older])
+            $fatal(
+                1, "slot %0d finished ahead of the older overlapping slot %0d", done_slot, older
+            );
+        end
+        if (position > 0) done_overtakes++;
+        slot_order.delete(position);
+        done_cycle[done_slot] = cycle;
         done_seen[done_slot]  = 1'b1;
         done_code[done_slot]  = done_status;
         reg_active[done_slot] = 1'b0;
@@ -425,6 +458,9 @@ module tb_mem
     reg_hi[slot] = hi;
     reg_first_error[slot] = `DBF_ST_OK;
     reg_active[slot] = 1'b1;
+    reg_store[slot] = instr[`DBF_F_OPCODE] == `DBF_OP_STORE || instr[`DBF_F_OPCODE] == `DBF_OP_STORE2D;
+    first_ar_cycle[slot] = 0;
+    last_b_cycle[slot] = 0;
     issue_q.push_back('{instr, slot});
     return slot;
   endfunction
@@ -458,6 +494,11 @@ module tb_mem
         if (u_arvalid[m] && u_arready[m]) begin
           rd_addr_by_id[m][u_arid[m]] = u_araddr[m];
           if (u_arid[m] < 32) reads_out[m]++;
+          for (int s = 0; s < 64; s++) begin
+            if (reg_active[s] && !reg_store[s] && first_ar_cycle[s] == 0 && u_araddr[m] >= reg_lo[s]
+                && u_araddr[m] < reg_hi[s])
+              first_ar_cycle[s] = cycle;
+          end
         end
         if (u_rvalid[m] && u_rready[m]) begin
           if (u_rid[m] < 32 && u_rresp[m][1]) begin
@@ -471,6 +512,11 @@ module tb_mem
           if (u_awid[m] < 16) writes_out[m]++;
         end
         if (u_bvalid[m] && u_bready[m] && u_bid[m] < 16) begin
+          for (int s = 0; s < 64; s++) begin
+            if (reg_active[s] && reg_store[s] && wr_addr_by_id[m][u_bid[m]] >= reg_lo[s]
+                && wr_addr_by_id[m][u_bid[m]] < reg_hi[s])
+              last_b_cycle[s] = cycle;
+          end
           if (u_bresp[m][1]) begin
             error_addr.push_back(wr_addr_by_id[m][u_bid[m]]);
             error_resp.push_back(u_bresp[m]);
@@ -596,11 +642,16 @@ module tb_mem
     return buffer * ROWS_PER_BUFFER;
   endfunction
 
+  // the word loops stay rolled, so the test's initial block compiles in reasonable time
   task automatic check_rows(string what, int row, longint unsigned addr, int rows,
-                            longint unsigned stride);
+                            longint unsigned stride, longint unsigned skip_lo = 0,
+                            longint unsigned skip_hi = 0);
+    /*verilator unroll_disable*/
     for (int r = 0; r < rows; r++) begin
+      /*verilator unroll_disable*/
       for (int b = 0; b < LANES; b++) begin
         logic [31:0] want = read_word(addr + r * stride + 4 * b);
+        if (addr + r * stride + 4 * b >= skip_lo && addr + r * stride + 4 * b < skip_hi) continue;
         if (spm[row+r][32*b+:32] !== want)
           $fatal(
               1,
@@ -618,8 +669,11 @@ module tb_mem
   endtask
 
   task automatic fill_rows(int row, int rows);
-    for (int r = 0; r < rows; r++)
+    /*verilator unroll_disable*/
+    for (int r = 0; r < rows; r++) begin
+      /*verilator unroll_disable*/
       for (int b = 0; b < LANES; b++) spm[row+r][32*b+:32] = {tb_seed[15:0], 16'(tb_rand(65536))};
+    end
   endtask
 
   function automatic longint unsigned dma_addr(int span_kib);
@@ -628,12 +682,14 @@ module tb_mem
 
   // loads and stores of every size, several in flight
   task automatic run_linear(bit store, int rounds);
+    /*verilator unroll_disable*/
     for (int n = 0; n < rounds; n++) begin
       int slot[4];
       int buffer[4];
       int logn[4];
       longint unsigned addr[4];
       beat_t guard[4];
+      /*verilator unroll_disable*/
       for (int k = 0; k < 4; k++) begin
         logn[k]   = LOG_N_MIN + (n + k) % 4;
         buffer[k] = k * (BUFFERS / 4) + tb_rand(BUFFERS / 4 - (1 << (logn[k] - LOG_N_MIN)) + 1);
@@ -648,6 +704,7 @@ module tb_mem
             addr[k] + 4 * (1 << logn[k])
         );
       end
+      /*verilator unroll_disable*/
       for (int k = 0; k < 4; k++) begin
         int rows = (1 << logn[k]) / LANES;
         wait_done(slot[k]);
@@ -808,8 +865,10 @@ module tb_mem
     int slot;
     bit cleared;
 
-    for (int r = 0; r < rows; r++)
+    for (int r = 0; r < rows; r++) begin
+      /*verilator unroll_disable*/
       for (int b = 0; b < LANES; b++) old_words.push_back(read_word(store_addr + 1024 * r + 4 * b));
+    end
     fill_rows(first_row(span), rows);
     ring_traffic = 1'b1;
     // slow row reads leave write bursts started but short of data
@@ -865,6 +924,7 @@ module tb_mem
     for (int r = 0; r < rows; r++)
       if (spm[first_row(0)+r] !== frozen[r]) $fatal(1, "stale read data written after reset");
     for (int r = 0; r < rows; r++) begin
+      /*verilator unroll_disable*/
       for (int b = 0; b < LANES; b++) begin
         logic [31:0] now_word = read_word(store_addr + 1024 * r + 4 * b);
         logic [31:0] new_word = spm[first_row(span)+r][32*b+:32];
@@ -986,14 +1046,431 @@ module tb_mem
     issue_percent = 80;
   endtask
 
-  initial begin
-    repeat (20) @(posedge clk);
-    @(negedge clk);
-    rst  = 1'b0;
-    crst = 1'b0;
+  // interleaved read data with one SLVERR beat
+  task automatic check_read_statistics(string what, int open_min);
+    for (int m = 0; m < 2; m++) begin
+      $display(
+          "%s master %0d: %0d bursts outstanding, %0d open at once, %0d switches, %0d overtakes",
+          what, m, reads_max[m], read_open_max[m], read_switches[m], read_overtakes[m]);
+      if (reads_max[m] != 32)
+        $fatal(1, "%s: master %0d held %0d read bursts, not 32", what, m, reads_max[m]);
+      if (read_overtakes[m] == 0) $fatal(1, "%s: master %0d returned bursts in order", what, m);
+      if (read_switches[m] == 0 || (LANES >= 256 && read_open_max[m] < 8))
+        $fatal(1, "%s: master %0d saw too little interleaving", what, m);
+      checks++;
+    end
+    if (read_open_max[0] + read_open_max[1] < open_min)
+      $fatal(1, "%s saw too few bursts open at once", what);
+  endtask
 
-    // first cycle after the cluster reset
+  task automatic run_interleave();
+    longint unsigned addr = DMA_BASE + (48 << 20);
+    longint unsigned error_addr;
+    int slot[4];
+    int rows[4];
+    int row[4];
+    longint unsigned base[4];
+    longint unsigned stride[4];
+    int failing;
+
+    clear_errors();
+    clear_read_statistics();
+    reads_max = '{0, 0};
+    beat_errors = 1'b1;
+    // slow write grants make the unit lower rready
+    spm_ready_percent = 40;
+    if (LANES >= 256) begin
+      failing = 0;
+      rows[0] = (1 << LOG_N_MAX) / LANES;
+      row[0] = 0;
+      base[0] = addr;
+      stride[0] = ROW_BYTES;
+      error_addr = addr + 64 * (16 * (rows[0] / 2 + tb_rand(rows[0] / 2)) + 1 + tb_rand(14));
+      add_error(error_addr, error_addr + 64, 2'b10);
+      fill_rows(row[0], rows[0]);
+      slot[0] = issue(make_instr(`DBF_OP_LOAD, LOG_N_MAX, 0, addr, 0, 0, 0), addr,
+                      addr + 4 * (1 << LOG_N_MAX));
+      wait_done(slot[0]);
+    end else begin
+      // a long 2-d load of one-beat bursts beside three loads of one 16-beat burst each
+      failing = 2;
+      rows[0] = BANK_DEPTH / 2;
+      row[0] = 0;
+      base[0] = addr;
+      stride[0] = 1024;
+      for (int k = 1; k < 4; k++) begin
+        rows[k] = (1 << LOG_N_MAX) / LANES;
+        row[k] = BANK_DEPTH / 2 + (k - 1) * rows[k];
+        base[k] = addr + (1 << 20) + k * 4096;
+        stride[k] = ROW_BYTES;
+      end
+      error_addr = base[failing] + 64 * (1 + tb_rand(14));
+      add_error(error_addr, error_addr + 64, 2'b10);
+      for (int k = 0; k < 4; k++) fill_rows(row[k], rows[k]);
+      // the long bursts go first, so the one-beat bursts return while they are open
+      for (int k = 1; k < 4; k++)
+      slot[k] = issue(
+          make_instr(
+              `DBF_OP_LOAD, LOG_N_MAX, row[k] / ROWS_PER_BUFFER, base[k], 0, 0, 0
+          ),
+          base[k],
+          base[k] + 4 * (1 << LOG_N_MAX)
+      );
+      slot[0] = issue(
+          make_instr(
+              `DBF_OP_LOAD2D, 0, 0, base[0], rows[0], 1024, 0
+          ),
+          base[0],
+          base[0] + 1024 * rows[0]
+      );
+      for (int k = 0; k < 4; k++) wait_done(slot[k]);
+    end
+    beat_errors = 1'b0;
+    clear_errors();
+    spm_ready_percent = 70;
+
+    for (int k = 0; k < (LANES >= 256 ? 1 : 4); k++) begin
+      logic [7:0] want = k == failing ? `DBF_ST_AXI_SLVERR : `DBF_ST_OK;
+      if (done_code[slot[k]] != want)
+        $fatal(
+            1, "interleaved load %0d finished with %h, expected %h", k, done_code[slot[k]], want
+        );
+      check_rows(k == failing ? "rows beside an error beat" : "interleaved load", row[k], base[k],
+                 rows[k], stride[k], error_addr, error_addr + 64);
+    end
+    check_read_statistics("interleaved loads", LANES >= 256 ? 16 : 3);
+  endtask
+
+  // a full-size load as fast with beats interleaved as with whole bursts
+  task automatic run_interleave_figure();
+    longint unsigned addr = DMA_BASE + (32 << 20);
+    int bytes = 4 * (1 << LOG_N_MAX);
+    longint unsigned start;
+    longint unsigned interleaved;
+    longint unsigned whole;
+    int slot;
+    ready_percent = 100;
+    valid_percent = 100;
+    spm_ready_percent = 100;
+    issue_percent = 100;
+    interleave = 1'b1;
+    clear_read_statistics();
+    start = cycle;
+    slot  = issue(make_instr(`DBF_OP_LOAD, LOG_N_MAX, 0, addr, 0, 0, 0), addr, addr + bytes);
+    wait_done(slot);
+    interleaved = cycle - start;
+    if (read_switches[0] == 0 || read_switches[1] == 0) $fatal(1, "read data never interleaved");
+    check_rows("interleaved load", 0, addr, (1 << LOG_N_MAX) / LANES, ROW_BYTES);
+    interleave = 1'b0;
+    start = cycle;
+    slot = issue(make_instr(`DBF_OP_LOAD, LOG_N_MAX, 0, addr, 0, 0, 0), addr, addr + bytes);
+    wait_done(slot);
+    whole = cycle - start;
+    interleave = 1'b1;
+    $display("FIGURE mem LOAD of 2^%0d words, bursts returned whole (cycles): measured %0d",
+             LOG_N_MAX, whole);
+    $display("FIGURE mem LOAD of 2^%0d words, beats interleaved (cycles): measured %0d, target %0d",
+             LOG_N_MAX, interleaved, (11 * whole) / 10);
+    if (10 * interleaved > 11 * whole)
+      $fatal(
+          1, "interleaved load took %0d cycles against %0d with whole bursts", interleaved, whole
+      );
+    checks++;
+    ready_percent = 70;
+    valid_percent = 80;
+    spm_ready_percent = 70;
+    issue_percent = 80;
+  endtask
+
+  // a load that does not overlap a slow store passes it, one that does waits
+  task automatic run_store_overtaken();
+    int logn = LOG_N_MAX;
+    int rows = (1 << logn) / LANES;
+    int span = 1 << (logn - LOG_N_MIN);
+    int bytes = 4 * (1 << logn);
+    longint unsigned store_addr = DMA_BASE + (64 << 20);
+    longint unsigned load_addr = DMA_BASE + (72 << 20);
+    logic [DATA_W-1:0] stored[$];
+    int store_slot;
+    int load_slot;
+    int next_slot;
+    int second_store;
+
+    spm_read_percent = 4;
+    fill_rows(first_row(0), rows);
+    store_slot = issue(make_instr(`DBF_OP_STORE, logn, 0, store_addr, 0, 0, 0), store_addr,
+                       store_addr + bytes);
+    load_slot = issue(make_instr(`DBF_OP_LOAD, logn, span, load_addr, 0, 0, 0), load_addr,
+                      load_addr + bytes);
+    wait_done(store_slot);
+    wait_done(load_slot);
+    if (done_code[store_slot] != `DBF_ST_OK || done_code[load_slot] != `DBF_ST_OK)
+      $fatal(1, "slow store or its neighbour failed");
+    if (first_ar_cycle[load_slot] == 0 || first_ar_cycle[load_slot] > done_cycle[store_slot])
+      $fatal(
+          1,
+          "load behind a slow store started at cycle %0d, store done at %0d",
+          first_ar_cycle[load_slot],
+          done_cycle[store_slot]
+      );
+    if (done_cycle[load_slot] > done_cycle[store_slot])
+      $fatal(
+          1,
+          "load behind a slow store finished at cycle %0d, after the store at %0d",
+          done_cycle[load_slot],
+          done_cycle[store_slot]
+      );
+    check_rows("slow store", first_row(0), store_addr, rows, ROW_BYTES);
+    check_rows("load beside a slow store", first_row(span), load_addr, rows, ROW_BYTES);
+    checks++;
+
+    // overlapping load waits for the last response, and the next load waits behind it
+    fill_rows(first_row(0), rows);
+    for (int r = 0; r < rows; r++) stored.push_back(spm[first_row(0)+r]);
+    store_slot = issue(make_instr(`DBF_OP_STORE, logn, 0, store_addr, 0, 0, 0), store_addr,
+                       store_addr + bytes);
+    load_slot = issue(
+        make_instr(
+            `DBF_OP_LOAD, LOG_N_MIN, 2 * span, store_addr + bytes / 2, 0, 0, 0
+        ),
+        store_addr + bytes / 2,
+        store_addr + bytes / 2 + 4 * (1 << LOG_N_MIN)
+    );
+    next_slot = issue(
+        make_instr(
+            `DBF_OP_LOAD, logn, 3 * span, load_addr + bytes, 0, 0, 0
+        ),
+        load_addr + bytes,
+        load_addr + 2 * bytes
+    );
+    fill_rows(first_row(span), rows);
+    second_store = issue(
+        make_instr(
+            `DBF_OP_STORE, logn, span, load_addr + 2 * bytes, 0, 0, 0
+        ),
+        load_addr + 2 * bytes,
+        load_addr + 3 * bytes
+    );
+    wait_done(store_slot);
+    wait_done(load_slot);
+    wait_done(next_slot);
+    wait_done(second_store);
+    spm_read_percent = -1;
+    if (first_ar_cycle[load_slot] <= last_b_cycle[store_slot])
+      $fatal(
+          1,
+          "overlapping load read at cycle %0d before the store's last response at %0d",
+          first_ar_cycle[load_slot],
+          last_b_cycle[store_slot]
+      );
+    if (first_ar_cycle[next_slot] <= last_b_cycle[store_slot])
+      $fatal(
+          1,
+          "load behind a waiting load read at cycle %0d, store's last response at %0d",
+          first_ar_cycle[next_slot],
+          last_b_cycle[store_slot]
+      );
+    for (int r = 0; r < (1 << LOG_N_MIN) / LANES; r++)
+      if (spm[first_row(2*span)+r] !== stored[rows/2+r])
+        $fatal(1, "overlapping load row %0d does not hold the stored row", r);
+    check_rows("load behind a waiting load", first_row(3 * span), load_addr + bytes, rows,
+               ROW_BYTES);
+    check_rows("second store", first_row(span), load_addr + 2 * bytes, rows, ROW_BYTES);
+    checks++;
+  endtask
+
+  // a load released by a failed overlapping store takes its error and reads nothing
+  task automatic run_failed_store(bit [1:0] resp);
+    int logn = LOG_N_MAX;
+    int rows = (1 << logn) / LANES;
+    int span = 1 << (logn - LOG_N_MIN);
+    int bytes = 4 * (1 << logn);
+    int load_bytes = 4 * (1 << LOG_N_MIN);
+    longint unsigned store_addr = DMA_BASE + (80 << 20) + (resp == 2'b11 ? (4 << 20) : 0);
+    longint unsigned other_addr = store_addr + (2 << 20);
+    logic [7:0] want = resp == 2'b10 ? `DBF_ST_AXI_SLVERR : `DBF_ST_AXI_DECERR;
+    int store_slot;
+    int load_slot;
+    int next_slot;
+
+    // the error sits in the store's last beat, clear of the load's range
+    clear_errors();
+    add_error(store_addr + bytes - 64, store_addr + bytes, resp);
+    spm_read_percent = 20;
+    fill_rows(first_row(0), rows);
+    store_slot = issue(make_instr(`DBF_OP_STORE, logn, 0, store_addr, 0, 0, 0), store_addr,
+                       store_addr + bytes);
+    load_slot = issue(
+        make_instr(
+            `DBF_OP_LOAD, LOG_N_MIN, span, store_addr, 0, 0, 0
+        ),
+        store_addr,
+        store_addr + load_bytes
+    );
+    next_slot = issue(
+        make_instr(
+            `DBF_OP_LOAD, logn, 2 * span, other_addr, 0, 0, 0
+        ),
+        other_addr,
+        other_addr + bytes
+    );
+    wait_done(store_slot);
+    wait_done(load_slot);
+    wait_done(next_slot);
+    spm_read_percent = -1;
+    clear_errors();
+    if (done_code[store_slot] != want)
+      $fatal(
+          1, "store into an error range finished with %h, expected %h", done_code[store_slot], want
+      );
+    if (done_code[load_slot] != want)
+      $fatal(
+          1,
+          "load released by a failed store finished with %h, expected %h",
+          done_code[load_slot],
+          want
+      );
+    if (first_ar_cycle[load_slot] != 0)
+      $fatal(
+          1, "load released by a failed store read memory at cycle %0d", first_ar_cycle[load_slot]
+      );
+    if (done_code[next_slot] != `DBF_ST_OK) $fatal(1, "load behind it failed");
+    check_rows("load behind a released load", first_row(2 * span), other_addr, rows, ROW_BYTES);
+    checks++;
+  endtask
+
+  // drain with slots held and bursts in flight, then a reset as at the end of quiescence
+  task automatic wait_idle(string what);
+    longint unsigned start = cycle;
+    while (wake || slot_order.size() != 0 || issue_q.size() != 0 || issue_valid
+           || shim_idle != 2'b11 || slave_pending[0] != 0 || slave_pending[1] != 0) begin
+      @(posedge clk);
+      if (cycle - start > 100000) $fatal(1, "%s never drained", what);
+    end
+  endtask
+
+  task automatic start_traffic(ref int slot[4], ref int row[4], ref longint unsigned base[4],
+                               ref int rows[4], input longint unsigned addr);
+    int logn = LOG_N_MAX;
+    int next_row = 0;
+    for (int k = 0; k < 4; k++) begin
+      rows[k] = (1 << logn) / LANES;
+      // at the reduced size a 2-d load gives enough bursts to fill both masters
+      if (k == 0 && LANES < 256) rows[k] = BANK_DEPTH / 4;
+      row[k]  = next_row;
+      base[k] = addr + k * (1 << 20);
+      next_row += rows[k];
+    end
+    fill_rows(row[3], rows[3]);
+    if (LANES < 256)
+      slot[0] = issue(
+          make_instr(
+              `DBF_OP_LOAD2D, 0, 0, base[0], rows[0], 1024, 0
+          ),
+          base[0],
+          base[0] + 1024 * rows[0]
+      );
+    else
+      slot[0] = issue(
+          make_instr(`DBF_OP_LOAD, logn, 0, base[0], 0, 0, 0), base[0], base[0] + 4 * (1 << logn)
+      );
+    for (int k = 1; k < 3; k++)
+      slot[k] = issue(
+          make_instr(
+              `DBF_OP_LOAD, logn, row[k] / ROWS_PER_BUFFER, base[k], 0, 0, 0
+          ),
+          base[k],
+          base[k] + 4 * (1 << logn)
+      );
+    slot[3] = issue(
+        make_instr(
+            `DBF_OP_STORE, logn, row[3] / ROWS_PER_BUFFER, base[3], 0, 0, 0
+        ),
+        base[3],
+        base[3] + 4 * (1 << logn)
+    );
+  endtask
+
+  task automatic wait_reads_open();
+    longint unsigned start = cycle;
+    clear_read_statistics();
+    while (reads_out[0] < 8 || reads_out[1] < 8
+           || (LANES >= 256 ? read_open_max[0] < 2 || read_open_max[1] < 2
+                            : read_open_max[0] + read_open_max[1] == 0)) begin
+      @(posedge clk);
+      if (cycle - start > 20000) $fatal(1, "loads never had bursts open on both masters");
+    end
+  endtask
+
+  task automatic run_drain(bit reset_now);
+    longint unsigned addr = DMA_BASE + (96 << 20) + (reset_now ? (8 << 20) : 0);
+    int slot[4];
+    int row[4];
+    longint unsigned base[4];
+    int rows[4];
+    logic [DATA_W-1:0] frozen[$];
+    logic [31:0] old_words[$];
+    int after;
+
+    ring_traffic = 1'b1;
+    spm_ready_percent = 40;
+    start_traffic(slot, row, base, rows, addr);
+    for (int w = 0; w < LANES * rows[3]; w++) old_words.push_back(read_word(base[3] + 4 * w));
+    wait_reads_open();
+    ring_traffic = 1'b0;
+
+    if (!reset_now) begin
+      // no new work, every transfer finishes, then the domain is reset
+      wait_idle("drain");
+      spm_ready_percent = 70;
+      for (int k = 0; k < 4; k++) begin
+        if (done_code[slot[k]] != `DBF_ST_OK) $fatal(1, "drained transfer %0d failed", k);
+        check_rows(k == 3 ? "drained store" : "drained load", row[k], base[k], rows[k],
+                   k == 0 && LANES < 256 ? 1024 : ROW_BYTES);
+      end
+    end
+    @(negedge clk);
+    crst = 1'b1;
+    spm_ready_percent = 70;
+    repeat (16) @(posedge clk);
+    for (int k = 0; k < 3; k++) for (int r = 0; r < rows[k]; r++) frozen.push_back(spm[row[k]+r]);
+
+    // access in the first cycle after the reset
+    @(negedge clk);
+    crst = 1'b0;
+    after = issue(
+        make_instr(
+            `DBF_OP_LOAD, LOG_N_MIN, BUFFERS - 1, addr + (8 << 20), 0, 0, 0
+        ),
+        addr + (8 << 20),
+        addr + (8 << 20) + 4 * (1 << LOG_N_MIN)
+    );
+    wait_done(after);
+    if (done_code[after] != `DBF_ST_OK) $fatal(1, "load after the reset failed");
+    check_rows("load after the reset", first_row(BUFFERS - 1), addr + (8 << 20),
+               (1 << LOG_N_MIN) / LANES, ROW_BYTES);
+    wait_quiet();
+    begin
+      int index = 0;
+      for (int k = 0; k < 3; k++)
+      for (int r = 0; r < rows[k]; r++) begin
+        if (spm[row[k]+r] !== frozen[index]) $fatal(1, "stale read data written after reset");
+        index++;
+      end
+    end
+    if (reset_now) begin
+      for (int w = 0; w < LANES * rows[3]; w++) begin
+        logic [31:0] now_word = read_word(base[3] + 4 * w);
+        if (now_word != old_words[w] && now_word != spm[row[3]+w/LANES][32*(w%LANES)+:32])
+          $fatal(1, "interrupted store left a foreign word at %h", base[3] + 4 * w);
+      end
+    end
+    checks++;
     run_linear(1'b0, 1);
+    run_linear(1'b1, 1);
+  endtask
+
+  task automatic run_suite();
     ring_traffic = 1'b1;
     run_linear(1'b0, 4);
     run_linear(1'b1, 4);
@@ -1036,6 +1513,37 @@ module tb_mem
 
     if (fetch_checks == 0 || cpl_checks == 0) $fatal(1, "no ring traffic was checked");
     checks += 2;
+  endtask
+
+  initial begin
+    string name = "suite";
+    void'($value$plusargs("test=%s", name));
+    repeat (20) @(posedge clk);
+    @(negedge clk);
+    rst  = 1'b0;
+    crst = 1'b0;
+
+    // first cycle after the cluster reset
+    run_linear(1'b0, 1);
+    case (name)
+      "suite": run_suite();
+      "interleave": begin
+        run_interleave();
+        if (LANES >= 256) run_interleave_figure();
+      end
+      "order": begin
+        run_store_overtaken();
+        run_failed_store(2'b10);
+        run_failed_store(2'b11);
+        repeat (2) run_order();
+      end
+      "drain": begin
+        run_drain(1'b0);
+        run_drain(1'b1);
+      end
+      default: $fatal(1, "unknown test %s", name);
+    endcase
+    wait_quiet();
     $display(
         "mem unit test: %0d checks passed, %0d fetch beats, %0d completion records, %0d cycles",
         checks, fetch_checks, cpl_checks, cycle);

@@ -1,7 +1,8 @@
 module tb_mem_axi_slave
   import tb_mem_pkg::*;
 #(
-    parameter int SEED = 1
+    parameter int SEED = 1,
+    parameter int PORT = 0
 ) (
     input  logic         clk,
     input  logic         rst,
@@ -43,16 +44,18 @@ module tb_mem_axi_slave
     bit [1:0]        resp;
   } burst_t;
 
-  burst_t                 reads      [$];
-  burst_t                 writes_w   [$];
-  burst_t                 writes_b   [$];
-  beat_t                  wdata_q    [int unsigned][$];
-  bit              [63:0] wstrb_q    [int unsigned][$];
+  burst_t                 reads          [$];
+  burst_t                 writes_w       [$];
+  burst_t                 writes_b       [$];
+  beat_t                  wdata_q        [int unsigned][$];
+  bit              [63:0] wstrb_q        [int unsigned][$];
   longint unsigned        now;
   int unsigned            next_tag;
   int unsigned            r_tag;
   int unsigned            b_tag;
   int unsigned            seed_state;
+  int unsigned            last_tag;
+  bit                     last_tag_valid;
 
   function automatic int unsigned roll();
     seed_state = seed_state * 1103515245 + 12345 + SEED;
@@ -95,6 +98,7 @@ module tb_mem_axi_slave
       rvalid  <= 1'b0;
       bvalid  <= 1'b0;
       now = 0;
+      last_tag_valid = 1'b0;
     end else begin
       now++;
 
@@ -132,9 +136,27 @@ module tb_mem_axi_slave
 
       // read data, any eligible burst, interleaved beat by beat
       if (rvalid && rready) begin
+        int open;
         index = find(reads, r_tag);
         reads[index].beat++;
-        if (reads[index].beat > reads[index].len) reads.delete(index);
+        if (reads[index].beat > reads[index].len) begin
+          reads.delete(index);
+          foreach (reads[i]) begin
+            if (reads[i].tag < r_tag) begin
+              read_overtakes[PORT]++;
+              break;
+            end
+          end
+        end
+
+        // a beat of another burst while the previous one is still open
+        if (last_tag_valid && last_tag != r_tag && find(reads, last_tag) >= 0)
+          read_switches[PORT]++;
+        last_tag = r_tag;
+        last_tag_valid = 1'b1;
+        open = 0;
+        foreach (reads[i]) if (reads[i].beat > 0) open++;
+        if (open > read_open_max[PORT]) read_open_max[PORT] = open;
       end
       if (!rvalid || rready) begin
         index = interleave ? -1 : find(reads, r_tag);
@@ -142,10 +164,12 @@ module tb_mem_axi_slave
         if (index >= 0 && roll() < valid_percent) begin
           r_tag = reads[index].tag;
           rvalid <= 1'b1;
-          rid    <= reads[index].id;
-          rdata  <= read_beat(reads[index].addr + 64 * reads[index].beat);
-          rresp  <= reads[index].resp;
-          rlast  <= (reads[index].beat == reads[index].len);
+          rid <= reads[index].id;
+          rdata <= read_beat(reads[index].addr + 64 * reads[index].beat);
+          rresp <= beat_errors ? range_resp(
+              reads[index].addr + 64 * reads[index].beat, 0
+          ) : reads[index].resp;
+          rlast <= (reads[index].beat == reads[index].len);
         end else begin
           rvalid <= 1'b0;
         end

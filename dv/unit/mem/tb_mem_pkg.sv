@@ -16,6 +16,12 @@ package tb_mem_pkg;
   int unsigned read_latency = 200;
   int unsigned write_latency = 200;
   bit interleave = 1'b1;
+  bit beat_errors = 1'b0;
+
+  // read data statistics per master, kept by the slave models
+  int unsigned read_switches[2];
+  int unsigned read_open_max[2];
+  int unsigned read_overtakes[2];
 
   function automatic beat_t fill_beat(longint unsigned index);
     beat_t value;
@@ -67,6 +73,12 @@ package tb_mem_pkg;
     err_lo.push_back(lo);
     err_hi.push_back(hi);
     err_resp.push_back(resp);
+  endfunction
+
+  function automatic void clear_read_statistics();
+    read_switches  = '{0, 0};
+    read_open_max  = '{0, 0};
+    read_overtakes = '{0, 0};
   endfunction
 
   function automatic void clear_errors();

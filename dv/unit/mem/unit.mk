@@ -21,5 +21,21 @@ test-$(1): $(BUILD)/$(1)/sim
 	$(BUILD)/$(1)/sim $$(COVERAGE_RUN) +verilator+rand+reset+2 +verilator+seed+11
 endef
 
+# further tests on the simulator of a size: $(1) test name, $(2) simulator, $(3) test argument
+define mem_unit_case
+TESTS += $(1)
+result-$(1): $(BUILD)/$(2)/sim
+
+.PHONY: test-$(1)
+test-$(1): $(BUILD)/$(2)/sim
+	$(BUILD)/$(2)/sim $$(COVERAGE_RUN) +verilator+rand+reset+2 +verilator+seed+11 +test=$(3)
+endef
+
 $(eval $(call mem_unit_test,mem_full,256,2048))
 $(eval $(call mem_unit_test,mem_reduced,16,256))
+$(eval $(call mem_unit_case,mem_interleave_reduced,mem_reduced,interleave))
+$(eval $(call mem_unit_case,mem_order_reduced,mem_reduced,order))
+$(eval $(call mem_unit_case,mem_drain_reduced,mem_reduced,drain))
+$(eval $(call mem_unit_case,mem_interleave_full,mem_full,interleave))
+$(eval $(call mem_unit_case,mem_order_full,mem_full,order))
+$(eval $(call mem_unit_case,mem_drain_full,mem_full,drain))
