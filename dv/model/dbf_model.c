@@ -67,6 +67,13 @@ typedef struct {
     int resp;
 } mem_fault;
 
+/* a failed store that a younger overlapping load waited for */
+typedef struct {
+    uint64_t base;
+    uint64_t len;
+    int status;
+} failed_store;
+
 typedef struct xch_limb {
     uint32_t peer;
     uint32_t tag;
@@ -153,6 +160,9 @@ struct dbf_model {
     mem_page *pages[PAGE_BUCKETS];
     mem_fault *faults;
     size_t num_faults;
+    int hold_failed_stores;
+    failed_store *failed;
+    size_t num_failed;
 
     int pending_valid[NUM_RINGS];
     uint32_t pending[NUM_RINGS][8];
@@ -600,6 +610,28 @@ static int resp_status(int resp)
     return DBF_ST_OK;
 }
 
+static int failed_store_status(const dbf_model *m, uint64_t addr, uint64_t len)
+{
+    size_t i;
+
+    for (i = 0; i < m->num_failed; i++) {
+        const failed_store *f = &m->failed[i];
+
+        if (addr < f->base + f->len && f->base < addr + len)
+            return f->status;
+    }
+    return DBF_ST_OK;
+}
+
+static void failed_store_add(dbf_model *m, uint64_t addr, uint64_t len, int status)
+{
+    m->failed = realloc(m->failed, (m->num_failed + 1) * sizeof *m->failed);
+    m->failed[m->num_failed].base = addr;
+    m->failed[m->num_failed].len = len;
+    m->failed[m->num_failed].status = status;
+    m->num_failed++;
+}
+
 /* a transfer is cut into bursts of 1 KiB, or one burst when shorter */
 static int transfer_resp(const dbf_model *m, uint64_t addr, uint64_t len)
 {
@@ -737,6 +769,7 @@ void dbf_model_free(dbf_model *m)
     if (m->link && m->link->link == m)
         m->link->link = NULL;
     free(m->faults);
+    free(m->failed);
     free(m->spm);
     free(m->spm_defined);
     free(m->rowreg);
@@ -794,6 +827,22 @@ void dbf_model_mem_error_clear(dbf_model *m)
     free(m->faults);
     m->faults = NULL;
     m->num_faults = 0;
+}
+
+/*
+ * Whether a younger load waited for an older overlapping store depends on
+ * timing, which the model does not see, so the caller says when it did.
+ * While hold is set, a failed store's range is kept and every later load
+ * that overlaps it takes the store's status without reading memory.
+ */
+void dbf_model_mem_hold_failed_stores(dbf_model *m, int hold)
+{
+    m->hold_failed_stores = hold;
+    if (!hold) {
+        free(m->failed);
+        m->failed = NULL;
+        m->num_failed = 0;
+    }
 }
 
 uint32_t dbf_model_spm_read(const dbf_model *m, uint32_t row, uint32_t lane)
@@ -1584,11 +1633,23 @@ static int mem_transfer(dbf_model *m, const instr_t *x)
     uint64_t segment_rows = two_d ? 1 : rows;
     uint64_t segment_bytes = segment_rows * (uint64_t)m->lanes * 4;
     uint64_t segments = rows / segment_rows;
-    uint8_t *data = malloc((size_t)segment_bytes);
-    uint8_t *defined = malloc((size_t)segment_bytes);
+    uint64_t span = two_d ? (rows - 1) * x->aux + segment_bytes : segment_bytes;
+    uint8_t *data;
+    uint8_t *defined;
     int resp = DBF_RESP_OKAY;
+    int status;
     uint64_t s;
 
+    if (load && m->hold_failed_stores) {
+        status = failed_store_status(m, x->addr, span);
+        if (status != DBF_ST_OK) {
+            rows_undefine(m, first, rows);
+            rows_poison(m, first, rows, 1);
+            return status;
+        }
+    }
+    data = malloc((size_t)segment_bytes);
+    defined = malloc((size_t)segment_bytes);
     for (s = 0; s < segments; s++) {
         uint64_t addr = x->addr + s * (uint64_t)x->aux;
         uint64_t row = first + s * segment_rows;
@@ -1609,6 +1670,8 @@ static int mem_transfer(dbf_model *m, const instr_t *x)
         rows_undefine(m, first, rows);
         rows_poison(m, first, rows, 1);
     }
+    if (!load && resp != DBF_RESP_OKAY && m->hold_failed_stores)
+        failed_store_add(m, x->addr, span, resp_status(resp));
     return resp_status(resp);
 }
 
@@ -1628,8 +1691,11 @@ static int mod_load(dbf_model *m, const instr_t *x)
     uint8_t record[64];
     uint32_t word[16];
     int resp = transfer_resp(m, x->addr, 64);
+    int held = failed_store_status(m, x->addr, 64);
     int i;
 
+    if (held != DBF_ST_OK)
+        return held;
     if (resp != DBF_RESP_OKAY)
         return resp_status(resp);
     mem_fetch(m, x->addr, record, NULL, sizeof record);

@@ -51,6 +51,7 @@ void dbf_model_mem_read(const dbf_model *m, uint64_t addr, uint8_t *data, size_t
 int dbf_model_mem_defined(const dbf_model *m, uint64_t addr, size_t len);
 void dbf_model_mem_error(dbf_model *m, uint64_t base, uint64_t len, int resp);
 void dbf_model_mem_error_clear(dbf_model *m);
+void dbf_model_mem_hold_failed_stores(dbf_model *m, int hold);
 
 /* scratchpad */
 uint32_t dbf_model_spm_read(const dbf_model *m, uint32_t row, uint32_t lane);

@@ -664,6 +664,21 @@ def check_control(check, lib, rng):
                 "a failed burst writes nothing")
     model.lib.dbf_model_mem_error_clear(model.handle)
 
+    # a load that waited for an overlapping failed store takes its status
+    model.lib.dbf_model_mem_hold_failed_stores(model.handle, 1)
+    model.lib.dbf_model_mem_error(model.handle, 0x200000 + 4 * (1 << logn) - 64, 64, 2)
+    check.equal(model.run("STORE", logn=logn, src0=5, addr=0x200000), [st["AXI_SLVERR"]],
+                "STORE SLVERR in its last beat")
+    model.lib.dbf_model_mem_error_clear(model.handle)
+    check.equal(model.run("LOAD", logn=logn, dst0=6, addr=0x200000), [st["AXI_SLVERR"]],
+                "LOAD released by a failed store")
+    check.expect(model.poisoned(6), "released LOAD poisons its destination")
+    check.equal(model.run("LOAD", logn=logn, dst0=7, addr=0x280000), [st["OK"]],
+                "LOAD beside the failed store")
+    model.lib.dbf_model_mem_hold_failed_stores(model.handle, 0)
+    check.equal(model.run("LOAD", logn=logn, dst0=6, addr=0x200000), [st["OK"]],
+                "LOAD once the failed store is no longer held")
+
     # 2-D transfers by row
     rows = 3
     for i in range(rows):

@@ -53,6 +53,7 @@ def load_library(path):
     lib.dbf_model_mem_defined.argtypes = [handle, ctypes.c_uint64, ctypes.c_size_t]
     lib.dbf_model_mem_error.argtypes = [handle, ctypes.c_uint64, ctypes.c_uint64, ctypes.c_int]
     lib.dbf_model_mem_error_clear.argtypes = [handle]
+    lib.dbf_model_mem_hold_failed_stores.argtypes = [handle, ctypes.c_int]
     lib.dbf_model_spm_read.restype = ctypes.c_uint32
     lib.dbf_model_spm_read.argtypes = [handle, ctypes.c_uint32, ctypes.c_uint32]
     lib.dbf_model_spm_write.argtypes = [handle, ctypes.c_uint32, ctypes.c_uint32, ctypes.c_uint32]
