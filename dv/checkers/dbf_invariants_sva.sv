@@ -31,6 +31,9 @@ module dbf_invariants_sva #(
     int read_count[$];
     int write_first[$];
     int write_count[$];
+    bit store;
+    longint unsigned memory_low;
+    longint unsigned memory_high;
   } flight_t;
 
   flight_t flight[$];
@@ -69,6 +72,16 @@ module dbf_invariants_sva #(
     f.slot = slot;
     f.pair = -1;
     f.opcode = instr[`DBF_F_OPCODE];
+    f.store = f.opcode == `DBF_OP_STORE || f.opcode == `DBF_OP_STORE2D;
+    f.memory_low = instr[`DBF_F_ADDR];
+    case (f.opcode)
+      `DBF_OP_LOAD, `DBF_OP_STORE: f.memory_high = f.memory_low + (64'd4 << instr[`DBF_F_LOGN]);
+      `DBF_OP_LOAD2D, `DBF_OP_STORE2D:
+      f.memory_high = instr[207:192] == 0 ? f.memory_low :
+          f.memory_low + 64'(instr[207:192] - 1) * 64'(instr[`DBF_F_AUX]) + 64'(4 * LANES);
+      `DBF_OP_MODLOAD: f.memory_high = f.memory_low + 64;
+      default: f.memory_high = f.memory_low;
+    endcase
     case (f.opcode)
       `DBF_OP_LOAD: begin
         f.write_first.push_back(int'(instr[`DBF_F_DST0]));
@@ -206,7 +219,8 @@ module dbf_invariants_sva #(
       producer = -1;
       consumer = -1;
 
-      // reports, in issue order per unit
+      // Reports come in issue order per unit. The memory unit's loads and stores are two
+      // streams, each in order, and only transfers that overlap in memory keep their order.
       for (int u = 1; u < UNITS; u++) begin
         if (s_done_valid[u] && s_done_ready[u]) begin
           int slot;
@@ -214,9 +228,19 @@ module dbf_invariants_sva #(
           slot = int'(s_done_slot[u*`DBF_SLOT_W+:`DBF_SLOT_W]);
           found = -1;
           foreach (flight[i]) begin
-            if (flight[i].unit_index == u) begin
+            if (flight[i].unit_index == u && (u != int'(`DBF_UNIT_MEM) || flight[i].slot == slot)) begin
               found = i;
               break;
+            end
+          end
+          if (found >= 0 && u == int'(`DBF_UNIT_MEM)) begin
+            for (int i = 0; i < found; i++) begin
+              if (flight[i].unit_index == u && (flight[i].store == flight[found].store ||
+                  (flight[i].memory_low < flight[found].memory_high &&
+                   flight[found].memory_low < flight[i].memory_high))) begin
+                order_error <= 1'b1;
+                $error("memory unit reports slot %0d before the older slot %0d", slot, flight[i].slot);
+              end
             end
           end
           if (found < 0) begin

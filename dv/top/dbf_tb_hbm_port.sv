@@ -58,6 +58,7 @@ module dbf_tb_hbm_port #(
   } wburst_t;
 
   longint unsigned cycle;
+  int cluster;
   burst_t reads[$];
   burst_t writes_waiting[$];
   wbeat_t wbeats[$];
@@ -117,6 +118,8 @@ module dbf_tb_hbm_port #(
              reads.size(), writes_waiting.size(), wbeats.size(), writes_done.size());
   endfunction
 
+  initial cluster = cluster_of_path($sformatf("%m"));
+
   always @(posedge clk) begin
     cycle++;
     if (rst) begin
@@ -144,6 +147,7 @@ module dbf_tb_hbm_port #(
         burst.due = cycle + hbm_read_latency;
         if (verbose) $display("[%0t] port %0d read id %0d addr 0x%0x beats %0d", $time, PORT, arid, araddr, burst.beats);
         reads.push_back(burst);
+        if (hbm_log[cluster]) hbm_reads_seen[cluster].push_back('{araddr, burst.beats, $time / 2500});
         reads_outstanding++;
         if (reads_outstanding > reads_outstanding_max) reads_outstanding_max = reads_outstanding;
       end
@@ -239,6 +243,8 @@ module dbf_tb_hbm_port #(
             for (int b = 0; b < writes_done[pick].beats; b++)
               hbm_poke(writes_done[pick].addr + 64 * b, writes_done[pick].data[b], writes_done[pick].strobe[b]);
           end
+          if (hbm_log[cluster])
+            hbm_responses_seen[cluster].push_back('{writes_done[pick].addr, writes_done[pick].beats, $time / 2500});
           bvalid <= 1'b1;
           bid <= writes_done[pick].id;
           bresp <= resp;

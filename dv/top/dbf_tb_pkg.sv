@@ -27,6 +27,7 @@ package dbf_tb_pkg;
   import "DPI-C" function int dbf_model_mem_defined(chandle m, longint unsigned addr, longint unsigned len);
   import "DPI-C" function void dbf_model_mem_error(chandle m, longint unsigned base, longint unsigned len, int resp);
   import "DPI-C" function void dbf_model_mem_error_clear(chandle m);
+  import "DPI-C" function void dbf_model_mem_hold_failed_stores(chandle m, int hold);
   import "DPI-C" function int unsigned dbf_model_spm_read(chandle m, int unsigned row, int unsigned lane);
   import "DPI-C" function void dbf_model_spm_write(chandle m, int unsigned row, int unsigned lane, int unsigned word);
   import "DPI-C" function int dbf_model_spm_word_defined(chandle m, int unsigned row, int unsigned lane);
@@ -79,6 +80,16 @@ package dbf_tb_pkg;
     bit [1:0] resp;
   } err_region_t;
   err_region_t hbm_errors[$];
+
+  // read bursts and write responses seen at each cluster's ports, kept while hbm_log is set
+  typedef struct {
+    longint unsigned addr;
+    int beats;
+    longint unsigned cycle;
+  } hbm_event_t;
+  bit hbm_log[NUM_CLUSTERS];
+  hbm_event_t hbm_reads_seen[NUM_CLUSTERS][$];
+  hbm_event_t hbm_responses_seen[NUM_CLUSTERS][$];
 
   function automatic line_t hbm_fill_pattern(longint unsigned line_index);
     line_t value;

@@ -1007,6 +1007,7 @@
   `include "dbf_tb_tests_p2u.svh"
   `include "dbf_tb_tests_scenario.svh"
   `include "dbf_tb_tests_chainfix.svh"
+  `include "dbf_tb_tests_mem.svh"
 
   task automatic both(string name, int c);
     case (name)
@@ -1047,6 +1048,9 @@
       "rescale": test_rescale(c);
       "chain_rescale": test_chain_rescale(c);
       "chain_inplace_ksip": test_chain_inplace_ksip(c);
+      "mem_failed_store": test_mem_failed_store(c);
+      "mem_overtake": test_mem_overtake(c);
+      "mem_reset_drain": test_mem_reset_drain(c);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

@@ -1,0 +1,283 @@
+  // read bursts and write responses logged at a cluster's ports
+  function automatic bit read_issued(int c, longint unsigned low, longint unsigned high);
+    foreach (hbm_reads_seen[c][i]) begin
+      if (hbm_reads_seen[c][i].addr < high && low < hbm_reads_seen[c][i].addr + 64 * hbm_reads_seen[c][i].beats)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic longint unsigned last_response(int c, longint unsigned low, longint unsigned high);
+    longint unsigned last = 0;
+    foreach (hbm_responses_seen[c][i]) begin
+      if (hbm_responses_seen[c][i].addr < high && low < hbm_responses_seen[c][i].addr + 64 * hbm_responses_seen[c][i].beats
+          && hbm_responses_seen[c][i].cycle > last)
+        last = hbm_responses_seen[c][i].cycle;
+    end
+    return last;
+  endfunction
+
+  function automatic longint unsigned first_read(int c, longint unsigned low, longint unsigned high);
+    foreach (hbm_reads_seen[c][i]) begin
+      if (hbm_reads_seen[c][i].addr < high && low < hbm_reads_seen[c][i].addr + 64 * hbm_reads_seen[c][i].beats)
+        return hbm_reads_seen[c][i].cycle;
+    end
+    return 0;
+  endfunction
+
+  function automatic void start_port_log(int c);
+    hbm_reads_seen[c].delete();
+    hbm_responses_seen[c].delete();
+    hbm_log[c] = 1;
+  endfunction
+
+  // completion order, before the replay empties it
+  function automatic int record_position(int c, int ring, int index);
+    foreach (host[c].results[i]) begin
+      if (host[c].results[i].ring == ring && int'(host[c].results[i].record[`DBF_C_INDEX]) == index) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic int unsigned record_seq(int c, int position);
+    return rec_seq(host[c].results[position].record);
+  endfunction
+
+  task automatic expect_halted(int c, int ring, bit [7:0] status, int index, string what);
+    bit [31:0] value;
+    host[c].read_reg(host[c].ring_reg(ring, `DBF_RR_STATUS), value);
+    check(value[0] && value[15:8] == status && value[31:16] == 16'(index),
+          $sformatf("cluster %0d %s halts ring %0d at %0d with 0x%02x (0x%08x)", c, what, ring, index, status, value));
+  endtask
+
+  // the host's order check against the orders the contract allows and forbids
+  task automatic test_mem_order_rules(int c);
+    transfer_t store = '{10, 1'b1, 64'h1000, 64'h2000};
+    transfer_t load_apart = '{11, 1'b0, 64'h3000, 64'h3400};
+    transfer_t load_overlap = '{11, 1'b0, 64'h1c00, 64'h2400};
+    transfer_t load_later = '{12, 1'b0, 64'h5000, 64'h5400};
+    transfer_t store_later = '{12, 1'b1, 64'h6000, 64'h6400};
+    transfer_t store_overlap = '{12, 1'b1, 64'h3200, 64'h3300};
+    transfer_t earlier[$];
+    earlier = '{load_apart};
+    check(host[c].transfer_order_error(earlier, store) == "",
+          "a load may finish before an older store it does not overlap");
+    earlier = '{store_later};
+    check(host[c].transfer_order_error(earlier, load_apart) == "",
+          "a store may finish before an older load it does not overlap");
+    earlier = '{store, load_apart};
+    check(host[c].transfer_order_error(earlier, load_later) == "", "transfers in window order");
+    earlier = '{load_overlap};
+    check(host[c].transfer_order_error(earlier, store) != "",
+          "a load may not finish before an older overlapping store");
+    earlier = '{store_overlap};
+    check(host[c].transfer_order_error(earlier, load_apart) != "",
+          "a store may not finish before an older overlapping load");
+    earlier = '{load_later};
+    check(host[c].transfer_order_error(earlier, load_apart) != "", "loads finish in window order");
+    earlier = '{store_later};
+    check(host[c].transfer_order_error(earlier, store) != "", "stores finish in window order");
+  endtask
+
+  // a store that fails with SLVERR releases a younger overlapping load of another ring
+  task automatic test_mem_failed_store(int c);
+    int logn = LOGN_MAX;
+    int span = buffers_of(logn);
+    longint unsigned store_addr;
+    longint unsigned load_end;
+    longint unsigned other_addr;
+    int unsigned words[];
+    int store_index;
+    int load_index;
+    int reader_index;
+    int store_position;
+    int load_position;
+    bit [31:0] value;
+    host[c].setup();
+    load_moduli(c, 0, 0, 1);
+    load_random(c, 0, 0, logn, 0);
+    host[c].wait_quiet();
+    host[c].replay();
+    test_mem_order_rules(c);
+
+    // the error is in the store's last beat, clear of the load's range
+    store_addr = alloc(c, 64'd4 << logn, 1024);
+    load_end = store_addr + (64'd4 << LOGN_MIN);
+    other_addr = host[c].random_limb(logn, group_q[c][0], words);
+    host[c].add_error_region(store_addr + (64'd4 << logn) - 64, 64, 2'b10);
+    dbf_model_mem_hold_failed_stores(host[c].model, 1);
+    hbm_write_latency = 1500;
+    start_port_log(c);
+    store_index = host[c].ring_tail[0];
+    load_index = host[c].ring_tail[1];
+    host[c].post(0, make_instr(`DBF_OP_STORE, .logn(logn), .src0(0), .addr(store_addr)));
+    host[c].post(1, make_instr(`DBF_OP_LOAD, .logn(LOGN_MIN), .dst0(span), .addr(store_addr)));
+    host[c].post(1, make_instr(`DBF_OP_NTT, .logn(LOGN_MIN), .modulus(0), .src0(span), .dst0(2 * span)));
+    host[c].post(2, make_instr(`DBF_OP_LOAD, .logn(logn), .dst0(3 * span), .addr(other_addr)));
+    for (int r = 0; r < 3; r++) host[c].doorbell(r);
+    host[c].wait_quiet();
+    hbm_log[c] = 0;
+    hbm_write_latency = 200;
+
+    check(!read_issued(c, store_addr, load_end),
+          $sformatf("cluster %0d load released by a failed store reads no memory", c));
+    store_position = record_position(c, 0, store_index);
+    load_position = record_position(c, 1, load_index);
+    check(store_position >= 0 && load_position > store_position,
+          $sformatf("cluster %0d released load finishes after the failed store (records %0d and %0d)", c,
+                    store_position, load_position));
+    host[c].replay();
+    dbf_model_mem_hold_failed_stores(host[c].model, 0);
+    host[c].clear_error_regions();
+    expect_halted(c, 0, `DBF_ST_AXI_SLVERR, store_index, "failed store");
+    expect_halted(c, 1, `DBF_ST_AXI_SLVERR, load_index, "released load");
+    host[c].read_reg(host[c].ring_reg(2, `DBF_RR_STATUS), value);
+    check(!value[0], $sformatf("cluster %0d ring 2 goes on", c));
+    check(dbf_model_poisoned(host[c].model, span) != 0, "model poisons the released load's buffer");
+    host[c].compare_buffer(3 * span, logn, "load beside the failed store");
+
+    // a later reader of the poisoned buffer
+    reader_index = host[c].ring_tail[3];
+    host[c].submit(3, make_instr(`DBF_OP_STORE, .logn(LOGN_MIN), .src0(span), .addr(alloc(c, 64'd4 << logn, 1024))));
+    host[c].wait_quiet();
+    host[c].replay();
+    expect_halted(c, 3, `DBF_ST_POISONED, reader_index, "reader of the poisoned buffer");
+  endtask
+
+  // a load that overlaps nothing passes a slow store, one that overlaps waits
+  task automatic test_mem_overtake(int c);
+    int logn = LOGN_MAX;
+    int span = buffers_of(logn);
+    longint unsigned store_addr;
+    longint unsigned load_addr;
+    int unsigned words[];
+    int store_index;
+    int load_index;
+    int overlap_index;
+    int store_position;
+    int load_position;
+    int overlap_position;
+    host[c].setup();
+    load_moduli(c, 0, 0, 1);
+    load_random(c, 0, 0, logn, 0);
+    host[c].wait_quiet();
+    host[c].replay();
+
+    store_addr = alloc(c, 64'd4 << logn, 1024);
+    load_addr = host[c].random_limb(logn, group_q[c][0], words);
+    hbm_write_latency = 2000;
+    start_port_log(c);
+    store_index = host[c].ring_tail[0];
+    load_index = host[c].ring_tail[1];
+    overlap_index = host[c].ring_tail[2];
+    host[c].submit(0, make_instr(`DBF_OP_STORE, .logn(logn), .src0(0), .addr(store_addr)));
+    // the store is fetched first, so both loads are younger
+    repeat (100) @(posedge clk);
+    host[c].post(1, make_instr(`DBF_OP_LOAD, .logn(logn), .dst0(span), .addr(load_addr)));
+    host[c].post(2, make_instr(`DBF_OP_LOAD, .logn(logn), .dst0(2 * span), .addr(store_addr)));
+    host[c].doorbell(1);
+    host[c].doorbell(2);
+    host[c].wait_quiet();
+    hbm_log[c] = 0;
+    hbm_write_latency = 200;
+
+    store_position = record_position(c, 0, store_index);
+    load_position = record_position(c, 1, load_index);
+    overlap_position = record_position(c, 2, overlap_index);
+    check(store_position >= 0 && load_position >= 0 && overlap_position >= 0,
+          $sformatf("cluster %0d every transfer wrote a record", c));
+    if (store_position >= 0 && load_position >= 0 && overlap_position >= 0) begin
+      check(record_seq(c, load_position) > record_seq(c, store_position) &&
+            record_seq(c, overlap_position) > record_seq(c, store_position),
+            $sformatf("cluster %0d both loads entered the window after the store", c));
+      check(load_position < store_position,
+            $sformatf("cluster %0d load that overlaps nothing finishes before the slow store (records %0d and %0d)",
+                      c, load_position, store_position));
+      check(overlap_position > store_position,
+            $sformatf("cluster %0d overlapping load finishes after the store (records %0d and %0d)", c,
+                      overlap_position, store_position));
+    end
+    check(first_read(c, store_addr, store_addr + (64'd4 << logn)) > last_response(c, store_addr, store_addr + (64'd4 << logn)),
+          $sformatf("cluster %0d overlapping load reads after the store's last response", c));
+    host[c].replay();
+    host[c].compare_buffer(span, logn, "load beside a slow store");
+    host[c].compare_buffer(2 * span, logn, "load behind an overlapping store");
+    host[c].compare_memory("slow store");
+    expect_all_ok(c);
+  endtask
+
+  // a compute-domain reset and a quiescence request with read bursts outstanding
+  task automatic wait_reads_in_flight(int c, int at_least);
+    longint unsigned start = cycle;
+    while (reads_in_flight(c) < at_least) begin
+      @(posedge clk);
+      if (cycle - start > 20000) begin
+        check(0, $sformatf("cluster %0d has %0d read bursts in flight", c, at_least));
+        break;
+      end
+    end
+  endtask
+
+  task automatic test_mem_reset_drain(int c);
+    int logn = LOGN_MAX;
+    int span = buffers_of(logn);
+    int unsigned words[];
+    longint unsigned addr;
+    longint unsigned store_addr;
+    bit accepted;
+    bit [31:0] value;
+    host[c].setup();
+    load_moduli(c, 0, 0, 1);
+
+    // SOFT_RESET while loads have bursts outstanding
+    for (int i = 0; i < 4; i++) load_random(c, i, i * span, logn, 0);
+    wait_reads_in_flight(c, 2);
+    host[c].write_reg(`DBF_R_CTRL, 32'h0000_000e);
+    host[c].read_reg(`DBF_R_STATUS, value);
+    check(value[1] == 1, $sformatf("cluster %0d STATUS.COMPUTE_RESET during SOFT_RESET", c));
+    // a doorbell written during the reset is taken in the first cycle after it
+    host[c].write_reg(host[c].ring_reg(0, `DBF_RR_TAIL), 0);
+    host[c].read_reg(`DBF_R_STATUS, value);
+    check(value[1] == 0, $sformatf("cluster %0d doorbell held until the reset ends", c));
+    host[c].forget();
+    dbf_model_reset(host[c].model, 1);
+    host[c].mem_sync_from_hbm();
+    host[c].setup();
+    host[c].write_reg(`DBF_R_PM_CTRL, 1);
+    load_moduli(c, 0, 0, 1);
+    load_random(c, 0, 0, logn, 0);
+    load_random(c, 1, span, logn, 0);
+    store_limb(c, 2, 0, logn, store_addr);
+    finish_phase(c, '{0, span}, '{logn, logn}, "after a reset with reads in flight");
+
+    // quiescence with loads in flight
+    for (int i = 0; i < 3; i++) load_random(c, i, (2 + i) * span, logn, 0);
+    wait_reads_in_flight(c, 2);
+    power_request(c, accepted);
+    check(accepted, $sformatf("cluster %0d accepts a request made with read bursts in flight", c));
+    check(reads_in_flight(c) + writes_in_flight(c) == 0,
+          $sformatf("cluster %0d has no burst outstanding at the accept", c));
+    host[c].collect();
+    host[c].read_reg(`DBF_R_STATUS, value);
+    check(value[14:8] == 0, $sformatf("cluster %0d window empty at the accept", c));
+    host[c].replay();
+    for (int i = 0; i < 3; i++) host[c].compare_buffer((2 + i) * span, logn, "load drained by quiescence");
+    power_wait_off(c);
+
+    // a doorbell written as the compute domain comes back is served after its reset
+    addr = host[c].random_limb(logn, group_q[c][0], words);
+    host[c].post(3, make_instr(`DBF_OP_LOAD, .logn(logn), .dst0(5 * span), .addr(addr)));
+    fork
+      power_release(c);
+      begin
+        bit [4:0] pins = power_pins(c);
+        while (pins[PIN_ACK]) begin
+          @(posedge clk);
+          pins = power_pins(c);
+        end
+        host[c].doorbell(3);
+      end
+    join
+    finish_phase(c, '{5 * span}, '{logn}, "load after quiescence");
+    expect_all_ok(c);
+  endtask
