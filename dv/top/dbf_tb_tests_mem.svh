@@ -175,7 +175,9 @@
     repeat (100) @(posedge clk);
     host[c].post(1, make_instr(`DBF_OP_LOAD, .logn(logn), .dst0(span), .addr(load_addr)));
     host[c].post(2, make_instr(`DBF_OP_LOAD, .logn(logn), .dst0(2 * span), .addr(store_addr)));
+    // the load that overlaps nothing enters ahead of the one that waits, which would hold it
     host[c].doorbell(1);
+    repeat (100) @(posedge clk);
     host[c].doorbell(2);
     host[c].wait_quiet();
     hbm_log[c] = 0;
@@ -187,9 +189,9 @@
     check(store_position >= 0 && load_position >= 0 && overlap_position >= 0,
           $sformatf("cluster %0d every transfer wrote a record", c));
     if (store_position >= 0 && load_position >= 0 && overlap_position >= 0) begin
-      check(record_seq(c, load_position) > record_seq(c, store_position) &&
-            record_seq(c, overlap_position) > record_seq(c, store_position),
-            $sformatf("cluster %0d both loads entered the window after the store", c));
+      check(record_seq(c, store_position) < record_seq(c, load_position) &&
+            record_seq(c, load_position) < record_seq(c, overlap_position),
+            $sformatf("cluster %0d the store, the lone load and the overlapping load entered in turn", c));
       check(load_position < store_position,
             $sformatf("cluster %0d load that overlaps nothing finishes before the slow store (records %0d and %0d)",
                       c, load_position, store_position));
