@@ -9,7 +9,34 @@ mutants from ``dv/known_failures.txt``, which must agree with this list.
 Failing tests
 -------------
 
-No test is known to fail.
+The tests below check the memory order of the contract (interface, "Ordering
+and hazards" and "Memory transfers"), which the memory unit of this tree
+does not yet follow. It generates and reports loads and stores in one stream
+in issue order, a load released by a failed overlapping store reads memory
+and finishes OK, and each read beat interleaved with another burst takes its
+own scratchpad write grant.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``mem_order_reduced``
+     - A LOAD that overlaps nothing reports one cycle after the slow STORE
+       ahead of it (``make test-mem_order_reduced``), where it must report
+       first.
+   * - ``mem_order_full``
+     - The same order at the full size. Not run on this tree.
+   * - ``mem_interleave_full``
+     - A 2^16 LOAD takes about 4,150 cycles with read beats interleaved
+       against about 2,300 with whole bursts, above the 1.10 times allowed.
+       Not run on this tree.
+   * - ``top_mem_failed_store``
+     - The LOAD released by the failed STORE reads memory and finishes OK
+       instead of taking AXI_SLVERR. Not run on this tree.
+   * - ``top_mem_overtake``
+     - The LOAD that overlaps nothing reports after the slow STORE. Not run
+       on this tree.
 
 Features not yet built
 ----------------------
@@ -137,3 +164,9 @@ Weaknesses
      - The leave choice of the 64-entry window reads each slot's partner field and the partner's finished bit before its round robin, and meets 2.5 ns by only 30.3 ps without placement (``make synth-cp``). Wires and clock skew after layout will likely take more than that.
    * - Flop FIFOs over 4,096 bits
      - FIFOs of the memory unit (4,104 and 8,240 bits at the reduced size), the NTT (5,120 and 8,768) and the element-wise operand queue (5,180, about 82 kbit at full size) are flops and will need RAM macros for layout.
+   * - Memory-unit order in the top-level checker
+     - ``dbf_invariants_sva`` lets the memory unit report a load and a store that do not overlap in either order, and stops at any other order. No test feeds it a forbidden order. The host's own check of the completion records, which applies the same rule, is fed each allowed and each forbidden order by ``top_mem_failed_store``.
+   * - Failed stores in the model
+     - A load takes the error of an older overlapping store only if it waited for it, which depends on timing. The model applies the rule only while a test tells it that the load waited, which ``top_mem_failed_store`` does. Elsewhere a load behind a failed store is expected to read memory.
+   * - Interleaving at the reduced size
+     - A reduced-size row is one beat, and a LOAD is at most one 16-beat burst, so ``mem_interleave_reduced`` can interleave only three such bursts among the one-beat bursts of a LOAD2D. Each master saw one or two bursts open at once. Write bursts still take one response for the whole burst in the unit testbench's slave model.

@@ -78,6 +78,13 @@ then checks the records it collected:
 * Sorted by SEQ, the records of each ring follow ring order, because
   instructions of one ring enter the window in ring order. Records
   themselves arrive in completion order.
+* As each record arrives, a LOAD, STORE, 2-D transfer or MODLOAD that ran
+  (status OK, AXI_SLVERR or AXI_DECERR) is checked against the transfers
+  already recorded. A load may not finish after a younger load, a store
+  after a younger store, or any transfer after a younger one whose memory
+  range overlaps its own. A load and a store that do not overlap may finish
+  in either order. ``top_mem_failed_store`` feeds this check each allowed and
+  each forbidden order once, through the host's own function.
 * SEQ values are unique and dense.
 * CANCELLED appears only after an older failure of the same ring.
 * Sorted by SEQ and without the CANCELLED records, the instructions are run
@@ -128,7 +135,10 @@ Bound checkers
        follow their K and M, and a power-of-two instruction at beta 0 touches
        no buffer), both halves of a chained pair are taken
        in the same cycle, a MODLOAD runs alone, no slot is issued twice, every
-       report matches an issued slot, and each unit reports in issue order
+       report matches an issued slot, and each unit reports in issue order.
+       The memory unit is held to the weaker rule of the contract: its loads
+       report in issue order, its stores too, and a transfer never reports
+       ahead of an older one whose memory range overlaps its own
    * - ``dbf_residue_sva``
      - ``dbf_ewu``, ``dbf_ntt`` and ``dbf_aut``
      - every word written to the scratchpad or streamed to a chained consumer
@@ -286,6 +296,30 @@ program and different data.
      - reduced
      - STORE then an overlapping LOAD in the same ring and in other rings,
        then a STORE over the same range, with 400-cycle write responses
+   * - ``top_mem_failed_store``
+     - reduced
+     - a STORE on ring 0 meets SLVERR in its last beat, with 1,500-cycle write
+       responses. A younger LOAD on ring 1 overlaps the STORE's range but not
+       the error beat. It must read no memory (no read burst in its range at
+       the ports), finish after the STORE with AXI_SLVERR, poison its
+       buffer and halt ring 1, and its NTT is cancelled. A LOAD on ring 2
+       goes on, and a STORE on ring 3 that reads the poisoned buffer fails
+       with POISONED. The model is told that the LOAD waited
+   * - ``top_mem_overtake``
+     - reduced
+     - a STORE with 2,000-cycle write responses, then a LOAD that overlaps
+       nothing and a LOAD of the STORE's range on two other rings. The first
+       LOAD's record must come before the STORE's, the second LOAD's after it,
+       and the second LOAD's first read burst after the STORE's last write
+       response. Both buffers and the memory image are checked
+   * - ``top_mem_reset_drain``
+     - reduced
+     - SOFT_RESET while at least two read bursts of four LOADs are
+       outstanding, with a doorbell written during the reset and taken when
+       it ends, then clean loads and a store. Then a Q-channel request with
+       at least two read bursts outstanding, which must be accepted with no
+       burst left, the drained LOADs checked, and after power-down a doorbell
+       written while the domain comes back, whose LOAD is checked
    * - ``top_full_rings``
      - reduced
      - a completion ring of 16 records left unread holds finished work in the
@@ -511,6 +545,64 @@ program and different data.
      - full, reduced
      - stated target, see below
 
+Memory unit tests
+~~~~~~~~~~~~~~~~~
+
+The memory unit's testbench (``dv/unit/mem``) has one simulator per size,
+and each test below runs it with its own ``+test`` argument. The default
+suite (``mem_full``, ``mem_reduced``) is described in the memory unit
+document. The testbench takes done reports in any order the contract allows
+and stops at any other: loads report in issue order, stores too, and no
+transfer reports ahead of an older one whose memory range overlaps its own.
+For these tests the slave model can give an error response to one beat
+rather than to a whole burst, and it counts, per master, the bursts returned
+ahead of an older one, the beats that switch to another open burst and the
+most bursts open at once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Size
+     - What it checks
+   * - ``mem_interleave_reduced``, ``mem_interleave_full``
+     - reduced, full
+     - read data returned beat by beat from any open burst and out of
+       order, with 40% scratchpad write grants so that the unit lowers
+       ``rready``, and SLVERR on one beat. At the full size one LOAD of
+       2^16 words, at the reduced size a LOAD2D of 128 one-beat bursts beside
+       three LOADs of one 16-beat burst each. The instruction with the error
+       beat must finish with AXI_SLVERR and the others with OK, and every
+       word of every destination row is checked, except the 16 words of the
+       error beat. Each master must reach 32 read bursts outstanding and
+       return bursts out of order, and beats must switch between open bursts.
+       At the full size it then measures the stated target below
+   * - ``mem_order_reduced``, ``mem_order_full``
+     - reduced, full
+     - a STORE of the largest limb with 4% scratchpad read grants and a
+       LOAD that overlaps nothing, which must send its first read burst
+       before the STORE reports and report first. A slow STORE followed by a
+       LOAD of part of its range, a LOAD that overlaps nothing and a second
+       STORE. Both LOADs must send no read burst before the STORE's last
+       write response. A STORE whose last beat gets SLVERR, and then DECERR,
+       followed by a LOAD of its first part and a LOAD elsewhere. The first
+       LOAD must send no read burst and report the STORE's status, and the
+       second must finish OK with its data. Then the store-load and
+       load-store pairs of the default suite, twice
+   * - ``mem_drain_reduced``, ``mem_drain_full``
+     - reduced, full
+     - three LOADs and a STORE with ring traffic, until each master has at
+       least eight read bursts outstanding and a burst is part returned (two
+       on each master at the full size, so burst-buffer slots are held).
+       First no new work is given, every transfer must finish within 100,000
+       cycles with the unit and both shims idle, and every word is checked,
+       then the compute domain is reset for 16 cycles as at the end of
+       quiescence. Second the compute domain is reset at once for 16 cycles.
+       Each time a LOAD is issued in the first cycle after the reset and
+       checked, no row of an interrupted load may change after the reset,
+       the interrupted store may leave only old or new words, and new loads
+       and stores follow
+
 Stated targets
 --------------
 
@@ -533,6 +625,12 @@ Each target is printed as a ``FIGURE`` line and also checked.
    * - 32 reads and 16 writes outstanding per master
      - ``top_outstanding``
      - peak outstanding bursts seen by the memory model on each master
+   * - read data of different IDs interleaved beat by beat without loss of
+       rate, taken as at most 1.10 times the time with bursts returned whole
+     - ``mem_interleave_full``
+     - a LOAD of 2^16 words with every channel always ready, once with each
+       beat drawn from any open burst and once with bursts returned whole,
+       timed from the issue to the done report
    * - array, automorphism, key-expansion and power-of-two units clock-enabled
        on under 1% of cycles during an NTT-only stream
      - ``top_gate_share``
@@ -1413,6 +1511,12 @@ Choices where the specification is silent
   before the clean traffic.
 * SLVERR and DECERR regions are applied per beat. A write burst with an
   error response leaves memory unchanged.
+* Whether a load waited for an older overlapping store, and so takes that
+  store's error when it fails, depends on timing that the model does not
+  see. A test that makes the load wait (``top_mem_failed_store``) tells the
+  model, which then keeps the range of each failed store and gives every
+  later overlapping load that store's status and poison. Elsewhere the
+  model does not keep them.
 * A SEND whose receiver is reset in the middle of the transfer may finish
   with OK, when its clear-to-send arrived before the reset, or with
   XCH_TIMEOUT. Either is accepted, and the model is told which one happened.
