@@ -32,11 +32,11 @@ own scratchpad write grant.
        against about 2,300 with whole bursts, above the 1.10 times allowed.
        Not run on this tree.
    * - ``top_mem_failed_store``
-     - The LOAD released by the failed STORE reads memory and finishes OK
-       instead of taking AXI_SLVERR. Not run on this tree.
+     - The LOAD released by the failed STORE is expected to read memory and
+       finish OK instead of taking AXI_SLVERR. Not run on this tree.
    * - ``top_mem_overtake``
-     - The LOAD that overlaps nothing reports after the slow STORE. Not run
-       on this tree.
+     - The LOAD that overlaps nothing is expected to be reported after the
+       slow STORE. Not run on this tree.
 
 Features not yet built
 ----------------------
@@ -165,7 +165,7 @@ Weaknesses
    * - Flop FIFOs over 4,096 bits
      - FIFOs of the memory unit (4,104 and 8,240 bits at the reduced size), the NTT (5,120 and 8,768) and the element-wise operand queue (5,180, about 82 kbit at full size) are flops and will need RAM macros for layout.
    * - Memory-unit order in the top-level checker
-     - ``dbf_invariants_sva`` lets the memory unit report a load and a store that do not overlap in either order, and stops at any other order. No test feeds it a forbidden order. The host's own check of the completion records, which applies the same rule, is fed each allowed and each forbidden order by ``top_mem_failed_store``.
+     - ``dbf_invariants_sva`` lets the memory unit report a load and a store that do not overlap in either order, and stops at any other order. No test feeds it a forbidden order, so only its acceptance of the allowed orders has been seen.
    * - Failed stores in the model
      - A load takes the error of an older overlapping store only if it waited for it, which depends on timing. The model applies the rule only while a test tells it that the load waited, which ``top_mem_failed_store`` does. Elsewhere a load behind a failed store is expected to read memory.
    * - Interleaving at the reduced size

@@ -78,13 +78,6 @@ then checks the records it collected:
 * Sorted by SEQ, the records of each ring follow ring order, because
   instructions of one ring enter the window in ring order. Records
   themselves arrive in completion order.
-* As each record arrives, a LOAD, STORE, 2-D transfer or MODLOAD that ran
-  (status OK, AXI_SLVERR or AXI_DECERR) is checked against the transfers
-  already recorded. A load may not finish after a younger load, a store
-  after a younger store, or any transfer after a younger one whose memory
-  range overlaps its own. A load and a store that do not overlap may finish
-  in either order. ``top_mem_failed_store`` feeds this check each allowed and
-  each forbidden order once, through the host's own function.
 * SEQ values are unique and dense.
 * CANCELLED appears only after an older failure of the same ring.
 * Sorted by SEQ and without the CANCELLED records, the instructions are run
@@ -301,17 +294,20 @@ program and different data.
      - a STORE on ring 0 meets SLVERR in its last beat, with 1,500-cycle write
        responses. A younger LOAD on ring 1 overlaps the STORE's range but not
        the error beat. It must read no memory (no read burst in its range at
-       the ports), finish after the STORE with AXI_SLVERR, poison its
-       buffer and halt ring 1, and its NTT is cancelled. A LOAD on ring 2
+       the ports), be reported by the memory unit after the STORE, finish with
+       AXI_SLVERR, poison its buffer and halt ring 1, and its NTT is
+       cancelled. A LOAD on ring 2
        goes on, and a STORE on ring 3 that reads the poisoned buffer fails
        with POISONED. The model is told that the LOAD waited
    * - ``top_mem_overtake``
      - reduced
      - a STORE with 2,000-cycle write responses, then a LOAD that overlaps
-       nothing and a LOAD of the STORE's range on two other rings. The first
-       LOAD's record must come before the STORE's, the second LOAD's after it,
-       and the second LOAD's first read burst after the STORE's last write
-       response. Both buffers and the memory image are checked
+       nothing and a LOAD of the STORE's range on two other rings. On the
+       memory unit's done port the first LOAD must be reported before the
+       STORE and the second after it, and the second LOAD's first read burst
+       must follow the STORE's last write response. Both buffers and the
+       memory image are checked. Records are not checked for order, because
+       finished instructions leave the window in any order
    * - ``top_mem_reset_drain``
      - reduced
      - SOFT_RESET while at least two read bursts of four LOADs are
@@ -591,7 +587,8 @@ most bursts open at once.
        load-store pairs of the default suite, twice
    * - ``mem_drain_reduced``, ``mem_drain_full``
      - reduced, full
-     - three LOADs and a STORE with ring traffic, until each master has at
+     - three loads and a STORE with ring traffic (at the reduced size the
+       first load is a LOAD2D of 64 one-beat bursts), until each master has at
        least eight read bursts outstanding and a burst is part returned (two
        on each master at the full size, so burst-buffer slots are held).
        First no new work is given, every transfer must finish within 100,000

@@ -26,6 +26,7 @@ module dbf_tb_cp_monitor #(
   bit [(1<<`DBF_SLOT_W)-1:0] compute_slot;
   unit_span_t array_slot_span[1<<`DBF_SLOT_W];
   unit_span_t mem_slot_span[1<<`DBF_SLOT_W];
+  longint unsigned mem_slot_addr[1<<`DBF_SLOT_W];
 
   initial cluster = cluster_of_path($sformatf("%m"));
 
@@ -60,10 +61,14 @@ module dbf_tb_cp_monitor #(
         slot = int'(s_done_slot[MEM*`DBF_SLOT_W+:`DBF_SLOT_W]);
         mem_slot_span[slot].done = $time / PERIOD;
         mem_spans[cluster].push_back(mem_slot_span[slot]);
+        mem_reports[cluster].push_back('{mem_slot_span[slot].opcode, mem_slot_addr[slot], mem_slot_span[slot].issued,
+                                         mem_slot_span[slot].done});
       end
-      if (m_issue_valid[MEM] && m_issue_ready[MEM])
+      if (m_issue_valid[MEM] && m_issue_ready[MEM]) begin
         mem_slot_span[int'(m_issue_slot[MEM*`DBF_SLOT_W+:`DBF_SLOT_W])] = '{m_issue_instr[MEM*`DBF_INSTR_W+:8],
                                                                         $time / PERIOD, 0};
+        mem_slot_addr[int'(m_issue_slot[MEM*`DBF_SLOT_W+:`DBF_SLOT_W])] = m_issue_instr[MEM*`DBF_INSTR_W+128+:64];
+      end
       if (m_issue_valid[KXU] && m_issue_ready[KXU]) begin
         if (kxu_issued[cluster] == 0) kxu_first_issue[cluster] = $time / PERIOD;
         kxu_issued[cluster]++;

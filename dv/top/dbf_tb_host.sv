@@ -10,13 +10,6 @@ package dbf_tb_env_pkg;
     instr_t instr;
   } posted_t;
 
-  typedef struct {
-    int unsigned seq;
-    bit store;
-    longint unsigned low;
-    longint unsigned high;
-  } transfer_t;
-
   class dbf_host;
     int cluster;
     virtual dbf_tb_axil_if bus;
@@ -50,9 +43,6 @@ package dbf_tb_env_pkg;
 
     modulus_t moduli[int];
     semaphore bus_lock = new(1);
-
-    // memory transfers that ran, in the order their records were written
-    transfer_t transfers_done[$];
 
     function new(int cluster, virtual dbf_tb_axil_if bus, int lanes, int bank_depth, int array_rows,
                  int array_cols, int rowreg_depth, int num_moduli);
@@ -182,7 +172,6 @@ package dbf_tb_env_pkg;
       foreach (ring_tail[r]) ring_tail[r] = 0;
       foreach (fail_seq[r]) fail_seq[r] = -1;
       results.delete();
-      transfers_done.delete();
       cpl_head = 0;
       cpl_phase = 1;
       seq_known = 0;
@@ -280,49 +269,6 @@ package dbf_tb_env_pkg;
       if (progressed) write_reg(`DBF_R_CPL_HEAD, cpl_head);
     endtask
 
-    // the memory range of a load or store, with its stream
-    function bit transfer_of(instr_t instr, int unsigned seq, output transfer_t transfer);
-      longint unsigned addr = instr[`DBF_F_ADDR];
-      longint unsigned rows = instr[207:192];
-      transfer.seq = seq;
-      transfer.low = addr;
-      case (instr[`DBF_F_OPCODE])
-        `DBF_OP_LOAD, `DBF_OP_STORE: transfer.high = addr + limb_bytes(int'(instr[`DBF_F_LOGN]));
-        `DBF_OP_LOAD2D, `DBF_OP_STORE2D:
-        transfer.high = addr + (rows == 0 ? 0 : (rows - 1) * instr[`DBF_F_AUX] + 4 * lanes);
-        `DBF_OP_MODLOAD: transfer.high = addr + 64;
-        default: return 0;
-      endcase
-      transfer.store = instr[`DBF_F_OPCODE] == `DBF_OP_STORE || instr[`DBF_F_OPCODE] == `DBF_OP_STORE2D;
-      return 1;
-    endfunction
-
-    // loads finish in window order, stores too, and so do two transfers that overlap
-    function string transfer_order_error(transfer_t earlier[$], transfer_t next);
-      foreach (earlier[i]) begin
-        if (earlier[i].seq <= next.seq) continue;
-        if (earlier[i].store == next.store)
-          return $sformatf("%s seq %0d finished after the younger seq %0d", next.store ? "store" : "load",
-                           next.seq, earlier[i].seq);
-        if (earlier[i].low < next.high && next.low < earlier[i].high)
-          return $sformatf("seq %0d finished after the younger overlapping seq %0d", next.seq, earlier[i].seq);
-      end
-      return "";
-    endfunction
-
-    function void check_transfer_order(instr_t instr, cpl_t record);
-      transfer_t transfer;
-      bit [7:0] status = record[`DBF_C_STATUS];
-      string error;
-      if (status != `DBF_ST_OK && status != `DBF_ST_AXI_SLVERR && status != `DBF_ST_AXI_DECERR) return;
-      if (!transfer_of(instr, rec_seq(record), transfer)) return;
-      error = transfer_order_error(transfers_done, transfer);
-      check(error == "", $sformatf("cluster %0d memory transfers finish in an order the contract allows: %s", cluster,
-                                   error));
-      transfers_done.push_back(transfer);
-      if (transfers_done.size() > 256) void'(transfers_done.pop_front());
-    endfunction
-
     function void take_record(cpl_t record);
       result_t result;
       int ring = record[`DBF_C_RING];
@@ -363,7 +309,6 @@ package dbf_tb_env_pkg;
             record[`DBF_C_OPCODE] == result.instr[`DBF_F_OPCODE],
             $sformatf("cluster %0d ring %0d index %0d record TAG and OPCODE match the instruction",
                       cluster, ring, index));
-      check_transfer_order(result.instr, record);
       results.push_back(result);
     endfunction
 

@@ -184,6 +184,15 @@ package dbf_tb_pkg;
   unit_span_t array_spans[NUM_CLUSTERS][$];
   unit_span_t mem_spans[NUM_CLUSTERS][$];
 
+  // memory-unit done reports in the order taken, with each instruction's ADDR
+  typedef struct {
+    bit [7:0] opcode;
+    longint unsigned addr;
+    longint unsigned issued;
+    longint unsigned done;
+  } mem_report_t;
+  mem_report_t mem_reports[NUM_CLUSTERS][$];
+
   // key expansions, seen on the same ports
   longint unsigned kxu_first_issue[NUM_CLUSTERS];
   longint unsigned kxu_last_done[NUM_CLUSTERS];

@@ -28,10 +28,19 @@
   function automatic void start_port_log(int c);
     hbm_reads_seen[c].delete();
     hbm_responses_seen[c].delete();
+    mem_reports[c].delete();
     hbm_log[c] = 1;
   endfunction
 
-  // completion order, before the replay empties it
+  // position of a memory-unit done report, by opcode and ADDR
+  function automatic int report_of(int c, bit [7:0] opcode, longint unsigned addr);
+    foreach (mem_reports[c][i]) begin
+      if (mem_reports[c][i].opcode == opcode && mem_reports[c][i].addr == addr) return i;
+    end
+    return -1;
+  endfunction
+
+  // completion records, before the replay empties them
   function automatic int record_position(int c, int ring, int index);
     foreach (host[c].results[i]) begin
       if (host[c].results[i].ring == ring && int'(host[c].results[i].record[`DBF_C_INDEX]) == index) return i;
@@ -50,35 +59,6 @@
           $sformatf("cluster %0d %s halts ring %0d at %0d with 0x%02x (0x%08x)", c, what, ring, index, status, value));
   endtask
 
-  // the host's order check against the orders the contract allows and forbids
-  task automatic test_mem_order_rules(int c);
-    transfer_t store = '{10, 1'b1, 64'h1000, 64'h2000};
-    transfer_t load_apart = '{11, 1'b0, 64'h3000, 64'h3400};
-    transfer_t load_overlap = '{11, 1'b0, 64'h1c00, 64'h2400};
-    transfer_t load_later = '{12, 1'b0, 64'h5000, 64'h5400};
-    transfer_t store_later = '{12, 1'b1, 64'h6000, 64'h6400};
-    transfer_t store_overlap = '{12, 1'b1, 64'h3200, 64'h3300};
-    transfer_t earlier[$];
-    earlier = '{load_apart};
-    check(host[c].transfer_order_error(earlier, store) == "",
-          "a load may finish before an older store it does not overlap");
-    earlier = '{store_later};
-    check(host[c].transfer_order_error(earlier, load_apart) == "",
-          "a store may finish before an older load it does not overlap");
-    earlier = '{store, load_apart};
-    check(host[c].transfer_order_error(earlier, load_later) == "", "transfers in window order");
-    earlier = '{load_overlap};
-    check(host[c].transfer_order_error(earlier, store) != "",
-          "a load may not finish before an older overlapping store");
-    earlier = '{store_overlap};
-    check(host[c].transfer_order_error(earlier, load_apart) != "",
-          "a store may not finish before an older overlapping load");
-    earlier = '{load_later};
-    check(host[c].transfer_order_error(earlier, load_apart) != "", "loads finish in window order");
-    earlier = '{store_later};
-    check(host[c].transfer_order_error(earlier, store) != "", "stores finish in window order");
-  endtask
-
   // a store that fails with SLVERR releases a younger overlapping load of another ring
   task automatic test_mem_failed_store(int c);
     int logn = LOGN_MAX;
@@ -90,15 +70,14 @@
     int store_index;
     int load_index;
     int reader_index;
-    int store_position;
-    int load_position;
+    int store_report;
+    int load_report;
     bit [31:0] value;
     host[c].setup();
     load_moduli(c, 0, 0, 1);
     load_random(c, 0, 0, logn, 0);
     host[c].wait_quiet();
     host[c].replay();
-    test_mem_order_rules(c);
 
     // the error is in the store's last beat, clear of the load's range
     store_addr = alloc(c, 64'd4 << logn, 1024);
@@ -121,11 +100,11 @@
 
     check(!read_issued(c, store_addr, load_end),
           $sformatf("cluster %0d load released by a failed store reads no memory", c));
-    store_position = record_position(c, 0, store_index);
-    load_position = record_position(c, 1, load_index);
-    check(store_position >= 0 && load_position > store_position,
-          $sformatf("cluster %0d released load finishes after the failed store (records %0d and %0d)", c,
-                    store_position, load_position));
+    store_report = report_of(c, `DBF_OP_STORE, store_addr);
+    load_report = report_of(c, `DBF_OP_LOAD, store_addr);
+    check(store_report >= 0 && load_report > store_report,
+          $sformatf("cluster %0d released load reports after the failed store (reports %0d and %0d)", c,
+                    store_report, load_report));
     host[c].replay();
     dbf_model_mem_hold_failed_stores(host[c].model, 0);
     host[c].clear_error_regions();
@@ -157,6 +136,9 @@
     int store_position;
     int load_position;
     int overlap_position;
+    int store_report;
+    int load_report;
+    int overlap_report;
     host[c].setup();
     load_moduli(c, 0, 0, 1);
     load_random(c, 0, 0, logn, 0);
@@ -192,13 +174,18 @@
       check(record_seq(c, store_position) < record_seq(c, load_position) &&
             record_seq(c, load_position) < record_seq(c, overlap_position),
             $sformatf("cluster %0d the store, the lone load and the overlapping load entered in turn", c));
-      check(load_position < store_position,
-            $sformatf("cluster %0d load that overlaps nothing finishes before the slow store (records %0d and %0d)",
-                      c, load_position, store_position));
-      check(overlap_position > store_position,
-            $sformatf("cluster %0d overlapping load finishes after the store (records %0d and %0d)", c,
-                      overlap_position, store_position));
     end
+
+    // the memory unit's reports, since records of finished instructions may leave in any order
+    store_report = report_of(c, `DBF_OP_STORE, store_addr);
+    load_report = report_of(c, `DBF_OP_LOAD, load_addr);
+    overlap_report = report_of(c, `DBF_OP_LOAD, store_addr);
+    check(store_report >= 0 && load_report >= 0 && load_report < store_report,
+          $sformatf("cluster %0d load that overlaps nothing reports before the slow store (reports %0d and %0d)", c,
+                    load_report, store_report));
+    check(overlap_report > store_report,
+          $sformatf("cluster %0d overlapping load reports after the store (reports %0d and %0d)", c, overlap_report,
+                    store_report));
     check(first_read(c, store_addr, store_addr + (64'd4 << logn)) > last_response(c, store_addr, store_addr + (64'd4 << logn)),
           $sformatf("cluster %0d overlapping load reads after the store's last response", c));
     host[c].replay();
