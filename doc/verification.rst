@@ -1492,6 +1492,18 @@ power-of-two units over 32 NTT limbs of 2^8. ``top_gate_share`` printed
 the tree before the last changes to the array, key-expansion and
 power-of-two units.
 
+With the memory order of the amended contract, the memory unit's testbench
+takes done reports in the order described under "Memory unit tests", and
+``dbf_invariants_sva`` applies the same rule at the top level. On this tree
+``make test-mem_reduced``, ``make test-mem_interleave_reduced`` and ``make
+test-mem_drain_reduced`` passed, and ``make test-mem_order_reduced`` failed as
+the known issues list. ``make test-model_check`` passed (812 checks) with
+the model's hold on failed stores. Mutant rows 18 to 21 (``scripts/mutants.py
+run mem``) were all killed with the relaxed report order. The full-size
+memory-unit tests (``mem_full``, ``mem_interleave_full``, ``mem_order_full``,
+``mem_drain_full``) and the top-level tests were not run on this tree, because
+their simulators were not built in time.
+
 Choices where the specification is silent
 -----------------------------------------
 
