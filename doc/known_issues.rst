@@ -9,8 +9,8 @@ mutants from ``dv/known_failures.txt``, which must agree with this list.
 Failing tests
 -------------
 
-The tests below check the memory order of the contract (interface, "Ordering
-and hazards" and "Memory transfers"), which the memory unit of this tree
+The tests below check the memory order of the contract (cluster interface,
+"Ordering and hazards" and "Memory transfers"), which the memory unit of this tree
 does not yet follow. It generates and reports loads and stores in one stream
 in issue order, a load released by a failed overlapping store reads memory
 and finishes OK, and each read beat interleaved with another burst takes its
