@@ -296,9 +296,9 @@ program and different data.
        the error beat. It must read no memory (no read burst in its range at
        the ports), be reported by the memory unit after the STORE, finish with
        AXI_SLVERR, poison its buffer and halt ring 1, and its NTT is
-       cancelled. A LOAD on ring 2
-       goes on, and a STORE on ring 3 that reads the poisoned buffer fails
-       with POISONED. The model is told that the LOAD waited
+       cancelled. A LOAD on ring 2 goes on, and a STORE on ring 3 that reads
+       the poisoned buffer fails with POISONED. The model is told that the
+       LOAD waited
    * - ``top_mem_overtake``
      - reduced
      - a STORE with 2,000-cycle write responses, then a LOAD that overlaps
@@ -1492,9 +1492,9 @@ power-of-two units over 32 NTT limbs of 2^8. ``top_gate_share`` printed
 the tree before the last changes to the array, key-expansion and
 power-of-two units.
 
-With the memory order of the amended contract, the memory unit's testbench
-takes done reports in the order described under "Memory unit tests", and
-``dbf_invariants_sva`` applies the same rule at the top level. On this tree
+The memory unit's testbench takes done reports in the order described under
+"Memory unit tests", and ``dbf_invariants_sva`` applies the same rule at the
+top level. On this tree
 ``make test-mem_reduced``, ``make test-mem_interleave_reduced`` and ``make
 test-mem_drain_reduced`` passed, and ``make test-mem_order_reduced`` failed as
 the known issues list. ``make test-model_check`` passed (812 checks) with
