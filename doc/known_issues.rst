@@ -9,7 +9,34 @@ mutants from ``dv/known_failures.txt``, which must agree with this list.
 Failing tests
 -------------
 
-No test is known to fail.
+The tests below check the memory order of the contract (cluster interface,
+"Ordering and hazards" and "Memory transfers"), which the memory unit of this tree
+does not yet follow. It generates and reports loads and stores in one stream
+in issue order, a load released by a failed overlapping store reads memory
+and finishes OK, and each read beat interleaved with another burst takes its
+own scratchpad write grant.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``mem_order_reduced``
+     - A LOAD that overlaps nothing reports one cycle after the slow STORE
+       ahead of it (``make test-mem_order_reduced``), where it must report
+       first.
+   * - ``mem_order_full``
+     - The same order at the full size. Not run on this tree.
+   * - ``mem_interleave_full``
+     - A 2^16 LOAD takes about 4,150 cycles with read beats interleaved
+       against about 2,300 with whole bursts, above the 1.10 times allowed.
+       Not run on this tree.
+   * - ``top_mem_failed_store``
+     - The LOAD released by the failed STORE is expected to read memory and
+       finish OK instead of taking AXI_SLVERR. Not run on this tree.
+   * - ``top_mem_overtake``
+     - The LOAD that overlaps nothing is expected to be reported after the
+       slow STORE. Not run on this tree.
 
 Features not yet built
 ----------------------
@@ -188,3 +215,9 @@ Weaknesses
      - ``dbf_iso_clamp`` is synthesized to ordinary gates, because the ASAP7 library has no isolation cell, and no power intent file describes the two domains. The clamps sit in the always-on slice and their enable ``pwr_iso_req`` is a single register output that drives 2,324 clamp bits at either size, left to the buffering of synthesis.
    * - Flop FIFOs over 4,096 bits
      - FIFOs of the memory unit (4,104 and 8,240 bits at the reduced size), the NTT (5,120 and 8,768) and the row queue of the array feeder (ten rows, 5,480 bits at the reduced size and about 82 kbit at full size) are flops and will need RAM macros for layout. The feeder's queue was kept in flops because its head starts the step path of the array sequencer (doc/msa.rst), which a RAM read would lengthen.
+   * - Memory-unit order in the top-level checker
+     - ``dbf_invariants_sva`` lets the memory unit report a load and a store that do not overlap in either order, and stops at any other order. No test feeds it a forbidden order, so only its acceptance of the allowed orders has been seen.
+   * - Failed stores in the model
+     - A load takes the error of an older overlapping store only if it waited for it, which depends on timing. The model applies the rule only while a test tells it that the load waited, which ``top_mem_failed_store`` does. Elsewhere a load behind a failed store is expected to read memory.
+   * - Interleaving at the reduced size
+     - A reduced-size row is one beat, and a LOAD is at most one 16-beat burst, so ``mem_interleave_reduced`` can interleave only three such bursts among the one-beat bursts of a LOAD2D. Each master saw one or two bursts open at once. Write bursts still take one response for the whole burst in the unit testbench's slave model.
