@@ -221,6 +221,12 @@ before either leaves. An OK half whose partner failed leaves with
 ``CHAIN_PARTNER``, and the failure of the first half to leave sets
 ``CHAIN_PARTNER`` on an OK partner.
 
+The ready bits of the leave choice are registered from the slot state of the
+cycle before, so the partner lookup and the round robin fall in different
+cycles. A slot that is ready stays ready until it leaves, so a registered bit
+is never wrong, only one cycle late, and the slot that is leaving in the
+current cycle is masked from both the registered bits and the choice.
+
 In the leave cycle the slot's column is cleared from every dependency and age
 row, its record is queued, and the poison bits of its written buffers are
 updated: cleared when it leaves OK, set when a LOAD, LOAD2D or RECV that
@@ -240,14 +246,16 @@ of a halted ring that enters after the halt enters as ``CANCELLED``.
      - cycle ``t``
    * - slot finished
      - ``t + 1``
+   * - slot ready to leave
+     - ``t + 2``
    * - slot chosen to leave
-     - ``t + 2`` at the earliest
+     - ``t + 3`` at the earliest
    * - leave: dependencies, poison, halt, cancellation
-     - ``t + 3``
+     - ``t + 4``
    * - dependent instruction chosen for issue
-     - ``t + 4``
+     - ``t + 5``
    * - record on ``m_cpl_req``
-     - ``t + 4``
+     - ``t + 5``
    * - ``evt_cpl_written``
      - one cycle after the record's response
 

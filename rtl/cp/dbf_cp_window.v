@@ -136,6 +136,8 @@ module dbf_cp_window #(
   reg [SLOT_W-1:0] leave_slot_reg;
   reg [SLOT_W-1:0] leave_rr_reg;
 
+  reg [W-1:0] leave_ready_reg;
+  reg [W-1:0] leave_found;
   reg [W-1:0] leave_ready;
   reg [W-1:0] leave_upper;
   reg leave_pick_valid;
@@ -401,12 +403,27 @@ module dbf_cp_window #(
   );
 
   // leave choice, round robin over finished slots
+  // the ready bits are taken from the state of the cycle before, because the
+  // partner lookup and the round robin together do not fit one cycle at 64
+  // slots. A slot stays ready until it leaves, so a stale bit is only late,
+  // and the slot that is leaving now is masked here.
   always @(*) begin
     for (i = 0; i < W; i = i + 1) begin
-      leave_ready[i] = valid_reg[i] && finished_reg[i] && !queued_reg[i]
+      leave_found[i] = valid_reg[i] && finished_reg[i] && !queued_reg[i]
           && (!pair_reg[i] || finished_reg[partner_reg[i]]);
     end
-    leave_ready = leave_ready & ~leave_mask;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      leave_ready_reg <= {W{1'b0}};
+    end else begin
+      leave_ready_reg <= leave_found & ~leave_mask;
+    end
+  end
+
+  always @(*) begin
+    leave_ready = leave_ready_reg & ~leave_mask;
     leave_upper = leave_ready & ({W{1'b1}} << leave_rr_reg);
     leave_pick_valid = (leave_ready != {W{1'b0}}) && (cpl_room > {1'b0, leave_valid_reg});
     leave_pick = {SLOT_W{1'b0}};
