@@ -242,9 +242,19 @@ module dbf_ntt_layer #(
     end
   endgenerate
 
+  // each twiddle multiplier runs on its own gated clock
+  wire rec_clk;
+
+  dbf_clock_gate u_rec_gate (
+      .clk_in     (clk),
+      .enable     (twiddle_copy[SLOTS]),
+      .test_enable(1'b0),
+      .clk_out    (rec_clk)
+  );
+
   dbf_mont_mul u_rec_mul (
-      .clk      (clk),
-      .enable   (twiddle_copy[SLOTS]),
+      .clk      (rec_clk),
+      .enable   (1'b1),
       .a        (beat_reg),
       .b        (step_reg),
       .q        (launch_q),
@@ -258,9 +268,18 @@ module dbf_ntt_layer #(
   genvar s;
   generate
     for (s = 0; s < SLOTS; s = s + 1) begin : g_former
+      wire former_clk;
+
+      dbf_clock_gate u_gate (
+          .clk_in     (clk),
+          .enable     (twiddle_copy[s]),
+          .test_enable(1'b0),
+          .clk_out    (former_clk)
+      );
+
       dbf_mont_mul u_mul (
-          .clk      (clk),
-          .enable   (twiddle_copy[s]),
+          .clk      (former_clk),
+          .enable   (1'b1),
           .a        (pos_reg[s]),
           .b        (beat_reg),
           .q        (launch_q),
