@@ -127,17 +127,21 @@ because up to two more rows can be pushed before the decision takes effect,
 and the queue has seven rows. Row data for pass one is always in the join
 queue when its beat reaches stage 8 (see below), so the decision does not
 look at it, and the bound checker asserts that it is never missing. Every
-multiplier and adder of a layer is enabled only while a valid beat is inside
-that layer, so idle multipliers hold their inputs.
+butterfly and every twiddle multiplier runs on its own clock gate
+(``dbf_clock_gate``), which is open only in a cycle in which the pipe moves
+and a valid beat is inside that layer, so idle multipliers hold their inputs
+and the enable reaches one gate cell per instance.
 
 The decision is registered in one root copy per group of consumers and again
 in leaf copies (``dbf_copy_reg``), each of which enables at most 32 bits: a
-32-bit slice of one stage's tag, 32 stage valid bits, one lane of the layer
-input or output register, or one group of 32 butterflies. The root copies
+32-bit slice of one stage's tag, 32 stage valid bits, or one lane of the
+layer input or output register. The root copies
 therefore hold the value of ``advance`` for the next cycle. The valid bits
 of the next cycle are formed from the current leaf copies, and each layer
 gets its launch, twiddle, butterfly and recurrence enables one cycle ahead
-as the root copy ANDed with those bits, which it registers in its own copies.
+as the root copy ANDed with those bits, which it registers in its own copies:
+one per launch word, one per twiddle multiplier, one per group of 32
+butterflies and one per recurrence slot.
 
 Pass-one rows read from the scratchpad return ``DBF_SPM_RD_LATENCY`` cycles
 after the grant and are placed in a ten-row join queue. The queue input
