@@ -13,10 +13,13 @@ module dbf_copy_reg #(
   genvar copy;
   generate
     for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
-      // kept apart so that synthesis does not merge the copies back into one net
+      // kept apart so that synthesis does not merge the copies back into one
+      // net. The attribute goes on the process too, because Yosys merges equal
+      // flip-flops whose output wire alone is kept.
       (* keep *) reg [WIDTH-1:0] copy_reg;
 
       if (RESET != 0) begin : g_reset
+        (* keep *)
         always @(posedge clk) begin
           if (rst) begin
             copy_reg <= RESET_VALUE;
@@ -25,6 +28,7 @@ module dbf_copy_reg #(
           end
         end
       end else begin : g_data
+        (* keep *)
         always @(posedge clk) begin
           copy_reg <= d;
         end
