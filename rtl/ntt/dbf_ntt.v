@@ -251,7 +251,7 @@ module dbf_ntt #(
   localparam TAG_LEAVES = (TAG_COPIES + COPY_LOADS - 1) / COPY_LOADS;
   localparam VALID_COPIES = (STAGES + COPY_LOADS - 1) / COPY_LOADS;
   localparam LANE_LEAVES = (LANES + COPY_LOADS - 1) / COPY_LOADS;
-  localparam MISC_COPIES = 4 + LOG_L;
+  localparam MISC_COPIES = 5 + LOG_L;
 
   localparam ROOT_TAG = 0;
   localparam ROOT_VALID = ROOT_TAG + TAG_LEAVES;
@@ -266,8 +266,9 @@ module dbf_ntt #(
   localparam MISC_SCHED = 0;
   localparam MISC_QUEUE = 1;
   localparam MISC_AHEAD = 2;
-  localparam MISC_PASS2 = 3;
-  localparam MISC_READ = 4;
+  localparam MISC_OUT_AHEAD = 3;
+  localparam MISC_PASS2 = 4;
+  localparam MISC_READ = 5;
 
   wire [$clog2(OUT_DEPTH + 1)-1:0] out_count;
   wire advance_decision = (out_count <= OUT_LIMIT[$clog2(OUT_DEPTH+1)-1:0]);
@@ -390,10 +391,9 @@ module dbf_ntt #(
   end
 
   // stage views one and two cycles ahead, the second from the root copy
-  wire ahead_advance = misc_advance[MISC_AHEAD];
   wire ahead_root = advance_root[ROOT_AHEAD];
-  wire [TAG_W-1:0] join_ahead = ahead_advance ? tag[JOIN-2] : tag[JOIN-1];
-  wire [TAG_W-1:0] out_ahead = ahead_advance ? tag[OUT-1] : tag[OUT];
+  wire [TAG_W-1:0] join_ahead = misc_advance[MISC_AHEAD] ? tag[JOIN-2] : tag[JOIN-1];
+  wire [TAG_W-1:0] out_ahead = misc_advance[MISC_OUT_AHEAD] ? tag[OUT-1] : tag[OUT];
   wire [OUT:0] pass2_at;
   wire [OUT:1] pass2_next;
 
