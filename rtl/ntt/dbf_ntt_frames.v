@@ -28,6 +28,8 @@ module dbf_ntt_frames #(
   localparam ROW_SHIFT = LOG_L - 3;
   localparam GROUPS = LANES / GROUP_LANES;
   localparam ADDRESS_W = FRAME_W + 2 * LOG_L;
+  localparam ADVANCE_BANKS = (LANES < 4) ? LANES : 4;
+  localparam ADVANCE_COPIES = LANES / ADVANCE_BANKS;
 
   localparam integer FRAME_LIMIT_VALUE = FRAME_ROWS;
   localparam [FRAME_W-1:0] FRAME_LIMIT = FRAME_LIMIT_VALUE[FRAME_W-1:0];
@@ -44,10 +46,10 @@ module dbf_ntt_frames #(
   wire [LOG_L-1:0] rd_span = rd_uniform ? {LOG_L{1'b0}} : rd_rows - 1'b1;
   wire [LOG_L-1:0] wr_span = wr_uniform ? {LOG_L{1'b0}} : wr_rows - 1'b1;
 
-  // group copies of the advance, the valid bits and the addresses, each
-  // taken one cycle ahead; the valid bits arrive two cycles ahead because
-  // they pass a bank copy too
-  wire [GROUPS-1:0] group_advance;
+  // copies of the advance, the valid bits and the addresses, taken one
+  // cycle ahead. The valid bits arrive two cycles ahead because they pass
+  // a bank copy too.
+  wire [ADVANCE_COPIES-1:0] bank_advance;
   wire [GROUPS-1:0] rd_valid_copy;
   wire [GROUPS-1:0] wr_valid_copy;
   wire [GROUPS*ADDRESS_W-1:0] rd_address_copy;
@@ -55,13 +57,15 @@ module dbf_ntt_frames #(
   wire [LANES-1:0] rd_bank_valid;
   wire [LANES-1:0] wr_bank_valid;
 
+  // a bank's enables reach every tile of its RAM, so one advance copy
+  // serves four banks rather than a whole group
   dbf_copy_reg #(
-      .COPIES(GROUPS)
+      .COPIES(ADVANCE_COPIES)
   ) u_advance_copy (
       .clk(clk),
       .rst(rst),
       .d  (advance_ahead),
-      .q  (group_advance)
+      .q  (bank_advance)
   );
 
   dbf_copy_reg #(
@@ -153,10 +157,10 @@ module dbf_ntt_frames #(
         ) u_bank (
             .clk    (clk),
             .sleep  (1'b0),
-            .rd_en  (rd_bank_valid[b] && group_advance[g]),
+            .rd_en  (rd_bank_valid[b] && bank_advance[b/ADVANCE_BANKS]),
             .rd_addr(rd_row),
             .rd_data(rd_data[WORD_W*b+:WORD_W]),
-            .wr_en  (wr_bank_valid[b] && group_advance[g]),
+            .wr_en  (wr_bank_valid[b] && bank_advance[b/ADVANCE_BANKS]),
             .wr_addr(wr_row),
             .wr_data(wr_data[WORD_W*b+:WORD_W])
         );
