@@ -249,7 +249,10 @@ module dbf_ntt #(
   localparam TAG_CHUNKS = (TAG_W + COPY_LOADS - 1) / COPY_LOADS;
   localparam TAG_COPIES = STAGES * TAG_CHUNKS;
   localparam TAG_LEAVES = (TAG_COPIES + COPY_LOADS - 1) / COPY_LOADS;
-  localparam VALID_COPIES = (STAGES + COPY_LOADS - 1) / COPY_LOADS;
+  // a stage valid bit feeds its own select and the look-ahead logic, so one
+  // copy serves half as many stages as it would bits
+  localparam VALID_STAGES = COPY_LOADS / 2;
+  localparam VALID_COPIES = (STAGES + VALID_STAGES - 1) / VALID_STAGES;
   localparam LANE_LEAVES = (LANES + COPY_LOADS - 1) / COPY_LOADS;
   localparam MISC_COPIES = 5 + LOG_L;
 
@@ -357,7 +360,7 @@ module dbf_ntt #(
     for (s = 0; s <= OUT; s = s + 1) begin : g_stage
       reg  [TAG_W-1:0] tag_reg;
       wire [TAG_W-1:0] tag_in;
-      wire             stage_advance = valid_advance[s/COPY_LOADS];
+      wire             stage_advance = valid_advance[s/VALID_STAGES];
 
       if (s == 0) begin : g_first
         assign tag_in = beat_tag;
