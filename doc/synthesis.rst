@@ -114,6 +114,38 @@ element-wise unit at the reduced size and a full-size NTT frame bank
 unbuffered netlists by Yosys ``equiv_simple`` outside the make targets, and
 every output and register input was proved equal.
 
+Register fan-out check
+----------------------
+
+Before it builds any tree, ``syn/buffer_fanout.tcl`` counts the loads of
+every net that a flip-flop of the module drives and writes the largest to
+``buf/<module>.fanout`` in the build folder. Loads are counted through the
+buffers and inverters that synthesis placed after the flip-flop (an ASAP7
+flip-flop has an inverted output), a child or macro input counts as one
+load and an output port as one. An output of a child ``dbf_copy_reg``
+counts as a register of the parent, because each copy block is a module of
+its own in the split. Nets whose names contain ``rst`` or
+``reset`` are counted apart, because their trees are built like that of the
+clock. ``syn/fanout_summary.tcl`` then reads the file of every module of the
+split, writes all of them, largest first, to ``fanout.rpt``, and prints the
+ten largest and one line::
+
+    FIGURE largest register fan-out before buffering (loads): measured <n> (<module> <net>), target 64
+
+with the number of modules above 64. A module without its file or with a
+line that does not parse fails the target. ``make synth-cluster-reduced``
+and ``make synth`` run the summary after the buffering step, and ``make
+synth-spm``, ``make synth-ntt`` and ``make synth-ntt_frames`` print the same
+line for their one module through ``syn/report_fanout.tcl``, which fails if
+the line is missing. The goal of 64 loads is a figure of the check, not a
+limit that stops the flow. The summary was run on the buffered netlists of
+the reduced frames module and its copy and RAM children only (largest 27
+loads), and it failed as intended with one module's file removed and with
+one line made unreadable. Neither ``make synth`` nor ``make
+synth-cluster-reduced`` has been run with it. The command processor split
+of ``make synth-cp`` cannot be buffered, because it writes an empty stub for
+the clock-gate wrapper, which the buffering step cannot read.
+
 Timing
 ------
 
@@ -197,14 +229,15 @@ Targets
      - Result
    * - ``make synth-cluster-reduced``
      - reduced
-     - leaf cells per top-level instance, the ten worst endpoints and the
-       worst path in full
+     - the register fan-out summary, then leaf cells per top-level instance,
+       the ten worst endpoints and the worst path in full
    * - ``make synth-unit-reduced SYN_UNIT=<module>``
      - reduced, one unit
      - the worst path of the unit, its worst slack and total negative slack
    * - ``make synth``
      - full
-     - leaf cells per top-level instance once every module is synthesized,
+     - the register fan-out summary, and leaf cells per top-level instance
+       once every module is synthesized,
        then the ten worst paths over all modules, each with its module and
        the number of instances of that module, and the worst slack of every
        level of the bottom-up order (leaf modules at level 0, ``dbf_cluster``
@@ -220,7 +253,7 @@ Targets
    * - ``make synth-spm``, ``make synth-ntt``, ``make synth-ntt_frames``
      - full, one module
      - cells of the module and its 20 nets with the most loads, without
-       timing
+       timing, and the register fan-out line
    * - ``make synth-ewu_fanout``, ``make synth-p2u_fanout``,
        ``make synth-aut_fanout``
      - full unit (256 lanes)
@@ -494,7 +527,39 @@ NTT pipe, which enables every stage register. In ``dbf_ntt`` the largest
 ``advance`` net grew from 21,207 to 29,613 gate inputs, because the layer
 input and output registers now load on ``advance`` alone instead of on
 ``advance`` and a stage valid, whose own net reached 8,193 inputs.
-doc/known_issues.rst lists both.
+doc/known_issues.rst lists the write grants.
+
+The NTT stall is now decided two cycles ahead and reaches the stage
+registers through root and leaf copies (doc/ntt.rst), the frames read and
+write only as their beat moves, and the butterflies and twiddle multipliers
+run on their own clock gates. The same two targets, run on that tree after
+``dbf_copy_reg`` was given the ``keep`` attribute on its processes, give the
+figures below. The register line counts through buffers and inverters, the
+other columns through buffers alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Cells
+     - Largest net
+     - Register fan-out line
+   * - ``make synth-ntt``
+     - 149,601
+     - 64 (a lane copy of ``advance`` for the output register)
+     - 64 (a lane copy of ``advance`` for the layer input register)
+   * - ``make synth-ntt_frames``
+     - 75,721
+     - 163 (a combinational enable inside a bank's RAM wrapper)
+     - 44 (a copy of ``advance`` for four banks)
+
+Before ``keep`` was placed on the processes of ``dbf_copy_reg``, Yosys
+merged equal copies into one flip-flop, and the first run of ``make
+synth-ntt_frames`` on this tree found a frame address copy with 434 loads.
+Each lane copy in ``dbf_ntt`` enables 32 bits, and each enabled bit becomes
+two gates, so the copies reach the goal of 64 exactly. The nets inside the
+butterflies and multipliers are not measured by these targets, because the
+layers are black boxes in ``make synth-ntt``.
 
 Lane fan-out
 ------------
