@@ -37,9 +37,10 @@ Pipeline
 An instruction takes the stages below from the fetch buffer to its unit. Every
 stage ends in a register. The deepest logic is in window entry (a compare of
 the new ranges with every slot) and in the leave stage (status, cancellation
-and the next ready bits). At the full size the command processor meets
-2.5 ns without placement, and its least margin (30.3 ps) is in the choice of
-the next slot to leave (doc/synthesis.rst).
+and the next ready bits). At the full size the command processor met
+2.5 ns without placement with a least margin of 30.3 ps, in the choice of
+the next slot to leave (doc/synthesis.rst), before that choice was split
+over two cycles as described under Finish and leave.
 
 .. list-table::
    :header-rows: 1

@@ -37,7 +37,7 @@ Missed or unmeasured targets
    * - Quiesced power under 5% of NTT-busy power (OpenSTA report_power with post-synthesis activity)
      - Not measured, because no reduced-size netlist has been simulated for activity.
    * - Timing at 2.5 ns
-     - Not shown for the whole full-size cluster. The issue stage of the command processor missed by 165.9 ps at the full size (total -1,179.5 ps, ``make synth-unit-full``), a logic path from the head of one unit's issue queue through the window's partner lookups, the pair compare and the round-robin select to the pop of another unit's queue. The issue stage now keeps each queue head in a register with its partner, and synthesized alone at full size it meets 2.5 ns by 1,254.1 ps between registers and by 444.9 ps through the port budgets (``make synth-cp_issue``). The whole full-size command processor, split at its own modules and linked without buffer trees (``make synth-cp``), meets 2.5 ns with no negative slack, and its worst path (30.3 ps) is the window's leave choice. The whole reduced cluster missed by 205.0 ps without buffer trees (``make synth-cluster-reduced`` before the fan-out buffering), through the unbuffered compute-domain reset net into the power manager's clock-gate ready logic. With buffer trees in every module the whole reduced cluster meets 2.5 ns by 171.8 ps (``make synth-cluster-reduced``), its worst path running from an issue queue into the command window's ready bits. The full-size NTT, scratchpad, power-of-two, element-wise and automorphism units meet 2.5 ns with their subtrees (655.5 ps at worst), and the full-size paths between units, the array unit and the top level have not been timed. All figures are without placement, with buffer trees built by the flow in place of those of placement. Reset nets are a false path (doc/synthesis.rst). These timing runs were made on the tree before the scratchpad, NTT, element-wise, power-of-two and automorphism units were given their register copies (``make synth-spm``, ``make synth-ntt``, ``make synth-ntt_frames``, ``make synth-ewu_fanout``, ``make synth-p2u_fanout``, ``make synth-aut_fanout``), and have not been repeated since.
+     - Not shown for the whole full-size cluster. The issue stage of the command processor missed by 165.9 ps at the full size (total -1,179.5 ps, ``make synth-unit-full``), a logic path from the head of one unit's issue queue through the window's partner lookups, the pair compare and the round-robin select to the pop of another unit's queue. The issue stage now keeps each queue head in a register with its partner, and synthesized alone at full size it meets 2.5 ns by 1,254.1 ps between registers and by 444.9 ps through the port budgets (``make synth-cp_issue``). The whole full-size command processor, split at its own modules and linked without buffer trees (``make synth-cp``), met 2.5 ns with no negative slack, its worst path (30.3 ps) being the window's leave choice, before the leave choice was changed (see "Window leave choice at full size" below). The whole reduced cluster missed by 205.0 ps without buffer trees (``make synth-cluster-reduced`` before the fan-out buffering), through the unbuffered compute-domain reset net into the power manager's clock-gate ready logic. With buffer trees in every module the whole reduced cluster meets 2.5 ns by 171.8 ps (``make synth-cluster-reduced``), its worst path running from an issue queue into the command window's ready bits. The full-size NTT, scratchpad, power-of-two, element-wise and automorphism units meet 2.5 ns with their subtrees (655.5 ps at worst), and the full-size paths between units, the array unit and the top level have not been timed. All figures are without placement, with buffer trees built by the flow in place of those of placement. Reset nets are a false path (doc/synthesis.rst). These timing runs were made on the tree before the scratchpad, NTT, element-wise, power-of-two and automorphism units were given their register copies (``make synth-spm``, ``make synth-ntt``, ``make synth-ntt_frames``, ``make synth-ewu_fanout``, ``make synth-p2u_fanout``, ``make synth-aut_fanout``), and have not been repeated since.
    * - CI time under 30 minutes on eight cores
      - Met by one of two runs, with little margin. Two runs of ``.ci/run`` on the released RTL took 1,962 s and 1,747 s on eight cores, each beside a lower-priority simulator build for part of the time (doc/verification.rst, "Results"). The test stage sets the length. The full-size two-cluster simulator takes about 1,310 to 1,380 s to build, about 1,160 to 1,200 s of it in Verilator's single conversion of the full-size design, and its longest test, ``top_ntt_throughput`` (32 limbs of ``2^16``), then runs for 414 to 558 s. Running a shorter NTT stream in CI, with the 32-limb stream as a target of its own, and cutting the conversion time of the full-size testbench are the next steps to gain margin. A two-core machine has not been tried.
 
@@ -110,17 +110,19 @@ Weaknesses
    * - Enable fan-out after mapping
      - A register copy in the array core enables at most 32 bits, but ASAP7 has no enable flip-flop or 2:1 multiplexer, so each enabled bit becomes two gates and a copy reaches up to 66 gate inputs (``make synth-msa_array``), which synthesis buffers. Inside the PE and the edge reducer one stage valid enables a whole stage and reaches up to 133 and 155 gate inputs. None of these has been checked after placement.
    * - Top-level tests after the scratchpad and NTT copies
-     - The copies of the scratchpad read row and enables and of the NTT frame addresses, join select and output pass flag passed the unit tests of both sizes, but no top-level test of either size has been run with them, because the machine's memory was not free for the top-level simulator builds during this release (doc/verification.rst).
+     - The copies of the scratchpad read row and enables passed the unit tests of both sizes, but no top-level test has been run with them. The NTT stall copies, result and join queues behind the RAM wrapper, butterfly clock gates and the registered leave choice pass ``make test-ntt``, ``make test-ntt_full``, ``make test-cp_directed`` and ``make test-cp_random``. No full-size top-level test (``top_ntt_throughput``, ``top_size_change``) and no ``cp_random_full`` has been run on them, because the lock for full-size builds was held by other builds for most of the time.
    * - Scratchpad write grants
      - A write is granted and merged into the lanes in the same cycle, so each write grant reaches the merge and the load enables of every lane it can claim, up to 10,183 gate inputs for one grant bit after mapping (``make synth-spm``). The write mode and valid of each client reach the claim logic of all 256 lanes in the same way. Copies would need a registered stage ahead of the merge, which delays every write by a cycle and needs a second forwarding path to keep the read and write order of doc/spm.rst, so none has been added.
    * - Scratchpad networks, sleep and bank tiles
      - Inside each half of the read and write networks a switch setting is formed from ``k`` and ``c`` and drives every switch of its stage, up to 128 switches of 32 or 33 bits at stage 0. The sleep controller takes ``sleep_enable``, the wake request and the read claim as single nets into all 256 banks. A full-size bank of 32,768 words is built from 256 tiles of the 128 x 64 register-file macro, and the RAM wrapper connects its address, enable and data ports to every tile, so a per-bank register still reaches 256 macro pins per bit inside its bank. These nets are not measured by ``make synth-spm``, which keeps the networks, the sleep controller and the RAM wrapper as black boxes.
-   * - NTT advance
-     - The NTT pipe decides in each cycle, from the result-queue count and the join queue, whether all its stages move, and ``advance`` enables every stage register of the unit. In ``dbf_ntt`` alone it reaches 29,613 gate inputs (``make synth-ntt``), and it also enters every layer and the frames (1,927 gate inputs there, ``make synth-ntt_frames``). It can be spread over registered copies only if the stall is decided two or more cycles ahead, which needs more result-queue slack and a change to the scheduler's read requests, so it has not been done.
-   * - NTT join queue
-     - The join queue is a ``dbf_fifo`` of ten 8,192-bit entries, whose write enable of each entry is decoded once from the write pointer and drives the whole entry. This is known from reading the code and is not measured by ``make synth-ntt``, which keeps the FIFO as a black box.
-   * - NTT frame writes in a stall
-     - A frame write is repeated in every cycle in which its beat waits at the last stage, so that the write enable does not depend on ``advance``. This leaves the row unchanged but spends write power on every repeat. The pipe stands only while the result queue is nearly full.
+   * - NTT enables decided a cycle ahead
+     - The stall decision of the NTT pipe is one net from the result-queue count into its 44 root copies at full size, and the launch and twiddle enables that ``dbf_ntt`` forms for each layer a cycle ahead reach up to 130 and 129 copy registers in layers 0 and 7. These nets are combinational, not driven by a register, and are left to the buffering of synthesis and placement.
+   * - NTT launch word
+     - Inside each layer the beat-factor register feeds every twiddle multiplier of the layer, up to 129 at full size, so each of its bits has that many loads. This is known from reading the code. ``make synth-ntt`` keeps the layers as black boxes and does not measure it.
+   * - NTT clock gates
+     - Every butterfly and twiddle multiplier of the NTT has its own clock gate, 1,512 at full size. Their clock trees and the setup of their enables have not been timed after placement.
+   * - NTT chain input
+     - The chained rows enter the NTT through a two-row skid buffer of flops (16,384 bits at full size), whose load enable reaches every bit of a row.
    * - Full-size elaboration memory
      - Read with ``read_slang --keep-hierarchy``, the full size needed about 6 GB, because Yosys kept one module per instance, and on a machine shared with other builds it was killed by the kernel for lack of memory. ``make elab-full`` now goes through the Verilog front end of Yosys, which derives one module per parameter set. Its memory at the full size has not been measured. Through the same front end the reduced size, flattened, peaked at 1.47 GB.
    * - Array split mode at the reduced size
@@ -134,6 +136,6 @@ Weaknesses
    * - SEND status
      - A SEND that ends OK has sent every row. Only the RECV status says that the rows arrived.
    * - Window leave choice at full size
-     - The leave choice of the 64-entry window reads each slot's partner field and the partner's finished bit before its round robin, and meets 2.5 ns by only 30.3 ps without placement (``make synth-cp``). Wires and clock skew after layout will likely take more than that.
+     - The leave choice of the 64-entry window met 2.5 ns by only 30.3 ps without placement (``make synth-cp``), and no form of it has yet been shown to meet the goal of 150 ps. Its ready bits are now registered a cycle ahead. The first form of that change, which still masked the leaving slot in the choice, missed by 147.0 ps (``make synth-cp``), on a path from ``leave_valid_reg`` through the unbuffered leave mask and a priority chain of about 60 gates, because the whole command processor is linked there without buffer trees. The present form drops the picked slot from the ready bits in one-hot form and encodes the pick with OR trees. It passes ``make test-cp_directed`` and ``make test-cp_random``, but ``make synth-cp`` had not finished on it when this list was written, so its margin is not known.
    * - Flop FIFOs over 4,096 bits
-     - FIFOs of the memory unit (4,104 and 8,240 bits at the reduced size), the NTT (5,120 and 8,768) and the element-wise operand queue (5,180, about 82 kbit at full size) are flops and will need RAM macros for layout.
+     - FIFOs of the memory unit (4,104 and 8,240 bits at the reduced size) and the element-wise operand queue (5,180, about 82 kbit at full size) are flops and will need RAM macros for layout.
