@@ -225,8 +225,11 @@ before either leaves. An OK half whose partner failed leaves with
 The ready bits of the leave choice are registered from the slot state of the
 cycle before, so the partner lookup and the round robin fall in different
 cycles. A slot that is ready stays ready until it leaves, so a registered bit
-is never wrong, only one cycle late, and the slot that is leaving in the
-current cycle is masked from both the registered bits and the choice.
+is never wrong, only one cycle late. The slot picked in a cycle is cleared
+from the registered bits at the same edge, so the slot that is leaving is
+never in the bits that the choice reads. The choice takes the first ready
+slot at or above the round-robin pointer, or else the first ready slot, in
+one-hot form, and encodes it to a slot number.
 
 In the leave cycle the slot's column is cleared from every dependency and age
 row, its record is queued, and the poison bits of its written buffers are
