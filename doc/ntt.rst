@@ -134,8 +134,8 @@ and the enable reaches one gate cell per instance.
 
 The decision is registered in one root copy per group of consumers and again
 in leaf copies (``dbf_copy_reg``), each of which enables at most 32 bits: a
-32-bit slice of one stage's tag, 32 stage valid bits, or one lane of the
-layer input or output register. The root copies
+32-bit slice of one stage's tag, the valid bits of 16 stages, or one lane of
+the layer input or output register. The root copies
 therefore hold the value of ``advance`` for the next cycle. The valid bits
 of the next cycle are formed from the current leaf copies, and each layer
 gets its launch, twiddle, butterfly and recurrence enables one cycle ahead
@@ -288,7 +288,7 @@ The frames keep their own copies of ``start``, the beat index and ``span``
 for the read beat and for the write beat, one copy per group of 8 banks,
 and compute every bank's row from the copy of its group. The read and write
 valid bits pass through one more copy per bank, and ``advance`` through one
-copy per group. ``dbf_ntt`` forms these inputs from the stage tags one cycle
+copy per four banks, because a bank's enables reach every tile of its RAM. ``dbf_ntt`` forms these inputs from the stage tags one cycle
 ahead (addresses) and two cycles ahead (valid bits), so that every copy
 equals the state of the stage it mirrors.
 
