@@ -268,7 +268,7 @@ module dbf_ntt #(
 
   localparam MISC_SCHED = 0;
   localparam MISC_QUEUE = 1;
-  localparam MISC_AHEAD = 2;
+  localparam MISC_JOIN_AHEAD = 2;
   localparam MISC_OUT_AHEAD = 3;
   localparam MISC_PASS2 = 4;
   localparam MISC_READ = 5;
@@ -395,7 +395,7 @@ module dbf_ntt #(
 
   // stage views one and two cycles ahead, the second from the root copy
   wire ahead_root = advance_root[ROOT_AHEAD];
-  wire [TAG_W-1:0] join_ahead = misc_advance[MISC_AHEAD] ? tag[JOIN-2] : tag[JOIN-1];
+  wire [TAG_W-1:0] join_ahead = misc_advance[MISC_JOIN_AHEAD] ? tag[JOIN-2] : tag[JOIN-1];
   wire [TAG_W-1:0] out_ahead = misc_advance[MISC_OUT_AHEAD] ? tag[OUT-1] : tag[OUT];
   wire [OUT:0] pass2_at;
   wire [OUT:1] pass2_next;
