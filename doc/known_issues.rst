@@ -116,7 +116,7 @@ Weaknesses
    * - Scratchpad networks, sleep and bank tiles
      - Inside each half of the read and write networks a switch setting is formed from ``k`` and ``c`` and drives every switch of its stage, up to 128 switches of 32 or 33 bits at stage 0. The sleep controller takes ``sleep_enable``, the wake request and the read claim as single nets into all 256 banks. A full-size bank of 32,768 words is built from 256 tiles of the 128 x 64 register-file macro, and the RAM wrapper connects its address, enable and data ports to every tile, so a per-bank register still reaches 256 macro pins per bit inside its bank. These nets are not measured by ``make synth-spm``, which keeps the networks, the sleep controller and the RAM wrapper as black boxes.
    * - NTT enables decided a cycle ahead
-     - The stall decision of the NTT pipe is one net from the result-queue count into its 44 root copies at full size, and the launch and twiddle enables that ``dbf_ntt`` forms for each layer a cycle ahead reach up to 130 and 129 copy registers in layers 0 and 7. These nets are combinational, not driven by a register, and are left to the buffering of synthesis and placement.
+     - The stall decision of the NTT pipe is one net from the result-queue count into its 43 root copies at full size, and the launch and twiddle enables that ``dbf_ntt`` forms for each layer a cycle ahead reach up to 130 and 129 copy registers in layers 0 and 7. These nets are combinational, not driven by a register, and are left to the buffering of synthesis and placement.
    * - NTT launch word
      - Inside each layer the beat-factor register feeds every twiddle multiplier of the layer, up to 129 at full size, so each of its bits has that many loads. This is known from reading the code. ``make synth-ntt`` keeps the layers as black boxes and does not measure it.
    * - NTT clock gates
