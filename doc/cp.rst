@@ -37,10 +37,11 @@ Pipeline
 An instruction takes the stages below from the fetch buffer to its unit. Every
 stage ends in a register. The deepest logic is in window entry (a compare of
 the new ranges with every slot) and in the leave stage (status, cancellation
-and the next ready bits). At the full size the command processor met
-2.5 ns without placement with a least margin of 30.3 ps, in the choice of
-the next slot to leave (doc/synthesis.rst), before that choice was split
-over two cycles as described under Finish and leave.
+and the next ready bits). At the full size the command processor meets
+2.5 ns without placement, with 438.8 ps to spare between registers and
+370.0 ps from its inputs (doc/synthesis.rst). The choice of the next slot
+to leave, which had the least margin (30.3 ps), is split over two cycles as
+described under Finish and leave.
 
 .. list-table::
    :header-rows: 1

@@ -37,7 +37,7 @@ Missed or unmeasured targets
    * - Quiesced power under 5% of NTT-busy power (OpenSTA report_power with post-synthesis activity)
      - Not measured, because no reduced-size netlist has been simulated for activity.
    * - Timing at 2.5 ns
-     - Not shown for the whole full-size cluster. The issue stage of the command processor missed by 165.9 ps at the full size (total -1,179.5 ps, ``make synth-unit-full``), a logic path from the head of one unit's issue queue through the window's partner lookups, the pair compare and the round-robin select to the pop of another unit's queue. The issue stage now keeps each queue head in a register with its partner, and synthesized alone at full size it meets 2.5 ns by 1,254.1 ps between registers and by 444.9 ps through the port budgets (``make synth-cp_issue``). The whole full-size command processor, split at its own modules and linked without buffer trees (``make synth-cp``), met 2.5 ns with no negative slack, its worst path (30.3 ps) being the window's leave choice, before the leave choice was changed (see "Window leave choice at full size" below). The whole reduced cluster missed by 205.0 ps without buffer trees (``make synth-cluster-reduced`` before the fan-out buffering), through the unbuffered compute-domain reset net into the power manager's clock-gate ready logic. With buffer trees in every module the whole reduced cluster meets 2.5 ns by 171.8 ps (``make synth-cluster-reduced``), its worst path running from an issue queue into the command window's ready bits. The full-size NTT, scratchpad, power-of-two, element-wise and automorphism units meet 2.5 ns with their subtrees (655.5 ps at worst), and the full-size paths between units, the array unit and the top level have not been timed. All figures are without placement, with buffer trees built by the flow in place of those of placement. Reset nets are a false path (doc/synthesis.rst). These timing runs were made on the tree before the scratchpad, NTT, element-wise, power-of-two and automorphism units were given their register copies (``make synth-spm``, ``make synth-ntt``, ``make synth-ntt_frames``, ``make synth-ewu_fanout``, ``make synth-p2u_fanout``, ``make synth-aut_fanout``), and have not been repeated since.
+     - Not shown for the whole full-size cluster. The issue stage of the command processor missed by 165.9 ps at the full size (total -1,179.5 ps, ``make synth-unit-full``), a logic path from the head of one unit's issue queue through the window's partner lookups, the pair compare and the round-robin select to the pop of another unit's queue. The issue stage now keeps each queue head in a register with its partner, and synthesized alone at full size it meets 2.5 ns by 1,254.1 ps between registers and by 444.9 ps through the port budgets (``make synth-cp_issue``). The whole full-size command processor, split at its own modules and linked without buffer trees (``make synth-cp``), meets 2.5 ns with no negative slack, by 370.0 ps from its inputs and by 438.8 ps between registers, since the window's leave choice (30.3 ps before) was split over two cycles. The whole reduced cluster missed by 205.0 ps without buffer trees (``make synth-cluster-reduced`` before the fan-out buffering), through the unbuffered compute-domain reset net into the power manager's clock-gate ready logic. With buffer trees in every module the whole reduced cluster meets 2.5 ns by 171.8 ps (``make synth-cluster-reduced``), its worst path running from an issue queue into the command window's ready bits. The full-size NTT, scratchpad, power-of-two, element-wise and automorphism units meet 2.5 ns with their subtrees (655.5 ps at worst), and the full-size paths between units, the array unit and the top level have not been timed. All figures are without placement, with buffer trees built by the flow in place of those of placement. Reset nets are a false path (doc/synthesis.rst). These timing runs were made on the tree before the scratchpad, NTT, element-wise, power-of-two and automorphism units were given their register copies (``make synth-spm``, ``make synth-ntt``, ``make synth-ntt_frames``, ``make synth-ewu_fanout``, ``make synth-p2u_fanout``, ``make synth-aut_fanout``), and have not been repeated since.
    * - CI time under 30 minutes on eight cores
      - Met by one of two runs, with little margin. Two runs of ``.ci/run`` on the released RTL took 1,962 s and 1,747 s on eight cores, each beside a lower-priority simulator build for part of the time (doc/verification.rst, "Results"). The test stage sets the length. The full-size two-cluster simulator takes about 1,310 to 1,380 s to build, about 1,160 to 1,200 s of it in Verilator's single conversion of the full-size design, and its longest test, ``top_ntt_throughput`` (32 limbs of ``2^16``), then runs for 414 to 558 s. Running a shorter NTT stream in CI, with the 32-limb stream as a target of its own, and cutting the conversion time of the full-size testbench are the next steps to gain margin. A two-core machine has not been tried.
 
@@ -135,7 +135,5 @@ Weaknesses
      - The Murphi model covers two clusters and does not cover the wrap of the 8-bit receive number.
    * - SEND status
      - A SEND that ends OK has sent every row. Only the RECV status says that the rows arrived.
-   * - Window leave choice at full size
-     - The leave choice of the 64-entry window met 2.5 ns by only 30.3 ps without placement (``make synth-cp``), and no form of it has yet been shown to meet the goal of 150 ps. Its ready bits are now registered a cycle ahead. The first form of that change, which still masked the leaving slot in the choice, missed by 147.0 ps (``make synth-cp``), on a path from ``leave_valid_reg`` through the unbuffered leave mask and a priority chain of about 60 gates, because the whole command processor is linked there without buffer trees. The present form drops the picked slot from the ready bits in one-hot form and encodes the pick with OR trees. It passes ``make test-cp_directed`` and ``make test-cp_random``, but ``make synth-cp`` had not finished on it when this list was written, so its margin is not known.
    * - Flop FIFOs over 4,096 bits
      - FIFOs of the memory unit (4,104 and 8,240 bits at the reduced size) and the element-wise operand queue (5,180, about 82 kbit at full size) are flops and will need RAM macros for layout.

@@ -389,13 +389,17 @@ wider round-robin pointer) and 4.2% fewer cells. Each synthesis run needed 7
 to 9 minutes of processor time and at most 0.7 GB.
 
 ``make synth-cp`` meets 2.5 ns over the whole full-size command processor
-with no negative slack. Its worst path lies in the window and not in the
-issue stage: the leave choice reads each slot's partner field, the
-partner's finished bit and the leave round robin, and reaches the leave
-pointer with 30.3 ps to spare. With the modules other than the window, the
-issue stage and the top level taken from the cache, the run took 26 minutes
-on the shared machine with three module jobs at a time, most of it in the
-window's synthesis, and no process used more than 2.4 GB.
+with no negative slack. Before the window's leave choice was split over two
+cycles (doc/cp.rst, "Finish and leave"), its worst path lay there: the
+choice read each slot's partner field, the partner's finished bit and the
+leave round robin, and reached the leave pointer with 30.3 ps to spare. A
+first split, which still masked the leaving slot in the choice, missed by
+147.0 ps, on a path from ``leave_valid_reg`` through the leave mask, which
+has no buffer tree in this run, and a priority chain of about 60 gates. The
+present choice reads registered ready bits, forms its pick in one-hot form
+and encodes it with OR trees, and the least margin between registers is now
+438.8 ps, into the storage of a unit queue. The run took 31 minutes on the
+shared machine, most of it in the window's synthesis.
 
 .. list-table:: ``make synth-cp``
    :header-rows: 1
@@ -404,8 +408,8 @@ window's synthesis, and no process used more than 2.4 GB.
      - Worst slack
      - Start and end
    * - register to register
-     - 30.3 ps
-     - window partner field to the leave pointer
+     - 438.8 ps
+     - window register to the storage of a unit queue
    * - input to register
      - 370.0 ps
      - ``cfg_ring_size`` to the fetch stage's total of reserved slots
@@ -416,18 +420,18 @@ window's synthesis, and no process used more than 2.4 GB.
      - 735.7 ps
      - ``s_done_valid`` to ``s_done_ready``
    * - into the issue stage's registers
-     - 122.5 ps
-     - window partner field to the storage of a unit queue
+     - 438.8 ps
+     - window register to the storage of a unit queue
    * - out of the issue stage's registers
-     - 861.5 ps
+     - 946.1 ps
      - read ranges of I2 to the window's ready bits
 
 The issue stage's own choice does not set the least margin of the issue
 stage in the linked run. The worst path into its registers is the window's
-push decision, which settles 2,078 ps into the cycle, after the leave
-stage's status and cancellation checks, and then enables the write of a
-unit queue's storage. That decision fed the same write enables before the
-queue heads were registered.
+push decision, which settles after the leave stage's status and
+cancellation checks and then enables the write of a unit queue's storage.
+That decision fed the same write enables before the queue heads were
+registered.
 
 .. list-table::
    :header-rows: 1
@@ -435,7 +439,7 @@ queue heads were registered.
    * - Instance
      - Leaf cells
    * - ``u_window``
-     - 192,139
+     - 192,886
    * - ``u_issue``
      - 170,588
    * - ``u_fetch``
@@ -451,7 +455,7 @@ queue heads were registered.
    * - top level
      - 18
    * - whole command processor
-     - 491,425
+     - 492,172
 
 Scratchpad and NTT fan-out
 --------------------------
