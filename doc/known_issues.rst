@@ -110,7 +110,7 @@ Weaknesses
    * - Enable fan-out after mapping
      - A register copy in the array core enables at most 32 bits, but ASAP7 has no enable flip-flop or 2:1 multiplexer, so each enabled bit becomes two gates and a copy reaches up to 66 gate inputs (``make synth-msa_array``), which synthesis buffers. Inside the PE and the edge reducer one stage valid enables a whole stage and reaches up to 133 and 155 gate inputs. None of these has been checked after placement.
    * - Top-level tests after the scratchpad and NTT copies
-     - The copies of the scratchpad read row and enables passed the unit tests of both sizes, but no top-level test has been run with them. The NTT stall copies, result and join queues behind the RAM wrapper, butterfly clock gates and the registered leave choice pass ``make test-ntt``, ``make test-ntt_full``, ``make test-cp_directed`` and ``make test-cp_random``. No full-size top-level test (``top_ntt_throughput``, ``top_size_change``) and no ``cp_random_full`` has been run on them, because the lock for full-size builds was held by other builds for most of the time.
+     - The copies of the scratchpad read row and enables passed the unit tests of both sizes, but no top-level test has been run with them. The NTT stall copies, the result and join queues behind the RAM wrapper, the butterfly clock gates and the registered leave choice pass ``make test-ntt``, ``make test-ntt_full``, ``make test-cp_directed``, ``make test-cp_random`` and ``make test-cp_random_full``. The reduced top-level tests ``top_ntt``, ``top_chain``, ``top_random1`` and ``top_smoke_reduced`` passed on an earlier state of the same change, before the clock gates, the fixed ``keep`` of ``dbf_copy_reg``, the final copy groups and the final form of the leave choice. No full-size top-level test (``top_ntt_throughput``, ``top_size_change``) has been run on the change, because the lock for full-size builds was held by other builds for most of the time.
    * - Scratchpad write grants
      - A write is granted and merged into the lanes in the same cycle, so each write grant reaches the merge and the load enables of every lane it can claim, up to 10,183 gate inputs for one grant bit after mapping (``make synth-spm``). The write mode and valid of each client reach the claim logic of all 256 lanes in the same way. Copies would need a registered stage ahead of the merge, which delays every write by a cycle and needs a second forwarding path to keep the read and write order of doc/spm.rst, so none has been added.
    * - Scratchpad networks, sleep and bank tiles
