@@ -135,8 +135,8 @@ and the enable reaches one gate cell per instance.
 The decision is registered in one root copy per group of consumers and again
 in leaf copies (``dbf_copy_reg``), each of which enables at most 32 bits: a
 32-bit slice of one stage's tag, the valid bits of 16 stages, or one lane of
-the layer input or output register. The root copies
-therefore hold the value of ``advance`` for the next cycle. The valid bits
+the layer input or output register. The root copies therefore hold the
+value of ``advance`` for the next cycle. The valid bits
 of the next cycle are formed from the current leaf copies, and each layer
 gets its launch, twiddle, butterfly and recurrence enables one cycle ahead
 as the root copy ANDed with those bits, which it registers in its own copies:
@@ -165,8 +165,9 @@ A beat is sent down the pipe in the cycle its read is granted. When the
 grant falls in a stall, the beat is held back and sent in the next cycle in
 which the pipe advances. Its row is pushed ``DBF_SPM_RD_LATENCY`` (6) cycles
 after the grant and is at the head of the queue two cycles later, while the
-beat needs at least nine cycles to reach stage 8, so the row is there first. The queue holds the rows of the beats in stages 0 to 8 and
-of a held beat. A held beat's request was raised in an advancing cycle that
+beat needs at least nine cycles to reach stage 8, so the row is there
+first. The queue holds the rows of the beats in stages 0 to 8 and of a held
+beat. A held beat's request was raised in an advancing cycle that
 sent no beat, so stage 0 is empty while it waits, and the queue never holds
 more than nine rows of its ten. A chained row is moved into the same queue
 when its beat enters. A pass that reads the chain starts a beat only when no
