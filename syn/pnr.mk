@@ -3,7 +3,7 @@
 PNR_BUILD = $(abspath $(BUILD))/pnr
 PNR_PARAMS = LANES 16 BANK_DEPTH 256 ARRAY_ROWS 4 ARRAY_COLS 16 ROWREG_DEPTH 512 \
 	NUM_MODULI 16 WINDOW_DEPTH 16
-PNR_SOURCES = $(abspath $(foreach list,$(wildcard rtl/*/*.f),$(shell grep -v "^+" $(list))))
+PNR_SOURCES = $(sort $(abspath $(foreach list,$(wildcard rtl/*/*.f),$(shell grep -v "^+" $(list)))))
 PNR_JOBS ?= 1
 
 # block name and top module
