@@ -68,7 +68,7 @@ Missed or unmeasured targets
    * - Synthesized netlist passes one top-level test, and leaves reset with every control output known from X in Icarus
      - Not shown, because ``make gate-sim`` and ``make gate-reset`` are not written.
    * - Timing at 2.5 ns
-     - Not shown for the whole full-size cluster. The issue stage of the command processor missed by 165.9 ps at the full size (total -1,179.5 ps, ``make synth-unit-full``), a logic path from the head of one unit's issue queue through the window's partner lookups, the pair compare and the round-robin select to the pop of another unit's queue. The issue stage now keeps each queue head in a register with its partner, and synthesized alone at full size it meets 2.5 ns by 1,254.1 ps between registers and by 444.9 ps through the port budgets (``make synth-cp_issue``). The whole full-size command processor, split at its own modules and linked without buffer trees (``make synth-cp``), meets 2.5 ns with no negative slack, by 370.0 ps from its inputs and by 438.8 ps between registers, since the window's leave choice (30.3 ps before) was split over two cycles. The whole reduced cluster missed by 205.0 ps without buffer trees (``make synth-cluster-reduced`` before the fan-out buffering), through the unbuffered compute-domain reset net into the power manager's clock-gate ready logic. With buffer trees in every module the whole reduced cluster meets 2.5 ns by 171.8 ps (``make synth-cluster-reduced``), its worst path running from an issue queue into the command window's ready bits. The full-size NTT, scratchpad, power-of-two, element-wise and automorphism units meet 2.5 ns with their subtrees (655.5 ps at worst), and the full-size paths between units, the array unit and the top level have not been timed. All figures are without placement, with buffer trees built by the flow in place of those of placement. Reset nets are a false path (doc/synthesis.rst). These timing runs were made on the tree before the scratchpad, NTT, element-wise, power-of-two and automorphism units were given their register copies (``make synth-spm``, ``make synth-ntt``, ``make synth-ntt_frames``, ``make synth-ewu_fanout``, ``make synth-p2u_fanout``, ``make synth-aut_fanout``) and before the queues of the last three were moved behind the RAM wrapper, and have not been repeated since.
+     - Not shown for the whole full-size cluster. The issue stage of the command processor missed by 165.9 ps at the full size (total -1,179.5 ps, ``make synth-unit-full``), a logic path from the head of one unit's issue queue through the window's partner lookups, the pair compare and the round-robin select to the pop of another unit's queue. The issue stage now keeps each queue head in a register with its partner, and synthesized alone at full size it meets 2.5 ns by 1,254.1 ps between registers and by 444.9 ps through the port budgets (``make synth-cp_issue``). The whole full-size command processor, split at its own modules and linked without buffer trees (``make synth-cp``), meets 2.5 ns with no negative slack, and its worst path (30.3 ps) is the window's leave choice. The whole reduced cluster missed by 205.0 ps without buffer trees (``make synth-cluster-reduced`` before the fan-out buffering), through the unbuffered compute-domain reset net into the power manager's clock-gate ready logic. With buffer trees in every module the whole reduced cluster meets 2.5 ns by 171.8 ps (``make synth-cluster-reduced``), its worst path running from an issue queue into the command window's ready bits. The full-size NTT, scratchpad, power-of-two, element-wise and automorphism units meet 2.5 ns with their subtrees (655.5 ps at worst), and the full-size paths between units, the array unit and the top level have not been timed. All figures are without placement, with buffer trees built by the flow in place of those of placement. Reset nets are a false path (doc/synthesis.rst). These timing runs were made on the tree before the scratchpad, NTT, element-wise, power-of-two and automorphism units were given their register copies (``make synth-spm``, ``make synth-ntt``, ``make synth-ntt_frames``, ``make synth-ewu_fanout``, ``make synth-p2u_fanout``, ``make synth-aut_fanout``) and before the queues of the last three were moved behind the RAM wrapper, and have not been repeated since.
    * - Full-size unit figures after the lane queues moved behind the RAM wrapper
      - Not measured again for the element-wise, key-expansion and array units. ``make test-aut_full`` passed after the change with 256.0 words per cycle, while ``make test-ewu_full``, ``make test-kxu_full`` and ``make test-msa_full`` were not run for lack of machine time. The full-size column of the element-wise rates in doc/ewu.rst therefore comes from the tree before the change. The reduced-size unit tests of all five units and the 39 reduced-size top-level tests passed after it, with the same unit figures as before.
    * - CI time under 30 minutes on eight cores
@@ -170,7 +170,7 @@ Weaknesses
    * - Enable fan-out after mapping
      - A register copy in the array core enables at most 32 bits, but ASAP7 has no enable flip-flop or 2:1 multiplexer, so each enabled bit becomes two gates and a copy reaches up to 66 gate inputs (``make synth-msa_array``), which synthesis buffers. Inside the PE and the edge reducer one stage valid enables a whole stage and reaches up to 133 and 155 gate inputs. None of these has been checked after placement.
    * - Top-level tests after the scratchpad and NTT copies
-     - The copies of the scratchpad read row and enables passed the unit tests of both sizes, but no top-level test has been run with them. The NTT stall copies, the result and join queues behind the RAM wrapper, the butterfly clock gates and the registered leave choice pass ``make test-ntt``, ``make test-ntt_full``, ``make test-cp_directed``, ``make test-cp_random`` and ``make test-cp_random_full``. The reduced top-level tests ``top_ntt``, ``top_chain``, ``top_random1`` and ``top_smoke_reduced`` passed on an earlier state of the same change, before the clock gates, the fixed ``keep`` of ``dbf_copy_reg``, the final copy groups and the final form of the leave choice. No full-size top-level test (``top_ntt_throughput``, ``top_size_change``) has been run on the change, because the lock for full-size builds was held by other builds for most of the time.
+     - The copies of the scratchpad read row and enables and of the NTT frame addresses, join select and output pass flag passed the unit tests of both sizes, but no top-level test of either size has been run with them, because the machine's memory was not free for the top-level simulator builds during this release (doc/verification.rst).
    * - Top-level tests after the scratchpad control registers
      - The registered write grants, sleep inputs, network maps and switch settings of the scratchpad passed ``spm`` and ``spm_full``, but no top-level test of either size has been run with them, ``top_bank_sleep`` and the tests that use every client among them, because the reduced-size top-level simulator did not finish building in the time at hand on the shared machine (doc/verification.rst).
    * - Scratchpad write request registers
@@ -179,14 +179,12 @@ Weaknesses
      - The full-size ``dbf_spm`` has not been timed since its write grants, sleep inputs and switch settings were registered. The paths in the grant cycle from the write grant through the map select and the settings of the first write stages, and from the sleep registers through the next state of a bank to ``bank_ready`` and the arbiters, are not timed, and the arbiter and network figures in doc/spm.rst were measured before the change.
    * - Scratchpad bank tiles
      - A full-size bank of 32,768 words is built from 256 tiles of the 128 x 64 register-file macro, and the RAM wrapper connects its address, enable and data ports to every tile, so a per-bank register still reaches 256 macro pins per bit inside its bank. Copies per group of tiles would split each bank into several RAM wrappers in ``dbf_spm``, which changes the bank hierarchy that the unit and top-level testbenches reach through ``g_bank[b].u_bank.mem``, and the data copies alone would add 32 flops per bank and tile group, so none has been made. These nets are not measured by ``make synth-spm``, which keeps the RAM wrapper as a black box.
-   * - NTT enables decided a cycle ahead
-     - The stall decision of the NTT pipe is one net from the result-queue count into its 43 root copies at full size, and the launch and twiddle enables that ``dbf_ntt`` forms for each layer a cycle ahead reach up to 130 and 129 copy registers in layers 0 and 7. These nets are combinational, not driven by a register, and are left to the buffering of synthesis and placement.
-   * - NTT launch word
-     - Inside each layer the beat-factor register feeds every twiddle multiplier of the layer, up to 129 at full size, so each of its bits has that many loads. This is known from reading the code. ``make synth-ntt`` keeps the layers as black boxes and does not measure it.
-   * - NTT clock gates
-     - Every butterfly and twiddle multiplier of the NTT has its own clock gate, 1,512 at full size. Their clock trees and the setup of their enables have not been timed after placement.
-   * - NTT chain input
-     - The chained rows enter the NTT through a two-row skid buffer of flops (16,384 bits at full size), whose load enable reaches every bit of a row.
+   * - NTT advance
+     - The NTT pipe decides in each cycle, from the result-queue count and the join queue, whether all its stages move, and ``advance`` enables every stage register of the unit. In ``dbf_ntt`` alone it reaches 29,613 gate inputs (``make synth-ntt``), and it also enters every layer and the frames (1,927 gate inputs there, ``make synth-ntt_frames``). It can be spread over registered copies only if the stall is decided two or more cycles ahead, which needs more result-queue slack and a change to the scheduler's read requests, so it has not been done.
+   * - NTT join queue
+     - The join queue is a ``dbf_fifo`` of ten 8,192-bit entries, whose write enable of each entry is decoded once from the write pointer and drives the whole entry. This is known from reading the code and is not measured by ``make synth-ntt``, which keeps the FIFO as a black box.
+   * - NTT frame writes in a stall
+     - A frame write is repeated in every cycle in which its beat waits at the last stage, so that the write enable does not depend on ``advance``. This leaves the row unchanged but spends write power on every repeat. The pipe stands only while the result queue is nearly full.
    * - Full-size elaboration memory
      - Read with ``read_slang --keep-hierarchy``, the full size needed about 6 GB, because Yosys kept one module per instance, and on a machine shared with other builds it was killed by the kernel for lack of memory. ``make elab-full`` now goes through the Verilog front end of Yosys, which derives one module per parameter set. Its memory at the full size has not been measured. Through the same front end the reduced size, flattened, peaked at 1.47 GB.
    * - Array split mode at the reduced size
@@ -199,6 +197,8 @@ Weaknesses
      - The Murphi model covers two clusters and does not cover the wrap of the 8-bit receive number.
    * - SEND status
      - A SEND that ends OK has sent every row. Only the RECV status says that the rows arrived.
+   * - Window leave choice at full size
+     - The leave choice of the 64-entry window reads each slot's partner field and the partner's finished bit before its round robin, and meets 2.5 ns by only 30.3 ps without placement (``make synth-cp``). Wires and clock skew after layout will likely take more than that.
    * - Formal proof of the issue stage
      - Not in ``make formal``. A harness of ``dbf_cp_issue`` with its unit queues behind a shadow window did not reach a result: bounded model checking took about 5 minutes to reach depth 6, and PDR did not converge. That a slot goes to its unit once, after its choice, in window order of its unit, never after poison and together with its pair partner is therefore checked in simulation only (``dbf_cp_issue_sva``, ``dbf_cp_queue_sva``). The window proof takes these rules as assumptions about the issue stage.
    * - Tests not yet run with the order checkers
@@ -214,7 +214,7 @@ Weaknesses
    * - Isolation cells
      - ``dbf_iso_clamp`` is synthesized to ordinary gates, because the ASAP7 library has no isolation cell, and no power intent file describes the two domains. The clamps sit in the always-on slice and their enable ``pwr_iso_req`` is a single register output that drives 2,324 clamp bits at either size, left to the buffering of synthesis.
    * - Flop FIFOs over 4,096 bits
-     - FIFOs of the memory unit (4,104 and 8,240 bits at the reduced size) and the row queue of the array feeder (ten rows, 5,480 bits at the reduced size and about 82 kbit at full size) are flops and will need RAM macros for layout. The feeder's queue was kept in flops because its head starts the step path of the array sequencer (doc/msa.rst), which a RAM read would lengthen.
+     - FIFOs of the memory unit (4,104 and 8,240 bits at the reduced size), the NTT (5,120 and 8,768) and the row queue of the array feeder (ten rows, 5,480 bits at the reduced size and about 82 kbit at full size) are flops and will need RAM macros for layout. The feeder's queue was kept in flops because its head starts the step path of the array sequencer (doc/msa.rst), which a RAM read would lengthen.
    * - Memory-unit order in the top-level checker
      - ``dbf_invariants_sva`` lets the memory unit report a load and a store that do not overlap in either order, and stops at any other order. No test feeds it a forbidden order, so only its acceptance of the allowed orders has been seen.
    * - Failed stores in the model

@@ -114,38 +114,6 @@ element-wise unit at the reduced size and a full-size NTT frame bank
 unbuffered netlists by Yosys ``equiv_simple`` outside the make targets, and
 every output and register input was proved equal.
 
-Register fan-out check
-----------------------
-
-Before it builds any tree, ``syn/buffer_fanout.tcl`` counts the loads of
-every net that a flip-flop of the module drives and writes the largest to
-``buf/<module>.fanout`` in the build folder. Loads are counted through the
-buffers and inverters that synthesis placed after the flip-flop (an ASAP7
-flip-flop has an inverted output), a child or macro input counts as one
-load and an output port as one. An output of a child ``dbf_copy_reg``
-counts as a register of the parent, because each copy block is a module of
-its own in the split. Nets whose names contain ``rst`` or
-``reset`` are counted apart, because their trees are built like that of the
-clock. ``syn/fanout_summary.tcl`` then reads the file of every module of the
-split, writes all of them, largest first, to ``fanout.rpt``, and prints the
-ten largest and one line::
-
-    FIGURE largest register fan-out before buffering (loads): measured <n> (<module> <net>), target 64
-
-with the number of modules above 64. A module without its file or with a
-line that does not parse fails the target. ``make synth-cluster-reduced``
-and ``make synth`` run the summary after the buffering step, and ``make
-synth-spm``, ``make synth-ntt`` and ``make synth-ntt_frames`` print the same
-line for their one module through ``syn/report_fanout.tcl``, which fails if
-the line is missing. The goal of 64 loads is a figure of the check, not a
-limit that stops the flow. The summary was run on the buffered netlists of
-the reduced frames module and its copy and RAM children only (largest 27
-loads), and it failed as intended with one module's file removed and with
-one line made unreadable. Neither ``make synth`` nor ``make
-synth-cluster-reduced`` has been run with it. The command processor split
-of ``make synth-cp`` cannot be buffered, because it writes an empty stub for
-the clock-gate wrapper, which the buffering step cannot read.
-
 Timing
 ------
 
@@ -229,15 +197,14 @@ Targets
      - Result
    * - ``make synth-cluster-reduced``
      - reduced
-     - the register fan-out summary, then leaf cells per top-level instance,
-       the ten worst endpoints and the worst path in full
+     - leaf cells per top-level instance, the ten worst endpoints and the
+       worst path in full
    * - ``make synth-unit-reduced SYN_UNIT=<module>``
      - reduced, one unit
      - the worst path of the unit, its worst slack and total negative slack
    * - ``make synth``
      - full
-     - the register fan-out summary, and leaf cells per top-level instance
-       once every module is synthesized,
+     - leaf cells per top-level instance once every module is synthesized,
        then the ten worst paths over all modules, each with its module and
        the number of instances of that module, and the worst slack of every
        level of the bottom-up order (leaf modules at level 0, ``dbf_cluster``
@@ -253,7 +220,7 @@ Targets
    * - ``make synth-spm``, ``make synth-ntt``, ``make synth-ntt_frames``
      - full, one module
      - cells of the module and its 20 nets with the most loads, without
-       timing, and the register fan-out line
+       timing
    * - ``make synth-ewu_fanout``, ``make synth-p2u_fanout``,
        ``make synth-aut_fanout``
      - full unit (256 lanes)
@@ -389,17 +356,13 @@ wider round-robin pointer) and 4.2% fewer cells. Each synthesis run needed 7
 to 9 minutes of processor time and at most 0.7 GB.
 
 ``make synth-cp`` meets 2.5 ns over the whole full-size command processor
-with no negative slack. Before the window's leave choice was split over two
-cycles (doc/cp.rst, "Finish and leave"), its worst path lay there: the
-choice read each slot's partner field, the partner's finished bit and the
-leave round robin, and reached the leave pointer with 30.3 ps to spare. A
-first split, which still masked the leaving slot in the choice, missed by
-147.0 ps, on a path from ``leave_valid_reg`` through the leave mask, which
-has no buffer tree in this run, and a priority chain of about 60 gates. The
-present choice reads registered ready bits, forms its pick in one-hot form
-and encodes it with OR trees, and the least margin between registers is now
-438.8 ps, into the storage of a unit queue. The run took 31 minutes on the
-shared machine, most of it in the window's synthesis.
+with no negative slack. Its worst path lies in the window and not in the
+issue stage: the leave choice reads each slot's partner field, the
+partner's finished bit and the leave round robin, and reaches the leave
+pointer with 30.3 ps to spare. With the modules other than the window, the
+issue stage and the top level taken from the cache, the run took 26 minutes
+on the shared machine with three module jobs at a time, most of it in the
+window's synthesis, and no process used more than 2.4 GB.
 
 .. list-table:: ``make synth-cp``
    :header-rows: 1
@@ -408,8 +371,8 @@ shared machine, most of it in the window's synthesis.
      - Worst slack
      - Start and end
    * - register to register
-     - 438.8 ps
-     - window register to the storage of a unit queue
+     - 30.3 ps
+     - window partner field to the leave pointer
    * - input to register
      - 370.0 ps
      - ``cfg_ring_size`` to the fetch stage's total of reserved slots
@@ -420,18 +383,18 @@ shared machine, most of it in the window's synthesis.
      - 735.7 ps
      - ``s_done_valid`` to ``s_done_ready``
    * - into the issue stage's registers
-     - 438.8 ps
-     - window register to the storage of a unit queue
+     - 122.5 ps
+     - window partner field to the storage of a unit queue
    * - out of the issue stage's registers
-     - 946.1 ps
+     - 861.5 ps
      - read ranges of I2 to the window's ready bits
 
 The issue stage's own choice does not set the least margin of the issue
 stage in the linked run. The worst path into its registers is the window's
-push decision, which settles after the leave stage's status and
-cancellation checks and then enables the write of a unit queue's storage.
-That decision fed the same write enables before the queue heads were
-registered.
+push decision, which settles 2,078 ps into the cycle, after the leave
+stage's status and cancellation checks, and then enables the write of a
+unit queue's storage. That decision fed the same write enables before the
+queue heads were registered.
 
 .. list-table::
    :header-rows: 1
@@ -439,7 +402,7 @@ registered.
    * - Instance
      - Leaf cells
    * - ``u_window``
-     - 192,886
+     - 192,139
    * - ``u_issue``
      - 170,588
    * - ``u_fetch``
@@ -455,7 +418,7 @@ registered.
    * - top level
      - 18
    * - whole command processor
-     - 492,172
+     - 491,425
 
 Scratchpad and NTT fan-out
 --------------------------
@@ -545,38 +508,6 @@ from 216,358 to 183,791. The network halves, the arbiters, the sleep controller 
 RAM wrappers stay black boxes here, so each setting register counts one load
 for the switch it drives, and the nets inside the sleep controller and a RAM
 wrapper are not counted.
-
-The NTT stall is now decided two cycles ahead and reaches the stage
-registers through root and leaf copies (doc/ntt.rst), the frames read and
-write only as their beat moves, and the butterflies and twiddle multipliers
-run on their own clock gates. The same two targets, run on that tree after
-``dbf_copy_reg`` was given the ``keep`` attribute on its processes, give the
-figures below. The register line counts through buffers and inverters, the
-other columns through buffers alone.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Target
-     - Cells
-     - Largest net
-     - Register fan-out line
-   * - ``make synth-ntt``
-     - 149,601
-     - 64 (a lane copy of ``advance`` for the output register)
-     - 64 (a lane copy of ``advance`` for the layer input register)
-   * - ``make synth-ntt_frames``
-     - 75,721
-     - 163 (a combinational enable inside a bank's RAM wrapper)
-     - 44 (a copy of ``advance`` for four banks)
-
-Before ``keep`` was placed on the processes of ``dbf_copy_reg``, Yosys
-merged equal copies into one flip-flop, and the first run of ``make
-synth-ntt_frames`` on this tree found a frame address copy with 434 loads.
-Each lane copy in ``dbf_ntt`` enables 32 bits, and each enabled bit becomes
-two gates, so the copies reach the goal of 64 exactly. The nets inside the
-butterflies and multipliers are not measured by these targets, because the
-layers are black boxes in ``make synth-ntt``.
 
 Lane fan-out
 ------------
