@@ -5,8 +5,10 @@ The cluster plan was reviewed before design work by reviewers who had no part
 in it and worked from the requirements and the plan alone. Each row below is
 a fault they showed with a concrete case, the change made to the plan, and
 the test or run that shows the change holds. A second review of the plan
-added the rows from DR-20 on. Row DR-25 was found in a reading of the RTL
-after it was written. A row whose test does not exist yet says so.
+added the rows from DR-20 on, and a review of the changed memory path and
+control fan-out added DR-25 to DR-31. Row DR-32 was found in a reading of the
+RTL after it was written. A row whose fix or test is not in this release says
+so.
 
 .. list-table::
    :header-rows: 1
@@ -137,11 +139,41 @@ after it was written. A row whose test does not exist yet says so.
      - serious
      - Clear-to-send and data carry a transfer tag and a receive number. A send takes only the newest clear-to-send with its tag, and a receiver discards data that matches no posted receive.
      - ``make model`` (the protocol model and its counterexample variants), ``xch_reduced`` (stale clear-to-send after a retry), ``top_xch_transfer`` (both stale clear-to-send cases at the top level)
+   * - DR-25
+     - A product at K = 256 reads a scratchpad row every cycle. A store that ranks last gets a row only at the 64-cycle age limit, so storing a 128-row block takes about 8,300 cycles against a 4,100-cycle product, and the stream runs near 49%.
+     - serious
+     - The memory unit's row reads for a store rank ahead of the array (boosted) and are limited by its row buffers to about one read grant in eight.
+     - ``mem_full`` (a ``2^16`` STORE beside a client that reads every cycle takes at most 1.25 times as long as alone), ``dbf_mem_wr_sva`` (granted rows never run ahead of the W beats by more than the row buffers)
+   * - DR-26
+     - Ring 0's store to range A fails with SLVERR. Ring 1's younger load of A waited for it, then reads the undefined range, reports OK and leaves its buffer unpoisoned.
+     - serious
+     - A load released by a failed overlapping store issues no burst and finishes with that store's status, so its buffers are poisoned (doc/interface.rst, "Ordering and hazards"). Not in this release: the memory unit still runs the load after the failed store.
+     - ``top_mem_failed_store``, which fails on this release and is listed in doc/known_issues.rst
+   * - DR-27
+     - Burst-buffer slots freed only by a write grant would be held forever by ring fetches and by a row with an error beat, and master 0 would stop issuing reads.
+     - minor
+     - Ring fetches use IDs above the transfer IDs and hold no slot, and a row with an error beat is still written. The burst buffers are not in this release, so no slot exists yet.
+     - ``mem_full`` (error ranges and ring fetches mixed with transfers, 32 read bursts outstanding afterwards)
+   * - DR-28
+     - At the reduced size a row is one beat, so a 16-beat slot would hold 16 rows.
+     - minor
+     - No burst buffer is needed where a row is one beat. Each beat there is a whole row and is written on its own.
+     - ``mem_reduced``
+   * - DR-29
+     - Credit-based NTT issue needs a result slot for every beat in flight, about 100 rows, so with 32 slots pass two would run near 30%. The burst buffers were missing from the SRAM budget.
+     - minor
+     - The NTT stalls on a decision taken early, with queue slack for the beats that arrive meanwhile, and the burst buffers (64 KiB) are in the SRAM budget. Not in this release: the NTT still decides its stall in the cycle it applies, and the burst buffers are not built.
+     - No test yet
    * - DR-30
      - Once the write grants are registered, a bank sees its claim a cycle late. A bank granted in its last idle cycle enters light sleep before the write reaches it, and the write is lost.
      - minor
      - Every input of the sleep controller is registered, and each bank keeps its state one cycle behind and drives ``bank_ready`` and ``bank_asleep`` from its next state, so a grant in flight counts as activity of its cycle.
      - ``spm`` and ``spm_full`` (a read and a masked write granted in the last idle cycle of their banks), the ``dbf_spm_sva`` assertion that no bank sleeps within three cycles after a grant that claims it
+   * - DR-31
+     - A load that waits on an overlapping store holds every younger load on the in-order load path, even one that overlaps nothing.
+     - minor
+     - Accepted and stated in doc/interface.rst. Loads stay in issue order among themselves. In this release loads and stores still form one stream in issue order, which is stricter.
+     - ``dbf_invariants_sva`` (the memory unit's report order) in every top-level test
    * - DR-32
      - The compute domain is powered off while the always-on slice reads its outputs directly. Its floating outputs reach the port shims, the forwarder and the register file, so a random ``awvalid`` starts an AXI write, a random event bit sets IRQ_STATUS, and RING_HEAD and ``qactive`` show random ring positions. The compute domain and the always-on slice were also one module, so the domain boundary could not be checked.
      - serious

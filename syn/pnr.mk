@@ -1,8 +1,10 @@
 # make pnr BLOCK=name lays out one block of the reduced cluster with the stock
 # flow, from syn/config.mk and syn/constraint.sdc; make pnr lays out the list
 PNR_BUILD = $(abspath $(BUILD))/pnr
+# the reduced sizes, with the buffer count and range width that the command
+# processor derives from them, because its leaf modules take these as their own
 PNR_PARAMS = LANES 16 BANK_DEPTH 256 ARRAY_ROWS 4 ARRAY_COLS 16 ROWREG_DEPTH 512 \
-	NUM_MODULI 16 WINDOW_DEPTH 16
+	NUM_MODULI 16 WINDOW_DEPTH 16 NUM_BUFFERS 128 RANGE_W 8
 PNR_SOURCES = $(sort $(abspath $(foreach list,$(wildcard rtl/*/*.f),$(shell grep -v "^+" $(list)))))
 PNR_JOBS ?= 1
 

@@ -24,13 +24,15 @@ module dbf_ram_fifo #(
   reg [COUNT_W-1:0] unread_reg;
   reg head_valid_reg;
 
-  wire push = s_valid && s_ready;
+  // the counts are random until the reset has cleared them, so the RAM is
+  // kept quiet while rst is high
+  wire push = !rst && s_valid && s_ready;
   wire pop = head_valid_reg && m_ready;
 
   // The head is the word in the read register of the RAM, so a word is
   // fetched only once its write has landed, and a push reaches m_valid two
   // cycles later.
-  wire fetch = (unread_reg != {COUNT_W{1'b0}}) && (!head_valid_reg || pop);
+  wire fetch = !rst && (unread_reg != {COUNT_W{1'b0}}) && (!head_valid_reg || pop);
 
   always @(posedge clk) begin
     if (rst) begin

@@ -89,7 +89,7 @@ and calls it.
 | --- | --- |
 | `make lint` | Verilator -Wall and slang on the full-size and reduced-size builds |
 | `make elab` | Yosys reads both builds and checks for latches, loops, undriven and multiply driven nets |
-| `make formal` | SymbiYosys proofs of the FIFO, skid buffer, scratchpad arbiters and stream switch |
+| `make formal` | SymbiYosys proofs of the FIFO, skid buffer, scratchpad arbiters, stream switch, command window order, power sequencer and exchange unit |
 | `make test` | unit and top-level tests, printing each stated target beside its measured figure |
 | `make long` | full-size top-level measurements too long for CI |
 | `make sim-full-opt` | the optimized full-size simulator that the array and key-expansion runs of `make long` use |
@@ -109,6 +109,7 @@ and calls it.
 | `make synth-cluster-reduced` | the reduced cluster, with fan-out buffer trees in every module, linked whole and timed in one OpenSTA run |
 | `make synth-unit-reduced SYN_UNIT=MODULE` | one unit of the reduced cluster linked and timed alone, with the same buffer trees |
 | `make synth` | the full-size cluster, with the same buffer trees, timed bottom-up with extracted timing models |
+| `make pnr`, `make pnr BLOCK=NAME` | the stock OpenROAD flow from syn/config.mk and syn/constraint.sdc on each block of the reduced cluster listed in syn/pnr.mk, or on the named ones, and a table of cells, area, utilization, routed nets, DRC count and worst setup and hold slack at both corners, failing on any missing report |
 | `make synth-unit-full SYN_UNIT="MODULE ..."` | the full-size subtrees of the given modules synthesized and timed bottom-up |
 
 Synthesis splits the cluster at its module boundaries. Every module and
@@ -139,9 +140,9 @@ conversion of the full-size design), and its longest test. The 30 minutes
 aimed at were met by the second run with about 50 s to spare and missed by
 the first, as doc/known_issues.rst says, and doc/verification.rst gives each
 stage's time. The full-size simulator is now converted without Verilator's
-gate pass, which took most of the conversion time. That simulator has been
-converted but not yet compiled or run at the full size, so no CI time is
-given for it.
+gate pass, which took most of the conversion time. Built that way on four
+jobs, the full-size simulator took 621 s (458 s of conversion), and
+`top_smoke` passed on it at 125 cycles a second.
 
 ## Measured results
 
