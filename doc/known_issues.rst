@@ -51,8 +51,8 @@ Features not yet built
      - Written, and run on a few blocks only. The reduced cluster (5.65 million cells) is far beyond one layout run, so ``make pnr`` lays out the blocks listed in ``syn/pnr.mk`` one at a time. Of the 28 listed, only those named in doc/synthesis.rst, "Layout", have been laid out. ``dbf_cp_poison`` was first run with its full-size default of 1,024 buffers (34,863 cells) and was killed for lack of memory in detailed routing at 12.9 GB with 20,675 open violations; the list now gives it the reduced buffer count, and it has not been run again. Gate-level simulation, the reset check from X and the power figures are not written.
    * - make gate-sim, make gate-reset and make power
      - Not written. They need a synthesized netlist of the whole reduced cluster, which takes the module synthesis of ``make synth-netlists-reduced`` (5,652,512 cells) and was not run on the split hierarchy. A netlist of this size has not been tried in a gate-level simulator with the ASAP7 cell models and the macro models. Linking the same netlist whole in OpenSTA took 18.0 GB (Synthesis, "Reduced size"), which is most of the machine. No build time or memory has been measured for either simulator, so the feasibility of a two-cluster test and of a start from X is unknown. The start from X needs a four-state simulator such as Icarus, because the cell models' flip-flops are user-defined primitives whose X state a two-state simulator cannot hold.
-   * - make synth at full size
-     - Not run to its end. Module synthesis at the full size takes about eight hours of job time, so ``make synth-unit-full`` synthesized and timed only the scratchpad, the NTT, element-wise, automorphism and power-of-two units, the issue stage of the command processor, the memory and exchange units, the forwarder, the shims, the modulus table, the power manager and the reset synchronizer (119 of 233 modules). The array unit, the rest of the command processor and the top level were not synthesized, the key-expansion unit's run was stopped while the model of its Keccak stage was being written, and the paths between units were not timed. Every module now gets buffer trees for nets of more than 16 loads or 16 fF, and a module of more than 32,768 port bits is linked into its parent instead of being modeled (doc/synthesis.rst). A path that crosses into a modeled child is still timed against an ideal input transition. These timing runs were made on the tree before the scratchpad, NTT, element-wise, power-of-two and automorphism units were given their register copies (``make synth-spm``, ``make synth-ntt``, ``make synth-ntt_frames``, ``make synth-ewu_fanout``, ``make synth-p2u_fanout``, ``make synth-aut_fanout``) and before the queues of the last three were moved behind the RAM wrapper, and have not been repeated since.
+   * - make synth at full size on this tree
+     - Run to its end once, on the tree before the scratchpad's register copies, the lane queues behind the RAM wrapper and the split into two power domains: 91,305,007 cells and no negative slack, worst 32.2 ps in the command window's leave choice and 50.4 ps between units at the top level (doc/synthesis.rst, "Full size"). It has not been run on this tree, which changes the scratchpad, the lane units and the top level.
 
 Missed or unmeasured targets
 ----------------------------
@@ -69,7 +69,7 @@ Missed or unmeasured targets
    * - Synthesized netlist passes one top-level test, and leaves reset with every control output known from X in Icarus
      - Not shown, because ``make gate-sim`` and ``make gate-reset`` are not written.
    * - Timing at 2.5 ns
-     - Not shown for the whole full-size cluster. The issue stage of the command processor missed by 165.9 ps at the full size (total -1,179.5 ps, ``make synth-unit-full``), a logic path from the head of one unit's issue queue through the window's partner lookups, the pair compare and the round-robin select to the pop of another unit's queue. The issue stage now keeps each queue head in a register with its partner, and synthesized alone at full size it meets 2.5 ns by 1,254.1 ps between registers and by 444.9 ps through the port budgets (``make synth-cp_issue``). The whole full-size command processor, split at its own modules and linked without buffer trees (``make synth-cp``), meets 2.5 ns with no negative slack, and its worst path (30.3 ps) is the window's leave choice. The whole reduced cluster missed by 205.0 ps without buffer trees (``make synth-cluster-reduced`` before the fan-out buffering), through the unbuffered compute-domain reset net into the power manager's clock-gate ready logic. With buffer trees in every module the whole reduced cluster meets 2.5 ns by 171.8 ps (``make synth-cluster-reduced``), its worst path running from an issue queue into the command window's ready bits. The full-size NTT, scratchpad, power-of-two, element-wise and automorphism units meet 2.5 ns with their subtrees (655.5 ps at worst), and the full-size paths between units, the array unit and the top level have not been timed. All figures are without placement, with buffer trees built by the flow in place of those of placement. Reset nets are a false path (doc/synthesis.rst). These timing runs were made on the tree before the scratchpad, NTT, element-wise, power-of-two and automorphism units were given their register copies (``make synth-spm``, ``make synth-ntt``, ``make synth-ntt_frames``, ``make synth-ewu_fanout``, ``make synth-p2u_fanout``, ``make synth-aut_fanout``) and before the queues of the last three were moved behind the RAM wrapper, and have not been repeated since.
+     - Shown for the whole full-size cluster only on the tree before this release's scratchpad, lane-unit and top-level changes, where ``make synth`` met 2.5 ns by 32.2 ps (doc/synthesis.rst, "Full size"), and not on this tree. The issue stage of the command processor missed by 165.9 ps at the full size (total -1,179.5 ps, ``make synth-unit-full``), a logic path from the head of one unit's issue queue through the window's partner lookups, the pair compare and the round-robin select to the pop of another unit's queue. The issue stage now keeps each queue head in a register with its partner, and synthesized alone at full size it meets 2.5 ns by 1,254.1 ps between registers and by 444.9 ps through the port budgets (``make synth-cp_issue``). The whole full-size command processor, split at its own modules and linked without buffer trees (``make synth-cp``), meets 2.5 ns with no negative slack, and its worst path (30.3 ps) is the window's leave choice. The whole reduced cluster missed by 205.0 ps without buffer trees (``make synth-cluster-reduced`` before the fan-out buffering), through the unbuffered compute-domain reset net into the power manager's clock-gate ready logic. With buffer trees in every module the whole reduced cluster meets 2.5 ns by 171.8 ps (``make synth-cluster-reduced``), its worst path running from an issue queue into the command window's ready bits. The full-size NTT, scratchpad, power-of-two, element-wise and automorphism units meet 2.5 ns with their subtrees (655.5 ps at worst), and the full-size paths between units, the array unit and the top level have not been timed. All figures are without placement, with buffer trees built by the flow in place of those of placement. Reset nets are a false path (doc/synthesis.rst). These timing runs were made on the tree before the scratchpad, NTT, element-wise, power-of-two and automorphism units were given their register copies (``make synth-spm``, ``make synth-ntt``, ``make synth-ntt_frames``, ``make synth-ewu_fanout``, ``make synth-p2u_fanout``, ``make synth-aut_fanout``) and before the queues of the last three were moved behind the RAM wrapper, and have not been repeated since.
    * - Full-size unit figures after the lane queues moved behind the RAM wrapper
      - Not measured again for the element-wise, key-expansion and array units. ``make test-aut_full`` passed after the change with 256.0 words per cycle, while ``make test-ewu_full``, ``make test-kxu_full`` and ``make test-msa_full`` were not run for lack of machine time. The full-size column of the element-wise rates in doc/ewu.rst therefore comes from the tree before the change. The reduced-size unit tests of all five units and the 39 reduced-size top-level tests passed after it, with the same unit figures as before.
    * - CI time under 30 minutes on eight cores
@@ -199,7 +199,7 @@ Weaknesses
    * - SEND status
      - A SEND that ends OK has sent every row. Only the RECV status says that the rows arrived.
    * - Window leave choice at full size
-     - The leave choice of the 64-entry window reads each slot's partner field and the partner's finished bit before its round robin, and meets 2.5 ns by only 30.3 ps without placement (``make synth-cp``). Wires and clock skew after layout will likely take more than that.
+     - The leave choice of the 64-entry window reads each slot's partner field and the partner's finished bit before its round robin, and meets 2.5 ns by only 30.3 ps without placement (``make synth-cp``) and by 32.2 ps in the whole full-size cluster (``make synth``, on the tree before this release). Wires and clock skew after layout will likely take more than that.
    * - Formal proof of the issue stage
      - Not in ``make formal``. A harness of ``dbf_cp_issue`` with its unit queues behind a shadow window did not reach a result: bounded model checking took about 5 minutes to reach depth 6, and PDR did not converge. That a slot goes to its unit once, after its choice, in window order of its unit, never after poison and together with its pair partner is therefore checked in simulation only (``dbf_cp_issue_sva``, ``dbf_cp_queue_sva``). The window proof takes these rules as assumptions about the issue stage.
    * - Tests not yet run with the order checkers

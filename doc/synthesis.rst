@@ -717,9 +717,94 @@ before the registered queue heads.
 Full size
 ~~~~~~~~~
 
-``make synth-netlists-full`` and ``make synth`` were not run whole on this
-tree, because the module synthesis alone takes about eight hours of job
-time. ``make synth-unit-full`` instead synthesized and timed the units whose
+``make synth`` was run to its end at the full size, with three module jobs
+at a time, on the tree before the register copies of the scratchpad, the
+queues of the lane units behind the RAM wrapper and the split of the cluster
+into its two power domains. It synthesized all 233 modules in about two
+hours and then timed the cluster bottom-up in about one hour, three hours in
+all on a machine shared with other builds. The whole cluster has 91,305,007
+cells, and every level of the hierarchy meets 2,500 ps with no negative
+slack.
+
+.. list-table:: ``make synth``, cells per unit
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+   * - ``u_ntt``
+     - 34,591,389
+   * - ``u_msa``
+     - 24,928,865
+   * - ``u_p2u``
+     - 18,670,078
+   * - ``u_ewu``
+     - 6,193,723
+   * - ``u_spm``
+     - 2,803,615
+   * - ``u_kxu``
+     - 2,089,578
+   * - ``u_aut``
+     - 577,293
+   * - ``u_cp``
+     - 491,241
+   * - ``u_mem``
+     - 398,053
+   * - ``u_switch``
+     - 386,562
+   * - ``u_xch``
+     - 116,802
+   * - ``u_xch_fwd``
+     - 16,364
+   * - ``u_shim0``, ``u_shim1``
+     - 13,861 each
+   * - ``u_tcu``
+     - 7,462
+   * - ``u_pmr``
+     - 6,161
+   * - ``u_reset_sync`` and the top level
+     - 7 and 92
+
+.. list-table:: ``make synth``, worst slack at each level of the hierarchy
+   :header-rows: 1
+
+   * - Level
+     - Worst slack
+     - Module
+   * - 0 (leaves)
+     - 998.7 ps
+     - ``dbf_barrett_mul_add``
+   * - 1
+     - 32.2 ps
+     - ``dbf_cp_window_p0``
+   * - 2
+     - 149.0 ps
+     - ``dbf_cp_p0``
+   * - 3
+     - 894.3 ps
+     - ``dbf_ntt_p0``
+   * - 4
+     - 1,345.8 ps
+     - ``dbf_msa_p0``
+   * - 5 (cluster)
+     - 50.4 ps
+     - ``dbf_cluster``
+
+The ten worst paths are three in the command window's leave choice, from a
+partner field (``partner_reg[63][0]``) to the round-robin pointer and the
+leave slot (32.2 to 35.3 ps), and seven between units at the top level, from
+the write mode of the automorphism unit's scratchpad request to the bank
+claims of the scratchpad's sleep controller (50.4 to 60.0 ps). The second
+kind no longer exists in this form, because the sleep controller now
+registers every input (see "Scratchpad and NTT fan-out"), and the first is
+the leave choice that doc/known_issues.rst lists. Neither has been timed
+again on the present tree.
+
+Earlier unit runs
+^^^^^^^^^^^^^^^^^
+
+Before that run, ``make synth-netlists-full`` and ``make synth`` had not been
+run whole, because the module synthesis was estimated at about eight hours
+of job time. ``make synth-unit-full`` instead synthesized and timed the units whose
 earlier reports were worst, three jobs at a time: the scratchpad, the NTT,
 element-wise, automorphism and power-of-two units, the issue stage of the
 command processor, and then the memory unit, the exchange unit and
@@ -852,3 +937,82 @@ on the tree before the scratchpad, NTT, element-wise, power-of-two and
 automorphism units were given the register copies described under
 "Scratchpad and NTT fan-out" and "Lane fan-out", and have not been repeated
 since.
+
+Layout
+------
+
+``make pnr`` takes blocks of the reduced cluster through the stock OpenROAD
+flow, one at a time, from the same ``syn/config.mk`` and
+``syn/constraint.sdc`` as the block synthesis targets. The constraints give
+every input and output a maximum delay of 500 ps and a minimum delay of 0
+against the 2,500 ps clock. Each block gets the reduced-size parameters, and
+its floorplan a core utilization of 40%, or 15% for the blocks whose pins
+would not fit around a denser core. After routing, ``syn/pnr_corners.tcl``
+reads the final database and parasitics with the slow (WC) and fast (BC)
+libraries as two corners and reports the worst setup and hold slack of each,
+and ``scripts/pnr_report.py`` prints one line per block and fails on a
+missing report, an unparsed corner line, a DRC violation or a negative
+slack.
+
+The whole reduced cluster (5.65 million cells) is far beyond one layout run
+on these machines, so the list in ``syn/pnr.mk`` names the datapath leaves
+and the control modules that fit. The blocks below have been laid out so
+far, each on a machine shared with other builds. Every one has all its nets
+routed with no DRC violation and positive setup and hold slack at both
+corners.
+
+.. list-table:: ``make pnr BLOCK=NAME``
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Area (um2)
+     - Utilization
+     - Routed nets
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+   * - ``mont`` (``dbf_mont_mul``)
+     - 19,427
+     - 2,374.9
+     - 41.4%
+     - 18,521
+     - 557.0 ps
+     - 99.5 ps
+     - 1,325.5 ps
+     - 30.3 ps
+   * - ``spm_sleep`` (``dbf_spm_sleep``)
+     - 2,057
+     - 239.0
+     - 46.0%
+     - 1,943
+     - 1,147.6 ps
+     - 15.7 ps
+     - 1,334.6 ps
+     - 2.9 ps
+   * - ``aut_lane`` (``dbf_aut_lane``)
+     - 635
+     - 65.4
+     - 48.3%
+     - 613
+     - 1,344.9 ps
+     - 6.0 ps
+     - 1,691.8 ps
+     - 1.4 ps
+   * - ``spm_rd_arb`` (``dbf_spm_rd_arb``)
+     - 489
+     - 58.7
+     - 45.0%
+     - 421
+     - 956.9 ps
+     - 10.7 ps
+     - 1,239.1 ps
+     - 3.1 ps
+
+The Montgomery multiplier took about three hours on a heavily loaded
+machine, most of it in detailed routing, which peaked at 6.4 GB. The first
+run of ``dbf_cp_poison`` used its full-size default of 1,024 buffers (34,863
+cells) and was killed for lack of memory in detailed routing at 12.9 GB, so
+the list now passes it the reduced buffer count. The other blocks of the list
+have not been laid out (doc/known_issues.rst).

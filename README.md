@@ -203,9 +203,10 @@ Targets marked long run outside CI (`make long` or their own name).
 | worst setup slack of the full-size NTT, scratchpad, power-of-two, element-wise and automorphism units, each with its subtree | 0 ps or more | 655.5 ps (NTT twiddle tables) to 1,296.4 ps | `make synth-unit-full` |
 | worst setup slack, full-size issue stage of the command processor, before its registered queue heads | 0 ps or more | -165.9 ps, total -1,179.5 ps, missed (logic); fixed since, see `make synth-cp_issue` | `make synth-unit-full` |
 | worst setup slack of the full-size memory, exchange, modulus-table and power-manager units, forwarder, shims and reset synchronizer | 0 ps or more | 1,158.4 ps (memory controller) to 2,361.3 ps | `make synth-unit-full` |
-| cells, whole cluster at full size | none | 91,211,503 on the tree before this one; not rerun whole | `make synth-netlists-full` |
-| worst setup slack, whole cluster at full size, bottom-up | 0 ps or more | not obtained: not run whole, and the array unit, most of the command processor and the top level were not synthesized at full size | `make synth` |
+| cells, whole cluster at full size | none | 91,305,007 (on the tree before this release's scratchpad, lane-unit and top-level changes) | `make synth` |
+| worst setup slack, whole cluster at full size, bottom-up, every module synthesized (on the tree before this release's scratchpad, lane-unit and top-level changes) | 0 ps or more | 32.2 ps (command window leave choice), 50.4 ps between units at the top level | `make synth` |
 | worst setup slack, command processor at the reduced size, linked alone | 0 ps or more | 281.8 ps | `make synth-unit-reduced SYN_UNIT=dbf_cp_p0` |
+| layout at the reduced size of the blocks listed in syn/pnr.mk: nets routed, DRC violations, worst setup and hold slack at the slow and fast corners | all routed, 0, 0 ps or more | 4 of 28 blocks laid out (Montgomery multiplier, sleep controller, automorphism lane, read arbiter): all routed, 0 violations, worst setup 557.0 ps, worst hold 1.4 ps; the other 24 not run | `make pnr BLOCK=NAME` |
 
 The array-unit figures come from its own testbench with a scratchpad model,
 so they exclude memory traffic. The two-cluster figures include loads and
@@ -233,5 +234,5 @@ were synthesized and timed, so the paths between units were not timed.
 The full-size command processor meets 2.5 ns when linked and timed
 alone (`make synth-cp`) since its issue stage keeps registered queue heads.
 Line and branch coverage of the released RTL is 99.91% and 99.54%
-(doc/verification.rst). Not measured: quiesced power and layout. See
+(doc/verification.rst). Not measured: quiesced power, gate-level simulation, and the layout of most blocks. See
 doc/known_issues.rst.
