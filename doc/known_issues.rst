@@ -145,7 +145,7 @@ Weaknesses
    * - Item
      - Detail
    * - Chained P2LIFT reported before its last row leaves
-     - The power-of-two unit reports a chained P2LIFT done when its last row enters its own chain skid buffer. If the stream switch cannot take that row at once, because an older route still drains, and the unit's clock then gates for lack of work, the row stays in the skid, and the switch takes it again in every cycle with ``last`` low. A later chained NTT can then start its pass one on these rows instead of its own producer's, and the window never drains. This was traced in ``top_random_chains1`` (seed 51) with a memory unit whose loads and stores run on two streams, and it does not show with this release's memory unit, whose timing leaves the route free. The fix is to report a chained instruction only when its ``last`` row leaves the skid, with an assertion that the unit holds no chain row once every instruction is reported. The element-wise unit reports its chained instructions in the same way and has not been checked.
+     - The power-of-two unit reports a chained P2LIFT done when its last row enters its own chain skid buffer. If the stream switch cannot take that row at once, because an older route still drains, and the unit's clock then gates for lack of work, the row stays in the skid, and the switch takes it again in every cycle with ``last`` low. A later chained NTT can then start its pass one on these rows instead of its own producer's, and the window never drains. This was traced in ``top_random_chains1`` (seed 51) with a memory unit whose loads and stores run on two streams, and no test of this release runs into it. The fix is to report a chained instruction only when its ``last`` row leaves the skid, with an assertion that the unit holds no chain row once every instruction is reported. The element-wise unit reports its chained instructions in the same way and has not been checked.
    * - Cell count
      - The full-size cluster synthesizes to 91,211,503 cells (``make synth-netlists-full``), with the NTT unit at 34.5 million, the array at 24.9 million, the power-of-two unit at 18.6 million and the element-wise unit at 6.1 million, against the plan's estimate of 13 million. The whole reduced cluster synthesizes to 5,652,512 cells (``make synth-netlists-reduced``), with the NTT unit at 1.66 million, the array at 1.38 million, the power-of-two unit at 1.21 million and the element-wise unit at 0.40 million, against the plan's estimate of about 800,000.
    * - NTT twiddle multipliers
