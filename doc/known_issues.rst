@@ -26,11 +26,13 @@ own scratchpad write grant.
        ahead of it (``make test-mem_order_reduced``), where it must report
        first.
    * - ``mem_order_full``
-     - The same order at the full size. Not run on this tree.
+     - The same order at the full size. The LOAD behind the slow STORE
+       finished at cycle 22,722, after the STORE at 17,324
+       (``make test-mem_order_full``).
    * - ``mem_interleave_full``
-     - A 2^16 LOAD takes about 4,150 cycles with read beats interleaved
-       against about 2,300 with whole bursts, above the 1.10 times allowed.
-       Not run on this tree.
+     - A 2^16 LOAD takes 4,139 cycles with read beats interleaved against
+       2,271 with whole bursts, above the 2,498 allowed (1.10 times)
+       (``make test-mem_interleave_full``).
    * - ``top_mem_failed_store``
      - The LOAD released by the failed STORE reads memory and finishes OK
        instead of taking AXI_SLVERR, on both clusters
