@@ -72,12 +72,10 @@ Missed or unmeasured targets
      - Not shown, because ``make gate-sim`` and ``make gate-reset`` are not written.
    * - Timing at 2.5 ns
      - Shown for the whole full-size cluster only on the tree before this release's scratchpad, lane-unit and top-level changes, where ``make synth`` met 2.5 ns by 32.2 ps (doc/synthesis.rst, "Full size"), and not on this tree. The issue stage of the command processor missed by 165.9 ps at the full size (total -1,179.5 ps, ``make synth-unit-full``), a logic path from the head of one unit's issue queue through the window's partner lookups, the pair compare and the round-robin select to the pop of another unit's queue. The issue stage now keeps each queue head in a register with its partner, and synthesized alone at full size it meets 2.5 ns by 1,254.1 ps between registers and by 444.9 ps through the port budgets (``make synth-cp_issue``). The whole full-size command processor, split at its own modules and linked without buffer trees (``make synth-cp``), meets 2.5 ns with no negative slack, and its worst path (30.3 ps) is the window's leave choice. The whole reduced cluster missed by 205.0 ps without buffer trees (``make synth-cluster-reduced`` before the fan-out buffering), through the unbuffered compute-domain reset net into the power manager's clock-gate ready logic. With buffer trees in every module the whole reduced cluster meets 2.5 ns by 171.8 ps (``make synth-cluster-reduced``), its worst path running from an issue queue into the command window's ready bits. The full-size NTT, scratchpad, power-of-two, element-wise and automorphism units meet 2.5 ns with their subtrees (655.5 ps at worst), and the full-size paths between units, the array unit and the top level have not been timed. All figures are without placement, with buffer trees built by the flow in place of those of placement. Reset nets are a false path (doc/synthesis.rst). These timing runs were made on the tree before the scratchpad, NTT, element-wise, power-of-two and automorphism units were given their register copies (``make synth-spm``, ``make synth-ntt``, ``make synth-ntt_frames``, ``make synth-ewu_fanout``, ``make synth-p2u_fanout``, ``make synth-aut_fanout``) and before the queues of the last three were moved behind the RAM wrapper, and have not been repeated since.
-   * - Full-size unit figures after the lane queues moved behind the RAM wrapper
-     - Not measured again for the element-wise, key-expansion and array units. ``make test-aut_full`` passed after the change with 256.0 words per cycle, while ``make test-ewu_full``, ``make test-kxu_full`` and ``make test-msa_full`` were not run for lack of machine time. The full-size column of the element-wise rates in doc/ewu.rst therefore comes from the tree before the change. The reduced-size unit tests of all five units and the 39 reduced-size top-level tests passed after it, with the same unit figures as before.
-   * - CI time under 30 minutes on eight cores
-     - Met by one of two runs, with little margin. Two runs of ``.ci/run`` on the released RTL took 1,962 s and 1,747 s on eight cores, each beside a lower-priority simulator build for part of the time (doc/verification.rst, "Results"). The test stage sets the length. The full-size two-cluster simulator takes about 1,310 to 1,380 s to build, about 1,160 to 1,200 s of it in Verilator's single conversion of the full-size design, and its longest test, ``top_ntt_throughput`` (32 limbs of ``2^16``), then runs for 414 to 558 s. The full-size conversion now skips Verilator's gate pass, which cut the reduced-size conversion from 390 s to 34 s of CPU time. At the full size the conversion without it took 467 s of CPU time, where the build before the change had spent 905 s without finishing its conversion (doc/verification.rst, "Build cost"). The full-size simulator has not been compiled with this setting, no full-size top-level test has run on it, and the aim of 25 minutes is not shown. The NTT stream still runs 32 limbs in CI. A two-core machine has not been tried.
-   * - Full-size simulator without the gate pass
-     - Converted but not compiled or tested. Verilator warns that ``-fno-gate`` can upset its ordering, and only the reduced-size top-level tests (39, all passed) have run on a simulator converted that way. The full-size tests of the test target (``top_smoke``, ``top_corner_moduli``, ``top_ntt_throughput``, ``top_size_change``, ``top_outstanding``, ``top_kxu_rate``) will first run on it in CI. Their simulation speed without the gate pass is not known.
+   * - Full-size array figures after the lane queues moved behind the RAM wrapper
+     - Not measured again. ``make test-msa_full``, a long target outside CI, has not been run since the array sequencer's copies and the feeder's reader changed. The element-wise, key-expansion and automorphism unit figures at full size were printed again by ``.ci/run`` on this release and are unchanged (``make test-ewu_full``, ``make test-kxu_full``, ``make test-aut_full``).
+   * - CI on a two-core machine
+     - Not tried. On eight cores ``.ci/run`` took 1,038 s (doc/verification.rst, "Results").
 
 Mutants
 -------

@@ -1565,6 +1565,45 @@ The full-size unit simulators built plain in 130 s (``aut_full``) to
 Results
 -------
 
+The latest ``.ci/run`` was made on the tree of this release, in a fresh
+clone with an empty ``HOME`` and an empty compiler cache, on eight cores,
+with one small layout job beside it at the lowest priority. It passed every
+stage in 1,038 s, installation included, against the 25 minutes aimed at.
+The test stage ran 88 tests: 83 passed and 5 failed, the five memory-order
+tests listed in doc/known_issues.rst, which the runner counts as known. The
+whole mutant table gave 39 killed and 7 proved equivalent, with none waived
+or surviving.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Wall (CPU)
+   * - lint
+     - 208 s (169 s)
+   * - elab-reduced
+     - 63 s (50 s)
+   * - formal
+     - 58 s (44 s)
+   * - elab-full
+     - 372 s (300 s)
+   * - mutants
+     - 581 s (1,829 s)
+   * - test
+     - 1,022 s (4,097 s)
+   * - coverage
+     - 1 s (1 s)
+   * - whole run, with the installation
+     - 1,038 s
+
+The full-size two-cluster simulator, now converted without Verilator's gate
+pass, built in 721 s (444 s of conversion), and ``top_ntt_throughput`` ran
+in 265 s on it, so the test stage no longer waits on one long path. The
+reduced-size top-level simulator, instrumented for coverage, built in 504 s.
+Line and branch coverage of the run were 99.81% and 99.53%.
+
+The two runs before it, on the previous release:
+
 Two full ``.ci/run`` runs were made on the released RTL, each in a fresh
 clone with an empty ``HOME`` and an empty compiler cache, on eight cores.
 

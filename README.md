@@ -131,18 +131,14 @@ transition (doc/synthesis.rst).
 each stage's wall and CPU time and the wall time of every simulator build.
 The test stage starts every simulator build at once, the top-level ones
 first, and only the reduced-size simulators are instrumented for coverage.
-Two full `.ci/run` runs on the released RTL, each in a fresh clone with an
-empty HOME and compiler cache on eight cores, took 1,962 s and 1,747 s. The
-first stopped at an out-of-date coverage exclusion, which was then dropped,
-and the second passed every stage. Their longest path is the full-size
-two-cluster simulator, built in about 22 minutes (19 of them in Verilator's
-conversion of the full-size design), and its longest test. The 30 minutes
-aimed at were met by the second run with about 50 s to spare and missed by
-the first, as doc/known_issues.rst says, and doc/verification.rst gives each
-stage's time. The full-size simulator is now converted without Verilator's
-gate pass, which took most of the conversion time. Built that way on four
-jobs, the full-size simulator took 621 s (458 s of conversion), and
-`top_smoke` passed on it at 125 cycles a second.
+The latest `.ci/run`, in a fresh clone with an empty HOME and compiler
+cache on eight cores, passed every stage in 1,038 s, with 83 tests passed
+and the 5 known memory-order failures of doc/known_issues.rst, and the whole
+mutant table killed (39) or proved equivalent (7). The full-size two-cluster
+simulator is converted without Verilator's gate pass, which took most of
+the conversion time before, and it now builds in about 12 minutes, so the
+test stage no longer waits on one long path. doc/verification.rst gives each
+stage's time.
 
 ## Measured results
 
@@ -174,7 +170,7 @@ Targets marked long run outside CI (`make long` or their own name).
 | exchange beats per cycle at 2^16 without stalls | 1 | 1.000 | `make test-xch_full` |
 | element-wise rows per cycle, ADD, KSIP, KSIP with ACC | 0.5, 0.333, 0.2 | 0.500, 0.333, 0.200 | `make test-ewu_full` |
 | command processor issue rate | 1 per cycle | 1.00 | `make test-cp_directed` |
-| line and branch coverage of `rtl/`, every instrumented reduced-size run of the test target, after exclusions | 90% each | 99.91% and 99.54%, every labelled cover point hit | `make coverage` after `make test COVERAGE=1` |
+| line and branch coverage of `rtl/`, every instrumented reduced-size run of the test target, after exclusions | 90% each | 99.81% and 99.53%, every labelled cover point hit | `make coverage` after `make test COVERAGE=1` |
 | worst setup slack and cells, Montgomery multiplier | 0 ps or more | 675 ps | `make synth-mont` |
 | worst setup slack, NTT butterfly | 0 ps or more | 632 ps | `make synth-butterfly` |
 | worst setup slack and cells, one element-wise lane | 0 ps or more | 562.2 ps, 21,511 cells | `make synth-ewu_lane` |
@@ -211,7 +207,7 @@ Targets marked long run outside CI (`make long` or their own name).
 The array-unit figures come from its own testbench with a scratchpad model,
 so they exclude memory traffic. The two-cluster figures include loads and
 stores. The full-size NTT, size-change, outstanding-burst and key-expansion
-figures of the two clusters were printed by `.ci/run` on the released RTL.
+figures of the two clusters were printed by `.ci/run` on this release.
 The base-conversion and gate-share figures were measured on earlier trees,
 before the memory unit and the NTT unit held their scratchpad requests until
 granted and before the unit control copies, which do not change the
@@ -219,9 +215,9 @@ clock-enable logic or the order of the array's work. The two-cluster
 matrix-product figure covers the first 8 column blocks of the product, as
 `make test-top_matmul_util` runs it, and the whole product of 256 blocks
 (`make util-matmul-full`) has not been run. It measured 66.87% before the memory unit's scratchpad reads were boosted and 89.53% after, on the released RTL. Its last blocks already wait for their LOADs, so the whole product is expected to fall below 85% (doc/known_issues.rst). The reduced-size
-top-level tests also print utilization (91.55% on the matrix product with
+top-level tests also print utilization (91.78% on the matrix product with
 `make test-top_matmul_util_reduced` and 47.88% on the base conversion with
-`make test-top_bconv_util_reduced`, in `.ci/run` on the released RTL). The
+`make test-top_bconv_util_reduced`, in `.ci/run` on this release). The
 reduced base conversion is below the full-size target by design, because
 split mode runs at half rate where a row is as wide as the array. The
 top-level test `top_outstanding_reduced` prints the outstanding bursts it
@@ -229,10 +225,11 @@ reaches at the reduced size, where limbs are too short to fill the masters.
 Those lines are recorded, not checked.
 
 Timing comes from module netlists with buffer trees in place of those of
-placement (doc/synthesis.rst). At the full size only the units named above
-were synthesized and timed, so the paths between units were not timed.
+placement (doc/synthesis.rst). At the full size `make synth` has timed the
+whole cluster bottom-up once, on the tree before this release's scratchpad,
+lane-unit and top-level changes, and it has not been run on this tree.
 The full-size command processor meets 2.5 ns when linked and timed
 alone (`make synth-cp`) since its issue stage keeps registered queue heads.
-Line and branch coverage of the released RTL is 99.91% and 99.54%
+Line and branch coverage of this release is 99.81% and 99.53%
 (doc/verification.rst). Not measured: quiesced power, gate-level simulation, and the layout of most blocks. See
 doc/known_issues.rst.
