@@ -50,7 +50,7 @@ Features not yet built
    * - Feature
      - State
    * - make pnr over every listed block
-     - Written, and run on a few blocks only. The reduced cluster (5.65 million cells) is far beyond one layout run, so ``make pnr`` lays out the blocks listed in ``syn/pnr.mk`` one at a time. Of the 28 listed, only those named in doc/synthesis.rst, "Layout", have been laid out. ``dbf_cp_poison`` was first run with its full-size default of 1,024 buffers (34,863 cells) and was killed for lack of memory in detailed routing at 12.9 GB with 20,675 open violations; the list now gives it the reduced buffer count, and it has not been run again. Gate-level simulation, the reset check from X and the power figures are not written.
+     - Written, and run on a few blocks only. The reduced cluster (5.65 million cells) is far beyond one layout run, so ``make pnr`` lays out the blocks listed in ``syn/pnr.mk`` one at a time. Of the 28 listed, five have been laid out clean (doc/synthesis.rst, "Layout"), and three (``xch_fwd``, ``mem_shim``, ``cp_pair``) failed in their first run in the timing repair after clock-tree synthesis, at the resizer's buffer limit, for a reason not yet looked into. ``dbf_cp_poison`` was first run with its full-size default of 1,024 buffers (34,863 cells) and was killed for lack of memory in detailed routing at 12.9 GB with 20,675 open violations; the list now gives it the reduced buffer count, and it has not been run again. Gate-level simulation, the reset check from X and the power figures are not written.
    * - make gate-sim, make gate-reset and make power
      - Not written. They need a synthesized netlist of the whole reduced cluster, which takes the module synthesis of ``make synth-netlists-reduced`` (5,652,512 cells) and was not run on the split hierarchy. A netlist of this size has not been tried in a gate-level simulator with the ASAP7 cell models and the macro models. Linking the same netlist whole in OpenSTA took 18.0 GB (Synthesis, "Reduced size"), which is most of the machine. No build time or memory has been measured for either simulator, so the feasibility of a two-cluster test and of a start from X is unknown. The start from X needs a four-state simulator such as Icarus, because the cell models' flip-flops are user-defined primitives whose X state a two-state simulator cannot hold.
    * - make synth at full size on this tree

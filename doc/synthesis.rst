@@ -957,7 +957,7 @@ slack.
 The whole reduced cluster (5.65 million cells) is far beyond one layout run
 on these machines, so the list in ``syn/pnr.mk`` names the datapath leaves
 and the control modules that fit. The blocks below have been laid out so
-far, each on a machine shared with other builds. Every one has all its nets
+far, each on a machine shared with other builds. Every one in the table has all its nets
 routed with no DRC violation and positive setup and hold slack at both
 corners.
 
@@ -982,6 +982,15 @@ corners.
      - 99.5 ps
      - 1,325.5 ps
      - 30.3 ps
+   * - ``cp_cpl`` (``dbf_cp_cpl``)
+     - 11,574
+     - 1,470.3
+     - 45.5%
+     - 11,033
+     - 864.0 ps
+     - 60.6 ps
+     - 1,197.4 ps
+     - 17.5 ps
    * - ``spm_sleep`` (``dbf_spm_sleep``)
      - 2,057
      - 239.0
@@ -1014,5 +1023,8 @@ The Montgomery multiplier took about three hours on a heavily loaded
 machine, most of it in detailed routing, which peaked at 6.4 GB. The first
 run of ``dbf_cp_poison`` used its full-size default of 1,024 buffers (34,863
 cells) and was killed for lack of memory in detailed routing at 12.9 GB, so
-the list now passes it the reduced buffer count. The other blocks of the list
-have not been laid out (doc/known_issues.rst).
+the list now passes it the reduced buffer count. Three blocks failed in their
+first run, in the timing repair after clock-tree synthesis, which stopped at
+the resizer's buffer limit (RSZ-0060): ``xch_fwd``, ``mem_shim`` and
+``cp_pair``. Their cause has not been looked into. The other blocks of the
+list have not been laid out (doc/known_issues.rst).

@@ -202,7 +202,7 @@ Targets marked long run outside CI (`make long` or their own name).
 | cells, whole cluster at full size | none | 91,305,007 (on the tree before this release's scratchpad, lane-unit and top-level changes) | `make synth` |
 | worst setup slack, whole cluster at full size, bottom-up, every module synthesized (on the tree before this release's scratchpad, lane-unit and top-level changes) | 0 ps or more | 32.2 ps (command window leave choice), 50.4 ps between units at the top level | `make synth` |
 | worst setup slack, command processor at the reduced size, linked alone | 0 ps or more | 281.8 ps | `make synth-unit-reduced SYN_UNIT=dbf_cp_p0` |
-| layout at the reduced size of the blocks listed in syn/pnr.mk: nets routed, DRC violations, worst setup and hold slack at the slow and fast corners | all routed, 0, 0 ps or more | 4 of 28 blocks laid out (Montgomery multiplier, sleep controller, automorphism lane, read arbiter): all routed, 0 violations, worst setup 557.0 ps, worst hold 1.4 ps; the other 24 not run | `make pnr BLOCK=NAME` |
+| layout at the reduced size of the blocks listed in syn/pnr.mk: nets routed, DRC violations, worst setup and hold slack at the slow and fast corners | all routed, 0, 0 ps or more | 5 of 28 blocks laid out clean (Montgomery multiplier, completion writer, sleep controller, automorphism lane, read arbiter): all routed, 0 violations, worst setup 557.0 ps, worst hold 1.4 ps; 3 failed in clock-tree timing repair (exchange forwarder, port shim, pair stage); 20 not run | `make pnr BLOCK=NAME` |
 
 The array-unit figures come from its own testbench with a scratchpad model,
 so they exclude memory traffic. The two-cluster figures include loads and
