@@ -1,3 +1,47 @@
+module dbf_ref_queue #(
+    parameter int WIDTH = 32,
+    parameter int DEPTH = 4
+) (
+    input  logic             clk,
+    input  logic             rst,
+    input  logic             push,
+    input  logic             pop,
+    input  logic [WIDTH-1:0] push_data,
+    output int               count,
+    output logic [WIDTH-1:0] head,
+    output bit               reset_seen
+);
+
+  localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+
+  logic [WIDTH-1:0] shadow[DEPTH];
+  logic [PTR_W-1:0] shadow_head;
+  logic [PTR_W-1:0] shadow_tail;
+
+  initial reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      shadow_head <= '0;
+      shadow_tail <= '0;
+      count       <= 0;
+      reset_seen  <= 1'b1;
+    end else begin
+      if (push) begin
+        shadow[shadow_tail] <= push_data;
+        shadow_tail <= (32'(shadow_tail) == DEPTH - 1) ? '0 : shadow_tail + 1'b1;
+      end
+      if (pop) begin
+        shadow_head <= (32'(shadow_head) == DEPTH - 1) ? '0 : shadow_head + 1'b1;
+      end
+      count <= count + int'(push) - int'(pop);
+    end
+  end
+
+  assign head = shadow[shadow_head];
+
+endmodule
+
 module dbf_fifo_sva #(
     parameter int WIDTH   = 32,
     parameter int DEPTH   = 4,
@@ -37,31 +81,23 @@ module dbf_fifo_sva #(
   )));
 
   // reference queue
-  localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-
-  logic [WIDTH-1:0] shadow[DEPTH];
-  logic [PTR_W-1:0] shadow_head;
-  logic [PTR_W-1:0] shadow_tail;
   int shadow_count;
-  bit reset_seen = 1'b0;
+  logic [WIDTH-1:0] shadow_head_word;
+  bit reset_seen;
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      shadow_head  <= '0;
-      shadow_tail  <= '0;
-      shadow_count <= 0;
-      reset_seen   <= 1'b1;
-    end else begin
-      if (push) begin
-        shadow[shadow_tail] <= s_data;
-        shadow_tail <= (32'(shadow_tail) == DEPTH - 1) ? '0 : shadow_tail + 1'b1;
-      end
-      if (pop) begin
-        shadow_head <= (32'(shadow_head) == DEPTH - 1) ? '0 : shadow_head + 1'b1;
-      end
-      shadow_count <= shadow_count + int'(push) - int'(pop);
-    end
-  end
+  dbf_ref_queue #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_ref (
+      .clk       (clk),
+      .rst       (rst),
+      .push      (push),
+      .pop       (pop),
+      .push_data (s_data),
+      .count     (shadow_count),
+      .head      (shadow_head_word),
+      .reset_seen(reset_seen)
+  );
 
   // same words in the same order, with exact full and empty
   assert property (@(posedge clk) disable iff (rst || !reset_seen) int'(count) == shadow_count)
@@ -70,7 +106,7 @@ module dbf_fifo_sva #(
       s_ready == (shadow_count != DEPTH) && m_valid == (shadow_count != 0))
   else $error("dbf_fifo %m: full or empty wrong");
   assert property (@(posedge clk) disable iff (rst || !reset_seen)
-      m_valid |-> m_data == shadow[shadow_head])
+      m_valid |-> m_data == shadow_head_word)
   else $error("dbf_fifo %m: word lost, repeated or out of order");
 
 endmodule
@@ -209,41 +245,38 @@ module dbf_ram_fifo_sva #(
   assert property (@(posedge clk) rst |=> !m_valid);
 
   // a word held for a cycle without a pop is at the output
-  assert property (@(posedge clk) disable iff (rst)
-      !$past(rst) && $past(count != '0) && !$past(pop) && count != '0 |-> m_valid);
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) && $past(
+      count != '0
+  ) && !$past(
+      pop
+  ) && count != '0 |-> m_valid);
 
   // reference queue
-  localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-
-  logic [WIDTH-1:0] shadow[DEPTH];
-  logic [PTR_W-1:0] shadow_head;
-  logic [PTR_W-1:0] shadow_tail;
   int shadow_count;
-  bit reset_seen = 1'b0;
+  logic [WIDTH-1:0] shadow_head_word;
+  bit reset_seen;
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      shadow_head  <= '0;
-      shadow_tail  <= '0;
-      shadow_count <= 0;
-      reset_seen   <= 1'b1;
-    end else begin
-      if (push) begin
-        shadow[shadow_tail] <= s_data;
-        shadow_tail <= (32'(shadow_tail) == DEPTH - 1) ? '0 : shadow_tail + 1'b1;
-      end
-      if (pop) begin
-        shadow_head <= (32'(shadow_head) == DEPTH - 1) ? '0 : shadow_head + 1'b1;
-      end
-      shadow_count <= shadow_count + int'(push) - int'(pop);
-    end
-  end
+  dbf_ref_queue #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_ref (
+      .clk       (clk),
+      .rst       (rst),
+      .push      (push),
+      .pop       (pop),
+      .push_data (s_data),
+      .count     (shadow_count),
+      .head      (shadow_head_word),
+      .reset_seen(reset_seen)
+  );
 
   // same words in the same order
   assert property (@(posedge clk) disable iff (rst || !reset_seen) int'(count) == shadow_count)
   else $error("dbf_ram_fifo %m: count differs from the words held");
   assert property (@(posedge clk) disable iff (rst || !reset_seen)
-      m_valid |-> m_data == shadow[shadow_head])
+      m_valid |-> m_data == shadow_head_word)
   else $error("dbf_ram_fifo %m: word lost, repeated or out of order");
 
 endmodule
@@ -310,7 +343,11 @@ module dbf_copy_reg_sva #(
 
   // every copy follows its source one cycle later
   for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
-    assert property (@(posedge clk) disable iff (rst) !$past(rst) |-> q[copy*WIDTH+:WIDTH] == $past(d));
+    assert property (@(posedge clk) disable iff (rst) !$past(
+        rst
+    ) |-> q[copy*WIDTH+:WIDTH] == $past(
+        d
+    ));
   end
 
 endmodule
