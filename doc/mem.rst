@@ -16,9 +16,11 @@ across a compute-domain reset. The file list is ``rtl/mem/mem.f``.
    * - ``dbf_mem``
      - top of the unit, scratchpad port arbitration
    * - ``dbf_mem_ctrl``
-     - instruction intake, range table and memory order, burst generation, MODLOAD, done reports
+     - instruction intake, MODLOAD, done reports
+   * - ``dbf_mem_stream``
+     - one for loads and one for stores, instruction table, memory order and burst generation
    * - ``dbf_mem_rd``
-     - one per master, read bursts and collection of beats into row writes
+     - one per master, read bursts, burst buffer and row writes
    * - ``dbf_mem_wr``
      - one per master, write bursts and row reads ahead of the W channel
    * - ``dbf_mem_ring``
@@ -115,16 +117,23 @@ names them from its own side (``m_fetch_req``, ``s_fetch_rsp``, ``m_cpl_req``,
 Size, burst type, cache, lock and protection are fixed and driven in the
 cluster top level. Every ``valid`` and payload on the masters is registered.
 While ``rst`` is high, ``s_issue_ready``, ``s_fetch_req_ready`` and
-``s_cpl_req_ready`` are low.
+``s_cpl_req_ready`` are low. On master 0, ``rready`` and ``bready`` are
+decoded from the response ID and are low while ``rvalid`` or ``bvalid`` is
+low, so they are known from reset on even though the ID inputs are not.
 
 Instruction flow
 ----------------
 
 An instruction taken on the issue port passes a five-stage intake pipeline
-that works out its burst plan and its byte range, and then enters a table of
-four entries. Entries are allocated, generated and retired in issue order. The
-issue port is ready while fewer than four instructions are held, counting those
-in the intake pipeline.
+that works out its burst plan and its byte range. It then enters one of two
+streams (``dbf_mem_stream``). Loads (LOAD, LOAD2D and MODLOAD) enter the load
+stream and stores (STORE and STORE2D) the store stream. Each stream has a table
+of eight entries, which are allocated, generated and retired in issue order
+within the stream. The issue port is ready while fewer than eight instructions
+are held in all, counting those in the intake pipeline, and no failed store
+waits to retire (see "Memory order"). Because either table
+can hold all eight, a stream never waits for a free entry while the other one
+is held up.
 
 .. list-table::
    :header-rows: 1
@@ -147,54 +156,107 @@ no wide multiplier in one cycle. A 2-D transfer at reduced size is made of
 one-beat bursts, because each row is 64 bytes and rows sit at least 1 KiB
 apart.
 
-The generator takes the oldest entry that has not been generated, once no older
-entry that it waits for (below) is still held, and emits one burst descriptor a
-cycle. Descriptors go to the masters in turn, master 0 first, into a queue of
-two (reads) or four (writes) in each engine. An instruction is finished when
-every burst it emitted has completed, and reports leave in issue order.
+Each stream has its own generator. It takes the oldest entry of its stream
+that has not been generated, once no entry that it waits for (below) is still
+held, and emits one burst descriptor a cycle. The load generator sends its
+descriptors to the two read engines in turn and the store generator to the two
+write engines, master 0 first, into a queue of two (reads) or four (writes) in
+each engine. An instruction is finished when every burst it emitted has
+completed. Each stream retires its finished entries in its own order, and the
+done port takes one report a cycle from either stream, in turns when both have
+one ready. A load may therefore be reported before an older store that it does
+not overlap.
 
 Memory order
 ~~~~~~~~~~~~
 
-When an instruction enters the table, its range is compared with that of every
-older entry still held. A load (LOAD, LOAD2D or MODLOAD) waits for an older
-overlapping store, and a store waits for any older overlapping load or store.
-The result is one wait bit per older entry, which is cleared when that entry
-retires. Since an entry retires only after its last response (and, for a load,
-after its last scratchpad write is granted), a waiting instruction starts no
-burst before the older one is complete in memory. Later instructions wait
-behind it, because generation is in order. Two loads never wait for each other.
+When an instruction enters its table, its range is compared with that of every
+entry still held in the other stream and, for a store, in its own stream. A
+load waits for every older overlapping store, and a store for every older
+overlapping load or store. The result is one wait bit per entry of each table,
+which is cleared when that entry retires. An entry retires only after its last
+response (and, for a load, after its last scratchpad write is granted), so a
+waiting instruction starts no burst before the older one is complete in
+memory. A load that waits also holds the loads behind it, because each
+generator works in issue order. Two loads never wait for each other, and a
+store that is slow to read its rows never holds a load that does not overlap
+it.
+
+The outcomes that the host can see are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pair, older first
+     - Order of their done reports
+   * - load and load, store and store
+     - issue order
+   * - store and overlapping load, load and overlapping store
+     - issue order, and the younger one starts no burst before the older one finishes
+   * - load and store that do not overlap
+     - either order
+
+A load that waited for a store that fails (SLVERR or DECERR) takes the store's
+status when the store retires. Its generator then emits no burst, and the load
+finishes with that status, so the command processor poisons its buffers. A
+load that enters in the cycle the failing store retires takes the status in
+the same way. A failed store is held back from retiring while any instruction
+is in the intake pipeline, and the issue port is not ready while it waits, so
+that a load taken before the store's report always meets the store in the
+table.
 
 Read bursts
 -----------
 
 Each read engine owns AXI IDs 0 to 31, one per outstanding burst, so at most 32
-read bursts are outstanding per master and no ID is reused before its last
-beat. A table indexed by ID holds the burst's first row, its instruction and
-its beat count, so a returning beat finds its row and lane segment with no
-search. Read data of different IDs may interleave beat by beat.
+read bursts are outstanding per master. A table indexed by ID holds the
+burst's first row, its instruction, its length and its beat count, so a
+returning beat finds its row and lane segment with no search. Read data of
+different IDs may interleave beat by beat.
 
-Beats are collected into row writes with one open segment and one output
-register per engine. A beat joins the open segment when it belongs to the same
-row of the same burst. A beat of another burst closes the open segment, which
-is written with only the lanes received so far enabled, and opens a new one. A
-segment is also closed by the beat that ends its row. Without interleaving, a
-full-size row takes one scratchpad grant. With beat-by-beat interleaving a row
-takes up to 16 grants of 16 lanes each, and the only cost of a legal
-interleaving is these extra write grants. Any interleaving is handled, because
-each segment carries its own row and lane mask. At reduced size every beat is a
-whole row and takes one grant. A full-size load of ``2^16`` words takes about
-2,300 cycles in the unit testbench when bursts return whole, and about 4,150
-cycles when every beat comes from a different burst, because the two read engines then
-need two write grants a cycle from one write port.
+At full size a burst is exactly one row, and the engine collects beats in a
+burst buffer. The buffer has one row slot per ID and is built from 16 beat
+banks of 32 entries of 512 bits, each a ``dbf_ram_1r1w``. A beat is written to
+the bank of its beat index at the slot of its ID, one beat a cycle under any
+interleaving, so ``rready`` is never lowered after reset. The last beat of a
+burst places its slot in a queue of finished slots. The engine reads the head
+slot from all 16 banks at once and offers the row as one scratchpad write, with
+the lane segments of the burst's beats enabled. The slot and its ID are taken
+when the ``ar`` is loaded and freed when the row write is granted. A row with
+an error beat is written like any other, and its instruction fails. Each row
+takes one write grant, so the two read engines need one grant in eight cycles
+at full rate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row size
+     - Collection of beats
+     - ID freed
+   * - one burst (full size, 16 beats)
+     - burst buffer, one write per row
+     - when the row write is granted
+   * - below one burst (reduced size, 1 beat)
+     - open segment and output register, one write per row
+     - at the last beat
+
+Where a row is shorter than a burst, as at reduced size, no burst buffer is
+built. There a beat joins the open segment when it belongs to the same row of
+the same burst, and a beat of another burst or the beat that ends its row
+closes the segment. At reduced size every beat is a whole row and takes one
+grant. The engine then lowers ``rready`` when the write port is slow, because
+read data is held only in the open segment and one output row.
 
 The two read engines share the unit's scratchpad write port. When both have
 a row ready they take turns, and the turn passes after every grant. A request
 that is not granted keeps the port, unchanged, until its grant, so the other
 engine waits even when the turn is its own. A burst is complete when the
-write that holds its last beat is granted. When the write port is slow, the
-engine lowers ``rready``, since read data is never buffered beyond one open
-segment and one output row.
+write that holds its last beat is granted. The output row is not refilled in
+the cycle it is granted, so the grant reaches neither the banks nor the beat
+collection.
+
+Ring fetches and modulus record reads use IDs above 31 on master 0 (see "Ring
+traffic") and never hold a slot of the burst buffer.
 
 Write bursts
 ------------
@@ -206,10 +268,14 @@ burst's rows from the scratchpad ahead of the W channel. Read data returns
 exactly ``DBF_SPM_RD_LATENCY`` cycles after the grant without back-pressure, so
 the walker requests a row only while the row buffer has room for it and for
 every read still in flight. That count can only fall while a request waits,
-so a raised request is never withdrawn. The row buffer holds two rows at
-full size and eight at reduced size, where a row drains in one beat. The W
-channel sends each row as ``L / 16`` beats with every strobe set and
-``wlast`` on the last beat of the burst. A burst is complete when its ``b``
+so a raised request is never withdrawn. The row buffer is a RAM queue
+(``dbf_ram_fifo``) with the last-beat flags in flops beside it. A row is
+offered to the W channel two cycles after its read data arrives, so a buffer
+stays reserved from its row read until the read latency and three cycles have
+passed. The buffer holds two rows at full size and nine at reduced size,
+where a row drains in one beat and nine buffers keep one row read in every
+cycle. The W channel sends each row as ``L / 16`` beats with every strobe set
+and ``wlast`` on the last beat of the burst. A burst is complete when its ``b``
 response arrives.
 
 The two write engines share the unit's scratchpad read port in the same way,
@@ -251,9 +317,11 @@ placed ahead of transfers there. Their IDs lie above the transfer IDs.
 
 Fetched beats go to a 16-beat buffer, and a fetch is issued only when the
 buffer has room for all of its beats, so ``rready`` never waits on the command
-processor. A completion record is written as one beat at its address rounded
-down to 64 bytes, with the record copied to all four 16-byte lanes and only the
-strobes of its own lane set. The W channel of master 0 follows ``aw`` order, so
+processor. The buffer is a RAM queue with ``rresp`` and ``rlast`` in flops
+beside it, and a beat is offered on ``m_fetch_rsp`` two cycles after it is
+taken from the R channel. A completion record is written as one beat at its
+address rounded down to 64 bytes, with the record copied to all four 16-byte
+lanes and only the strobes of its own lane set. The W channel of master 0 follows ``aw`` order, so
 a record's beat and a transfer's beats never mix. Fetches and records each use
 one ID, so their responses return in order.
 
@@ -277,7 +345,8 @@ SLVERR or DECERR seen on any of its beats or responses, with SLVERR preferred
 when both masters report one in the same cycle. Once an instruction has failed,
 the generator emits no further bursts for it, and it finishes when the bursts
 already emitted are complete. A failed store can therefore leave part of its
-range unwritten.
+range unwritten, and a load that waited for it finishes with the store's status
+without reading (see "Memory order").
 
 Port shim
 ---------
@@ -330,10 +399,52 @@ Timing
 Every AXI output is registered. The unit is staged so that no path holds more
 than one 16 by 16 product or one carry-propagate addition or comparison of 64
 bits, and the 2-D span takes its two 16 by 16 products and two additions in
-separate stages. The unit has not yet been timed on its own by synthesis. A returning beat looks
-up its burst in one cycle and joins its segment in the next. The row write of
-a read engine is offered from a register that is not refilled in the cycle it
-is granted, so the scratchpad grant does not reach the beat-collection logic.
+separate stages. A returning beat looks up its burst in one cycle and is
+written to its bank, or joins its segment, in the next. Each bank of the burst
+buffer takes its write enable, beat index and slot, and its read enable and
+slot, from its own register copy (``dbf_copy_reg``), because one slot address
+reaches every macro of the buffer. A finished slot is read from the banks one
+cycle after it leaves the queue, and its row is offered a cycle later from the
+banks' read registers and a register that is not refilled in the cycle it is
+granted, so the scratchpad grant reaches neither the banks nor the beat
+collection. Each new entry is compared with the eight
+entries of each table in one cycle, one 64-bit comparison deep.
+
+With ``DBF_RAM_MACROS`` defined, ``dbf_ram_1r1w`` maps every array of more
+than 4,096 bits to 128 by 64 register-file macros of the platform side by
+side, and keeps smaller arrays in flops. The arrays of the unit are listed
+below. A write engine needs 128 macros at full size because a whole row is
+written in one cycle, although only two of their rows are used.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Instances
+     - Full size
+     - Macros
+     - Reduced size
+     - Macros
+   * - burst buffer bank (``dbf_mem_rd``)
+     - 16 per read engine
+     - 32 by 512
+     - 8 each
+     - not built
+     - none
+   * - row buffer (``dbf_mem_wr``)
+     - one per write engine
+     - 2 by 8,192
+     - 128
+     - 9 by 512
+     - 8
+   * - ring fetch buffer (``dbf_mem_ring``)
+     - one
+     - 16 by 512
+     - 8
+     - 16 by 512
+     - 8
+
+No flop FIFO of the unit holds more than 4,096 bits.
 
 Verification
 ------------
@@ -345,13 +456,83 @@ of order across IDs, read data interleaved beat by beat across IDs, SLVERR and
 DECERR by address range, writes applied to memory only when the B response is
 taken and read data sampled when the beat is offered. Expected values come from
 the memory image rule, applied to the testbench's own memory and scratchpad
-contents. Protocol checkers (``dbf_mem_axi_sva``, ``dbf_mem_sva`` and
-``dbf_mem_shim_sva``) are bound to both masters of the unit, to the port side
-of each shim, to the unit's own ports and to the shim's drain.
-``dbf_mem_sva`` checks that each scratchpad request keeps its row, and a
-write its mask and data, until it is granted. Its cover points record a
-waiting request of each port kept while the turn belongs to the other
-engine.
+contents. Every done report is checked against the instructions issued before
+it: a load may pass an older store and a store an older load, but never an
+older instruction of its own stream or one whose range overlaps its own.
+
+The checkers below are bound in ``dv/checkers/dbf_mem_sva.sv``. The unit
+testbench and the top-level testbench both compile that file, so they run in
+every ``mem_*`` and every ``top_*`` test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Bound to
+     - Asserts
+   * - ``dbf_mem_sva``
+     - ``dbf_mem``
+     - nothing is taken in reset, held outputs and scratchpad requests keep their payload until taken, one report per instruction and never ahead of it, only checked modulus records leave, read data returns exactly ``DBF_SPM_RD_LATENCY`` cycles after its grant, and two cover points record a waiting request of each port kept while the turn belongs to the other engine
+   * - ``dbf_mem_axi_sva``
+     - both masters of ``dbf_mem``, port side of each shim
+     - AXI valid and payload held until ready, no valid in the cycle after reset, bursts of at most 16 beats within a 4 KiB page, ``wlast`` on the last beat, at most 32 reads and 16 writes outstanding, no transfer ID reused while outstanding
+   * - ``dbf_mem_shim_sva``
+     - ``dbf_mem_shim``
+     - nothing passes to the unit during reset or drain, a drain ends only when nothing is owed, drain beats carry no strobes
+   * - ``dbf_mem_order_sva``
+     - ``dbf_mem_ctrl``
+     - a load starts no burst while an older overlapping store is held, a store none while an older overlapping load or store is held, each stream retires in issue order and no entry retires before an older overlapping one, a load poisoned by a failed store starts no burst and finishes with that store's status
+   * - ``dbf_mem_stream_sva``
+     - ``dbf_mem_stream``
+     - no instruction gets more burst reports than it issued bursts, and none retires with one missing
+   * - ``dbf_mem_rd_sva``
+     - ``dbf_mem_rd``
+     - a slot is never given to a second burst, is freed once, and takes beats only while it is held, no burst is reported done more often than bursts were issued or before every row of it was granted, and with a burst buffer ``rready`` stays high after reset. Seen from the ports, an ``ar`` carries the next descriptor and an ID that no burst holds, every beat is owed, the free pool equals the slots not held (with a burst buffer), a row is offered only for a finished burst and held until granted, each burst is reported done exactly once with its own instruction, a finished row is offered within 4 cycles (3 without a burst buffer), and a descriptor waits at most 1 cycle for its ``ar`` while an ID is free
+   * - ``dbf_mem_wr_sva``
+     - ``dbf_mem_wr``
+     - the rows granted to an engine never run ahead of its W beats by more than its row buffers, an ``aw`` carries the next descriptor and an ID that no burst holds, every response is owed, the free pool equals the IDs not held, each burst is reported done exactly once with its own instruction, and a descriptor waits at most 1 cycle for its ``aw`` while an ID is free
+
+The RAM queues of the ring fetch buffer and the write engines carry the
+library checkers of ``dbf_ram_fifo``, and their flag queues those of
+``dbf_fifo``, which check order and occupancy in every test that compiles
+``dbf_lib_sva``. The unit testbench binds two more checkers from
+``dv/unit/mem/tb_mem_queue_sva.sv``, which run in the ``mem_*`` tests only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Bound to
+     - Asserts
+   * - ``tb_mem_ring_queue_sva``
+     - ``dbf_mem_ring``
+     - no fetched beat meets a full fetch buffer, and the ``rresp`` and ``rlast`` queue holds as many entries as the beat queue
+   * - ``tb_mem_wr_queue_sva``
+     - ``dbf_mem_wr``
+     - no scratchpad row meets a full row buffer, and the last-flag queue holds as many entries as the row queue
+
+The memory order of the two streams is also checked by SymbiYosys on
+``dbf_mem_stream`` (``dv/formal/mem_order.sby``). The harness joins a load and
+a store stream of two entries each with the report arbiter of
+``dbf_mem_ctrl``, and leaves free the entries (4-bit ranges, 0 to 3 bursts),
+descriptor acceptance and the burst and error reports, which are limited to
+bursts in flight. It asserts that no descriptor is offered for an entry while
+an older overlapping entry it waits for is held, that no entry retires with a
+burst unreported or before an older overlapping entry, and that a load behind
+a failed overlapping store offers no descriptor and finishes failed. The
+intake pipeline and its hold of a failed store are not in the harness. The
+check is bounded from reset, at 13 cycles in ``make formal``
+(``make formal-mem_order``) and at 16 cycles in ``make formal-mem_order_deep``.
+With the load stream's wait on stores removed, in a copy, it fails at step 4.
+
+The ownership rules of the engines are proved without a bound by
+``dv/formal/mem_own.sby``, on one read engine with and without a burst
+buffer and one write engine, each with two IDs a channel
+(``make formal-mem_own_read_full``, ``make formal-mem_own_read_reduced``,
+``make formal-mem_own_write_reduced`` and
+``make formal-mem_own_write_full``). Their harness and what they leave out
+are described in the Dibbler-FHE cluster verification plan, "Formal
+proofs".
 
 .. list-table::
    :header-rows: 1
@@ -359,14 +540,20 @@ engine.
    * - Test
      - Build
      - Checks
-   * - ``mem_full``
-     - 256 lanes, 2,048 rows
-     - as below
-   * - ``mem_reduced``
-     - 16 lanes, 256 rows
-     - as below
+   * - ``mem_full``, ``mem_reduced``
+     - 256 lanes and 2,048 rows, 16 lanes and 256 rows
+     - the suite below
+   * - ``mem_interleave_full``, ``mem_interleave_reduced``
+     - as above
+     - loads whose read data is interleaved beat by beat across many open bursts, with an error beat, and at full size the rate figure
+   * - ``mem_order_full``, ``mem_order_reduced``
+     - as above
+     - a load that overlaps nothing passes a slow store, an overlapping one waits for its last response, and a load behind a store failing with SLVERR or DECERR takes that status and reads nothing
+   * - ``mem_drain_full``, ``mem_drain_reduced``
+     - as above
+     - three loads with read bursts open and a store under way, then a compute-domain reset, once after every transfer has finished and once at once, with a load in the first cycle after the reset, no stale scratchpad write and only old or new words in the interrupted store's range
 
-Each test runs from random initial state and checks, word by word: LOAD and
+The suite checks, word by word: LOAD and
 STORE of every size of the build, four in flight at a time, with the beat after
 each stored range unchanged; LOAD2D and STORE2D from 1 to 6 rows with strides
 of 1 to 4 KiB and one long transfer; a store followed by an overlapping load
@@ -386,9 +573,7 @@ outstanding per master. At full size it then repeats a STORE of ``2^16``
 words with the scratchpad model granting reads as the arbiter would beside a
 higher-ranked client that reads every cycle (a boosted read at once, any
 other after 64 cycles of waiting), and fails if the STORE takes more than
-1.25 times as long as with the read port free. A write engine checker
-(``dbf_mem_wr_sva``) asserts that the rows an engine has been granted never
-run ahead of its W beats by more than its row buffers.
+1.25 times as long as with the read port free.
 
 .. list-table::
    :header-rows: 1
@@ -397,22 +582,32 @@ run ahead of its W beats by more than its row buffers.
      - Full size
      - Reduced size
      - Target
+     - Make target
    * - read bursts outstanding per master
      - 32
      - 32
      - 32
+     - ``make test-mem_full``, ``make test-mem_reduced``
    * - write bursts outstanding per master
      - 16
      - 16
      - 16
+     - ``make test-mem_full``, ``make test-mem_reduced``
    * - scratchpad write grants per loaded row, bursts returned whole
      - 1.00
      - 1.00
      - 1
+     - ``make test-mem_full``, ``make test-mem_reduced``
    * - STORE of ``2^16`` words beside a reader of every cycle, cycles
-     - 2,207 (2,266 alone)
+     - 2,267 (2,264 alone)
      - not run
      - at most 1.25 times alone
+     - ``make test-mem_full``
+   * - LOAD of ``2^16`` words, read data interleaved beat by beat, cycles
+     - 2,279 (2,272 with bursts returned whole)
+     - not run
+     - at most 1.10 times whole (2,499)
+     - ``make test-mem_interleave_full``
 
 Choices not fixed by the contract
 ---------------------------------
@@ -423,5 +618,7 @@ Choices not fixed by the contract
 * Completion records are written at the 64-byte aligned address with the
   16-byte lane chosen by ``wstrb``.
 * After an error, no new burst of the failing instruction is issued.
-* ``m_wake`` is high while the unit holds an instruction.
 * The shim drops requests it holds but has not yet presented at the port.
+* When a load and a store are both ready to report, the reports take turns.
+* A load that enters in the cycle a failed overlapping store retires takes
+  that store's status, as one that waited for it does.

@@ -97,7 +97,10 @@ module dbf_mem_axi_sva #(
       awvalid && !awready |=> awvalid && $stable({awid, awaddr, awlen}));
   assert property (@(posedge clk) disable iff (rst)
       wvalid && !wready |=> wvalid && $stable({wdata, wstrb, wlast}));
-  assert property (@(posedge clk) $past(rst) |-> !arvalid && !awvalid && !wvalid);
+  // The valids are random before the first reset edge, and so is the first sample of $past.
+  bit started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+  assert property (@(posedge clk) started && $past(rst) |-> !arvalid && !awvalid && !wvalid);
 
   // bursts of at most 16 beats inside one 4 KiB page
   assert property (@(posedge clk) disable iff (rst)
@@ -249,15 +252,37 @@ endmodule
 
 module dbf_mem_wr_sva #(
     parameter int BEATS_PER_ROW = 16,
-    parameter int ROW_BUFFERS = 2
+    parameter int ROW_BUFFERS = 2,
+    parameter int IDS = 16,
+    parameter int INSTR_W = 3
 ) (
-    input logic clk,
-    input logic rst,
-    input logic m_rd_valid,
-    input logic m_rd_ready,
-    input logic m_axi_wvalid,
-    input logic m_axi_wready
+    input logic               clk,
+    input logic               rst,
+    input logic               m_rd_valid,
+    input logic               m_rd_ready,
+    input logic               m_axi_wvalid,
+    input logic               m_axi_wready,
+    input logic               s_desc_valid,
+    input logic               s_desc_ready,
+    input logic [        3:0] s_desc_len,
+    input logic [INSTR_W-1:0] s_desc_instr,
+    input logic               m_axi_awvalid,
+    input logic               m_axi_awready,
+    input logic [        5:0] m_axi_awid,
+    input logic [        7:0] m_axi_awlen,
+    input logic               s_axi_bvalid,
+    input logic               s_axi_bready,
+    input logic [        5:0] s_axi_bid,
+    input logic [        1:0] s_axi_bresp,
+    input logic               m_burst_done,
+    input logic [INSTR_W-1:0] m_burst_instr,
+    input logic               m_error,
+    input logic [INSTR_W-1:0] m_error_instr,
+    input logic [        1:0] m_error_resp,
+    input logic [    IDS-1:0] id_free_reg
 );
+
+  localparam int LOAD_LIMIT = 1;
 
   longint unsigned granted;
   longint unsigned sent;
@@ -277,18 +302,138 @@ module dbf_mem_wr_sva #(
   assert property (@(posedge clk) disable iff (rst)
       granted * BEATS_PER_ROW <= sent + ROW_BUFFERS * BEATS_PER_ROW + 1);
 
+  // id ownership seen from the ports
+  typedef struct packed {
+    logic [3:0]         len;
+    logic [INSTR_W-1:0] instr;
+  } burst_t;
+
+  burst_t pending[$];
+  logic [INSTR_W-1:0] id_instr[IDS];
+  bit [IDS-1:0] held;
+  bit [IDS-1:0] accepted;
+  bit aw_waiting;
+  bit done_due;
+  bit error_due;
+  logic [INSTR_W-1:0] due_instr;
+  logic [1:0] due_resp;
+  int load_wait;
+  bit aw_unplanned;
+  bit id_reused;
+  bit response_unowed;
+  bit pool_wrong;
+  bit report_wrong;
+  bit load_late;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pending.delete();
+      held = '0;
+      accepted = '0;
+      aw_waiting = 1'b0;
+      done_due = 1'b0;
+      error_due = 1'b0;
+      load_wait = 0;
+      aw_unplanned = 1'b0;
+      id_reused = 1'b0;
+      response_unowed = 1'b0;
+      pool_wrong = 1'b0;
+      report_wrong = 1'b0;
+      load_late = 1'b0;
+    end else begin
+      automatic bit aw_new = m_axi_awvalid && !aw_waiting;
+      automatic int aw_slot = int'(m_axi_awid);
+      automatic int b_slot = int'(s_axi_bid);
+      automatic bit b_fire = s_axi_bvalid && s_axi_bready;
+
+      // checks on the state before this edge
+      if (aw_new) begin
+        if (pending.size() == 0 || m_axi_awlen != {4'd0, pending[0].len}) aw_unplanned = 1'b1;
+        if (aw_slot >= IDS || held[aw_slot]) id_reused = 1'b1;
+      end
+      if (b_fire && (b_slot >= IDS || !accepted[b_slot])) response_unowed = 1'b1;
+      for (int i = 0; i < IDS; i++)
+        if (id_free_reg[i] != !(held[i] || (aw_new && aw_slot == i))) pool_wrong = 1'b1;
+      if (m_burst_done != done_due || (done_due && m_burst_instr != due_instr)) report_wrong = 1'b1;
+      if (m_error != error_due || (error_due && (m_error_instr != due_instr || m_error_resp != due_resp)))
+        report_wrong = 1'b1;
+      if (load_wait > LOAD_LIMIT) load_late = 1'b1;
+
+      // shadow update
+      if (pending.size() == 0 || aw_new || held == '1 || (m_axi_awvalid && !m_axi_awready))
+        load_wait = 0;
+      else load_wait++;
+      if (aw_new && pending.size() != 0) begin
+        if (aw_slot < IDS) id_instr[aw_slot] = pending[0].instr;
+        void'(pending.pop_front());
+      end
+      if (s_desc_valid && s_desc_ready) pending.push_back('{len: s_desc_len, instr: s_desc_instr});
+      done_due  = b_fire;
+      error_due = b_fire && s_axi_bresp[1];
+      if (b_fire && b_slot < IDS) begin
+        due_instr = id_instr[b_slot];
+        due_resp  = s_axi_bresp;
+        held[b_slot] = 1'b0;
+        accepted[b_slot] = 1'b0;
+      end
+      if (m_axi_awvalid && m_axi_awready && aw_slot < IDS) accepted[aw_slot] = 1'b1;
+      if (aw_new && aw_slot < IDS) held[aw_slot] = 1'b1;
+      aw_waiting = m_axi_awvalid && !m_axi_awready;
+    end
+  end
+
+  // an aw carries the next descriptor and an ID that no burst holds
+  a_aw_planned :
+  assert property (@(posedge clk) disable iff (rst) !aw_unplanned);
+  a_write_id_free :
+  assert property (@(posedge clk) disable iff (rst) !id_reused);
+  a_response_owed :
+  assert property (@(posedge clk) disable iff (rst) !response_unowed);
+
+  // the pool matches the IDs held, so each ID is freed once, at its response
+  a_write_pool :
+  assert property (@(posedge clk) disable iff (rst) !pool_wrong);
+
+  // one report per response, to the instruction of its burst
+  a_write_report :
+  assert property (@(posedge clk) disable iff (rst) !report_wrong);
+
+  // a freed ID is loaded again at once
+  a_write_load_wait :
+  assert property (@(posedge clk) disable iff (rst) !load_late);
+
 endmodule
 
 bind dbf_mem_wr dbf_mem_wr_sva #(
     .BEATS_PER_ROW(BEATS_PER_ROW),
-    .ROW_BUFFERS  (ROW_BUFFERS)
+    .ROW_BUFFERS  (ROW_BUFFERS),
+    .IDS          (IDS),
+    .INSTR_W      (INSTR_W)
 ) u_wr_sva (
-    .clk         (clk),
-    .rst         (rst),
-    .m_rd_valid  (m_rd_valid),
-    .m_rd_ready  (m_rd_ready),
-    .m_axi_wvalid(m_axi_wvalid),
-    .m_axi_wready(m_axi_wready)
+    .clk          (clk),
+    .rst          (rst),
+    .m_rd_valid   (m_rd_valid),
+    .m_rd_ready   (m_rd_ready),
+    .m_axi_wvalid (m_axi_wvalid),
+    .m_axi_wready (m_axi_wready),
+    .s_desc_valid (s_desc_valid),
+    .s_desc_ready (s_desc_ready),
+    .s_desc_len   (s_desc_len),
+    .s_desc_instr (s_desc_instr),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_awid   (m_axi_awid),
+    .m_axi_awlen  (m_axi_awlen),
+    .s_axi_bvalid (s_axi_bvalid),
+    .s_axi_bready (s_axi_bready),
+    .s_axi_bid    (s_axi_bid),
+    .s_axi_bresp  (s_axi_bresp),
+    .m_burst_done (m_burst_done),
+    .m_burst_instr(m_burst_instr),
+    .m_error      (m_error),
+    .m_error_instr(m_error_instr),
+    .m_error_resp (m_error_resp),
+    .id_free_reg  (id_free_reg)
 );
 
 bind dbf_mem dbf_mem_axi_sva u_m0_axi_sva (
@@ -432,4 +577,552 @@ bind dbf_mem_shim dbf_mem_shim_sva u_shim_sva (
     .m_axi_wvalid (m_axi_wvalid),
     .m_axi_wready (m_axi_wready),
     .m_axi_wstrb  (m_axi_wstrb)
+);
+
+module dbf_mem_rd_sva #(
+    parameter int IDS = 32,
+    parameter int SLOT_W = 5,
+    parameter int BUFFERED = 1,
+    parameter int INSTR_W = 3,
+    parameter int ROW_W = 15,
+    parameter int BEATS_PER_ROW = 16
+) (
+    input logic                     clk,
+    input logic                     rst,
+    input logic                     s_desc_valid,
+    input logic                     s_desc_ready,
+    input logic [              3:0] s_desc_len,
+    input logic [        ROW_W-1:0] s_desc_row,
+    input logic [      INSTR_W-1:0] s_desc_instr,
+    input logic                     m_axi_arvalid,
+    input logic                     m_axi_arready,
+    input logic [              5:0] m_axi_arid,
+    input logic [              7:0] m_axi_arlen,
+    input logic                     s_axi_rvalid,
+    input logic [              5:0] s_axi_rid,
+    input logic [              1:0] s_axi_rresp,
+    input logic                     s_axi_rlast,
+    input logic [        ROW_W-1:0] m_wr_row,
+    input logic [BEATS_PER_ROW-1:0] m_wr_mask,
+    input logic                     m_error,
+    input logic [      INSTR_W-1:0] m_error_instr,
+    input logic [              1:0] m_error_resp,
+    input logic [          IDS-1:0] id_free_reg,
+    input logic               ar_load,
+    input logic [ SLOT_W-1:0] free_slot,
+    input logic [INSTR_W-1:0] desc_instr,
+    input logic [        3:0] desc_len,
+    input logic               m_wr_valid,
+    input logic               m_wr_ready,
+    input logic [INSTR_W-1:0] m_burst_instr,
+    input logic              row_free,
+    input logic [SLOT_W-1:0] row_free_slot,
+    input logic              r_take,
+    input logic [SLOT_W-1:0] r_slot,
+    input logic              r_last,
+    input logic              m_burst_done,
+    input logic              s_axi_rready
+);
+
+  bit [IDS-1:0] owned;
+  bit [IDS-1:0] finished;
+  bit given_twice;
+  bit freed_twice;
+  bit stray_beat;
+  bit finished_twice;
+  longint unsigned allocated;
+  longint unsigned reported;
+  longint unsigned burst_rows[1<<INSTR_W];
+  longint unsigned rows_written[1<<INSTR_W];
+  longint unsigned rows_due[1<<INSTR_W];
+  bit row_granted;
+  bit early_report;
+
+  function automatic longint unsigned rows_of(logic [3:0] len);
+    return (int'(len) + 1 < BEATS_PER_ROW) ? 1 : (int'(len) + 1) / BEATS_PER_ROW;
+  endfunction
+
+  // The engine copies the tag of a granted row into m_burst_instr one cycle later, and a
+  // burst is reported in the cycle after its last row, so the grant is counted first.
+  always @(posedge clk) begin
+    if (rst) begin
+      rows_written = '{default: 0};
+      rows_due = '{default: 0};
+      row_granted = 1'b0;
+      early_report = 1'b0;
+    end else begin
+      if (row_granted) rows_written[m_burst_instr]++;
+      if (m_burst_done) begin
+        rows_due[m_burst_instr] += burst_rows[m_burst_instr];
+        if (rows_due[m_burst_instr] > rows_written[m_burst_instr]) early_report = 1'b1;
+      end
+      if (ar_load) burst_rows[desc_instr] = rows_of(desc_len);
+      row_granted = m_wr_valid && m_wr_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      owned = '0;
+      finished = '0;
+      given_twice = 1'b0;
+      freed_twice = 1'b0;
+      stray_beat = 1'b0;
+      finished_twice = 1'b0;
+      allocated = 0;
+      reported = 0;
+    end else begin
+      if (r_take && !owned[r_slot]) stray_beat = 1'b1;
+      if (r_take && r_last) begin
+        if (finished[r_slot]) finished_twice = 1'b1;
+        finished[r_slot] = 1'b1;
+      end
+      if (row_free) begin
+        if (!owned[row_free_slot]) freed_twice = 1'b1;
+        owned[row_free_slot] = 1'b0;
+        finished[row_free_slot] = 1'b0;
+      end
+      if (ar_load) begin
+        if (owned[free_slot]) given_twice = 1'b1;
+        owned[free_slot] = 1'b1;
+        allocated++;
+      end
+      if (m_burst_done) reported++;
+    end
+  end
+
+  // a slot holds one burst from its ar to its free, and is freed once
+  assert property (@(posedge clk) disable iff (rst) !given_twice && !freed_twice);
+  assert property (@(posedge clk) disable iff (rst) !stray_beat && !finished_twice);
+
+  // no burst is reported done more often than bursts were issued
+  assert property (@(posedge clk) disable iff (rst) reported <= allocated);
+
+  // a burst is reported only after every row of it was written
+  assert property (@(posedge clk) disable iff (rst) !early_report);
+
+  // with a burst buffer every beat is taken as it comes
+  assert property (@(posedge clk) disable iff (rst)
+      BUFFERED != 0 && !$past(rst) |-> s_axi_rready);
+
+  // slot, ID and report ownership seen from the ports
+  localparam int BEATS_HELD = 5;
+  localparam int OFFER_LIMIT = (BUFFERED != 0) ? 4 : 3;
+  localparam int LOAD_LIMIT = 1;
+
+  typedef struct packed {
+    logic [3:0]         len;
+    logic [ROW_W-1:0]   row;
+    logic [INSTR_W-1:0] instr;
+  } burst_t;
+
+  typedef struct packed {
+    logic               last;
+    logic [INSTR_W-1:0] instr;
+  } beat_t;
+
+  burst_t pending[$];
+  burst_t id_burst[IDS];
+  int beats_left[IDS];
+  int finish_queue[$];
+  beat_t beat_queue[$];
+  bit [IDS-1:0] held;
+  bit ar_waiting;
+  bit wr_waiting;
+  bit done_due;
+  logic [INSTR_W-1:0] done_due_instr;
+  bit error_due;
+  logic [INSTR_W-1:0] error_due_instr;
+  logic [1:0] error_due_resp;
+  int offer_wait;
+  int load_wait;
+  bit ar_unplanned;
+  bit id_reused;
+  bit beat_unowed;
+  bit pool_wrong;
+  bit row_unowned;
+  bit report_wrong;
+  bit offer_late;
+  bit load_late;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pending.delete();
+      finish_queue.delete();
+      beat_queue.delete();
+      beats_left = '{default: 0};
+      held = '0;
+      ar_waiting = 1'b0;
+      wr_waiting = 1'b0;
+      done_due = 1'b0;
+      error_due = 1'b0;
+      offer_wait = 0;
+      load_wait = 0;
+      ar_unplanned = 1'b0;
+      id_reused = 1'b0;
+      beat_unowed = 1'b0;
+      pool_wrong = 1'b0;
+      row_unowned = 1'b0;
+      report_wrong = 1'b0;
+      offer_late = 1'b0;
+      load_late = 1'b0;
+    end else begin
+      automatic bit ar_new = m_axi_arvalid && !ar_waiting;
+      automatic int ar_slot = int'(m_axi_arid);
+      automatic int rx_slot = int'(s_axi_rid);
+      automatic bit rx_fire = s_axi_rvalid && s_axi_rready;
+      automatic bit grant = m_wr_valid && m_wr_ready;
+      automatic bit row_waits = (BUFFERED != 0) ? finish_queue.size() != 0 : beat_queue.size() != 0;
+      automatic bit id_open = held != '1 && (BUFFERED != 0 || beat_queue.size() == 0);
+      automatic int head = (finish_queue.size() != 0) ? finish_queue[0] : 0;
+
+      // checks on the state before this edge
+      if (ar_new) begin
+        if (pending.size() == 0 || m_axi_arlen != {4'd0, pending[0].len}) ar_unplanned = 1'b1;
+        if (ar_slot >= IDS || held[ar_slot]) id_reused = 1'b1;
+      end
+      if (rx_fire && (rx_slot >= IDS || beats_left[rx_slot] == 0
+          || s_axi_rlast != (beats_left[rx_slot] == 1)))
+        beat_unowed = 1'b1;
+      if (BUFFERED != 0)
+        for (int i = 0; i < IDS; i++)
+          if (id_free_reg[i] != !(held[i] || (ar_new && ar_slot == i))) pool_wrong = 1'b1;
+      if ((m_wr_valid && !row_waits) || (wr_waiting && !m_wr_valid)) row_unowned = 1'b1;
+      if (grant && BUFFERED != 0 && row_waits && (m_wr_row != id_burst[head].row
+          || m_wr_mask != BEATS_PER_ROW'({BEATS_PER_ROW{1'b1}} >> (4'd15 - id_burst[head].len))))
+        row_unowned = 1'b1;
+      if (m_burst_done != done_due || (done_due && m_burst_instr != done_due_instr))
+        report_wrong = 1'b1;
+      if (m_error != error_due
+          || (error_due && (m_error_instr != error_due_instr || m_error_resp != error_due_resp)))
+        report_wrong = 1'b1;
+      if (offer_wait > OFFER_LIMIT) offer_late = 1'b1;
+      if (load_wait > LOAD_LIMIT) load_late = 1'b1;
+
+      // shadow update
+      if (!row_waits || m_wr_valid) offer_wait = 0;
+      else offer_wait++;
+      if (pending.size() == 0 || !id_open || ar_new || (m_axi_arvalid && !m_axi_arready))
+        load_wait = 0;
+      else load_wait++;
+
+      done_due  = 1'b0;
+      error_due = rx_fire && s_axi_rresp[1];
+      if (rx_fire && rx_slot < IDS) begin
+        error_due_instr = id_burst[rx_slot].instr;
+        error_due_resp  = s_axi_rresp;
+        if (beats_left[rx_slot] > 0) beats_left[rx_slot]--;
+      end
+      if (BUFFERED != 0) begin
+        if (grant && row_waits) begin
+          held[head] = 1'b0;
+          done_due = 1'b1;
+          done_due_instr = id_burst[head].instr;
+          void'(finish_queue.pop_front());
+        end
+        if (rx_fire && s_axi_rlast && rx_slot < IDS) finish_queue.push_back(rx_slot);
+      end else begin
+        if (grant && row_waits) begin
+          done_due = beat_queue[0].last;
+          done_due_instr = beat_queue[0].instr;
+          void'(beat_queue.pop_front());
+        end
+        if (rx_fire && rx_slot < IDS) begin
+          beat_queue.push_back('{last: s_axi_rlast, instr: id_burst[rx_slot].instr});
+          if (s_axi_rlast) held[rx_slot] = 1'b0;
+        end
+      end
+      if (m_axi_arvalid && m_axi_arready && ar_slot < IDS)
+        beats_left[ar_slot] = int'(m_axi_arlen) + 1;
+      if (ar_new && ar_slot < IDS && pending.size() != 0) begin
+        held[ar_slot] = 1'b1;
+        id_burst[ar_slot] = pending[0];
+      end
+      if (ar_new && pending.size() != 0) void'(pending.pop_front());
+      if (s_desc_valid && s_desc_ready)
+        pending.push_back('{len: s_desc_len, row: s_desc_row, instr: s_desc_instr});
+      ar_waiting = m_axi_arvalid && !m_axi_arready;
+      wr_waiting = m_wr_valid && !m_wr_ready;
+    end
+  end
+
+  // an ar carries the next descriptor and a slot and ID that no burst holds
+  a_ar_planned :
+  assert property (@(posedge clk) disable iff (rst) !ar_unplanned);
+  a_read_id_free :
+  assert property (@(posedge clk) disable iff (rst) !id_reused);
+  a_beat_owed :
+  assert property (@(posedge clk) disable iff (rst) !beat_unowed);
+
+  // the pool matches the slots held, so each slot is freed once, at its row's grant
+  a_read_pool :
+  assert property (@(posedge clk) disable iff (rst) !pool_wrong);
+
+  // a row is offered only for a finished burst, with its row and beats, until granted
+  a_row_owned :
+  assert property (@(posedge clk) disable iff (rst) !row_unowned);
+
+  // one report per burst, to its own instruction, in the cycle after its last row
+  a_read_report :
+  assert property (@(posedge clk) disable iff (rst) !report_wrong);
+
+  // a finished row is offered and a freed ID is loaded again within their bounds
+  a_offer_wait :
+  assert property (@(posedge clk) disable iff (rst) !offer_late);
+  a_read_load_wait :
+  assert property (@(posedge clk) disable iff (rst) !load_late);
+
+endmodule
+
+bind dbf_mem_rd dbf_mem_rd_sva #(
+    .IDS          (IDS),
+    .SLOT_W       (SLOT_W),
+    .BUFFERED     (BEATS_PER_ROW == BURST_BEATS),
+    .INSTR_W      (INSTR_W),
+    .ROW_W        (ROW_W),
+    .BEATS_PER_ROW(BEATS_PER_ROW)
+) u_rd_sva (
+    .clk          (clk),
+    .rst          (rst),
+    .s_desc_valid (s_desc_valid),
+    .s_desc_ready (s_desc_ready),
+    .s_desc_len   (s_desc_len),
+    .s_desc_row   (s_desc_row),
+    .s_desc_instr (s_desc_instr),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_arid   (m_axi_arid),
+    .m_axi_arlen  (m_axi_arlen),
+    .s_axi_rvalid (s_axi_rvalid),
+    .s_axi_rid    (s_axi_rid),
+    .s_axi_rresp  (s_axi_rresp),
+    .s_axi_rlast  (s_axi_rlast),
+    .m_wr_row     (m_wr_row),
+    .m_wr_mask    (m_wr_mask),
+    .m_error      (m_error),
+    .m_error_instr(m_error_instr),
+    .m_error_resp (m_error_resp),
+    .id_free_reg  (id_free_reg),
+    .ar_load      (ar_load),
+    .free_slot    (free_slot),
+    .desc_instr   (desc_instr),
+    .desc_len     (desc_len),
+    .m_wr_valid   (m_wr_valid),
+    .m_wr_ready   (m_wr_ready),
+    .m_burst_instr(m_burst_instr),
+    .row_free     (row_free),
+    .row_free_slot(row_free_slot),
+    .r_take       (r_take),
+    .r_slot       (r_slot),
+    .r_last       (r_last),
+    .m_burst_done (m_burst_done),
+    .s_axi_rready (s_axi_rready)
+);
+
+module dbf_mem_stream_sva #(
+    parameter int DEPTH = 8,
+    parameter int TAG_W = 3
+) (
+    input logic               clk,
+    input logic               rst,
+    input logic               s_enter_valid,
+    input logic [  TAG_W-1:0] tail_reg,
+    input logic               gen_emit,
+    input logic [  TAG_W-1:0] gen_tag_reg,
+    input logic               gen_start_mod,
+    input logic [  TAG_W-1:0] gen_ptr_reg,
+    input logic [        1:0] s_burst_done,
+    input logic [2*TAG_W-1:0] s_burst_tag,
+    input logic               s_mod_finish,
+    input logic [  TAG_W-1:0] s_mod_tag,
+    input logic               s_retire,
+    input logic [  TAG_W-1:0] head_reg
+);
+
+  longint unsigned issued[DEPTH];
+  longint unsigned done[DEPTH];
+  bit over_reported;
+  bit retired_short;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      issued = '{default: 0};
+      done = '{default: 0};
+      over_reported = 1'b0;
+      retired_short = 1'b0;
+    end else begin
+      if (s_retire && done[head_reg] != issued[head_reg]) retired_short = 1'b1;
+      if (gen_emit) issued[gen_tag_reg]++;
+      if (gen_start_mod) issued[gen_ptr_reg]++;
+      for (int k = 0; k < 2; k++) if (s_burst_done[k]) done[s_burst_tag[k*TAG_W+:TAG_W]]++;
+      if (s_mod_finish) done[s_mod_tag]++;
+      for (int t = 0; t < DEPTH; t++) if (done[t] > issued[t]) over_reported = 1'b1;
+      if (s_enter_valid) begin
+        issued[tail_reg] = 0;
+        done[tail_reg] = 0;
+      end
+    end
+  end
+
+  // every burst an instruction issued is reported exactly once before it retires
+  assert property (@(posedge clk) disable iff (rst) !over_reported && !retired_short);
+
+endmodule
+
+bind dbf_mem_stream dbf_mem_stream_sva #(
+    .DEPTH(DEPTH),
+    .TAG_W(TAG_W)
+) u_stream_sva (
+    .clk          (clk),
+    .rst          (rst),
+    .s_enter_valid(s_enter_valid),
+    .tail_reg     (tail_reg),
+    .gen_emit     (gen_emit),
+    .gen_tag_reg  (gen_tag_reg),
+    .gen_start_mod(gen_start_mod),
+    .gen_ptr_reg  (gen_ptr_reg),
+    .s_burst_done (s_burst_done),
+    .s_burst_tag  (s_burst_tag),
+    .s_mod_finish (s_mod_finish),
+    .s_mod_tag    (s_mod_tag),
+    .s_retire     (s_retire),
+    .head_reg     (head_reg)
+);
+
+module dbf_mem_order_sva #(
+    parameter int DEPTH = 8,
+    parameter int TAG_W = 3
+) (
+    input logic             clk,
+    input logic             rst,
+    input logic             enter,
+    input logic             enter_store,
+    input logic [     63:0] enter_start,
+    input logic [     63:0] enter_end,
+    input logic [TAG_W-1:0] load_tail,
+    input logic [TAG_W-1:0] store_tail,
+    input logic             load_start,
+    input logic [TAG_W-1:0] load_start_tag,
+    input logic             store_start,
+    input logic [TAG_W-1:0] store_start_tag,
+    input logic             load_retire,
+    input logic [TAG_W-1:0] load_head,
+    input logic [      7:0] load_status,
+    input logic             store_retire,
+    input logic [TAG_W-1:0] store_head,
+    input logic [      7:0] store_status
+);
+
+  // index 0 holds loads, index 1 stores
+  longint unsigned age[2][DEPTH];
+  bit held[2][DEPTH];
+  logic [63:0] range_start[2][DEPTH];
+  logic [63:0] range_end[2][DEPTH];
+  logic [7:0] poison[DEPTH];
+  longint unsigned entered;
+  bit load_early;
+  bit store_early;
+  bit poisoned_burst;
+  bit poison_lost;
+  bit out_of_order;
+
+  function automatic bit overlap(int s, int t, int u, int v);
+    return range_start[s][t] < range_end[u][v] && range_start[u][v] < range_end[s][t];
+  endfunction
+
+  // an older held entry of stream u that overlaps entry t of stream s
+  function automatic bit older_overlap(int s, int t, int u);
+    for (int v = 0; v < DEPTH; v++)
+      if (held[u][v] && age[u][v] < age[s][t] && overlap(s, t, u, v)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit older_held(int s, int t);
+    for (int v = 0; v < DEPTH; v++) if (held[s][v] && age[s][v] < age[s][t]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      held = '{default: '{default: 1'b0}};
+      entered = 0;
+      load_early = 1'b0;
+      store_early = 1'b0;
+      poisoned_burst = 1'b0;
+      poison_lost = 1'b0;
+      out_of_order = 1'b0;
+    end else begin
+      // bursts start only after every older overlap they wait for
+      if (load_start) begin
+        if (older_overlap(0, load_start_tag, 1)) load_early = 1'b1;
+        if (poison[load_start_tag] != 8'h00) poisoned_burst = 1'b1;
+      end
+      if (store_start && (older_overlap(1, store_start_tag, 0)
+          || older_overlap(1, store_start_tag, 1)))
+        store_early = 1'b1;
+
+      if (enter) begin
+        automatic int s = enter_store ? 1 : 0;
+        automatic int t = enter_store ? int'(store_tail) : int'(load_tail);
+        held[s][t] = 1'b1;
+        age[s][t] = entered++;
+        range_start[s][t] = enter_start;
+        range_end[s][t] = enter_end;
+        if (!enter_store) poison[t] = 8'h00;
+      end
+
+      // each stream finishes in order, overlaps in window order, a failed store poisons
+      if (load_retire) begin
+        if (older_held(0, load_head) || older_overlap(0, load_head, 1)) out_of_order = 1'b1;
+        if (poison[load_head] != 8'h00 && load_status != poison[load_head]) poison_lost = 1'b1;
+        held[0][load_head] = 1'b0;
+      end
+      if (store_retire) begin
+        if (older_held(1, store_head) || older_overlap(1, store_head, 0)) out_of_order = 1'b1;
+        if (store_status != 8'h00)
+          for (int v = 0; v < DEPTH; v++)
+            if (held[0][v] && age[0][v] > age[1][store_head] && overlap(0, v, 1, store_head)
+                && poison[v] == 8'h00)
+              poison[v] = store_status;
+        held[1][store_head] = 1'b0;
+      end
+    end
+  end
+
+  a_load_after_store :
+  assert property (@(posedge clk) disable iff (rst) !load_early);
+  a_store_after_overlap :
+  assert property (@(posedge clk) disable iff (rst) !store_early);
+  a_poisoned_load_no_burst :
+  assert property (@(posedge clk) disable iff (rst) !poisoned_burst);
+  a_poisoned_load_status :
+  assert property (@(posedge clk) disable iff (rst) !poison_lost);
+  a_finish_order :
+  assert property (@(posedge clk) disable iff (rst) !out_of_order);
+
+endmodule
+
+// the two streams are reached from the control block of the unit
+bind dbf_mem_ctrl dbf_mem_order_sva #(
+    .DEPTH(INSTR_DEPTH),
+    .TAG_W(INSTR_W)
+) u_order_sva (
+    .clk            (clk),
+    .rst            (rst),
+    .enter          (enter),
+    .enter_store    (n_store),
+    .enter_start    (n_addr),
+    .enter_end      (p5_end_reg),
+    .load_tail      (u_load.tail_reg),
+    .store_tail     (u_store.tail_reg),
+    .load_start     ((u_load.gen_start && !u_load.gen_empty) || u_load.gen_start_mod),
+    .load_start_tag (u_load.gen_ptr_reg),
+    .store_start    (u_store.gen_start && !u_store.gen_empty),
+    .store_start_tag(u_store.gen_ptr_reg),
+    .load_retire    (load_retire),
+    .load_head      (u_load.head_reg),
+    .load_status    (load_finished_status),
+    .store_retire   (store_retire),
+    .store_head     (u_store.head_reg),
+    .store_status   (store_finished_status)
 );

@@ -36,7 +36,6 @@ module dbf_mem #(
     output wire [           LOG_L-1:0] m_wr_req_c,
     output wire [           LANES-1:0] m_wr_req_mask,
     output wire [          DATA_W-1:0] m_wr_req_data,
-    output wire                        m_wake,
     input  wire                        s_fetch_req_valid,
     output wire                        s_fetch_req_ready,
     input  wire [     `DBF_ADDR_W-1:0] s_fetch_req_addr,
@@ -112,20 +111,24 @@ module dbf_mem #(
     input  wire                        m1_axi_rlast
 );
 
-  localparam INSTR_DEPTH = 4;
-  localparam INSTR_W = 2;
+  localparam INSTR_DEPTH = 8;
+  localparam INSTR_W = 3;
   localparam BEATS_PER_ROW = DATA_W / `DBF_AXI_DATA_W;
   localparam SEG_LANES = `DBF_AXI_DATA_W / `DBF_WORD_W;
 
   // burst descriptors
   wire [                1:0] rdesc_valid;
   wire [                1:0] rdesc_ready;
+  wire [    `DBF_ADDR_W-1:0] rdesc_addr;
+  wire [                3:0] rdesc_len;
+  wire [          ROW_W-1:0] rdesc_row;
+  wire [        INSTR_W-1:0] rdesc_instr;
   wire [                1:0] wdesc_valid;
   wire [                1:0] wdesc_ready;
-  wire [    `DBF_ADDR_W-1:0] desc_addr;
-  wire [                3:0] desc_len;
-  wire [          ROW_W-1:0] desc_row;
-  wire [        INSTR_W-1:0] desc_instr;
+  wire [    `DBF_ADDR_W-1:0] wdesc_addr;
+  wire [                3:0] wdesc_len;
+  wire [          ROW_W-1:0] wdesc_row;
+  wire [        INSTR_W-1:0] wdesc_instr;
 
   // engine reports, read engines first
   wire [                3:0] burst_done;
@@ -141,7 +144,6 @@ module dbf_mem #(
   wire                       rec_valid;
   wire [`DBF_AXI_DATA_W-1:0] rec_data;
   wire [                1:0] rec_resp;
-  wire                       busy;
 
   dbf_mem_ctrl #(
       .LANES        (LANES),
@@ -163,12 +165,16 @@ module dbf_mem #(
       .m_done_status (m_done_status),
       .m_rdesc_valid (rdesc_valid),
       .m_rdesc_ready (rdesc_ready),
+      .m_rdesc_addr  (rdesc_addr),
+      .m_rdesc_len   (rdesc_len),
+      .m_rdesc_row   (rdesc_row),
+      .m_rdesc_instr (rdesc_instr),
       .m_wdesc_valid (wdesc_valid),
       .m_wdesc_ready (wdesc_ready),
-      .m_desc_addr   (desc_addr),
-      .m_desc_len    (desc_len),
-      .m_desc_row    (desc_row),
-      .m_desc_instr  (desc_instr),
+      .m_wdesc_addr  (wdesc_addr),
+      .m_wdesc_len   (wdesc_len),
+      .m_wdesc_row   (wdesc_row),
+      .m_wdesc_instr (wdesc_instr),
       .s_burst_done  (burst_done),
       .s_burst_instr (burst_instr),
       .s_error       (error),
@@ -187,8 +193,7 @@ module dbf_mem #(
       .m_mod_root    (m_mod_root),
       .m_mod_root_inv(m_mod_root_inv),
       .s_mod_done    (s_mod_done),
-      .s_mod_status  (s_mod_status),
-      .busy          (busy)
+      .s_mod_status  (s_mod_status)
   );
 
   // master 0 dma side, merged with ring traffic below
@@ -234,10 +239,10 @@ module dbf_mem #(
       .rst          (rst),
       .s_desc_valid (rdesc_valid[0]),
       .s_desc_ready (rdesc_ready[0]),
-      .s_desc_addr  (desc_addr),
-      .s_desc_len   (desc_len),
-      .s_desc_row   (desc_row),
-      .s_desc_instr (desc_instr),
+      .s_desc_addr  (rdesc_addr),
+      .s_desc_len   (rdesc_len),
+      .s_desc_row   (rdesc_row),
+      .s_desc_instr (rdesc_instr),
       .m_axi_arvalid(dma0_arvalid),
       .m_axi_arready(dma0_arready),
       .m_axi_arid   (dma0_arid),
@@ -273,10 +278,10 @@ module dbf_mem #(
       .rst          (rst),
       .s_desc_valid (rdesc_valid[1]),
       .s_desc_ready (rdesc_ready[1]),
-      .s_desc_addr  (desc_addr),
-      .s_desc_len   (desc_len),
-      .s_desc_row   (desc_row),
-      .s_desc_instr (desc_instr),
+      .s_desc_addr  (rdesc_addr),
+      .s_desc_len   (rdesc_len),
+      .s_desc_row   (rdesc_row),
+      .s_desc_instr (rdesc_instr),
       .m_axi_arvalid(m1_axi_arvalid),
       .m_axi_arready(m1_axi_arready),
       .m_axi_arid   (m1_axi_arid),
@@ -312,10 +317,10 @@ module dbf_mem #(
       .rst           (rst),
       .s_desc_valid  (wdesc_valid[0]),
       .s_desc_ready  (wdesc_ready[0]),
-      .s_desc_addr   (desc_addr),
-      .s_desc_len    (desc_len),
-      .s_desc_row    (desc_row),
-      .s_desc_instr  (desc_instr),
+      .s_desc_addr   (wdesc_addr),
+      .s_desc_len    (wdesc_len),
+      .s_desc_row    (wdesc_row),
+      .s_desc_instr  (wdesc_instr),
       .m_axi_awvalid (dma0_awvalid),
       .m_axi_awready (dma0_awready),
       .m_axi_awid    (dma0_awid),
@@ -354,10 +359,10 @@ module dbf_mem #(
       .rst           (rst),
       .s_desc_valid  (wdesc_valid[1]),
       .s_desc_ready  (wdesc_ready[1]),
-      .s_desc_addr   (desc_addr),
-      .s_desc_len    (desc_len),
-      .s_desc_row    (desc_row),
-      .s_desc_instr  (desc_instr),
+      .s_desc_addr   (wdesc_addr),
+      .s_desc_len    (wdesc_len),
+      .s_desc_row    (wdesc_row),
+      .s_desc_instr  (wdesc_instr),
       .m_axi_awvalid (m1_axi_awvalid),
       .m_axi_awready (m1_axi_awready),
       .m_axi_awid    (m1_axi_awid),
@@ -461,7 +466,6 @@ module dbf_mem #(
   reg rd_turn_reg;
   reg rd_hold_reg;
   reg rd_hold_pick_reg;
-  reg wake_reg;
 
   // a waiting request keeps its engine, so the turn applies to fresh requests only
   wire wr_fresh_pick = seg_valid[1] && (!seg_valid[0] || wr_turn_reg);
@@ -481,7 +485,6 @@ module dbf_mem #(
       rd_turn_reg <= 1'b0;
       rd_hold_reg <= 1'b0;
       rd_hold_pick_reg <= 1'b0;
-      wake_reg <= 1'b0;
     end else begin
       if (m_wr_req_valid && m_wr_req_ready) begin
         wr_turn_reg <= !wr_pick;
@@ -493,7 +496,6 @@ module dbf_mem #(
       wr_hold_pick_reg <= wr_pick;
       rd_hold_reg <= rd_stall;
       rd_hold_pick_reg <= rd_pick;
-      wake_reg <= busy;
     end
   end
 
@@ -524,7 +526,6 @@ module dbf_mem #(
   assign m_wr_req_mode = `DBF_SPM_MODE_ROW;
   assign m_wr_req_k = {LOG_L{1'b0}};
   assign m_wr_req_c = {LOG_L{1'b0}};
-  assign m_wake = wake_reg;
 
   // loads and stores are never chained
   wire unused_chain = &{s_issue_chain_in, s_issue_chain_out};

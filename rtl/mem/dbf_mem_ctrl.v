@@ -3,8 +3,8 @@
 module dbf_mem_ctrl #(
     parameter LANES = `DBF_LANES_FULL,
     parameter BANK_DEPTH = `DBF_BANK_DEPTH_FULL,
-    parameter INSTR_DEPTH = 4,
-    parameter INSTR_W = 2,
+    parameter INSTR_DEPTH = 8,
+    parameter INSTR_W = 3,
     parameter ROW_W = $clog2(BANK_DEPTH),
     parameter BEATS_PER_ROW = `DBF_WORD_W * LANES / `DBF_AXI_DATA_W
 ) (
@@ -20,12 +20,16 @@ module dbf_mem_ctrl #(
     output wire [   `DBF_STATUS_W-1:0] m_done_status,
     output wire [                 1:0] m_rdesc_valid,
     input  wire [                 1:0] m_rdesc_ready,
+    output wire [     `DBF_ADDR_W-1:0] m_rdesc_addr,
+    output wire [                 3:0] m_rdesc_len,
+    output wire [           ROW_W-1:0] m_rdesc_row,
+    output wire [         INSTR_W-1:0] m_rdesc_instr,
     output wire [                 1:0] m_wdesc_valid,
     input  wire [                 1:0] m_wdesc_ready,
-    output wire [     `DBF_ADDR_W-1:0] m_desc_addr,
-    output wire [                 3:0] m_desc_len,
-    output wire [           ROW_W-1:0] m_desc_row,
-    output wire [         INSTR_W-1:0] m_desc_instr,
+    output wire [     `DBF_ADDR_W-1:0] m_wdesc_addr,
+    output wire [                 3:0] m_wdesc_len,
+    output wire [           ROW_W-1:0] m_wdesc_row,
+    output wire [         INSTR_W-1:0] m_wdesc_instr,
     input  wire [                 3:0] s_burst_done,
     input  wire [       4*INSTR_W-1:0] s_burst_instr,
     input  wire [                 3:0] s_error,
@@ -44,8 +48,7 @@ module dbf_mem_ctrl #(
     output wire [     `DBF_WORD_W-1:0] m_mod_root,
     output wire [     `DBF_WORD_W-1:0] m_mod_root_inv,
     input  wire                        s_mod_done,
-    input  wire [   `DBF_STATUS_W-1:0] s_mod_status,
-    output wire                        busy
+    input  wire [   `DBF_STATUS_W-1:0] s_mod_status
 );
 
   localparam ADDR_W = `DBF_ADDR_W;
@@ -63,6 +66,7 @@ module dbf_mem_ctrl #(
   localparam integer ROW_LAST = BEATS_PER_ROW - 1;
   localparam [3:0] ROW_LEN = ROW_LAST[3:0];
   localparam [47:0] ROW_BYTES = 4 * LANES;
+  localparam ADDRS_W = INSTR_DEPTH * ADDR_W;
   localparam [2:0] MOD_IDLE = 3'd0;
   localparam [2:0] MOD_READ = 3'd1;
   localparam [2:0] MOD_WAIT = 3'd2;
@@ -71,19 +75,26 @@ module dbf_mem_ctrl #(
   localparam [2:0] MOD_TABLE = 3'd5;
   localparam [1:0] RESP_SLVERR = 2'b10;
 
-  // intake pipeline, one instruction per cycle, table entry reserved at accept
+  // Intake takes one instruction a cycle and reserves a table entry at accept. Each stream has
+  // INSTR_DEPTH entries and at most INSTR_DEPTH are held in all, so a stream never runs out
+  // of entries while the other one is held up.
   reg  [RESERVE_W-1:0] reserved_reg;
+  reg                  intake_hold_reg;
   wire                 retire;
+  wire                 failed_store_waits;
   wire                 issue_fire = s_issue_valid && s_issue_ready;
 
-  assign s_issue_ready = !rst && (reserved_reg < INSTR_DEPTH[RESERVE_W-1:0]);
+  assign s_issue_ready = !rst && !intake_hold_reg && (reserved_reg < INSTR_DEPTH[RESERVE_W-1:0]);
 
+  // A failed store retires only with the intake empty (below), so intake pauses until it has.
   always @(posedge clk) begin
     if (rst) begin
-      reserved_reg <= {RESERVE_W{1'b0}};
+      reserved_reg    <= {RESERVE_W{1'b0}};
+      intake_hold_reg <= 1'b0;
     end else begin
       reserved_reg <= reserved_reg + {{(RESERVE_W - 1) {1'b0}}, issue_fire}
           - {{(RESERVE_W - 1) {1'b0}}, retire};
+      intake_hold_reg <= failed_store_waits;
     end
   end
 
@@ -241,130 +252,154 @@ module dbf_mem_ctrl #(
     end
   end
 
-  wire                      enter = pipe_valid_reg[3];
+  wire                   enter = pipe_valid_reg[3];
 
-  // instruction table, allocated and retired in order
-  reg     [INSTR_DEPTH-1:0] entry_valid_reg;
-  reg     [INSTR_DEPTH-1:0] entry_store_reg;
-  reg     [INSTR_DEPTH-1:0] entry_mod_reg;
-  reg     [INSTR_DEPTH-1:0] entry_gen_done_reg;
-  reg     [INSTR_DEPTH-1:0] entry_wait_reg            [0:INSTR_DEPTH-1];
-  reg     [   STATUS_W-1:0] entry_status_reg          [0:INSTR_DEPTH-1];
-  reg     [    COUNT_W-1:0] entry_issued_reg          [0:INSTR_DEPTH-1];
-  reg     [    COUNT_W-1:0] entry_done_reg            [0:INSTR_DEPTH-1];
-  reg     [     ADDR_W-1:0] entry_start_reg           [0:INSTR_DEPTH-1];
-  reg     [     ADDR_W-1:0] entry_end_reg             [0:INSTR_DEPTH-1];
-  reg     [     SLOT_W-1:0] entry_slot_reg            [0:INSTR_DEPTH-1];
-  reg     [      MOD_W-1:0] entry_mod_index_reg       [0:INSTR_DEPTH-1];
-  reg     [      ROW_W-1:0] entry_row_reg             [0:INSTR_DEPTH-1];
-  reg     [    COUNT_W-1:0] entry_count_reg           [0:INSTR_DEPTH-1];
-  reg     [            3:0] entry_len_reg             [0:INSTR_DEPTH-1];
-  reg     [ ROW_STEP_W-1:0] entry_row_step_reg        [0:INSTR_DEPTH-1];
-  reg     [     STEP_W-1:0] entry_addr_step_reg       [0:INSTR_DEPTH-1];
-  reg     [    INSTR_W-1:0] head_reg;
-  reg     [    INSTR_W-1:0] tail_reg;
-  reg     [    INSTR_W-1:0] gen_ptr_reg;
+  wire                   intake_busy = issue_fire || p1_valid_reg || (pipe_valid_reg != 4'd0);
 
-  // memory order: loads wait for older overlapping stores, stores for any older overlap
-  reg     [INSTR_DEPTH-1:0] retire_mask;
-  reg     [INSTR_DEPTH-1:0] new_wait;
-  integer                   e;
-  integer                   j;
+  // load and store streams
+  wire [INSTR_DEPTH-1:0] load_valid;
+  wire [    ADDRS_W-1:0] load_start;
+  wire [    ADDRS_W-1:0] load_end;
+  wire [INSTR_DEPTH-1:0] load_retire_mask;
+  wire                   load_finished;
+  wire [     SLOT_W-1:0] load_finished_slot;
+  wire [   STATUS_W-1:0] load_finished_status;
+  wire                   load_retire;
+  wire [INSTR_DEPTH-1:0] store_valid;
+  wire [    ADDRS_W-1:0] store_start;
+  wire [    ADDRS_W-1:0] store_end;
+  wire [INSTR_DEPTH-1:0] store_retire_mask;
+  wire                   store_finished;
+  wire [     SLOT_W-1:0] store_finished_slot;
+  wire [   STATUS_W-1:0] store_finished_status;
+  wire                   store_retire;
+  wire [   STATUS_W-1:0] load_retire_status;
+  wire [   STATUS_W-1:0] store_retire_status;
+  wire                   mod_start;
+  wire [    INSTR_W-1:0] mod_start_tag;
+  wire [     ADDR_W-1:0] mod_start_addr;
+  wire [      MOD_W-1:0] mod_start_index;
+  reg  [            2:0] mod_state_reg;
+  reg  [    INSTR_W-1:0] mod_instr_reg;
+  reg                    mod_finish_reg;
+  reg  [   STATUS_W-1:0] mod_status_reg;
 
-  always @(*) begin
-    for (e = 0; e < INSTR_DEPTH; e = e + 1) begin
-      retire_mask[e] = retire && (head_reg == e[INSTR_W-1:0]);
-      new_wait[e] = entry_valid_reg[e] && !retire_mask[e] && (n_store || entry_store_reg[e])
-          && (n_addr < entry_end_reg[e]) && (entry_start_reg[e] < p5_end_reg);
-    end
-  end
+  assign load_retire_status  = load_finished_status;
+  assign store_retire_status = store_finished_status;
 
-  // generator
-  reg gen_active_reg;
-  reg [INSTR_W-1:0] gen_instr_reg;
-  reg gen_store_reg;
-  reg [ADDR_W-1:0] gen_addr_reg;
-  reg [ROW_W-1:0] gen_row_reg;
-  reg [COUNT_W-1:0] gen_left_reg;
-  reg [3:0] gen_len_reg;
-  reg [ROW_STEP_W-1:0] gen_row_step_reg;
-  reg [STEP_W-1:0] gen_addr_step_reg;
-  reg gen_master_reg;
-  reg desc_valid_reg;
-  reg desc_store_reg;
-  reg desc_master_reg;
-  reg [ADDR_W-1:0] desc_addr_reg;
-  reg [3:0] desc_len_reg;
-  reg [ROW_W-1:0] desc_row_reg;
-  reg [INSTR_W-1:0] desc_instr_reg;
-  reg [2:0] mod_state_reg;
+  dbf_mem_stream #(
+      .STORE     (0),
+      .DEPTH     (INSTR_DEPTH),
+      .TAG_W     (INSTR_W),
+      .ROW_W     (ROW_W),
+      .COUNT_W   (COUNT_W),
+      .STEP_W    (STEP_W),
+      .ROW_STEP_W(ROW_STEP_W)
+  ) u_load (
+      .clk                  (clk),
+      .rst                  (rst),
+      .s_enter_valid        (enter && !n_store),
+      .s_enter_start        (n_addr),
+      .s_enter_end          (p5_end_reg),
+      .s_enter_slot         (n_slot),
+      .s_enter_mod          (n_mod),
+      .s_enter_mod_index    (n_mod_index),
+      .s_enter_row          (n_row),
+      .s_enter_count        (n_count),
+      .s_enter_len          (n_len),
+      .s_enter_row_step     (n_row_step),
+      .s_enter_addr_step    (n_addr_step),
+      .m_entry_valid        (load_valid),
+      .m_entry_start        (load_start),
+      .m_entry_end          (load_end),
+      .m_retire_mask        (load_retire_mask),
+      .s_other_valid        (store_valid),
+      .s_other_start        (store_start),
+      .s_other_end          (store_end),
+      .s_other_retire_mask  (store_retire_mask),
+      .s_other_retire_status(store_retire_status),
+      .m_desc_valid         (m_rdesc_valid),
+      .m_desc_ready         (m_rdesc_ready),
+      .m_desc_addr          (m_rdesc_addr),
+      .m_desc_len           (m_rdesc_len),
+      .m_desc_row           (m_rdesc_row),
+      .m_desc_tag           (m_rdesc_instr),
+      .m_mod_start          (mod_start),
+      .m_mod_tag            (mod_start_tag),
+      .m_mod_addr           (mod_start_addr),
+      .m_mod_index          (mod_start_index),
+      .s_mod_idle           (mod_state_reg == MOD_IDLE),
+      .s_mod_finish         (mod_finish_reg),
+      .s_mod_tag            (mod_instr_reg),
+      .s_mod_status         (mod_status_reg),
+      .s_burst_done         (s_burst_done[1:0]),
+      .s_burst_tag          (s_burst_instr[0+:2*INSTR_W]),
+      .s_error              (s_error[1:0]),
+      .s_error_tag          (s_error_instr[0+:2*INSTR_W]),
+      .s_error_resp         (s_error_resp[3:0]),
+      .m_finished           (load_finished),
+      .m_finished_slot      (load_finished_slot),
+      .m_finished_status    (load_finished_status),
+      .s_retire             (load_retire)
+  );
 
-  wire                  gen_entry_ready = entry_valid_reg[gen_ptr_reg] && !entry_gen_done_reg[gen_ptr_reg]
-      && !gen_active_reg && ((entry_wait_reg[gen_ptr_reg] & entry_valid_reg) == {INSTR_DEPTH{1'b0}});
-  wire gen_entry_mod = entry_mod_reg[gen_ptr_reg];
-  wire gen_start_mod = gen_entry_ready && gen_entry_mod && (mod_state_reg == MOD_IDLE);
-  wire gen_start = gen_entry_ready && !gen_entry_mod;
-  wire gen_empty = (entry_count_reg[gen_ptr_reg] == {COUNT_W{1'b0}});
-  wire gen_failed = (entry_status_reg[gen_instr_reg] != `DBF_ST_OK);
-  wire                  desc_accept = desc_valid_reg && (desc_store_reg ? m_wdesc_ready[desc_master_reg]
-      : m_rdesc_ready[desc_master_reg]);
-  wire desc_free = !desc_valid_reg || desc_accept;
-  wire gen_emit = gen_active_reg && !gen_failed && desc_free;
-  wire gen_last = (gen_left_reg == {{(COUNT_W - 1) {1'b0}}, 1'b1});
-  wire gen_stop = gen_active_reg && (gen_failed || (gen_emit && gen_last));
-  wire gen_finish_now = gen_start_mod || (gen_start && gen_empty) || gen_stop;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      gen_active_reg <= 1'b0;
-      gen_ptr_reg    <= {INSTR_W{1'b0}};
-      gen_master_reg <= 1'b0;
-      desc_valid_reg <= 1'b0;
-    end else begin
-      if (gen_start && !gen_empty) begin
-        gen_active_reg <= 1'b1;
-      end else if (gen_stop) begin
-        gen_active_reg <= 1'b0;
-      end
-      if (gen_finish_now) begin
-        gen_ptr_reg <= gen_ptr_reg + 1'b1;
-      end
-      if (gen_emit) begin
-        gen_master_reg <= !gen_master_reg;
-        desc_valid_reg <= 1'b1;
-      end else if (desc_accept) begin
-        desc_valid_reg <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (gen_start) begin
-      gen_instr_reg     <= gen_ptr_reg;
-      gen_store_reg     <= entry_store_reg[gen_ptr_reg];
-      gen_addr_reg      <= entry_start_reg[gen_ptr_reg];
-      gen_row_reg       <= entry_row_reg[gen_ptr_reg];
-      gen_left_reg      <= entry_count_reg[gen_ptr_reg];
-      gen_len_reg       <= entry_len_reg[gen_ptr_reg];
-      gen_row_step_reg  <= entry_row_step_reg[gen_ptr_reg];
-      gen_addr_step_reg <= entry_addr_step_reg[gen_ptr_reg];
-    end else if (gen_emit) begin
-      gen_addr_reg <= gen_addr_reg + {{(ADDR_W - STEP_W) {1'b0}}, gen_addr_step_reg};
-      gen_row_reg  <= gen_row_reg + {{(ROW_W - ROW_STEP_W) {1'b0}}, gen_row_step_reg};
-      gen_left_reg <= gen_left_reg - 1'b1;
-    end
-    if (gen_emit) begin
-      desc_store_reg  <= gen_store_reg;
-      desc_master_reg <= gen_master_reg;
-      desc_addr_reg   <= gen_addr_reg;
-      desc_len_reg    <= gen_len_reg;
-      desc_row_reg    <= gen_row_reg;
-      desc_instr_reg  <= gen_instr_reg;
-    end
-  end
+  dbf_mem_stream #(
+      .STORE     (1),
+      .DEPTH     (INSTR_DEPTH),
+      .TAG_W     (INSTR_W),
+      .ROW_W     (ROW_W),
+      .COUNT_W   (COUNT_W),
+      .STEP_W    (STEP_W),
+      .ROW_STEP_W(ROW_STEP_W)
+  ) u_store (
+      .clk                  (clk),
+      .rst                  (rst),
+      .s_enter_valid        (enter && n_store),
+      .s_enter_start        (n_addr),
+      .s_enter_end          (p5_end_reg),
+      .s_enter_slot         (n_slot),
+      .s_enter_mod          (1'b0),
+      .s_enter_mod_index    (n_mod_index),
+      .s_enter_row          (n_row),
+      .s_enter_count        (n_count),
+      .s_enter_len          (n_len),
+      .s_enter_row_step     (n_row_step),
+      .s_enter_addr_step    (n_addr_step),
+      .m_entry_valid        (store_valid),
+      .m_entry_start        (store_start),
+      .m_entry_end          (store_end),
+      .m_retire_mask        (store_retire_mask),
+      .s_other_valid        (load_valid),
+      .s_other_start        (load_start),
+      .s_other_end          (load_end),
+      .s_other_retire_mask  (load_retire_mask),
+      .s_other_retire_status(load_retire_status),
+      .m_desc_valid         (m_wdesc_valid),
+      .m_desc_ready         (m_wdesc_ready),
+      .m_desc_addr          (m_wdesc_addr),
+      .m_desc_len           (m_wdesc_len),
+      .m_desc_row           (m_wdesc_row),
+      .m_desc_tag           (m_wdesc_instr),
+      .m_mod_start          (),
+      .m_mod_tag            (),
+      .m_mod_addr           (),
+      .m_mod_index          (),
+      .s_mod_idle           (1'b0),
+      .s_mod_finish         (1'b0),
+      .s_mod_tag            ({INSTR_W{1'b0}}),
+      .s_mod_status         (`DBF_ST_OK),
+      .s_burst_done         (s_burst_done[3:2]),
+      .s_burst_tag          (s_burst_instr[2*INSTR_W+:2*INSTR_W]),
+      .s_error              (s_error[3:2]),
+      .s_error_tag          (s_error_instr[2*INSTR_W+:2*INSTR_W]),
+      .s_error_resp         (s_error_resp[7:4]),
+      .m_finished           (store_finished),
+      .m_finished_slot      (store_finished_slot),
+      .m_finished_status    (store_finished_status),
+      .s_retire             (store_retire)
+  );
 
   // modulus record
-  reg [INSTR_W-1:0] mod_instr_reg;
   reg [ADDR_W-1:0] mod_addr_reg;
   reg [MOD_W-1:0] mod_index_reg;
   reg [WORD_W-1:0] mod_q_reg;
@@ -372,8 +407,6 @@ module dbf_mem_ctrl #(
   reg [WORD_W-1:0] mod_root_inv_reg;
   reg mod_rest_reg;
   reg [1:0] mod_resp_reg;
-  reg mod_finish_reg;
-  reg [STATUS_W-1:0] mod_status_reg;
 
   wire                mod_bad = mod_rest_reg || !mod_q_reg[0] || mod_q_reg[WORD_W-1]
       || (mod_q_reg[WORD_W-1:16] == 16'd0) || (mod_root_reg >= mod_q_reg)
@@ -387,7 +420,7 @@ module dbf_mem_ctrl #(
       mod_finish_reg <= 1'b0;
       case (mod_state_reg)
         MOD_IDLE: begin
-          if (gen_start_mod) begin
+          if (mod_start) begin
             mod_state_reg <= MOD_READ;
           end
         end
@@ -428,10 +461,10 @@ module dbf_mem_ctrl #(
   end
 
   always @(posedge clk) begin
-    if (gen_start_mod) begin
-      mod_instr_reg <= gen_ptr_reg;
-      mod_addr_reg  <= entry_start_reg[gen_ptr_reg];
-      mod_index_reg <= entry_mod_index_reg[gen_ptr_reg];
+    if (mod_start) begin
+      mod_instr_reg <= mod_start_tag;
+      mod_addr_reg  <= mod_start_addr;
+      mod_index_reg <= mod_start_index;
     end
     if (mod_state_reg == MOD_WAIT && s_rec_valid) begin
       mod_q_reg        <= s_rec_data[`DBF_MREC_Q];
@@ -453,137 +486,48 @@ module dbf_mem_ctrl #(
     end
   end
 
-  // table updates
-  reg     [STATUS_W-1:0] error_status[0:INSTR_DEPTH-1];
-  reg     [         2:0] done_add    [0:INSTR_DEPTH-1];
-  integer                k;
 
-  always @(*) begin
-    for (e = 0; e < INSTR_DEPTH; e = e + 1) begin
-      error_status[e] = `DBF_ST_OK;
-      done_add[e] = 3'd0;
-      for (k = 3; k >= 0; k = k - 1) begin
-        if (s_error[k] && (s_error_instr[k*INSTR_W+:INSTR_W] == e[INSTR_W-1:0])
-            && (error_status[e] != `DBF_ST_AXI_SLVERR)) begin
-          error_status[e] = (s_error_resp[k*2+:2] == RESP_SLVERR) ?
-          `DBF_ST_AXI_SLVERR
-          : `DBF_ST_AXI_DECERR;
-        end
-        if (s_burst_done[k] && (s_burst_instr[k*INSTR_W+:INSTR_W] == e[INSTR_W-1:0])) begin
-          done_add[e] = done_add[e] + 3'd1;
-        end
-      end
-      if (mod_finish_reg && (mod_instr_reg == e[INSTR_W-1:0])) begin
-        error_status[e] = mod_status_reg;
-        done_add[e] = done_add[e] + 3'd1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      entry_valid_reg <= {INSTR_DEPTH{1'b0}};
-      entry_gen_done_reg <= {INSTR_DEPTH{1'b0}};
-      head_reg <= {INSTR_W{1'b0}};
-      tail_reg <= {INSTR_W{1'b0}};
-    end else begin
-      if (enter) begin
-        entry_valid_reg[tail_reg] <= 1'b1;
-        entry_gen_done_reg[tail_reg] <= 1'b0;
-        tail_reg <= tail_reg + 1'b1;
-      end
-      if (gen_finish_now) begin
-        entry_gen_done_reg[gen_start_mod||gen_start?gen_ptr_reg : gen_instr_reg] <= 1'b1;
-      end
-      if (retire) begin
-        entry_valid_reg[head_reg] <= 1'b0;
-        head_reg <= head_reg + 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (e = 0; e < INSTR_DEPTH; e = e + 1) begin
-      if (enter && (tail_reg == e[INSTR_W-1:0])) begin
-        entry_status_reg[e] <= `DBF_ST_OK;
-        entry_issued_reg[e] <= {COUNT_W{1'b0}};
-        entry_done_reg[e]   <= {COUNT_W{1'b0}};
-        entry_wait_reg[e]   <= new_wait;
-      end else begin
-        if (entry_status_reg[e] == `DBF_ST_OK) begin
-          entry_status_reg[e] <= error_status[e];
-        end
-        if ((gen_emit && (gen_instr_reg == e[INSTR_W-1:0]))
-            || (gen_start_mod && (gen_ptr_reg == e[INSTR_W-1:0]))) begin
-          entry_issued_reg[e] <= entry_issued_reg[e] + 1'b1;
-        end
-        entry_done_reg[e] <= entry_done_reg[e] + {{(COUNT_W - 3) {1'b0}}, done_add[e]};
-        for (j = 0; j < INSTR_DEPTH; j = j + 1) begin
-          if (retire_mask[j]) begin
-            entry_wait_reg[e][j] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (enter) begin
-      entry_store_reg[tail_reg]     <= n_store;
-      entry_mod_reg[tail_reg]       <= n_mod;
-      entry_start_reg[tail_reg]     <= n_addr;
-      entry_end_reg[tail_reg]       <= p5_end_reg;
-      entry_slot_reg[tail_reg]      <= n_slot;
-      entry_mod_index_reg[tail_reg] <= n_mod_index;
-      entry_row_reg[tail_reg]       <= n_row;
-      entry_count_reg[tail_reg]     <= n_count;
-      entry_len_reg[tail_reg]       <= n_len;
-      entry_row_step_reg[tail_reg]  <= n_row_step;
-      entry_addr_step_reg[tail_reg] <= n_addr_step;
-    end
-  end
-
-  // completion in order
+  // Reports leave one a cycle, in turns when both streams have one. A failed store waits until
+  // the intake is empty, so that a load taken before its report still meets it and takes its
+  // error.
   reg done_valid_reg;
   reg [SLOT_W-1:0] done_slot_reg;
   reg [STATUS_W-1:0] done_status_reg;
+  reg done_turn_reg;
 
-  wire head_finished = entry_valid_reg[head_reg] && entry_gen_done_reg[head_reg]
-      && (entry_issued_reg[head_reg] == entry_done_reg[head_reg]);
-  assign retire = head_finished && (!done_valid_reg || m_done_ready);
+  wire done_free = !done_valid_reg || m_done_ready;
+  wire store_failed = (store_finished_status != `DBF_ST_OK);
+  wire store_ready = store_finished && (!intake_busy || !store_failed);
+  assign failed_store_waits = store_finished && store_failed && !store_retire;
+  wire pick_store = store_ready && (!load_finished || done_turn_reg);
+  assign load_retire = done_free && load_finished && !pick_store;
+  assign store_retire = done_free && pick_store;
+  assign retire = load_retire || store_retire;
 
   always @(posedge clk) begin
     if (rst) begin
       done_valid_reg <= 1'b0;
-    end else if (retire) begin
-      done_valid_reg <= 1'b1;
-    end else if (m_done_ready) begin
-      done_valid_reg <= 1'b0;
+      done_turn_reg  <= 1'b0;
+    end else begin
+      if (retire) begin
+        done_valid_reg <= 1'b1;
+        done_turn_reg  <= load_retire;
+      end else if (m_done_ready) begin
+        done_valid_reg <= 1'b0;
+      end
     end
   end
 
   always @(posedge clk) begin
     if (retire) begin
-      done_slot_reg   <= entry_slot_reg[head_reg];
-      done_status_reg <= entry_status_reg[head_reg];
+      done_slot_reg   <= store_retire ? store_finished_slot : load_finished_slot;
+      done_status_reg <= store_retire ? store_finished_status : load_finished_status;
     end
   end
 
   assign m_done_valid = done_valid_reg;
   assign m_done_slot = done_slot_reg;
   assign m_done_status = done_status_reg;
-  assign m_rdesc_valid = {
-    desc_valid_reg && !desc_store_reg && desc_master_reg,
-    desc_valid_reg && !desc_store_reg && !desc_master_reg
-  };
-  assign m_wdesc_valid = {
-    desc_valid_reg && desc_store_reg && desc_master_reg,
-    desc_valid_reg && desc_store_reg && !desc_master_reg
-  };
-  assign m_desc_addr = desc_addr_reg;
-  assign m_desc_len = desc_len_reg;
-  assign m_desc_row = desc_row_reg;
-  assign m_desc_instr = desc_instr_reg;
   assign m_rec_valid = (mod_state_reg == MOD_READ);
   assign m_rec_addr = mod_addr_reg;
   assign m_mod_valid = (mod_state_reg == MOD_SEND);
@@ -591,7 +535,6 @@ module dbf_mem_ctrl #(
   assign m_mod_q = mod_q_reg;
   assign m_mod_root = mod_root_reg;
   assign m_mod_root_inv = mod_root_inv_reg;
-  assign busy = (reserved_reg != {RESERVE_W{1'b0}});
 
   wire unused_ctrl = &{n_two_d, imm[31:16], s_issue_instr[127:96], s_issue_instr[79:64],
       s_issue_instr[47:46], s_issue_instr[39:37], s_issue_instr[31:8], first_row[ROW_W+`DBF_BUF_W-1:ROW_W],

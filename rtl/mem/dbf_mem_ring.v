@@ -156,12 +156,17 @@ module dbf_mem_ring (
   wire r_rec = (m_axi_rid == REC_ID);
   wire fetch_ready;
   wire [FETCH_COUNT_W-1:0] fetch_count;
+  wire fetch_tag_valid;
+  wire fetch_tag_ready;
+  wire [FETCH_COUNT_W-1:0] fetch_tag_count;
   reg rec_valid_reg;
   reg [DATA_W-1:0] rec_data_reg;
   reg [1:0] rec_resp_reg;
 
-  dbf_fifo #(
-      .WIDTH  (DATA_W + 3),
+  // The resp and last bits are queued in flops beside the RAM, which keeps
+  // the RAM one beat wide. Both queues see the same pushes and pops.
+  dbf_ram_fifo #(
+      .WIDTH  (DATA_W),
       .DEPTH  (FETCH_DEPTH),
       .COUNT_W(FETCH_COUNT_W)
   ) u_fetch_rsp (
@@ -169,11 +174,27 @@ module dbf_mem_ring (
       .rst    (rst),
       .s_valid(m_axi_rvalid && r_fetch),
       .s_ready(fetch_ready),
-      .s_data ({m_axi_rdata, m_axi_rresp, m_axi_rlast}),
+      .s_data (m_axi_rdata),
       .m_valid(m_fetch_rsp_valid),
       .m_ready(m_fetch_rsp_ready),
-      .m_data ({m_fetch_rsp_data, m_fetch_rsp_resp, m_fetch_rsp_last}),
+      .m_data (m_fetch_rsp_data),
       .count  (fetch_count)
+  );
+
+  dbf_fifo #(
+      .WIDTH  (3),
+      .DEPTH  (FETCH_DEPTH),
+      .COUNT_W(FETCH_COUNT_W)
+  ) u_fetch_tag (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(m_axi_rvalid && r_fetch && fetch_ready),
+      .s_ready(fetch_tag_ready),
+      .s_data ({m_axi_rresp, m_axi_rlast}),
+      .m_valid(fetch_tag_valid),
+      .m_ready(fetch_pop),
+      .m_data ({m_fetch_rsp_resp, m_fetch_rsp_last}),
+      .count  (fetch_tag_count)
   );
 
   always @(posedge clk) begin
@@ -192,7 +213,9 @@ module dbf_mem_ring (
   end
 
   assign m_dma_rvalid = m_axi_rvalid && !r_fetch && !r_rec;
-  assign m_axi_rready = r_fetch ? fetch_ready : (r_rec || m_dma_rready);
+  // The id is unknown until the first beat, so the decode is gated with
+  // rvalid to keep rready known from reset.
+  assign m_axi_rready = m_axi_rvalid && (r_fetch ? fetch_ready : (r_rec || m_dma_rready));
   assign m_rec_valid  = rec_valid_reg;
   assign m_rec_data   = rec_data_reg;
   assign m_rec_resp   = rec_resp_reg;
@@ -361,7 +384,7 @@ module dbf_mem_ring (
   end
 
   assign m_dma_bvalid = m_axi_bvalid && !b_cpl;
-  assign m_axi_bready = b_cpl || m_dma_bready;
+  assign m_axi_bready = m_axi_bvalid && (b_cpl || m_dma_bready);
   assign m_cpl_rsp_valid = cpl_rsp_valid_reg;
   assign m_cpl_rsp_resp = cpl_rsp_resp_reg;
 
@@ -378,6 +401,14 @@ module dbf_mem_ring (
   assign m_axi_wstrb = w_strb_reg;
   assign m_axi_wlast = w_last_reg;
 
-  wire unused_ring = &{fetch_count, order_count, cpl_w_count, s_cpl_req_addr[3:0]};
+  wire unused_ring = &{
+    fetch_count,
+    fetch_tag_valid,
+    fetch_tag_ready,
+    fetch_tag_count,
+    order_count,
+    cpl_w_count,
+    s_cpl_req_addr[3:0]
+  };
 
 endmodule

@@ -50,8 +50,9 @@ module dbf_mem_wr #(
   localparam SLOT_W = $clog2(IDS);
   localparam ID_W = `DBF_AXI_ID_W;
   localparam LATENCY = `DBF_SPM_RD_LATENCY;
-  // a 64-byte row drains in one beat, so more rows are kept to cover the read latency
-  localparam ROW_BUFFERS = (BEATS_PER_ROW > 1) ? 2 : 8;
+  // A 64-byte row drains in one beat, so a row is kept for each cycle from a
+  // row read to the pop of its buffer, which is the read latency and three.
+  localparam ROW_BUFFERS = (BEATS_PER_ROW > 1) ? 2 : LATENCY + 3;
   localparam BUF_COUNT_W = $clog2(ROW_BUFFERS + 1);
   localparam AW_W = `DBF_ADDR_W + 4 + INSTR_W;
   localparam WALK_W = ROW_W + 4;
@@ -224,14 +225,19 @@ module dbf_mem_wr #(
   end
 
   // row buffers
-  wire              row_valid;
-  wire              row_pop;
-  wire [DATA_W-1:0] row_data;
-  wire              row_last;
-  wire              row_ready;
+  wire                   row_valid;
+  wire                   row_pop;
+  wire [     DATA_W-1:0] row_data;
+  wire                   row_last;
+  wire                   row_ready;
+  wire                   last_valid;
+  wire                   last_ready;
+  wire [BUF_COUNT_W-1:0] last_count;
 
-  dbf_fifo #(
-      .WIDTH  (DATA_W + 1),
+  // Rows go to a RAM and their last flags to flops beside it, which keeps the
+  // RAM one row wide. The RAM shows a row two cycles after its read data.
+  dbf_ram_fifo #(
+      .WIDTH  (DATA_W),
       .DEPTH  (ROW_BUFFERS),
       .COUNT_W(BUF_COUNT_W)
   ) u_rows (
@@ -239,11 +245,27 @@ module dbf_mem_wr #(
       .rst    (rst),
       .s_valid(rsp_arrive && s_rd_rsp_valid),
       .s_ready(row_ready),
-      .s_data ({s_rd_rsp_data, pipe_last_reg[LATENCY-1]}),
+      .s_data (s_rd_rsp_data),
       .m_valid(row_valid),
       .m_ready(row_pop),
-      .m_data ({row_data, row_last}),
+      .m_data (row_data),
       .count  (row_count)
+  );
+
+  dbf_fifo #(
+      .WIDTH  (1),
+      .DEPTH  (ROW_BUFFERS),
+      .COUNT_W(BUF_COUNT_W)
+  ) u_row_last (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(rsp_arrive && s_rd_rsp_valid && row_ready),
+      .s_ready(last_ready),
+      .s_data (pipe_last_reg[LATENCY-1]),
+      .m_valid(last_valid),
+      .m_ready(row_pop),
+      .m_data (row_last),
+      .count  (last_count)
   );
 
   // w beats
@@ -303,6 +325,15 @@ module dbf_mem_wr #(
   assign m_error_instr = done_instr_reg;
   assign m_error_resp = error_resp_reg;
 
-  wire unused_wr = &{walk_rows[7:4], aw_q_count, walk_q_count, row_ready, s_axi_bid[ID_W-1:SLOT_W]};
+  wire unused_wr = &{
+    walk_rows[7:4],
+    aw_q_count,
+    walk_q_count,
+    row_ready,
+    last_valid,
+    last_ready,
+    last_count,
+    s_axi_bid[ID_W-1:SLOT_W]
+  };
 
 endmodule

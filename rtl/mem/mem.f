@@ -4,5 +4,6 @@ rtl/mem/dbf_mem_shim.v
 rtl/mem/dbf_mem_ring.v
 rtl/mem/dbf_mem_rd.v
 rtl/mem/dbf_mem_wr.v
+rtl/mem/dbf_mem_stream.v
 rtl/mem/dbf_mem_ctrl.v
 rtl/mem/dbf_mem.v

@@ -57,7 +57,6 @@ module tb_mem
   logic [ LOG_L-1:0] wr_req_c;
   logic [ LANES-1:0] wr_req_mask;
   logic [DATA_W-1:0] wr_req_data;
-  logic              wake;
   logic              fetch_req_valid;
   logic              fetch_req_ready;
   logic [      63:0] fetch_req_addr;
@@ -133,7 +132,6 @@ module tb_mem
       .m_wr_req_c       (wr_req_c),
       .m_wr_req_mask    (wr_req_mask),
       .m_wr_req_data    (wr_req_data),
-      .m_wake           (wake),
       .s_fetch_req_valid(fetch_req_valid),
       .s_fetch_req_ready(fetch_req_ready),
       .s_fetch_req_addr (fetch_req_addr),
@@ -888,7 +886,7 @@ module tb_mem
         store_addr + 1024 * rows
     ));
     repeat (delay) @(posedge clk);
-    if (!wake) $fatal(1, "reset case found the unit idle");
+    if (slot_order.size() == 0) $fatal(1, "reset case found the unit idle");
     @(negedge clk);
     crst = 1'b1;
     if (cluster) rst = 1'b1;
@@ -1342,7 +1340,7 @@ module tb_mem
   // drain with slots held and bursts in flight, then a reset as at the end of quiescence
   task automatic wait_idle(string what);
     longint unsigned start = cycle;
-    while (wake || slot_order.size() != 0 || issue_q.size() != 0 || issue_valid
+    while (slot_order.size() != 0 || issue_q.size() != 0 || issue_valid
            || shim_idle != 2'b11 || slave_pending[0] != 0 || slave_pending[1] != 0) begin
       @(posedge clk);
       if (cycle - start > 100000) $fatal(1, "%s never drained", what);

@@ -1,7 +1,7 @@
 TESTS += mem_full mem_reduced
 
 MEM_TB_SRCS := dv/unit/mem/tb_mem_pkg.sv dv/unit/mem/tb_mem_axi_slave.sv dv/unit/mem/tb_mem.sv \
-	dv/checkers/dbf_axi4_sva.sv dv/unit/mem/tb_mem_binds.sv
+	dv/checkers/dbf_axi4_sva.sv dv/unit/mem/tb_mem_queue_sva.sv dv/unit/mem/tb_mem_binds.sv
 MEM_TB_DEPS := rtl/common/common.f rtl/mem/mem.f $(wildcard rtl/common/*.v) $(wildcard rtl/mem/*.v) \
 	dv/checkers/dbf_lib_sva.sv dv/checkers/dbf_mem_sva.sv $(MEM_TB_SRCS)
 
