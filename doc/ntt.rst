@@ -120,28 +120,54 @@ neither a change of size, direction nor modulus drains the pipe.
      - frame write (pass one) or push into the result queue (pass two)
 
 A beat reaches its frame write or result queue 90 cycles after it enters at
-full size and 50 at reduced size. All stages advance together. The pipe stops
-only while the four-entry result queue has fewer than two free entries or,
-as a safeguard that the bound checker shows is never used, while pass-one row
-data is missing at stage 8. Every multiplier and adder of a layer is enabled
-only while a valid beat is inside that layer, so idle multipliers hold their
-inputs.
+full size and 50 at reduced size. All stages advance together, on a decision
+taken two cycles ahead from the count register of the result queue. The pipe
+moves in cycle ``t + 2`` if the queue holds at most four rows in cycle ``t``,
+because up to two more rows can be pushed before the decision takes effect,
+and the queue has seven rows. Row data for pass one is always in the join
+queue when its beat reaches stage 8 (see below), so the decision does not
+look at it, and the bound checker asserts that it is never missing. Every
+butterfly and every twiddle multiplier runs on its own clock gate
+(``dbf_clock_gate``), which is open only in a cycle in which the pipe moves
+and a valid beat is inside that layer, so idle multipliers hold their inputs
+and the enable reaches one gate cell per instance.
+
+The decision is registered in one root copy per group of consumers and again
+in leaf copies (``dbf_copy_reg``), each of which enables at most 32 bits: a
+32-bit slice of one stage's tag, the valid bits of 16 stages, or one lane of
+the layer input or output register. The root copies therefore hold the
+value of ``advance`` for the next cycle. The valid bits
+of the next cycle are formed from the current leaf copies, and each layer
+gets its launch, twiddle, butterfly and recurrence enables one cycle ahead
+as the root copy ANDed with those bits, which it registers in its own copies:
+one per launch word, one per twiddle multiplier, one per group of 32
+butterflies and one per recurrence slot.
 
 Pass-one rows read from the scratchpad return ``DBF_SPM_RD_LATENCY`` cycles
-after the grant and are placed in a ten-entry join queue. The queue input
+after the grant and are placed in a ten-row join queue. The queue input
 takes the scratchpad row or the chained row under a select that the unit
 forms from its own line of read grants, delayed by ``DBF_SPM_RD_LATENCY``
 and held in one copy per group of 32 lanes and then one per lane, so that
 the response valid of the scratchpad does not drive all lanes. The output
 register of the last layer takes the pass flag of its beat through group
-and lane copies in the same way, and it loads on every ``advance``, because
-an idle last layer holds its outputs.
+and lane copies in the same way. These copies are formed from the stage
+tags two cycles ahead with the root and leaf copies of ``advance``, so they
+equal the flag of the beat at the last layer in every cycle. The output
+register loads on every ``advance``, because an idle last layer holds its
+outputs.
+
+The join queue and the result queue (``dbf_ntt_queue``) keep their rows in
+``dbf_ram_1r1w`` and the head row in the RAM's read register, which holds
+until the head is taken. A row pushed into an empty queue is at the head two
+cycles later.
 
 A beat is sent down the pipe in the cycle its read is granted. When the
 grant falls in a stall, the beat is held back and sent in the next cycle in
-which the pipe advances. Its data is therefore in the queue before the beat
-reaches stage 8. The queue holds the rows of the beats in stages 0 to 8 and
-of a held beat. A held beat's request was raised in an advancing cycle that
+which the pipe advances. Its row is pushed ``DBF_SPM_RD_LATENCY`` (6) cycles
+after the grant and is at the head of the queue two cycles later, while the
+beat needs at least nine cycles to reach stage 8, so the row is there
+first. The queue holds the rows of the beats in stages 0 to 8 and of a held
+beat. A held beat's request was raised in an advancing cycle that
 sent no beat, so stage 0 is empty while it waits, and the queue never holds
 more than nine rows of its ten. A chained row is moved into the same queue
 when its beat enters. A pass that reads the chain starts a beat only when no
@@ -262,19 +288,15 @@ and a zero ``span``, and any other beat has its base row as ``start`` and
 The frames keep their own copies of ``start``, the beat index and ``span``
 for the read beat and for the write beat, one copy per group of 8 banks,
 and compute every bank's row from the copy of its group. The read and write
-enables pass through one more copy per bank, so each enable register drives
-one bank. All copies move with ``advance`` like the stages they mirror, and
-carry the ``keep`` attribute so that synthesis does not merge them.
+valid bits pass through one more copy per bank, and ``advance`` through one
+copy per four banks, because a bank's enables reach every tile of its RAM. ``dbf_ntt`` forms these inputs from the stage tags one cycle
+ahead (addresses) and two cycles ahead (valid bits), so that every copy
+equals the state of the stage it mirrors.
 
-Because the read address belongs to the beat one stage ahead, the bank is
-read every cycle for that beat, whether or not the pipe advances. A register
-per bank holds the word of the beat waiting at stage 8. A per-bank copy of
-the last cycle's ``advance`` selects the RAM output after a cycle in which
-the pipe moved and the held word after a cycle in which it stood. The banks
-are read only for pass-two beats, which are the only ones that take frame
-data. The write is repeated in every cycle in which its beat waits at the
-last stage, which leaves the row unchanged, so the write enable does not
-depend on ``advance``. Because of the ring order below, no
+A bank is read only in a cycle in which its pass-two beat moves from stage 7
+to stage 8, and its read register then holds the word for as long as the
+beat waits at stage 8. A bank is written only in the cycle in which its
+pass-one beat leaves the last stage. Because of the ring order below, no
 frame row is read while a write to it waits at the last stage, so the
 earlier write cannot be seen. ``make synth-ntt_frames`` and ``make
 synth-ntt`` measure the fan-out of the frames and of the unit's own nets
@@ -315,6 +337,15 @@ queues and the builder, and instructions still in the unit are dropped without
 a done report. The constants and factor tables are derived from the modulus
 table and are retained with it, so they are kept through ``rst`` and serve
 new instructions with no new push.
+
+No RAM of the unit is read or written while ``rst`` is high. The enables
+of the queues, the frame banks, the factor tables and the builder's scratch
+tables come from registers
+that hold their last value, or a random one after power-up, until the first
+edge of the reset, so each enable is gated with ``rst`` at the RAM wrapper.
+A read in that cycle could otherwise take an address beyond the end of a
+RAM whose depth is not a power of two (the queues, the frames, the seed
+tables and most step tables), and a write could change a retained table.
 
 The builder keeps the entry it was last pushed and a pending flag in retained
 registers. The flag is set when a push is taken and cleared when its build
@@ -377,13 +408,17 @@ Both resets together in the middle of a build must leave the unit idle.
 every result word lies below ``q``, that every tag leaves the pipe as it
 entered, that the beats of a pass enter in order, that a read request holds
 its row until its grant, the output handshakes, that the internal queues
-never overflow and that the join queue never fills. Its cover points record
-a read held and a read granted while the pipe stalls. It also checks that
-every lane copy of the join select equals the scratchpad's response valid
-and every lane copy of the output pass flag equals the tag of its stage.
-``dbf_ntt_frames_sva`` checks that every group and bank copy of the frames
-takes its source on ``advance`` and holds otherwise, and that every copy of
-``advance`` equals its value in the cycle before.
+never overflow, that the join queue never fills and that pass-one row data
+is never missing at stage 8. Its cover points record a read held and a read
+granted while the pipe stalls. It also checks that every lane copy of the
+join select equals the scratchpad's response valid, that every lane copy of
+the output pass flag equals the tag of its stage, and that every bank copy
+of the frame read and write valid equals the beat at stage 7 and at the
+last stage. The unit testbench also compiles the library checkers, so the
+checker bound to ``dbf_copy_reg`` checks that every copy of ``advance`` and
+of the frame addresses follows its source one cycle later, and the checker
+bound to ``dbf_ram_1r1w`` that no RAM of the unit takes an address beyond its
+depth, also during reset.
 
 The mutant that also raises the position-row write enable for every other
 product of a build cannot change a table that an instruction reads. Each

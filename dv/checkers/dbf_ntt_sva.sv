@@ -46,7 +46,11 @@ module dbf_ntt_sva #(
     input logic [   LANES-1:0] rsp_lane,
     input logic                final_valid,
     input logic                final_pass2,
-    input logic [   LANES-1:0] out_lane_pass2
+    input logic [   LANES-1:0] out_lane_pass2,
+    input logic                frame_read,
+    input logic                frame_write,
+    input logic [   LANES-1:0] rd_bank_valid,
+    input logic [   LANES-1:0] wr_bank_valid
 );
 
   // results below q
@@ -151,6 +155,12 @@ module dbf_ntt_sva #(
       final_valid |-> out_lane_pass2 == {LANES{final_pass2}})
   else $error("lane copy of the pass flag differs from the tag at the last layer");
 
+  // bank copies taken two cycles ahead match the beats at the frame stages
+  assert property (@(posedge clk) disable iff (rst) rd_bank_valid == {LANES{frame_read}})
+  else $error("bank copy of the frame read differs from the beat before the join %b %b", rd_bank_valid, frame_read);
+  assert property (@(posedge clk) disable iff (rst) wr_bank_valid == {LANES{frame_write}})
+  else $error("bank copy of the frame write differs from the beat at the output");
+
 endmodule
 
 bind dbf_ntt dbf_ntt_sva #(
@@ -166,9 +176,9 @@ bind dbf_ntt dbf_ntt_sva #(
     .beat_valid    (beat_valid),
     .beat_tag      (beat_tag),
     .out_valid     (valid_reg[OUT] && advance),
-    .out_tag       (tag_reg[OUT]),
+    .out_tag       (tag[OUT]),
     .out_data      (out_reg),
-    .out_q         (tag_reg[OUT][T_Q+:32]),
+    .out_q         (tag[OUT][T_Q+:32]),
     .first_pass2   (beat_tag[T_PASS2]),
     .first_queue   (beat_tag[T_QUEUE+:QUEUE_W]),
     .first_index   (beat_tag[T_BEAT+:LOG_L]),
@@ -181,7 +191,7 @@ bind dbf_ntt dbf_ntt_sva #(
     .frame_used    (16'(u_sched.frame_used_reg)),
     .frame_rows    (16'(FRAME_ROWS)),
     .frame_head    (16'(u_sched.frame_head_reg)),
-    .join_missing  (join_missing),
+    .join_missing  (valid_reg[JOIN] && !tag[JOIN][T_PASS2] && !u_join.m_valid),
     .out_push      (out_push),
     .out_ready     (u_out.s_ready),
     .m_rd_req_valid(m_rd_req_valid),
@@ -200,137 +210,77 @@ bind dbf_ntt dbf_ntt_sva #(
     .m_done_slot   (m_done_slot),
     .rsp_lane      (rsp_lane),
     .final_valid   (valid_reg[LAST_LAYER_OUT]),
-    .final_pass2   (tag_reg[LAST_LAYER_OUT][T_PASS2]),
-    .out_lane_pass2(out_lane_pass2)
+    .final_pass2   (tag[LAST_LAYER_OUT][T_PASS2]),
+    .out_lane_pass2(out_lane_pass2),
+    .frame_read    (valid_reg[JOIN-1] && tag[JOIN-1][T_PASS2]),
+    .frame_write   (valid_reg[OUT] && !tag[OUT][T_PASS2]),
+    .rd_bank_valid (u_frames.rd_bank_valid),
+    .wr_bank_valid (u_frames.wr_bank_valid)
 );
 
-module dbf_ntt_frames_sva #(
-    parameter int LANES   = 256,
-    parameter int GROUPS  = 16,
-    parameter int FRAME_W = 10,
-    parameter int LOG_L   = 8
+module dbf_ntt_queue_sva #(
+    parameter int WIDTH   = 32,
+    parameter int DEPTH   = 4,
+    parameter int COUNT_W = $clog2(DEPTH + 1)
 ) (
-    input logic                      clk,
-    input logic                      rst,
-    input logic                      advance,
-    input logic                      rd_valid,
-    input logic [       FRAME_W-1:0] rd_start,
-    input logic [         LOG_L-1:0] rd_beat,
-    input logic [         LOG_L-1:0] rd_span,
-    input logic                      wr_valid,
-    input logic [       FRAME_W-1:0] wr_start,
-    input logic [         LOG_L-1:0] wr_beat,
-    input logic [         LOG_L-1:0] wr_span,
-    input logic [        GROUPS-1:0] rd_valid_copy,
-    input logic [GROUPS*FRAME_W-1:0] rd_start_copy,
-    input logic [  GROUPS*LOG_L-1:0] rd_beat_copy,
-    input logic [  GROUPS*LOG_L-1:0] rd_span_copy,
-    input logic [        GROUPS-1:0] wr_valid_copy,
-    input logic [GROUPS*FRAME_W-1:0] wr_start_copy,
-    input logic [  GROUPS*LOG_L-1:0] wr_beat_copy,
-    input logic [  GROUPS*LOG_L-1:0] wr_span_copy,
-    input logic [         LANES-1:0] rd_bank_valid,
-    input logic [         LANES-1:0] wr_bank_valid,
-    input logic [         LANES-1:0] advanced_copy
+    input logic               clk,
+    input logic               rst,
+    input logic               s_valid,
+    input logic               s_ready,
+    input logic [  WIDTH-1:0] s_data,
+    input logic               m_valid,
+    input logic               m_ready,
+    input logic [  WIDTH-1:0] m_data,
+    input logic [COUNT_W-1:0] count
 );
 
-  localparam int FIELD_W = 1 + FRAME_W + 2 * LOG_L;
+  wire push = s_valid && s_ready;
+  wire pop = m_valid && m_ready;
 
-  logic [FIELD_W-1:0] rd_source;
-  logic [FIELD_W-1:0] wr_source;
-  logic [FIELD_W-1:0] rd_copy[GROUPS];
-  logic [FIELD_W-1:0] wr_copy[GROUPS];
-  logic out_of_reset = 1'b0;
+  // output handshake
+  assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> m_valid);
+  assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> $stable(m_data));
 
-  assign rd_source = {rd_valid, rd_start, rd_beat, rd_span};
-  assign wr_source = {wr_valid, wr_start, wr_beat, wr_span};
+  // occupancy, with a stored row at the head one cycle later
+  assert property (@(posedge clk) disable iff (rst) count <= COUNT_W'(DEPTH));
+  assert property (@(posedge clk) disable iff (rst) count == COUNT_W'(DEPTH) |-> !s_ready);
+  assert property (@(posedge clk) disable iff (rst) m_valid |-> count != '0);
+  assert property (@(posedge clk) disable iff (rst) count != '0 && !m_valid |=> m_valid);
+  assert property (@(posedge clk) disable iff (rst) !$past(rst) |->
+      count == $past(count) + COUNT_W'($past(push)) - COUNT_W'($past(pop)));
 
-  always_comb begin
-    for (int g = 0; g < GROUPS; g++) begin
-      rd_copy[g] = {
-        rd_valid_copy[g],
-        rd_start_copy[g*FRAME_W+:FRAME_W],
-        rd_beat_copy[g*LOG_L+:LOG_L],
-        rd_span_copy[g*LOG_L+:LOG_L]
-      };
-      wr_copy[g] = {
-        wr_valid_copy[g],
-        wr_start_copy[g*FRAME_W+:FRAME_W],
-        wr_beat_copy[g*LOG_L+:LOG_L],
-        wr_span_copy[g*LOG_L+:LOG_L]
-      };
+  // rows leave in the order they came
+  logic [WIDTH-1:0] rows[$];
+  logic order_ok;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      rows.delete();
+      order_ok <= 1'b1;
+    end else begin
+      order_ok <= !pop || (rows.size() != 0 && rows[0] == m_data);
+      if (pop && rows.size() != 0) void'(rows.pop_front());
+      if (push) rows.push_back(s_data);
     end
   end
 
-  always @(posedge clk) out_of_reset <= !rst;
-
-  // every group copy takes its source on advance and holds otherwise
-  logic [FIELD_W-1:0] rd_expect      [GROUPS];
-  logic [FIELD_W-1:0] wr_expect      [GROUPS];
-  logic [  LANES-1:0] rd_bank_expect;
-  logic [  LANES-1:0] wr_bank_expect;
-  logic               advance_last;
-
-  always @(posedge clk) begin
-    advance_last <= advance;
-    for (int b = 0; b < LANES; b++) begin
-      rd_bank_expect[b] <= !rst && (advance ? rd_valid_copy[b/(LANES/GROUPS)] : rd_bank_valid[b]);
-      wr_bank_expect[b] <= !rst && (advance ? wr_valid_copy[b/(LANES/GROUPS)] : wr_bank_valid[b]);
-    end
-    for (int g = 0; g < GROUPS; g++) begin
-      rd_expect[g] <= advance ? rd_source : rd_copy[g];
-      wr_expect[g] <= advance ? wr_source : wr_copy[g];
-      if (rst) begin
-        rd_expect[g][FIELD_W-1] <= 1'b0;
-        wr_expect[g][FIELD_W-1] <= 1'b0;
-      end
-    end
-  end
-
-  for (genvar g = 0; g < GROUPS; g++) begin : g_group
-    assert property (@(posedge clk) disable iff (rst) rd_copy[g] == rd_expect[g])
-    else $error("dbf_ntt_frames %m: read copy of group %0d differs from its source", g);
-    assert property (@(posedge clk) disable iff (rst) wr_copy[g] == wr_expect[g])
-    else $error("dbf_ntt_frames %m: write copy of group %0d differs from its source", g);
-  end
-
-  assert property (@(posedge clk) disable iff (rst) rd_bank_valid == rd_bank_expect)
-  else $error("dbf_ntt_frames %m: bank copy of the read valid differs from its group copy");
-  assert property (@(posedge clk) disable iff (rst) wr_bank_valid == wr_bank_expect)
-  else $error("dbf_ntt_frames %m: bank copy of the write valid differs from its group copy");
-
-  assert property (@(posedge clk) disable iff (rst)
-      out_of_reset |-> advanced_copy == {LANES{advance_last}})
-  else $error("dbf_ntt_frames %m: advance copy differs from the advance of the last cycle");
+  assert property (@(posedge clk) disable iff (rst) order_ok)
+  else $error("dbf_ntt_queue %m: a row left out of order or changed");
 
 endmodule
 
-bind dbf_ntt_frames dbf_ntt_frames_sva #(
-    .LANES  (LANES),
-    .GROUPS (GROUPS),
-    .FRAME_W(FRAME_W),
-    .LOG_L  (LOG_L)
-) u_frames_sva (
-    .clk          (clk),
-    .rst          (rst),
-    .advance      (advance),
-    .rd_valid     (rd_valid),
-    .rd_start     (rd_start),
-    .rd_beat      (rd_beat),
-    .rd_span      (rd_span),
-    .wr_valid     (wr_valid),
-    .wr_start     (wr_start),
-    .wr_beat      (wr_beat),
-    .wr_span      (wr_span),
-    .rd_valid_copy(rd_valid_copy),
-    .rd_start_copy(rd_start_copy),
-    .rd_beat_copy (rd_beat_copy),
-    .rd_span_copy (rd_span_copy),
-    .wr_valid_copy(wr_valid_copy),
-    .wr_start_copy(wr_start_copy),
-    .wr_beat_copy (wr_beat_copy),
-    .wr_span_copy (wr_span_copy),
-    .rd_bank_valid(rd_bank_valid),
-    .wr_bank_valid(wr_bank_valid),
-    .advanced_copy(advanced_copy)
+bind dbf_ntt_queue dbf_ntt_queue_sva #(
+    .WIDTH  (WIDTH),
+    .DEPTH  (DEPTH),
+    .COUNT_W(COUNT_W)
+) u_queue_sva (
+    .clk    (clk),
+    .rst    (rst),
+    .s_valid(s_valid),
+    .s_ready(s_ready),
+    .s_data (s_data),
+    .m_valid(m_valid),
+    .m_ready(m_ready),
+    .m_data (m_data),
+    .count  (count)
 );

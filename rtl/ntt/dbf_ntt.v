@@ -37,7 +37,6 @@ module dbf_ntt #(
     output wire [            LOG_L-1:0] m_wr_req_c,
     output wire [            LANES-1:0] m_wr_req_mask,
     output wire [`DBF_WORD_W*LANES-1:0] m_wr_req_data,
-    output wire                         m_wake,
     input  wire                         s_chain_valid,
     output wire                         s_chain_ready,
     input  wire [`DBF_WORD_W*LANES-1:0] s_chain_data,
@@ -75,7 +74,14 @@ module dbf_ntt #(
   localparam FRAME_ROWS = 3 * LANES;
   localparam FRAME_W = $clog2(FRAME_ROWS);
   localparam JOIN_DEPTH = 10;
-  localparam OUT_DEPTH = 4;
+
+  // the pipe moves on a decision taken ADVANCE_LEAD cycles earlier, so the
+  // result queue keeps a free row for every beat that can arrive meanwhile
+  // and one for its read register
+  localparam ADVANCE_LEAD = 2;
+  localparam OUT_DEPTH = 5 + ADVANCE_LEAD;
+  localparam integer OUT_LIMIT = OUT_DEPTH - 1 - ADVANCE_LEAD;
+  localparam COPY_LOADS = 32;
 
   // pipeline stages
   localparam JOIN = 8;
@@ -104,6 +110,8 @@ module dbf_ntt #(
   localparam TAG_W = T_ONE + WORD_W;
 
   wire advance;
+  wire [OUT:0] valid_next;
+  wire [TAG_W-1:0] tag[0:OUT];
 
   // modulus tables
   wire tables_busy;
@@ -231,36 +239,183 @@ module dbf_ntt #(
       .beat_row         (beat_tag[T_ROW+:ROW_W]),
       .beat_q           (beat_tag[T_Q+:WORD_W]),
       .beat_q_inv_neg   (beat_tag[T_QINV+:WORD_W]),
-      .beat_one         (beat_tag[T_ONE+:WORD_W]),
-      .wake             (m_wake)
+      .beat_one         (beat_tag[T_ONE+:WORD_W])
   );
 
+  // stall decision and its copies
+  localparam STAGES = OUT + 1;
+  localparam TAG_CHUNKS = (TAG_W + COPY_LOADS - 1) / COPY_LOADS;
+  localparam TAG_COPIES = STAGES * TAG_CHUNKS;
+  localparam TAG_LEAVES = (TAG_COPIES + COPY_LOADS - 1) / COPY_LOADS;
+  // a stage valid bit feeds its own select and the look-ahead logic, so one
+  // copy serves half as many stages as it would bits
+  localparam VALID_STAGES = COPY_LOADS / 2;
+  localparam VALID_COPIES = (STAGES + VALID_STAGES - 1) / VALID_STAGES;
+  localparam LANE_LEAVES = (LANES + COPY_LOADS - 1) / COPY_LOADS;
+  localparam MISC_COPIES = 5 + LOG_L;
+
+  localparam ROOT_TAG = 0;
+  localparam ROOT_VALID = ROOT_TAG + TAG_LEAVES;
+  localparam ROOT_IN = ROOT_VALID + 1;
+  localparam ROOT_OUT = ROOT_IN + LANE_LEAVES;
+  localparam ROOT_MISC = ROOT_OUT + LANE_LEAVES;
+  localparam ROOT_FRAMES = ROOT_MISC + 1;
+  localparam ROOT_AHEAD = ROOT_FRAMES + 1;
+  localparam ROOT_LAYER = ROOT_AHEAD + 1;
+  localparam ROOTS = ROOT_LAYER + LOG_L;
+
+  localparam MISC_SCHED = 0;
+  localparam MISC_QUEUE = 1;
+  localparam MISC_JOIN_AHEAD = 2;
+  localparam MISC_OUT_AHEAD = 3;
+  localparam MISC_PASS2 = 4;
+  localparam MISC_READ = 5;
+
+  wire [$clog2(OUT_DEPTH + 1)-1:0] out_count;
+  wire advance_decision = (out_count <= OUT_LIMIT[$clog2(OUT_DEPTH+1)-1:0]);
+  wire [ROOTS-1:0] advance_root;
+  wire [TAG_COPIES-1:0] tag_advance;
+  wire [VALID_COPIES-1:0] valid_advance;
+  wire [LANES-1:0] in_advance;
+  wire [LANES-1:0] out_advance;
+  wire [MISC_COPIES-1:0] misc_advance;
+
+  dbf_copy_reg #(
+      .COPIES(ROOTS)
+  ) u_advance_root (
+      .clk(clk),
+      .rst(rst),
+      .d  (advance_decision),
+      .q  (advance_root)
+  );
+
+  genvar k;
+  generate
+    for (k = 0; k < TAG_LEAVES; k = k + 1) begin : g_tag_leaf
+      localparam integer COUNT = (TAG_COPIES - COPY_LOADS * k < COPY_LOADS) ?
+          TAG_COPIES - COPY_LOADS * k : COPY_LOADS;
+
+      dbf_copy_reg #(
+          .COPIES(COUNT)
+      ) u_copy (
+          .clk(clk),
+          .rst(rst),
+          .d  (advance_root[ROOT_TAG+k]),
+          .q  (tag_advance[COPY_LOADS*k+:COUNT])
+      );
+    end
+
+    for (k = 0; k < LANE_LEAVES; k = k + 1) begin : g_lane_leaf
+      localparam integer COUNT = (LANES - COPY_LOADS * k < COPY_LOADS) ?
+          LANES - COPY_LOADS * k : COPY_LOADS;
+
+      dbf_copy_reg #(
+          .COPIES(COUNT)
+      ) u_in_copy (
+          .clk(clk),
+          .rst(rst),
+          .d  (advance_root[ROOT_IN+k]),
+          .q  (in_advance[COPY_LOADS*k+:COUNT])
+      );
+
+      dbf_copy_reg #(
+          .COPIES(COUNT)
+      ) u_out_copy (
+          .clk(clk),
+          .rst(rst),
+          .d  (advance_root[ROOT_OUT+k]),
+          .q  (out_advance[COPY_LOADS*k+:COUNT])
+      );
+    end
+  endgenerate
+
+  dbf_copy_reg #(
+      .COPIES(VALID_COPIES)
+  ) u_valid_copy (
+      .clk(clk),
+      .rst(rst),
+      .d  (advance_root[ROOT_VALID]),
+      .q  (valid_advance)
+  );
+
+  dbf_copy_reg #(
+      .COPIES(MISC_COPIES)
+  ) u_misc_copy (
+      .clk(clk),
+      .rst(rst),
+      .d  (advance_root[ROOT_MISC]),
+      .q  (misc_advance)
+  );
+
+  assign advance = misc_advance[MISC_SCHED];
+
   // tag pipeline, one entry per stage, all stages move together
-  reg [TAG_W-1:0] tag_reg[0:OUT];
   reg [OUT:0] valid_reg;
-  integer s;
+
+  genvar s;
+  genvar c;
+  generate
+    for (s = 0; s <= OUT; s = s + 1) begin : g_stage
+      reg  [TAG_W-1:0] tag_reg;
+      wire [TAG_W-1:0] tag_in;
+      wire             stage_advance = valid_advance[s/VALID_STAGES];
+
+      if (s == 0) begin : g_first
+        assign tag_in = beat_tag;
+        assign valid_next[s] = stage_advance ? beat_valid : valid_reg[s];
+      end else begin : g_next
+        assign tag_in = tag[s-1];
+        assign valid_next[s] = stage_advance ? valid_reg[s-1] : valid_reg[s];
+      end
+
+      for (c = 0; c < TAG_CHUNKS; c = c + 1) begin : g_chunk
+        localparam integer LOW = COPY_LOADS * c;
+        localparam integer BITS = (TAG_W - LOW < COPY_LOADS) ? TAG_W - LOW : COPY_LOADS;
+
+        always @(posedge clk) begin
+          if (tag_advance[TAG_CHUNKS*s+c]) begin
+            tag_reg[LOW+:BITS] <= tag_in[LOW+:BITS];
+          end
+        end
+      end
+
+      assign tag[s] = tag_reg;
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (rst) begin
       valid_reg <= {OUT + 1{1'b0}};
-    end else if (advance) begin
-      valid_reg <= {valid_reg[OUT-1:0], beat_valid};
+    end else begin
+      valid_reg <= valid_next;
     end
   end
 
-  always @(posedge clk) begin
-    if (advance) begin
-      tag_reg[0] <= beat_tag;
-      for (s = 1; s <= OUT; s = s + 1) begin
-        tag_reg[s] <= tag_reg[s-1];
-      end
+  // stage views one and two cycles ahead, the second from the root copy
+  wire ahead_root = advance_root[ROOT_AHEAD];
+  wire [TAG_W-1:0] join_ahead = misc_advance[MISC_JOIN_AHEAD] ? tag[JOIN-2] : tag[JOIN-1];
+  wire [TAG_W-1:0] out_ahead = misc_advance[MISC_OUT_AHEAD] ? tag[OUT-1] : tag[OUT];
+  wire [OUT:0] pass2_at;
+  wire [OUT:1] pass2_next;
+
+  generate
+    for (s = 0; s <= OUT; s = s + 1) begin : g_pass2
+      assign pass2_at[s] = tag[s][T_PASS2];
     end
-  end
+  endgenerate
+
+  assign pass2_next = misc_advance[MISC_PASS2] ? pass2_at[OUT-1:0] : pass2_at[OUT:1];
+
+  wire frame_read_ahead = ahead_root ? valid_next[JOIN-2] && pass2_next[JOIN-2]
+                                     : valid_next[JOIN-1] && pass2_next[JOIN-1];
+  wire frame_write_ahead = ahead_root ? valid_next[OUT-1] && !pass2_next[OUT-1]
+                                      : valid_next[OUT] && !pass2_next[OUT];
+  wire final_pass2_ahead = ahead_root ? pass2_next[LAST_LAYER_OUT-1] : pass2_next[LAST_LAYER_OUT];
 
   // row data for pass one, from the scratchpad or the chain
-  wire join_valid;
+  wire queue_advance = misc_advance[MISC_QUEUE];
   wire [DATA_W-1:0] join_data;
-  wire join_pop = advance && valid_reg[JOIN] && !tag_reg[JOIN][T_PASS2];
+  wire join_pop = queue_advance && valid_reg[JOIN] && !tag[JOIN][T_PASS2];
 
   // the join select is rebuilt from the unit's own read grants and copied per
   // lane, because the response valid of the scratchpad is a single register
@@ -281,46 +436,40 @@ module dbf_ntt #(
     end
   end
 
+  dbf_copy_reg #(
+      .COPIES(GROUPS)
+  ) u_rsp_group (
+      .clk(clk),
+      .rst(rst),
+      .d  (rsp_line_reg[RSP_LINE-1]),
+      .q  (rsp_group)
+  );
+
   genvar g;
   genvar lane;
   generate
     for (g = 0; g < GROUPS; g = g + 1) begin : g_rsp_group
-      reg group_reg;
-
-      (* keep *)
-      always @(posedge clk) begin
-        if (rst) begin
-          group_reg <= 1'b0;
-        end else begin
-          group_reg <= rsp_line_reg[RSP_LINE-1];
-        end
-      end
-
-      assign rsp_group[g] = group_reg;
+      dbf_copy_reg #(
+          .COPIES(GROUP_LANES)
+      ) u_rsp_lane (
+          .clk(clk),
+          .rst(rst),
+          .d  (rsp_group[g]),
+          .q  (rsp_lane[GROUP_LANES*g+:GROUP_LANES])
+      );
     end
 
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_rsp_lane
-      reg lane_reg;
-
-      (* keep *)
-      always @(posedge clk) begin
-        if (rst) begin
-          lane_reg <= 1'b0;
-        end else begin
-          lane_reg <= rsp_group[lane/GROUP_LANES];
-        end
-      end
-
-      assign rsp_lane[lane] = lane_reg;
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_join_lane
       assign join_in[WORD_W*lane+:WORD_W] = rsp_lane[lane] ? s_rd_rsp_data[WORD_W*lane+:WORD_W] :
           chain_data[WORD_W*lane+:WORD_W];
     end
   endgenerate
 
   // the join queue has room by construction (a read is granted only for the beat
-  // that enters the pipe next), so its ready and count are left open
+  // that enters the pipe next), and its head is there before its beat reaches
+  // the join, so its ready, valid and count are left open
   /* verilator lint_off PINCONNECTEMPTY */
-  dbf_fifo #(
+  dbf_ntt_queue #(
       .WIDTH(DATA_W),
       .DEPTH(JOIN_DEPTH)
   ) u_join (
@@ -329,7 +478,7 @@ module dbf_ntt #(
       .s_valid(s_rd_rsp_valid || chain_pop),
       .s_ready(),
       .s_data (join_in),
-      .m_valid(join_valid),
+      .m_valid(),
       .m_ready(join_pop),
       .m_data (join_data),
       .count  ()
@@ -340,26 +489,25 @@ module dbf_ntt #(
   wire [DATA_W-1:0] frame_rd_data;
   wire [DATA_W-1:0] frame_wr_data;
   wire [DATA_W-1:0] out_row_data;
-  wire frame_write = advance && valid_reg[OUT] && !tag_reg[OUT][T_PASS2];
 
   dbf_ntt_frames #(
       .LANES(LANES)
   ) u_frames (
-      .clk       (clk),
-      .rst       (rst),
-      .advance   (advance),
-      .rd_valid  (valid_reg[JOIN-3] && tag_reg[JOIN-3][T_PASS2]),
-      .rd_base   (tag_reg[JOIN-2][T_FRAME+:FRAME_W]),
-      .rd_beat   (tag_reg[JOIN-2][T_BEAT+:LOG_L]),
-      .rd_uniform(tag_reg[JOIN-2][T_INV]),
-      .rd_size   (tag_reg[JOIN-2][T_SIZE+:2]),
-      .rd_data   (frame_rd_data),
-      .wr_valid  (valid_reg[LAST_LAYER_OUT-1] && !tag_reg[LAST_LAYER_OUT-1][T_PASS2]),
-      .wr_base   (tag_reg[LAST_LAYER_OUT][T_FRAME+:FRAME_W]),
-      .wr_beat   (tag_reg[LAST_LAYER_OUT][T_BEAT+:LOG_L]),
-      .wr_uniform(!tag_reg[LAST_LAYER_OUT][T_INV]),
-      .wr_size   (tag_reg[LAST_LAYER_OUT][T_SIZE+:2]),
-      .wr_data   (frame_wr_data)
+      .clk          (clk),
+      .rst          (rst),
+      .advance_ahead(advance_root[ROOT_FRAMES]),
+      .rd_valid     (frame_read_ahead),
+      .rd_base      (join_ahead[T_FRAME+:FRAME_W]),
+      .rd_beat      (join_ahead[T_BEAT+:LOG_L]),
+      .rd_uniform   (join_ahead[T_INV]),
+      .rd_size      (join_ahead[T_SIZE+:2]),
+      .rd_data      (frame_rd_data),
+      .wr_valid     (frame_write_ahead),
+      .wr_base      (out_ahead[T_FRAME+:FRAME_W]),
+      .wr_beat      (out_ahead[T_BEAT+:LOG_L]),
+      .wr_uniform   (!out_ahead[T_INV]),
+      .wr_size      (out_ahead[T_SIZE+:2]),
+      .wr_data      (frame_wr_data)
   );
 
   // input ordering
@@ -369,21 +517,25 @@ module dbf_ntt #(
   dbf_ntt_input #(
       .LANES(LANES)
   ) u_input (
-      .pass2     (tag_reg[JOIN][T_PASS2]),
-      .inverse   (tag_reg[JOIN][T_INV]),
-      .size      (tag_reg[JOIN][T_SIZE+:2]),
-      .beat      (tag_reg[JOIN][T_BEAT+:LOG_L]),
+      .pass2     (tag[JOIN][T_PASS2]),
+      .inverse   (tag[JOIN][T_INV]),
+      .size      (tag[JOIN][T_SIZE+:2]),
+      .beat      (tag[JOIN][T_BEAT+:LOG_L]),
       .row_data  (join_data),
       .frame_data(frame_rd_data),
       .lanes     (input_lanes)
   );
 
   // loads on every advance, because a stage valid would span the lanes
-  always @(posedge clk) begin
-    if (advance) begin
-      layer_in_reg <= input_lanes;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_in_lane
+      always @(posedge clk) begin
+        if (in_advance[lane]) begin
+          layer_in_reg[WORD_W*lane+:WORD_W] <= input_lanes[WORD_W*lane+:WORD_W];
+        end
+      end
     end
-  end
+  endgenerate
 
   // butterfly layers
   wire [DATA_W-1:0] layer_data[0:LOG_L];
@@ -400,16 +552,18 @@ module dbf_ntt #(
 
       localparam integer SLOTS = ((1 << h) > (LANES >> (h + 1))) ? (1 << h) : (LANES >> (h + 1));
 
-      // table reads are issued for the beat that will sit one stage later
-      wire [TAG_W-1:0] read_tag = advance ? tag_reg[READ] : tag_reg[READ+1];
-      wire [TAG_W-1:0] cur_tag = tag_reg[READ+1];
-      wire [WORD_W-1:0] launch_q = tag_reg[LAUNCH][T_Q+:WORD_W];
-      wire [WORD_W-1:0] launch_q_inv_neg = tag_reg[LAUNCH][T_QINV+:WORD_W];
-      wire [TAG_W-1:0] pre_tag = tag_reg[START];
-      wire [TAG_W-1:0] mid_tag = tag_reg[MID];
-      wire [TAG_W-1:0] post_tag = tag_reg[POST];
-      wire twiddle_busy = |valid_reg[LAUNCH+MONT-1:LAUNCH];
-      wire butterfly_busy = |valid_reg[POST:START];
+      // table reads are issued for the beat that will sit one stage later,
+      // and the enables of the next cycle go to the layer's own copies
+      wire layer_root = advance_root[ROOT_LAYER+h];
+      wire [TAG_W-1:0] read_tag = misc_advance[MISC_READ+h] ? tag[READ] : tag[READ+1];
+      wire [TAG_W-1:0] cur_tag = tag[READ+1];
+      wire [WORD_W-1:0] launch_q = tag[LAUNCH][T_Q+:WORD_W];
+      wire [WORD_W-1:0] launch_q_inv_neg = tag[LAUNCH][T_QINV+:WORD_W];
+      wire [TAG_W-1:0] pre_tag = tag[START];
+      wire [TAG_W-1:0] mid_tag = tag[MID];
+      wire [TAG_W-1:0] post_tag = tag[POST];
+      wire twiddle_busy_next = |valid_next[LAUNCH+MONT-1:LAUNCH];
+      wire butterfly_busy_next = |valid_next[POST:START];
 
       dbf_ntt_layer #(
           .LANES     (LANES),
@@ -420,16 +574,17 @@ module dbf_ntt #(
           .SLOTS     (SLOTS)
       ) u_layer (
           .clk             (clk),
-          .advance         (advance),
-          .twiddle_enable  (advance && twiddle_busy),
-          .butterfly_enable(advance && butterfly_busy),
+          .rst             (rst),
+          .launch_ahead    (layer_root && valid_next[READ+1]),
+          .record_ahead    (layer_root && valid_next[MID]),
+          .twiddle_ahead   (layer_root && twiddle_busy_next),
+          .butterfly_ahead (layer_root && butterfly_busy_next),
           .table_read      (valid_reg[READ] || valid_reg[READ+1]),
           .read_mod        (read_tag[T_MOD+:MOD_W]),
           .read_inverse    (read_tag[T_INV]),
           .read_lpoint     (read_tag[T_LPOINT]),
           .read_size       (read_tag[T_SIZE+:2]),
           .read_slot       (read_tag[T_SLOT+:SLOT_W]),
-          .cur_valid       (valid_reg[READ+1]),
           .cur_seed        (cur_tag[T_SEED]),
           .cur_slot        (cur_tag[T_SLOT+:SLOT_W]),
           .cur_active      (cur_tag[T_ACTIVE+h]),
@@ -469,48 +624,45 @@ module dbf_ntt #(
   dbf_ntt_output #(
       .LANES(LANES)
   ) u_output (
-      .pass2     (tag_reg[LAST_LAYER_OUT][T_PASS2]),
-      .inverse   (tag_reg[LAST_LAYER_OUT][T_INV]),
-      .size      (tag_reg[LAST_LAYER_OUT][T_SIZE+:2]),
-      .beat      (tag_reg[LAST_LAYER_OUT][T_BEAT+:LOG_L]),
+      .pass2     (tag[LAST_LAYER_OUT][T_PASS2]),
+      .inverse   (tag[LAST_LAYER_OUT][T_INV]),
+      .size      (tag[LAST_LAYER_OUT][T_SIZE+:2]),
+      .beat      (tag[LAST_LAYER_OUT][T_BEAT+:LOG_L]),
       .lanes     (layer_data[LOG_L]),
       .row_data  (output_row),
       .frame_data(output_frame)
   );
 
-  // output lane copies of the pass flag
+  // output lane copies of the pass flag, taken two cycles ahead so that
+  // they match the last layer's tag in every cycle
   wire [GROUPS-1:0] out_group_pass2;
   wire [ LANES-1:0] out_lane_pass2;
 
+  dbf_copy_reg #(
+      .COPIES(GROUPS)
+  ) u_out_group_pass2 (
+      .clk(clk),
+      .rst(rst),
+      .d  (final_pass2_ahead),
+      .q  (out_group_pass2)
+  );
+
   generate
     for (g = 0; g < GROUPS; g = g + 1) begin : g_out_group
-      reg pass2_reg;
-
-      (* keep *)
-      always @(posedge clk) begin
-        if (advance) begin
-          pass2_reg <= tag_reg[LAST_LAYER_OUT-2][T_PASS2];
-        end
-      end
-
-      assign out_group_pass2[g] = pass2_reg;
+      dbf_copy_reg #(
+          .COPIES(GROUP_LANES)
+      ) u_out_lane_pass2 (
+          .clk(clk),
+          .rst(rst),
+          .d  (out_group_pass2[g]),
+          .q  (out_lane_pass2[GROUP_LANES*g+:GROUP_LANES])
+      );
     end
 
+    // loads on every advance, because an idle last layer holds its outputs
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_out_lane
-      reg pass2_reg;
-
-      (* keep *)
       always @(posedge clk) begin
-        if (advance) begin
-          pass2_reg <= out_group_pass2[lane/GROUP_LANES];
-        end
-      end
-
-      assign out_lane_pass2[lane] = pass2_reg;
-
-      // loads on every advance, because an idle last layer holds its outputs
-      always @(posedge clk) begin
-        if (advance) begin
+        if (out_advance[lane]) begin
           out_reg[WORD_W*lane+:WORD_W] <= out_lane_pass2[lane] ? output_row[WORD_W*lane+:WORD_W] :
               output_frame[WORD_W*lane+:WORD_W];
         end
@@ -518,22 +670,24 @@ module dbf_ntt #(
     end
   endgenerate
 
+  wire frame_write = queue_advance && valid_reg[OUT] && !tag[OUT][T_PASS2];
+
   assign frame_wr_data = out_reg;
   assign out_row_data  = out_reg;
-  assign written_valid = frame_write && tag_reg[OUT][T_LAST];
-  assign written_index = tag_reg[OUT][T_QUEUE+:QUEUE_W];
+  assign written_valid = frame_write && tag[OUT][T_LAST];
+  assign written_index = tag[OUT][T_QUEUE+:QUEUE_W];
 
   // result rows toward the scratchpad or the chain
   localparam OUT_W = DATA_W + ROW_W + QUEUE_W + 2;
-  wire out_push = advance && valid_reg[OUT] && tag_reg[OUT][T_PASS2];
+  wire out_push = queue_advance && valid_reg[OUT] && tag[OUT][T_PASS2];
   wire out_valid;
   wire out_pop;
   wire [OUT_W-1:0] out_data;
-  wire [$clog2(OUT_DEPTH + 1)-1:0] out_count;
 
-  // the pipe advances only with two free entries, so the ready is not needed
+  // the decision keeps a row free for every beat in flight, so the ready is
+  // not needed
   /* verilator lint_off PINCONNECTEMPTY */
-  dbf_fifo #(
+  dbf_ntt_queue #(
       .WIDTH(OUT_W),
       .DEPTH(OUT_DEPTH)
   ) u_out (
@@ -542,10 +696,10 @@ module dbf_ntt #(
       .s_valid(out_push),
       .s_ready(),
       .s_data({
-        tag_reg[OUT][T_QUEUE+:QUEUE_W],
-        tag_reg[OUT][T_LAST],
-        tag_reg[OUT][T_CHAIN],
-        tag_reg[OUT][T_ROW+:ROW_W],
+        tag[OUT][T_QUEUE+:QUEUE_W],
+        tag[OUT][T_LAST],
+        tag[OUT][T_CHAIN],
+        tag[OUT][T_ROW+:ROW_W],
         out_row_data
       }),
       .m_valid(out_valid),
@@ -578,9 +732,5 @@ module dbf_ntt #(
   assign m_rd_req_k = {LOG_L{1'b0}};
   assign m_rd_req_c = {LOG_L{1'b0}};
   assign m_rd_req_boost = 1'b0;
-
-  // the pipe stops only for a full result queue or missing row data
-  wire join_missing = valid_reg[JOIN] && !tag_reg[JOIN][T_PASS2] && !join_valid;
-  assign advance = (out_count <= OUT_DEPTH - 2) && !join_missing;
 
 endmodule

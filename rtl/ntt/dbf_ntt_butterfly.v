@@ -22,14 +22,25 @@ module dbf_ntt_butterfly #(
   localparam WORD_W = `DBF_WORD_W;
   localparam DELAY = `DBF_MONT_LATENCY;
 
+  // the stages run on a gated clock, so the enable reaches one cell rather
+  // than every register of the butterfly
+  wire stage_clk;
+
+  dbf_clock_gate u_gate (
+      .clk_in     (clk),
+      .enable     (enable),
+      .test_enable(1'b0),
+      .clk_out    (stage_clk)
+  );
+
   // pre stage: sum and difference for gentleman-sande, pass-through otherwise;
   // a swapped butterfly forms b - a because its twiddle is stored negated
   wire [WORD_W-1:0] sum;
   wire [WORD_W-1:0] difference;
 
   dbf_mod_add u_pre_add (
-      .clk   (clk),
-      .enable(enable),
+      .clk   (stage_clk),
+      .enable(1'b1),
       .a     (a),
       .b     (pre_gs ? b : {WORD_W{1'b0}}),
       .q     (pre_q),
@@ -37,8 +48,8 @@ module dbf_ntt_butterfly #(
   );
 
   dbf_mod_sub u_pre_sub (
-      .clk   (clk),
-      .enable(enable),
+      .clk   (stage_clk),
+      .enable(1'b1),
       .a     ((pre_gs && SWAP == 0) ? a : b),
       .b     (pre_gs ? ((SWAP != 0) ? a : b) : {WORD_W{1'b0}}),
       .q     (pre_q),
@@ -49,8 +60,8 @@ module dbf_ntt_butterfly #(
   wire [WORD_W-1:0] product;
 
   dbf_mont_mul u_mul (
-      .clk      (clk),
-      .enable   (enable),
+      .clk      (stage_clk),
+      .enable   (1'b1),
       .a        (difference),
       .b        (twiddle),
       .q        (mid_q),
@@ -65,19 +76,17 @@ module dbf_ntt_butterfly #(
   reg [WORD_W-1:0] delay_reg[0:DELAY-1];
   integer i;
 
-  always @(posedge clk) begin
-    if (enable) begin
-      delay_reg[0] <= mid_halve ? sum_half : sum;
-      for (i = 1; i < DELAY; i = i + 1) begin
-        delay_reg[i] <= delay_reg[i-1];
-      end
+  always @(posedge stage_clk) begin
+    delay_reg[0] <= mid_halve ? sum_half : sum;
+    for (i = 1; i < DELAY; i = i + 1) begin
+      delay_reg[i] <= delay_reg[i-1];
     end
   end
 
   // post stage: cooley-tukey sum and difference, pass-through otherwise
   dbf_mod_add u_post_add (
-      .clk   (clk),
-      .enable(enable),
+      .clk   (stage_clk),
+      .enable(1'b1),
       .a     (delay_reg[DELAY-1]),
       .b     (post_ct ? product : {WORD_W{1'b0}}),
       .q     (post_q),
@@ -85,8 +94,8 @@ module dbf_ntt_butterfly #(
   );
 
   dbf_mod_sub u_post_sub (
-      .clk   (clk),
-      .enable(enable),
+      .clk   (stage_clk),
+      .enable(1'b1),
       .a     (post_ct ? delay_reg[DELAY-1] : product),
       .b     (post_ct ? product : {WORD_W{1'b0}}),
       .q     (post_q),

@@ -11,16 +11,17 @@ module dbf_ntt_layer #(
     parameter SLOTS = ((1 << LAYER) > (LANES >> (LAYER + 1))) ? (1 << LAYER) : (LANES >> (LAYER + 1))
 ) (
     input  wire                         clk,
-    input  wire                         advance,
-    input  wire                         twiddle_enable,
-    input  wire                         butterfly_enable,
+    input  wire                         rst,
+    input  wire                         launch_ahead,
+    input  wire                         record_ahead,
+    input  wire                         twiddle_ahead,
+    input  wire                         butterfly_ahead,
     input  wire                         table_read,
     input  wire [            MOD_W-1:0] read_mod,
     input  wire                         read_inverse,
     input  wire                         read_lpoint,
     input  wire [                  1:0] read_size,
     input  wire [           SLOT_W-1:0] read_slot,
-    input  wire                         cur_valid,
     input  wire                         cur_seed,
     input  wire [           SLOT_W-1:0] cur_slot,
     input  wire                         cur_active,
@@ -62,6 +63,51 @@ module dbf_ntt_layer #(
   localparam SEED_AW = $clog2(SEED_DEPTH);
   localparam STEP_AW = $clog2(STEP_DEPTH);
   localparam [SLOT_W-1:0] STEP_SLOT = REC_SLOTS[SLOT_W-1:0];
+  localparam COPY_LOADS = 32;
+  localparam BUTTERFLY_GROUPS = (HALF + COPY_LOADS - 1) / COPY_LOADS;
+
+  // enables of the next cycle, copied so that each drives one word, one
+  // multiplier or one group of butterflies
+  wire [SLOTS+1:0] launch_copy;
+  wire [REC_SLOTS-1:0] record_copy;
+  wire [SLOTS:0] twiddle_copy;
+  wire [BUTTERFLY_GROUPS-1:0] butterfly_copy;
+
+  dbf_copy_reg #(
+      .COPIES(SLOTS + 2)
+  ) u_launch_copy (
+      .clk(clk),
+      .rst(rst),
+      .d  (launch_ahead),
+      .q  (launch_copy)
+  );
+
+  dbf_copy_reg #(
+      .COPIES(REC_SLOTS)
+  ) u_record_copy (
+      .clk(clk),
+      .rst(rst),
+      .d  (record_ahead),
+      .q  (record_copy)
+  );
+
+  dbf_copy_reg #(
+      .COPIES(SLOTS + 1)
+  ) u_twiddle_copy (
+      .clk(clk),
+      .rst(rst),
+      .d  (twiddle_ahead),
+      .q  (twiddle_copy)
+  );
+
+  dbf_copy_reg #(
+      .COPIES(BUTTERFLY_GROUPS)
+  ) u_butterfly_copy (
+      .clk(clk),
+      .rst(rst),
+      .d  (butterfly_ahead),
+      .q  (butterfly_copy)
+  );
 
   // table addresses
   wire               read_used;
@@ -116,10 +162,10 @@ module dbf_ntt_layer #(
   ) u_pos_table (
       .clk    (clk),
       .sleep  (1'b0),
-      .rd_en  (table_read),
+      .rd_en  (!rst && table_read),
       .rd_addr(read_mod),
       .rd_data(pos_data),
-      .wr_en  (pos_wr_en),
+      .wr_en  (!rst && pos_wr_en),
       .wr_addr(wr_mod),
       .wr_data(pos_wr_data)
   );
@@ -130,10 +176,10 @@ module dbf_ntt_layer #(
   ) u_seed_table (
       .clk    (clk),
       .sleep  (1'b0),
-      .rd_en  (table_read && read_used),
+      .rd_en  (!rst && table_read && read_used),
       .rd_addr(read_seed_addr),
       .rd_data(seed_data),
-      .wr_en  (seed_wr_en && write_used && (wr_slot < STEP_SLOT)),
+      .wr_en  (!rst && seed_wr_en && write_used && (wr_slot < STEP_SLOT)),
       .wr_addr(write_seed_addr),
       .wr_data(factor_wr_data)
   );
@@ -144,10 +190,10 @@ module dbf_ntt_layer #(
   ) u_step_table (
       .clk    (clk),
       .sleep  (1'b0),
-      .rd_en  (table_read && read_used && !read_lpoint),
+      .rd_en  (!rst && table_read && read_used && !read_lpoint),
       .rd_addr(read_step_addr),
       .rd_data(step_data),
-      .wr_en  (seed_wr_en && write_used && !wr_lpoint && (wr_slot == STEP_SLOT)),
+      .wr_en  (!rst && seed_wr_en && write_used && !wr_lpoint && (wr_slot == STEP_SLOT)),
       .wr_addr(write_step_addr),
       .wr_data(factor_wr_data)
   );
@@ -158,31 +204,57 @@ module dbf_ntt_layer #(
   wire rec_bypass = emerge_valid && (emerge_slot == cur_slot);
   wire [WORD_W-1:0] beat_factor = cur_seed ? seed_data : rec_bypass ? rec_product : rec_reg[cur_slot];
 
-  always @(posedge clk) begin
-    if (advance && emerge_valid) begin
-      rec_reg[emerge_slot] <= rec_product;
+  genvar r;
+  generate
+    for (r = 0; r < REC_SLOTS; r = r + 1) begin : g_record
+      localparam [SLOT_W-1:0] RECORD_SLOT = r;
+
+      always @(posedge clk) begin
+        if (record_copy[r] && emerge_slot == RECORD_SLOT) begin
+          rec_reg[r] <= rec_product;
+        end
+      end
     end
-  end
+  endgenerate
 
   // launch registers, montgomery one on bypassed layers
   reg [WORD_W-1:0] beat_reg;
   reg [WORD_W-1:0] step_reg;
-  reg [WORD_W-1:0] pos_reg[0:SLOTS-1];
-  integer k;
+  reg [WORD_W-1:0] pos_reg  [0:SLOTS-1];
 
   always @(posedge clk) begin
-    if (advance && cur_valid) begin
+    if (launch_copy[SLOTS]) begin
       beat_reg <= cur_active ? beat_factor : cur_one;
+    end
+    if (launch_copy[SLOTS+1]) begin
       step_reg <= step_data;
-      for (k = 0; k < SLOTS; k = k + 1) begin
-        pos_reg[k] <= cur_active ? pos_data[WORD_W*k+:WORD_W] : cur_one;
-      end
     end
   end
 
+  genvar p;
+  generate
+    for (p = 0; p < SLOTS; p = p + 1) begin : g_position
+      always @(posedge clk) begin
+        if (launch_copy[p]) begin
+          pos_reg[p] <= cur_active ? pos_data[WORD_W*p+:WORD_W] : cur_one;
+        end
+      end
+    end
+  endgenerate
+
+  // each twiddle multiplier runs on its own gated clock
+  wire rec_clk;
+
+  dbf_clock_gate u_rec_gate (
+      .clk_in     (clk),
+      .enable     (twiddle_copy[SLOTS]),
+      .test_enable(1'b0),
+      .clk_out    (rec_clk)
+  );
+
   dbf_mont_mul u_rec_mul (
-      .clk      (clk),
-      .enable   (twiddle_enable),
+      .clk      (rec_clk),
+      .enable   (1'b1),
       .a        (beat_reg),
       .b        (step_reg),
       .q        (launch_q),
@@ -196,9 +268,18 @@ module dbf_ntt_layer #(
   genvar s;
   generate
     for (s = 0; s < SLOTS; s = s + 1) begin : g_former
+      wire former_clk;
+
+      dbf_clock_gate u_gate (
+          .clk_in     (clk),
+          .enable     (twiddle_copy[s]),
+          .test_enable(1'b0),
+          .clk_out    (former_clk)
+      );
+
       dbf_mont_mul u_mul (
-          .clk      (clk),
-          .enable   (twiddle_enable),
+          .clk      (former_clk),
+          .enable   (1'b1),
           .a        (pos_reg[s]),
           .b        (beat_reg),
           .q        (launch_q),
@@ -235,7 +316,7 @@ module dbf_ntt_layer #(
           .SWAP((OFFSET == 0) ? 0 : 1)
       ) u_bfly (
           .clk          (clk),
-          .enable       (butterfly_enable),
+          .enable       (butterfly_copy[u/COPY_LOADS]),
           .a            (data_in[WORD_W*LO+:WORD_W]),
           .b            (data_in[WORD_W*HI+:WORD_W]),
           .pre_gs       (pre_gs),

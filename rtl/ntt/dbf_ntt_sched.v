@@ -61,8 +61,7 @@ module dbf_ntt_sched #(
     output wire [        ROW_W-1:0] beat_row,
     output wire [  `DBF_WORD_W-1:0] beat_q,
     output wire [  `DBF_WORD_W-1:0] beat_q_inv_neg,
-    output wire [  `DBF_WORD_W-1:0] beat_one,
-    output wire                     wake
+    output wire [  `DBF_WORD_W-1:0] beat_one
 );
 
   localparam WORD_W = `DBF_WORD_W;
@@ -321,6 +320,5 @@ module dbf_ntt_sched #(
   assign m_done_valid = (head_reg != second_ptr_reg) && finished_reg[head_index];
   assign m_done_slot = entry_slot_reg[head_index];
   assign m_done_status = `DBF_ST_OK;
-  assign wake = (tail_reg != head_reg);
 
 endmodule

@@ -198,10 +198,10 @@ module dbf_ntt_tables #(
   ) u_low (
       .clk    (clk),
       .sleep  (1'b0),
-      .rd_en  (factor_read || (power_read && !high_reg)),
+      .rd_en  (!rst && (factor_read || (power_read && !high_reg))),
       .rd_addr(power ? count_reg[LOG_L-1:0] : exp_reg[LOG_L-1:0]),
       .rd_data(low_data),
-      .wr_en  (power && !high_reg && (power_first || power_emerge)),
+      .wr_en  (!rst && power && !high_reg && (power_first || power_emerge)),
       .wr_addr(power_wr_addr[LOG_L-1:0]),
       .wr_data(power_wr_data)
   );
@@ -212,10 +212,10 @@ module dbf_ntt_tables #(
   ) u_high (
       .clk    (clk),
       .sleep  (1'b0),
-      .rd_en  (factor_read || (power_read && high_reg)),
+      .rd_en  (!rst && (factor_read || (power_read && high_reg))),
       .rd_addr(power ? count_reg[LOG_L:0] : exp_reg[EXP_W-1:LOG_L]),
       .rd_data(high_data),
-      .wr_en  (power && high_reg && (power_first || power_emerge)),
+      .wr_en  (!rst && power && high_reg && (power_first || power_emerge)),
       .wr_addr(power_wr_addr),
       .wr_data(power_wr_data)
   );

@@ -71,7 +71,6 @@ module tb_ntt #(
   logic [LOG_L-1:0] m_wr_req_c;
   logic [LANES-1:0] m_wr_req_mask;
   logic [DATA_W-1:0] m_wr_req_data;
-  logic m_wake;
   logic s_chain_valid;
   logic s_chain_ready;
   logic [DATA_W-1:0] s_chain_data;
@@ -125,7 +124,6 @@ module tb_ntt #(
       .m_wr_req_c         (m_wr_req_c),
       .m_wr_req_mask      (m_wr_req_mask),
       .m_wr_req_data      (m_wr_req_data),
-      .m_wake             (m_wake),
       .s_chain_valid      (s_chain_valid),
       .s_chain_ready      (s_chain_ready),
       .s_chain_data       (s_chain_data),

@@ -1,9 +1,9 @@
 TESTS += ntt ntt_full
 
 NTT_SRCS := rtl/ntt/ntt.f $(shell grep -v '^+' rtl/ntt/ntt.f 2>/dev/null)
-NTT_TB_DEPS := rtl/common/common.f $(COMMON_SRCS) $(NTT_SRCS) dv/checkers/dbf_ntt_sva.sv \
+NTT_TB_DEPS := rtl/common/common.f $(COMMON_SRCS) $(NTT_SRCS) dv/checkers/dbf_lib_sva.sv dv/checkers/dbf_ntt_sva.sv \
 	dv/unit/ntt/tb_ntt.sv dv/unit/ntt/ntt_ref.c
-NTT_TB_FILES := -f rtl/common/common.f -f rtl/ntt/ntt.f dv/checkers/dbf_ntt_sva.sv \
+NTT_TB_FILES := -f rtl/common/common.f -f rtl/ntt/ntt.f dv/checkers/dbf_lib_sva.sv dv/checkers/dbf_ntt_sva.sv \
 	dv/unit/ntt/tb_ntt.sv dv/unit/ntt/ntt_ref.c
 
 $(BUILD)/ntt/sim: $(NTT_TB_DEPS)
