@@ -3,7 +3,7 @@ Scratchpad
 
 The scratchpad ``dbf_spm`` holds ``L`` lane-interleaved banks of ``D`` 32-bit
 words. Bank ``b`` holds lane ``b`` of every row, so row ``r`` is the word at
-address ``r`` of each bank. Every bank is one ``dbf_ram_1r1w`` instance named
+address ``r`` of each bank. Every bank is one ``dbf_spm_bank`` instance named
 ``g_bank[b].u_bank``, with one read port and one write port. Eight clients
 share the banks through a read arbiter, a write arbiter and two butterfly
 networks, one for each direction, and idle banks are put into light sleep.
@@ -106,7 +106,7 @@ the highest priority.
    * - ``bank_asleep``
      - out
      - ``L``
-     - bank ``b`` is in light sleep (its RAM ``sleep`` pin)
+     - bank ``b`` is in light sleep
 
 A client holds a request, with every field unchanged, from the cycle it raises
 ``valid`` until the cycle the scratchpad raises ``ready``. ``ready`` depends
@@ -134,7 +134,8 @@ Arbitration
 
 Reads and writes are arbitrated separately, and each arbiter decides within
 the cycle in which the requests are presented. A request is eligible when
-every bank it claims is awake. A read claims every bank, so at most one read
+every bank it claims is ready, which is when the bank is awake and has
+finished waking, except in the one cycle described under "Light sleep". A read claims every bank, so at most one read
 is granted per cycle. A row write claims the banks of its mask bits. An
 affine write claims every bank whatever its mask, because it needs the one
 write network, so it is granted only in a cycle with no other write.
@@ -213,19 +214,20 @@ the map of that cycle.
      - Write
    * - ``G``
      - arbitration
-     - arbitration, write fields of every client registered, map of the
-       granted affine write selected and the settings of the first write
-       stages registered
+     - arbitration, write fields of every client registered, settings of the
+       first write stages picked by the grant from those of every client and
+       registered
    * - ``G + 1``
      - row and read valid registered once per group of banks, map registered
      - lanes of the granted writes merged, network stages ``LOG_L - 1`` down
        to ``LOG_L / 2``
    * - ``G + 2``
-     - row and read enable registered per bank, bank read enable
+     - address and read enable registered per tile group, RAM read enable
      - network stages ``LOG_L / 2 - 1`` down to 0
    * - ``G + 3``
      - RAM output, forwarding, registered
-     - bank write enable
+     - address, data and write enable registered per tile group, RAM write
+       enable
    * - ``G + 4``
      - network stages 0 to ``LOG_L / 2 - 1``
      -
@@ -236,16 +238,17 @@ the map of that cycle.
      - ``m_rd_rsp_valid`` and data
      -
 
-No register drives more than one group of 32 lanes or banks, and every
-register copy is a ``dbf_copy_reg`` instance, whose ``keep`` attribute stops
-synthesis from merging the copies back into one register.
+No register drives more than one group of 32 lanes, banks or tile groups,
+and every register copy is a ``dbf_copy_reg`` instance, whose ``keep``
+attribute stops synthesis from merging the copies back into one register.
 
-The read row and enable reach the banks through two register levels. In
-cycle ``G + 1`` each group of 32 banks has its own copy of the granted row and
-of a read valid (8 copies at full size, 1 at reduced size). In cycle ``G + 2``
-each bank has its own row and enable register, which drive its RAM read port
-and its forwarding compare and nothing else. The group row copies hold their
-value between reads.
+The read row and valid reach the RAMs through two register levels. In cycle
+``G + 1`` each group of banks has its own copy of the granted row and of a
+read valid. A group holds as many banks as have 32 tile groups between them,
+so there are 64 copies of 4 banks each at full size and one copy for all 16
+banks at the reduced size. In cycle ``G + 2`` every tile group of a bank has
+its own address and read enable register (see "Bank tiles"). The group row
+copies hold their value between reads.
 
 A write grant is registered before it reaches a lane. The write row, mode,
 mask and data of every client are registered at the end of every cycle,
@@ -256,20 +259,81 @@ every client once per group. Each lane merges the granted writes from the
 copies of its own group in front of the first network half. The merge adds
 no cycle, and ``DBF_SPM_RD_LATENCY`` stays at 6.
 
-The map of the write network is taken in cycle ``G`` from the granted affine
-write, or is the identity when no affine write is granted. The settings of
-the first write half are computed from it and registered at the end of
-``G``. For the second half the map is registered once per stage and group of
-32 switches, and each copy sets only its own switches in the next cycle. The
-read pipeline keeps its map in the same kind of copies for its two halves,
-held between reads.
+The settings of the first write half are computed in cycle ``G`` for every
+client from its own request, in parallel with arbitration, and a row write
+gets those of the identity map (all zero). The write grant then picks the
+settings of the granted client with an AND-OR. Only an affine write is
+granted alone, so at most one client contributes settings other than zero,
+and with no affine write granted the identity remains. The picked settings
+are registered at the end of ``G``. The map of the second half is picked in
+the same way, registered once per stage and group of 32 switches, and each
+copy sets only its own switches in the next cycle. The read pipeline keeps
+its map in the same kind of copies for its two halves, held between reads.
+
+Bank tiles
+----------
+
+A bank is split into tile groups of ``DBF_SPM_TILE_GROUP_DEPTH`` (4,096)
+words, or one tile group where the bank is shallower. Each tile group is its
+own ``dbf_ram_1r1w``, named ``g_tile[t].u_ram`` inside the bank, and holds
+rows ``4096 t`` to ``4096 t + 4095``. With ``DBF_RAM_MACROS`` the RAM wrapper
+builds a tile group from 32 register-file macros of 128 rows, so a full-size
+bank has 8 tile groups and 256 macros, and a reduced-size bank has one tile
+group of two macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register, per tile group
+     - Loaded from
+     - Cycle
+   * - read enable
+     - the read valid and the tile-group bits of the group row copy
+     - ``G + 2``
+   * - read address
+     - the row bits of the group row copy below the tile-group bits
+     - ``G + 2``
+   * - write enable
+     - the lane's mask bit at the write network output and the tile-group
+       bits of the bank's write row
+     - ``G + 3``
+   * - write address and data
+     - the bank's write row and the lane's word at the write network output
+     - ``G + 3``
+   * - sleep
+     - ``bank_asleep`` of the bank
+     - one cycle after ``bank_asleep``
+
+Each of these registers drives the ports of its own 32 macros and the
+forwarding compare of its tile group. Only the tile group that the row
+selects is enabled, so a read or write spends the power of one tile group.
+The RAM sleep pins follow ``bank_asleep`` one cycle later. A bank is awake
+for the three cycles after a grant that claims it, and its RAM ports are
+enabled two and three cycles after the grant, so the late pin never meets
+an enabled port, and a wake still reaches the pins 4 cycles before the
+first access.
+
+In the cycle after a read the tile group that was read gates its RAM output
+onto an OR tree over the tile groups of the bank, selected by a one-hot
+register per tile group that is loaded with the read enables and held
+between reads. The select register has one copy per eight data bits
+(``u_tile_select``), so each copy reaches the OR gates of eight bits only.
+The read latency is unchanged.
+
+A testbench reaches row ``r`` of bank ``b`` as word ``r mod 4096`` of the
+model array ``g_bank[b].u_bank.g_tile[r / 4096].u_ram.mem``, with tile group
+0 only at the reduced size.
+
+Forwarding
+----------
 
 Row writes are merged into one lane vector before the write network, which
 then runs as the identity map, so the write network serves every write of the
 cycle. A write reaches its bank one cycle after a read of the same grant
 cycle, and a read granted in the cycle after the write meets it at the bank in
-the same cycle. The RAM returns the old word in that case, so the written word
-is forwarded into the read's RAM output register. The outcome is:
+the same cycle. The RAM returns the old word in that case, so each tile group
+compares its read and write address and the written word is forwarded in
+place of the RAM output. The outcome is:
 
 * a read granted in the same cycle as a write returns the old word;
 * a read granted in any later cycle returns the new word;
@@ -329,37 +393,121 @@ for the NTT passes and the automorphisms.
 Timing
 ------
 
-Two parts of the full-size build were synthesized for ASAP7 and timed at the
-slow corner against the 2.5 ns clock, before the write grants, the sleep
-inputs and the switch settings were registered.
+``make synth-unit-full SYN_UNIT=dbf_spm_p0`` synthesizes the full-size
+scratchpad module by module from the cluster split and times each module at
+the slow corner against the 2.5 ns clock, with the buffer trees of nets over
+16 loads and without placement (doc/synthesis.rst). The bank is timed in its
+own run with its eight tile groups, whose RAM wrappers hold the
+register-file macros, and ``dbf_spm`` is then timed with the extracted
+models of the banks and of the sleep controller. The subtree has 3,378,978
+leaf cells and meets the clock with no negative slack. The last column
+gives the same run before ``bank_ready`` was registered and the first write
+settings were picked by the grant.
 
 .. list-table::
    :header-rows: 1
 
-   * - Block
-     - Constraint
-     - Cells
+   * - Run
      - Worst slack
-   * - ``dbf_spm_wr_arb``, 8 clients, 256 banks
-     - inputs arrive 0.5 ns after the edge, outputs are required 0.5 ns before it
-     - 7,029
-     - 498 ps
-   * - first half of the write network, 33 bits per lane, with registers at its inputs and outputs
-     - register to register
-     - 89,629
-     - 1,544 ps
+     - Worst path
+     - Before
+   * - ``dbf_spm_sleep``
+     - 1,979.4 ps
+     - a bank's sleep state to its idle counter
+     - 2,081.7 ps
+   * - ``dbf_spm_bank``
+     - 2,038.4 ps
+     - a tile group's read address through the forwarding compare to the
+       forwarded word
+     - 2,037.4 ps
+   * - ``dbf_spm``
+     - 985.7 ps
+     - ``bank_ready`` of a bank through the write arbiter and the pick of
+       the grant to a setting of the first write stage
+     - 45.4 ps
 
-The arbiter's worst path then ran from a request mask through the pairwise
-overlap and the rank chain to a grant. The arbiter now takes the mode and
-the mask of a write apart, and a network half takes one registered setting
-per switch in place of ``k`` and ``c``, so neither figure belongs to the
-present design. The whole ``dbf_spm`` has not been timed at full size. Its
-paths in cycle ``G`` from the write grant through the map select and the
-settings of the first write stages, and from the sleep registers through
-the next state of a bank to ``bank_ready`` and the arbiters, are therefore
-not timed. ``make synth-spm`` counts the loads of the module's nets with its
-RAM wrappers, networks, arbiters and sleep controller as black boxes
-(doc/synthesis.rst).
+The grant settles 1,266 ps after the clock on the worst path, and the pick
+and the setting copy add 232 ps. Before the change the same path began at a
+group copy of a write mode, ran through the lane merge and the next sleep
+state of a bank to ``bank_ready``, and ended with the map select and the
+setting sums after the grant.
+
+``make synth-spm_stages`` times the same netlists again and gives the worst
+path into each stage of the two pipelines. Its last lines time the request
+ports of the scratchpad, as if each came from a client register with no
+delay of its own, because the block runs above do not time ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Worst slack
+     - Start of the worst path
+     - Before
+   * - read arbitration, to the group copies of the read row
+     - 1,527.3 ps
+     - an age register of the read arbiter
+     - 1,256.3 ps
+   * - write arbitration, to the grant copies
+     - 1,171.8 ps
+     - ``bank_ready``
+     - 795.0 ps
+   * - first write settings and write map
+     - 985.7 ps
+     - ``bank_ready``
+     - 45.4 ps
+   * - sleep controller inputs
+     - 1,721.8 ps
+     - a group copy of a write mode, through the lane merge
+     - 1,793.1 ps
+   * - write merge and first write half
+     - 1,845.7 ps
+     - a group copy of the write grant
+     - 1,843.1 ps
+   * - second write half, into the banks
+     - 2,035.2 ps
+     - a switch setting of the second write half
+     - 2,035.2 ps
+   * - read row and valid, into the banks
+     - 2,246.7 ps
+     - a group copy of the read valid
+     - 2,246.7 ps
+   * - bank read data, to its register
+     - 1,874.6 ps
+     - the read data of a bank
+     - 1,874.5 ps
+   * - first read half
+     - 2,131.2 ps
+     - a switch setting of the first read half
+     - 2,131.2 ps
+   * - second read half
+     - 2,131.2 ps
+     - a switch setting of the second read half
+     - 2,131.2 ps
+   * - request ports to the grant copies
+     - 1,258.3 ps
+     - the write mode port of a client
+     - not timed
+   * - request ports to the first write settings
+     - 1,072.2 ps
+     - the write mode port of a client
+     - not timed
+
+The port line into the read arbitration had not finished when these
+figures were recorded.
+
+``make synth-spm`` counts the loads of the module's nets with its RAM
+wrappers, networks, arbiters and sleep controller as black boxes
+(doc/synthesis.rst). With the tile groups it gave 569,819 cells, of which
+237,790 were flip-flops. The largest register net was then the read select
+of a tile group with 129 loads, because synthesis builds the OR tree of a
+bank from four AO222 gates per data bit, and no other net had more. The
+select now has one copy per eight data bits, and ``make synth-spm`` has not
+been run since. The buffering step of ``make synth-unit-full
+SYN_UNIT=dbf_spm_p0`` counts the register loads of each module before it
+builds the trees. There the largest register net of the bank has 64 loads
+(``forward_hit_reg``), so no copy of the read select has more, and the
+largest of ``dbf_spm`` has 64 (a group copy of a write mode).
 
 Light sleep
 -----------
@@ -385,14 +533,23 @@ The sleep controller takes every input from a register loaded in the cycle
 before: ``sleep_enable``, the OR of the ``s_wake`` bits, the read claim and
 the pending reads once per group of 32 banks, and the write claim and the
 pending writes of each bank from the lane merge. Each bank keeps its state
-one cycle behind and drives ``bank_ready`` and ``bank_asleep`` from its next
-state, so the timing above holds as stated. A grant made in the last idle
-cycle of a bank is counted in the next state of that cycle, and the bank
-stays awake for the access (design-review finding DR-30).
+one cycle behind and drives ``bank_asleep`` from its next state, so the
+timing above holds as stated.
+
+``bank_ready``, which both arbiters read, is a register per bank, loaded
+from the next state with the ready value of the following cycle. The
+arbiters therefore see no logic of the sleep controller. Because the
+register is loaded before the grants of its cycle are known, it takes every
+bank at its last idle cycle as going to sleep. Such a bank is not ready in
+the next cycle even when the last idle cycle claims or wakes it. The claim
+or wake still reaches the next state in that cycle, so the bank stays awake
+for the access (design-review finding DR-30) and is ready again one cycle
+later. A request presented in that cycle is granted one cycle later than it
+would be otherwise.
 
 In the cluster, client ``c`` raises ``s_wake[c]`` while either of two
-signals of its unit is set. Both are needed, because each one alone leaves
-requests that can meet a sleeping bank.
+signals that the command processor keeps for its unit is set. These are the
+signals that also drive the unit clock enables.
 
 .. list-table::
    :header-rows: 1
@@ -403,22 +560,18 @@ requests that can meet a sleeping bank.
    * - ``unit_lookahead``
      - an instruction for the unit waits at the head of its window queue,
        from at least three cycles before issue
-     - the first requests of an instruction, which can come before the
-       unit's own wake has risen
-   * - ``m_wake`` of the unit
-     - the unit holds an instruction, from a cycle or two after issue until
-       the instruction ends
+     - the first requests of an instruction
+   * - ``unit_busy``
+     - an instruction of the unit is between its selection for issue and the
+       done report that the command processor takes
      - every later request, however long the unit waits between requests
-       with the look-ahead low
 
-An instruction leaves the look-ahead when it is selected for issue, so the
-look-ahead cannot cover an instruction that waits longer than 1,024 cycles
-after issue. A SEND waits up to XCH_TIMEOUT cycles for its clear-to-send
-before its first read, and a RECV writes only when data packets from the
-neighbour arrive. A LOAD writes when the AXI read data arrives, and a STORE
-reads as write bursts are accepted, so both depend on the latency and
-back-pressure of the memory behind them. In each of these cases the unit's
-own wake holds every bank awake until the instruction ends.
+The two signals overlap at issue, so the banks are held awake from at least
+three cycles before an instruction is issued until its done report. This
+covers the long waits inside an instruction. A SEND waits up to XCH_TIMEOUT
+cycles for its clear-to-send before its first read, a RECV writes only when
+data packets from the neighbour arrive, and a LOAD or a STORE depends on the
+latency and back-pressure of the memory behind it.
 
 Reset
 -----
@@ -433,7 +586,7 @@ presented in the first cycle after it can be granted in that cycle. Let cycle
 are dropped. The RAM enables are held low while ``rst`` is high, so registers
 that have not yet been reset cannot write a bank. The contents still count as
 undefined after a reset, as the interface specification states. The datapath
-registers are not reset.
+registers, the tile-group addresses and the read select are not reset.
 
 Verification
 ------------
@@ -442,7 +595,7 @@ The unit testbench keeps its own memory model, which applies each granted
 write and computes each granted read directly from the lane map, taking reads
 before the writes of the same cycle. Every response is compared with it at
 exactly 6 cycles after its grant, and at the end every word of every bank is
-compared through the RAM model's ``mem`` array. At a reset the model takes
+compared through the ``mem`` arrays of its tile groups. At a reset the model takes
 back the writes granted in the three cycles before it, and every bank is
 compared with it in the same way. In random traffic the testbench also
 recomputes each cycle's grants from the arbitration rules above and compares
@@ -464,6 +617,7 @@ them with ``ready``. Every register starts from a random value.
        a wake pulse, sleep disabled;
        a read and then a masked write granted in the last idle cycle of their banks, with those banks
        awake for the next cycles, the other banks asleep and the written words read back;
+       a read presented in the cycle after the first of these, granted exactly one cycle later;
        a rank-0 and a rank-7 read presented as a reset ends, with rank 0 granted first and rank 7 after
        exactly 64 cycles of waiting under rank-0 traffic;
        a reset with sleep enabled, with every bank awake for the next 1,024 cycles and masked writes in
@@ -500,15 +654,23 @@ testbench and in the top-level testbench, and asserts:
 * a request stays valid with unchanged fields until its grant, an affine
   request has odd ``k``, and a row request has ``k`` and ``c`` zero;
 * no request waits more than ``64 + 8 + DBF_WAKE_CYCLES`` cycles;
-* no RAM port is enabled on a sleeping bank or in reset, and no bank sleeps
-  while ``sleep_enable`` is low;
-* no bank sleeps within three cycles after a grant that claims it;
+* no bank sleeps while ``sleep_enable`` is low, or within three cycles after
+  a grant that claims it;
 * every group copy of the read row and valid equals the grant of the cycle
-  before, and every bank copy equals the grant two cycles before.
+  before.
 
-The checker ``dbf_copy_reg_sva`` of the library asserts for every register
-copy of the scratchpad that it equals its source of the cycle before.
+The checker ``dbf_spm_bank_sva`` is bound into every bank and asserts:
 
-Its cover points record a forwarded word, granted affine reads and writes, a
+* no RAM port is enabled in reset, while the bank sleeps or while the sleep
+  pin of any of its tile groups is high;
+* the read and write enables of the tile groups are the decode of the bank's
+  valid and row of the cycle before, at most one per port;
+* the address of an enabled tile group equals the low bits of that row.
+
+The checker ``dbf_copy_reg_sva`` of the library, compiled into both unit
+builds, asserts for every register copy of the scratchpad that it equals its
+source of the cycle before.
+
+The cover points record a forwarded word, granted affine reads and writes, a
 granted boosted read, all eight writes granted in one cycle, and reads,
 writes and wake pulses that meet a sleeping bank.

@@ -31,12 +31,8 @@ module dbf_spm_sva #(
     input logic [       CLIENTS-1:0] s_wake,
     input logic [         LANES-1:0] bank_asleep,
     input logic [         LANES-1:0] bank_ready,
-    input logic [         LANES-1:0] rd_bank_en,
-    input logic [   LANES*ROW_W-1:0] rd_bank_row,
     input logic [        GROUPS-1:0] rd_group_valid,
-    input logic [  GROUPS*ROW_W-1:0] rd_group_row,
-    input logic [         LANES-1:0] wr_bank_en,
-    input logic [         LANES-1:0] forward_hit
+    input logic [  GROUPS*ROW_W-1:0] rd_group_row
 );
 
   localparam int LATENCY = `DBF_SPM_RD_LATENCY;
@@ -143,12 +139,12 @@ module dbf_spm_sva #(
     else $error("write of client %0d waited past the age bound", i);
   end
 
-  // row and read enable copies, one per group of banks and then one per bank
+  // row and read valid copies, one per group of banks
   logic             rd_granted;
   logic [ROW_W-1:0] rd_granted_row;
-  logic [      1:0] rd_granted_line;
-  logic [ROW_W-1:0] rd_row_line        [2];
-  logic [      1:0] reset_line = 2'b11;
+  logic             rd_granted_line;
+  logic [ROW_W-1:0] rd_row_line;
+  logic             reset_line = 1'b1;
 
   always_comb begin
     rd_granted = s_rd_req_ready != '0;
@@ -159,30 +155,19 @@ module dbf_spm_sva #(
   end
 
   always @(posedge clk) begin
-    reset_line <= {reset_line[0], rst};
-    rd_granted_line <= {rd_granted_line[0], rd_granted};
-    rd_row_line[0] <= rd_granted_row;
-    rd_row_line[1] <= rd_row_line[0];
+    reset_line <= rst;
+    rd_granted_line <= rd_granted;
+    rd_row_line <= rd_granted_row;
   end
 
   assert property (@(posedge clk) disable iff (rst)
-      !reset_line[0] |-> rd_group_valid == {GROUPS{rd_granted_line[0]}})
+      !reset_line |-> rd_group_valid == {GROUPS{rd_granted_line}})
   else $error("group copy of the read valid differs from the grant");
   assert property (@(posedge clk) disable iff (rst)
-      rd_granted_line[0] |-> rd_group_row == {GROUPS{rd_row_line[0]}})
+      rd_granted_line |-> rd_group_row == {GROUPS{rd_row_line}})
   else $error("group copy of the read row differs from the granted row");
-  assert property (@(posedge clk) disable iff (rst)
-      reset_line == 2'b00 |-> rd_bank_en == {LANES{rd_granted_line[1]}})
-  else $error("bank copy of the read enable differs from the grant two cycles before");
-  assert property (@(posedge clk) disable iff (rst)
-      rd_granted_line[1] |-> rd_bank_row == {LANES{rd_row_line[1]}})
-  else $error("bank copy of the read row differs from the granted row");
 
-  // banks
-  assert property (@(posedge clk) rst |-> rd_bank_en == '0 && wr_bank_en == '0)
-  else $error("bank enabled in reset");
-  assert property (@(posedge clk) disable iff (rst) ((wr_bank_en | rd_bank_en) & bank_asleep) == '0)
-  else $error("bank accessed in light sleep");
+  // sleep
   assert property (@(posedge clk) disable iff (rst) !sleep_enable |=> bank_asleep == '0)
   else $error("bank asleep with sleep disabled");
 
@@ -211,9 +196,25 @@ module dbf_spm_sva #(
       ((claim_line[0] | claim_line[1] | claim_line[2]) & bank_asleep) == '0)
   else $error("bank asleep with a granted access in flight");
 
+  // grants against the sleep state itself, since bank_ready is a register of its own
+  localparam int WAKE_LAST = `DBF_WAKE_CYCLES - 1;
+  int awake_for[LANES];
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < LANES; b++) begin
+      if (rst) awake_for[b] <= WAKE_LAST;
+      else if (bank_asleep[b]) awake_for[b] <= 0;
+      else if (awake_for[b] < WAKE_LAST) awake_for[b] <= awake_for[b] + 1;
+    end
+  end
+
+  for (genvar b = 0; b < LANES; b++) begin : g_bank
+    assert property (@(posedge clk) disable iff (rst)
+        claim_now[b] |-> !bank_asleep[b] && awake_for[b] == WAKE_LAST)
+    else $error("bank %0d granted while asleep or waking", b);
+  end
+
   // cover points
-  c_forward_hit :
-  cover property (@(posedge clk) disable iff (rst) forward_hit != '0);
   c_read_mode :
   cover property (@(posedge clk) disable iff (rst) (s_rd_req_ready & s_rd_req_mode) != '0);
   c_write_mode :
@@ -238,7 +239,7 @@ bind dbf_spm dbf_spm_sva #(
     .ROW_W     (ROW_W),
     .CLIENTS   (CLIENTS),
     .DATA_W    (DATA_W),
-    .GROUPS    (GROUPS)
+    .GROUPS    (READ_GROUPS)
 ) u_spm_sva (
     .clk           (clk),
     .rst           (rst),
@@ -262,12 +263,92 @@ bind dbf_spm dbf_spm_sva #(
     .s_wake        (s_wake),
     .bank_asleep   (bank_asleep),
     .bank_ready    (bank_ready),
-    .rd_bank_en    (rd_bank_en),
-    .rd_bank_row   (rd_bank_row),
     .rd_group_valid(rd_group_valid),
-    .rd_group_row  (rd_group_row),
-    .wr_bank_en    (wr_bank_en),
-    .forward_hit   (forward_hit)
+    .rd_group_row  (rd_group_row)
+);
+
+module dbf_spm_bank_sva #(
+    parameter int ROW_W = 15,
+    parameter int TILE_GROUPS = 8,
+    parameter int ADDR_W = 12
+) (
+    input logic                          clk,
+    input logic                          rst,
+    input logic                          sleep,
+    input logic                          rd_valid,
+    input logic [             ROW_W-1:0] rd_row,
+    input logic                          wr_valid,
+    input logic [             ROW_W-1:0] wr_row,
+    input logic [       TILE_GROUPS-1:0] rd_enable,
+    input logic [       TILE_GROUPS-1:0] wr_enable,
+    input logic [TILE_GROUPS*ADDR_W-1:0] rd_addr,
+    input logic [TILE_GROUPS*ADDR_W-1:0] wr_addr,
+    input logic [       TILE_GROUPS-1:0] tile_sleep,
+    input logic [       TILE_GROUPS-1:0] forward_hit
+);
+
+  logic reset_line = 1'b1;
+  always @(posedge clk) reset_line <= rst;
+
+  // one tile group per port and cycle, picked by the row of the cycle before
+  function automatic logic [TILE_GROUPS-1:0] decode(logic valid, logic [ROW_W-1:0] row);
+    int group = int'(row) >> ADDR_W;
+    decode = '0;
+    if (valid) decode[group] = 1'b1;
+  endfunction
+
+  assert property (@(posedge clk) rst |-> rd_enable == '0 && wr_enable == '0)
+  else $error("bank %m enabled in reset");
+  assert property (@(posedge clk) disable iff (rst) !reset_line |-> rd_enable == decode(
+      $past(rd_valid), $past(rd_row)
+  ))
+  else $error("bank %m read enable differs from the read valid and row of the cycle before");
+  assert property (@(posedge clk) disable iff (rst) !reset_line |-> wr_enable == decode(
+      $past(wr_valid), $past(wr_row)
+  ))
+  else $error("bank %m write enable differs from the write valid and row of the cycle before");
+
+  for (genvar t = 0; t < TILE_GROUPS; t++) begin : g_tile
+    assert property (@(posedge clk) disable iff (rst)
+        rd_enable[t] |-> rd_addr[t*ADDR_W+:ADDR_W] == ADDR_W'($past(
+        rd_row
+    )))
+    else $error("bank %m tile group %0d read address differs from the row", t);
+    assert property (@(posedge clk) disable iff (rst)
+        wr_enable[t] |-> wr_addr[t*ADDR_W+:ADDR_W] == ADDR_W'($past(
+        wr_row
+    )))
+    else $error("bank %m tile group %0d write address differs from the row", t);
+  end
+
+  // the bank state and the late sleep pins both stay low around an access
+  assert property (@(posedge clk) disable iff (rst)
+      (rd_enable != '0 || wr_enable != '0) |-> !sleep && tile_sleep == '0)
+  else $error("bank %m accessed in light sleep");
+
+  c_forward_hit :
+  cover property (@(posedge clk) disable iff (rst) forward_hit != '0);
+
+endmodule
+
+bind dbf_spm_bank dbf_spm_bank_sva #(
+    .ROW_W      (ROW_W),
+    .TILE_GROUPS(TILE_GROUPS),
+    .ADDR_W     (ADDR_W)
+) u_bank_sva (
+    .clk        (clk),
+    .rst        (rst),
+    .sleep      (sleep),
+    .rd_valid   (rd_valid),
+    .rd_row     (rd_row),
+    .wr_valid   (wr_valid),
+    .wr_row     (wr_row),
+    .rd_enable  (rd_enable),
+    .wr_enable  (wr_enable),
+    .rd_addr    (rd_addr),
+    .wr_addr    (wr_addr),
+    .tile_sleep (tile_sleep),
+    .forward_hit(forward_hit)
 );
 
 module dbf_spm_wr_arb_sva #(

@@ -47,6 +47,13 @@ module dbf_spm #(
   localparam MAP_GROUPS = (LANES < 64) ? 1 : LANES / 64;
   localparam MAP_W = 2 * LOG_L;
 
+  // one read row copy per 32 tile groups
+  localparam TILE_GROUP_DEPTH = (BANK_DEPTH < `DBF_SPM_TILE_GROUP_DEPTH) ? BANK_DEPTH :
+      `DBF_SPM_TILE_GROUP_DEPTH;
+  localparam TILE_GROUPS = BANK_DEPTH / TILE_GROUP_DEPTH;
+  localparam READ_GROUP_BANKS = (GROUP_LANES > TILE_GROUPS) ? GROUP_LANES / TILE_GROUPS : 1;
+  localparam READ_GROUPS = LANES / READ_GROUP_BANKS;
+
   wire [  LANES-1:0] bank_ready;
   wire [  LANES-1:0] bank_claim;
   wire [  LANES-1:0] bank_wanted;
@@ -145,7 +152,6 @@ module dbf_spm #(
       .q  (rd_wanted_1)
   );
 
-  genvar g;
   genvar b;
   generate
     for (b = 0; b < LANES; b = b + 1) begin : g_sleep_input
@@ -193,20 +199,18 @@ module dbf_spm #(
   end
 
   // read pipeline: grant, bank access, ram output, two network halves
-  reg  [     CLIENTS-1:0] rd_client_1_reg;
-  reg  [     CLIENTS-1:0] rd_client_2_reg;
-  reg  [     CLIENTS-1:0] rd_client_3_reg;
-  reg  [     CLIENTS-1:0] rd_client_4_reg;
-  reg  [     CLIENTS-1:0] rd_client_5_reg;
-  reg  [     CLIENTS-1:0] rd_client_6_reg;
-  reg  [       LOG_L-1:0] rd_k_1_reg;
-  reg  [       LOG_L-1:0] rd_k_2_reg;
-  reg  [       LOG_L-1:0] rd_c_1_reg;
-  reg  [       LOG_L-1:0] rd_c_2_reg;
-  wire [      GROUPS-1:0] rd_group_valid;
-  wire [GROUPS*ROW_W-1:0] rd_group_row;
-  wire [       LANES-1:0] rd_bank_en;
-  wire [ LANES*ROW_W-1:0] rd_bank_row;
+  reg  [          CLIENTS-1:0] rd_client_1_reg;
+  reg  [          CLIENTS-1:0] rd_client_2_reg;
+  reg  [          CLIENTS-1:0] rd_client_3_reg;
+  reg  [          CLIENTS-1:0] rd_client_4_reg;
+  reg  [          CLIENTS-1:0] rd_client_5_reg;
+  reg  [          CLIENTS-1:0] rd_client_6_reg;
+  reg  [            LOG_L-1:0] rd_k_1_reg;
+  reg  [            LOG_L-1:0] rd_k_2_reg;
+  reg  [            LOG_L-1:0] rd_c_1_reg;
+  reg  [            LOG_L-1:0] rd_c_2_reg;
+  wire [      READ_GROUPS-1:0] rd_group_valid;
+  wire [READ_GROUPS*ROW_W-1:0] rd_group_row;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -238,14 +242,14 @@ module dbf_spm #(
     end
   end
 
-  // read row and enable, copied per group of banks and then per bank
+  // read row and valid, copied per group of banks and then per tile group
+  // inside each bank
   wire             rd_granted = |rd_grant;
   wire [ROW_W-1:0] rd_row_next = rd_granted ? rd_row : rd_group_row[ROW_W-1:0];
-  wire [LANES-1:0] rd_bank_valid;
 
   dbf_copy_reg #(
       .WIDTH (1),
-      .COPIES(GROUPS)
+      .COPIES(READ_GROUPS)
   ) u_rd_group_valid (
       .clk(clk),
       .rst(rst),
@@ -255,7 +259,7 @@ module dbf_spm #(
 
   dbf_copy_reg #(
       .WIDTH (ROW_W),
-      .COPIES(GROUPS),
+      .COPIES(READ_GROUPS),
       .RESET (0)
   ) u_rd_group_row (
       .clk(clk),
@@ -263,35 +267,6 @@ module dbf_spm #(
       .d  (rd_row_next),
       .q  (rd_group_row)
   );
-
-  generate
-    for (g = 0; g < GROUPS; g = g + 1) begin : g_rd_group
-      dbf_copy_reg #(
-          .WIDTH (1),
-          .COPIES(GROUP_LANES)
-      ) u_bank_valid (
-          .clk(clk),
-          .rst(rst),
-          .d  (rd_group_valid[g]),
-          .q  (rd_bank_valid[g*GROUP_LANES+:GROUP_LANES])
-      );
-
-      dbf_copy_reg #(
-          .WIDTH (ROW_W),
-          .COPIES(GROUP_LANES),
-          .RESET (0)
-      ) u_bank_row (
-          .clk(clk),
-          .rst(rst),
-          .d  (rd_group_row[g*ROW_W+:ROW_W]),
-          .q  (rd_bank_row[g*GROUP_LANES*ROW_W+:GROUP_LANES*ROW_W])
-      );
-    end
-  endgenerate
-
-  // ram enables are held off in reset, so the first edge cannot write from
-  // registers that have not been reset yet
-  assign rd_bank_en = rd_bank_valid & {LANES{!rst}};
 
   // every client's write fields are registered in every cycle, because the
   // grant that picks them is only known at the edge
@@ -370,19 +345,26 @@ module dbf_spm #(
     end
   endgenerate
 
+  // map of every client ahead of the grant, the identity for a row write
+  wire [CLIENTS*MAP_W-1:0] wr_client_map;
+
+  generate
+    for (c = 0; c < CLIENTS; c = c + 1) begin : g_wr_map
+      wire [LOG_L-1:0] k = s_wr_req_k[c*LOG_L+:LOG_L] | K_ONE;
+      wire [LOG_L-1:0] offset = s_wr_req_c[c*LOG_L+:LOG_L];
+
+      assign wr_client_map[c*MAP_W+:MAP_W] = wr_affine[c] ? {k, offset} : {K_ONE, {LOG_L{1'b0}}};
+    end
+  endgenerate
+
   // write map of the granted affine write, or the identity
-  reg     [LOG_L-1:0] wr_k;
-  reg     [LOG_L-1:0] wr_c;
+  reg     [MAP_W-1:0] wr_map;
   integer             map_client;
 
   always @(*) begin
-    wr_k = K_ONE;
-    wr_c = {LOG_L{1'b0}};
+    wr_map = {K_ONE, {LOG_L{1'b0}}};
     for (map_client = 0; map_client < CLIENTS; map_client = map_client + 1) begin
-      if (wr_grant[map_client] && wr_affine[map_client]) begin
-        wr_k = wr_k | s_wr_req_k[map_client*LOG_L+:LOG_L];
-        wr_c = wr_c | s_wr_req_c[map_client*LOG_L+:LOG_L];
-      end
+      wr_map = wr_map | ({MAP_W{wr_grant[map_client]}} & wr_client_map[map_client*MAP_W+:MAP_W]);
     end
   end
 
@@ -396,11 +378,12 @@ module dbf_spm #(
   ) u_wr_map_1 (
       .clk(clk),
       .rst(rst),
-      .d  ({wr_k, wr_c}),
+      .d  (wr_map),
       .q  (wr_map_1)
   );
 
-  // switch settings registered per pair a cycle ahead of their stages
+  // switch settings registered per pair a cycle ahead of their stages, those
+  // of the first half picked from the settings of every client by the grant
   wire [WR_FIRST_STAGES*LANES/2-1:0] wr_high_swap;
   wire [ WR_LAST_STAGES*LANES/2-1:0] wr_low_swap;
 
@@ -410,11 +393,13 @@ module dbf_spm #(
       .LOG_L      (LOG_L),
       .FIRST_STAGE(LOG_L - 1),
       .NUM_STAGES (WR_FIRST_STAGES),
-      .ASCENDING  (0)
+      .ASCENDING  (0),
+      .SOURCES    (CLIENTS)
   ) u_wr_high_swap (
       .clk (clk),
       .rst (rst),
-      .map ({WR_FIRST_STAGES * MAP_GROUPS{wr_k, wr_c}}),
+      .map ({WR_FIRST_STAGES * MAP_GROUPS{wr_client_map}}),
+      .pick(wr_grant),
       .swap(wr_high_swap)
   );
 
@@ -429,16 +414,14 @@ module dbf_spm #(
       .clk (clk),
       .rst (rst),
       .map (wr_map_1),
+      .pick(1'b1),
       .swap(wr_low_swap)
   );
 
   // write pipeline: grant, merge and first network half, second half, bank write
   reg  [       LANES-1:0] wr_mask_2_reg;
-  reg  [       LANES-1:0] wr_mask_3_reg;
   reg  [      DATA_W-1:0] wr_data_2_reg;
-  reg  [      DATA_W-1:0] wr_data_3_reg;
   reg  [ LANES*ROW_W-1:0] wr_row_2_reg;
-  reg  [ LANES*ROW_W-1:0] wr_row_3_reg;
 
   wire [LANE_W*LANES-1:0] wr_net_in;
   wire [LANE_W*LANES-1:0] wr_net_mid;
@@ -495,18 +478,14 @@ module dbf_spm #(
   always @(posedge clk) begin
     if (rst) begin
       wr_mask_2_reg <= {LANES{1'b0}};
-      wr_mask_3_reg <= {LANES{1'b0}};
     end else begin
       wr_mask_2_reg <= wr_mid_mask;
-      wr_mask_3_reg <= wr_out_mask;
     end
   end
 
   always @(posedge clk) begin
     wr_data_2_reg <= wr_mid_data;
     wr_row_2_reg  <= wr_row;
-    wr_data_3_reg <= wr_out_data;
-    wr_row_3_reg  <= wr_row_2_reg;
   end
 
   dbf_spm_butterfly #(
@@ -533,65 +512,28 @@ module dbf_spm #(
       .out_data(wr_net_out)
   );
 
-  // banks
-  wire [ LANES-1:0] wr_bank_en = wr_mask_3_reg & {LANES{!rst}};
-  wire [DATA_W-1:0] ram_rd_data;
-  wire [ LANES-1:0] forward_hit;
+  // banks, each registering the last stage of both pipelines per tile group
+  wire [DATA_W-1:0] bank_data;
+  reg  [DATA_W-1:0] bank_data_reg;
 
   generate
     for (b = 0; b < LANES; b = b + 1) begin : g_bank
-      dbf_ram_1r1w #(
+      dbf_spm_bank #(
           .WIDTH(WORD_W),
           .DEPTH(BANK_DEPTH)
       ) u_bank (
-          .clk    (clk),
-          .sleep  (bank_asleep[b]),
-          .rd_en  (rd_bank_en[b]),
-          .rd_addr(rd_bank_row[b*ROW_W+:ROW_W]),
-          .rd_data(ram_rd_data[b*WORD_W+:WORD_W]),
-          .wr_en  (wr_bank_en[b]),
-          .wr_addr(wr_row_3_reg[b*ROW_W+:ROW_W]),
-          .wr_data(wr_data_3_reg[b*WORD_W+:WORD_W])
+          .clk     (clk),
+          .rst     (rst),
+          .sleep   (bank_asleep[b]),
+          .rd_valid(rd_group_valid[b/READ_GROUP_BANKS]),
+          .rd_row  (rd_group_row[(b/READ_GROUP_BANKS)*ROW_W+:ROW_W]),
+          .rd_data (bank_data[b*WORD_W+:WORD_W]),
+          .wr_valid(wr_out_mask[b]),
+          .wr_row  (wr_row_2_reg[b*ROW_W+:ROW_W]),
+          .wr_data (wr_out_data[b*WORD_W+:WORD_W])
       );
-
-      assign forward_hit[b] = rd_bank_en[b] && wr_bank_en[b] &&
-          (wr_row_3_reg[b*ROW_W+:ROW_W] == rd_bank_row[b*ROW_W+:ROW_W]);
     end
   endgenerate
-
-  // a read granted one cycle after a write meets it at the bank in the same
-  // cycle, and the ram returns the old word, so the written word is forwarded
-  reg [ LANES-1:0] forward_hit_reg;
-  reg [DATA_W-1:0] forward_data_reg;
-  reg [DATA_W-1:0] bank_data;
-  reg [DATA_W-1:0] bank_data_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      forward_hit_reg <= {LANES{1'b0}};
-    end else begin
-      forward_hit_reg <= forward_hit;
-    end
-  end
-
-  generate
-    for (b = 0; b < LANES; b = b + 1) begin : g_forward
-      always @(posedge clk) begin
-        if (forward_hit[b]) begin
-          forward_data_reg[b*WORD_W+:WORD_W] <= wr_data_3_reg[b*WORD_W+:WORD_W];
-        end
-      end
-    end
-  endgenerate
-
-  integer fwd_lane;
-
-  always @(*) begin
-    for (fwd_lane = 0; fwd_lane < LANES; fwd_lane = fwd_lane + 1) begin
-      bank_data[fwd_lane*WORD_W+:WORD_W] = forward_hit_reg[fwd_lane] ?
-          forward_data_reg[fwd_lane*WORD_W+:WORD_W] : ram_rd_data[fwd_lane*WORD_W+:WORD_W];
-    end
-  end
 
   // read map copies, one per stage and group of 32 switches, held between reads
   wire [RD_FIRST_STAGES*MAP_GROUPS*MAP_W-1:0] rd_map_3;
@@ -634,6 +576,7 @@ module dbf_spm #(
       .clk (clk),
       .rst (rst),
       .map (rd_map_3),
+      .pick(1'b1),
       .swap(rd_low_swap)
   );
 
@@ -648,6 +591,7 @@ module dbf_spm #(
       .clk (clk),
       .rst (rst),
       .map (rd_map_4),
+      .pick(1'b1),
       .swap(rd_high_swap)
   );
 

@@ -445,24 +445,37 @@ module tb_spm;
   event compare_now;
   int   compare_words = 0;
 
+  // row r of a bank is word r mod TILE_GROUP_DEPTH of its tile group r / TILE_GROUP_DEPTH
+  localparam int TILE_GROUP_DEPTH = (BANK_DEPTH < `DBF_SPM_TILE_GROUP_DEPTH) ? BANK_DEPTH :
+      `DBF_SPM_TILE_GROUP_DEPTH;
+  localparam int TILE_GROUPS = BANK_DEPTH / TILE_GROUP_DEPTH;
+
   for (genvar b = 0; b < LANES; b++) begin : g_backdoor
-    logic [WORD_W-1:0] value;
+    for (genvar t = 0; t < TILE_GROUPS; t++) begin : g_tile
+      logic [WORD_W-1:0] value;
 
-    initial begin
-      for (int r = 0; r < BANK_DEPTH; r++) begin
-        value = WORD_W'((b * 7919 + r * 104729) ^ (SEED * 2654435761));
-        dut.g_bank[b].u_bank.mem[r] = value;
-        model[b][r] = value;
+      initial begin
+        for (int w = 0; w < TILE_GROUP_DEPTH; w++) begin
+          automatic int r = t * TILE_GROUP_DEPTH + w;
+          value = WORD_W'((b * 7919 + r * 104729) ^ (SEED * 2654435761));
+          dut.g_bank[b].u_bank.g_tile[t].u_ram.mem[w] = value;
+          model[b][r] = value;
+        end
       end
-    end
 
-    always @(compare_now) begin
-      for (int r = 0; r < BANK_DEPTH; r++) begin
-        compare_words++;
-        if (dut.g_bank[b].u_bank.mem[r] !== model[b][r])
-          fail($sformatf(
-               "bank %0d row %0d holds %h, model %h", b, r, dut.g_bank[b].u_bank.mem[r], model[b][r]
-               ));
+      always @(compare_now) begin
+        for (int w = 0; w < TILE_GROUP_DEPTH; w++) begin
+          automatic int r = t * TILE_GROUP_DEPTH + w;
+          compare_words++;
+          if (dut.g_bank[b].u_bank.g_tile[t].u_ram.mem[w] !== model[b][r])
+            fail($sformatf(
+                 "bank %0d row %0d holds %h, model %h",
+                 b,
+                 r,
+                 dut.g_bank[b].u_bank.g_tile[t].u_ram.mem[w],
+                 model[b][r]
+                 ));
+        end
       end
     end
   end
@@ -693,6 +706,7 @@ module tb_spm;
   task automatic test_sleep_limit();
     int   t;
     req_t r;
+    req_t held;
     req_t w;
     logic [LANES-1:0] mask;
     sleep_enable = 1'b1;
@@ -701,12 +715,18 @@ module tb_spm;
     t = ((last_claim > cycle - 1) ? last_claim : cycle - 1) + IDLE_CYCLES;
     r = make_read(9, 1'b1, 3, 1, 1'b0, t);
     rd_queue[`DBF_CLIENT_AUT].push_back(r);
+
+    // the banks are not ready in the next cycle, although the read keeps them awake
+    held = make_read(10, 1'b0, 0, 0, 1'b0, t + 1);
+    rd_queue[`DBF_CLIENT_NTT].push_back(held);
     while (cycle <= t + LATENCY) begin
       if (cycle > t) check(bank_asleep == '0, "bank asleep under a read granted at its idle limit");
       wait_cycles(1);
     end
     drain();
     check(grant_cycle(rd_log[`DBF_CLIENT_AUT], r.tag) == t, "read at the idle limit delayed");
+    check(grant_cycle(rd_log[`DBF_CLIENT_NTT], held.tag) == t + 2,
+          "read after the idle limit not held for exactly one cycle");
 
     // a masked write granted there, with the other banks falling asleep beside it
     t = last_claim + IDLE_CYCLES;
