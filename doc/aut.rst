@@ -74,10 +74,6 @@ Ports
      - 
      - 
      - scratchpad write client, all mask bits set
-   * - ``m_wake``
-     - out
-     - 1
-     - high while the unit holds any instruction
    * - ``lookup_index``
      - out
      - 6
@@ -232,7 +228,6 @@ Choices where the contract is silent
 * Evaluation form does not use ``q``, but MOD must still be loaded.
 * Fields that AUTO does not use are ignored, and CSEL and CHAIN are never
   set on an issued AUTO.
-* ``m_wake`` is a level, high while the unit holds an instruction.
 
 Synthesis
 ---------
@@ -314,10 +309,9 @@ unit testbench and in the top-level testbench. It checks that every written
 word is below the instruction's ``q``, that read, write and done requests
 hold until taken, that an affine request has odd ``k`` and a row access
 carries ``k = c = 0``, that read data arrives exactly for a granted read and
-always finds room in the queue, that ``m_wake`` is high while a request is
-raised, that nothing moves while the unit holds no instruction, and that no
-issue is taken in reset or in the cycle after it. It also checks that the
-lane enable copies equal ``s_rd_rsp_valid`` and that the negate flag of every
-lane matches ``(k l + a) mod 2L >= L`` recomputed from the tag that meets the
-data. The copies and the write queue are checked by the checkers of
+always finds room in the queue, that nothing moves while the unit holds no
+instruction, and that no issue is taken in reset or in the cycle after it. It
+also checks that the lane enable copies equal ``s_rd_rsp_valid`` and that the
+negate flag of every lane matches ``(k l + a) mod 2L >= L`` recomputed from
+the tag that meets the data. The copies and the write queue are checked by the checkers of
 ``dbf_copy_reg`` and ``dbf_ram_fifo``.

@@ -201,6 +201,16 @@ cycle with a registered ``s_ready``. ``s_ready`` falls one cycle after the
 downstream side stalls, and the word arriving in that cycle goes to the skid
 entry. During ``rst`` and in the cycle after it, ``s_ready`` is low.
 
+``dbf_wide_skid`` behaves exactly like ``dbf_skid`` and serves rows of
+thousands of bits. Its two data entries are split into groups of ``GROUP_W``
+bits (32 by default). Each group loads and selects on its own
+``dbf_copy_reg`` copy of the two valid flags, loaded from their next state.
+Synthesis folds the load enables into the logic of every bit, so a copy
+reaches each bit of its group twice and drives about ``2 GROUP_W`` loads. A
+group loads on ``s_valid`` without the handshake, because only the flags say
+which entry holds a word. ``m_ready`` and ``s_valid`` reach a few gates in
+every group. The checker ``dbf_skid_sva`` is bound to both modules.
+
 .. list-table::
    :header-rows: 1
 
@@ -420,3 +430,7 @@ compiles them. They check that ``m_valid`` holds and ``m_data`` is stable
 until taken, the FIFO count against its pushes and pops, that a full FIFO
 refuses and an empty one offers nothing, the skid entry rules and that no RAM
 is accessed while asleep.
+
+``dbf_wide_skid`` has no library test of its own. It is exercised as the
+chain output of ``test-ewu_reduced`` and ``test-p2u_reduced``, under random
+``m_ready`` and with ``dbf_skid_sva`` and its reference queue bound.

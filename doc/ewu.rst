@@ -74,10 +74,6 @@ Ports
      - 
      - 
      - scratchpad write client
-   * - ``m_wake``
-     - out
-     - 1
-     - high while the unit holds any instruction
    * - ``s_chain_valid``, ``s_chain_ready``, ``s_chain_data``, ``s_chain_last``
      - in, out, in, in
      - 1, 1, ``32 L``, 1
@@ -105,7 +101,10 @@ An issued instruction first looks up its modulus. RESCALE looks up the
 dropped modulus ``p`` (AUX[5:0]) in its first cycle and MOD in the second,
 so the unit takes a new instruction every cycle, or every second cycle for
 RESCALE. The unit holds at most eight instructions from issue to done report
-and reports them in issue order.
+and reports them in issue order. Issue, lookup and decode are
+``dbf_ewu_decode``. It writes one table entry per instruction, with the
+operand masks, buffer rows, constants and the lane selects of both KSIP
+beats, so a row that fires only reads its entry.
 
 The read sequencer then requests the scratchpad rows of the instruction in
 limb row order. Within a row the operands are read in the order below, and a
@@ -159,6 +158,16 @@ writes ``x``. The first word of the next instruction is taken in the cycle
 the last row of the current one fires. Chained rows are counted per
 instruction, and no more than ``R`` are taken, because a KSIP row frees its
 chained slot before its second beat.
+
+No destination row is requested for writing before every read of that row by
+the same instruction has been granted. Only KSIP writes a row (DST0, in its
+first beat) before its last read of that row (``c``, and ``d1`` with ACC), so
+its first-beat result waits at the head of the result queue until the second
+beat of the same row has fired. That beat needs ``c``, so with SRC2 equal to
+DST0 the read of ``c`` is granted before the new DST0 word is written, however
+long the read port is held back. The second beat normally fires one cycle
+after the first, at least twelve cycles before the first-beat result reaches
+the head of the queue, so the rates are unchanged.
 
 Lane arithmetic
 ---------------
@@ -289,10 +298,16 @@ and the RAM reads of the operand and result queues add one cycle each. None
 of them changes a rate. The whole lane pipeline stalls while the result
 queue has no room for the row on its way. The result queue and the write-back
 below are ``dbf_ewu_writer``. A result row goes to ``m_chain_*``
-through a skid buffer when the instruction is a chained producer, and
+through a skid buffer (``dbf_wide_skid``) when the instruction is a chained
+producer, and
 otherwise becomes a write request to DST0 or DST1 at the same row of the
 limb. The done report of an instruction is raised after the grant of its
-last write, or after its last chained row has entered the skid buffer.
+last write, or after its last chained row has left the skid buffer. Each
+skid entry carries the instruction number for this. The clock of the unit
+can be gated once it has reported every instruction, and a row still held in
+the buffer would then be offered again in every cycle. Each 32-bit group of
+the buffer loads and selects on its own registered copy of the two valid
+flags.
 
 Synthesis
 ---------
@@ -317,7 +332,7 @@ loads of every net (doc/synthesis.rst). It is not timed.
      - 19,368
    * - ``dbf_ewu`` without lanes, full size
      - not timed
-     - 112,867
+     - 113,373
 
 The worst path of the lane runs from the ``sum_subtract`` select, with 500 ps
 of input delay standing for its fan-out, through the front adder into the
@@ -340,15 +355,13 @@ final one, so its partner can finish.
 Choices where the contract is silent
 ------------------------------------
 
-* ``m_wake`` is a level, high while the unit holds an instruction, rather
-  than a pulse.
 * The number of rows of a chained stream follows from LOGN, and
   ``s_chain_last`` is not used.
 * A destination that overlaps a source only in part gives undefined results.
-  A destination equal to a source is safe, because every row is read before
-  it is written.
-* The unit raises the done report of a chained producer once its last row has
-  entered the output skid buffer, before the consumer takes it.
+  A destination equal to a source is safe, because every read of a row is
+  granted before the first write of that row is requested.
+* The unit raises the done report of a chained producer only after the
+  consumer has taken its last row.
 
 Verification
 ------------
@@ -365,6 +378,8 @@ integer arithmetic from the operation definitions, and the testbench's table
 computes ``lookup_mu`` by 64-bit division. Each instruction fills its
 own sources with fresh words below its modulus, and the testbench issues an
 instruction only when no instruction in flight shares a buffer with it.
+``test-ewu_alias`` runs the aliased-operand phase alone on the reduced-size
+simulator, with seeds 1 to 8.
 
 .. list-table::
    :header-rows: 1
@@ -376,7 +391,7 @@ instruction only when no instruction in flight shares a buffer with it.
        IMM at or above ``q``, in-place operands, under 70%, 35% and 100%
        grant and handshake rates, with every write row, chained row, last
        flag, done slot and status compared, and no done report before the
-       last write
+       last write or the last chained row is taken
    * - corners
      - ``q`` and ``p`` drawn from 65,537, ``2^31 - 1`` and a modulus just
        below ``2^31``, IMM of 0, 1 and ``q - 1``, and 60% of the operand
@@ -396,9 +411,21 @@ instruction only when no instruction in flight shares a buffer with it.
    * - chained KSIP on SRC2
      - with the chained input held off for 200 cycles, a KSIP whose SRC0 equals
        DST0 makes no write request, with ACC clear and set
+   * - chain hold
+     - a chained instruction whose last row is held at ``m_chain_*`` for 200
+       cycles, with the unit clock gated as in the cluster while no
+       instruction is in flight. No report may come before the row leaves,
+       and the row must leave once.
    * - unloaded modulus
      - instructions naming an entry whose ``lookup_loaded`` is low finish with
        MOD_NOT_LOADED, write nothing and still move their chained rows
+   * - aliased operands
+     - ADD, SUB, MUL, MAC, RESCALE and KSIP with ACC clear and set, each
+       with every source it reads on every destination it writes (three
+       instructions each) and then with several
+       sources moved at random, while read grants are withheld for 1 to 40
+       cycles from 8% of the cycles, longer than a row takes from fire to its
+       write request
    * - throughput
      - back-to-back ADD, KSIP with ACC and KSIP without ACC at full grant
        rate, which must keep the read port busy on 97% of the cycles or
@@ -434,8 +461,12 @@ The checker in ``dv/checkers/dbf_ewu_sva.sv`` is bound to every
 ``dbf_ewu``. It checks that every result word of a running instruction is
 below its modulus, that read, write, chain and done requests hold until
 taken, that read data arrives only for a granted read and always finds room,
-that no issue or chained row is taken in reset or the cycle after it, and
-that the lane enable stays low while the unit is idle. It also checks that a
-row leaving the lanes always finds room in the result queue. The lane copies
-and the two queues are checked by the checkers of ``dbf_copy_reg`` and
-``dbf_ram_fifo``.
+that no issue or chained row is taken in reset or the cycle after it, that
+the lane enable stays low while the unit is idle, and that no chained row is
+offered while the unit holds no instruction. It also checks that a
+row leaving the lanes always finds room in the result queue, and that no row
+is requested for writing while a read of that row by the same instruction
+waits for its grant. The lane copies,
+the two queues and the chain skid buffer are checked by the checkers of
+``dbf_copy_reg``, ``dbf_ram_fifo`` and ``dbf_skid``, which is bound to
+``dbf_wide_skid`` as well.

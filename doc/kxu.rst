@@ -95,10 +95,6 @@ Ports
      - 
      - 
      - scratchpad write client, whole rows
-   * - ``m_wake``
-     - out
-     - 1
-     - high while the unit holds any instruction
    * - ``m_chain_valid``, ``m_chain_ready``, ``m_chain_data``, ``m_chain_last``
      - out, in, out, out
      - 1, 1, ``32 L``, 1
@@ -294,7 +290,6 @@ cycle after it.
 Choices where the contract is silent
 ------------------------------------
 
-* ``m_wake`` is a level, high while the unit holds an instruction.
 * Only the seed row is read, and only its lanes 0 to 7 are used. The other
   fields of the instruction that KEYEXP does not name are ignored.
 * The done report of a chained producer follows the transfer of its last

@@ -86,10 +86,6 @@ Ports
      - 
      - 
      - scratchpad write client, row writes with lane masks
-   * - ``m_wake``
-     - out
-     - 1
-     - high while the unit holds any instruction
    * - ``lookup_index``
      - out
      - 6
@@ -115,7 +111,7 @@ Structure
      - issue, instruction table of eight entries, done reports
    * - ``dbf_msa_feed``
      - walks each instruction's reads and queues the returned rows with the
-       step each belongs to
+       step each belongs to, the row data behind ``dbf_ram_1r1w``
    * - ``dbf_msa_moduli``
      - looks up the moduli of each row block ahead of use
    * - ``dbf_msa_seq``
@@ -212,6 +208,22 @@ that is not granted delays the step, and an empty queue sends a bubble (step
 valid low). In split mode at the reduced size the first of the two reads of a
 step is held in a register until the second arrives.
 
+The row queue keeps the tags and the row data apart. The tags are a
+``dbf_fifo`` of ten entries in flops, because the head tag starts the step
+decision. The row data are ten rows in RAM slices of at most 2,048 bits (four
+slices of 32 macros at full size, one slice of eight macros at the reduced
+size), each a ``dbf_ram_1r1w`` with its own registered copies of the read
+enable, read address, write enable and write address. The slices are written
+as the rows arrive, with the enable copied from the row reader's tag valid
+one cycle before the data. A row is read once, in the first cycle its tag is
+at the head, and the RAM output holds it until the next head is read. The
+row data therefore follow their tag by one cycle and stand for as long as
+the tag waits, which is the timing of the stage a data register that the RAM
+output replaces. The read enable and address copies are loaded one cycle
+ahead from the queue count, the response valid and the pop, so the pop
+reaches only the pointer and these few copies. The rate and the latency of
+the steps are unchanged.
+
 A step is sent once its row is at the head of the queue and:
 
 * the first step of a tile finds room for the whole tile in both output
@@ -234,7 +246,8 @@ three register stages:
    * - Stage
      - Registers
    * - a
-     - the row data, tag and moduli as sampled, the row load address, the
+     - the row data (the RAM output of the feeder's queue), the tag and
+       moduli as sampled, the row load address, the
        read address and one read enable per array row, the root copies of
        the step enable and operand select, and the step controls of the core
    * - b
@@ -253,9 +266,10 @@ Every register copy drives at most 32 loads (48 for the upper address bit of
 a leaf, which also selects a macro inside each block). The copies of the
 sequencer are ``dbf_copy_reg`` instances, which carry the ``keep``
 attribute, because synthesis would otherwise merge registers with equal
-inputs and restore the original fan-out. The row data, tag and moduli
-stages load in every cycle. Only the step registers of stage c hold while no
-step is sent, so the array sees no operand change while it idles.
+inputs and restore the original fan-out. The row data of stage a change only
+when a row reaches the head, and the other row data, tag and moduli stages
+load in every cycle. Only the step registers of stage c hold while no step
+is sent, so the array sees no operand change while it idles.
 
 Moduli
 ------
@@ -362,7 +376,6 @@ Choices where the contract is silent
   dropped, so no row outside the destination is written.
 * A reduced-size MATMUL with SPLIT runs its blocks of ``GR`` outputs on
   group 0 only, at half the array.
-* ``m_wake`` is a level, high while the unit holds an instruction.
 
 Synthesis
 ---------
@@ -384,13 +397,13 @@ section.
    * - ``make synth-msa_seq``
      - full
      - 1,338.4 ps
-     - 125,331
-     - 31,194
+     - 117,167
+     - 23,000
    * - ``make synth-msa_seq_reduced``
      - reduced
-     - 1,326.0 ps
-     - 10,760
-     - 3,725
+     - 1,328.7 ps
+     - 10,247
+     - 3,211
 
 At both sizes the worst path runs from the head of the row queue through the
 step decision to ``s_row_ready``. At full size a leaf address register drives
@@ -398,8 +411,14 @@ its 32 macro pins (160 fF) in 360 ps, and the weights reach the output port
 473 ps after the macro clock. Apart from the clock and the constant tie nets,
 no net of the full-size netlist has more than 32 loads. Before the step
 distribution the full-size target failed by 14.7 ns on the write address of
-the file, which one gate drove into all 1,024 macros. ``dbf_msa_feed``,
-``dbf_msa_out`` and ``dbf_msa`` have not been synthesized on their own.
+the file, which one gate drove into all 1,024 macros. Both rows are those of
+the sequencer whose stage a row data come from the feeder's RAM, so the
+former stage a data register is gone (125,331 cells and 31,194 flip-flops
+before at full size, 10,760 and 3,725 at the reduced size). Its row data
+input is timed from 0.5 ns after the clock, which is later than the 218 ps
+after which the macros of the feeder drive it.
+``dbf_msa_feed``, ``dbf_msa_out`` and ``dbf_msa`` have not been synthesized
+on their own.
 
 Verification
 ------------
@@ -409,7 +428,7 @@ register file, 200 random instructions, seeds 1 to 3) runs the unit
 testbench in ``dv/unit/msa`` with the array core and its bound checker.
 ``test-msa_full`` runs the same testbench at full size with 12 random
 instructions and seed 1. It is not part of ``make test``, because its
-simulator takes about 9 minutes to build and its run about 7 minutes of CPU
+simulator takes about 6 minutes to build and its run about 9 minutes of CPU
 time.
 
 The testbench has a scratchpad model with the fixed read latency and random
@@ -448,7 +467,10 @@ destination apart.
      - the streams below at full grant rate, after a ROWLOAD of their weights
 
 The throughput phase prints these figures (``FIGURE`` lines). Cycles run from
-the issue of the first product to its last done report.
+the issue of the first product to its last done report. The full-size rows
+were measured again by ``make test-msa_full`` after the sequencer's register
+copies, the feeder's reader and the shared unit driver of the testbench
+changed, and every figure came out the same.
 
 .. list-table::
    :header-rows: 1
@@ -506,6 +528,16 @@ lane, that no weight is read while an older ROWLOAD still has words to write,
 that last steps are at least ``GR`` cycles apart, that the step operands hold
 while no step is sent, that every residue the core returns is below the
 modulus of its array row, and that no output buffer overflows.
+
+A second checker in the same file, ``dbf_msa_feed_sva``, is bound to every
+``dbf_msa_feed``. It keeps a reference queue of the returned rows and
+checks that the row data in every cycle after a head tag equal the row at
+that head, that a head tag never stands without row data, and that the RAM
+slices are read in the first cycle of each head and at no other time and
+are written with each read response. The figures in the table above are those of
+``make test-msa_reduced`` and ``make test-msa_full`` with the row data behind
+the RAM wrapper, and they are the same as those measured with the row queue
+in flops.
 
 Array core
 ----------

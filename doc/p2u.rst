@@ -75,10 +75,6 @@ Ports
      - 
      - 
      - scratchpad write client, whole rows only
-   * - ``m_wake``
-     - out
-     - 1
-     - high while the unit holds any instruction
    * - ``s_chain_valid``, ``s_chain_ready``, ``s_chain_data``, ``s_chain_last``
      - in, out, in, in
      - 1, 1, ``32 L``, 1
@@ -194,7 +190,12 @@ through ``dbf_row_reader`` or takes a chained row only while the queue has a
 free place, counting the rows in flight, so read data always finds room. The
 operand queue is a ``dbf_ram_fifo``, whose rows are held in the RAM wrapper
 and reach its head two cycles after they arrive. The eleventh row covers that
-extra cycle in the credit loop.
+extra cycle in the credit loop. The queue input takes read data in exactly
+the cycles of ``s_rd_rsp_valid``. The select is driven by registered copies
+of the early response flag of ``dbf_row_reader``, one per 64 data bits, which
+lead ``s_rd_rsp_valid`` by one cycle. A failed chained P2LIFT pushes filler
+rows that carry whatever ``s_chain_data`` holds, because their contents are
+undefined.
 
 A beat fires into the lanes once its last word is in the assembly registers
 and the four-row result queue has room for it. The whole lane pipeline
@@ -203,9 +204,13 @@ result queue is a ``dbf_ram_fifo`` as well. A row stays counted for two
 cycles in a stream of one row per cycle, and the fourth row keeps such a
 stream moving. The result queue and the write-back are ``dbf_p2u_writer``.
 A result row becomes a write request to DST0 at row ``i R + r`` of the
-destination limbs, or goes to ``m_chain_*`` through a skid buffer for a
-chained P2LIFT. The done report is raised after the grant of the last write,
-or when the last chained row enters the skid buffer.
+destination limbs, or goes to ``m_chain_*`` through a skid buffer
+(``dbf_wide_skid``) for a chained P2LIFT. The done report is raised after the
+grant of the last write, or when the last chained row leaves the skid buffer.
+Each skid entry carries the instruction number for this. The clock of the unit can be gated once it
+has reported every instruction, and a row still held in the buffer would then
+be offered again in every cycle. Each 32-bit group of the buffer loads and
+selects on its own registered copy of the two valid flags.
 
 Every lane input is driven from a registered copy that serves at most 32
 lanes (eight copies at full size, one at the reduced size). The copies are
@@ -273,7 +278,6 @@ Choices where the contract is silent
   recovery residue at or above its prime gives an undefined word.
 * The number of rows of a chained stream follows from LOGN, and
   ``s_chain_last`` is not used.
-* ``m_wake`` is a level, high while the unit holds an instruction.
 
 Synthesis
 ---------
@@ -294,7 +298,7 @@ counts the loads of every net (doc/synthesis.rst). It is not timed.
      - 67,513
    * - ``dbf_p2u`` without lanes, full size
      - not timed
-     - 162,962
+     - 163,078
 
 The worst path runs from the ``b_constant`` broadcast input, with 500 ps of
 input delay, into the first partial product of the second multiplier. At 256
@@ -316,7 +320,8 @@ recoveries come from the CRT sum ``x = sum x_i M_i (M_i^-1 mod p_i) mod P``
 on 128-bit integers, which shares no step with Garner's method, followed by
 the centering and the reduction. Destinations start with random words, so a
 failed or beta 0 instruction must leave them unchanged, and at each done
-report every destination row is compared.
+report every destination row is compared. A chained P2LIFT must not be
+reported before its last row has been taken at ``m_chain_*``.
 
 .. list-table::
    :header-rows: 1
@@ -335,6 +340,11 @@ report every destination row is compared.
    * - errors
      - an unloaded entry among the ``m``, beta above 31, another opcode, and
        a chained half with ``m > 1``, which still moves its chained rows
+   * - chain hold
+     - a chained P2LIFT whose last row is held at ``m_chain_*`` for 200
+       cycles, with the unit clock gated as in the cluster while no
+       instruction is in flight. No report may come before the row leaves,
+       and the row must leave once.
    * - reset
      - a reset after the first write of a P2LIFT, then an instruction offered
        in the first cycle after it
@@ -364,11 +374,14 @@ word of an instruction that ran is below its prime (P2LIFT) or below
 ``2^beta`` (P2RECOVER), that read, write, chain and done requests hold until
 taken, that read data arrives exactly for a granted read, never in the same
 cycle as a chained row, and always finds room, that the lanes and the set-up
-multiplier are idle while the unit holds no instruction, and that no issue or
+multiplier are idle while the unit holds no instruction, that no chained row
+is offered while the unit holds no instruction, and that no issue or
 chained row is taken in reset or in the cycle after it. It also checks that a
-row leaving the lanes always finds room in the result queue. The lane copies
-and the two queues are checked by the checkers of ``dbf_copy_reg`` and
-``dbf_ram_fifo``.
+row leaving the lanes always finds room in the result queue, and that every
+copy of the operand queue select equals ``s_rd_rsp_valid``. The lane copies,
+the two queues and the chain skid buffer are checked by the checkers of
+``dbf_copy_reg``, ``dbf_ram_fifo`` and ``dbf_skid``, which is bound to
+``dbf_wide_skid`` as well.
 
 The mutant that sets every bit of the default ``b`` operand of the set-up
 multiplier cannot change a result, because the default applies only in

@@ -32,7 +32,6 @@ module dbf_aut_sva #(
     input logic                             queue_in_ready,
     input logic                             lane_valid,
     input logic                             unit_idle,
-    input logic                             m_wake,
     input logic [               GROUPS-1:0] enable_copy,
     input logic [                LANES-1:0] lane_negate,
     input logic                             rsp_negate,
@@ -97,10 +96,6 @@ module dbf_aut_sva #(
   assert property (@(posedge clk) disable iff (rst) s_rd_rsp_valid == tag_oldest_valid);
   a_queue_room :
   assert property (@(posedge clk) disable iff (rst) lane_valid |-> queue_in_ready);
-
-  // banks stay awake while the unit holds work
-  a_wake :
-  assert property (@(posedge clk) disable iff (rst) m_rd_req_valid || m_wr_req_valid |-> m_wake);
 
   // the lanes load only with read data, and nothing moves while idle
   a_idle :
@@ -168,7 +163,6 @@ bind dbf_aut dbf_aut_sva #(
     .queue_in_ready(queue_in_ready),
     .lane_valid(lane_valid_reg),
     .unit_idle(used_reg == '0),
-    .m_wake(m_wake),
     .enable_copy(enable_copy),
     .lane_negate(lane_negate),
     .rsp_negate(!entry_form[rsp_tag[TAG_W-1-:ID_W]]),

@@ -312,6 +312,21 @@ bind dbf_skid dbf_skid_sva #(
     .skid_valid_reg(skid_valid_reg)
 );
 
+bind dbf_wide_skid dbf_skid_sva #(
+    .WIDTH(WIDTH)
+) u_skid_sva (
+    .clk(clk),
+    .rst(rst),
+    .s_valid(s_valid),
+    .s_ready(s_ready),
+    .s_data(s_data),
+    .m_valid(m_valid),
+    .m_ready(m_ready),
+    .m_data(m_data),
+    .m_valid_reg(m_valid_reg),
+    .skid_valid_reg(skid_valid_reg)
+);
+
 bind dbf_ram_1r1w dbf_ram_1r1w_sva #(
     .WIDTH (WIDTH),
     .DEPTH (DEPTH),

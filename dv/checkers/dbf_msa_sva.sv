@@ -278,3 +278,79 @@ bind dbf_msa_seq dbf_msa_seq_sva #(
     .split_b(split_b_reg),
     .split_c(split_c)
 );
+
+module dbf_msa_feed_sva #(
+    parameter int DATA_W = 8192,
+    parameter int SLICES = 4
+) (
+    input logic              clk,
+    input logic              rst,
+    input logic              s_rd_rsp_valid,
+    input logic [DATA_W-1:0] s_rd_rsp_data,
+    input logic              m_row_valid,
+    input logic              m_row_ready,
+    input logic [DATA_W-1:0] m_row_data,
+    input logic [SLICES-1:0] data_rd_en,
+    input logic [SLICES-1:0] data_wr_en
+);
+
+  logic [DATA_W-1:0] rows[$];
+  logic [DATA_W-1:0] head_row;
+  logic head_seen = 1'b0;
+  logic reset_line = 1'b1;
+  logic valid_line = 1'b0;
+  logic ready_line = 1'b0;
+  logic new_head;
+
+  always @(posedge clk) begin
+    reset_line <= rst;
+    valid_line <= m_row_valid;
+    ready_line <= m_row_ready;
+  end
+
+  assign new_head = m_row_valid && (!valid_line || ready_line);
+
+  // row data follow their head tag by one cycle, for as long as the head waits
+  always @(posedge clk) begin
+    if (rst) begin
+      rows.delete();
+      head_seen <= 1'b0;
+    end else begin
+      if (head_seen)
+        assert (m_row_data == head_row)
+        else $error("dbf_msa_feed %m: row data differ from the row at the head the cycle before");
+      head_seen <= m_row_valid;
+      if (m_row_valid) begin
+        assert (rows.size() != 0)
+        else $error("dbf_msa_feed %m: head tag without row data");
+        head_row <= rows[0];
+      end
+      if (m_row_valid && m_row_ready) void'(rows.pop_front());
+      if (s_rd_rsp_valid) rows.push_back(s_rd_rsp_data);
+    end
+  end
+
+  // each row is read once, in its first cycle at the head, and written as it arrives
+  assert property (@(posedge clk) disable iff (rst)
+      !reset_line |-> data_rd_en == {SLICES{new_head}})
+  else $error("dbf_msa_feed %m: row data read outside the first cycle of a head");
+  assert property (@(posedge clk) disable iff (rst)
+      !reset_line |-> data_wr_en == {SLICES{s_rd_rsp_valid}})
+  else $error("dbf_msa_feed %m: row data write differs from the response valid");
+
+endmodule
+
+bind dbf_msa_feed dbf_msa_feed_sva #(
+    .DATA_W(DATA_W),
+    .SLICES(SLICES)
+) u_feed_sva (
+    .clk(clk),
+    .rst(rst),
+    .s_rd_rsp_valid(s_rd_rsp_valid),
+    .s_rd_rsp_data(s_rd_rsp_data),
+    .m_row_valid(m_row_valid),
+    .m_row_ready(m_row_ready),
+    .m_row_data(m_row_data),
+    .data_rd_en(data_rd_en),
+    .data_wr_en(data_wr_en)
+);

@@ -31,6 +31,8 @@ module dbf_p2u_sva #(
     input logic                         operand_push,
     input logic                         operand_in_ready,
     input logic                         direct_push,
+    input logic                         response_all,
+    input logic                         response_any,
     input logic                         unit_idle,
     input logic                         lane_enable,
     input logic                         setup_idle,
@@ -82,6 +84,9 @@ module dbf_p2u_sva #(
   assert property (@(posedge clk) disable iff (rst) s_rd_rsp_valid == tag_oldest_valid);
   a_direct_alone :
   assert property (@(posedge clk) disable iff (rst) !(s_rd_rsp_valid && direct_push));
+  a_response_select :
+  assert property (@(posedge clk) disable iff (rst)
+      response_all == s_rd_rsp_valid && response_any == s_rd_rsp_valid);
   a_operand_room :
   assert property (@(posedge clk) disable iff (rst) operand_push |-> operand_in_ready);
 
@@ -94,6 +99,10 @@ module dbf_p2u_sva #(
   // a beat leaving the lanes always finds room in the result queue
   a_push_room :
   assert property (@(posedge clk) disable iff (rst) push |-> push_ready);
+
+  // no chained row is left behind once every instruction is reported
+  a_chain_empty :
+  assert property (@(posedge clk) disable iff (rst) unit_idle |-> !m_chain_valid);
 
   // nothing is taken in reset or in the cycle after it
   a_reset_ready :
@@ -135,6 +144,8 @@ bind dbf_p2u dbf_p2u_sva #(
     .operand_push(s_rd_rsp_valid || direct_push),
     .operand_in_ready(operand_in_ready),
     .direct_push(direct_push),
+    .response_all(&u_reader.response_select),
+    .response_any(|u_reader.response_select),
     .unit_idle(used_reg == '0),
     .lane_enable(pipe_enable),
     .setup_idle(setup_idle),

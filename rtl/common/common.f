@@ -5,6 +5,7 @@ rtl/common/dbf_mod_add.v
 rtl/common/dbf_mod_sub.v
 rtl/common/dbf_fifo.v
 rtl/common/dbf_skid.v
+rtl/common/dbf_wide_skid.v
 rtl/common/dbf_copy_reg.v
 rtl/common/dbf_ram_1r1w.v
 rtl/common/dbf_ram_fifo.v

@@ -22,14 +22,18 @@ module dbf_ewu_writer #(
     input  wire              final_valid,
     input  wire [DATA_W-1:0] lane_result,
     output wire              advance,
+    input  wire              second_beat_fire,
 
     // table entry of the oldest result
     output wire [ ID_W-1:0] out_id,
+    input  wire             out_two_beats,
     input  wire             out_to_chain,
     input  wire             out_error,
     input  wire [ROW_W-1:0] out_base0,
     input  wire [ROW_W-1:0] out_base1,
     output wire             out_finished,
+    output wire [ ID_W-1:0] chain_id,
+    output wire             chain_finished,
 
     // scratchpad write port
     output wire              m_wr_req_valid,
@@ -51,6 +55,7 @@ module dbf_ewu_writer #(
   localparam OUT_W = ID_W + LOG_L + 2 + DATA_W;
   localparam OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam FINAL_STAGE = PIPE_STAGES - 1;
+  localparam AHEAD_W = $clog2(PIPE_STAGES + OUT_DEPTH + 2);
 
   integer i;
 
@@ -97,6 +102,7 @@ module dbf_ewu_writer #(
     push_last_reg <= stage_last_reg[FINAL_STAGE];
   end
 
+  wire out_queued;
   wire out_valid;
   wire out_pop;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -121,11 +127,30 @@ module dbf_ewu_writer #(
       .s_valid(push_reg),
       .s_ready(out_in_ready),
       .s_data({push_id_reg, push_row_reg, push_beat_reg, push_last_reg, lane_result}),
-      .m_valid(out_valid),
+      .m_valid(out_queued),
       .m_ready(out_pop),
       .m_data({out_id, out_row, out_beat, out_last, out_data}),
       .count(out_count)
   );
+
+  // A first-beat KSIP row leaves only once its second beat has fired. That beat
+  // needs c, so a DST0 row that is also SRC2 is never written before its own
+  // read of c is granted. Beats fire and rows leave in order, so a count of
+  // second beats not yet matched by a written first beat is enough.
+  reg [AHEAD_W-1:0] second_ahead_reg;
+  wire first_beat_out = out_queued && out_two_beats && !out_beat;
+  wire first_beat_pop = out_pop && out_two_beats && !out_beat;
+
+  assign out_valid = out_queued && !(first_beat_out && (second_ahead_reg == {AHEAD_W{1'b0}}));
+
+  always @(posedge clk) begin
+    if (rst) begin
+      second_ahead_reg <= {AHEAD_W{1'b0}};
+    end else begin
+      second_ahead_reg <= second_ahead_reg + {{AHEAD_W - 1{1'b0}}, second_beat_fire}
+          - {{AHEAD_W - 1{1'b0}}, first_beat_pop};
+    end
+  end
 
   // results go to the chain, to a buffer, or nowhere after a failure
   wire out_drop = out_error && !out_to_chain;
@@ -144,19 +169,23 @@ module dbf_ewu_writer #(
   assign m_wr_req_mask = {LANES{1'b1}};
   assign m_wr_req_data = out_data;
 
-  dbf_skid #(
-      .WIDTH(DATA_W + 1)
+  // A chained instruction is finished only when its last row leaves the skid
+  // buffer. The unit clock can be gated once every instruction is reported, and
+  // a row still held would then be taken again in every cycle.
+  dbf_wide_skid #(
+      .WIDTH(ID_W + DATA_W + 1)
   ) u_chain_skid (
       .clk(clk),
       .rst(rst),
       .s_valid(out_valid && out_to_chain),
       .s_ready(chain_in_ready),
-      .s_data({out_last, out_data}),
+      .s_data({out_id, out_last, out_data}),
       .m_valid(m_chain_valid),
       .m_ready(m_chain_ready),
-      .m_data({m_chain_last, m_chain_data})
+      .m_data({chain_id, m_chain_last, m_chain_data})
   );
 
-  assign out_finished = out_pop && out_last;
+  assign out_finished   = out_pop && out_last && !out_to_chain;
+  assign chain_finished = m_chain_valid && m_chain_ready && m_chain_last;
 
 endmodule

@@ -49,7 +49,6 @@ module dbf_kxu #(
     output wire [ LOG_L-1:0] m_wr_req_c,
     output wire [ LANES-1:0] m_wr_req_mask,
     output wire [DATA_W-1:0] m_wr_req_data,
-    output wire              m_wake,
 
     // chain output
     output wire              m_chain_valid,
@@ -656,17 +655,5 @@ module dbf_kxu #(
       end
     end
   end
-
-  reg wake_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      wake_reg <= 1'b0;
-    end else begin
-      wake_reg <= (used_reg != {USED_W{1'b0}});
-    end
-  end
-
-  assign m_wake = wake_reg;
 
 endmodule

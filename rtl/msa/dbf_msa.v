@@ -46,7 +46,6 @@ module dbf_msa #(
     output wire [ LOG_L-1:0] m_wr_req_c,
     output wire [ LANES-1:0] m_wr_req_mask,
     output wire [DATA_W-1:0] m_wr_req_data,
-    output wire              m_wake,
 
     // modulus table lookup port
     output wire [`DBF_MOD_INDEX_W-1:0] lookup_index,
@@ -510,17 +509,5 @@ module dbf_msa #(
       end
     end
   end
-
-  reg wake_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      wake_reg <= 1'b0;
-    end else begin
-      wake_reg <= (used_reg != {USED_W{1'b0}});
-    end
-  end
-
-  assign m_wake = wake_reg;
 
 endmodule

@@ -73,6 +73,14 @@ module dbf_msa_feed #(
   localparam GROUP_W = LANES / ARRAY_ROWS;
   localparam POS_W = LOG_L + 1;
   localparam META_W = 9 + ID_W + WORD_ADDR_W + ROW_W + SHIFT_W + VALID_W;
+  localparam QUEUE_W = $clog2(FEED_DEPTH);
+  localparam COUNT_W = $clog2(FEED_DEPTH + 1);
+  localparam [QUEUE_W-1:0] LAST_ENTRY = FEED_DEPTH - 1;
+  localparam [COUNT_W-1:0] ONE_ROW = 1;
+
+  // row data slices of 32 macros, each with its own port registers
+  localparam SLICE_W = (DATA_W < 2048) ? DATA_W : 2048;
+  localparam SLICES = DATA_W / SLICE_W;
 
   // walk state
   reg [ID_W-1:0] feed_id_reg;
@@ -203,6 +211,7 @@ module dbf_msa_feed #(
   end
 
   wire [META_W-1:0] rsp_meta;
+  wire              rsp_early;
 
   dbf_row_reader #(
       .ROW_W  (ROW_W),
@@ -231,33 +240,120 @@ module dbf_msa_feed #(
       .m_rd_req_k(m_rd_req_k),
       .m_rd_req_c(m_rd_req_c),
       .m_rd_req_boost(m_rd_req_boost),
-      .early_valid(),
+      .early_valid(rsp_early),
       .early_tag(),
       .rsp_valid(tag_oldest_valid),
       .rsp_tag(rsp_meta)
   );
 
-  // row queue, sized by the read credits
-  wire [META_W-1:0] row_meta;
-  // count is not needed beside the credits
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [$clog2(FEED_DEPTH+1)-1:0] row_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // row queue, sized by the read credits: the tags stay in flops, because
+  // the head tag starts the step path of the sequencer, and the row data are
+  // read from the ram when their row reaches the head, one cycle behind its tag
+  wire [ META_W-1:0] row_meta;
+  wire [COUNT_W-1:0] row_count;
 
   dbf_fifo #(
-      .WIDTH(META_W + DATA_W),
+      .WIDTH(META_W),
       .DEPTH(FEED_DEPTH)
   ) u_row_queue (
       .clk(clk),
       .rst(rst),
       .s_valid(s_rd_rsp_valid),
       .s_ready(row_in_ready),
-      .s_data({rsp_meta, s_rd_rsp_data}),
+      .s_data(rsp_meta),
       .m_valid(m_row_valid),
       .m_ready(m_row_ready),
-      .m_data({row_meta, m_row_data}),
+      .m_data(row_meta),
       .count(row_count)
   );
+
+  // data pointers, decided a cycle ahead so that every slice takes registered copies
+  reg [QUEUE_W-1:0] data_wr_ptr_reg;
+  reg [QUEUE_W-1:0] data_rd_ptr_reg;
+  wire row_push = s_rd_rsp_valid && row_in_ready;
+  wire [QUEUE_W-1:0] data_wr_ptr_next = !row_push ? data_wr_ptr_reg :
+      (data_wr_ptr_reg == LAST_ENTRY) ? {QUEUE_W{1'b0}} : data_wr_ptr_reg + 1'b1;
+  wire [QUEUE_W-1:0] data_rd_ptr_next = !row_pop ? data_rd_ptr_reg :
+      (data_rd_ptr_reg == LAST_ENTRY) ? {QUEUE_W{1'b0}} : data_rd_ptr_reg + 1'b1;
+
+  // a row is read in the first cycle it is at the head
+  wire head_next = m_row_valid ? (row_pop && (row_push || (row_count != ONE_ROW))) : row_push;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      data_wr_ptr_reg <= {QUEUE_W{1'b0}};
+      data_rd_ptr_reg <= {QUEUE_W{1'b0}};
+    end else begin
+      data_wr_ptr_reg <= data_wr_ptr_next;
+      data_rd_ptr_reg <= data_rd_ptr_next;
+    end
+  end
+
+  wire [SLICES-1:0] data_wr_en;
+  wire [SLICES-1:0] data_rd_en;
+  wire [SLICES*QUEUE_W-1:0] data_wr_addr;
+  wire [SLICES*QUEUE_W-1:0] data_rd_addr;
+
+  dbf_copy_reg #(
+      .WIDTH (1),
+      .COPIES(SLICES)
+  ) u_data_wr_en (
+      .clk(clk),
+      .rst(rst),
+      .d  (rsp_early),
+      .q  (data_wr_en)
+  );
+
+  dbf_copy_reg #(
+      .WIDTH (1),
+      .COPIES(SLICES)
+  ) u_data_rd_en (
+      .clk(clk),
+      .rst(rst),
+      .d  (head_next),
+      .q  (data_rd_en)
+  );
+
+  dbf_copy_reg #(
+      .WIDTH (QUEUE_W),
+      .COPIES(SLICES)
+  ) u_data_wr_addr (
+      .clk(clk),
+      .rst(rst),
+      .d  (data_wr_ptr_next),
+      .q  (data_wr_addr)
+  );
+
+  dbf_copy_reg #(
+      .WIDTH (QUEUE_W),
+      .COPIES(SLICES)
+  ) u_data_rd_addr (
+      .clk(clk),
+      .rst(rst),
+      .d  (data_rd_ptr_next),
+      .q  (data_rd_addr)
+  );
+
+  // the copies are random until the reset has cleared them, so the RAM is
+  // kept quiet while rst is high
+  genvar slice;
+  generate
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
+      dbf_ram_1r1w #(
+          .WIDTH(SLICE_W),
+          .DEPTH(FEED_DEPTH)
+      ) u_ram (
+          .clk(clk),
+          .sleep(1'b0),
+          .rd_en(data_rd_en[slice] && !rst),
+          .rd_addr(data_rd_addr[slice*QUEUE_W+:QUEUE_W]),
+          .rd_data(m_row_data[slice*SLICE_W+:SLICE_W]),
+          .wr_en(data_wr_en[slice] && !rst),
+          .wr_addr(data_wr_addr[slice*QUEUE_W+:QUEUE_W]),
+          .wr_data(s_rd_rsp_data[slice*SLICE_W+:SLICE_W])
+      );
+    end
+  endgenerate
 
   assign {
     m_row_rowload,

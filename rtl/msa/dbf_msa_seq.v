@@ -138,7 +138,9 @@ module dbf_msa_seq #(
   // one half per row the held first read of a split step
   wire operand_select = (HALVES == 1) ? (s_row_split && s_row_group1_on) : s_row_half;
 
-  // stage a: capture the row and the step controls
+  // stage a: capture the row and the step controls, with the row data taken
+  // from the read register of the feeder's queue, which holds the data of the
+  // head of the cycle before
   reg load_a_reg;
   reg pair_a_reg;
   reg control_valid_a_reg;
@@ -148,7 +150,6 @@ module dbf_msa_seq #(
   reg split_a_reg;
   reg [WORD_ADDR_W-1:0] read_word_a_reg;
   reg [WORD_ADDR_W-1:0] write_word_a_reg;
-  reg [DATA_W-1:0] data_a_reg;
   reg [TAG_W-1:0] tag_a_reg;
   reg [WEIGHTS_W-1:0] mod_q_a_reg;
   reg [WEIGHTS_W-1:0] mod_q_inv_neg_a_reg;
@@ -176,7 +177,6 @@ module dbf_msa_seq #(
     split_a_reg <= s_row_split;
     read_word_a_reg <= s_row_word;
     write_word_a_reg <= s_row_word + {{WORD_ADDR_W - LANE_SEL_W{1'b0}}, lane_reg};
-    data_a_reg <= s_row_data;
     tag_a_reg <= {
       s_row_id,
       s_row_instr_end,
@@ -216,7 +216,7 @@ module dbf_msa_seq #(
 
   generate
     for (array_row = 0; array_row < ARRAY_ROWS; array_row = array_row + 1) begin : g_load
-      wire [GROUP_W*WORD_W-1:0] lanes = data_a_reg[array_row*GROUP_W*WORD_W+:GROUP_W*WORD_W];
+      wire [GROUP_W*WORD_W-1:0] lanes = s_row_data[array_row*GROUP_W*WORD_W+:GROUP_W*WORD_W];
       wire [GROUP_W*WORD_W-1:0] picked;
       wire [LANE_SEL_W-1:0] lane_copy;
 
@@ -282,7 +282,7 @@ module dbf_msa_seq #(
   always @(posedge clk) begin
     last_b_reg <= last_a_reg;
     split_b_reg <= split_a_reg;
-    data_b_reg <= data_a_reg;
+    data_b_reg <= s_row_data;
     tag_b_reg <= tag_a_reg;
     mod_q_b_reg <= mod_q_a_reg;
     mod_q_inv_neg_b_reg <= mod_q_inv_neg_a_reg;

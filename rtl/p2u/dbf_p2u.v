@@ -43,7 +43,6 @@ module dbf_p2u #(
     output wire [ LOG_L-1:0] m_wr_req_c,
     output wire [ LANES-1:0] m_wr_req_mask,
     output wire [DATA_W-1:0] m_wr_req_data,
-    output wire              m_wake,
 
     // chain streams
     input  wire              s_chain_valid,
@@ -585,6 +584,8 @@ module dbf_p2u #(
   wire [1:0] out_limb;
   /* verilator lint_on UNUSEDSIGNAL */
   wire out_finished;
+  wire [ID_W-1:0] chain_id;
+  wire chain_finished;
 
   dbf_p2u_writer #(
       .LANES(LANES),
@@ -610,6 +611,8 @@ module dbf_p2u #(
       .out_dst_row(entry_dst_row[out_id]),
       .out_row_shift(entry_row_shift[out_id]),
       .out_finished(out_finished),
+      .chain_id(chain_id),
+      .chain_finished(chain_finished),
       .m_wr_req_valid(m_wr_req_valid),
       .m_wr_req_ready(m_wr_req_ready),
       .m_wr_req_row(m_wr_req_row),
@@ -654,23 +657,14 @@ module dbf_p2u #(
       if (out_finished) begin
         entry_finished_reg[out_id] <= 1'b1;
       end
+      if (chain_finished) begin
+        entry_finished_reg[chain_id] <= 1'b1;
+      end
       if (done_take) begin
         entry_finished_reg[done_id_reg] <= 1'b0;
         done_id_reg <= done_id_reg + 1'b1;
       end
     end
   end
-
-  reg wake_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      wake_reg <= 1'b0;
-    end else begin
-      wake_reg <= (used_reg != {USED_W{1'b0}});
-    end
-  end
-
-  assign m_wake = wake_reg;
 
 endmodule

@@ -9,7 +9,8 @@ module dbf_p2u_reader #(
     parameter ID_W = 2,
     parameter SHIFT_W = $clog2(LOG_L + 1),
     parameter ELEMENT_W = 3 + ID_W + 2 + LOG_L + 1,
-    parameter OPERAND_DEPTH = `DBF_SPM_RD_LATENCY + 5
+    parameter OPERAND_DEPTH = `DBF_SPM_RD_LATENCY + 5,
+    parameter GROUP_W = 64
 ) (
     input wire clk,
     input wire rst,
@@ -123,6 +124,7 @@ module dbf_p2u_reader #(
   end
 
   // requests and credits, a direct row taking a credit without a read
+  wire early_valid;
   wire [ELEMENT_W-1:0] rsp_tag;
 
   dbf_row_reader #(
@@ -152,7 +154,7 @@ module dbf_p2u_reader #(
       .m_rd_req_k(m_rd_req_k),
       .m_rd_req_c(m_rd_req_c),
       .m_rd_req_boost(m_rd_req_boost),
-      .early_valid(),
+      .early_valid(early_valid),
       .early_tag(),
       .rsp_valid(tag_oldest_valid),
       .rsp_tag(rsp_tag)
@@ -160,8 +162,37 @@ module dbf_p2u_reader #(
 
   assign direct_push = element_direct;
 
-  // operand queue: read data, or a chained or filler row while no read is out
-  wire [DATA_W-1:0] direct_data = read_filler ? {DATA_W{1'b0}} : s_chain_data;
+  // The queue input selects read data on copies of early_valid, which runs one
+  // cycle ahead of s_rd_rsp_valid, so the port does not reach every data bit.
+  // A filler row takes whatever the chain input holds, since its contents are
+  // undefined.
+  localparam GROUPS = (DATA_W + GROUP_W - 1) / GROUP_W;
+
+  wire [GROUPS:0] response_select;
+  wire [ELEMENT_W+DATA_W-1:0] operand_in;
+
+  dbf_copy_reg #(
+      .WIDTH (1),
+      .COPIES(GROUPS + 1)
+  ) u_response_copies (
+      .clk(clk),
+      .rst(rst),
+      .d  (early_valid),
+      .q  (response_select)
+  );
+
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      localparam LOW = group * GROUP_W;
+      localparam SIZE = (LOW + GROUP_W > DATA_W) ? DATA_W - LOW : GROUP_W;
+
+      assign operand_in[LOW+:SIZE] = response_select[group] ? s_rd_rsp_data[LOW+:SIZE] :
+          s_chain_data[LOW+:SIZE];
+    end
+  endgenerate
+
+  assign operand_in[DATA_W+:ELEMENT_W] = response_select[GROUPS] ? rsp_tag : element_tag;
 
   dbf_ram_fifo #(
       .WIDTH(ELEMENT_W + DATA_W),
@@ -171,7 +202,7 @@ module dbf_p2u_reader #(
       .rst(rst),
       .s_valid(s_rd_rsp_valid || element_direct),
       .s_ready(operand_in_ready),
-      .s_data(s_rd_rsp_valid ? {rsp_tag, s_rd_rsp_data} : {element_tag, direct_data}),
+      .s_data(operand_in),
       .m_valid(m_operand_valid),
       .m_ready(operand_pop),
       .m_data({m_operand_tag, m_operand_data}),

@@ -29,6 +29,8 @@ module dbf_p2u_writer #(
     input  wire [  ROW_W-1:0] out_dst_row,
     input  wire [SHIFT_W-1:0] out_row_shift,
     output wire               out_finished,
+    output wire [   ID_W-1:0] chain_id,
+    output wire               chain_finished,
 
     // scratchpad write port
     output wire              m_wr_req_valid,
@@ -115,19 +117,23 @@ module dbf_p2u_writer #(
   assign m_wr_req_mask = {LANES{1'b1}};
   assign m_wr_req_data = out_data;
 
-  dbf_skid #(
-      .WIDTH(DATA_W + 1)
+  // A chained instruction is finished only when its last row leaves the skid
+  // buffer. The unit clock can be gated once every instruction is reported, and
+  // a row still held would then be taken again in every cycle.
+  dbf_wide_skid #(
+      .WIDTH(ID_W + DATA_W + 1)
   ) u_chain_skid (
       .clk(clk),
       .rst(rst),
       .s_valid(out_valid && out_to_chain),
       .s_ready(chain_in_ready),
-      .s_data({out_last, out_data}),
+      .s_data({out_id, out_last, out_data}),
       .m_valid(m_chain_valid),
       .m_ready(m_chain_ready),
-      .m_data({m_chain_last, m_chain_data})
+      .m_data({chain_id, m_chain_last, m_chain_data})
   );
 
-  assign out_finished = out_pop && out_last;
+  assign out_finished   = out_pop && out_last && !out_to_chain;
+  assign chain_finished = m_chain_valid && m_chain_ready && m_chain_last;
 
 endmodule

@@ -1,4 +1,5 @@
 `include "dbf_defs.vh"
+`include "tb_unit_ports.svh"
 
 module tb_aut #(
     parameter int LANES = 16,
@@ -39,39 +40,11 @@ module tb_aut #(
   ) u_dut (
       .clk(clk),
       .rst(rst),
-      .s_issue_valid(u_unit.s_issue_valid),
-      .s_issue_ready(u_unit.s_issue_ready),
-      .s_issue_instr(u_unit.s_issue_instr),
-      .s_issue_slot(u_unit.s_issue_slot),
+      `TB_UNIT_ISSUE_PORTS(u_unit),
       .s_issue_chain_in(1'b0),
       .s_issue_chain_out(1'b0),
-      .m_done_valid(u_unit.m_done_valid),
-      .m_done_ready(u_unit.m_done_ready),
-      .m_done_slot(u_unit.m_done_slot),
-      .m_done_status(u_unit.m_done_status),
-      .m_rd_req_valid(u_unit.m_rd_req_valid),
-      .m_rd_req_ready(u_unit.m_rd_req_ready),
-      .m_rd_req_row(u_unit.m_rd_req_row),
-      .m_rd_req_mode(u_unit.m_rd_req_mode),
-      .m_rd_req_k(u_unit.m_rd_req_k),
-      .m_rd_req_c(u_unit.m_rd_req_c),
-      .m_rd_req_boost(u_unit.m_rd_req_boost),
-      .s_rd_rsp_valid(u_unit.s_rd_rsp_valid),
-      .s_rd_rsp_data(u_unit.s_rd_rsp_data),
-      .m_wr_req_valid(u_unit.m_wr_req_valid),
-      .m_wr_req_ready(u_unit.m_wr_req_ready),
-      .m_wr_req_row(u_unit.m_wr_req_row),
-      .m_wr_req_mode(u_unit.m_wr_req_mode),
-      .m_wr_req_k(u_unit.m_wr_req_k),
-      .m_wr_req_c(u_unit.m_wr_req_c),
-      .m_wr_req_mask(u_unit.m_wr_req_mask),
-      .m_wr_req_data(u_unit.m_wr_req_data),
-      .m_wake(u_unit.m_wake),
-      .lookup_index(u_unit.lookup_index),
-      .lookup_q(u_unit.lookup_q),
-      .lookup_q_inv_neg(u_unit.lookup_q_inv_neg),
-      .lookup_r2(u_unit.lookup_r2),
-      .lookup_loaded(u_unit.lookup_loaded)
+      `TB_UNIT_SPM_PORTS(u_unit),
+      `TB_UNIT_LOOKUP_PORTS(u_unit)
   );
 
   // modulus table
@@ -94,6 +67,8 @@ module tb_aut #(
   ) u_spm (
       .unit(u_unit)
   );
+
+  tb_unit_driver u_driver (.unit(u_unit));
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -119,7 +94,6 @@ module tb_aut #(
   int writes_expected = 0;
   int first_write_cycle = -1;
   int last_write_cycle = 0;
-  int dones = 0;
 
   function automatic int find_flight(int slot);
     foreach (flights[i]) if (flights[i].slot == slot) return i;
@@ -146,37 +120,27 @@ module tb_aut #(
   end
 
   // done reports, with the whole destination compared at the report
-  int done_ready_percent = 70;
-
   always @(posedge clk) begin
-    u_unit.m_done_ready <= ($urandom_range(1, 100) <= done_ready_percent);
-    if (!rst && u_unit.m_done_valid && u_unit.m_done_ready) begin
-      dones++;
-      if (flights.size() == 0) begin
-        check(0, "done report with nothing in flight");
-      end else begin
-        flight_t flight;
-        flight = flights.pop_front();
-        check(u_unit.m_done_slot == flight.slot, $sformatf(
-              "done slot %0d, expected %0d", u_unit.m_done_slot, flight.slot));
-        check(u_unit.m_done_status == flight.status, $sformatf(
-              "slot %0d status %0h, expected %0h", flight.slot, u_unit.m_done_status,
-              flight.status));
-        check(flight.writes == ((flight.status == `DBF_ST_OK) ? flight.rows : 0), $sformatf(
-              "slot %0d: %0d row writes before its report, expected %0d",
-              flight.slot, flight.writes, flight.rows));
-        for (int r = 0; r < flight.rows; r++) begin
-          int row;
-          row = flight.dst_first * ROWS_PER_BUFFER + r;
-          for (int b = 0; b < LANES; b++) begin
-            check(u_spm.mem[row][b] == expected_mem[row][b], $sformatf(
-                  "slot %0d row %0d lane %0d: seen %0d expected %0d",
-                  flight.slot, r, b, u_spm.mem[row][b], expected_mem[row][b]));
-          end
-          owner.delete(row);
+    bit taken;
+    u_driver.done_ready_edge();
+    u_driver.done_edge(taken);
+    if (taken) begin
+      flight_t flight;
+      flight = flights.pop_front();
+      check(flight.writes == ((flight.status == `DBF_ST_OK) ? flight.rows : 0), $sformatf(
+            "slot %0d: %0d row writes before its report, expected %0d",
+            flight.slot, flight.writes, flight.rows));
+      for (int r = 0; r < flight.rows; r++) begin
+        int row;
+        row = flight.dst_first * ROWS_PER_BUFFER + r;
+        for (int b = 0; b < LANES; b++) begin
+          check(u_spm.mem[row][b] == expected_mem[row][b], $sformatf(
+                "slot %0d row %0d lane %0d: seen %0d expected %0d",
+                flight.slot, r, b, u_spm.mem[row][b], expected_mem[row][b]));
         end
-        for (int r = 0; r < flight.rows; r++) owner.delete(flight.src_first * ROWS_PER_BUFFER + r);
+        owner.delete(row);
       end
+      for (int r = 0; r < flight.rows; r++) owner.delete(flight.src_first * ROWS_PER_BUFFER + r);
     end
   end
 
@@ -335,29 +299,22 @@ module tb_aut #(
 
   // issue driver: offers an instruction once nothing in flight shares its buffers
   instr_t pending[$];
-  int next_slot = 0;
-
-  bit offer_at_release = 0;
 
   always @(posedge clk) begin
-    if (rst) begin
-      if (!offer_at_release) u_unit.s_issue_valid <= 1'b0;
-    end else if (!u_unit.s_issue_valid || u_unit.s_issue_ready) begin
-      u_unit.s_issue_valid <= 1'b0;
-      if (pending.size() != 0 && !conflicts(pending[0])) begin
-        instr_t instr;
-        instr = pending.pop_front();
-        prepare(instr, next_slot);
-        u_unit.issue(encode(instr), next_slot, 1'b0, 1'b0);
-        next_slot = (next_slot + 1) % 64;
-      end
+    bit taken;
+    bit free;
+    u_driver.issue_edge(taken, free);
+    if (free && pending.size() != 0 && !conflicts(pending[0])) begin
+      instr_t instr;
+      instr = pending.pop_front();
+      prepare(instr, u_driver.next_slot);
+      u_driver.offer(encode(instr), expected_status(instr), 1'b0, 1'b0);
     end
   end
 
   task automatic wait_idle(input int limit);
     int waited = 0;
-    while ((pending.size() != 0 || flights.size() != 0 || u_unit.s_issue_valid)
-           && waited < limit) begin
+    while ((pending.size() != 0 || u_driver.busy()) && waited < limit) begin
       @(posedge clk);
       waited++;
     end
@@ -367,7 +324,7 @@ module tb_aut #(
   task automatic set_pressure(int percent);
     u_spm.read_grant_percent = percent;
     u_spm.write_grant_percent = percent;
-    done_ready_percent  = percent;
+    u_driver.done_ready_percent = percent;
   endtask
 
   task automatic random_phase(input int count, input int pressure);
@@ -443,6 +400,7 @@ module tb_aut #(
     pending.delete();
     flights.delete();
     owner.delete();
+    u_driver.clear();
   endtask
 
   initial begin
@@ -472,14 +430,13 @@ module tb_aut #(
     begin
       instr_t instr;
       instr = random_instr();
-      offer_at_release = 1;
-      prepare(instr, next_slot);
+      u_driver.hold_offer = 1;
+      prepare(instr, u_driver.next_slot);
       rst <= 1'b0;
-      u_unit.issue(encode(instr), next_slot, 1'b0, 1'b0);
-      next_slot = (next_slot + 1) % 64;
+      u_driver.offer(encode(instr), expected_status(instr), 1'b0, 1'b0);
     end
     @(posedge clk);
-    offer_at_release = 0;
+    u_driver.hold_offer = 0;
     check(u_unit.s_issue_valid && !rst, "no instruction offered in the first cycle after reset");
     wait_idle(100000);
     random_phase(20, 70);
@@ -495,7 +452,7 @@ module tb_aut #(
     check(writes_seen == writes_expected, $sformatf(
           "%0d writes seen, %0d expected", writes_seen, writes_expected));
     $display("aut L=%0d: %0d checks, %0d errors, %0d instructions done", LANES, checks, errors,
-             dones);
+             u_driver.dones);
     if (errors != 0 || checks == 0) $fatal(1, "aut test failed");
     $finish;
   end

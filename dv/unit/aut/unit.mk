@@ -2,7 +2,8 @@ TESTS += aut_reduced aut_full
 
 AUT_SRCS := $(shell grep -hv '^+' rtl/common/common.f rtl/aut/aut.f 2>/dev/null)
 AUT_TB_DEPS := rtl/common/common.f rtl/aut/aut.f $(AUT_SRCS) dv/checkers/dbf_lib_sva.sv dv/checkers/dbf_aut_sva.sv \
-	dv/unit/common/tb_unit.f $(shell cat dv/unit/common/tb_unit.f) dv/unit/aut/tb_aut.sv \
+	dv/unit/common/tb_unit.f $(shell cat dv/unit/common/tb_unit.f) \
+	dv/unit/common/tb_unit_ports.svh dv/unit/aut/tb_aut.sv \
 	dv/unit/aut/aut.vlt
 
 # aut_<size>: lanes, bank depth, random instructions, seeds
@@ -11,7 +12,7 @@ result-$(1): $(BUILD)/$(1)/sim
 
 $(BUILD)/$(1)/sim: $(AUT_TB_DEPS)
 	mkdir -p $(BUILD)
-	$$(VERILATOR_SIM) -j 2 --top-module tb_aut -GLANES=$(2) -GBANK_DEPTH=$(3) \
+	$$(VERILATOR_SIM) -j 2 --top-module tb_aut -Idv/unit/common -GLANES=$(2) -GBANK_DEPTH=$(3) \
 		-GRANDOM_INSTRUCTIONS=$(4) dv/unit/aut/aut.vlt -f rtl/common/common.f -f rtl/aut/aut.f \
 		dv/checkers/dbf_lib_sva.sv dv/checkers/dbf_aut_sva.sv -f dv/unit/common/tb_unit.f dv/unit/aut/tb_aut.sv \
 		--Mdir $(BUILD)/$(1) -o sim >$(BUILD)/$(1).build.log 2>&1 \

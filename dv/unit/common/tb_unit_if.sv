@@ -44,7 +44,6 @@ interface tb_unit_if #(
   logic [LOG_L-1:0] m_wr_req_c;
   logic [LANES-1:0] m_wr_req_mask;
   logic [DATA_W-1:0] m_wr_req_data;
-  logic m_wake;
 
   // chained rows
   logic s_chain_valid;
@@ -64,15 +63,35 @@ interface tb_unit_if #(
   logic [31:0] lookup_mu;
   logic lookup_loaded;
 
-  // an instruction offered from the next rising edge
-  task automatic issue(input logic [`DBF_INSTR_W-1:0] instr, input int slot, input bit chain_in,
-                       input bit chain_out);
-    s_issue_valid <= 1'b1;
-    s_issue_instr <= instr;
-    s_issue_slot <= 6'(slot);
-    s_issue_chain_in <= chain_in;
-    s_issue_chain_out <= chain_out;
-  endtask
+  modport control(
+      input clk,
+      input rst,
+      output s_issue_valid,
+      input s_issue_ready,
+      output s_issue_instr,
+      output s_issue_slot,
+      output s_issue_chain_in,
+      output s_issue_chain_out,
+      input m_done_valid,
+      output m_done_ready,
+      input m_done_slot,
+      input m_done_status
+  );
+
+  modport chain(
+      input clk,
+      input rst,
+      input m_done_valid,
+      input m_done_ready,
+      output s_chain_valid,
+      input s_chain_ready,
+      output s_chain_data,
+      output s_chain_last,
+      input m_chain_valid,
+      output m_chain_ready,
+      input m_chain_data,
+      input m_chain_last
+  );
 
   modport scratchpad(
       input clk,

@@ -8,13 +8,13 @@ package tb_unit_pkg;
   int checks = 0;
   int errors = 0;
 
-  task automatic check(input bit condition, input string what);
+  function automatic void check(input bit condition, input string what);
     checks++;
     if (!condition) begin
       errors++;
       if (errors < 20) $display("[%0t] %s", $time, what);
     end
-  endtask
+  endfunction
 
   // modulus table
   function automatic word_t random_odd(word_t low, word_t high);

@@ -1,4 +1,5 @@
 `include "dbf_defs.vh"
+`include "tb_unit_ports.svh"
 
 module tb_ewu #(
     parameter int LANES = 16,
@@ -30,48 +31,29 @@ module tb_ewu #(
       .rst(rst)
   );
 
+  // unit clock, stopped like the cluster's gate once nothing is in flight
+  bit   gate_when_idle = 0;
+  logic unit_clock_enable;
+  logic unit_clk;
+
+  dbf_clock_gate u_gate (
+      .clk_in(clk),
+      .enable(unit_clock_enable),
+      .test_enable(1'b0),
+      .clk_out(unit_clk)
+  );
+
   dbf_ewu #(
       .LANES(LANES),
       .BANK_DEPTH(BANK_DEPTH)
   ) u_dut (
-      .clk(clk),
+      .clk(unit_clk),
       .rst(rst),
-      .s_issue_valid(u_unit.s_issue_valid),
-      .s_issue_ready(u_unit.s_issue_ready),
-      .s_issue_instr(u_unit.s_issue_instr),
-      .s_issue_slot(u_unit.s_issue_slot),
+      `TB_UNIT_ISSUE_PORTS(u_unit),
       .s_issue_chain_in(u_unit.s_issue_chain_in),
       .s_issue_chain_out(u_unit.s_issue_chain_out),
-      .m_done_valid(u_unit.m_done_valid),
-      .m_done_ready(u_unit.m_done_ready),
-      .m_done_slot(u_unit.m_done_slot),
-      .m_done_status(u_unit.m_done_status),
-      .m_rd_req_valid(u_unit.m_rd_req_valid),
-      .m_rd_req_ready(u_unit.m_rd_req_ready),
-      .m_rd_req_row(u_unit.m_rd_req_row),
-      .m_rd_req_mode(u_unit.m_rd_req_mode),
-      .m_rd_req_k(u_unit.m_rd_req_k),
-      .m_rd_req_c(u_unit.m_rd_req_c),
-      .m_rd_req_boost(u_unit.m_rd_req_boost),
-      .s_rd_rsp_valid(u_unit.s_rd_rsp_valid),
-      .s_rd_rsp_data(u_unit.s_rd_rsp_data),
-      .m_wr_req_valid(u_unit.m_wr_req_valid),
-      .m_wr_req_ready(u_unit.m_wr_req_ready),
-      .m_wr_req_row(u_unit.m_wr_req_row),
-      .m_wr_req_mode(u_unit.m_wr_req_mode),
-      .m_wr_req_k(u_unit.m_wr_req_k),
-      .m_wr_req_c(u_unit.m_wr_req_c),
-      .m_wr_req_mask(u_unit.m_wr_req_mask),
-      .m_wr_req_data(u_unit.m_wr_req_data),
-      .m_wake(u_unit.m_wake),
-      .s_chain_valid(u_unit.s_chain_valid),
-      .s_chain_ready(u_unit.s_chain_ready),
-      .s_chain_data(u_unit.s_chain_data),
-      .s_chain_last(u_unit.s_chain_last),
-      .m_chain_valid(u_unit.m_chain_valid),
-      .m_chain_ready(u_unit.m_chain_ready),
-      .m_chain_data(u_unit.m_chain_data),
-      .m_chain_last(u_unit.m_chain_last),
+      `TB_UNIT_SPM_PORTS(u_unit),
+      `TB_UNIT_CHAIN_PORTS(u_unit),
       .lookup_index(u_unit.lookup_index),
       .lookup_q(u_unit.lookup_q),
       .lookup_mu(u_unit.lookup_mu),
@@ -113,6 +95,14 @@ module tb_ewu #(
       .unit(u_unit)
   );
 
+  tb_unit_driver u_driver (.unit(u_unit));
+
+  tb_unit_chain #(.LANES(LANES)) u_chain (.unit(u_unit));
+
+  // read grants withheld in bursts
+  int read_hold_percent = 0;
+  int read_hold_left = 0;
+
   always @(posedge clk) cycle <= cycle + 1;
 
   always @(posedge clk) begin
@@ -123,6 +113,12 @@ module tb_ewu #(
       last_read_cycle = cycle;
     end
     u_spm.clock_edge();
+    if (read_hold_left > 0) begin
+      read_hold_left--;
+      u_unit.m_rd_req_ready <= 1'b0;
+    end else if (read_hold_percent > 0 && $urandom_range(1, 100) <= read_hold_percent) begin
+      read_hold_left = $urandom_range(1, 40);
+    end
   end
 
   // in-flight bookkeeping
@@ -137,11 +133,6 @@ module tb_ewu #(
 
   flight_t flights[$];
   int owner[int];
-  typedef struct {
-    int slot;
-    int status;
-  } done_t;
-  done_t done_expected[$];
 
   function automatic int find_flight(int slot);
     foreach (flights[i]) if (flights[i].slot == slot) return i;
@@ -177,89 +168,30 @@ module tb_ewu #(
     end
   end
 
-  // chain input producer
-  typedef struct {
-    row_t data;
-    bit   last;
-  } chain_row_t;
-  chain_row_t chain_in_rows[$];
-  chain_row_t chain_out_rows[$];
-  bit chain_out_check[$];
-  int chain_valid_percent = 70;
-  int chain_ready_percent = 70;
+  // chained rows in and out
+  always @(posedge clk) u_chain.in_edge();
 
-  always @(posedge clk) begin
-    if (rst) begin
-      u_unit.s_chain_valid <= 1'b0;
-    end else begin
-      if (u_unit.s_chain_valid && u_unit.s_chain_ready) void'(chain_in_rows.pop_front());
-      if (!u_unit.s_chain_valid || u_unit.s_chain_ready) begin
-        if (chain_in_rows.size() > 0 && $urandom_range(1, 100) <= chain_valid_percent) begin
-          u_unit.s_chain_valid <= 1'b1;
-          for (int b = 0; b < LANES; b++) u_unit.s_chain_data[32*b+:32] <= chain_in_rows[0].data[b];
-          u_unit.s_chain_last <= chain_in_rows[0].last;
-        end else begin
-          u_unit.s_chain_valid <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // chain output consumer
-  always @(posedge clk) begin
-    u_unit.m_chain_ready <= ($urandom_range(1, 100) <= chain_ready_percent);
-    if (!rst && u_unit.m_chain_valid && u_unit.m_chain_ready) begin
-      if (chain_out_rows.size() == 0) begin
-        check(0, "chain row with none expected");
-      end else begin
-        chain_row_t expected;
-        bit compare;
-        expected = chain_out_rows.pop_front();
-        compare  = chain_out_check.pop_front();
-        check(u_unit.m_chain_last == expected.last, "chain output last flag");
-        if (compare) begin
-          for (int b = 0; b < LANES; b++) begin
-            check(u_unit.m_chain_data[32*b+:32] == expected.data[b], $sformatf(
-                  "chain lane %0d: seen %0d expected %0d",
-                  b,
-                  u_unit.m_chain_data[32*b+:32],
-                  expected.data[b]
-                  ));
-          end
-        end
-      end
-    end
-  end
+  always @(posedge clk) u_chain.out_edge();
 
   // done reports
-  int done_ready_percent = 70;
-  int dones = 0;
-
   always @(posedge clk) begin
-    u_unit.m_done_ready <= ($urandom_range(1, 100) <= done_ready_percent);
-    if (!rst && u_unit.m_done_valid && u_unit.m_done_ready) begin
-      dones++;
-      if (done_expected.size() == 0) begin
-        check(0, "done report with nothing in flight");
-      end else begin
-        done_t expected;
-        int index;
-        expected = done_expected.pop_front();
-        index = find_flight(u_unit.m_done_slot);
-        check(u_unit.m_done_slot == expected.slot, $sformatf(
-              "done slot %0d, expected %0d", u_unit.m_done_slot, expected.slot));
-        check(u_unit.m_done_status == expected.status, $sformatf(
-              "done status %0h, expected %0h", u_unit.m_done_status, expected.status));
-        if (index >= 0) begin
-          check(flights[index].writes_left == 0, "done before the last write was granted");
-          for (int s = 0; s < 5; s++) begin
-            if (flights[index].used[s] && (s == 2 || s == 4)) begin
-              for (int r = 0; r < flights[index].span[s] * ROWS_PER_BUFFER; r++)
-              owner.delete(flights[index].first[s] * ROWS_PER_BUFFER + r);
-            end
+    bit taken;
+    u_driver.done_ready_edge();
+    u_driver.done_edge(taken);
+    if (taken) begin
+      automatic int slot = u_driver.last_report.slot;
+      automatic int index = find_flight(u_unit.m_done_slot);
+      check(!u_chain.holds(slot), $sformatf(
+            "slot %0d reported before its last chained row left", slot));
+      if (index >= 0) begin
+        check(flights[index].writes_left == 0, "done before the last write was granted");
+        for (int s = 0; s < 5; s++) begin
+          if (flights[index].used[s] && (s == 2 || s == 4)) begin
+            for (int r = 0; r < flights[index].span[s] * ROWS_PER_BUFFER; r++)
+            owner.delete(flights[index].first[s] * ROWS_PER_BUFFER + r);
           end
-          flights.delete(index);
         end
+        flights.delete(index);
       end
     end
   end
@@ -286,7 +218,6 @@ module tb_ewu #(
   localparam int SLOT_C = 3;
   localparam int SLOT_D1 = 4;
 
-  int next_slot = 0;
   int chain_percent = 15;
   int error_percent = 10;
 
@@ -314,6 +245,9 @@ module tb_ewu #(
     return $urandom_range(0, (BUFFERS - span) / span) * span;
   endfunction
 
+  // This generator is inlined at every call, so every loop around a call carries
+  // unroll_disable. An unrolled loop would copy the generator once per pass and
+  // leave the C++ compiler one function of several hundred thousand lines.
   function automatic instr_t random_instr(bit allow_chain);
     instr_t instr;
     int span;
@@ -457,7 +391,7 @@ module tb_ewu #(
   endfunction
 
   // fill the sources, compute the expected rows and note the destinations
-  task automatic prepare(instr_t instr, int slot);
+  task automatic prepare(input instr_t instr, input int slot, output int status);
     int rows = 1 << (instr.logn - LOG_L);
     word_t q = modulus[instr.mod_index];
     word_t p = modulus[instr.drop_index];
@@ -467,7 +401,6 @@ module tb_ewu #(
         || ((instr.opcode == `DBF_OP_SMUL || instr.opcode == `DBF_OP_RESCALE) && instr.imm >= q);
     int chain_slot = (instr.csel == 2) ? SLOT_C : instr.csel;
     flight_t flight;
-    done_t done;
 
     if (!opcode_count.exists(instr.opcode)) opcode_count[instr.opcode] = 0;
     opcode_count[instr.opcode]++;
@@ -494,12 +427,11 @@ module tb_ewu #(
         word_t bound = slot_bound(instr, s, p, q);
         if (!instr.reads[s]) continue;
         if (instr.chain_in && s == chain_slot) begin
-          chain_row_t chain_row;
+          row_t chain_row;
           for (int b = 0; b < LANES; b++)
-          chain_row.data[b] = operand_word(bound, rescale && s == SLOT_B);
-          chain_row.last = (r == rows - 1);
-          chain_in_rows.push_back(chain_row);
-          operand[s] = chain_row.data;
+          chain_row[b] = operand_word(bound, rescale && s == SLOT_B);
+          u_chain.add_input(chain_row, r == rows - 1);
+          operand[s] = chain_row;
         end else if (!filled[s]) begin
           // sources sharing a buffer get words below every bound of theirs
           for (int t = s + 1; t < 5; t++) begin
@@ -548,11 +480,7 @@ module tb_ewu #(
       end
 
       if (instr.chain_out) begin
-        chain_row_t chain_row;
-        chain_row.data = result0;
-        chain_row.last = (r == rows - 1);
-        chain_out_rows.push_back(chain_row);
-        chain_out_check.push_back(!error);
+        u_chain.add_output(result0, r == rows - 1, !error, slot);
       end else if (!error) begin
         for (int s = 0; s < 5; s++) begin
           int row = instr.buffer[s] * ROWS_PER_BUFFER + r;
@@ -565,9 +493,7 @@ module tb_ewu #(
       end
     end
     flights.push_back(flight);
-    done.slot   = slot;
-    done.status = unloaded ? `DBF_ST_MOD_NOT_LOADED : error ? `DBF_ST_ILLEGAL_FIELD : `DBF_ST_OK;
-    done_expected.push_back(done);
+    status = unloaded ? `DBF_ST_MOD_NOT_LOADED : error ? `DBF_ST_ILLEGAL_FIELD : `DBF_ST_OK;
   endtask
 
   // issue driver: offers an instruction once nothing in flight shares its buffers
@@ -575,36 +501,36 @@ module tb_ewu #(
   bit pending_chain_allowed = 1;
 
   always @(posedge clk) begin
-    if (rst) begin
-      u_unit.s_issue_valid <= 1'b0;
-    end else if (!u_unit.s_issue_valid || u_unit.s_issue_ready) begin
-      u_unit.s_issue_valid <= 1'b0;
-      if (pending.size() != 0 && !conflicts(pending[0])) begin
-        instr_t instr;
-        instr = pending.pop_front();
-        prepare(instr, next_slot);
-        u_unit.issue(encode(instr), next_slot, instr.chain_in, instr.chain_out);
-        next_slot = (next_slot + 1) % 64;
-      end
+    bit taken;
+    bit free;
+    u_driver.issue_edge(taken, free);
+    if (free && pending.size() != 0 && !conflicts(pending[0])) begin
+      instr_t instr;
+      int status;
+      instr = pending.pop_front();
+      prepare(instr, u_driver.next_slot, status);
+      u_driver.offer(encode(instr), status, instr.chain_in, instr.chain_out);
     end
   end
 
+  always @(negedge clk) unit_clock_enable <= rst || !gate_when_idle || u_driver.busy();
+
   task automatic wait_idle(input int limit);
     int waited = 0;
-    while ((pending.size() != 0 || flights.size() != 0 || u_unit.s_issue_valid
-            || chain_in_rows.size() != 0 || chain_out_rows.size() != 0) && waited < limit) begin
+    while ((pending.size() != 0 || u_driver.busy() || u_chain.busy()) && waited < limit) begin
       @(posedge clk);
       waited++;
     end
     check(waited < limit, "unit did not drain");
+    if (waited >= limit) $fatal(1, "ewu test stopped: unit did not drain");
   endtask
 
   task automatic set_pressure(int percent);
     u_spm.read_grant_percent = percent;
     u_spm.write_grant_percent = percent;
-    chain_valid_percent = percent;
-    chain_ready_percent = percent;
-    done_ready_percent = percent;
+    u_chain.valid_percent = percent;
+    u_chain.ready_percent = percent;
+    u_driver.done_ready_percent = percent;
   endtask
 
   // back-to-back stream of one kind at full grant rate, reads per cycle measured
@@ -623,6 +549,7 @@ module tb_ewu #(
     wait_idle(100000);
     reads_before = u_spm.read_grants;
     first_read_cycle = -1;
+    /*verilator unroll_disable*/
     for (int n = 0; n < count; n++) begin
       instr_t instr;
       do
@@ -646,6 +573,7 @@ module tb_ewu #(
   task automatic random_phase(input int count, input int pressure);
     set_pressure(pressure);
     error_percent = 10;
+    /*verilator unroll_disable*/
     for (int n = 0; n < count; n++) pending.push_back(random_instr(1));
     wait_idle(400000);
   endtask
@@ -656,6 +584,7 @@ module tb_ewu #(
     set_pressure(70);
     error_percent  = 0;
     corner_percent = 60;
+    /*verilator unroll_disable*/
     for (int n = 0; n < count; n++) begin
       instr_t instr;
       instr = random_instr(1);
@@ -681,6 +610,7 @@ module tb_ewu #(
     set_pressure(70);
     error_percent = 0;
     largest_products = 1;
+    /*verilator unroll_disable*/
     for (int n = 0; n < count; n++) begin
       instr_t instr;
       instr = random_instr(1);
@@ -693,14 +623,103 @@ module tb_ewu #(
     largest_products = 0;
   endtask
 
+  // a chained instruction whose last row waits at the chain output while the unit has nothing
+  // else to do
+  task automatic chain_hold_phase();
+    instr_t instr;
+    set_pressure(100);
+    wait_idle(100000);
+    do instr = random_instr(0); while (instr.opcode == `DBF_OP_KSIP);
+    instr.logn = LOGN_MIN;
+    instr.chain_out = 1;
+    gate_when_idle = 1;
+    pending.push_back(instr);
+    u_chain.hold_last(1 << (instr.logn - LOG_L), 200, 10000);
+    wait_idle(10000);
+    gate_when_idle = 0;
+  endtask
+
+  // distinct buffers, then one source moved onto one destination
+  function automatic instr_t alias_instr(bit [7:0] opcode, bit acc, int source, int destination);
+    instr_t instr;
+    int span;
+    do
+    instr = random_instr(0);
+    while (instr.opcode != opcode || (opcode == `DBF_OP_KSIP && instr.acc != acc));
+    span = 1 << (instr.logn - LOGN_MIN);
+    for (int s = 0; s < 5; s++) begin
+      bit taken;
+      do begin
+        instr.buffer[s] = random_buffer(span);
+        taken = 0;
+        for (int t = 0; t < s; t++) taken |= (instr.buffer[t] == instr.buffer[s]);
+      end while (taken);
+    end
+    if (source >= 0) instr.buffer[source] = instr.buffer[destination];
+    return instr;
+  endfunction
+
+  // Sources equal to a destination of their own instruction, while read grants
+  // are withheld for up to 40 cycles. A burst longer than the lanes lets a row's
+  // write reach the scratchpad ahead of a late read of the same row.
+  task automatic alias_phase(input int count);
+    bit [7:0] opcodes[6] = '{
+        `DBF_OP_ADD,
+        `DBF_OP_SUB,
+        `DBF_OP_MUL,
+        `DBF_OP_MAC,
+        `DBF_OP_RESCALE,
+        `DBF_OP_KSIP
+    };
+    set_pressure(70);
+    error_percent = 0;
+    read_hold_percent = 8;
+
+    // every source on every destination
+    /*verilator unroll_disable*/
+    foreach (opcodes[o]) begin
+      /*verilator unroll_disable*/
+      for (int acc = 0; acc < 2; acc++) begin
+        instr_t shape;
+        if (acc == 1 && opcodes[o] != `DBF_OP_KSIP) continue;
+        shape = alias_instr(opcodes[o], acc[0], -1, 0);
+        /*verilator unroll_disable*/
+        for (int source = 0; source < 5; source++) begin
+          if (source == SLOT_D0 || source == SLOT_D1 || !shape.reads[source]) continue;
+          /*verilator unroll_disable*/
+          for (int destination = 0; destination < 5; destination++) begin
+            if (!shape.writes[destination]) continue;
+            /*verilator unroll_disable*/
+            for (int n = 0; n < 3; n++)
+            pending.push_back(alias_instr(opcodes[o], acc[0], source, destination));
+          end
+        end
+      end
+    end
+
+    // several sources at once
+    /*verilator unroll_disable*/
+    for (int n = 0; n < count; n++) begin
+      instr_t instr;
+      instr = alias_instr(opcodes[$urandom_range(0, 5)], $urandom_range(0, 1), -1, 0);
+      for (int s = 0; s < 5; s++) begin
+        if (s == SLOT_D0 || s == SLOT_D1 || !instr.reads[s]) continue;
+        if ($urandom_range(0, 1) == 0) continue;
+        instr.buffer[s] = (instr.writes[SLOT_D1] && $urandom_range(0, 1) == 1) ?
+            instr.buffer[SLOT_D1] : instr.buffer[SLOT_D0];
+      end
+      pending.push_back(instr);
+    end
+    wait_idle(400000);
+    read_hold_percent = 0;
+  endtask
+
   task automatic clear_books();
     pending.delete();
     flights.delete();
     owner.delete();
-    done_expected.delete();
-    chain_in_rows.delete();
-    chain_out_rows.delete();
-    chain_out_check.delete();
+    u_driver.clear();
+    u_chain.clear();
   endtask
 
   initial begin
@@ -713,6 +732,16 @@ module tb_ewu #(
     repeat (4) @(posedge clk);
     rst <= 1'b0;
 
+    if ($test$plusargs("alias_only")) begin
+      alias_phase(RANDOM_INSTRUCTIONS / 8);
+      check(writes_seen == writes_expected, $sformatf(
+            "%0d writes seen, %0d expected", writes_seen, writes_expected));
+      $display("ewu L=%0d aliased operands: %0d checks, %0d errors, %0d instructions done", LANES,
+               checks, errors, u_driver.dones);
+      if (errors != 0 || checks == 0) $fatal(1, "ewu test failed");
+      $finish;
+    end
+
     random_phase(RANDOM_INSTRUCTIONS / 2, 70);
     random_phase(RANDOM_INSTRUCTIONS / 4, 35);
     random_phase(RANDOM_INSTRUCTIONS / 4, 100);
@@ -721,6 +750,7 @@ module tb_ewu #(
 
     // reset in mid-traffic, then an instruction in the first cycle after it
     set_pressure(70);
+    /*verilator unroll_disable*/
     for (int n = 0; n < 12; n++) pending.push_back(random_instr(1));
     repeat (60) @(posedge clk);
     rst <= 1'b1;
@@ -731,11 +761,13 @@ module tb_ewu #(
     rst <= 1'b0;
     @(posedge clk);
     wait_idle(100000);
+    /*verilator unroll_disable*/
     for (int n = 0; n < 20; n++) pending.push_back(random_instr(1));
     wait_idle(400000);
 
     // chained KSIP whose slot frees before its last beat, then a chained SMUL
     set_pressure(70);
+    /*verilator unroll_disable*/
     for (int n = 0; n < 8; n++) begin
       instr_t instr;
       do instr = random_instr(0); while (instr.opcode != `DBF_OP_KSIP);
@@ -752,7 +784,8 @@ module tb_ewu #(
     // a chained KSIP on SRC2 writes no row before its first chained row, since
     // its DST0 may be the buffer that the producer is still reading
     set_pressure(100);
-    chain_valid_percent = 0;
+    u_chain.valid_percent = 0;
+    /*verilator unroll_disable*/
     for (int n = 0; n < 2; n++) begin
       instr_t instr;
       int writes_before;
@@ -764,13 +797,16 @@ module tb_ewu #(
       pending.push_back(instr);
       repeat (200) @(posedge clk);
       check(writes_seen == writes_before, "chained KSIP wrote before its first chained row");
-      chain_valid_percent = 100;
+      u_chain.valid_percent = 100;
       wait_idle(100000);
-      chain_valid_percent = 0;
+      u_chain.valid_percent = 0;
     end
     set_pressure(70);
 
+    chain_hold_phase();
+
     // a modulus that is not loaded, which decode normally catches first
+    /*verilator unroll_disable*/
     for (int n = 0; n < 6; n++) begin
       instr_t instr;
       instr = random_instr(1);
@@ -778,6 +814,8 @@ module tb_ewu #(
       pending.push_back(instr);
     end
     wait_idle(100000);
+
+    alias_phase(RANDOM_INSTRUCTIONS / 8);
 
     measure(`DBF_OP_ADD, 1'b0, "ADD", 0.5);
     measure(`DBF_OP_KSIP, 1'b1, "KSIP accumulate", 0.2);
@@ -796,7 +834,7 @@ module tb_ewu #(
     check(writes_seen == writes_expected, $sformatf(
           "%0d writes seen, %0d expected", writes_seen, writes_expected));
     $display("ewu L=%0d: %0d checks, %0d errors, %0d instructions done", LANES, checks, errors,
-             dones);
+             u_driver.dones);
     if (errors != 0 || checks == 0) $fatal(1, "ewu test failed");
     $finish;
   end

@@ -3,6 +3,7 @@ TESTS += ewu_reduced ewu_full
 EWU_SRCS := $(shell grep -hv '^+' rtl/common/common.f rtl/ewu/ewu.f 2>/dev/null)
 EWU_TB_DEPS := rtl/common/common.f rtl/ewu/ewu.f $(EWU_SRCS) dv/checkers/dbf_lib_sva.sv \
 	dv/checkers/dbf_ewu_sva.sv dv/unit/common/tb_unit.f $(shell cat dv/unit/common/tb_unit.f) \
+	dv/unit/common/tb_unit_ports.svh \
 	dv/unit/ewu/tb_ewu.sv dv/unit/ewu/ewu.vlt
 
 # ewu_<size>: lanes, bank depth, random instructions, seeds
@@ -11,7 +12,7 @@ result-$(1): $(BUILD)/$(1)/sim
 
 $(BUILD)/$(1)/sim: $(EWU_TB_DEPS)
 	mkdir -p $(BUILD)
-	$$(VERILATOR_SIM) -j 2 --top-module tb_ewu -GLANES=$(2) -GBANK_DEPTH=$(3) \
+	$$(VERILATOR_SIM) -j 2 --top-module tb_ewu -Idv/unit/common -GLANES=$(2) -GBANK_DEPTH=$(3) \
 		-GRANDOM_INSTRUCTIONS=$(4) dv/unit/ewu/ewu.vlt -f rtl/common/common.f -f rtl/ewu/ewu.f \
 		dv/checkers/dbf_lib_sva.sv dv/checkers/dbf_ewu_sva.sv -f dv/unit/common/tb_unit.f \
 		dv/unit/ewu/tb_ewu.sv \
@@ -25,3 +26,11 @@ endef
 
 $(eval $(call ewu_unit_test,ewu_reduced,16,256,400,1 2 3 4 5 6 7 8))
 $(eval $(call ewu_unit_test,ewu_full,256,32768,100,1))
+
+# operands equal to a destination, under bursts of withheld read grants
+TESTS += ewu_alias
+result-ewu_alias: $(BUILD)/ewu_reduced/sim
+
+.PHONY: test-ewu_alias
+test-ewu_alias: $(BUILD)/ewu_reduced/sim
+	set -e; for seed in 1 2 3 4 5 6 7 8; do $(BUILD)/ewu_reduced/sim $(COVERAGE_RUN) +seed=$$seed +alias_only; done

@@ -1,4 +1,5 @@
 `include "dbf_defs.vh"
+`include "tb_unit_ports.svh"
 
 module tb_kxu #(
     parameter int LANES = 16,
@@ -54,43 +55,15 @@ module tb_kxu #(
   ) u_dut (
       .clk(clk),
       .rst(rst),
-      .s_issue_valid(u_unit.s_issue_valid),
-      .s_issue_ready(u_unit.s_issue_ready),
-      .s_issue_instr(u_unit.s_issue_instr),
-      .s_issue_slot(u_unit.s_issue_slot),
+      `TB_UNIT_ISSUE_PORTS(u_unit),
       .s_issue_chain_in(1'b0),
       .s_issue_chain_out(u_unit.s_issue_chain_out),
-      .m_done_valid(u_unit.m_done_valid),
-      .m_done_ready(u_unit.m_done_ready),
-      .m_done_slot(u_unit.m_done_slot),
-      .m_done_status(u_unit.m_done_status),
-      .m_rd_req_valid(u_unit.m_rd_req_valid),
-      .m_rd_req_ready(u_unit.m_rd_req_ready),
-      .m_rd_req_row(u_unit.m_rd_req_row),
-      .m_rd_req_mode(u_unit.m_rd_req_mode),
-      .m_rd_req_k(u_unit.m_rd_req_k),
-      .m_rd_req_c(u_unit.m_rd_req_c),
-      .m_rd_req_boost(u_unit.m_rd_req_boost),
-      .s_rd_rsp_valid(u_unit.s_rd_rsp_valid),
-      .s_rd_rsp_data(u_unit.s_rd_rsp_data),
-      .m_wr_req_valid(u_unit.m_wr_req_valid),
-      .m_wr_req_ready(u_unit.m_wr_req_ready),
-      .m_wr_req_row(u_unit.m_wr_req_row),
-      .m_wr_req_mode(u_unit.m_wr_req_mode),
-      .m_wr_req_k(u_unit.m_wr_req_k),
-      .m_wr_req_c(u_unit.m_wr_req_c),
-      .m_wr_req_mask(u_unit.m_wr_req_mask),
-      .m_wr_req_data(u_unit.m_wr_req_data),
-      .m_wake(u_unit.m_wake),
+      `TB_UNIT_SPM_PORTS(u_unit),
       .m_chain_valid(u_unit.m_chain_valid),
       .m_chain_ready(u_unit.m_chain_ready),
       .m_chain_data(u_unit.m_chain_data),
       .m_chain_last(u_unit.m_chain_last),
-      .lookup_index(u_unit.lookup_index),
-      .lookup_q(u_unit.lookup_q),
-      .lookup_q_inv_neg(u_unit.lookup_q_inv_neg),
-      .lookup_r2(u_unit.lookup_r2),
-      .lookup_loaded(u_unit.lookup_loaded)
+      `TB_UNIT_LOOKUP_PORTS(u_unit)
   );
 
   // modulus table
@@ -138,10 +111,8 @@ module tb_kxu #(
   instr_c issue_queue[$];
   instr_c flights[$];
   instr_c chain_flights[$];
-  int next_slot = 0;
   int next_dst = 0;
   int next_seed = 0;
-  int dones = 0;
   int chain_rows_seen = 0;
   int chain_count = 0;
   int error_count = 0;
@@ -151,7 +122,6 @@ module tb_kxu #(
 
   int issue_percent = 100;
   int chain_percent = 100;
-  int done_percent = 100;
   int chain_choice = 30;
   int error_choice = 5;
 
@@ -176,8 +146,7 @@ module tb_kxu #(
   // place the seed, pick the destination and compute the expected rows
   task automatic prepare(instr_c x);
     int seed_row;
-    x.slot = next_slot;
-    next_slot = (next_slot + 1) % 64;
+    x.slot = u_driver.next_slot;
     x.src_buffer = (SEED_FIRST_ROW / ROWS_PER_BUFFER) + next_seed;
     next_seed = (next_seed + 1) % SEED_BUFFERS;
     x.dst_buffer = next_dst * (LANES / ROWS_PER_BUFFER);
@@ -218,25 +187,25 @@ module tb_kxu #(
 
   task automatic present(instr_c x);
     offer = x;
-    u_unit.issue(encode(x), x.slot, 1'b0, x.chain);
+    u_driver.offer(encode(x), x.error ? `DBF_ST_MOD_NOT_LOADED : `DBF_ST_OK, 1'b0, x.chain);
   endtask
 
   always @(posedge clk) begin
-    if (!rst) begin
-      if (u_unit.s_issue_valid && u_unit.s_issue_ready) begin
-        if (first_take_cycle < 0) first_take_cycle = int'(cycle);
-        flights.push_back(offer);
-        if (offer.chain) chain_flights.push_back(offer);
-        offer = null;
-        u_unit.s_issue_valid <= 1'b0;
-      end
-      if (offer == null && issue_queue.size() > 0 && flights.size() < MAX_OUTSTANDING
-          && $urandom_range(99) < issue_percent) begin
-        instr_c x;
-        x = issue_queue.pop_front();
-        prepare(x);
-        present(x);
-      end
+    bit taken;
+    bit free;
+    u_driver.issue_edge(taken, free);
+    if (taken) begin
+      if (first_take_cycle < 0) first_take_cycle = int'(cycle);
+      flights.push_back(offer);
+      if (offer.chain) chain_flights.push_back(offer);
+      offer = null;
+    end
+    if (free && issue_queue.size() > 0 && flights.size() < MAX_OUTSTANDING
+        && $urandom_range(99) < issue_percent) begin
+      instr_c x;
+      x = issue_queue.pop_front();
+      prepare(x);
+      present(x);
     end
   end
 
@@ -248,6 +217,8 @@ module tb_kxu #(
       .unit(u_unit)
   );
 
+  tb_unit_driver u_driver (.unit(u_unit));
+
   always @(posedge clk) begin
     if (!rst && u_unit.m_rd_req_valid && u_unit.m_rd_req_ready) begin
       check(u_unit.m_rd_req_mode == `DBF_SPM_MODE_ROW && !u_unit.m_rd_req_boost,
@@ -255,7 +226,7 @@ module tb_kxu #(
     end
     u_spm.clock_edge();
     u_unit.m_chain_ready <= ($urandom_range(99) < chain_percent);
-    u_unit.m_done_ready <= ($urandom_range(99) < done_percent);
+    u_driver.done_ready_edge();
   end
 
   // writes land only on rows of a running unchained instruction
@@ -310,36 +281,29 @@ module tb_kxu #(
 
   // done reports in issue order, then the destination
   always @(posedge clk) begin
-    if (!rst && u_unit.m_done_valid && u_unit.m_done_ready) begin
-      if (flights.size() == 0) begin
-        check(0, "done report with nothing issued");
+    bit taken;
+    u_driver.done_edge(taken);
+    if (taken) begin
+      instr_c x;
+      x = flights.pop_front();
+      last_done_cycle = int'(cycle);
+      if (x.chain) begin
+        chain_count++;
+        check(x.chain_rows == x.rows, $sformatf("slot %0d done after %0d of %0d chained rows",
+                                                x.slot, x.chain_rows, x.rows));
       end else begin
-        instr_c x;
-        x = flights.pop_front();
-        dones++;
-        last_done_cycle = int'(cycle);
-        check(u_unit.m_done_slot == 6'(x.slot), $sformatf(
-              "done slot %0d, expected %0d", u_unit.m_done_slot, x.slot));
-        check(u_unit.m_done_status == (x.error ? `DBF_ST_MOD_NOT_LOADED : `DBF_ST_OK), $sformatf(
-              "slot %0d status 0x%02x", x.slot, u_unit.m_done_status));
-        if (x.chain) begin
-          chain_count++;
-          check(x.chain_rows == x.rows, $sformatf("slot %0d done after %0d of %0d chained rows",
-                                                  x.slot, x.chain_rows, x.rows));
-        end else begin
-          check(x.writes == (x.error ? 0 : x.rows), $sformatf(
-                "slot %0d wrote %0d rows", x.slot, x.writes));
-        end
-        if (x.error) error_count++;
-        if (!x.chain && !x.error) begin
-          for (int r = 0; r < x.rows; r++) begin
-            int row;
-            row = x.dst_buffer * ROWS_PER_BUFFER + r;
-            for (int b = 0; b < LANES; b++) begin
-              check(u_spm.mem[row][b] == x.expected[r][b], $sformatf(
-                    "slot %0d q %0d row %0d lane %0d: 0x%08x, expected 0x%08x", x.slot, x.q, r, b,
-                    u_spm.mem[row][b], x.expected[r][b]));
-            end
+        check(x.writes == (x.error ? 0 : x.rows), $sformatf(
+              "slot %0d wrote %0d rows", x.slot, x.writes));
+      end
+      if (x.error) error_count++;
+      if (!x.chain && !x.error) begin
+        for (int r = 0; r < x.rows; r++) begin
+          int row;
+          row = x.dst_buffer * ROWS_PER_BUFFER + r;
+          for (int b = 0; b < LANES; b++) begin
+            check(u_spm.mem[row][b] == x.expected[r][b], $sformatf(
+                  "slot %0d q %0d row %0d lane %0d: 0x%08x, expected 0x%08x", x.slot, x.q, r, b,
+                  u_spm.mem[row][b], x.expected[r][b]));
           end
         end
       end
@@ -351,12 +315,12 @@ module tb_kxu #(
     u_spm.read_grant_percent = percent;
     u_spm.write_grant_percent = percent;
     chain_percent = percent;
-    done_percent = percent;
+    u_driver.done_ready_percent = percent;
   endtask
 
   task automatic wait_idle(int limit);
     int waited = 0;
-    while (issue_queue.size() > 0 || offer != null || flights.size() > 0) begin
+    while (issue_queue.size() > 0 || u_driver.busy()) begin
       @(posedge clk);
       waited++;
       if (waited > limit) begin
@@ -470,15 +434,18 @@ module tb_kxu #(
     issue_queue.delete();
     flights.delete();
     chain_flights.delete();
+    u_driver.clear();
     repeat (3) @(posedge clk);
     begin
       instr_c x;
       x = make_instr(LOGN_MAX, 2, 1'b1);
+      u_driver.hold_offer = 1;
       prepare(x);
       present(x);
       rst <= 1'b0;
     end
     @(negedge clk);
+    u_driver.hold_offer = 0;
     check(u_unit.s_issue_valid && !u_unit.s_issue_ready,
           "first cycle after reset has no offer or takes it");
     wait_idle(100000);
@@ -494,7 +461,7 @@ module tb_kxu #(
     check(chain_count > 0 && error_count > 0, "chained or failed instructions never ran");
     check(rows_written > 0 && chain_rows_seen > 0, "no rows came out");
     $display("kxu L=%0d: %0d checks, %0d errors, %0d instructions done, %0d chained, %0d failed",
-             LANES, checks, errors, dones, chain_count, error_count);
+             LANES, checks, errors, u_driver.dones, chain_count, error_count);
     if (errors != 0 || checks == 0) $fatal(1, "kxu test failed");
     $finish;
   end

@@ -3,6 +3,7 @@ TESTS += kxu_reduced kxu_full
 KXU_SRCS := $(shell grep -hv '^+' rtl/common/common.f rtl/kxu/kxu.f 2>/dev/null)
 KXU_TB_DEPS := rtl/common/common.f rtl/kxu/kxu.f $(KXU_SRCS) dv/checkers/dbf_lib_sva.sv \
 	dv/checkers/dbf_kxu_sva.sv dv/unit/common/tb_unit.f $(shell cat dv/unit/common/tb_unit.f) \
+	dv/unit/common/tb_unit_ports.svh \
 	dv/unit/kxu/tb_kxu.sv dv/unit/kxu/kxu.vlt dv/unit/kxu/kxu_ref.c \
 	dv/model/dbf_keccak.c $(wildcard dv/model/*.h)
 
@@ -19,7 +20,7 @@ $(BUILD)/$(1)_ref/libkxu_ref.a: dv/unit/kxu/kxu_ref.c dv/model/dbf_keccak.c $(wi
 
 $(BUILD)/$(1)/sim: $(KXU_TB_DEPS) $(BUILD)/$(1)_ref/libkxu_ref.a
 	@mkdir -p $(BUILD)
-	$$(VERILATOR_SIM) -j 2 --top-module tb_kxu -GLANES=$(2) -GBANK_DEPTH=$(3) \
+	$$(VERILATOR_SIM) -j 2 --top-module tb_kxu -Idv/unit/common -GLANES=$(2) -GBANK_DEPTH=$(3) \
 		-GRANDOM_INSTRUCTIONS=$(4) dv/unit/kxu/kxu.vlt -f rtl/common/common.f -f rtl/kxu/kxu.f \
 		dv/checkers/dbf_lib_sva.sv dv/checkers/dbf_kxu_sva.sv -f dv/unit/common/tb_unit.f \
 		dv/unit/kxu/tb_kxu.sv \

@@ -1,4 +1,5 @@
 `include "dbf_defs.vh"
+`include "tb_unit_ports.svh"
 
 module tb_msa #(
     parameter int LANES = 16,
@@ -45,39 +46,11 @@ module tb_msa #(
   ) u_dut (
       .clk(clk),
       .rst(rst),
-      .s_issue_valid(u_unit.s_issue_valid),
-      .s_issue_ready(u_unit.s_issue_ready),
-      .s_issue_instr(u_unit.s_issue_instr),
-      .s_issue_slot(u_unit.s_issue_slot),
+      `TB_UNIT_ISSUE_PORTS(u_unit),
       .s_issue_chain_in(1'b0),
       .s_issue_chain_out(1'b0),
-      .m_done_valid(u_unit.m_done_valid),
-      .m_done_ready(u_unit.m_done_ready),
-      .m_done_slot(u_unit.m_done_slot),
-      .m_done_status(u_unit.m_done_status),
-      .m_rd_req_valid(u_unit.m_rd_req_valid),
-      .m_rd_req_ready(u_unit.m_rd_req_ready),
-      .m_rd_req_row(u_unit.m_rd_req_row),
-      .m_rd_req_mode(u_unit.m_rd_req_mode),
-      .m_rd_req_k(u_unit.m_rd_req_k),
-      .m_rd_req_c(u_unit.m_rd_req_c),
-      .m_rd_req_boost(u_unit.m_rd_req_boost),
-      .s_rd_rsp_valid(u_unit.s_rd_rsp_valid),
-      .s_rd_rsp_data(u_unit.s_rd_rsp_data),
-      .m_wr_req_valid(u_unit.m_wr_req_valid),
-      .m_wr_req_ready(u_unit.m_wr_req_ready),
-      .m_wr_req_row(u_unit.m_wr_req_row),
-      .m_wr_req_mode(u_unit.m_wr_req_mode),
-      .m_wr_req_k(u_unit.m_wr_req_k),
-      .m_wr_req_c(u_unit.m_wr_req_c),
-      .m_wr_req_mask(u_unit.m_wr_req_mask),
-      .m_wr_req_data(u_unit.m_wr_req_data),
-      .m_wake(u_unit.m_wake),
-      .lookup_index(u_unit.lookup_index),
-      .lookup_q(u_unit.lookup_q),
-      .lookup_q_inv_neg(u_unit.lookup_q_inv_neg),
-      .lookup_r2(u_unit.lookup_r2),
-      .lookup_loaded(u_unit.lookup_loaded)
+      `TB_UNIT_SPM_PORTS(u_unit),
+      `TB_UNIT_LOOKUP_PORTS(u_unit)
   );
 
   // reference arithmetic: the exact sum, reduced and divided by 2^64
@@ -118,6 +91,8 @@ module tb_msa #(
       .unit(u_unit)
   );
 
+  tb_unit_driver u_driver (.unit(u_unit));
+
   always @(posedge clk) cycle <= cycle + 1;
 
   always @(posedge clk) begin
@@ -157,8 +132,6 @@ module tb_msa #(
 
   flight_t flights[$];
   int owner[int];
-  int done_expected[$];
-  int next_slot = 0;
 
   function automatic int find_flight(int slot);
     foreach (flights[i]) if (flights[i].slot == slot) return i;
@@ -291,7 +264,6 @@ module tb_msa #(
       end
     end
     flights.push_back(flight);
-    done_expected.push_back(slot);
   endtask
 
   function automatic logic [`DBF_INSTR_W-1:0] encode(instr_t instr);
@@ -319,31 +291,24 @@ module tb_msa #(
   endfunction
 
   // completion reports
-  int done_ready_percent = 70;
-  int dones = 0;
   longint last_done_cycle = 0;
 
   always @(posedge clk) begin
-    u_unit.m_done_ready <= ($urandom_range(1, 100) <= done_ready_percent);
-    if (!rst && u_unit.m_done_valid && u_unit.m_done_ready) begin
-      dones++;
+    bit taken;
+    u_driver.done_ready_edge();
+    u_driver.done_edge(taken);
+    if (taken) begin
+      automatic int index = find_flight(u_unit.m_done_slot);
       last_done_cycle = cycle;
-      if (done_expected.size() == 0) begin
-        check(0, "done report with nothing in flight");
-      end else begin
-        automatic int slot = done_expected.pop_front();
-        automatic int index = find_flight(u_unit.m_done_slot);
-        check(u_unit.m_done_slot == 6'(slot), $sformatf(
-              "done slot %0d, expected %0d", u_unit.m_done_slot, slot));
-        check(u_unit.m_done_status == `DBF_ST_OK, $sformatf("done status %0h", u_unit.m_done_status
+      if (index >= 0) begin
+        check(flights[index].lanes_left == 0, $sformatf(
+              "slot %0d done with %0d result words unwritten",
+              flights[index].slot,
+              flights[index].lanes_left
               ));
-        if (index >= 0) begin
-          check(flights[index].lanes_left == 0, $sformatf(
-                "slot %0d done with %0d result words unwritten", slot, flights[index].lanes_left));
-          for (int r = 0; r < flights[index].write_rows; r++)
-          owner.delete(flights[index].write_first + r);
-          flights.delete(index);
-        end
+        for (int r = 0; r < flights[index].write_rows; r++)
+        owner.delete(flights[index].write_first + r);
+        flights.delete(index);
       end
     end
   end
@@ -388,18 +353,15 @@ module tb_msa #(
   longint first_issue_cycle = -1;
 
   always @(posedge clk) begin
-    if (rst) begin
-      u_unit.s_issue_valid <= 1'b0;
-    end else if (!u_unit.s_issue_valid || u_unit.s_issue_ready) begin
-      u_unit.s_issue_valid <= 1'b0;
-      if (pending.size() != 0 && !conflicts(pending[0])) begin
-        instr_t instr;
-        instr = pending.pop_front();
-        prepare(instr, next_slot);
-        if (first_issue_cycle < 0) first_issue_cycle = cycle;
-        u_unit.issue(encode(instr), next_slot, 1'b0, 1'b0);
-        next_slot = (next_slot + 1) % 64;
-      end
+    bit taken;
+    bit free;
+    u_driver.issue_edge(taken, free);
+    if (free && pending.size() != 0 && !conflicts(pending[0])) begin
+      instr_t instr;
+      instr = pending.pop_front();
+      prepare(instr, u_driver.next_slot);
+      if (first_issue_cycle < 0) first_issue_cycle = cycle;
+      u_driver.offer(encode(instr), `DBF_ST_OK, 1'b0, 1'b0);
     end
   end
 
@@ -466,8 +428,7 @@ module tb_msa #(
 
   task automatic wait_idle(input int limit);
     int waited = 0;
-    while ((pending.size() != 0 || flights.size() != 0 || u_unit.s_issue_valid)
-           && waited < limit) begin
+    while ((pending.size() != 0 || u_driver.busy()) && waited < limit) begin
       @(posedge clk);
       waited++;
     end
@@ -477,7 +438,7 @@ module tb_msa #(
   task automatic set_pressure(int percent);
     u_spm.read_grant_percent = percent;
     u_spm.write_grant_percent = percent;
-    done_ready_percent = percent;
+    u_driver.done_ready_percent = percent;
   endtask
 
   task automatic load_all_weights();
@@ -562,7 +523,7 @@ module tb_msa #(
     pending.delete();
     flights.delete();
     owner.delete();
-    done_expected.delete();
+    u_driver.clear();
     foreach (rowreg_known[a, w]) rowreg_known[a][w] = 0;
   endtask
 
@@ -640,7 +601,7 @@ module tb_msa #(
     check(split_count > 0 && products_checked > 0, "split mode or a checked product never ran");
     check(words_checked > 0, "no result word was compared");
     $display("msa %0dx%0d L=%0d: %0d checks, %0d errors, %0d instructions done", ARRAY_ROWS,
-             ARRAY_COLS, LANES, checks, errors, dones);
+             ARRAY_COLS, LANES, checks, errors, u_driver.dones);
     if (errors != 0 || checks == 0) $fatal(1, "msa test failed");
     $finish;
   end

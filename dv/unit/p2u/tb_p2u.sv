@@ -1,4 +1,5 @@
 `include "dbf_defs.vh"
+`include "tb_unit_ports.svh"
 
 module tb_p2u #(
     parameter int LANES = 16,
@@ -35,53 +36,30 @@ module tb_p2u #(
       .rst(rst)
   );
 
+  // unit clock, stopped like the cluster's gate once nothing is in flight
+  bit gate_when_idle = 0;
+  logic unit_clock_enable;
+  logic unit_clk;
+
+  dbf_clock_gate u_gate (
+      .clk_in(clk),
+      .enable(unit_clock_enable),
+      .test_enable(1'b0),
+      .clk_out(unit_clk)
+  );
+
   dbf_p2u #(
       .LANES(LANES),
       .BANK_DEPTH(BANK_DEPTH)
   ) u_dut (
-      .clk(clk),
+      .clk(unit_clk),
       .rst(rst),
-      .s_issue_valid(u_unit.s_issue_valid),
-      .s_issue_ready(u_unit.s_issue_ready),
-      .s_issue_instr(u_unit.s_issue_instr),
-      .s_issue_slot(u_unit.s_issue_slot),
+      `TB_UNIT_ISSUE_PORTS(u_unit),
       .s_issue_chain_in(u_unit.s_issue_chain_in),
       .s_issue_chain_out(u_unit.s_issue_chain_out),
-      .m_done_valid(u_unit.m_done_valid),
-      .m_done_ready(u_unit.m_done_ready),
-      .m_done_slot(u_unit.m_done_slot),
-      .m_done_status(u_unit.m_done_status),
-      .m_rd_req_valid(u_unit.m_rd_req_valid),
-      .m_rd_req_ready(u_unit.m_rd_req_ready),
-      .m_rd_req_row(u_unit.m_rd_req_row),
-      .m_rd_req_mode(u_unit.m_rd_req_mode),
-      .m_rd_req_k(u_unit.m_rd_req_k),
-      .m_rd_req_c(u_unit.m_rd_req_c),
-      .m_rd_req_boost(u_unit.m_rd_req_boost),
-      .s_rd_rsp_valid(u_unit.s_rd_rsp_valid),
-      .s_rd_rsp_data(u_unit.s_rd_rsp_data),
-      .m_wr_req_valid(u_unit.m_wr_req_valid),
-      .m_wr_req_ready(u_unit.m_wr_req_ready),
-      .m_wr_req_row(u_unit.m_wr_req_row),
-      .m_wr_req_mode(u_unit.m_wr_req_mode),
-      .m_wr_req_k(u_unit.m_wr_req_k),
-      .m_wr_req_c(u_unit.m_wr_req_c),
-      .m_wr_req_mask(u_unit.m_wr_req_mask),
-      .m_wr_req_data(u_unit.m_wr_req_data),
-      .m_wake(u_unit.m_wake),
-      .s_chain_valid(u_unit.s_chain_valid),
-      .s_chain_ready(u_unit.s_chain_ready),
-      .s_chain_data(u_unit.s_chain_data),
-      .s_chain_last(u_unit.s_chain_last),
-      .m_chain_valid(u_unit.m_chain_valid),
-      .m_chain_ready(u_unit.m_chain_ready),
-      .m_chain_data(u_unit.m_chain_data),
-      .m_chain_last(u_unit.m_chain_last),
-      .lookup_index(u_unit.lookup_index),
-      .lookup_q(u_unit.lookup_q),
-      .lookup_q_inv_neg(u_unit.lookup_q_inv_neg),
-      .lookup_r2(u_unit.lookup_r2),
-      .lookup_loaded(u_unit.lookup_loaded)
+      `TB_UNIT_SPM_PORTS(u_unit),
+      `TB_UNIT_CHAIN_PORTS(u_unit),
+      `TB_UNIT_LOOKUP_PORTS(u_unit)
   );
 
   // reference arithmetic on 64- and 128-bit integers
@@ -149,6 +127,14 @@ module tb_p2u #(
       .unit(u_unit)
   );
 
+  tb_unit_driver u_driver (.unit(u_unit));
+
+  tb_unit_chain #(
+      .LANES(LANES)
+  ) u_chain (
+      .unit(u_unit)
+  );
+
   always @(posedge clk) cycle <= cycle + 1;
 
   always @(posedge clk) begin
@@ -176,7 +162,6 @@ module tb_p2u #(
   int writes_expected = 0;
   int first_write_cycle = -1;
   int last_write_cycle = 0;
-  int dones = 0;
 
   function automatic int find_flight(int slot);
     foreach (flights[i]) if (flights[i].slot == slot) return i;
@@ -202,93 +187,36 @@ module tb_p2u #(
     end
   end
 
-  // chain producer and consumer
-  typedef struct {
-    row_t data;
-    bit   last;
-    bit   compare;
-  } chain_row_t;
-  chain_row_t chain_in_rows[$];
-  chain_row_t chain_out_rows[$];
-  int chain_valid_percent = 70;
-  int chain_ready_percent = 70;
-  int chain_in_taken = 0;
-  int chain_out_seen = 0;
+  // chained rows in and out
+  always @(posedge clk) u_chain.in_edge();
 
-  always @(posedge clk) begin
-    if (rst) begin
-      u_unit.s_chain_valid <= 1'b0;
-    end else begin
-      if (u_unit.s_chain_valid && u_unit.s_chain_ready) begin
-        void'(chain_in_rows.pop_front());
-        chain_in_taken++;
-      end
-      if (!u_unit.s_chain_valid || u_unit.s_chain_ready) begin
-        if (chain_in_rows.size() > 0 && $urandom_range(1, 100) <= chain_valid_percent) begin
-          u_unit.s_chain_valid <= 1'b1;
-          for (int b = 0; b < LANES; b++) u_unit.s_chain_data[32*b+:32] <= chain_in_rows[0].data[b];
-          u_unit.s_chain_last <= chain_in_rows[0].last;
-        end else begin
-          u_unit.s_chain_valid <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    u_unit.m_chain_ready <= ($urandom_range(1, 100) <= chain_ready_percent);
-    if (!rst && u_unit.m_chain_valid && u_unit.m_chain_ready) begin
-      chain_out_seen++;
-      if (chain_out_rows.size() == 0) begin
-        check(0, "chained row with none expected");
-      end else begin
-        chain_row_t expected;
-        expected = chain_out_rows.pop_front();
-        check(u_unit.m_chain_last == expected.last, "chained row last flag");
-        if (expected.compare) begin
-          for (int b = 0; b < LANES; b++) begin
-            check(u_unit.m_chain_data[32*b+:32] == expected.data[b], $sformatf(
-                  "chained lane %0d: seen %0d expected %0d", b, u_unit.m_chain_data[32*b+:32],
-                  expected.data[b]));
-          end
-        end
-      end
-    end
-  end
+  always @(posedge clk) u_chain.out_edge();
 
   // done reports, with every destination row compared at the report
-  int done_ready_percent = 70;
-
   always @(posedge clk) begin
-    u_unit.m_done_ready <= ($urandom_range(1, 100) <= done_ready_percent);
-    if (!rst && u_unit.m_done_valid && u_unit.m_done_ready) begin
-      dones++;
-      if (flights.size() == 0) begin
-        check(0, "done report with nothing in flight");
-      end else begin
-        flight_t flight;
-        flight = flights.pop_front();
-        check(u_unit.m_done_slot == flight.slot, $sformatf(
-              "done slot %0d, expected %0d", u_unit.m_done_slot, flight.slot));
-        check(u_unit.m_done_status == flight.status, $sformatf(
-              "slot %0d status %0h, expected %0h", flight.slot, u_unit.m_done_status,
-              flight.status));
-        check(flight.writes == flight.writes_expected, $sformatf(
-              "slot %0d: %0d row writes before its report, expected %0d",
-              flight.slot, flight.writes, flight.writes_expected));
-        for (int s = 0; s < 4; s++) begin
-          for (int r = 0; r < flight.rows[s]; r++) begin
-            int row;
-            row = flight.first_row[s] + r;
-            if (owner.exists(row) && owner[row] == flight.slot) begin
-              for (int b = 0; b < LANES; b++) begin
-                check(u_spm.mem[row][b] == expected_mem[row][b], $sformatf(
-                      "slot %0d row %0d lane %0d: seen %0d expected %0d",
-                      flight.slot, row, b, u_spm.mem[row][b], expected_mem[row][b]));
-              end
+    bit taken;
+    u_driver.done_ready_edge();
+    u_driver.done_edge(taken);
+    if (taken) begin
+      flight_t flight;
+      flight = flights.pop_front();
+      check(!u_chain.holds(flight.slot), $sformatf(
+            "slot %0d reported before its last chained row left", flight.slot));
+      check(flight.writes == flight.writes_expected, $sformatf(
+            "slot %0d: %0d row writes before its report, expected %0d",
+            flight.slot, flight.writes, flight.writes_expected));
+      for (int s = 0; s < 4; s++) begin
+        for (int r = 0; r < flight.rows[s]; r++) begin
+          int row;
+          row = flight.first_row[s] + r;
+          if (owner.exists(row) && owner[row] == flight.slot) begin
+            for (int b = 0; b < LANES; b++) begin
+              check(u_spm.mem[row][b] == expected_mem[row][b], $sformatf(
+                    "slot %0d row %0d lane %0d: seen %0d expected %0d",
+                    flight.slot, row, b, u_spm.mem[row][b], expected_mem[row][b]));
             end
-            owner.delete(row);
           end
+          owner.delete(row);
         end
       end
     end
@@ -508,19 +436,9 @@ module tb_p2u #(
         end
       end
 
-      if (instr.chain_in) begin
-        chain_row_t row_in;
-        row_in.data = chained;
-        row_in.last = (r == rows - 1);
-        row_in.compare = 0;
-        chain_in_rows.push_back(row_in);
-      end
+      if (instr.chain_in) u_chain.add_input(chained, r == rows - 1);
       if (instr.chain_out) begin
-        chain_row_t row_out;
-        row_out.data = result[0];
-        row_out.last = (r == rows - 1);
-        row_out.compare = runs;
-        chain_out_rows.push_back(row_out);
+        u_chain.add_output(result[0], r == rows - 1, runs, slot);
       end else if (runs) begin
         for (int d = 0; d < dest_limbs(instr); d++) begin
           expected_mem[flight.first_row[d]+r] = result[d];
@@ -534,32 +452,26 @@ module tb_p2u #(
 
   // issue driver: offers an instruction once nothing in flight shares its rows
   instr_t pending[$];
-  int next_slot = 0;
-  bit offer_at_release = 0;
   int last_issue_cycle = 0;
 
   always @(posedge clk) begin
-    if (rst) begin
-      if (!offer_at_release) u_unit.s_issue_valid <= 1'b0;
-    end else begin
-      if (u_unit.s_issue_valid && u_unit.s_issue_ready) last_issue_cycle = cycle;
-      if (!u_unit.s_issue_valid || u_unit.s_issue_ready) begin
-        u_unit.s_issue_valid <= 1'b0;
-        if (pending.size() != 0 && !conflicts(pending[0])) begin
-          instr_t instr;
-          instr = pending.pop_front();
-          prepare(instr, next_slot);
-          u_unit.issue(encode(instr), next_slot, instr.chain_in, instr.chain_out);
-          next_slot = (next_slot + 1) % 64;
-        end
-      end
+    bit taken;
+    bit free;
+    u_driver.issue_edge(taken, free);
+    if (taken) last_issue_cycle = cycle;
+    if (free && pending.size() != 0 && !conflicts(pending[0])) begin
+      instr_t instr;
+      instr = pending.pop_front();
+      prepare(instr, u_driver.next_slot);
+      u_driver.offer(encode(instr), expected_status(instr), instr.chain_in, instr.chain_out);
     end
   end
 
+  always @(negedge clk) unit_clock_enable <= rst || !gate_when_idle || u_driver.busy();
+
   task automatic wait_idle(input int limit);
     int waited = 0;
-    while ((pending.size() != 0 || flights.size() != 0 || u_unit.s_issue_valid
-            || chain_in_rows.size() != 0 || chain_out_rows.size() != 0) && waited < limit) begin
+    while ((pending.size() != 0 || u_driver.busy() || u_chain.busy()) && waited < limit) begin
       @(posedge clk);
       waited++;
     end
@@ -569,9 +481,9 @@ module tb_p2u #(
   task automatic set_pressure(int percent);
     u_spm.read_grant_percent = percent;
     u_spm.write_grant_percent = percent;
-    chain_valid_percent = percent;
-    chain_ready_percent = percent;
-    done_ready_percent  = percent;
+    u_chain.valid_percent = percent;
+    u_chain.ready_percent = percent;
+    u_driver.done_ready_percent = percent;
   endtask
 
   // beta = 0, 1, 30 and 31 at every size, lifted and recovered
@@ -638,12 +550,30 @@ module tb_p2u #(
     wait_idle(1000000);
   endtask
 
+  // a chained lift whose last row waits at the chain output while the unit has nothing else to do
+  task automatic chain_hold_phase();
+    instr_t instr;
+    set_pressure(100);
+    wait_idle(100000);
+    instr = random_instr(0);
+    instr.opcode = `DBF_OP_P2LIFT;
+    instr.logn = LOGN_MIN;
+    instr.beta = (29 - LOGN_MIN) / 2;
+    instr.chain_out = 1;
+    place(instr);
+    gate_when_idle = 1;
+    pending.push_back(instr);
+    u_chain.hold_last(1 << (instr.logn - LOG_L), 200, 10000);
+    wait_idle(10000);
+    gate_when_idle = 0;
+  endtask
+
   task automatic clear_books();
     pending.delete();
     flights.delete();
     owner.delete();
-    chain_in_rows.delete();
-    chain_out_rows.delete();
+    u_driver.clear();
+    u_chain.clear();
   endtask
 
   // back-to-back lifts at full grant rate, then the cost of a fresh recovery set-up
@@ -723,6 +653,7 @@ module tb_p2u #(
     for (int n = 0; n < RANDOM_INSTRUCTIONS / 2; n++) pending.push_back(random_instr(1));
     wait_idle(2000000);
     error_phase();
+    chain_hold_phase();
 
     // reset in mid-lift, then an instruction in the first cycle after it
     set_pressure(70);
@@ -748,14 +679,13 @@ module tb_p2u #(
     begin
       instr_t instr;
       instr = random_instr(0);
-      offer_at_release = 1;
-      prepare(instr, next_slot);
+      u_driver.hold_offer = 1;
+      prepare(instr, u_driver.next_slot);
       rst <= 1'b0;
-      u_unit.issue(encode(instr), next_slot, 1'b0, 1'b0);
-      next_slot = (next_slot + 1) % 64;
+      u_driver.offer(encode(instr), expected_status(instr), 1'b0, 1'b0);
     end
     @(posedge clk);
-    offer_at_release = 0;
+    u_driver.hold_offer = 0;
     check(u_unit.s_issue_valid && !rst, "no instruction offered in the first cycle after reset");
     wait_idle(200000);
     for (int n = 0; n < 10; n++) pending.push_back(random_instr(1));
@@ -767,20 +697,20 @@ module tb_p2u #(
     $display("lift m=1/2/3: %0d/%0d/%0d, recover m=1/2/3: %0d/%0d/%0d", lift_count[1],
              lift_count[2], lift_count[3], recover_count[1], recover_count[2], recover_count[3]);
     $display("chained %0d (rows in %0d, out %0d), failed %0d, round trips %0d, negative words %0d",
-             chained_count, chain_in_taken, chain_out_seen, error_count, roundtrips,
+             chained_count, u_chain.in_taken, u_chain.out_seen, error_count, roundtrips,
              negative_words);
     $display("lift source words at or above 2^beta: %0d", wide_words);
     for (int m = 1; m <= 3; m++) begin
       check(lift_count[m] > 0 && recover_count[m] > 0, $sformatf("m = %0d never ran", m));
     end
     check(beta_seen[1] > 0 && beta_seen[30] > 0 && beta_seen[31] > 0, "a corner beta never ran");
-    check(chain_in_taken > 0 && chain_out_seen > 0, "no chained rows moved");
+    check(u_chain.in_taken > 0 && u_chain.out_seen > 0, "no chained rows moved");
     check(wide_words > 0, "no lift source word at or above 2^beta");
     check(error_count >= 16, "the failing instructions were not all issued");
     check(writes_seen == writes_expected, $sformatf(
           "%0d writes seen, %0d expected", writes_seen, writes_expected));
     $display("p2u L=%0d: %0d checks, %0d errors, %0d instructions done", LANES, checks, errors,
-             dones);
+             u_driver.dones);
     if (errors != 0 || checks == 0) $fatal(1, "p2u test failed");
     $finish;
   end

@@ -2,12 +2,13 @@ TESTS += p2u_reduced
 
 P2U_SRCS := $(shell grep -hv '^+' rtl/common/common.f rtl/p2u/p2u.f 2>/dev/null)
 P2U_TB_DEPS := rtl/common/common.f rtl/p2u/p2u.f $(P2U_SRCS) dv/checkers/dbf_lib_sva.sv dv/checkers/dbf_p2u_sva.sv \
-	dv/unit/common/tb_unit.f $(shell cat dv/unit/common/tb_unit.f) dv/unit/p2u/tb_p2u.sv \
+	dv/unit/common/tb_unit.f $(shell cat dv/unit/common/tb_unit.f) \
+	dv/unit/common/tb_unit_ports.svh dv/unit/p2u/tb_p2u.sv \
 	dv/unit/p2u/p2u.vlt
 
 $(BUILD)/p2u_reduced/sim: $(P2U_TB_DEPS)
 	mkdir -p $(BUILD)
-	$(VERILATOR_SIM) -j 2 --top-module tb_p2u -GLANES=16 -GBANK_DEPTH=256 dv/unit/p2u/p2u.vlt \
+	$(VERILATOR_SIM) -j 2 --top-module tb_p2u -Idv/unit/common -GLANES=16 -GBANK_DEPTH=256 dv/unit/p2u/p2u.vlt \
 		-f rtl/common/common.f -f rtl/p2u/p2u.f dv/checkers/dbf_lib_sva.sv dv/checkers/dbf_p2u_sva.sv \
 		-f dv/unit/common/tb_unit.f \
 		dv/unit/p2u/tb_p2u.sv \
