@@ -38,8 +38,10 @@ An instruction takes the stages below from the fetch buffer to its unit. Every
 stage ends in a register. The deepest logic is in window entry (a compare of
 the new ranges with every slot) and in the leave stage (status, cancellation
 and the next ready bits). At the full size the command processor meets
-2.5 ns without placement, and its least margin (30.3 ps) is in the choice of
-the next slot to leave (doc/synthesis.rst).
+2.5 ns without placement, with 438.8 ps to spare between registers and
+370.0 ps from its inputs (doc/synthesis.rst). The choice of the next slot
+to leave, which had the least margin (30.3 ps), is split over two cycles as
+described under Finish and leave.
 
 .. list-table::
    :header-rows: 1
@@ -221,6 +223,18 @@ before either leaves. An OK half whose partner failed leaves with
 ``CHAIN_PARTNER``, and the failure of the first half to leave sets
 ``CHAIN_PARTNER`` on an OK partner.
 
+The ready bits of the leave choice are registered from the slot state of the
+cycle before, so the partner lookup and the round robin fall in different
+cycles. A slot that is ready stays ready until it leaves, so a registered bit
+is never wrong, only one cycle late. The slot picked in a cycle is cleared
+from the registered bits at the same edge, so the slot that is leaving is
+never in the bits that the choice reads. The choice takes the first ready
+slot at or above the round-robin pointer, or else the first ready slot, in
+one-hot form, and encodes it to a slot number. The window proof (``make
+formal-cp_window``) holds for this choice with its harness unchanged,
+including the bound of ``WINDOW_DEPTH + 1`` cycles on the leave of a finished
+slot.
+
 In the leave cycle the slot's column is cleared from every dependency and age
 row, its record is queued, and the poison bits of its written buffers are
 updated: cleared when it leaves OK, set when a LOAD, LOAD2D or RECV that
@@ -240,14 +254,16 @@ of a halted ring that enters after the halt enters as ``CANCELLED``.
      - cycle ``t``
    * - slot finished
      - ``t + 1``
+   * - slot ready to leave
+     - ``t + 2``
    * - slot chosen to leave
-     - ``t + 2`` at the earliest
+     - ``t + 3`` at the earliest
    * - leave: dependencies, poison, halt, cancellation
-     - ``t + 3``
+     - ``t + 4``
    * - dependent instruction chosen for issue
-     - ``t + 4``
+     - ``t + 5``
    * - record on ``m_cpl_req``
-     - ``t + 4``
+     - ``t + 5``
    * - ``evt_cpl_written``
      - one cycle after the record's response
 

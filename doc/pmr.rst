@@ -149,9 +149,58 @@ Resets
 
 ``rst`` resets every register of the block and is passed straight through to
 ``compute_rst`` and ``retained_rst``, so the whole cluster leaves reset in the
-same cycle. While ``rst`` is high ``awready``, ``wready`` and ``arready`` are
-low and no response is valid. An access offered in the first cycle after
-``rst`` falls is taken in that cycle.
+same cycle. The cluster gate is open from the second cycle of ``rst``. While
+``rst`` is high ``awready``, ``wready`` and ``arready`` are low and no
+response is valid. An access offered in the first cycle after ``rst`` falls
+is taken in that cycle.
+
+The cluster reset may come in any power state. ``pwr_down_req`` falls at the
+first clock edge of the reset, and at every edge of the reset
+``pwr_iso_req`` and ``pwr_ret_req`` take the value of ``pwr_down_ack``. When
+``pwr_down_ack`` is still high in the last cycle of the reset, the block
+leaves reset in the waking state with ``qacceptn`` low, and the cluster gate
+is closed from the second cycle after the reset. Once ``pwr_down_ack`` falls,
+the wake-up runs as described under "Quiescence and power", except that
+``retained_rst`` is raised with ``compute_rst`` for the 16 cycles, because
+the cluster reset did not reach the retained state of a domain without
+power. When ``pwr_down_ack`` falls during the reset, the domain is reset in
+the cycles that remain and the cluster leaves reset running. Isolation and
+retention then fall together at the last edge of the reset, which is
+harmless because the retained state has just been reset.
+
+``qacceptn`` rises at the end of a wake-up only while ``qreqn`` is high. A
+wake-up after a cluster reset that ends with ``qreqn`` still low closes the
+gate and powers the domain down again as after an accept, and the cluster
+stays quiesced.
+
+The Q-channel controller is not reset with the cluster, so the Q-channel
+outputs follow its ``qreqn`` through the reset. At every edge of the reset
+``qdeny`` is cleared and ``qacceptn`` takes the value of ``qreqn``. It is
+held low instead while ``pwr_down_ack`` is high, and at the edge after a
+cycle with ``pwr_down_req`` high, because the switch may still acknowledge
+the power-off request that the reset withdraws. A request that is low at the
+last edge of the reset is thereby accepted, and one raised during the reset
+sees ``qacceptn`` rise in the next cycle while the switch reports power.
+
+When the reset ends with both ``qreqn`` and ``pwr_down_ack`` low, the block
+leaves reset in the accepted state. The cluster gate stays open in the first
+cycle after the reset and closes in the next, when ``pwr_iso_req`` rises.
+``pwr_ret_req`` and ``pwr_down_req`` follow one cycle apart, as after a
+drain. The wake-up that a later ``qreqn`` rise starts does not raise
+``retained_rst``, because the cluster reset has already reached the retained
+state.
+
+The reset clears ``qdeny`` at its first edge, which the Q-channel allows only
+while ``qreqn`` is high. The controller must therefore withdraw a denied
+request before it applies a cluster reset (cluster interface specification,
+section "Resets").
+
+``rst`` reaches the block through the reset synchronizer of the always-on
+slice, which holds it for at least two cycles. When the reset withdraws
+``pwr_down_req`` before it is acknowledged, an acknowledge that rises in the
+next cycle, the second of the reset, is therefore seen before the reset
+ends. The switch must not raise ``pwr_down_ack`` later than that (cluster
+interface specification, section "Resets").
 
 Quiescence and power
 --------------------
@@ -298,6 +347,139 @@ which runs on the cluster gate alone, and its enable and ready are always 1.
 The cluster gate follows the power state only and is not affected by
 GATE_ENABLE.
 
+Power
+-----
+
+``make power`` measures the power of the reduced cluster with OpenSTA
+``report_power`` on the synthesized netlist, at the typical corner of the
+platform's RVT libraries, with activity from the gate-level simulation of
+``make gate-sim``. The simulator writes one activity file (SAIF) for its
+whole run, so each window is taken from two runs of the same test and seed,
+one stopped at the start of the window and one at its end, and
+``dv/gate/saif_window.py`` subtracts the first file from the second. The
+windows are those of cluster 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - Test and seed
+     - Start
+     - End
+   * - NTT-busy
+     - ``ntt_throughput``, seed 23, which posts 32 transforms of 2^8 over
+       three moduli
+     - first NTT issue
+     - first cycle after it with the NTT clock gate closed
+   * - quiesced
+     - ``qchannel``, seed 14
+     - ``pwr_down_ack`` rises
+     - 400 cycles later, with the switch open throughout
+
+Power is summed unit by unit, which keeps every OpenSTA run to the size of
+one unit. A unit simulated as a netlist is linked whole, with its subtree,
+and annotated with the activity of its own instance (``read_saif -scope``).
+OpenSTA takes activity on the pins of leaf cells, and the simulator records
+the pins of the flip-flops and clock gates and the ports of each
+unit, because recording every combinational cell as well took more than
+6 GB to build. OpenSTA propagates the activity from these through the
+combinational logic, so the combinational power is estimated rather than
+simulated.
+
+A unit simulated as RTL is counted by its leakage alone, summed module by
+module, each module linked alone with its children as black boxes and
+multiplied by its instance count. For a unit whose clock gate stays closed
+through the window this is its whole power. The run that ends the busy
+window prints how many cycles each unit clock was enabled, and a unit
+simulated as RTL whose clock was enabled is listed with its dynamic power
+not counted. The NTT-busy figure is then a lower bound, and the ratio an
+upper bound.
+
+The quiesced figure counts the always-on slice alone, with its activity.
+The compute domain is switched off by the power switch for the whole window,
+so it draws no power in this model. Its leakage, as if it were left powered
+with its clocks stopped, is printed as a second ratio. The register-file
+macro library gives no leakage, so macros count only through their pins.
+
+The busy window held 13 NTT issues and 13 reports in 624 cycles, with the
+NTT clock enabled in 623 of them, and the array, automorphism,
+key-expansion, power-of-two, element-wise, exchange and memory unit clocks
+enabled in none. The command processor and the scratchpad run on the
+cluster clock and were clocked throughout. The figures below were printed
+by ``make power``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - Part
+     - Counted
+     - Power
+   * - NTT-busy
+     - always-on slice
+     - activity
+     - 11.33 mW
+   * - NTT-busy
+     - modulus table
+     - activity
+     - 6.36 mW
+   * - NTT-busy
+     - stream switch
+     - activity
+     - 2.40 mW
+   * - NTT-busy
+     - NTT unit, scratchpad, command processor
+     - leakage only, clocked
+     - 7.44 mW
+   * - NTT-busy
+     - array, power-of-two, element-wise, automorphism, key-expansion,
+       exchange and memory units
+     - leakage only, clock off
+     - 8.38 mW
+   * - NTT-busy
+     - whole cluster, lower bound
+     -
+     - 35.92 mW
+   * - quiesced
+     - always-on slice
+     - activity
+     - 11.34 mW
+   * - quiesced
+     - compute domain, if left powered
+     - leakage only
+     - 15.84 mW
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Target
+   * - quiesced over NTT-busy power, compute domain switched off
+     - 31.6% (upper bound)
+     - under 5%
+   * - quiesced over NTT-busy power, with the compute domain's leakage
+     - 75.7% (upper bound)
+     - under 5%
+
+The target is not shown. The busy figure leaves out the dynamic power of
+the NTT unit, the scratchpad and the command processor, which are RTL in
+the gate-level build, so the ratio is only an upper bound. The quiesced
+power of the always-on slice alone is 11.3 mW, and it is the same in both
+windows, because the slice stays clocked in every state. About 5.0 mW of it
+is the internal power of its flip-flops on the free-running clock, and the
+rest is its combinational cells, whose activity OpenSTA propagates from the
+clock port and the flip-flops. The NTT-busy power would have
+to exceed 227 mW for the quiesced power to stay under 5% of it.
+
+Operand isolation is measured on the modulus table, which runs on the
+cluster clock and whose constant multiplier is idle through the NTT-busy
+window. The multiplier's cells show no switching power there, and their
+internal power (0.160 mW) is that of its clocked registers, so its inputs
+are held. The multipliers of the NTT, element-wise, array and power-of-two
+units are not measured, because those units are RTL in the gate-level
+build.
+
 Verification
 ------------
 
@@ -324,6 +506,37 @@ the first cycle after each. The register header is compiled into the
 testbench, and its offsets, reset values, fields and status codes are compared
 with the register map and with the shared definitions.
 
+The same run applies four cluster resets that end with the switch reporting
+power while ``qreqn`` is low at some edge of the reset: one while a request
+drains, one after an accept with ``pwr_down_req`` high and not yet
+acknowledged, one with ``qreqn`` dropped in the second cycle of the reset, and
+one with ``qreqn`` dropped before the reset and raised in its last cycle. In
+the first three it checks that ``qacceptn`` is low and stays low with
+``qdeny`` until the switch reports the domain off, the gate and the order and
+cycles of the three power requests, PM_STATUS and STATUS.QUIESCED, and that
+the wake-up after a later ``qreqn`` rise resets the domain without
+``retained_rst`` and raises ``qacceptn`` last. In the fourth it checks that the
+cluster leaves reset running with no power request.
+
+``make test-pmr_reset_off`` runs the same testbench with ``+reset_off``. It
+powers the cluster down three times and applies the cluster reset while
+``pwr_down_ack`` is high:
+
+* a 2-cycle reset with ``qreqn`` raised, which ends before the switch reports
+  power back;
+* a 5-cycle reset with ``qreqn`` held low throughout, after which the domain
+  must be taken down again without an accept and woken by a later ``qreqn``
+  rise;
+* a reset that ends one cycle after ``pwr_down_ack`` falls.
+
+In each cycle in which the switch reports the domain off after a reset, it
+checks isolation, retention, the power-up request, the closed gate (from the
+second cycle) and a low ``qacceptn``. It checks the 16-cycle power-up reset
+with ``retained_rst``, the clock and power during it, the order of the
+falling requests and of the accept, and PM_STATUS. In the third case it
+checks that the domain is clocked and powered in the last reset cycle and
+that the cluster leaves reset running.
+
 The bound checker ``dbf_pmr_sva`` asserts the AXI4-Lite handshake rules on
 both sides, that every response answers a request, that no transfer is taken
 in reset, the Q-channel rules (``qacceptn`` and ``qdeny`` never both active,
@@ -331,4 +544,24 @@ each transition only from its legal state), that the accept follows a cycle
 with the drain complete, no AXI transaction outstanding and no soft reset open
 or starting, that a request is answered within ``max(Q_TIMEOUT, 4) + 2``
 cycles, the order of the power-switch requests and that ``retained_rst``
-never comes without ``compute_rst``.
+never comes without ``compute_rst``. Outside reset it also asserts that
+isolation and retention are requested while ``pwr_down_ack`` is high and the
+cluster gate is closed then, except in the first cycle after a reset, that
+``pwr_iso_req`` falls only after a clocked ``compute_rst`` with the switch on
+since ``pwr_down_ack`` was last high, and that ``qacceptn`` is high only after
+a clocked ``retained_rst`` with the switch on since the last cluster reset. Because the Q-channel controller is not reset
+with the cluster, the checker also asserts the Q-channel rules in every cycle
+of a reset and in the first cycle after it, from the second cycle of the first
+reset on. It asserts that each edge of the reset leaves ``qdeny`` low and
+``qacceptn`` at the value given under "Resets", and, on the controller side,
+that ``qreqn`` follows the handshake during the reset and is high in any
+reset cycle in which ``qdeny`` is high.
+
+``make formal-pmr_power`` proves these power properties, with the Q-channel
+rules, the request order and the answer bound, on ``dbf_pmr_power`` alone, by
+induction with a base case of 8 cycles. The Q-channel rules and the value of
+``qacceptn`` after each reset edge are proved in reset and across its last
+edge as well. It assumes that the controller and the switch follow their
+four-phase handshakes, also during reset, that the controller withdraws a
+denied request before a reset, that Q_TIMEOUT does not change while a request
+waits, and that ``rst`` lasts at least two cycles.

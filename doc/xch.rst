@@ -55,10 +55,6 @@ Ports
      - 
      - 
      - scratchpad client, rank ``DBF_CLIENT_XCH``, whole rows only
-   * - ``m_wake``
-     - out
-     - 1
-     - high while either engine holds an instruction
    * - ``m_local_t*``
      - out
      - as the ring

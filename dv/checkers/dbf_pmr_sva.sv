@@ -101,12 +101,62 @@ module dbf_pmr_sva (
   assert property (@(posedge clk) disable iff (rst) $fell(qreqn) |-> qacceptn && !qdeny);
   assert property (@(posedge clk) disable iff (rst) $rose(qreqn) |-> !qacceptn || qdeny);
 
+  // Every request takes its reset value at each edge of the cluster reset, so
+  // isolation and retention can fall together at its last edge.
+  logic reset_last;
+  logic ret_last;
+
+  always @(posedge clk) begin
+    reset_last <= rst;
+    ret_last   <= pwr_ret_req;
+  end
+
+  // The Q-channel controller is not reset with the cluster, so the handshake
+  // holds through every cluster reset and across its last edge. The outputs
+  // are known from the second cycle of the first reset.
+  bit reset_seen = 1'b0;
+  bit reset_seen_last = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+    reset_seen_last <= reset_seen;
+  end
+
+  wire in_reset_edge = reset_seen_last && (rst || reset_last);
+
+  a_reset_accept_deny_exclusive :
+  assert property (@(posedge clk) in_reset_edge |-> !(!qacceptn && qdeny));
+  a_reset_accept_falls :
+  assert property (@(posedge clk) in_reset_edge && $fell(qacceptn) |-> $past(!qreqn && !qdeny));
+  a_reset_accept_rises :
+  assert property (@(posedge clk) in_reset_edge && $rose(qacceptn) |-> $past(qreqn && !qdeny));
+  a_reset_deny_rises :
+  assert property (@(posedge clk) in_reset_edge && $rose(qdeny) |-> $past(!qreqn && qacceptn));
+  a_reset_deny_falls :
+  assert property (@(posedge clk) in_reset_edge && $fell(qdeny) |-> $past(qreqn));
+
+  // qacceptn takes qreqn at every edge of the reset while the switch reports
+  // power and no power-off request is withdrawn
+  a_reset_accept_level :
+  assert property (@(posedge clk) reset_seen_last && reset_last |-> !qdeny && qacceptn == $past(
+      qreqn && !pwr_down_ack && !pwr_down_req
+  ));
+
+  // controller side: a denied request is withdrawn before a reset, and qreqn
+  // moves only as the handshake allows while the cluster is in reset
+  a_reset_no_denied_request :
+  assert property (@(posedge clk) reset_seen && rst && qdeny |-> qreqn);
+  a_reset_request_falls :
+  assert property (@(posedge clk) in_reset_edge && $fell(qreqn) |-> $past(qacceptn && !qdeny));
+  a_reset_request_rises :
+  assert property (@(posedge clk) in_reset_edge && $rose(qreqn) |-> $past(!qacceptn || qdeny));
+
   // power switch requests rise as isolation, retention, power-off and fall in reverse
   assert property (@(posedge clk) disable iff (rst) pwr_ret_req |-> pwr_iso_req);
   assert property (@(posedge clk) disable iff (rst) pwr_down_req |-> pwr_ret_req);
   assert property (@(posedge clk) disable iff (rst) $rose(pwr_ret_req) |-> $past(pwr_iso_req));
   assert property (@(posedge clk) disable iff (rst) $rose(pwr_down_req) |-> $past(pwr_ret_req));
-  assert property (@(posedge clk) disable iff (rst) $fell(pwr_iso_req) |-> $past(!pwr_ret_req));
+  assert property (@(posedge clk) disable iff (rst || reset_last) $fell(pwr_iso_req) |-> !ret_last);
   assert property (@(posedge clk) disable iff (rst) $fell(pwr_ret_req) |-> $past(!pwr_down_req));
 
   // four-phase with the switch
@@ -118,14 +168,40 @@ module dbf_pmr_sva (
   assert property (@(posedge clk) disable iff (rst) pwr_iso_req |-> !qacceptn);
   assert property (@(posedge clk) disable iff (rst) !cluster_clock_enable |-> !qacceptn);
 
+  // isolation and retention held while the switch reports the domain off,
+  // also when a cluster reset meets the switch off
+  assert property (@(posedge clk) disable iff (rst) pwr_down_ack |-> pwr_iso_req && pwr_ret_req);
+
+  // the gate, open through a reset, is closed once it has ended
+  assert property (@(posedge clk) disable iff (rst)
+      pwr_down_ack && !reset_last |-> !cluster_clock_enable);
+
+  // a powered, clocked compute reset before isolation ends, and a retained
+  // reset too after a cluster reset that the domain did not see
+  logic domain_reset_due;
+  logic retained_reset_due;
+  wire  domain_reset_now = compute_rst && cluster_clock_enable && !pwr_down_ack;
+  wire  retained_reset_now = retained_rst && cluster_clock_enable && !pwr_down_ack;
+
+  always @(posedge clk) begin
+    if (pwr_down_ack || (rst && !domain_reset_now)) domain_reset_due <= 1'b1;
+    else if (domain_reset_now) domain_reset_due <= 1'b0;
+    if (rst && !retained_reset_now) retained_reset_due <= 1'b1;
+    else if (retained_reset_now) retained_reset_due <= 1'b0;
+  end
+
+  assert property (@(posedge clk) disable iff (rst) $fell(pwr_iso_req) |-> !domain_reset_due);
+  assert property (@(posedge clk) disable iff (rst) qacceptn |-> !retained_reset_due);
+
   // the retained reset never comes without the compute reset
   assert property (@(posedge clk) retained_rst |-> compute_rst);
 
-  // accept only once the drain is complete, with no AXI transaction and no
-  // soft reset open or starting
+  // Outside a reset, accept only once the drain is complete, with no AXI
+  // transaction and no soft reset open or starting. An accept at the last edge
+  // of a reset is checked above, because the reset has emptied the cluster.
   assert property (@(posedge clk) disable iff (rst) $fell(
       qacceptn
-  ) |-> $past(
+  ) && !reset_last |-> $past(
       cp_idle && (&axi_idle) && !soft_reset_busy && !soft_reset_start
   ));
 

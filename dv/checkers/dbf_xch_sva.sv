@@ -58,7 +58,10 @@ module dbf_xch_sva #(
     input logic                       recv_accept,
     input logic [                1:0] s_local_tid,
     input logic [`DBF_XCH_USER_W-1:0] s_local_tuser,
-    input logic                       report_send
+    input logic                       report_send,
+    input logic [               31:0] cfg_xch_timeout,
+    input logic                       recv_waiting,
+    input logic                       recv_writing
 );
 
   localparam int BEATS = DATA_W / `DBF_XCH_DATA_W;
@@ -220,6 +223,18 @@ module dbf_xch_sva #(
   `DBF_ST_OK
   || m_done_status == `DBF_ST_XCH_TIMEOUT || m_done_status == `DBF_ST_XCH_PROTOCOL);
 
+  // A posted RECV ends within rows * BEATS * (XCH_TIMEOUT + 2) cycles of its
+  // clear-to-send leaving, not counting cycles in which its row write is held
+  // up by the scratchpad.
+  longint recv_wait;
+  always @(posedge clk) begin
+    if (rst || !recv_waiting) recv_wait <= 0;
+    else if (!(recv_writing && !m_wr_req_ready)) recv_wait <= recv_wait + 1;
+  end
+  a_recv_finish :
+  assert property (@(posedge clk) disable iff (rst)
+    recv_waiting |-> recv_wait <= longint'(recv_rows) * BEATS * (longint'(cfg_xch_timeout) + 2));
+
   c_both_engines :
   cover property (@(posedge clk) disable iff (rst) !send_idle && !recv_idle);
   c_cts_between_rows :
@@ -286,7 +301,10 @@ bind dbf_xch dbf_xch_sva #(
     .recv_accept     (u_recv.accept),
     .s_local_tid     (s_local_tid),
     .s_local_tuser   (s_local_tuser),
-    .report_send     (report_send)
+    .report_send     (report_send),
+    .cfg_xch_timeout (cfg_xch_timeout),
+    .recv_waiting    (u_recv.state_reg == 3'd2 || u_recv.state_reg == 3'd3),
+    .recv_writing    (u_recv.write_valid_reg)
 );
 
 module dbf_xch_fwd_sva (

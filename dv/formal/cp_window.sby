@@ -4,7 +4,7 @@ depth 4
 timeout 300
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -G WINDOW_DEPTH=4 -G RANGE_W=3 --top dbf_cp_window_formal dbf_ram_1r1w.v dbf_cp_pair.v dbf_cp_window.v dbf_cp_window_formal.sv

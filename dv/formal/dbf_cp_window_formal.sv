@@ -479,6 +479,35 @@ module dbf_cp_window_formal #(
     end
   end
 
+  // each running slot goes to the queue of its own unit with its partner,
+  // and a finish holds until the slot leaves
+  logic [W-1:0] finished_held;
+
+  always_ff @(posedge clk) finished_held <= u_window.finished_reg & sh_valid & ~leave_bit;
+
+  always_comb begin
+    if (!rst) begin
+      for (int g = 0; g < U; g++) begin
+        if (queue_push[g]) begin
+          assert (g != 0 && UNITS_PRESENT[g]);
+          if (ram_b_write && ent_b_unit == UNIT_W'(g)) begin
+            assert (queue_push_slot[g*SLOT_W+:SLOT_W] == ram_b_slot);
+            assert (queue_push_partner[g*PARTNER_W+:PARTNER_W] == {ent_a_unit, ram_a_slot});
+          end else begin
+            assert (ram_a_write && ent_a_unit == UNIT_W'(g));
+            assert (queue_push_slot[g*SLOT_W+:SLOT_W] == ram_a_slot);
+            if (ram_b_write) begin
+              assert (queue_push_partner[g*PARTNER_W+:PARTNER_W] == {ent_b_unit, ram_b_slot});
+            end
+          end
+        end
+      end
+      for (int t = 0; t < W; t++) begin
+        if (finished_held[t] && sh_valid[t]) assert (u_window.finished_reg[t]);
+      end
+    end
+  end
+
   // leave once, after finishing and leaving its queue, with its own record
   always_comb begin
     if (!rst && rec_valid) begin
@@ -587,9 +616,12 @@ module dbf_cp_window_formal #(
           if (u_pair.hold_valid_reg) begin
             assert (held_unit_reg == u_pair.p_unit && held_unit_reg != `DBF_UNIT_CP);
             assert (held_unit_reg < UNIT_W'(U) && !u_pair.p_fence && !u_pair.p_modload);
+            assert (u_pair.p_absent == !UNITS_PRESENT[held_unit_reg]);
           end
           if (ent_valid) begin
             assert (ent_a_unit < UNIT_W'(U));
+            if (ent_a_status == `DBF_ST_OK) assert (UNITS_PRESENT[ent_a_unit]);
+            if (ent_pair && ent_b_status == `DBF_ST_OK) assert (UNITS_PRESENT[ent_b_unit]);
             if (ent_pair) begin
               assert (ent_b_unit < UNIT_W'(U) && ent_b_unit != ent_a_unit);
               assert (ent_a_unit != `DBF_UNIT_CP && ent_b_unit != `DBF_UNIT_CP);

@@ -59,10 +59,30 @@ module dbf_pmr_power_formal (
       .pm_state            (pm_state)
   );
 
-  // start in reset
+  // start in reset, with the outputs known from the second cycle
   logic started = 1'b0;
-  always_ff @(posedge clk) started <= 1'b1;
+  logic settled = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+    settled <= started;
+  end
+
   always_comb if (!started) assume (rst);
+
+  // the domain must see a powered, clocked reset before isolation ends, and
+  // one of retained state too after a cluster reset that could not reach it
+  logic domain_reset_due = 1'b1;
+  logic retained_reset_due = 1'b1;
+  wire  domain_reset_now = compute_rst && cluster_clock_enable && !pwr_down_ack;
+  wire  retained_reset_now = retained_rst && cluster_clock_enable && !pwr_down_ack;
+
+  always_ff @(posedge clk) begin
+    if (pwr_down_ack || (rst && !domain_reset_now)) domain_reset_due <= 1'b1;
+    else if (domain_reset_now) domain_reset_due <= 1'b0;
+    if (rst && !retained_reset_now) retained_reset_due <= 1'b1;
+    else if (retained_reset_now) retained_reset_due <= 1'b0;
+  end
 
   // previous cycle
   logic past_valid;
@@ -75,9 +95,11 @@ module dbf_pmr_power_formal (
   logic past_ack;
   logic past_drained;
   logic past_compute_rst;
+  logic past_rst;
 
   always_ff @(posedge clk) begin
     past_valid <= !rst;
+    past_rst <= rst;
     past_qreqn <= qreqn;
     past_qacceptn <= qacceptn;
     past_qdeny <= qdeny;
@@ -89,18 +111,27 @@ module dbf_pmr_power_formal (
     past_compute_rst <= compute_rst;
   end
 
-  // controller and switch follow their four-phase handshakes
+  // Controller and switch follow their four-phase handshakes, and neither is
+  // reset with the cluster. A denied request is withdrawn before a reset.
   always_comb begin
-    if (!rst && past_valid) begin
+    if (settled) begin
       if (!qreqn && past_qreqn) assume (past_qacceptn && !past_qdeny);
       if (qreqn && !past_qreqn) assume (!past_qacceptn || past_qdeny);
+      if (rst && qdeny) assume (qreqn);
     end
-    if (started && !rst && pwr_down_ack && !past_ack) assume (past_valid && past_down);
-    if (started && !rst && !pwr_down_ack && past_ack) assume (!past_down);
+    if (started && pwr_down_ack && !past_ack) assume (past_down);
+    if (started && !pwr_down_ack && past_ack) assume (!past_down);
   end
 
-  // the cluster is reset only while its power switch is on
-  always_comb if (rst) assume (!pwr_down_ack);
+  // rst comes through the reset synchronizer, which holds it for two cycles
+  logic [1:0] reset_length = 2'd0;
+
+  always_ff @(posedge clk) begin
+    if (!rst) reset_length <= 2'd0;
+    else if (reset_length != 2'd2) reset_length <= reset_length + 1'b1;
+  end
+
+  always_comb if (!rst) assume (reset_length != 2'd1);
 
   // Q_TIMEOUT is set while no request is pending
   logic [31:0] past_timeout;
@@ -121,6 +152,42 @@ module dbf_pmr_power_formal (
 
   wire [32:0] deny_after = (q_timeout > DRAIN_SETTLE) ? {1'b0, q_timeout} : {1'b0, DRAIN_SETTLE};
 
+  // every cycle out of reset, the first one included
+  always_comb begin
+    if (!rst && started) begin
+      assert (!pwr_down_ack || (pwr_iso_req && pwr_ret_req));
+      assert (!qacceptn || !retained_reset_due);
+      if (!pwr_iso_req && past_iso) assert (!domain_reset_due);
+
+      // state invariants that carry the induction
+      if (dut.state_reg <= 3'd1 || dut.state_reg == 3'd5) assert (!domain_reset_due);
+      if (dut.reset_wake_reg) assert (dut.state_reg == 3'd4);
+      assert (dut.wake_clear_reg == (dut.wake_rst_reg && dut.reset_wake_reg));
+      if (retained_reset_due) assert (dut.reset_wake_reg);
+      if (dut.state_reg == 3'd3) assert (!cluster_clock_enable);
+      if (dut.state_reg == 3'd2 && cluster_clock_enable) assert (dut.step_reg == 3'd0 && past_rst);
+      if (dut.state_reg == 3'd2) assert (!domain_reset_due);
+      if (dut.state_reg == 3'd4 && dut.step_reg != 3'd0) begin
+        assert (cluster_clock_enable);
+        if (dut.step_reg != 3'd1 || dut.wake_count_reg != 0) begin
+          assert (!domain_reset_due && !retained_reset_due);
+        end
+      end
+    end
+  end
+
+  // Q-channel device side in reset and across its last edge
+  always_comb begin
+    if (settled && (rst || past_rst)) begin
+      assert (!(!qacceptn && qdeny));
+      if (!qacceptn && past_qacceptn) assert (!past_qreqn && !past_qdeny);
+      if (qacceptn && !past_qacceptn) assert (past_qreqn && !past_qdeny);
+      if (qdeny && !past_qdeny) assert (!past_qreqn && past_qacceptn);
+      if (!qdeny && past_qdeny) assert (past_qreqn);
+    end
+    if (settled && past_rst) assert (!qdeny && qacceptn == (past_qreqn && !past_ack && !past_down));
+  end
+
   always_comb begin
     if (!rst && past_valid) begin
       // Q-channel device side
@@ -129,6 +196,9 @@ module dbf_pmr_power_formal (
       if (qacceptn && !past_qacceptn) assert (past_qreqn && !past_iso && !past_ack);
       if (qdeny && !past_qdeny) assert (!past_qreqn && past_qacceptn);
       if (!qdeny && past_qdeny) assert (past_qreqn);
+
+      // the gate, open through a cluster reset, closes after it while the switch is off
+      assert (!pwr_down_ack || !cluster_clock_enable);
 
       // power switch order
       assert (!pwr_ret_req || pwr_iso_req);
@@ -159,7 +229,8 @@ module dbf_pmr_power_formal (
         3'd3: assert (pwr_iso_req && pwr_ret_req && pwr_down_req && pwr_down_ack);
         3'd4: begin
           assert (dut.step_reg <= 3'd4);
-          assert (!pwr_down_req && qreqn);
+          assert (!pwr_down_req);
+          assert (qreqn || dut.reset_wake_reg);
           assert (pwr_iso_req == (dut.step_reg <= 3'd3));
           assert (pwr_ret_req == (dut.step_reg <= 3'd2));
           assert (!pwr_down_ack || dut.step_reg == 3'd0);

@@ -2,7 +2,8 @@
 
 module dbf_xch_formal #(
     parameter int LANES = 16,
-    parameter int BANK_DEPTH = 64
+    parameter int BANK_DEPTH = 64,
+    parameter bit CHECK_BOUND = 0
 ) (
     input logic clk,
     input logic rst,
@@ -70,7 +71,6 @@ module dbf_xch_formal #(
   logic [          LOG_L-1:0] m_wr_req_c;
   logic [          LANES-1:0] m_wr_req_mask;
   logic [         DATA_W-1:0] m_wr_req_data;
-  logic                       m_wake;
   logic                       up_tvalid;
   logic                       up_tready;
   logic [`DBF_XCH_DATA_W-1:0] up_tdata;
@@ -132,7 +132,6 @@ module dbf_xch_formal #(
       .m_wr_req_c      (m_wr_req_c),
       .m_wr_req_mask   (m_wr_req_mask),
       .m_wr_req_data   (m_wr_req_data),
-      .m_wake          (m_wake),
       .m_local_tvalid  (up_tvalid),
       .m_local_tready  (up_tready),
       .m_local_tdata   (up_tdata),
@@ -377,6 +376,53 @@ module dbf_xch_formal #(
           assert (u_fwd.cts_tag_reg[p*`DBF_TAG_W+:`DBF_TAG_W] == sh_cts_tag[p]);
           assert (u_fwd.cts_number_reg[p*NUM_W+:NUM_W] == sh_cts_number[p]);
         end
+      end
+    end
+  end
+
+  // A posted RECV finishes within a bound set by its row count and the
+  // time-out, counting the cycles in which no row write is held up. The
+  // bound proof keeps XCH_TIMEOUT below 4 and steady while a RECV runs.
+  localparam int BEATS = DATA_W / `DBF_XCH_DATA_W;
+
+  logic [31:0] last_timeout;
+  logic [6:0] recv_wait;
+  wire recv_waiting = u_xch.u_recv.state_reg == 3'd2 || u_xch.u_recv.state_reg == 3'd3;
+  wire write_stall = u_xch.u_recv.write_valid_reg && !m_wr_req_ready;
+  wire [6:0] recv_rows = 7'(u_xch.u_recv.rows_reg);
+  wire [6:0] recv_limit = recv_rows * 7'(BEATS) * (7'(cfg_xch_timeout) + 7'd2);
+  wire [6:0] beats_taken = 7'(u_xch.u_recv.row_count_reg) * 7'(BEATS) + 7'(u_xch.u_recv.beat_reg);
+
+  always_ff @(posedge clk) begin
+    last_timeout <= cfg_xch_timeout;
+    if (rst || !recv_waiting) recv_wait <= '0;
+    else if (!write_stall && recv_wait != '1) recv_wait <= recv_wait + 1'b1;
+  end
+
+  always_comb begin
+    if (CHECK_BOUND) begin
+      assume (cfg_xch_timeout < 32'd4);
+      if (started && recv_active) assume (cfg_xch_timeout == last_timeout);
+      if (!rst && recv_active) begin
+        assert (recv_rows >= 7'd1 && recv_rows <= 7'd8);
+        if (recv_waiting) assert (recv_wait <= recv_limit);
+      end
+
+      // induction helpers
+      if (!rst && recv_active) begin
+        if (BEATS == 1) assert (u_xch.u_recv.beat_reg == '0);
+        if (u_xch.u_recv.state_reg <= 3'd1) begin
+          assert (u_xch.u_recv.timer_reg == 32'd0 && recv_wait == 7'd0);
+          assert (u_xch.u_recv.row_count_reg == '0 && u_xch.u_recv.beat_reg == '0);
+          assert (!u_xch.u_recv.write_valid_reg);
+        end
+        if (u_xch.u_recv.state_reg == 3'd2) begin
+          assert (u_xch.u_recv.timer_reg <= cfg_xch_timeout);
+          assert (7'(u_xch.u_recv.row_count_reg) < recv_rows);
+          assert (recv_wait + 7'(u_xch.u_recv.write_valid_reg)
+              <= beats_taken * (7'(cfg_xch_timeout) + 7'd2) + 7'(u_xch.u_recv.timer_reg) + 7'd1);
+        end
+        if (u_xch.u_recv.state_reg == 3'd3) assert (recv_wait <= recv_limit);
       end
     end
   end

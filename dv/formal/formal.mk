@@ -17,3 +17,14 @@ $(BUILD)/formal/xch_$(VARIANT): dv/formal/xch.m
 
 model-xch: $(BUILD)/formal/xch_$(VARIANT)
 	timeout 300 $(BUILD)/formal/xch_$(VARIANT)
+
+# memory order of the load and store streams, bounded from reset
+.PHONY: formal-mem_order formal-mem_order_deep
+formal: formal-mem_order
+
+formal-mem_order:
+	$(call formal_run,mem_order,mem_order,ci)
+
+# three cycles deeper, outside CI
+formal-mem_order_deep:
+	$(call formal_run,mem_order_deep,mem_order,deep)

@@ -4,7 +4,7 @@ depth 8
 timeout 300
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang --top dbf_pmr_power_formal dbf_pmr_power.v dbf_pmr_power_formal.sv

@@ -2,6 +2,8 @@ SBY ?= sby
 
 FORMAL_PROOFS := fifo_depth1 fifo_depth3 fifo_depth4 skid spm_wr_arb spm_rd_arb stream_switch \
 	cp_window pmr_power xch
+FORMAL_PROOFS += cp_issue xch_recv_lanes16 xch_recv_lanes32
+FORMAL_PROOFS += mem_own_read_full mem_own_read_reduced mem_own_write_reduced
 
 .PHONY: formal
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
@@ -14,6 +16,7 @@ define formal_run
 	rc=$$?; \
 	verdict=$$(cut -d' ' -f1 $(BUILD)/formal/$(1)/status 2>/dev/null); \
 	echo "formal $(1): $${verdict:-ERROR} in $$(( $$(date +%s) - start )) s"; \
+	[ $$rc -eq 0 ] || $(call proof_failure,$(BUILD)/formal/$(1).log); \
 	exit $$rc
 endef
 
@@ -26,6 +29,26 @@ formal-fifo_depth1 formal-fifo_depth3 formal-fifo_depth4: formal-fifo_%:
 formal-skid formal-spm_wr_arb formal-spm_rd_arb formal-stream_switch formal-cp_window formal-pmr_power \
 formal-xch: formal-%:
 	$(call formal_run,$*,$*,)
+
+.PHONY: formal-cp_issue formal-cp_issue_units3 formal-xch_recv_lanes16 formal-xch_recv_lanes32
+formal-cp_issue:
+	$(call formal_run,cp_issue,cp_issue,units2)
+
+# the issue proof with three units, outside make formal for its run time
+formal-cp_issue_units3:
+	$(call formal_run,cp_issue_units3,cp_issue,units3)
+
+formal-xch_recv_lanes16 formal-xch_recv_lanes32: formal-xch_recv_%:
+	$(call formal_run,xch_recv_$*,xch_recv,$*)
+
+# slot, ID and report ownership of the memory engines
+# The full-size write engine differs from the reduced one only in its row walker, so its proof
+# stays outside make formal to keep the run short.
+MEM_OWN_PROOFS := read_full read_reduced write_full write_reduced
+
+.PHONY: $(addprefix formal-mem_own_,$(MEM_OWN_PROOFS))
+$(addprefix formal-mem_own_,$(MEM_OWN_PROOFS)): formal-mem_own_%:
+	$(call formal_run,mem_own_$*,mem_own,$*)
 
 # mutant row 9 against the real NTT table builder
 # the mutated line only sets the next position-row write enable, so both forms
@@ -51,6 +74,7 @@ sby-ntt-row9:
 	rc=$$?; \
 	verdict=$$(cut -d' ' -f1 $(SBY_ROW9_WORK)/proof/status 2>/dev/null); \
 	echo "formal ntt_tables_row9: $${verdict:-ERROR} in $$(( $$(date +%s) - start )) s"; \
+	[ $$rc -eq 0 ] || $(call proof_failure,$(SBY_ROW9_WORK).log); \
 	exit $$rc
 
 # mutant row 7 against the real sleep controller, both fed through the reset
@@ -77,4 +101,5 @@ sby-spm-row7:
 	rc=$$?; \
 	verdict=$$(cut -d' ' -f1 $(SBY_ROW7_WORK)/proof/status 2>/dev/null); \
 	echo "formal spm_sleep_row7: $${verdict:-ERROR} in $$(( $$(date +%s) - start )) s"; \
+	[ $$rc -eq 0 ] || $(call proof_failure,$(SBY_ROW7_WORK).log); \
 	exit $$rc

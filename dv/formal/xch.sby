@@ -4,7 +4,7 @@ depth 6
 timeout 300
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -G LANES=16 -G BANK_DEPTH=64 --top dbf_xch_formal dbf_skid.v dbf_xch_send.v dbf_xch_recv.v dbf_xch.v dbf_xch_fwd.v dbf_xch_formal.sv

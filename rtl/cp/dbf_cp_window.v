@@ -136,6 +136,8 @@ module dbf_cp_window #(
   reg [SLOT_W-1:0] leave_slot_reg;
   reg [SLOT_W-1:0] leave_rr_reg;
 
+  reg [W-1:0] leave_ready_reg;
+  reg [W-1:0] leave_found;
   reg [W-1:0] leave_ready;
   reg [W-1:0] leave_upper;
   reg leave_pick_valid;
@@ -401,24 +403,49 @@ module dbf_cp_window #(
   );
 
   // leave choice, round robin over finished slots
+  // the ready bits are taken from the state of the cycle before, because the
+  // partner lookup and the round robin together do not fit one cycle at 64
+  // slots. A slot stays ready until it leaves, so a stale bit is only late.
+  // The slot picked in a cycle is dropped from the bits in the same edge,
+  // from the one-hot form of the pick, so that the wide leave mask stays out
+  // of the choice.
   always @(*) begin
     for (i = 0; i < W; i = i + 1) begin
-      leave_ready[i] = valid_reg[i] && finished_reg[i] && !queued_reg[i]
+      leave_found[i] = valid_reg[i] && finished_reg[i] && !queued_reg[i]
           && (!pair_reg[i] || finished_reg[partner_reg[i]]);
     end
-    leave_ready = leave_ready & ~leave_mask;
+  end
+
+  // the pick is formed in one-hot form, the first ready slot at or above
+  // the pointer or else the first ready slot, then encoded by OR trees, so
+  // that no part of it is a chain over the 64 slots
+  reg [W-1:0] leave_pick_select;
+
+  always @(*) begin
+    leave_ready = leave_ready_reg;
     leave_upper = leave_ready & ({W{1'b1}} << leave_rr_reg);
     leave_pick_valid = (leave_ready != {W{1'b0}}) && (cpl_room > {1'b0, leave_valid_reg});
-    leave_pick = {SLOT_W{1'b0}};
-    for (i = W - 1; i >= 0; i = i - 1) begin
-      if (leave_ready[i]) begin
-        leave_pick = i[SLOT_W-1:0];
+  end
+
+  wire [W-1:0] leave_upper_first = leave_upper & (~leave_upper + 1'b1);
+  wire [W-1:0] leave_ready_first = leave_ready & (~leave_ready + 1'b1);
+  wire [W-1:0] leave_first = (leave_upper != {W{1'b0}}) ? leave_upper_first : leave_ready_first;
+  wire [W-1:0] leave_taken = leave_pick_valid ? leave_first : {W{1'b0}};
+
+  always @(*) begin
+    for (j = 0; j < SLOT_W; j = j + 1) begin
+      for (i = 0; i < W; i = i + 1) begin
+        leave_pick_select[i] = leave_first[i] && ((i >> j) & 1) != 0;
       end
+      leave_pick[j] = |leave_pick_select;
     end
-    for (i = W - 1; i >= 0; i = i - 1) begin
-      if (leave_upper[i]) begin
-        leave_pick = i[SLOT_W-1:0];
-      end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      leave_ready_reg <= {W{1'b0}};
+    end else begin
+      leave_ready_reg <= leave_found & ~leave_mask & ~leave_taken;
     end
   end
 

@@ -75,6 +75,10 @@ module dbf_pmr_power (
   reg [RESET_COUNT_W-1:0] wake_count_next;
   reg wake_rst_reg;
   reg wake_rst_next;
+  reg wake_clear_reg;
+  reg wake_clear_next;
+  reg reset_wake_reg;
+  reg reset_wake_next;
   reg qacceptn_reg;
   reg qacceptn_next;
   reg qdeny_reg;
@@ -153,6 +157,8 @@ module dbf_pmr_power (
     drain_count_next  = drain_count_reg;
     wake_count_next   = wake_count_reg;
     wake_rst_next     = wake_rst_reg;
+    wake_clear_next   = wake_clear_reg;
+    reset_wake_next   = reset_wake_reg;
     qacceptn_next     = qacceptn_reg;
     qdeny_next        = qdeny_reg;
     iso_next          = iso_reg;
@@ -200,8 +206,9 @@ module dbf_pmr_power (
       PM_ACCEPTED: begin
         case (step_reg)
           DOWN_ISO: begin
-            iso_next  = 1'b1;
-            step_next = DOWN_RET;
+            iso_next          = 1'b1;
+            step_next         = DOWN_RET;
+            clock_enable_next = 1'b0;
           end
           DOWN_RET: begin
             ret_next  = 1'b1;
@@ -232,18 +239,21 @@ module dbf_pmr_power (
       PM_WAKE: begin
         case (step_reg)
           WAKE_SWITCH: begin
+            clock_enable_next = 1'b0;
             if (!pwr_down_ack) begin
               step_next         = WAKE_RESET;
               wake_count_next   = {RESET_COUNT_W{1'b0}};
               wake_rst_next     = 1'b1;
+              wake_clear_next   = reset_wake_reg;
               clock_enable_next = 1'b1;
             end
           end
           WAKE_RESET: begin
             wake_count_next = wake_count_reg + 1'b1;
             if (wake_count_reg == RESET_LAST) begin
-              step_next     = WAKE_RET;
-              wake_rst_next = 1'b0;
+              step_next       = WAKE_RET;
+              wake_rst_next   = 1'b0;
+              wake_clear_next = 1'b0;
             end
           end
           WAKE_RET: begin
@@ -254,9 +264,18 @@ module dbf_pmr_power (
             iso_next  = 1'b0;
             step_next = WAKE_ACCEPT;
           end
+          // After a cluster reset qreqn may still be low, and the accept
+          // must not rise then, so the domain is taken down again instead.
           default: begin
-            qacceptn_next = 1'b1;
-            state_next    = PM_RUN;
+            reset_wake_next = 1'b0;
+            if (qreqn) begin
+              qacceptn_next = 1'b1;
+              state_next    = PM_RUN;
+            end else begin
+              state_next        = PM_ACCEPTED;
+              step_next         = DOWN_ISO;
+              clock_enable_next = 1'b0;
+            end
           end
         endcase
       end
@@ -267,17 +286,31 @@ module dbf_pmr_power (
     endcase
   end
 
+  // A reset that meets the switch still off leaves the sequencer waking, and
+  // that power-up reset also clears the retained state. The gate is open
+  // through the reset so that power returning in its last cycle still gets the
+  // domain reset. The synchronizer's two-cycle minimum catches an acknowledge
+  // that rises just after the reset withdrew pwr_down_req.
+  //
+  // The Q-channel controller is not reset with the cluster, so qacceptn takes
+  // the level of qreqn at every edge of the reset. A request held low across
+  // the reset is thereby accepted, and the domain is taken down after it.
+  // qacceptn stays low at the edge that withdraws pwr_down_req, because the
+  // switch may still acknowledge it in the next cycle and the accept would
+  // then have to fall again with qreqn high.
   always @(posedge clk) begin
     if (rst) begin
-      state_reg        <= PM_RUN;
-      step_reg         <= 3'd0;
+      state_reg        <= pwr_down_ack ? PM_WAKE : (qreqn ? PM_RUN : PM_ACCEPTED);
+      step_reg         <= pwr_down_ack ? WAKE_SWITCH : DOWN_ISO;
       drain_count_reg  <= 32'd0;
       wake_count_reg   <= {RESET_COUNT_W{1'b0}};
       wake_rst_reg     <= 1'b0;
-      qacceptn_reg     <= 1'b1;
+      wake_clear_reg   <= 1'b0;
+      reset_wake_reg   <= pwr_down_ack;
+      qacceptn_reg     <= qreqn && !pwr_down_ack && !down_reg;
       qdeny_reg        <= 1'b0;
-      iso_reg          <= 1'b0;
-      ret_reg          <= 1'b0;
+      iso_reg          <= pwr_down_ack;
+      ret_reg          <= pwr_down_ack;
       down_reg         <= 1'b0;
       clock_enable_reg <= 1'b1;
       fetch_enable_reg <= 1'b0;
@@ -287,6 +320,8 @@ module dbf_pmr_power (
       drain_count_reg  <= drain_count_next;
       wake_count_reg   <= wake_count_next;
       wake_rst_reg     <= wake_rst_next;
+      wake_clear_reg   <= wake_clear_next;
+      reset_wake_reg   <= reset_wake_next;
       qacceptn_reg     <= qacceptn_next;
       qdeny_reg        <= qdeny_next;
       iso_reg          <= iso_next;
@@ -300,7 +335,7 @@ module dbf_pmr_power (
   // The cluster reset reaches the compute domain without a register stage,
   // so both domains leave reset in the same cycle.
   assign compute_rst = rst || soft_rst_reg || wake_rst_reg;
-  assign retained_rst = rst || soft_rst_reg;
+  assign retained_rst = rst || soft_rst_reg || wake_clear_reg;
 
   assign qacceptn = qacceptn_reg;
   assign qdeny = qdeny_reg;

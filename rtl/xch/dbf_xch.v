@@ -43,7 +43,6 @@ module dbf_xch #(
     output wire [ LOG_L-1:0] m_wr_req_c,
     output wire [ LANES-1:0] m_wr_req_mask,
     output wire [DATA_W-1:0] m_wr_req_data,
-    output wire              m_wake,
 
     // packets to the forwarder
     output wire                       m_local_tvalid,
@@ -273,6 +272,5 @@ module dbf_xch #(
   assign m_wr_req_k = {LOG_L{1'b0}};
   assign m_wr_req_c = {LOG_L{1'b0}};
   assign m_wr_req_mask = {LANES{1'b1}};
-  assign m_wake = !send_idle || !recv_idle;
 
 endmodule

@@ -1294,6 +1294,249 @@ module tb_dbf_pmr;
     write_reg(12'h080, 32'h0, 4'hf);
   endtask
 
+  // power down and stop with the switch reporting the domain off
+  task automatic power_down_for_reset();
+    int at;
+    write_reg(12'h080, 32'h1, 4'hf);
+    cp_idle  = 1'b1;
+    axi_idle = 2'b11;
+    drop_qreqn(at);
+    wait_for(SIG_ACK, 1'b1, at, 100);
+    repeat (2) @(negedge clk);
+  endtask
+
+  // Isolation, retention and a closed gate must hold until the switch reports
+  // power back, and the compute domain and its retained state are then reset
+  // for 16 cycles before isolation drops.
+  task automatic check_reset_wake(output int reset_end);
+    int reset_start;
+    bit first = 1;
+    while (pwr_down_ack) begin
+      check(pwr_iso_req, "isolated while the switch reports the domain off");
+      check(pwr_ret_req, "retention held while the switch reports the domain off");
+      check(!pwr_down_req, "power-up requested after the cluster reset");
+      check(first || !cluster_clock_enable, "cluster gate closed while the domain is off");
+      check(!qacceptn, "no accept while the domain is off");
+      first = 0;
+      @(negedge clk);
+      #1;
+    end
+    wait_for(SIG_COMPUTE_RST, 1'b1, reset_start, 20);
+    while (compute_rst) begin
+      check(pwr_iso_req, "isolated during the power-up reset");
+      check(retained_rst, "retained state reset after a cluster reset while off");
+      check(cluster_clock_enable && !pwr_down_ack, "power-up reset clocked and powered");
+      check(!qacceptn, "no accept during the power-up reset");
+      @(negedge clk);
+      #1;
+    end
+    reset_end = cycle;
+    check(reset_end - reset_start == SOFT_RESET_CYCLES, "power-up reset length");
+  endtask
+
+  // A cluster reset while the switch holds the domain off drops the power-off
+  // request at once, and the reset ends before the switch reports power back.
+  task automatic test_reset_while_off();
+    int at;
+    int reset_end;
+
+    switch_delay = 6;
+    power_down_for_reset();
+
+    rst   = 1'b1;
+    qreqn = 1'b1;
+    repeat (2) @(negedge clk);
+    rst = 1'b0;
+    model_reset();
+    #1;
+    check(!pwr_down_req, "power-off request dropped by the cluster reset");
+    check(pwr_down_ack, "switch still off after the cluster reset");
+
+    check_reset_wake(reset_end);
+    wait_for(SIG_ISO, 1'b0, at, 10);
+    check(at == reset_end + 2, "isolation drops after retention");
+    check(!qacceptn, "accept rises after isolation");
+    wait_for(SIG_QACCEPTN, 1'b1, at, 10);
+    check(at == reset_end + 3, "accept rises last");
+    expect_read(12'h084, 32'h0, "PM_STATUS run after power-up");
+  endtask
+
+  // The controller keeps qreqn low through the reset. The domain is reset
+  // after power returns and then taken down again without an accept, and a
+  // later qreqn rise wakes it as usual.
+  task automatic test_reset_while_off_quiesced();
+    int at;
+    int reset_end;
+    int wake;
+
+    switch_delay = 9;
+    power_down_for_reset();
+
+    rst = 1'b1;
+    repeat (5) @(negedge clk);
+    rst = 1'b0;
+    model_reset();
+    #1;
+    check(pwr_down_ack, "switch still off after the cluster reset");
+
+    fork
+      begin
+        check_reset_wake(reset_end);
+        wait_for(SIG_ISO, 1'b0, at, 10);
+        wait_for(SIG_ISO, 1'b1, at, 10);
+        wait_for(SIG_DOWN, 1'b1, at, 10);
+        check(pwr_iso_req && pwr_ret_req && !cluster_clock_enable, "taken down again in order");
+        wait_for(SIG_ACK, 1'b1, at, 50);
+      end
+      begin
+        while (!pwr_down_req || !pwr_down_ack) begin
+          check(!qacceptn && !qdeny, "no answer while qreqn stays low");
+          @(negedge clk);
+          #1;
+        end
+      end
+    join
+    repeat (2) @(negedge clk);
+    expect_read(12'h084, 32'h3, "PM_STATUS off again");
+
+    raise_qreqn(wake);
+    wait_for(SIG_COMPUTE_RST, 1'b1, at, 50);
+    while (compute_rst) begin
+      check(!retained_rst, "no retained reset on a later power-up");
+      @(negedge clk);
+      #1;
+    end
+    wait_for(SIG_QACCEPTN, 1'b1, at, 10);
+    expect_read(12'h084, 32'h0, "PM_STATUS run after power-up");
+  endtask
+
+  // The switch reports power back in the last cycle of the reset, so the
+  // domain must be clocked in that cycle and the cluster leaves reset running.
+  task automatic test_reset_power_back_last();
+    switch_delay = 5;
+    power_down_for_reset();
+
+    rst   = 1'b1;
+    qreqn = 1'b1;
+    #1;
+    while (pwr_down_ack) begin
+      @(negedge clk);
+      #1;
+    end
+    check(cluster_clock_enable && compute_rst && retained_rst,
+          "domain clocked in reset as soon as power is back");
+    @(negedge clk);
+    rst = 1'b0;
+    model_reset();
+    #1;
+    check(!pwr_iso_req && !pwr_ret_req && !pwr_down_req, "no power requests after the reset");
+    check(qacceptn && !qdeny && cluster_clock_enable, "running after the reset");
+    check(!compute_rst && !retained_rst, "compute domain leaves reset with the cluster");
+    expect_read(12'h084, 32'h0, "PM_STATUS run after the reset");
+  endtask
+
+  // The controller holds qreqn low across a cluster reset that ends with the
+  // switch reporting power. The request is draining (mode 0), accepted with
+  // the power-off not yet acknowledged (mode 1), made during the reset
+  // (mode 2), or raised again in the last cycle of the reset (mode 3). The
+  // reset accepts a request still low at its last edge, and the domain is
+  // then taken down in order and woken by a later qreqn rise.
+  localparam int REQUEST_DRAINING = 0;
+  localparam int REQUEST_ACCEPTED = 1;
+  localparam int REQUEST_IN_RESET = 2;
+  localparam int REQUEST_RAISED = 3;
+
+  task automatic test_reset_request_low(int mode);
+    int at;
+    int reset_end;
+    int down_end;
+    int wake;
+    int power_start;
+
+    write_reg(12'h080, 32'h1, 4'hf);
+    cp_idle = mode == REQUEST_ACCEPTED;
+    axi_idle = 2'b11;
+    switch_delay = 12;
+    if (mode != REQUEST_IN_RESET) begin
+      drop_qreqn(at);
+      if (mode == REQUEST_ACCEPTED) begin
+        wait_for(SIG_DOWN, 1'b1, at, 50);
+        check(!qacceptn && !pwr_down_ack, "accepted, power-off not yet acknowledged");
+      end else begin
+        repeat (DRAIN_SETTLE + 3) @(negedge clk);
+        #1;
+        check(qacceptn && !qdeny, "request still draining before the reset");
+      end
+    end
+
+    @(negedge clk);
+    rst = 1'b1;
+    @(negedge clk);
+    if (mode == REQUEST_IN_RESET) qreqn = 1'b0;
+    repeat (2) @(negedge clk);
+    if (mode == REQUEST_RAISED) qreqn = 1'b1;
+    @(negedge clk);
+    rst = 1'b0;
+    model_reset();
+    cp_idle = 1'b1;
+    #1;
+    reset_end = cycle;
+    check(!qdeny && !pwr_down_ack, "no deny and power on after the reset");
+
+    if (mode == REQUEST_RAISED) begin
+      check(qacceptn && cluster_clock_enable, "running after a reset that ends with qreqn high");
+      check(!pwr_iso_req && !pwr_ret_req && !pwr_down_req, "no power requests after the reset");
+      repeat (4) @(negedge clk);
+      #1;
+      check(qacceptn && !cfg_fetch_enable,
+            "still running after the reset, fetch at its reset value");
+      expect_read(12'h084, 32'h0, "PM_STATUS run after the reset");
+      return;
+    end
+
+    // taken down as after an accept, with qacceptn low throughout
+    check(!qacceptn, "request held across the reset is accepted");
+    check(cluster_clock_enable, "gate still open in the first cycle after the reset");
+    check(!pwr_iso_req && !pwr_ret_req && !pwr_down_req, "power requests at reset values");
+    fork
+      begin
+        wait_for(SIG_ISO, 1'b1, at, 10);
+        check(at == reset_end + 1, "isolation in the cycle after the reset");
+        check(!cluster_clock_enable, "gate closed with isolation");
+        wait_for(SIG_RET, 1'b1, at, 10);
+        check(at == reset_end + 2, "retention one cycle later");
+        wait_for(SIG_DOWN, 1'b1, at, 10);
+        check(at == reset_end + 3, "power-off request one cycle later");
+        wait_for(SIG_ACK, 1'b1, down_end, 50);
+      end
+      begin
+        while (!pwr_down_ack) begin
+          check(!qacceptn && !qdeny, "no accept rise or deny while qreqn stays low");
+          check(!compute_rst, "no compute reset on the way down");
+          @(negedge clk);
+          #1;
+        end
+      end
+    join
+    repeat (2) @(negedge clk);
+    expect_read(12'h084, 32'h3, "PM_STATUS off after the reset");
+    expect_read(12'h014, 32'h5, "STATUS.QUIESCED after the reset");
+
+    // the cluster reset cleared the retained state, so the power-up does not
+    raise_qreqn(wake);
+    wait_for(SIG_COMPUTE_RST, 1'b1, power_start, 100);
+    while (compute_rst) begin
+      check(!retained_rst, "no retained reset on the power-up after the reset");
+      check(!qacceptn && pwr_iso_req, "isolated during the power-up reset");
+      @(negedge clk);
+      #1;
+    end
+    wait_for(SIG_QACCEPTN, 1'b1, at, 10);
+    check(at == cycle && qreqn, "accept rises with qreqn high");
+    check(!pwr_iso_req && !pwr_ret_req && cluster_clock_enable, "running after the power-up");
+    expect_read(12'h084, 32'h0, "PM_STATUS run after the power-up");
+  endtask
+
   task automatic test_qactive();
     int r = $urandom_range(0, RINGS - 1);
     for (int t = 0; t < RINGS; t++) write_reg(12'(12'h110 + 12'h20 * t), 32'h0, 4'hf);
@@ -1469,6 +1712,14 @@ module tb_dbf_pmr;
     repeat (4) @(negedge clk);
     rst = 1'b0;
 
+    if ($test$plusargs("reset_off")) begin
+      test_reset_while_off();
+      test_reset_while_off_quiesced();
+      test_reset_power_back_last();
+      $display("PASS tb_dbf_pmr reset_off: %0d checks", checks);
+      $finish;
+    end
+
     test_header();
     test_reset_values();
     test_access(400);
@@ -1487,6 +1738,10 @@ module tb_dbf_pmr;
     test_power_cycle(0, 1);
     test_power_cycle(200, 0);
     test_soft_reset_at_drain();
+    test_reset_request_low(REQUEST_DRAINING);
+    test_reset_request_low(REQUEST_ACCEPTED);
+    test_reset_request_low(REQUEST_IN_RESET);
+    test_reset_request_low(REQUEST_RAISED);
     test_qactive();
     test_gates();
     test_access(200);

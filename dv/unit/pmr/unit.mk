@@ -1,4 +1,4 @@
-TESTS += pmr
+TESTS += pmr pmr_reset_off
 
 PMR_TB_DEPS := rtl/pmr/pmr.f $(shell cat rtl/pmr/pmr.f) dv/checkers/dbf_pmr_sva.sv \
 	dv/unit/pmr/tb_dbf_pmr.sv dv/unit/pmr/dbf_regs_check.c sw/include/dbf_regs.h
@@ -12,8 +12,11 @@ $(BUILD)/pmr/sim: $(PMR_TB_DEPS)
 		--Mdir $(BUILD)/pmr -o sim >$(BUILD)/pmr.build.log 2>&1 \
 		|| (tail -n 40 $(BUILD)/pmr.build.log; exit 1)
 
-result-pmr: $(BUILD)/pmr/sim
+result-pmr result-pmr_reset_off: $(BUILD)/pmr/sim
 
-.PHONY: test-pmr
+.PHONY: test-pmr test-pmr_reset_off
 test-pmr: $(BUILD)/pmr/sim
 	$(BUILD)/pmr/sim $(COVERAGE_RUN) +verilator+seed+11 +verilator+rand+reset+2
+
+test-pmr_reset_off: $(BUILD)/pmr/sim
+	$(BUILD)/pmr/sim $(COVERAGE_RUN) +verilator+seed+11 +verilator+rand+reset+2 +reset_off

@@ -7,6 +7,8 @@ module tb_xch #(
     parameter int RANDOM_TRANSFERS = 40
 );
 
+  import tb_unit_pkg::*;
+
   localparam int LOG_L = $clog2(LANES);
   localparam int DATA_W = 32 * LANES;
   localparam int BUFFERS = 8 * BANK_DEPTH / LANES;
@@ -26,16 +28,27 @@ module tb_xch #(
 
   assign compute_rst = {rst || soft_rst[1], rst || soft_rst[0]};
 
-  logic [1:0] issue_valid;
-  logic [1:0] issue_ready;
-  logic [1:0][`DBF_INSTR_W-1:0] issue_instr;
-  logic [1:0][`DBF_SLOT_W-1:0] issue_slot;
-  logic [1:0] done_valid;
-  logic [1:0] done_ready;
-  logic [1:0][`DBF_SLOT_W-1:0] done_slot;
-  logic [1:0][`DBF_STATUS_W-1:0] done_status;
   logic [1:0][31:0] timeout;
-  logic [1:0] wake;
+
+  // issue and completion of each side, with the compute reset of that side
+  tb_unit_if #(
+      .LANES(LANES),
+      .BANK_DEPTH(BANK_DEPTH)
+  ) u_port0 (
+      .clk(clk),
+      .rst(compute_rst[0])
+  );
+
+  tb_unit_if #(
+      .LANES(LANES),
+      .BANK_DEPTH(BANK_DEPTH)
+  ) u_port1 (
+      .clk(clk),
+      .rst(compute_rst[1])
+  );
+
+  tb_unit_driver u_driver0 (.unit(u_port0));
+  tb_unit_driver u_driver1 (.unit(u_port1));
 
   // ring: side 0, link, side 1, third cluster, side 0
   typedef struct packed {
@@ -60,16 +73,15 @@ module tb_xch #(
       .clk         (clk),
       .rst         (rst),
       .compute_rst (compute_rst[0]),
-      .issue_valid (issue_valid[0]),
-      .issue_ready (issue_ready[0]),
-      .issue_instr (issue_instr[0]),
-      .issue_slot  (issue_slot[0]),
-      .done_valid  (done_valid[0]),
-      .done_ready  (done_ready[0]),
-      .done_slot   (done_slot[0]),
-      .done_status (done_status[0]),
+      .issue_valid (u_port0.s_issue_valid),
+      .issue_ready (u_port0.s_issue_ready),
+      .issue_instr (u_port0.s_issue_instr),
+      .issue_slot  (u_port0.s_issue_slot),
+      .done_valid  (u_port0.m_done_valid),
+      .done_ready  (u_port0.m_done_ready),
+      .done_slot   (u_port0.m_done_slot),
+      .done_status (u_port0.m_done_status),
       .timeout     (timeout[0]),
-      .wake        (wake[0]),
       .s_xch_tvalid(side_in[0].valid),
       .s_xch_tready(side_in_ready[0]),
       .s_xch_tdata (side_in[0].data),
@@ -94,16 +106,15 @@ module tb_xch #(
       .clk         (clk),
       .rst         (rst),
       .compute_rst (compute_rst[1]),
-      .issue_valid (issue_valid[1]),
-      .issue_ready (issue_ready[1]),
-      .issue_instr (issue_instr[1]),
-      .issue_slot  (issue_slot[1]),
-      .done_valid  (done_valid[1]),
-      .done_ready  (done_ready[1]),
-      .done_slot   (done_slot[1]),
-      .done_status (done_status[1]),
+      .issue_valid (u_port1.s_issue_valid),
+      .issue_ready (u_port1.s_issue_ready),
+      .issue_instr (u_port1.s_issue_instr),
+      .issue_slot  (u_port1.s_issue_slot),
+      .done_valid  (u_port1.m_done_valid),
+      .done_ready  (u_port1.m_done_ready),
+      .done_slot   (u_port1.m_done_slot),
+      .done_status (u_port1.m_done_status),
       .timeout     (timeout[1]),
-      .wake        (wake[1]),
       .s_xch_tvalid(side_in[1].valid),
       .s_xch_tready(side_in_ready[1]),
       .s_xch_tdata (side_in[1].data),
@@ -163,17 +174,6 @@ module tb_xch #(
       .m_tuser (side_in[0].user)
   );
 
-  int errors;
-  int checks;
-
-  function automatic void check(bit ok, string what);
-    checks++;
-    if (!ok) begin
-      errors++;
-      if (errors < 20) $display("[%0t] ERROR %s", $time, what);
-    end
-  endfunction
-
   // scratchpads
   function automatic int first_row(int buffer);
     return buffer * ROWS_PER_BUFFER;
@@ -214,30 +214,33 @@ module tb_xch #(
   endfunction
 
   // command processor stand-in
-  int next_slot[2];
-  int expected_slots[2][$];
   bit done_seen[2][64];
   logic [7:0] status_of[2][64];
 
-  always @(posedge clk) begin
-    for (int c = 0; c < 2; c++) begin
-      done_ready[c] <= ($urandom() % 100) < 70;
-      if (!compute_rst[c] && done_valid[c] && done_ready[c]) begin
-        int slot;
-        slot = int'(done_slot[c]);
-        if (expected_slots[c].size() == 0) begin
-          check(0, $sformatf("side %0d reported slot %0d with nothing issued", c, slot));
-        end else begin
-          check(
-              slot == expected_slots[c][0], $sformatf(
-              "side %0d reported slot %0d out of order, expected %0d", c, slot, expected_slots[c][0]
-              ));
-          void'(expected_slots[c].pop_front());
-        end
-        done_seen[c][slot] = 1;
-        status_of[c][slot] = done_status[c];
-      end
+  task automatic done_edge(int side);
+    bit taken;
+    int slot;
+    if (side == 0) begin
+      u_driver0.done_ready_edge();
+      u_driver0.done_edge(taken);
+      slot = int'(u_port0.m_done_slot);
+      if (taken) status_of[0][slot] = u_port0.m_done_status;
+    end else begin
+      u_driver1.done_ready_edge();
+      u_driver1.done_edge(taken);
+      slot = int'(u_port1.m_done_slot);
+      if (taken) status_of[1][slot] = u_port1.m_done_status;
     end
+    if (taken) done_seen[side][slot] = 1;
+  endtask
+
+  always @(posedge clk) begin
+    bit taken;
+    bit free;
+    u_driver0.issue_edge(taken, free);
+    u_driver1.issue_edge(taken, free);
+    done_edge(0);
+    done_edge(1);
   end
 
   function automatic logic [`DBF_INSTR_W-1:0] make_instr(logic [7:0] opcode, int logn, int buffer,
@@ -255,21 +258,16 @@ module tb_xch #(
   // driven at a falling edge, taken at the first rising edge with ready
   task automatic issue(int side, logic [7:0] opcode, int logn, int buffer, int peer, int tag,
                        output int slot);
-    slot = next_slot[side];
-    next_slot[side] = (next_slot[side] + 1) % 64;
-    done_seen[side][slot] = 0;
     @(negedge clk);
-    expected_slots[side].push_back(slot);
-    issue_valid[side] = 1'b1;
-    issue_instr[side] = make_instr(opcode, logn, buffer, peer, tag);
-    issue_slot[side]  = slot[5:0];
-    #1;
-    while (!issue_ready[side]) begin
-      @(negedge clk);
-      #1;
+    if (side == 0) begin
+      slot = u_driver0.next_slot;
+      u_driver0.offer(make_instr(opcode, logn, buffer, peer, tag), -1, 1'b0, 1'b0);
+    end else begin
+      slot = u_driver1.next_slot;
+      u_driver1.offer(make_instr(opcode, logn, buffer, peer, tag), -1, 1'b0, 1'b0);
     end
-    @(negedge clk);
-    issue_valid[side] = 1'b0;
+    done_seen[side][slot] = 0;
+    do @(negedge clk); while (side == 0 ? u_port0.s_issue_valid : u_port1.s_issue_valid);
   endtask
 
   task automatic wait_done(int side, int slot, output logic [7:0] status);
@@ -286,7 +284,8 @@ module tb_xch #(
     @(posedge clk);
     soft_rst[side] <= 1'b1;
     repeat (SOFT_RESET_CYCLES) @(posedge clk);
-    expected_slots[side].delete();
+    if (side == 0) u_driver0.clear();
+    else u_driver1.clear();
     soft_rst[side] <= 1'b0;
   endtask
 
@@ -431,13 +430,17 @@ module tb_xch #(
     seed = SEED;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
-    issue_valid = '0;
     cycle = 0;
     beats_taken = 0;
-    issue_instr[0] = '0;
-    issue_instr[1] = '0;
-    issue_slot[0] = '0;
-    issue_slot[1] = '0;
+    u_port0.s_issue_valid = 1'b0;
+    u_port1.s_issue_valid = 1'b0;
+    u_port0.s_issue_instr = '0;
+    u_port1.s_issue_instr = '0;
+    u_port0.s_issue_slot = '0;
+    u_port1.s_issue_slot = '0;
+    // an offer stands through a compute reset of its side until it is taken
+    u_driver0.hold_offer = 1;
+    u_driver1.hold_offer = 1;
     soft_rst = '0;
     timeout[0] = LONG_TIMEOUT;
     timeout[1] = LONG_TIMEOUT;

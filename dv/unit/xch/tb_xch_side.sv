@@ -18,7 +18,6 @@ module tb_xch_side #(
     output logic [  `DBF_SLOT_W-1:0] done_slot,
     output logic [`DBF_STATUS_W-1:0] done_status,
     input  logic [             31:0] timeout,
-    output logic                     wake,
 
     input  logic                       s_xch_tvalid,
     output logic                       s_xch_tready,
@@ -157,7 +156,6 @@ module tb_xch_side #(
       .m_wr_req_c      (wr_req_c),
       .m_wr_req_mask   (wr_req_mask),
       .m_wr_req_data   (wr_req_data),
-      .m_wake          (wake),
       .m_local_tvalid  (unit_tvalid),
       .m_local_tready  (unit_tready),
       .m_local_tdata   (unit_tdata),

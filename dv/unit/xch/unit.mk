@@ -2,9 +2,10 @@ TESTS += xch_reduced xch_full
 
 XCH_SRCS := $(shell grep -hv '^+' rtl/common/common.f rtl/xch/xch.f 2>/dev/null)
 XCH_TB_FILES := dv/checkers/dbf_lib_sva.sv dv/checkers/dbf_axis_sva.sv dv/checkers/dbf_xch_sva.sv \
-	dv/unit/xch/tb_xch_spm.sv dv/unit/xch/tb_xch_link.sv dv/unit/xch/tb_xch_side.sv \
+	$(shell cat dv/unit/common/tb_unit.f) dv/unit/xch/tb_xch_spm.sv dv/unit/xch/tb_xch_link.sv dv/unit/xch/tb_xch_side.sv \
 	dv/unit/xch/tb_xch.sv
-XCH_TB_DEPS := rtl/common/common.f rtl/xch/xch.f $(XCH_SRCS) rtl/top/dbf_xch_fwd.v $(XCH_TB_FILES)
+XCH_TB_DEPS := rtl/common/common.f rtl/xch/xch.f $(XCH_SRCS) rtl/top/dbf_xch_fwd.v dv/unit/common/tb_unit.f \
+	$(XCH_TB_FILES)
 
 # xch_<size>: lanes, bank depth, random transfers, seeds
 define xch_unit_test
