@@ -67,6 +67,14 @@ set buffer_output [[$buffer_cell cell] find_port Y]
 set buffer_capacitance [get_property [$buffer_cell find_liberty_port A] capacitance]
 set top [sta::top_instance]
 
+# register fan-out before the trees, for the summary of the split
+source [file join [file dirname [info script]] register_loads.tcl]
+set fanout_file [file rootname $out].fanout
+set channel [open $fanout_file.tmp w]
+puts $channel [register_fanout_line $module]
+close $channel
+file rename -force $fanout_file.tmp $fanout_file
+
 # a net past either limit becomes a tree of buffers, each driving at most
 # fanout_limit loads and capacitance_limit femtofarads of pin load, grouped
 # in name order because there is no placement.

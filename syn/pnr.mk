@@ -7,6 +7,8 @@ PNR_PARAMS = LANES 16 BANK_DEPTH 256 ARRAY_ROWS 4 ARRAY_COLS 16 ROWREG_DEPTH 512
 	NUM_MODULI 16 WINDOW_DEPTH 16 NUM_BUFFERS 128 RANGE_W 8
 PNR_SOURCES = $(sort $(abspath $(foreach list,$(wildcard rtl/*/*.f),$(shell grep -v "^+" $(list)))))
 PNR_JOBS ?= 1
+# threads of each OpenROAD step
+PNR_CORES ?= 2
 
 # block name and top module
 PNR_LIST := \
@@ -49,6 +51,12 @@ PNR_UTILIZATION_mem_shim = 15
 PNR_UTILIZATION_xch_fwd = 15
 PNR_UTILIZATION_stream_switch = 15
 
+# the memory unit's beat FIFOs stay in flops until they get RAM macros, and
+# the flow's memory check would otherwise stop their synthesis
+PNR_MEMORY_MAX_BITS_DEFAULT = 4096
+PNR_MEMORY_MAX_BITS_mem_ring = 8240
+PNR_MEMORY_MAX_BITS_mem_wr = 4104
+
 .PHONY: pnr
 pnr:
 	-$(MAKE) -k -j $(PNR_JOBS) $(addprefix pnr-,$(or $(BLOCK),$(PNR_NAMES)))
@@ -58,8 +66,9 @@ pnr:
 # a block's layout is never kept in the tree, only its reports are read
 PNR_FLOW = TMPDIR=/tmp SYN_TOP=$(call pnr_top,$*) SYN_DIR=$(CURDIR)/syn \
 	SYN_FILES="$(PNR_SOURCES)" SYN_INCLUDE=$(CURDIR)/rtl/include SYN_PARAMS="$(PNR_PARAMS)" \
+	SYN_MEMORY_MAX_BITS=$(or $(PNR_MEMORY_MAX_BITS_$*),$(PNR_MEMORY_MAX_BITS_DEFAULT)) \
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_BUILD)/$* \
-	CORE_UTILIZATION=$(or $(PNR_UTILIZATION_$*),$(PNR_UTILIZATION_DEFAULT))
+	NUM_CORES=$(PNR_CORES) CORE_UTILIZATION=$(or $(PNR_UTILIZATION_$*),$(PNR_UTILIZATION_DEFAULT))
 
 pnr-%:
 	@test -n "$(call pnr_top,$*)" || (echo "no block $* in PNR_LIST"; exit 1)

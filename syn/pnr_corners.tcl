@@ -14,6 +14,24 @@ foreach corner {WC BC} {
   read_spef -corner $corner $work/6_final.spef
 }
 
+# signal nets without wires
+set routed 0
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net isSpecial] || [lsearch {POWER GROUND} [$net getSigType]] >= 0} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  } else {
+    incr routed
+  }
+}
+puts "nets routed $routed unrouted $unrouted"
+
 foreach corner {WC BC} {
   puts "corner $corner setup [format %.1f [worst_slack -corner $corner -max]]"
   puts "corner $corner hold [format %.1f [worst_slack -corner $corner -min]]"

@@ -179,3 +179,14 @@ foreach row $rows {
 }
 puts [format "largest fanout %d on %s" [lindex $rows 0 0] [lindex $rows 0 1]]
 puts [format "largest fanout without tracing buffers %d on %s" $direct_loads $direct_net]
+
+# the register line and figure of the fan-out check, as in the split flow
+source [file join [file dirname [info script]] register_loads.tcl]
+set register_line [register_fanout_line $::env(SYN_TOP)]
+puts $register_line
+if {![regexp {^register fanout (\d+) (\S+) (\S+) } $register_line -> loads module net]} {
+  puts "error: unreadable register fan-out: $register_line"
+  exit 1
+}
+puts [format "FIGURE largest register fan-out before buffering (loads): measured %d (%s %s), target 64" \
+  $loads $module $net]

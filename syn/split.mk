@@ -10,13 +10,18 @@ SYN_MAX_LOAD_CAP ?= 16
 SYN_MODEL_MAX_PORT_BITS ?= 32768
 SYN_TOP_MODULE ?= dbf_cluster
 
-.PHONY: netlists buffered models
+.PHONY: netlists buffered models fanout
 # the largest modules are started first, so that none of the jobs of an
 # hour or more is left to run alone at the end
 netlists: $(filter $(MODULES:%=$(SYN_SPLIT)/net/%.v), \
 	$(patsubst $(SYN_SPLIT)/rtlil/%.il,$(SYN_SPLIT)/net/%.v,$(shell ls -S $(SYN_SPLIT)/rtlil/*.il)))
 buffered: $(MODULES:%=$(SYN_SPLIT)/buf/%.v)
 models: $(SYN_SPLIT)/model/$(SYN_TOP_MODULE).lib
+
+# the largest net that one register drives in each module, from the counts
+# that the buffering step takes before it builds its trees
+fanout: buffered
+	SYN_SPLIT=$(SYN_SPLIT) $(STA) -no_splash -exit syn/fanout_summary.tcl
 
 # a module whose RTLIL and synthesis script match an earlier run, at either
 # size, takes that run's netlist from the cache (the serial numbers that
@@ -42,7 +47,7 @@ $(SYN_SPLIT)/net/%.v: $(SYN_SPLIT)/rtlil/%.il
 # every module gets the buffer trees that placement would build for its
 # nets of more than SYN_MAX_FANOUT loads or SYN_MAX_LOAD_CAP femtofarads,
 # before any timing run reads it
-$(SYN_SPLIT)/buf/%.v: $(SYN_SPLIT)/net/%.v syn/buffer_fanout.tcl
+$(SYN_SPLIT)/buf/%.v: $(SYN_SPLIT)/net/%.v syn/buffer_fanout.tcl syn/register_loads.tcl
 	@mkdir -p $(@D)
 	@echo "buffering $*"
 	@SYN_MODULE=$* SYN_OUT=$@ SYN_NETLIST=$< SYN_MAX_FANOUT=$(SYN_MAX_FANOUT) \

@@ -15,7 +15,10 @@ foreach line [split [string trim [read_text $split/modules.txt]] "\n"] {
 
 proc local_cells {module} {
   global split
-  regexp -line {^\s+(\d+)\s+\S+\s+cells$} [read_text $split/net/$module.stat] -> count
+  # a module of child instances only has no area column
+  if {![regexp -line {^[ \t]+(\d+)[ \t]+(?:\S+[ \t]+)?cells$} [read_text $split/net/$module.stat] -> count]} {
+    error "no cell count in $split/net/$module.stat"
+  }
   return $count
 }
 

@@ -92,6 +92,7 @@ synth-netlists-reduced synth-netlists-full: synth-netlists-%: synth-split-%
 .PHONY: synth-cluster-reduced
 synth-cluster-reduced: synth-netlists-reduced
 	$(SYN_SPLIT_MAKE) SYN_SPLIT=$(SYN_BUILD)/reduced buffered
+	$(SYN_SPLIT_MAKE) SYN_SPLIT=$(SYN_BUILD)/reduced fanout
 	SYN_TOP=dbf_cluster SYN_DIR=$(CURDIR)/syn \
 		SYN_NETLIST="$(CURDIR)/syn/dbf_clock_gate.v $$(ls $(SYN_BUILD)/reduced/buf/*.v)" \
 		SYN_LIBS="$(SYN_SPLIT_LIBS)" \
@@ -123,6 +124,7 @@ synth-unit-reduced: synth-split-reduced
 .PHONY: synth
 synth: synth-netlists-full
 	$(SYN_SPLIT_MAKE) SYN_SPLIT=$(SYN_BUILD)/full models
+	$(SYN_SPLIT_MAKE) SYN_SPLIT=$(SYN_BUILD)/full fanout
 	SYN_SPLIT=$(SYN_BUILD)/full $(STA) -no_splash -exit syn/summary.tcl
 
 # the full-size subtrees of the units in SYN_UNIT, synthesized and timed
@@ -231,12 +233,28 @@ synth-$(1): $(SYN_SPLIT_LIBS)
 		|| (tail -n 20 $(SYN_BUILD)/$(1)/fanout.rpt; exit 1)
 	@printf "%s cells %s\n" $(2) \
 		"$$$$(sed -nE 's/^ +([0-9]+) +[^ ]+ +cells$$$$/\1/p' $(SYN_BUILD)/$(1)/net/$(2).stat)"
-	@grep -E "^(largest|fanout|excluded)" $(SYN_BUILD)/$(1)/fanout.rpt
+	@grep -E "^(largest|fanout|excluded|register|FIGURE)" $(SYN_BUILD)/$(1)/fanout.rpt
+	@grep -q "^FIGURE" $(SYN_BUILD)/$(1)/fanout.rpt \
+		|| (echo "error: no register fan-out in $(SYN_BUILD)/$(1)/fanout.rpt"; exit 1)
 endef
+
+# the worst path into each pipeline stage of the full-size scratchpad, on
+# the netlists and models of make synth-unit-full SYN_UNIT=dbf_spm_p0
+.PHONY: synth-spm_stages
+synth-spm_stages: $(SYN_SPLIT_LIBS)
+	$(MAKE) --no-print-directory synth-unit-full SYN_UNIT=dbf_spm_p0
+	mkdir -p $(SYN_BUILD)/spm_stages
+	SYN_MODULE=dbf_spm_p0 SYN_OUT=$(SYN_BUILD)/spm_stages/dbf_spm_p0 \
+		SYN_NETLIST=$(SYN_BUILD)/full/buf/dbf_spm_p0.v SYN_LIBS="$(SYN_SPLIT_LIBS)" \
+		SYN_MODELS="$$(sed -n 's/^dbf_spm_p0.CHILDREN := //p' $(SYN_BUILD)/full/modules.mk \
+			| tr ' ' '\n' | sed 's|^.|$(SYN_BUILD)/full/model/&|; s|.$$|&.lib|')" SYN_DIR=syn \
+		$(STA) -no_splash -exit syn/report_spm_stages.tcl > $(SYN_BUILD)/spm_stages/stages.rpt 2>&1 \
+		|| (tail -n 20 $(SYN_BUILD)/spm_stages/stages.rpt; exit 1)
+	@grep "^stage" $(SYN_BUILD)/spm_stages/stages.rpt
 
 SPM_FANOUT_LEAVES := dbf_ram_1r1w dbf_spm_butterfly dbf_spm_rd_arb dbf_spm_wr_arb dbf_spm_sleep
 NTT_FANOUT_LEAVES := dbf_ntt_tables dbf_ntt_sched dbf_ntt_layer dbf_ntt_frames dbf_ntt_input \
-	dbf_ntt_output dbf_fifo dbf_skid
+	dbf_ntt_output dbf_ntt_queue dbf_skid
 $(eval $(call syn_fanout,spm,dbf_spm,rtl/common/common.f rtl/spm/spm.f,,$(SPM_FANOUT_LEAVES)))
 $(eval $(call syn_fanout,ntt_frames,dbf_ntt_frames,rtl/common/common.f rtl/ntt/ntt.f,,))
 $(eval $(call syn_fanout,ntt,dbf_ntt,rtl/common/common.f rtl/ntt/ntt.f,,$(NTT_FANOUT_LEAVES)))

@@ -1,6 +1,22 @@
 EQY ?= eqy
 EQY_WORK = $(abspath $(BUILD))/eqy
 
+# the lines of a failed proof's log that say why, or else its last lines, and the free space
+proof_failure = { grep -E 'No space left|Disk quota|Killed|Cannot allocate|ERROR|Error|FAIL|[Ff]ailed|Traceback' $(1) \
+	| head -n 8 | grep . || tail -n 8 $(1); \
+	df -Pm $(dir $(1)) | awk 'NR == 2 { print $$4 " MB free beside the log" }'; } 2>&1 | sed 's/^/    /'
+
+# eqy in its work folder, with the log beside the folder and one verdict line
+define eqy_run
+	@cd $(EQY_WORK)/$(1) && $(EQY) -d run $(CURDIR)/syn/eqy/$(2).eqy >$(EQY_WORK)/$(1).log 2>&1; \
+	rc=$$?; \
+	if [ $$rc -eq 0 ]; then echo "eqy $(1): PASS"; else \
+		echo "eqy $(1): FAIL, status $$rc, log in $(EQY_WORK)/$(1).log"; \
+		$(call proof_failure,$(EQY_WORK)/$(1).log); \
+	fi; \
+	exit $$rc
+endef
+
 # mutant row 4 against the real write arbiter
 # the mutated copy is made here and never kept in the tree
 EQY_ROW4_OLD := grant_aged = {CLIENTS{1'b0}};
@@ -15,7 +31,7 @@ eqy-spm-row4:
 		> $(EQY_WORK)/spm_row4/gate/dbf_spm_wr_arb.v
 	@test "$$(diff rtl/spm/dbf_spm_wr_arb.v $(EQY_WORK)/spm_row4/gate/dbf_spm_wr_arb.v | grep -c '^>')" = 1 \
 		|| (echo "row 4 text not found on line 66"; exit 1)
-	cd $(EQY_WORK)/spm_row4 && $(EQY) -d run $(CURDIR)/syn/eqy/spm_row4.eqy
+	$(call eqy_run,spm_row4,spm_row4)
 
 # mutant row 35, both skew directions with a pair that has no delay line
 EQY_ROW35_OLD := assign shared_line = 1'b0;
@@ -32,7 +48,7 @@ eqy-msa-row35:
 		> $(EQY_WORK)/msa_row35/gate/dbf_msa_skew.v
 	@test "$$(diff rtl/msa/dbf_msa_skew.v $(EQY_WORK)/msa_row35/gate/dbf_msa_skew.v | grep -c '^>')" = 1 \
 		|| (echo "row 35 text not found on line 60"; exit 1)
-	cd $(EQY_WORK)/msa_row35 && $(EQY) -d run $(CURDIR)/syn/eqy/msa_row35.eqy
+	$(call eqy_run,msa_row35,msa_row35)
 
 # mutant row 39, with every register of the set-up engine matched by name
 EQY_ROW39_OLD := issue_b = {WORD_W{1'b0}};
@@ -49,7 +65,7 @@ eqy-p2u-row39:
 		> $(EQY_WORK)/p2u_row39/gate/dbf_p2u_setup.v
 	@test "$$(diff rtl/p2u/dbf_p2u_setup.v $(EQY_WORK)/p2u_row39/gate/dbf_p2u_setup.v | grep -c '^>')" = 1 \
 		|| (echo "row 39 text not found on line 206"; exit 1)
-	cd $(EQY_WORK)/p2u_row39 && $(EQY) -d run $(CURDIR)/syn/eqy/p2u_row39.eqy
+	$(call eqy_run,p2u_row39,p2u_row39)
 
 # Rows 36 and 44 set the affine offset of a unit's row-mode read. The unit's
 # read-request field lines, taken from the file with and without the row's
@@ -81,7 +97,7 @@ eqy-$(1)-row$(2):
 		|| { echo "row $(2) does not change one read-request field"; exit 1; }
 	echo "chparam -set CLIENT $$$$(sed -n 's/^`define DBF_CLIENT_$(4) [0-9]*'"'"'d\([0-9]*\).*/\1/p' rtl/include/dbf_defs.vh) dbf_spm_client_eqy" \
 		>$(EQY_WORK)/$(1)_row$(2)/client.ys
-	cd $(EQY_WORK)/$(1)_row$(2) && $(EQY) -d run $(CURDIR)/syn/eqy/spm_client_row.eqy
+	$$(call eqy_run,$(1)_row$(2),spm_client_row)
 endef
 
 $(eval $(call eqy_client_row,kxu,36,rtl/kxu/dbf_kxu.v,KXU))

@@ -1,13 +1,13 @@
 # the banks are black boxes, so their inputs must match and their read data
 # is the same free value in both designs
 [gold]
-read_verilog -Irtl/include gold/dbf_ram_1r1w.v gold/dbf_copy_reg.v gold/dbf_spm_butterfly.v gold/dbf_spm_switch_reg.v gold/dbf_spm_age.v gold/dbf_spm_rd_arb.v gold/dbf_spm_wr_arb.v gold/dbf_spm_sleep.v gold/dbf_spm.v gold/dbf_spm_client_eqy.v gold/dbf_spm_client_port.v
+read_verilog -Irtl/include gold/dbf_ram_1r1w.v gold/dbf_copy_reg.v gold/dbf_spm_butterfly.v gold/dbf_spm_switch_reg.v gold/dbf_spm_age.v gold/dbf_spm_rd_arb.v gold/dbf_spm_wr_arb.v gold/dbf_spm_sleep.v gold/dbf_spm_bank.v gold/dbf_spm.v gold/dbf_spm_client_eqy.v gold/dbf_spm_client_port.v
 blackbox dbf_ram_1r1w
 script client.ys
 prep -flatten -top dbf_spm_client_eqy
 
 [gate]
-read_verilog -Irtl/include gold/dbf_ram_1r1w.v gold/dbf_copy_reg.v gold/dbf_spm_butterfly.v gold/dbf_spm_switch_reg.v gold/dbf_spm_age.v gold/dbf_spm_rd_arb.v gold/dbf_spm_wr_arb.v gold/dbf_spm_sleep.v gold/dbf_spm.v gold/dbf_spm_client_eqy.v gate/dbf_spm_client_port.v
+read_verilog -Irtl/include gold/dbf_ram_1r1w.v gold/dbf_copy_reg.v gold/dbf_spm_butterfly.v gold/dbf_spm_switch_reg.v gold/dbf_spm_age.v gold/dbf_spm_rd_arb.v gold/dbf_spm_wr_arb.v gold/dbf_spm_sleep.v gold/dbf_spm_bank.v gold/dbf_spm.v gold/dbf_spm_client_eqy.v gate/dbf_spm_client_port.v
 blackbox dbf_ram_1r1w
 script client.ys
 prep -flatten -top dbf_spm_client_eqy
