@@ -15,6 +15,10 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 # mutant rows, each built in its own copy of the tree, share cached objects.
 export CCACHE_BASEDIR ?= $(CURDIR)
 
+# One CI run stores an estimated 2.2 GB, about 25 MB for each unit simulator and
+# mutant row, and a larger cache would only keep objects of older trees.
+export CCACHE_MAXSIZE ?= 4G
+
 RTL_FULL_PARAMS :=
 RTL_REDUCED_PARAMS := -GLANES=16 -GBANK_DEPTH=256 -GARRAY_ROWS=4 -GARRAY_COLS=16 -GROWREG_DEPTH=512
 # hot code at -O1, and the code that runs once without optimization as Verilator's own default
@@ -59,6 +63,7 @@ include $(wildcard dv/unit/*/unit.mk)
 include $(wildcard dv/top/top.mk)
 include $(wildcard dv/model/model.mk)
 include $(wildcard syn/syn.mk)
+include $(wildcard dv/gate/gate.mk)
 include $(wildcard syn/pnr.mk)
 include $(wildcard syn/eqy/eqy.mk)
 include $(wildcard dv/formal/formal.mk)

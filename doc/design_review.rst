@@ -7,8 +7,9 @@ a fault they showed with a concrete case, the change made to the plan, and
 the test or run that shows the change holds. A second review of the plan
 added the rows from DR-20 on, and a review of the changed memory path and
 control fan-out added DR-25 to DR-31. Row DR-32 was found in a reading of the
-RTL after it was written. A row whose fix or test is not in this release says
-so.
+RTL after it was written, DR-33 in the gate-level power runs, DR-34 by a
+directed test of the power manager and DR-35 by a top-level random test. A
+row whose fix or test is not in this release says so.
 
 .. list-table::
    :header-rows: 1
@@ -47,7 +48,7 @@ so.
    * - DR-06
      - A send waits 20,000 cycles for clear-to-send, its banks sleep after 1,024 idle cycles, and its first read waits for ever.
      - serious
-     - A request that meets a sleeping bank wakes it and waits the wake time. The banks also wake while a unit has an instruction waiting in the window, and a unit holds its own wake while it has work.
+     - A request that meets a sleeping bank wakes it and waits the wake time. The banks also wake while a unit has an instruction waiting in the window, and stay awake while the command processor counts the unit busy, from issue to its done report.
      - ``spm`` (requests meeting sleeping banks, wake pulses), ``top_bank_sleep`` (no request after issue meets a sleeping or waking bank)
    * - DR-07
      - An automorphism with k = 5 at 2^16 in place overwrites row 255 in cycle 51 and reads it in cycle 255. Base conversion and matrix products in place fail alike.
@@ -147,35 +148,50 @@ so.
    * - DR-26
      - Ring 0's store to range A fails with SLVERR. Ring 1's younger load of A waited for it, then reads the undefined range, reports OK and leaves its buffer unpoisoned.
      - serious
-     - A load released by a failed overlapping store issues no burst and finishes with that store's status, so its buffers are poisoned (doc/interface.rst, "Ordering and hazards"). Not in this release: the memory unit still runs the load after the failed store.
-     - ``top_mem_failed_store``, which fails on this release and is listed in doc/known_issues.rst
+     - A load released by a failed overlapping store issues no burst and finishes with that store's status, so its buffers are poisoned (cluster interface, "Ordering and hazards"). A failed store does not retire while an instruction is in the memory unit's intake, so such a load always meets it.
+     - ``mem_order_reduced`` and ``mem_order_full`` (SLVERR and DECERR), ``top_mem_failed_store``, ``dbf_mem_order_sva`` (``a_poisoned_load_no_burst``, ``a_poisoned_load_status``) in every memory-unit and top-level test, ``make formal-mem_order
    * - DR-27
      - Burst-buffer slots freed only by a write grant would be held forever by ring fetches and by a row with an error beat, and master 0 would stop issuing reads.
      - minor
-     - Ring fetches use IDs above the transfer IDs and hold no slot, and a row with an error beat is still written. The burst buffers are not in this release, so no slot exists yet.
-     - ``mem_full`` (error ranges and ring fetches mixed with transfers, 32 read bursts outstanding afterwards)
+     - Ring fetches and modulus record reads use IDs above the 32 slot IDs and hold no slot. A row with an error beat is still written, which frees its slot, and its instruction fails.
+     - ``mem_full`` (error ranges and ring fetches mixed with transfers, 32 read bursts outstanding afterwards), ``mem_interleave_full`` (an error beat among interleaved bursts), ``dbf_mem_rd_sva`` (slot ownership)
    * - DR-28
      - At the reduced size a row is one beat, so a 16-beat slot would hold 16 rows.
      - minor
-     - No burst buffer is needed where a row is one beat. Each beat there is a whole row and is written on its own.
-     - ``mem_reduced``
+     - No burst buffer is built where a row is shorter than a burst. Each beat there is a whole row and is written on its own.
+     - ``mem_reduced``, ``mem_interleave_reduced``
    * - DR-29
      - Credit-based NTT issue needs a result slot for every beat in flight, about 100 rows, so with 32 slots pass two would run near 30%. The burst buffers were missing from the SRAM budget.
      - minor
-     - The NTT stalls on a decision taken early, with queue slack for the beats that arrive meanwhile, and the burst buffers (64 KiB) are in the SRAM budget. Not in this release: the NTT still decides its stall in the cycle it applies, and the burst buffers are not built.
-     - No test yet
+     - The NTT stalls on a decision taken early, with queue slack for the beats that arrive meanwhile, and the burst buffers (64 KiB, 2 x 16 x 32 x 512 bits) are in the SRAM budget. The burst buffers are built from ``dbf_ram_1r1w``. Not in this release: the NTT still decides its stall in the cycle it applies.
+     - The burst buffers: ``mem_interleave_full`` (a ``2^16`` LOAD with beats interleaved takes 2,279 cycles against 2,272 with whole bursts). The NTT part has no test yet.
    * - DR-30
      - Once the write grants are registered, a bank sees its claim a cycle late. A bank granted in its last idle cycle enters light sleep before the write reaches it, and the write is lost.
      - minor
-     - Every input of the sleep controller is registered, and each bank keeps its state one cycle behind and drives ``bank_ready`` and ``bank_asleep`` from its next state, so a grant in flight counts as activity of its cycle.
-     - ``spm`` and ``spm_full`` (a read and a masked write granted in the last idle cycle of their banks), the ``dbf_spm_sva`` assertion that no bank sleeps within three cycles after a grant that claims it
+     - Every input of the sleep controller is registered, and each bank keeps its state one cycle behind and drives ``bank_asleep`` from its next state, so a grant in flight counts as activity of its cycle. ``bank_ready`` is a register loaded from that next state, and it is low for the one cycle after every last idle cycle, because it cannot see the claims of that cycle.
+     - ``spm`` and ``spm_full`` (a read and a masked write granted in the last idle cycle of their banks, and a read in the next cycle granted one cycle later), the ``dbf_spm_sva`` assertions that no bank sleeps within three cycles after a grant that claims it and that no grant claims a bank that is asleep or waking
    * - DR-31
      - A load that waits on an overlapping store holds every younger load on the in-order load path, even one that overlaps nothing.
      - minor
-     - Accepted and stated in doc/interface.rst. Loads stay in issue order among themselves. In this release loads and stores still form one stream in issue order, which is stricter.
-     - ``dbf_invariants_sva`` (the memory unit's report order) in every top-level test
+     - Accepted and stated in the cluster interface. Loads stay in issue order among themselves, and a load that overlaps nothing passes a waiting store.
+     - ``mem_order_reduced``, ``mem_order_full``, ``top_mem_overtake``, ``dbf_mem_order_sva`` (``a_finish_order``) and ``dbf_invariants_sva`` (the memory unit's report order) in every top-level test
    * - DR-32
      - The compute domain is powered off while the always-on slice reads its outputs directly. Its floating outputs reach the port shims, the forwarder and the register file, so a random ``awvalid`` starts an AXI write, a random event bit sets IRQ_STATUS, and RING_HEAD and ``qactive`` show random ring positions. The compute domain and the always-on slice were also one module, so the domain boundary could not be checked.
      - serious
      - The cluster is split into ``dbf_cluster_aon`` and ``dbf_cluster_core``. Every net from the compute domain passes a ``dbf_iso_clamp`` in the always-on slice, held at its inactive value while ``pwr_iso_req`` is high. The retained ring positions are shown from a copy in the always-on slice that is held during isolation.
      - ``top_qchannel_drain`` (the testbench switch drives every compute-domain output with random values while off, and the clamps, the register file's view and the memory ports are checked in every isolated cycle)
+   * - DR-33
+     - An idle unit whose clock gate is open, in the eight cycles after its last instruction or while the NTT gate follows a MODLOAD or LOAD, still clocks the operand registers of its multipliers. Operand isolation on idle multipliers is required, and no run had shown that their inputs are held, so an idle unit with its clock enabled could draw the power of a working datapath.
+     - minor
+     - None in the RTL. The plan holds the inputs of idle multipliers. The modulus table runs on the cluster clock, and its constant multiplier is idle through the NTT-busy window of ``make power``, where the multiplier shows no switching power and 0.160 mW of internal power in its clocked registers. The multipliers of the NTT, element-wise, array and power-of-two units are not measured, because the gate-level build keeps those units as RTL.
+     - ``make power`` (the idle constant multiplier of the modulus table). Not covered for the other units' multipliers.
+   * - DR-34
+     - A cluster reset while the power switch holds the compute domain off clears ``pwr_iso_req`` and ``pwr_ret_req`` with ``pwr_down_req`` while ``pwr_down_ack`` is still high, so isolation drops while the domain has no power. When power returns, ``compute_rst`` follows only ``rst``, which has already ended, so the domain runs unreset, and its retained state was never reached by the cluster reset. Neither the cluster interface nor the power manager limited when the reset may come.
+     - serious
+     - The power sequencer samples ``pwr_down_ack`` in reset and, while it is high, leaves reset waking, with isolation and retention held, the cluster gate closed and power-up requested. Once the acknowledge falls, the compute domain and its retained state are reset for 16 cycles, and the accept rises only while ``qreqn`` is high, otherwise the domain is powered down again. The cluster gate is open through the reset, so a switch that reports power back during the reset sees the domain reset there. The rule is stated in the cluster interface, section "Resets".
+     - ``pmr_reset_off`` (a reset that ends before power returns, one held with ``qreqn`` low, one in whose last cycle power returns), ``make formal-pmr_power`` and the matching assertions of ``dbf_pmr_sva``
+   * - DR-35
+     - A KSIP with SRC2 equal to DST0 writes a row of DST0 in its first beat, and the read of ``c`` for the second beat of that row can be granted after that write when other clients hold the read port back. DST1 is then formed from the new DST0 word.
+     - serious
+     - A first-beat KSIP result waits at the head of the result queue until the second beat of its row has fired. That beat needs ``c``, so every read of a row is granted before the first write of that row is requested. The second beat normally fires long before, so the KSIP rates are unchanged.
+     - ``ewu_alias`` (every source on every destination of each opcode that reads two or more rows, with read grants withheld in bursts), the ``dbf_ewu_sva`` assertion that no row is requested for writing while a read of it by the same instruction waits, ``top_random1``

@@ -1035,6 +1035,25 @@ no port accepts a transfer: the AXI4-Lite ready signals, ``s_xch_tready`` and
 every master's ``*valid`` are low. ``rst`` is applied together with the reset
 of the AXI interconnect and the exchange ring.
 
+The cluster reset may come while the power switch holds the compute domain
+off, and the cluster then leaves reset waking, with ``pwr_iso_req`` and
+``pwr_ret_req`` high and ``pwr_down_req`` low, resets the compute domain and
+its retained state for 16 cycles once ``pwr_down_ack`` falls, and raises
+``qacceptn`` only while ``qreqn`` is high. A reset that withdraws
+``pwr_down_req`` before it is acknowledged cancels the power-down, and the
+switch may then raise ``pwr_down_ack`` only in the cycle after the request
+fell.
+
+The Q-channel controller is not reset with the cluster. At every edge of
+``rst`` the cluster drives ``qdeny`` low and ``qacceptn`` to the level of
+``qreqn``, but keeps ``qacceptn`` low while ``pwr_down_ack`` is high or a
+``pwr_down_req`` withdrawn at that edge may still be acknowledged. A request
+held low across the reset is thereby accepted. When the reset ends with
+``qreqn`` low and the switch on, the cluster stays quiesced and powers the
+compute domain down as after an accept, and a later ``qreqn`` rise wakes it.
+Because ``qdeny`` may fall only while ``qreqn`` is high, the controller must
+withdraw a denied request before it applies ``rst``.
+
 The compute domain is everything except the always-on slice, which holds the
 register file, the Q-channel and power-switch control, the AXI port shims,
 exchange forwarding, the reset synchronizer, the cluster clock gate and the

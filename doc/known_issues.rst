@@ -9,37 +9,7 @@ mutants from ``dv/known_failures.txt``, which must agree with this list.
 Failing tests
 -------------
 
-The tests below check the memory order of the contract (cluster interface,
-"Ordering and hazards" and "Memory transfers"), which the memory unit of this tree
-does not yet follow. It generates and reports loads and stores in one stream
-in issue order, a load released by a failed overlapping store reads memory
-and finishes OK, and each read beat interleaved with another burst takes its
-own scratchpad write grant.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - ``mem_order_reduced``
-     - A LOAD that overlaps nothing reports one cycle after the slow STORE
-       ahead of it (``make test-mem_order_reduced``), where it must report
-       first.
-   * - ``mem_order_full``
-     - The same order at the full size. The LOAD behind the slow STORE
-       finished at cycle 22,722, after the STORE at 17,324
-       (``make test-mem_order_full``).
-   * - ``mem_interleave_full``
-     - A 2^16 LOAD takes 4,139 cycles with read beats interleaved against
-       2,271 with whole bursts, above the 2,498 allowed (1.10 times)
-       (``make test-mem_interleave_full``).
-   * - ``top_mem_failed_store``
-     - The LOAD released by the failed STORE reads memory and finishes OK
-       instead of taking AXI_SLVERR, on both clusters
-       (``make test-top_mem_failed_store``).
-   * - ``top_mem_overtake``
-     - The LOAD that overlaps nothing is reported after the slow STORE, on
-       both clusters (``make test-top_mem_overtake``).
+No test of the test target is known to fail.
 
 Features not yet built
 ----------------------
@@ -50,11 +20,11 @@ Features not yet built
    * - Feature
      - State
    * - make pnr over every listed block
-     - Written, and run on a few blocks only. The reduced cluster (5.65 million cells) is far beyond one layout run, so ``make pnr`` lays out the blocks listed in ``syn/pnr.mk`` one at a time. Of the 28 listed, five have been laid out clean (doc/synthesis.rst, "Layout"), and three (``xch_fwd``, ``mem_shim``, ``cp_pair``) failed in their first run in the timing repair after clock-tree synthesis, at the resizer's buffer limit, for a reason not yet looked into. ``dbf_cp_poison`` was first run with its full-size default of 1,024 buffers (34,863 cells) and was killed for lack of memory in detailed routing at 12.9 GB with 20,675 open violations; the list now gives it the reduced buffer count, and it has not been run again. Gate-level simulation, the reset check from X and the power figures are not written.
-   * - make gate-sim, make gate-reset and make power
-     - Not written. They need a synthesized netlist of the whole reduced cluster, which takes the module synthesis of ``make synth-netlists-reduced`` (5,652,512 cells) and was not run on the split hierarchy. A netlist of this size has not been tried in a gate-level simulator with the ASAP7 cell models and the macro models. Linking the same netlist whole in OpenSTA took 18.0 GB (Synthesis, "Reduced size"), which is most of the machine. No build time or memory has been measured for either simulator, so the feasibility of a two-cluster test and of a start from X is unknown. The start from X needs a four-state simulator such as Icarus, because the cell models' flip-flops are user-defined primitives whose X state a two-state simulator cannot hold.
+     - Run on part of the list. The reduced cluster (5.65 million cells) is far beyond one layout run, so ``make pnr`` lays out the 28 blocks listed in ``syn/pnr.mk`` one at a time. With the present port constraints eight blocks have been laid out clean (Synthesis and timing, "Layout"). ``keccak_stage`` (60,986 cells), ``p2u_lane`` (67,513) and ``cp_fetch`` (60,423) are over the 60,000 cells of one layout run and are not laid out. ``xch_fwd`` passed clock-tree synthesis and global routing with no setup or hold violation in two runs (worst setup 857.4 ps and worst hold 35.5 ps after global routing), and both were killed by the kernel's out-of-memory handler in detailed routing, at 6.3 GB and 7.0 GB, while other builds held the rest of the machine. ``mont`` and ``cp_cpl`` were laid out clean only with the earlier constraints, which timed a minimum input delay of 0 against the ideal clock edge. The other blocks of the list have not been laid out for lack of time, because each layout runs alone on two threads and a block of 20,000 cells takes hours on the shared machine. Gate-level simulation, the reset check from X and the power figures are not written.
+   * - make gate-sim, make gate-reset and make power on the whole netlist
+     - Written, and run on part of the reduced netlist only, because no simulator build of the whole netlist fits this machine (doc/verification.rst, "Gate-level simulation"). Verilator keeps one scope per placed cell and needed more than 4.4 GB for the NTT unit alone (1,665,068 leaf cells), and Icarus needs about 25 kB per leaf cell to compile with the platform's cell models, against 5,592,468 leaf cells in one cluster. ``make gate-sim`` builds the two-cluster testbench with the always-on slice, the modulus table and the stream switch as netlists, and every other unit as RTL. A build that added the command processor ran out of a 4.7 GB address-space limit after 31 minutes of conversion. ``make gate-reset`` covers the always-on slice, the command processor, the scratchpad, the stream switch, the modulus table, the automorphism, exchange and memory units, and the own top-level cells of the NTT, array, power-of-two, element-wise and key-expansion units, each group in a run of its own. The command processor's run needed 6.76 GB. The layers, lanes, array cells and sampler inside those five units are not started from X as netlists. ``make power`` counts the dynamic power of the always-on slice, the modulus table and the stream switch only.
    * - make synth at full size on this tree
-     - Run to its end once, on the tree before the scratchpad's register copies, the lane queues behind the RAM wrapper and the split into two power domains: 91,305,007 cells and no negative slack, worst 32.2 ps in the command window's leave choice and 50.4 ps between units at the top level (doc/synthesis.rst, "Full size"). It has not been run on this tree, which changes the scratchpad, the lane units and the top level.
+     - Run to its end twice, neither time on this tree. The second run, on the tree with the registered scratchpad control, the lane queues behind the RAM wrapper and the two power domains, gave 89,844,332 cells and missed 2,500 ps by 37.6 ps from the array's write mask into a setting copy of the scratchpad's first write stage (Synthesis and timing, "Full size on the split cluster"). The scratchpad's tile groups, the NTT stall decided ahead, the window's two-cycle leave choice and the wide chain skid buffers came after it and have not been timed in the whole full-size cluster.
 
 Missed or unmeasured targets
 ----------------------------
@@ -65,17 +35,15 @@ Missed or unmeasured targets
    * - Target
      - State
    * - MAC utilization of the whole matrix product at the top level, full size
-     - Not shown. ``make test-top_matmul_util`` measures 89.53% over the first 8 of the 256 column blocks, with the first four products back to back. Each of the last three or four products is issued 165 to 669 cycles after the one before it finishes, behind its LOAD, so the steady state is about 5,000 cycles a block against 4,096 at full use, about 82%, which would miss 85% over the whole product. ``make util-matmul-full`` (about 2 million cycles) has not been run.
+     - Shown. ``make util-matmul-full`` ran the whole 128 x 256 by 256 x 65,536 product (256 column blocks) on two clusters at full size, with B loaded from memory and C stored and checked against the model, and measures 96.94% MAC utilization (1,081,651 cycles), against 85%. LOADs averaged 2,884 cycles and STOREs 1,701 cycles from issue to done. It ran on the tree before the latest whole-cluster synthesis was recorded, on a four-thread simulator, in 3 h 26 min.
    * - Quiesced power under 5% of NTT-busy power (OpenSTA report_power with post-synthesis activity)
-     - Not measured, because no reduced-size netlist has been simulated for activity (``make power`` is not written).
+     - Not shown. ``make power`` measures 11.34 mW quiesced, the always-on slice alone with the compute domain switched off, against an NTT-busy lower bound of 35.92 mW, a ratio of at most 31.6% (75.7% with the compute domain's leakage), and fails (doc/pmr.rst, "Power"). The busy figure lacks the dynamic power of the NTT unit, the scratchpad and the command processor, which are RTL in the gate-level build, so the ratio is an upper bound. The always-on slice is clocked in every power state and draws the same 11.3 mW in both windows, so the target holds only if the NTT-busy power exceeds 227 mW. Combinational activity is propagated by OpenSTA from the flip-flops and unit ports, not simulated.
    * - Synthesized netlist passes one top-level test, and leaves reset with every control output known from X in Icarus
-     - Not shown, because ``make gate-sim`` and ``make gate-reset`` are not written.
+     - Shown for part of the netlist only (doc/verification.rst, "Gate-level simulation"). ``make gate-sim`` passed the ``smoke`` test on two clusters with the always-on slice, the modulus table and the stream switch as netlists and every other unit as RTL. ``make gate-reset`` passed in all six groups, and every control output of the cluster was known in the 64 cycles after reset, but the layers, lanes, array cells and sampler of the NTT, array, power-of-two, element-wise and key-expansion units were RTL in every group. No simulator build of the whole netlist fits this machine.
    * - Timing at 2.5 ns
-     - Shown for the whole full-size cluster only on the tree before this release's scratchpad, lane-unit and top-level changes, where ``make synth`` met 2.5 ns by 32.2 ps (doc/synthesis.rst, "Full size"), and not on this tree. The issue stage of the command processor missed by 165.9 ps at the full size (total -1,179.5 ps, ``make synth-unit-full``), a logic path from the head of one unit's issue queue through the window's partner lookups, the pair compare and the round-robin select to the pop of another unit's queue. The issue stage now keeps each queue head in a register with its partner, and synthesized alone at full size it meets 2.5 ns by 1,254.1 ps between registers and by 444.9 ps through the port budgets (``make synth-cp_issue``). The whole full-size command processor, split at its own modules and linked without buffer trees (``make synth-cp``), meets 2.5 ns with no negative slack, and its worst path (30.3 ps) is the window's leave choice. The whole reduced cluster missed by 205.0 ps without buffer trees (``make synth-cluster-reduced`` before the fan-out buffering), through the unbuffered compute-domain reset net into the power manager's clock-gate ready logic. With buffer trees in every module the whole reduced cluster meets 2.5 ns by 171.8 ps (``make synth-cluster-reduced``), its worst path running from an issue queue into the command window's ready bits. The full-size NTT, scratchpad, power-of-two, element-wise and automorphism units meet 2.5 ns with their subtrees (655.5 ps at worst), and the full-size paths between units, the array unit and the top level have not been timed. All figures are without placement, with buffer trees built by the flow in place of those of placement. Reset nets are a false path (doc/synthesis.rst). These timing runs were made on the tree before the scratchpad, NTT, element-wise, power-of-two and automorphism units were given their register copies (``make synth-spm``, ``make synth-ntt``, ``make synth-ntt_frames``, ``make synth-ewu_fanout``, ``make synth-p2u_fanout``, ``make synth-aut_fanout``) and before the queues of the last three were moved behind the RAM wrapper, and have not been repeated since.
-   * - Full-size array figures after the lane queues moved behind the RAM wrapper
-     - Not measured again. ``make test-msa_full``, a long target outside CI, has not been run since the array sequencer's copies and the feeder's reader changed. The element-wise, key-expansion and automorphism unit figures at full size were printed again by ``.ci/run`` on this release and are unchanged (``make test-ewu_full``, ``make test-kxu_full``, ``make test-aut_full``).
+     - Missed by the whole full-size cluster in the latest run. ``make synth`` met 2.5 ns by 32.2 ps on an earlier tree (doc/synthesis.rst, "Full size") and missed it by 37.6 ps on the tree with the registered scratchpad control and the two power domains, from the array's write mask through the scratchpad's write arbitration and map select into a setting copy of its first write stage (doc/synthesis.rst, "Full size on the split cluster"). The scratchpad now sums those settings for every client before the grant and picks them with an AND-OR, and takes ``bank_ready`` from a register, but the path has not been timed again, and the present tree has not been timed whole at the full size. The issue stage of the command processor missed by 165.9 ps at the full size (total -1,179.5 ps, ``make synth-unit-full``), a logic path from the head of one unit's issue queue through the window's partner lookups, the pair compare and the round-robin select to the pop of another unit's queue. The issue stage now keeps each queue head in a register with its partner, and synthesized alone at full size it meets 2.5 ns by 1,254.1 ps between registers and by 444.9 ps through the port budgets (``make synth-cp_issue``). The whole full-size command processor, split at its own modules and linked without buffer trees (``make synth-cp``), meets 2.5 ns with no negative slack, and its worst path (30.3 ps) is the window's leave choice. The whole reduced cluster missed by 205.0 ps without buffer trees (``make synth-cluster-reduced`` before the fan-out buffering), through the unbuffered compute-domain reset net into the power manager's clock-gate ready logic. With buffer trees in every module the whole reduced cluster meets 2.5 ns by 171.8 ps (``make synth-cluster-reduced``), its worst path running from an issue queue into the command window's ready bits. The full-size NTT, power-of-two, element-wise and automorphism units meet 2.5 ns with their subtrees (655.5 ps at worst), and the full-size paths between units, the array unit and the top level have not been timed. The full-size scratchpad with its register copies and tile groups meets 2.5 ns by 985.7 ps (``make synth-unit-full SYN_UNIT=dbf_spm_p0``), against 45.4 ps before its ``bank_ready`` was registered, see "Scratchpad timing through ``bank_ready``". All figures are without placement, with buffer trees built by the flow in place of those of placement. Reset nets are a false path (doc/synthesis.rst). The other timing runs were made on the tree before the NTT, element-wise, power-of-two and automorphism units were given their register copies (``make synth-ntt``, ``make synth-ntt_frames``, ``make synth-ewu_fanout``, ``make synth-p2u_fanout``, ``make synth-aut_fanout``) and before the queues of the last three were moved behind the RAM wrapper, and have not been repeated since.
    * - CI on a two-core machine
-     - Not tried. On eight cores ``.ci/run`` took 1,038 s (doc/verification.rst, "Results").
+     - Not tried. On eight cores ``.ci/run`` took 1,038 s (doc/verification.rst, "Results"), and its stages used 6,490 s of CPU time, 4,097 s of it in the test stage and 1,829 s in the mutants. Two cores would therefore need at least about 55 minutes besides the installation, against the 120-minute limit. The longest chain of one job after another, the full-size two-cluster simulator build and ``top_ntt_throughput`` (986 s), is shorter than that. This is an estimate from the eight-core run, whose CPU times include contention with other work on a shared machine.
 
 Mutants
 -------
@@ -144,18 +112,14 @@ Weaknesses
 
    * - Item
      - Detail
-   * - Chained P2LIFT reported before its last row leaves
-     - The power-of-two unit reports a chained P2LIFT done when its last row enters its own chain skid buffer. If the stream switch cannot take that row at once, because an older route still drains, and the unit's clock then gates for lack of work, the row stays in the skid, and the switch takes it again in every cycle with ``last`` low. A later chained NTT can then start its pass one on these rows instead of its own producer's, and the window never drains. This was traced in ``top_random_chains1`` (seed 51) with a memory unit whose loads and stores run on two streams, and no test of this release runs into it. The fix is to report a chained instruction only when its ``last`` row leaves the skid, with an assertion that the unit holds no chain row once every instruction is reported. The element-wise unit reports its chained instructions in the same way and has not been checked.
    * - Cell count
      - The full-size cluster synthesizes to 91,211,503 cells (``make synth-netlists-full``), with the NTT unit at 34.5 million, the array at 24.9 million, the power-of-two unit at 18.6 million and the element-wise unit at 6.1 million, against the plan's estimate of 13 million. The whole reduced cluster synthesizes to 5,652,512 cells (``make synth-netlists-reduced``), with the NTT unit at 1.66 million, the array at 1.38 million, the power-of-two unit at 1.21 million and the element-wise unit at 0.40 million, against the plan's estimate of about 800,000.
    * - NTT twiddle multipliers
      - The plan's figure of at most L multipliers for the twiddles is exceeded. The NTT unit uses ``max(2^h, L / 2^(h+1))`` per layer, 480 at full size, because the first inverse layer and the last forward layer each need ``L/2`` distinct twiddles per beat in a fixed layer order.
    * - NTT after a modulus load
      - The NTT unit builds its own twiddle tables after every MODLOAD and holds issue meanwhile, 2,359 cycles at full size. The first NTT after a power-up waits for the same rebuild when a build was cut short.
-   * - Memory reads interleaved beat by beat
-     - When a slave interleaves read data of different IDs beat by beat, each beat needs its own scratchpad write grant, and a full-size 2^16 load takes about 4,150 cycles instead of about 2,300.
    * - Stores beside a running product
-     - Before the memory unit's scratchpad reads were boosted, they ranked last among the clients, while the array reads one scratchpad row in every step of a product. A STORE that ran beside a product then got a row only when its request reached the age limit of 64 cycles, about 62 cycles a row, and every LOAD posted after it waited too, because the memory unit generates bursts and reports in issue order. In ``make test-top_matmul_util`` the first STORE (128 rows) finished 5,414 cycles after the LOAD ahead of it while products ran, against about 1,470 cycles with the array idle. Every row read of the memory unit is now boosted (doc/mem.rst, "Write bursts"), and ``make test-mem_reduced`` and ``make test-mem_full`` pass with the new rate check on the write engines. With the boost ``make test-top_matmul_util`` measures 89.53% on the released RTL, against 66.87% before. Every test of the test target passed with the boost in ``.ci/run``, where the reduced-size matrix-product stream (``make test-top_matmul_util_reduced``) rose from 71.92% to 91.55%. At the reduced size, where a row is one AXI beat, the boosted reads of a STORE can take the read port in every cycle, so the other clients are then held back until the age limit of 64 cycles, and no test measures that case. The second limit remains: the top-level memory model interleaves read beats of different bursts, each interleaved beat then takes its own scratchpad write grant, and a full-size LOAD there takes 3,650 to 4,800 cycles, about as long as a product (4,276 cycles). A LOAD and the STORE of one block together may therefore still exceed one product.
+     - Every row read of the memory unit is boosted, so a STORE beside a product, which reads a scratchpad row in every step, still takes about one read grant in eight at full size (Memory unit, "Write bursts"). At the reduced size, where a row is one AXI beat, the boosted reads of a STORE can take the read port in every cycle, so the other clients are then held back until the age limit of 64 cycles, and no test measures that case.
    * - Reduced-size 2-D transfers
      - A reduced-size row is 64 bytes, so 2-D transfers there use one-beat bursts, below the eight-beat minimum that holds at full size.
    * - Partial overlap
@@ -167,60 +131,84 @@ Weaknesses
    * - Lane latency of the element-wise and power-of-two units
      - Their lanes act one cycle after the row control, behind the copies that keep every lane input at 32 lanes or fewer, so every element-wise row and power-of-two beat takes one cycle more from fire to the result queue (12 and 25 cycles). No rate depends on it, and the unit tests measure the same rates as before. The automorphism unit takes its copies from the tag a stage early and adds no cycle. The RAM reads of the queues behind the RAM wrapper add one more cycle per queue, two in the element-wise and power-of-two units and one in the automorphism unit, again with the same rates in the unit tests.
    * - Queue fan-out in the element-wise, power-of-two and automorphism units
-     - The queues between the scratchpad and the lanes are ``dbf_ram_fifo`` instances, whose rows are kept behind the RAM wrapper and map to register-file macros at full size. A queue row of about 8,200 bits spans 129 macros of 128 rows, of which a queue uses 4 to 12, so the five queues take 645 macros at full size, and the read enable, read address, write enable and write address of each queue still reach 129 macro pins. In the power-of-two unit the port ``s_rd_rsp_valid`` also selects between read data and a chained row on every data bit of the operand queue input (8,210 loads, ``make synth-p2u_fanout``). The largest register fan-out of the element-wise and power-of-two units is now ``skid_valid_reg`` of the chain skid buffer, which selects and enables both 8,193-bit entries (16,387 loads through the buffers of synthesis, ``make synth-ewu_fanout`` and ``make synth-p2u_fanout``). The lane operand registers of the element-wise and power-of-two units add 16,384 and 8,192 flops at full size. None of these nets has been checked after placement.
-   * - Library checkers at the top level
-     - The top-level testbench does not compile ``dv/checkers/dbf_lib_sva.sv``, so the checkers of ``dbf_copy_reg``, ``dbf_ram_fifo``, ``dbf_fifo`` and ``dbf_skid`` run only in the unit testbenches. The lane-copy checks that the automorphism and power-of-two checkers made at the top level were dropped in favour of the library checker, and so no longer run there.
+     - The queues between the scratchpad and the lanes are ``dbf_ram_fifo`` instances, whose rows are kept behind the RAM wrapper and map to register-file macros at full size. A queue row of about 8,200 bits spans 129 macros of 128 rows, of which a queue uses 4 to 12, so the five queues take 645 macros at full size, and the read enable, read address, write enable and write address of each queue still reach 129 macro pins. The chain skid buffers of the element-wise and power-of-two units are driven from register copies, one per 32 data bits, and the operand queue select of the power-of-two unit from copies of the early response flag, one per 64 data bits. No copy drives more than 67 loads. The largest register fan-out is then 610 loads in the element-wise unit (``make synth-ewu_fanout``, a register whose name synthesis dropped) and 500 in the power-of-two unit (``make synth-p2u_fanout``, ``stage_tag_reg[8][11]``). These registers select entries of the instruction table and are left to the buffer trees of synthesis, as is the input valid of the skid buffer, which comes from the head of the result queue and reaches three gates in each group (775 loads in the element-wise unit). In the element-wise unit that valid now also holds a first-beat KSIP row until its second beat has fired, which adds a lookup of the two-beat flag and a zero test of a five-bit count, and ``make synth-ewu_fanout`` has not been run since. The lane operand registers of the element-wise and power-of-two units add 16,384 and 8,192 flops at full size. None of these nets has been checked after placement.
+   * - Wide skid buffer without a library test
+     - ``dbf_wide_skid`` is tested only as the chain output of ``test-ewu_reduced`` and ``test-p2u_reduced``, with the checker of ``dbf_skid`` bound. Its groups of 32 bits are all exercised there, but ``GROUP_W`` values other than 32 and widths that are a whole number of groups are not.
    * - Enable fan-out after mapping
      - A register copy in the array core enables at most 32 bits, but ASAP7 has no enable flip-flop or 2:1 multiplexer, so each enabled bit becomes two gates and a copy reaches up to 66 gate inputs (``make synth-msa_array``), which synthesis buffers. Inside the PE and the edge reducer one stage valid enables a whole stage and reaches up to 133 and 155 gate inputs. None of these has been checked after placement.
-   * - Top-level tests after the scratchpad and NTT copies
-     - The copies of the scratchpad read row and enables and of the NTT frame addresses, join select and output pass flag passed the unit tests of both sizes, but no top-level test of either size has been run with them, because the machine's memory was not free for the top-level simulator builds during this release (doc/verification.rst).
-   * - Top-level tests after the scratchpad control registers
-     - The registered write grants, sleep inputs, network maps and switch settings of the scratchpad passed ``spm`` and ``spm_full``, but no top-level test of either size has been run with them, ``top_bank_sleep`` and the tests that use every client among them, because the reduced-size top-level simulator did not finish building in the time at hand on the shared machine (doc/verification.rst).
    * - Scratchpad write request registers
      - The write row, mode, mask and data of all eight clients are registered in every cycle, because the grant that picks them is known only at the edge. At full size these are 67,584 mask and data flops, which load whether or not a client requests. A clock gate per client on its request valid would hold them while the client is idle, but none has been added.
-   * - Scratchpad timing after the register copies
-     - The full-size ``dbf_spm`` has not been timed since its write grants, sleep inputs and switch settings were registered. The paths in the grant cycle from the write grant through the map select and the settings of the first write stages, and from the sleep registers through the next state of a bank to ``bank_ready`` and the arbiters, are not timed, and the arbiter and network figures in doc/spm.rst were measured before the change.
-   * - Scratchpad bank tiles
-     - A full-size bank of 32,768 words is built from 256 tiles of the 128 x 64 register-file macro, and the RAM wrapper connects its address, enable and data ports to every tile, so a per-bank register still reaches 256 macro pins per bit inside its bank. Copies per group of tiles would split each bank into several RAM wrappers in ``dbf_spm``, which changes the bank hierarchy that the unit and top-level testbenches reach through ``g_bank[b].u_bank.mem``, and the data copies alone would add 32 flops per bank and tile group, so none has been made. These nets are not measured by ``make synth-spm``, which keeps the RAM wrapper as a black box.
-   * - NTT advance
-     - The NTT pipe decides in each cycle, from the result-queue count and the join queue, whether all its stages move, and ``advance`` enables every stage register of the unit. In ``dbf_ntt`` alone it reaches 29,613 gate inputs (``make synth-ntt``), and it also enters every layer and the frames (1,927 gate inputs there, ``make synth-ntt_frames``). It can be spread over registered copies only if the stall is decided two or more cycles ahead, which needs more result-queue slack and a change to the scheduler's read requests, so it has not been done.
-   * - NTT join queue
-     - The join queue is a ``dbf_fifo`` of ten 8,192-bit entries, whose write enable of each entry is decoded once from the write pointer and drives the whole entry. This is known from reading the code and is not measured by ``make synth-ntt``, which keeps the FIFO as a black box.
-   * - NTT frame writes in a stall
-     - A frame write is repeated in every cycle in which its beat waits at the last stage, so that the write enable does not depend on ``advance``. This leaves the row unchanged but spends write power on every repeat. The pipe stands only while the result queue is nearly full.
+   * - Scratchpad timing through ``bank_ready``
+     - The full-size scratchpad met 2.5 ns without placement by only 45.4 ps, on a path from a group copy of a client's write mode through the lane merge, the next sleep state of a bank, ``bank_ready``, the write arbiter and the write map to a setting of the first write stage. ``bank_ready`` is now a register per bank, and the settings of the first write stage are summed for every client before the grant and picked by it. The subtree now meets 2.5 ns by 985.7 ps (``make synth-unit-full SYN_UNIT=dbf_spm_p0``), its worst path running from ``bank_ready`` through the write arbiter and the pick to a setting of the first write stage (doc/spm.rst, "Timing"). The path from the write request ports into the first write settings meets 2.5 ns by 1,072.2 ps when each port is taken as a register with no delay of its own (``make synth-spm_stages``), which leaves out the client's clock to output delay and wires, and the whole cluster has not been timed since. After this change ``spm`` passes, while ``spm_full`` and the top-level tests have not been run on it. The registered ``bank_ready`` cannot see the claims of its own cycle, so a bank is not ready for one cycle after its last idle cycle even when that cycle claims it, and a request presented then waits one cycle more.
+   * - Scratchpad tile groups
+     - Every bank is split into eight tile groups of 32 macros, each with its own address, enable, data and sleep registers (doc/spm.rst, "Bank tiles"), so no register of the scratchpad reaches more than 32 macro pins per bit. The registers of a bank grew from 97 to 513 flip-flops, so the scratchpad gained about 107,000 flip-flops at full size, most of them write data copies (65,536 in place of 8,192). Inside each tile group the RAM wrapper still keeps one 5-bit register for the macro that was read, and its low bit selects 512 multiplexer inputs on the read data (16 per data bit), while the tile-group address bits above the macro address reach the tile compare of all 32 macros. These nets belong to ``dbf_ram_1r1w`` and would need a one-hot select with an OR tree, as in the array's row register file, to stay at 32 loads. In the bank itself each bit of the read select (then ``tile_select_reg``) reached 129 gate inputs (``make synth-spm``), because synthesis builds the OR tree of a bank from four AO222 gates per data bit. The select now has one copy per eight data bits (``u_tile_select``). In the register counts of ``make synth-unit-full SYN_UNIT=dbf_spm_p0`` no register of the bank module drives more than 64 loads (``forward_hit_reg``), but ``make synth-spm`` has not been run since. None of the bank nets has been checked after placement.
+   * - Tests of this release
+     - The last ``.ci/run`` ran on the tree before the element-wise testbench's stop at the first drain failure and the corrected coverage exclusions. All 90 tests of the test target passed, lint, elab and formal passed, and ``make coverage`` on its data passed once two exclusions were moved to the new lines of their functions. Its mutant stage failed on the wall-clock limit of rows 22 to 24, which covers their build (1,981 s for the same testbench in that run's test stage), and the run took 3,321 s, over the 30 minutes aimed at (doc/verification.rst, "Results"). With the shorter element-wise testbench build, rows 22 to 24 were killed by checks of ``tb_ewu`` and row 36 was proved equivalent, through ``scripts/mutants.py`` on this tree, and ``ewu_reduced``, ``ewu_alias``, ``ewu_full`` and ``p2u_reduced`` passed. The other 42 rows have not been run since. No whole ``.ci/run`` has passed on this tree.
+   * - NTT enables decided a cycle ahead
+     - The stall decision of the NTT pipe is one net from the result-queue count into its 43 root copies at full size, and the launch and twiddle enables that ``dbf_ntt`` forms for each layer a cycle ahead reach up to 130 and 129 copy registers in layers 0 and 7. These nets are combinational, not driven by a register, and are left to the buffering of synthesis and placement.
+   * - NTT launch word
+     - Inside each layer the beat-factor register feeds every twiddle multiplier of the layer, up to 129 at full size, so each of its bits has that many loads. This is known from reading the code. ``make synth-ntt`` keeps the layers as black boxes and does not measure it.
+   * - NTT clock gates
+     - Every butterfly and twiddle multiplier of the NTT has its own clock gate, 1,512 at full size. Their clock trees and the setup of their enables have not been timed after placement.
+   * - NTT chain input
+     - The chained rows enter the NTT through a two-row skid buffer of flops (16,384 bits at full size), whose load enable reaches every bit of a row.
    * - Full-size elaboration memory
      - Read with ``read_slang --keep-hierarchy``, the full size needed about 6 GB, because Yosys kept one module per instance, and on a machine shared with other builds it was killed by the kernel for lack of memory. ``make elab-full`` now goes through the Verilog front end of Yosys, which derives one module per parameter set. Its memory at the full size has not been measured. Through the same front end the reduced size, flattened, peaked at 1.47 GB.
    * - Array split mode at the reduced size
      - Split mode needs two reads per step where a scratchpad row is as wide as the array, so it runs at half rate there (design-review finding DR-17). ``top_bconv_util_reduced`` measures 48.0% for that reason, and the full-size figure is not affected.
    * - Power-of-two recovery inputs
      - P2RECOVER with a residue at or above its prime gives an undefined word, while the reference model reduces it first. A modulus that is odd but not prime gives wrong recoveries without an error, because the unit inverts the primes by Fermat's theorem.
+   * - Bank wake of a unit
+     - The banks are woken from the command processor's look-ahead and busy flags, and no unit drives a wake of its own. The rule that a client requests only while its wake bit is up is asserted in ``dbf_cluster_sva`` and so runs only in the top-level tests. The unit testbenches have no wake to check, and only ``make test-top_bank_sleep`` checks that no request meets a sleeping or waking bank.
    * - Exchange priority
      - Forwarded beats always go ahead of a cluster's own, so heavy through-traffic can hold back a cluster's packets until the RECV at the other end times out.
    * - Exchange model scope
      - The Murphi model covers two clusters and does not cover the wrap of the 8-bit receive number.
    * - SEND status
      - A SEND that ends OK has sent every row. Only the RECV status says that the rows arrived.
-   * - Window leave choice at full size
-     - The leave choice of the 64-entry window reads each slot's partner field and the partner's finished bit before its round robin, and meets 2.5 ns by only 30.3 ps without placement (``make synth-cp``) and by 32.2 ps in the whole full-size cluster (``make synth``, on the tree before this release). Wires and clock skew after layout will likely take more than that.
-   * - Formal proof of the issue stage
-     - Not in ``make formal``. A harness of ``dbf_cp_issue`` with its unit queues behind a shadow window did not reach a result: bounded model checking took about 5 minutes to reach depth 6, and PDR did not converge. That a slot goes to its unit once, after its choice, in window order of its unit, never after poison and together with its pair partner is therefore checked in simulation only (``dbf_cp_issue_sva``, ``dbf_cp_queue_sva``). The window proof takes these rules as assumptions about the issue stage.
-   * - Tests not yet run with the order checkers
-     - ``cp_random_full`` has not been run with ``dbf_cp_window_sva`` and the new rules of ``dbf_cp_issue_sva``. ``xch_full`` and the top-level tests other than ``top_qchannel``, ``top_qchannel_drain``, ``top_soft_reset`` and ``top_exchange`` have not been run with the new rules of ``dbf_xch_sva`` and with ``dbf_xch_fwd_sva``.
-   * - Progress bound of issue
-     - Not proved and not asserted. No bound is given for the issue of a ready queue head whose unit is ready. ``make formal-cp_window`` bounds only the leave of a slot that has finished and left its queue (``WINDOW_DEPTH + 1`` cycles while ``cpl_room`` is 2), so an instruction that is never issued is not shown to leave.
-   * - Finish of a posted RECV
-     - Not proved. ``make formal-xch`` shows that each RECV is reported at most once, with its own slot and outcome, but not that it is reported, because no bound is proved for the time-out. The exchange tests cover the time-out in simulation.
+   * - Long coroutines in other unit testbenches
+     - The main initial blocks of the command-processor, memory-unit and power-manager testbenches compile to single coroutines of up to 134,110 lines of C++, for the reason given in doc/verification.rst, "Unit testbench builds". Their simulators built in 49 s to 220 s of wall time in the last ``.ci/run`` (``mem_full`` the longest), and the testbenches have not been changed.
+   * - Repeated code added in this release
+     - ``dbf_ntt_queue`` repeats much of ``dbf_ram_fifo`` instead of using it, ``dbf_wide_skid`` repeats the interface and control of ``dbf_skid``, a reference-queue block of ``dbf_ntt_sva`` repeats the one of ``dbf_lib_sva``, and the issue and window proof harnesses share a block of shadow-state rules. None of these has been folded.
+   * - Checkers not compiled at the top level
+     - The top-level testbench compiles every unit checker except ``dbf_tcu_sva`` and ``dbf_stream_switch_sva``, which run in the modulus table and stream switch unit testbenches only.
+   * - Full-size timing of the gated butterflies
+     - ``make synth`` at the full size reports -2,556.1 ps in ``dbf_ntt_layer_p1`` because the butterfly's timing model counts the unbuffered gated clock inside it (3,545.5 ps of clock tree delay). The flow does not yet write models with the gated clock ideal, so the NTT layer is not shown to meet 2.5 ns at the full size (Synthesis and timing, "Full size with the registered scratchpad settings"). Register fan-out before buffering reaches 16,387 loads against the 64 aimed at.
+   * - Top-level runs with the added checkers
+     - The reduced top-level simulator with ``dbf_cp_sva``, ``dbf_ntt_sva``, ``dbf_ewu_sva`` and ``dbf_pmr_sva`` compiled has run all 43 reduced-size top-level tests with the targets' ``+verilator+rand+reset+2``, ``top_qchannel_reset`` among them, and every one passed. An earlier build had stopped 14 of 19 tests in their first two clock edges at the reset rule of ``dbf_cp_sva``, which trusted the initial value of ``$past`` while the gated clock skipped the first cycles of ``rst``. That rule now waits for a clock edge of the reset. The full-size top-level simulator with the four checkers was killed by the kernel (signal 9) during its conversion on a machine with no free memory, and ``top_smoke`` and the other full-size top-level tests have not run with them. Only ``make util-matmul-full``, on its own four-thread full-size simulator, has.
    * - Power proof assumptions
-     - ``make formal-pmr_power`` assumes that Q_TIMEOUT does not change while a request waits and that the cluster reset comes only while the power switch acknowledge is low. A cluster reset while the cluster is powered down drops ``pwr_down_req`` without waiting for the acknowledge, and this case is neither proved nor tested.
+     - ``make formal-pmr_power`` assumes that Q_TIMEOUT does not change while a request waits, that the power switch follows ``pwr_down_req`` in four phases and the Q-channel controller follows its handshake also while the cluster is in reset, that the controller withdraws a denied request before a reset, and that ``rst`` lasts at least two cycles. The last holds only for ``rst`` behind the reset synchronizer of the always-on slice, and it is needed because a reset that withdraws an unacknowledged ``pwr_down_req`` can meet an acknowledge that rises in the next cycle. The proof checks the Q-channel rules in reset and across its last edge, and its other properties outside reset only. Inside a reset ``pwr_iso_req`` follows ``pwr_down_ack`` one cycle late, so in the cycle in which such an acknowledge rises isolation is still low, while every register of the always-on slice is held in reset. The testbench switch of the unit test withdraws a power-down when the request falls before it has acted, so this case is proved but not simulated. The top-level testbench resets its switch with the cluster, so ``top_qchannel_reset``, which applies ``rst`` while the domain is off, powers the domain up during the reset, and the wake-up with ``pwr_down_ack`` still high after a reset is run by ``pmr_reset_off`` alone.
+   * - Denied request across a cluster reset
+     - A cluster reset clears ``qdeny`` at its first edge. A controller that holds a denied request (``qreqn`` low) into the reset would see ``qdeny`` fall while ``qreqn`` is low, which the Q-channel does not allow. Keeping ``qdeny`` through the reset would rest on its value from before the reset, which is unknown at power-on, so the interface specification instead requires the controller to withdraw a denied request before it applies ``rst`` (cluster interface specification, section "Resets"). ``dbf_pmr_sva`` asserts this on the controller side, ``make formal-pmr_power`` assumes it, and no test applies a reset to a denied request.
+   * - Issue proof size
+     - ``make formal-cp_issue`` proves the issue stage with two units and four slots, and ``make formal-cp_issue_units3`` (outside ``make formal``) with three, with the window outside it and held to the rules that ``make formal-cp_window`` proves. The choice bound of ``P + 2`` cycles for ``P`` present units is proved for two and three units only and checked for eight in simulation, by the reduced top-level tests listed under "Top-level runs with the added checkers". The bounds hold only while the units a slot needs stay ready.
+   * - Clear-to-send without a time-out
+     - The time-out of a RECV starts when its clear-to-send has left the cluster. The clear-to-send itself waits behind forwarded traffic without a limit, so a ring that stays full holds a posted RECV unfinished. ``make formal-xch_recv_lanes16`` and ``make formal-xch_recv_lanes32`` bound the RECV only from that point, and only at 16 and 32 lanes.
    * - Power-off model in the testbench
      - The testbench's power switch drives random values only onto the nets from the compute domain to the always-on slice. The flops inside the domain keep their values through power-down, so a register that the power-up reset fails to clear is found only where it reaches an output at the end of isolation or changes a later result. Retention of the row register file is stated but no top-level test runs an array instruction across a power-down.
    * - Isolation cells
      - ``dbf_iso_clamp`` is synthesized to ordinary gates, because the ASAP7 library has no isolation cell, and no power intent file describes the two domains. The clamps sit in the always-on slice and their enable ``pwr_iso_req`` is a single register output that drives 2,324 clamp bits at either size, left to the buffering of synthesis.
-   * - Flop FIFOs over 4,096 bits
-     - FIFOs of the memory unit (4,104 and 8,240 bits at the reduced size), the NTT (5,120 and 8,768) and the row queue of the array feeder (ten rows, 5,480 bits at the reduced size and about 82 kbit at full size) are flops and will need RAM macros for layout. The feeder's queue was kept in flops because its head starts the step path of the array sequencer (doc/msa.rst), which a RAM read would lengthen.
+   * - Array feeder row data RAM
+     - The row data of the feeder's queue leave the register-file macros (218 ps after the clock in the macro library) and go straight into the row load select of stage a and the stage b data register of the sequencer, where the flop queue had a register. The read enable and address copies reach 32 macros each, and the write data pins are driven by the scratchpad's response register, shared by the eight clients. ``make synth-msa_seq`` times the sequencer's side of that path from 0.5 ns after the clock and meets 2.5 ns by 1,338.4 ps, but ``dbf_msa_feed`` has not been synthesized, and the path from its slices into the sequencer has not been timed as one.
+   * - Memory-unit queues in part-used macros
+     - The ring fetch buffer and the row buffers of the write engines are RAM queues behind ``dbf_ram_1r1w``. A write engine's row buffer at full size (2 by 8,192 bits) takes 128 register-file macros of 128 by 64, of which two rows are used, because a whole row is written in one cycle. The two write engines hold 256 such macros, and the ring fetch buffer eight, with 16 rows used. The read and write enables of a write engine's queue reach 128 macro pins each, and the beat select of its W channel drives the 16 to 1 multiplexer of the whole row, several thousand gate inputs at full size. Both are left to the buffer trees of synthesis, and neither has been checked after placement.
+   * - Top-level tests on the memory-unit RAM queues
+     - The RAM queues of the memory unit and the gated readies of master 0 have passed the ``mem_*`` unit tests at both sizes, all 43 reduced-size top-level tests and ``make util-matmul-full``. The other full-size top-level tests have not run on them, so the ring fetches and the fetch rate of the command processor behind the extra cycle of the fetch buffer have been checked at the reduced size only.
+   * - Port delays in block layout
+     - The minimum output delay of a laid-out block is timed against the ideal clock edge, so the hold of the neighbour's flip-flop at its delayed clock is not checked in the block's own run. It is met while the skew between the two blocks stays below the clock-to-output time of the launching flip-flop less the hold time of the capturing one, which only a layout of the whole cluster could show. The input delays follow the clock pin of one flip-flop of the block, so they move with the skew of the block's own clock tree.
+   * - Memory-engine ownership proofs
+     - ``make formal-mem_own_read_full``, ``make formal-mem_own_read_reduced``, ``make formal-mem_own_write_reduced`` (all three in ``make formal``) and ``make formal-mem_own_write_full`` prove the slot, ID and report rules of one read or write engine with two IDs a channel, against a slave that returns only the beats and responses it owes. The ring traffic of master 0 (IDs 32 and 33), the port shim, the connections in ``dbf_mem``, the row of each beat without a burst buffer and the W channel are outside them, and the shipped pools of 32 read and 16 write IDs are checked only by the bound assertions in simulation (Dibbler-FHE cluster verification plan, "Formal proofs"). The memory-order proof ``make formal-mem_order`` remains bounded at 13 cycles.
+   * - Memory-engine rules at the top level
+     - The ownership rules added to ``dbf_mem_rd_sva`` and ``dbf_mem_wr_sva`` have run in the eight memory-unit tests, the 43 reduced-size top-level tests and ``make util-matmul-full``, and none fired. The other full-size top-level tests have not run with them.
+   * - Run time of ``make formal``
+     - With the memory-engine proofs, ``make formal`` with two jobs took 281 s at a load of 18 to 23 on the shared machine and 133 s at a load of 14 to 21, against about 3 minutes aimed at. The three memory-engine proofs in it take 31 s of processor time, but PDR's wall time on ``mem_own_read_full`` ranged from 27 to 131 s with the load. It has not been timed on an idle machine.
    * - Memory-unit order in the top-level checker
      - ``dbf_invariants_sva`` lets the memory unit report a load and a store that do not overlap in either order, and stops at any other order. No test feeds it a forbidden order, so only its acceptance of the allowed orders has been seen.
    * - Failed stores in the model
      - A load takes the error of an older overlapping store only if it waited for it, which depends on timing. The model applies the rule only while a test tells it that the load waited, which ``top_mem_failed_store`` does. Elsewhere a load behind a failed store is expected to read memory.
    * - Interleaving at the reduced size
      - A reduced-size row is one beat, and a LOAD is at most one 16-beat burst, so ``mem_interleave_reduced`` can interleave only three such bursts among the one-beat bursts of a LOAD2D. Each master saw one or two bursts open at once. Write bursts still take one response for the whole burst in the unit testbench's slave model.
+   * - Unit control outputs unknown after reset at gate level
+     - In ``make gate-reset`` the cluster's control outputs are known, but two unit outputs that act as controls are not. ``m_chain_valid`` of the stream switch is unknown in 60 of the 64 cycles after reset, because the switch selects its live route by the head of a route queue whose data is not reset, and the skid buffer's valid register takes the unknown. Every route is idle, so the value in silicon is 0. ``lookup_loaded`` of the modulus table is unknown in 61 cycles, because the units' lookup indexes are not reset. ``m0_axi_bready`` and ``m0_axi_rready`` of the memory unit were unknown in the first 3 cycles, because they were decoded from the response IDs. They are gated with ``bvalid`` and ``rvalid`` since, and a netlist simulation of ``dbf_mem_ring`` alone from X, with unknown IDs and unknown engine readies, shows both known in every cycle after reset. ``make gate-reset-mem`` has not been run on that change. A netlist consumer of ``m_chain_valid`` would take the unknown into its own state in simulation.
+   * - ``make synth-netlists-reduced`` summary
+     - The summary step fails on this tree after every module netlist is written (``summary.tcl, 75 can't read "count"``), because the top level ``dbf_cluster`` now holds no leaf cells and its statistics line has no area field. ``make gate-netlists`` builds the same netlists without the summary.

@@ -107,6 +107,9 @@ Common library
    * - ``dbf_skid``
      - ``clk``, ``rst``, ``s_valid``, ``s_ready``, ``s_data``, ``m_valid``, ``m_ready``, ``m_data``
      - full-rate register slice with registered ``s_ready``, parameter ``WIDTH``
+   * - ``dbf_wide_skid``
+     - the ports of ``dbf_skid``
+     - ``dbf_skid`` for rows of thousands of bits, whose data registers load and select in groups of ``GROUP_W`` bits (32 by default), each on its own ``dbf_copy_reg`` copy of the two valid flags, parameters ``WIDTH`` and ``GROUP_W``
    * - ``dbf_ram_1r1w``
      - ``clk``, ``sleep``, ``rd_en``, ``rd_addr``, ``rd_data``, ``wr_en``, ``wr_addr``, ``wr_data``
      - RAM wrapper, parameters ``WIDTH`` and ``DEPTH``, read data one cycle after ``rd_en``; a read and a write of one address in one cycle return the old word; with ``DBF_RAM_MACROS`` defined, as in synthesis, arrays over 4,096 bits map to the ASAP7 ``fakeregfile_128x64`` macro
@@ -121,9 +124,10 @@ Common library
      - isolation clamp wrapper, ``q = iso ? CLAMP_VALUE : d``
 
 The simulation model of ``dbf_ram_1r1w`` keeps its words in an array named
-``mem``, and ``dbf_spm`` names its banks ``g_bank[b].u_bank``, so a testbench
-can reach scratchpad row ``r`` of lane ``b`` as
-``g_bank[b].u_bank.mem[r]``.
+``mem``. ``dbf_spm`` names its banks ``g_bank[b].u_bank`` and each bank its
+tile groups of ``DBF_SPM_TILE_GROUP_DEPTH`` (4,096) words ``g_tile[t].u_ram``,
+so a testbench can reach scratchpad row ``r`` of lane ``b`` as
+``g_bank[b].u_bank.g_tile[r / 4096].u_ram.mem[r mod 4096]``.
 
 Issue and done ports
 --------------------
@@ -271,18 +275,15 @@ is also its fixed priority (``DBF_CLIENT_*``).
      - out
      - ``32 L``
      - write data
-   * - ``m_wake``
-     - out
-     - 1
-     - wake every bank ahead of use; a unit may hold it high while it has work
 
 Read responses have no back-pressure, so a client requests a read only when
 it has room for the data. The arbiter decides afresh every cycle, but a
 client must keep a request, with every field unchanged, until it is granted.
 
-``dbf_cluster`` raises a client's ``s_wake`` bit while the unit's own
-``m_wake`` or the command processor's ``unit_lookahead`` for that unit is
-set. The scratchpad's light-sleep section gives the requests each one covers.
+``dbf_cluster`` raises a client's ``s_wake`` bit while the command
+processor's ``unit_lookahead`` or ``unit_busy`` for that unit is set. A unit
+has no wake output of its own. The scratchpad's light-sleep section gives the
+requests each signal covers.
 
 A read claims every bank, so at most one read is granted per cycle. A row
 write claims the banks of its mask, and an affine write claims every bank,
@@ -310,6 +311,10 @@ command processor's ``chain_route_valid``, ``chain_route_producer`` and
 ``chain_route_consumer`` in the cycle a pair issues, and pops a route on the
 transfer of its last row. Producers are NTT, element-wise, key expansion and
 power-of-two, and consumers are element-wise, NTT and power-of-two.
+A producer raises the done report of a chained instruction only after its
+last row has been transferred. The clock of a unit can be gated once it has
+reported every instruction, and a row still held at its output would then be
+offered again in every cycle.
 
 Each route queue holds 8 routes. A route pushed to a full queue would enter
 only the other queue of its pair, the two heads would then disagree, and both

@@ -114,6 +114,42 @@ element-wise unit at the reduced size and a full-size NTT frame bank
 unbuffered netlists by Yosys ``equiv_simple`` outside the make targets, and
 every output and register input was proved equal.
 
+Register fan-out check
+----------------------
+
+Before it builds any tree, ``syn/buffer_fanout.tcl`` counts the loads of
+every net that a flip-flop of the module drives and writes the largest to
+``buf/<module>.fanout`` in the build folder. Loads are counted through the
+buffers and inverters that synthesis placed after the flip-flop (an ASAP7
+flip-flop has an inverted output), a child or macro input counts as one
+load and an output port as one. An output of a child ``dbf_copy_reg``
+counts as a register of the parent, because each copy block is a module of
+its own in the split. Nets whose names contain ``rst`` or
+``reset`` are counted apart, because their trees are built like that of the
+clock. ``syn/fanout_summary.tcl`` then reads the file of every module of the
+split, writes all of them, largest first, to ``fanout.rpt``, and prints
+one line per module, largest first, then the number of modules above 64
+and the largest over all::
+
+    FIGURE register fan-out of <module> before buffering (loads): measured <n> (<net>), target 64
+    FIGURE largest register fan-out before buffering (loads): measured <n> (<module> <net>), target 64
+
+A module without its file or with a line that does not parse fails the
+target. ``make synth-cluster-reduced``
+and ``make synth`` run the summary after the buffering step, and ``make
+synth-spm``, ``make synth-ntt`` and ``make synth-ntt_frames`` print the same
+line for their one module through ``syn/report_fanout.tcl``, which fails if
+the line is missing. The goal of 64 loads is a figure of the check, not a
+limit that stops the flow. The summary was run on the buffered netlists of
+the reduced frames module and its copy and RAM children only (largest 27
+loads), and it failed as intended with one module's file removed and with
+one line made unreadable. The line per module was added later and has been
+run only on two hand-written module files, where it printed both lines and
+again failed on a missing and on an unreadable file. Neither ``make synth``
+nor ``make synth-cluster-reduced`` has been run with the summary. The command processor split
+of ``make synth-cp`` cannot be buffered, because it writes an empty stub for
+the clock-gate wrapper, which the buffering step cannot read.
+
 Timing
 ------
 
@@ -197,14 +233,15 @@ Targets
      - Result
    * - ``make synth-cluster-reduced``
      - reduced
-     - leaf cells per top-level instance, the ten worst endpoints and the
-       worst path in full
+     - the register fan-out summary, then leaf cells per top-level instance,
+       the ten worst endpoints and the worst path in full
    * - ``make synth-unit-reduced SYN_UNIT=<module>``
      - reduced, one unit
      - the worst path of the unit, its worst slack and total negative slack
    * - ``make synth``
      - full
-     - leaf cells per top-level instance once every module is synthesized,
+     - the register fan-out summary, and leaf cells per top-level instance
+       once every module is synthesized,
        then the ten worst paths over all modules, each with its module and
        the number of instances of that module, and the worst slack of every
        level of the bottom-up order (leaf modules at level 0, ``dbf_cluster``
@@ -220,7 +257,7 @@ Targets
    * - ``make synth-spm``, ``make synth-ntt``, ``make synth-ntt_frames``
      - full, one module
      - cells of the module and its 20 nets with the most loads, without
-       timing
+       timing, and the register fan-out line
    * - ``make synth-ewu_fanout``, ``make synth-p2u_fanout``,
        ``make synth-aut_fanout``
      - full unit (256 lanes)
@@ -356,13 +393,17 @@ wider round-robin pointer) and 4.2% fewer cells. Each synthesis run needed 7
 to 9 minutes of processor time and at most 0.7 GB.
 
 ``make synth-cp`` meets 2.5 ns over the whole full-size command processor
-with no negative slack. Its worst path lies in the window and not in the
-issue stage: the leave choice reads each slot's partner field, the
-partner's finished bit and the leave round robin, and reaches the leave
-pointer with 30.3 ps to spare. With the modules other than the window, the
-issue stage and the top level taken from the cache, the run took 26 minutes
-on the shared machine with three module jobs at a time, most of it in the
-window's synthesis, and no process used more than 2.4 GB.
+with no negative slack. Before the window's leave choice was split over two
+cycles (doc/cp.rst, "Finish and leave"), its worst path lay there: the
+choice read each slot's partner field, the partner's finished bit and the
+leave round robin, and reached the leave pointer with 30.3 ps to spare. A
+first split, which still masked the leaving slot in the choice, missed by
+147.0 ps, on a path from ``leave_valid_reg`` through the leave mask, which
+has no buffer tree in this run, and a priority chain of about 60 gates. The
+present choice reads registered ready bits, forms its pick in one-hot form
+and encodes it with OR trees, and the least margin between registers is now
+438.8 ps, into the storage of a unit queue. The run took 31 minutes on the
+shared machine, most of it in the window's synthesis.
 
 .. list-table:: ``make synth-cp``
    :header-rows: 1
@@ -371,8 +412,8 @@ window's synthesis, and no process used more than 2.4 GB.
      - Worst slack
      - Start and end
    * - register to register
-     - 30.3 ps
-     - window partner field to the leave pointer
+     - 438.8 ps
+     - window register to the storage of a unit queue
    * - input to register
      - 370.0 ps
      - ``cfg_ring_size`` to the fetch stage's total of reserved slots
@@ -383,18 +424,18 @@ window's synthesis, and no process used more than 2.4 GB.
      - 735.7 ps
      - ``s_done_valid`` to ``s_done_ready``
    * - into the issue stage's registers
-     - 122.5 ps
-     - window partner field to the storage of a unit queue
+     - 438.8 ps
+     - window register to the storage of a unit queue
    * - out of the issue stage's registers
-     - 861.5 ps
+     - 946.1 ps
      - read ranges of I2 to the window's ready bits
 
 The issue stage's own choice does not set the least margin of the issue
 stage in the linked run. The worst path into its registers is the window's
-push decision, which settles 2,078 ps into the cycle, after the leave
-stage's status and cancellation checks, and then enables the write of a
-unit queue's storage. That decision fed the same write enables before the
-queue heads were registered.
+push decision, which settles after the leave stage's status and
+cancellation checks and then enables the write of a unit queue's storage.
+That decision fed the same write enables before the queue heads were
+registered.
 
 .. list-table::
    :header-rows: 1
@@ -402,7 +443,7 @@ queue heads were registered.
    * - Instance
      - Leaf cells
    * - ``u_window``
-     - 192,139
+     - 192,886
    * - ``u_issue``
      - 170,588
    * - ``u_fetch``
@@ -418,7 +459,7 @@ queue heads were registered.
    * - top level
      - 18
    * - whole command processor
-     - 491,425
+     - 492,172
 
 Scratchpad and NTT fan-out
 --------------------------
@@ -445,8 +486,8 @@ the netlist gives their pins no direction.
      - RAM wrapper, the four network halves, both arbiters, sleep controller
    * - ``make synth-ntt``
      - ``dbf_ntt``
-     - tables, scheduler, layers, frames, input and output order, FIFOs,
-       skid buffer
+     - tables, scheduler, layers, frames, input and output order, join and
+       result queues, skid buffer
    * - ``make synth-ntt_frames``
      - ``dbf_ntt_frames``
      - none, the RAM wrappers are flattened and their macros are cells
@@ -502,12 +543,48 @@ lane it could claim, 10,183 gate inputs for one grant bit. Registered and
 copied per group of 32 lanes, the grants and every other control net of the
 module stay under 100 loads. The largest is the write map of the grant
 cycle, which is selected by the grant and sets the first write stages. The
+first write settings are now summed for every client before the grant and
+picked by it, and this target has not been run on that tree. The
 flip-flops grew from 74,265 to 133,470, mostly the write fields of the eight
 clients, which are now registered in every cycle, and the other cells fell
 from 216,358 to 183,791. The network halves, the arbiters, the sleep controller and the
 RAM wrappers stay black boxes here, so each setting register counts one load
 for the switch it drives, and the nets inside the sleep controller and a RAM
 wrapper are not counted.
+
+The NTT stall is now decided two cycles ahead and reaches the stage
+registers through root and leaf copies (doc/ntt.rst), the frames read and
+write only as their beat moves, and the butterflies and twiddle multipliers
+run on their own clock gates. The same two targets, run on that tree with
+the RAM enables of the unit gated by ``rst`` (doc/ntt.rst, "Resets"), give
+the figures below. The register line counts through buffers and inverters,
+the other columns through buffers alone. Each run took about three minutes
+and at most 1.2 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Cells
+     - Largest net
+     - Register fan-out line
+   * - ``make synth-ntt``
+     - 149,601
+     - 64 (a lane copy of ``advance`` for the output register)
+     - 64 (a lane copy of ``advance`` for the layer input register)
+   * - ``make synth-ntt_frames``
+     - 76,101
+     - 163 (a decode of the read size into the span bits of the 32 group
+       copies of the read address)
+     - 38 (a bit of a group copy of the read address)
+
+Before ``keep`` was placed on the processes of ``dbf_copy_reg``, Yosys
+merged equal copies into one flip-flop, and the first run of ``make
+synth-ntt_frames`` on this tree found a frame address copy with 434 loads.
+Each lane copy in ``dbf_ntt`` enables 32 bits, and each enabled bit becomes
+two gates, so the copies reach the goal of 64 exactly. The nets inside the
+butterflies and multipliers are not measured by these targets, because the
+layers are black boxes in ``make synth-ntt``.
 
 Lane fan-out
 ------------
@@ -603,6 +680,45 @@ enables both 8,193-bit entries, and in the power-of-two unit the port
 ``s_rd_rsp_valid`` still selects the operand queue input on every data bit
 (8,210 loads). These nets are left to the buffering of synthesis and
 placement (doc/known_issues.rst).
+
+Both units now send chained rows through ``dbf_wide_skid``, whose data
+registers load and select in 32-bit groups on their own copies of the two
+valid flags. The power-of-two operand queue selects read data on copies of
+the early response flag of ``dbf_row_reader``, one per 64 data bits. The two
+targets were run again after this change.
+
+.. list-table:: Fan-out with the wide chain skid buffers
+   :header-rows: 1
+
+   * - Target
+     - Cells without lanes
+     - Largest register fan-out
+     - Largest net
+   * - ``make synth-ewu_fanout``
+     - 113,373
+     - 610 (a register whose name synthesis dropped)
+     - 775 (a gate whose name synthesis dropped)
+   * - ``make synth-p2u_fanout``
+     - 163,078
+     - 500 (``stage_tag_reg[8][11]``)
+     - 1,216 (a gate whose name synthesis dropped)
+
+The loads of the copy registers were counted on the same netlists in
+OpenSTA, through the buffers of synthesis, with the load count of
+``syn/report_fanout.tcl`` applied to the nets of the copies. No flag copy of
+either skid buffer drives more than 67 loads, and no copy of the operand
+select more than 65. A flag copy reaches each bit of its group twice, because
+synthesis folds the load enable into the logic of every bit, which is why the
+groups are 32 bits wide. In earlier runs of this change, groups of 64 bits
+gave 129 to 131 loads a copy, and separate copies for the select and the
+enable, or ``keep`` on the enable nets, did not lower that.
+
+The largest register nets now select entries of the instruction table, by
+the instruction number of the row that fires or of a lane stage, and they
+moved between 338 and 500 loads in the power-of-two unit over these runs.
+By its count, the largest net of the element-wise unit is the input valid of
+the skid buffer, which reaches three gates in each of its 257 groups. Without
+counting through buffers the largest net has 258 loads in both units.
 
 A first run of ``make synth-aut_fanout`` on that tree found every lane copy
 merged back into one register of 256 lane inputs, because the library copy
@@ -799,6 +915,88 @@ registers every input (see "Scratchpad and NTT fan-out"), and the first is
 the leave choice that doc/known_issues.rst lists. Neither has been timed
 again on the present tree.
 
+Full size on the split cluster
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``make synth`` was run to its end a second time, two module jobs at a time,
+on the tree with the registered scratchpad control, the lane queues behind
+the RAM wrapper and the two power domains, but before the scratchpad's tile
+groups, the NTT stall decided ahead, the two-cycle leave choice of the
+window and the wide chain skid buffers. The module synthesis took 90
+minutes and the bottom-up timing 73 minutes, at a peak of 6.0 GB. Its cell
+summary first stopped on the top level, which now holds only the two domain
+instances and so has no area column in its statistics; the summary script
+was corrected and the run resumed from its netlists. The cluster has
+89,844,332 cells. It misses 2,500 ps by 37.6 ps, between units in the
+compute domain.
+
+.. list-table:: ``make synth`` on the split cluster, worst slack at each level
+   :header-rows: 1
+
+   * - Level
+     - Worst slack
+     - Module
+   * - 0 (leaves)
+     - 998.7 ps
+     - ``dbf_barrett_mul_add``
+   * - 1
+     - 32.2 ps
+     - ``dbf_cp_window_p0``
+   * - 2
+     - 38.6 ps
+     - ``dbf_spm_p0``
+   * - 3
+     - 885.2 ps
+     - ``dbf_ntt_p0``
+   * - 4
+     - 1,327.1 ps
+     - ``dbf_msa_p0``
+   * - 5 (compute domain)
+     - -37.6 ps
+     - ``dbf_cluster_core_p0``
+   * - 6 (cluster)
+     - 1,262.6 ps
+     - ``dbf_cluster``
+
+The ten worst paths all start at one bit of the array's write mask
+(``u_msa/m_wr_req_mask[182]``) and end at a setting copy of the first stage
+of the scratchpad's high write network (``u_spm/u_wr_high_swap``), from
+-37.6 ps to 1.1 ps, eight of them negative. The path runs through the
+scratchpad's write arbitration and map select in the cycle the mask
+arrives. The units changed since this run, and the path has not been timed
+again (doc/known_issues.rst). The scratchpad now sums the settings of its
+first write stage for every client before the grant and picks them with an
+AND-OR, and its arbiters read ``bank_ready`` from a register (doc/spm.rst,
+"Pipelines"), so only the arbitration and the pick remain on this path.
+With that change the full-size scratchpad meets 2.5 ns by 985.7 ps in its
+own run (``make synth-unit-full SYN_UNIT=dbf_spm_p0``), against 38.6 ps in
+this run and 45.4 ps in the last unit run before it, and its worst path now
+starts at ``bank_ready`` (doc/spm.rst, "Timing"). The whole-cluster path from
+the array's write mask has not been timed again.
+
+Full size with the registered scratchpad settings
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``make synth`` was run to its end a third time, two module jobs at a time,
+on the tree with the scratchpad's registered ``bank_ready``, the write
+settings picked per client and the memory unit's RAM queues. It took 91
+minutes at a peak of 6.0 GB. The cluster has 88,590,481 cells. The compute
+domain meets 2,500 ps by 256.5 ps, so the path from the array's write mask
+into the write settings no longer fails, and the command window meets it
+by 509.0 ps.
+
+The report's worst slack is -2,556.1 ps, in ``dbf_ntt_layer_p1``, from a
+twiddle multiplier to the twiddle inputs of the butterflies. The path
+itself arrives at 280.0 ps. The butterfly's timing model carries 3,545.5
+ps of clock tree delay, which is the unbuffered net of the clock gate
+inside each butterfly, and a setup time of 1,230.6 ps. The gated clock was
+not treated as ideal when the model was written, which points to an
+artifact of the flow before clock tree synthesis rather than a path of the
+design. This reading comes from the report and has not been checked by a
+run with the gated clock ideal (doc/known_issues.rst). The largest register
+fan-out before buffering is 16,387 loads (``out_row_reg[0]`` of
+``dbf_kxu_p0``), against 64 aimed at.
+
 Earlier unit runs
 ^^^^^^^^^^^^^^^^^
 
@@ -943,23 +1141,77 @@ Layout
 
 ``make pnr`` takes blocks of the reduced cluster through the stock OpenROAD
 flow, one at a time, from the same ``syn/config.mk`` and
-``syn/constraint.sdc`` as the block synthesis targets. The constraints give
-every input and output a maximum delay of 500 ps and a minimum delay of 0
-against the 2,500 ps clock. Each block gets the reduced-size parameters, and
-its floorplan a core utilization of 40%, or 15% for the blocks whose pins
-would not fit around a denser core. After routing, ``syn/pnr_corners.tcl``
-reads the final database and parasitics with the slow (WC) and fast (BC)
-libraries as two corners and reports the worst setup and hold slack of each,
-and ``scripts/pnr_report.py`` prints one line per block and fails on a
-missing report, an unparsed corner line, a DRC violation or a negative
-slack.
+``syn/constraint.sdc`` as the block synthesis targets. Each block gets the
+reduced-size parameters and a floorplan with a core utilization of 40%, or
+15% for the blocks whose pins would not fit around a denser core. Every
+OpenROAD step runs on two threads (``PNR_CORES``). After routing,
+``syn/pnr_corners.tcl`` reads the final database and parasitics with the
+slow (WC) and fast (BC) libraries as two corners, counts the signal nets
+that have no wire and reports the worst setup and hold slack at each corner.
+``scripts/pnr_report.py`` prints one line per block and fails on a missing
+report or metric, an unparsed or repeated result line, an unrouted net, a
+DRC violation or a negative slack.
 
-The whole reduced cluster (5.65 million cells) is far beyond one layout run
-on these machines, so the list in ``syn/pnr.mk`` names the datapath leaves
-and the control modules that fit. The blocks below have been laid out so
-far, each on a machine shared with other builds. Every one in the table has all its nets
-routed with no DRC violation and positive setup and hold slack at both
-corners.
+Port constraints
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Maximum delay
+     - Minimum delay
+     - Measured from
+   * - inputs other than ``clk``
+     - 500 ps
+     - 30 ps
+     - the clock pin of the reference flip-flop
+   * - outputs
+     - 500 ps
+     - 0 ps
+     - the ideal clock edge
+
+A block sits between neighbours on the same clock tree, so the flip-flop
+that drives one of its inputs launches after the tree's insertion delay and
+not at the ideal edge. The input delays are therefore measured from the
+clock pin of one of the block's own flip-flops (the first positive-edge
+flip-flop of the flat netlist), which carries the insertion delay once the
+tree is built. The 30 ps minimum stands for the neighbour's clock-to-output
+time, which is about 34 ps for the fastest ASAP7 flip-flop at the fast
+corner. With a minimum input delay of 0 at the ideal edge, every input that
+feeds a flip-flop directly missed hold by about the insertion delay after
+clock-tree synthesis (about -200 ps in the first runs of ``xch_fwd``,
+``mem_shim`` and ``cp_pair``), and the resizer stopped at its buffer limit
+(RSZ-0060) after 1,457 to 3,762 hold buffers.
+
+OpenSTA keeps one reference pin per port and clock, so the maximum input
+delay is measured from the same pin. This counts the neighbour's late launch
+and makes every input path stricter than against the ideal edge by the
+insertion delay. Outputs stay on the ideal edge, which is stricter than the
+neighbour's delayed capture clock for the maximum delay. For the minimum
+delay it is optimistic, because the neighbour's own hold at its delayed
+clock is not checked. That hold is met as long as the skew between the two
+blocks is below the clock-to-output time of the launching flip-flop less the
+hold time of the capturing one.
+
+The synthesis targets time an ideal clock, on which the reference pin adds
+no delay, so their figures do not change. Where the top level of a
+hierarchical netlist holds no flip-flop, the input delays are given against
+the ideal edge.
+
+The flow's memory check stops the synthesis of any inferred array of more
+than 4,096 bits. The beat FIFOs of ``dbf_mem_ring`` (8,240 bits) and
+``dbf_mem_wr`` (4,104 bits) are flops until they get RAM macros, so these two
+blocks get a limit of their own size (``PNR_MEMORY_MAX_BITS_<block>``).
+
+Results
+~~~~~~~
+
+The blocks below were laid out with these constraints, one at a time on a
+machine shared with other builds. Every one has all its signal nets routed,
+no DRC violation and positive setup and hold slack at both corners. None of
+the listed blocks contains a clock gate, so every flip-flop, the reference
+one included, hangs directly on the block's tree.
 
 .. list-table:: ``make pnr BLOCK=NAME``
    :header-rows: 1
@@ -969,62 +1221,209 @@ corners.
      - Area (um2)
      - Utilization
      - Routed nets
+     - DRC
+     - Unrouted
      - WC setup
      - WC hold
      - BC setup
      - BC hold
-   * - ``mont`` (``dbf_mont_mul``)
-     - 19,427
-     - 2,374.9
-     - 41.4%
-     - 18,521
-     - 557.0 ps
-     - 99.5 ps
-     - 1,325.5 ps
-     - 30.3 ps
-   * - ``cp_cpl`` (``dbf_cp_cpl``)
-     - 11,574
-     - 1,470.3
-     - 45.5%
-     - 11,033
-     - 864.0 ps
-     - 60.6 ps
-     - 1,197.4 ps
-     - 17.5 ps
+   * - ``cp_pair`` (``dbf_cp_pair``)
+     - 6,786
+     - 904.2
+     - 46.1%
+     - 6,725
+     - 0
+     - 0
+     - 1,115.9 ps
+     - 41.9 ps
+     - 1,529.1 ps
+     - 36.7 ps
+   * - ``cp_poison`` (``dbf_cp_poison``)
+     - 4,552
+     - 466.7
+     - 40.1%
+     - 4,353
+     - 0
+     - 0
+     - 716.4 ps
+     - 79.7 ps
+     - 1,124.0 ps
+     - 53.5 ps
+   * - ``pmr`` (``dbf_pmr``)
+     - 6,794
+     - 852.5
+     - 43.3%
+     - 6,700
+     - 0
+     - 0
+     - 1,037.2 ps
+     - 51.1 ps
+     - 1,255.5 ps
+     - 40.6 ps
+   * - ``xch_recv`` (``dbf_xch_recv``)
+     - 3,716
+     - 478.6
+     - 51.1%
+     - 4,030
+     - 0
+     - 0
+     - 1,046.8 ps
+     - 39.6 ps
+     - 1,277.5 ps
+     - 36.7 ps
+   * - ``spm_wr_arb`` (``dbf_spm_wr_arb``)
+     - 1,346
+     - 151.2
+     - 44.6%
+     - 1,369
+     - 0
+     - 0
+     - 193.3 ps
+     - 70.7 ps
+     - 861.2 ps
+     - 49.2 ps
    * - ``spm_sleep`` (``dbf_spm_sleep``)
-     - 2,057
-     - 239.0
-     - 46.0%
-     - 1,943
-     - 1,147.6 ps
-     - 15.7 ps
-     - 1,334.6 ps
-     - 2.9 ps
+     - 1,781
+     - 218.9
+     - 42.2%
+     - 1,667
+     - 0
+     - 0
+     - 1,087.0 ps
+     - 78.1 ps
+     - 1,297.6 ps
+     - 49.7 ps
    * - ``aut_lane`` (``dbf_aut_lane``)
-     - 635
-     - 65.4
-     - 48.3%
-     - 613
-     - 1,344.9 ps
-     - 6.0 ps
-     - 1,691.8 ps
-     - 1.4 ps
+     - 625
+     - 64.6
+     - 47.7%
+     - 603
+     - 0
+     - 0
+     - 1,302.2 ps
+     - 84.5 ps
+     - 1,666.0 ps
+     - 50.4 ps
    * - ``spm_rd_arb`` (``dbf_spm_rd_arb``)
-     - 489
-     - 58.7
-     - 45.0%
-     - 421
-     - 956.9 ps
-     - 10.7 ps
-     - 1,239.1 ps
-     - 3.1 ps
+     - 475
+     - 57.7
+     - 44.2%
+     - 407
+     - 0
+     - 0
+     - 884.9 ps
+     - 62.6 ps
+     - 1,201.2 ps
+     - 46.8 ps
 
-The Montgomery multiplier took about three hours on a heavily loaded
-machine, most of it in detailed routing, which peaked at 6.4 GB. The first
-run of ``dbf_cp_poison`` used its full-size default of 1,024 buffers (34,863
-cells) and was killed for lack of memory in detailed routing at 12.9 GB, so
-the list now passes it the reduced buffer count. Three blocks failed in their
-first run, in the timing repair after clock-tree synthesis, which stopped at
-the resizer's buffer limit (RSZ-0060): ``xch_fwd``, ``mem_shim`` and
-``cp_pair``. Their cause has not been looked into. The other blocks of the
-list have not been laid out (doc/known_issues.rst).
+Each layout ran alone, because detailed routing takes most of the memory of
+a run and other builds share the machine. On that machine a block of 5,000
+to 7,000 cells took 20 to 30 minutes and the Montgomery multiplier about
+three hours, so the larger blocks have not been reached. The earlier constraints
+gave every input a minimum delay of 0 and both input delays against the
+ideal edge.
+
+The blocks below have not been laid out with the present constraints. The
+first three are over the 60,000 cells that one layout run holds on this
+machine, and the last column gives the state of the others. Cells are
+counted after synthesis.
+
+.. list-table:: Blocks not laid out with these constraints
+   :header-rows: 1
+
+   * - Block
+     - Cells after synthesis
+     - Counted by
+     - State
+   * - ``keccak_stage`` (``dbf_kxu_stage``)
+     - 60,986
+     - ``make synth-keccak_round``
+     - Over the 60,000 cells of one layout run, not run.
+   * - ``p2u_lane`` (``dbf_p2u_lane``)
+     - 67,513
+     - ``make synth-p2u_lane``
+     - Over the 60,000 cells of one layout run, not run.
+   * - ``cp_fetch`` (``dbf_cp_fetch``)
+     - 60,423
+     - synthesis step of ``make pnr BLOCK=cp_fetch``
+     - Over the 60,000 cells of one layout run, not run.
+   * - ``mem_ring`` (``dbf_mem_ring``)
+     - 53,024
+     - synthesis step of ``make pnr BLOCK=mem_ring``
+     - Not run for lack of time.
+   * - ``xch_send`` (``dbf_xch_send``)
+     - 30,310
+     - synthesis step of ``make pnr BLOCK=xch_send``
+     - Not run for lack of time.
+   * - ``tcu`` (``dbf_tcu``)
+     - 28,182
+     - synthesis step of ``make pnr BLOCK=tcu``
+     - Not run for lack of time.
+   * - ``mem_wr`` (``dbf_mem_wr``)
+     - 25,381
+     - synthesis step of ``make pnr BLOCK=mem_wr``
+     - Not run for lack of time.
+   * - ``stream_switch`` (``dbf_stream_switch``)
+     - 25,187
+     - earlier run of ``make pnr BLOCK=stream_switch``
+     - Not run for lack of time. Its first run ended after placement without a result.
+   * - ``butterfly`` (``dbf_ntt_butterfly``)
+     - 23,231
+     - ``make synth-butterfly``
+     - Not run for lack of time.
+   * - ``ewu_lane`` (``dbf_ewu_lane``)
+     - 21,511
+     - ``make synth-ewu_lane``
+     - Not run for lack of time.
+   * - ``msa_reducer`` (``dbf_msa_reducer``)
+     - 21,044
+     - ``make synth-msa_reducer``
+     - Not run for lack of time.
+   * - ``barrett`` (``dbf_barrett_mul_add``)
+     - 19,368
+     - ``make synth-barrett``
+     - Not run for lack of time.
+   * - ``cp_decode`` (``dbf_cp_decode``)
+     - 18,264
+     - synthesis step of ``make pnr BLOCK=cp_decode``
+     - Not run for lack of time.
+   * - ``mont`` (``dbf_mont_mul``)
+     - 18,210
+     - ``make synth-mont``
+     - Laid out clean only with the earlier constraints (19,427 cells, worst setup 557.0 ps and worst hold 99.5 ps at the slow corner, 1,325.5 ps and 30.3 ps at the fast one). That run took about three hours, and it has not been run again.
+   * - ``mem_shim`` (``dbf_mem_shim``)
+     - 15,039
+     - earlier run of ``make pnr BLOCK=mem_shim``
+     - Not run again for lack of time. Its first run stopped at the resizer's buffer limit after 3,762 hold buffers.
+   * - ``mem_rd`` (``dbf_mem_rd``)
+     - 14,164
+     - synthesis step of ``make pnr BLOCK=mem_rd``
+     - Not run for lack of time.
+   * - ``mem_ctrl`` (``dbf_mem_ctrl``)
+     - 13,550
+     - synthesis step of ``make pnr BLOCK=mem_ctrl``
+     - Not run for lack of time.
+   * - ``cp_cpl`` (``dbf_cp_cpl``)
+     - 9,507
+     - earlier run of ``make pnr BLOCK=cp_cpl``
+     - Laid out clean only with the earlier constraints (11,574 cells, worst setup 864.0 ps and worst hold 60.6 ps at the slow corner, 1,197.4 ps and 17.5 ps at the fast one). Not run again for lack of time.
+   * - ``msa_pe`` (``dbf_msa_pe``)
+     - 9,278
+     - ``make synth-msa_pe``
+     - Not run for lack of time.
+   * - ``xch_fwd`` (``dbf_xch_fwd``)
+     - 11,195
+     - ``make pnr BLOCK=xch_fwd``
+     - Two runs with these constraints passed clock-tree synthesis and global routing with no setup or hold violation (worst setup 857.4 ps and worst hold 35.5 ps after global routing in the second run, from the flow's metrics). Both were killed by the kernel's out-of-memory handler in detailed routing, at 6.3 GB in its first iteration and at 7.0 GB at the start of its third, while other builds held the rest of the machine.
+
+Gate level
+----------
+
+``make gate-netlists`` synthesizes every module of the reduced split, as
+``make synth-netlists-reduced`` does, without its cell summary. On this tree
+it synthesized the 194 modules from an empty cache in 30 minutes, two at a
+time, at a peak of 1.27 GB, for 5,592,468 leaf cells in the cluster. The
+summary step of ``make synth-netlists-reduced`` then failed, because the top
+level no longer holds leaf cells (doc/known_issues.rst). The gate-level
+simulation and the reset check from X are described in doc/verification.rst
+and the power figures in doc/pmr.rst.

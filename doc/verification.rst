@@ -49,8 +49,9 @@ Testbench
        isolation ends it checks the retained ring positions and that every
        other compute-domain output is at its reset value.
    * - scratchpad backdoor
-     - A module bound into ``dbf_spm`` reads ``g_bank[b].u_bank.mem[row]`` for
-       the rows a test compares.
+     - A module bound into ``dbf_spm`` reads each row a test compares from
+       the tile group of its bank that holds it
+       (``g_bank[b].u_bank.g_tile[t].u_ram.mem``).
    * - clock-gate probe
      - A module bound into every ``dbf_clock_gate`` records, under the gate's
        instance path below the cluster (``u_aon.u_cluster_gate`` or
@@ -150,6 +151,11 @@ Bound checkers
      - ``dbf_spm``
      - the scratchpad's own checks, listed in the scratchpad document,
        including zero ``k`` and ``c`` on every row request of every client
+   * - ``dbf_cluster_sva``
+     - ``dbf_cluster``
+     - every scratchpad request of a client made while the client's wake bit
+       is up, and the cover points of completion status, full window, full
+       completion ring and resets in traffic
    * - ``dbf_aut_sva``
      - ``dbf_aut``
      - the unit's own checks, listed in the automorphism unit document
@@ -157,6 +163,35 @@ Bound checkers
      - ``dbf_p2u``
      - the unit's own checks, listed in the power-of-two limb unit document,
        including every result word below its prime or below ``2^beta``
+   * - ``dbf_mem_sva`` and the checkers bound with it
+     - ``dbf_mem`` and its modules, both port shims
+     - the unit's own checks, listed in the memory unit document, including
+       the start of each burst after every older overlapping transfer and the
+       status of a load behind a failed store
+   * - ``dbf_cp_sva``, ``dbf_cp_queue_sva``, ``dbf_cp_issue_sva`` and
+       ``dbf_cp_window_sva``
+     - ``dbf_cp``, its unit queues, issue stage and window
+     - the fetch, completion and issue hold rules, one report taken a cycle,
+       chain routes between present units, the window count, nothing offered
+       in reset, the queue order, and the issue-stage and window rules of the
+       ``cp_issue`` and ``cp_window`` proofs with the three wait bounds
+   * - ``dbf_ntt_sva`` and ``dbf_ntt_queue_sva``
+     - ``dbf_ntt`` and its queues
+     - every result below ``q``, the hold rules, no issue or modulus entry
+       taken while the tables are built, no queue overflow, beats of a pass in
+       order, every tag leaving the pipe in order, and the lane and bank copies
+   * - ``dbf_ewu_sva``
+     - ``dbf_ewu``
+     - every result below ``q``, the hold rules, read data only for a granted
+       read, held multiplier inputs while idle, room in the result queue, no
+       row written while a read of it by the same instruction waits
+       (``a_write_after_read``) and no chained row left once every
+       instruction is reported (``a_chain_empty``)
+   * - ``dbf_pmr_sva``
+     - ``dbf_pmr``
+     - the register port and the Q-channel and power-switch rules listed in
+       the power manager document, including the Q-channel through a cluster
+       reset and across its last edge
 
 The two halves of a chained pair are the producer (``chain_out``) and the
 consumer (``chain_in``) taken in the same cycle, and they are not checked
@@ -182,8 +217,8 @@ checkers and monitors that the top level alone uses.
 Unit testbench files
 --------------------
 
-The unit testbenches of the automorphism, element-wise, power-of-two,
-key-expansion and array units share the files below, which
+The unit testbenches of the array, element-wise, automorphism,
+power-of-two, key-expansion and exchange units share the files below, which
 ``dv/unit/common/tb_unit.f`` lists in compile order. The Montgomery and
 Barrett multiplier tests use the package alone.
 
@@ -192,31 +227,70 @@ Barrett multiplier tests use the package alone.
 
    * - File
      - Contents
+   * - ``dv/unit/common/tb_unit_pkg.sv``
+     - package ``tb_unit_pkg``: the check function and its counts, the
+       modulus table fill (the four corner moduli, then odd numbers or primes
+       from three ranges in turn), ``-q^-1 mod 2^32``, ``2^64 mod q`` and the
+       Barrett constant, and for the multiplier tests the corner operands,
+       the random moduli and the expected pipeline that advances on enabled
+       edges only
    * - ``dv/unit/common/tb_unit_if.sv``
      - interface ``tb_unit_if`` with the client ports of a unit (issue, done,
-       scratchpad reads and writes, wake, chained rows in and out, modulus
-       table lookup) and the task ``issue`` that offers an instruction from
-       the next rising edge
+       scratchpad reads and writes, chained rows in and out, modulus table
+       lookup), with a modport for the driver, the chained rows and the
+       scratchpad
    * - ``dv/unit/common/tb_unit_spm.sv``
      - module ``tb_unit_spm``, the scratchpad: one word per lane and row,
        reads through the affine lane map returned ``DBF_SPM_RD_LATENCY``
        cycles after their grant and dropped by a reset on the way, writes
        through the same map with the lane mask, and read and write grants
        drawn each cycle at a set percentage
-   * - ``dv/unit/common/tb_unit_pkg.sv``
-     - package ``tb_unit_pkg``: the check task and its counts, the modulus
-       table fill (the four corner moduli, then odd numbers or primes from
-       three ranges in turn), ``-q^-1 mod 2^32``, ``2^64 mod q`` and the
-       Barrett constant, and for the multiplier tests the corner operands,
-       the random moduli and the expected pipeline that advances on enabled
-       edges only
+   * - ``dv/unit/common/tb_unit_driver.sv``
+     - module ``tb_unit_driver``, the command processor's side of the issue
+       and done ports: slots numbered 0 to 63 in issue order, an offer held
+       until it is taken and withdrawn by reset, ``m_done_ready`` drawn each
+       cycle at a set percentage, and every done report checked in issue
+       order against its slot and, where the test gives one, its status
+   * - ``dv/unit/common/tb_unit_chain.sv``
+     - module ``tb_unit_chain``, both ends of the chained rows: input rows
+       offered at a set percentage, output rows taken at a set percentage and
+       compared in order with their last flag, and the chain-hold phase
+       (``hold_last``), which refuses the last row of one chained
+       instruction for a set number of cycles and checks that the row stays
+       offered, that no done report is taken before it leaves and that the
+       expected number of rows left
+   * - ``dv/unit/common/tb_unit_ports.svh``
+     - macros that connect the issue and done ports, the scratchpad client
+       ports, the chained rows and the Montgomery modulus lookup of a unit by
+       name to a ``tb_unit_if``
 
-The scratchpad model has no block of its own. Each test calls its
-``clock_edge`` task on every rising edge from a block of the test, because
-Verilator runs the blocks of an instantiated module after those of the test,
-and the grants would then take other values of the seeded random sequence
-and change the traffic of every seed. The model reads a row at its grant and
+The scratchpad model, the driver and the chained rows have no blocks of
+their own. Each test calls their edge tasks on every rising edge from a block
+of the test, because Verilator runs the blocks of an instantiated module
+after those of the test, and the random draws would then take other values
+of the seeded sequence and change the traffic of every seed. The model reads a row at its grant and
 holds the last granted row on its data output while no response is valid.
+
+The element-wise and power-of-two testbenches call ``hold_last`` with the
+unit's clock stopped whenever the driver has nothing in flight, as the
+cluster's gate stops it. With the power-of-two writer changed in a copy to finish a chained
+instruction when its last row is offered rather than taken,
+``test-p2u_reduced`` reported ``chained instruction reported while its last
+row was held`` from this phase.
+
+A test that must offer an instruction in the first cycle after a reset sets
+the driver's ``hold_offer`` while it makes the offer during the reset. The
+test keeps its own list of instructions in flight for the checks that only
+it can make (rows written, chained rows, the destination compared at the
+report) and clears the lists of the driver and the chained rows when it
+applies a reset.
+
+The exchange testbench joins two units, each behind a ``tb_unit_if`` whose
+reset is that side's compute reset, with a driver on each. It keeps its own
+scratchpad model, which returns X for a row never written and counts the
+writes of every row, and it offers each instruction from a task that waits
+until the offer is taken. Its offers stand through a compute reset of their
+side.
 
 Tests
 -----
@@ -347,6 +421,14 @@ program and different data.
        power-down and PM_STATUS off, power-up, retained scratchpad and modulus
        table used without reload, deny when Q_TIMEOUT is too short, and deny
        with Q_ENABLE clear
+   * - ``top_qchannel_reset``
+     - reduced
+     - on both clusters, ``rst`` with ``qreqn`` held low, first while a request
+       drains with reads in flight and then after an accept with the domain
+       off. The testbench switch is reset with the cluster, so both resets
+       end with power on. ``qacceptn`` must stay low until the domain is off
+       again, PM_STATUS must read off, and after ``qreqn`` rises an NTT and
+       its loads are checked against a reset model
    * - ``top_exchange``
      - reduced
      - packets from cluster 2 to cluster 3 pass both clusters unchanged and in
@@ -726,6 +808,9 @@ Cover points
        ``c_access_after_soft_reset``), ``top_reset``, ``top_soft_reset``
    * - every element-wise opcode and both transforms at every size
      - ``top_ewise``, ``top_ntt``
+   * - every source of an element-wise instruction on each of its own
+       destinations, with scratchpad read grants withheld for up to 40 cycles
+     - ``ewu_alias``, ``dbf_ewu_sva`` (``a_write_after_read``)
    * - AUTO in both forms with k of 1 and 2N - 1, KEYEXP at both ends of the
        modulus range, KEYEXP chained into KSIP
      - ``top_auto``, ``top_keyexp``
@@ -738,8 +823,9 @@ Cover points
        (``c_read_meets_sleep``, ``c_write_meets_sleep``, ``c_wake_asleep``)
    * - a read served by write forwarding, a granted affine read and write,
        an aged read, every write client granted in one cycle
-     - ``dbf_spm_sva`` (``c_forward_hit``, ``c_read_mode``, ``c_write_mode``,
-       ``c_read_boost``, ``c_all_writes_granted``), ``spm``
+     - ``dbf_spm_bank_sva`` (``c_forward_hit``), ``dbf_spm_sva``
+       (``c_read_mode``, ``c_write_mode``, ``c_read_boost``,
+       ``c_all_writes_granted``), ``spm``
    * - a waiting scratchpad request of the memory unit kept on each port
        while the turn belongs to the other engine
      - ``dbf_mem_sva`` (``c_write_held_over_turn``, ``c_read_held_over_turn``),
@@ -940,12 +1026,12 @@ the full-size unit simulators are not instrumented.
      - a read beat merged into an open row segment (full size)
    * - ``dbf_mem_wr.v`` line 277, ``else`` arm
      - a W beat that does not end its row (full size)
-   * - ``dbf_msa_feed.v`` line 184
+   * - ``dbf_msa_feed.v`` line 192
      - a last tile that ends the first half of a pass without ending the
        pass
    * - ``dbf_msa_seq.v`` line 139, ``else`` arm
      - the operand select of an array with two column halves (full size)
-   * - ``dbf_pmr_power.v`` line 177, ``else`` arm
+   * - ``dbf_pmr_power.v`` line 183, ``else`` arm
      - a drain that runs for 2^32 - 1 cycles, which saturates the counter
    * - ``dbf_spm_rd_arb.v`` line 32, ``then`` arm
      - a boosted read that has waited past the age limit
@@ -1001,31 +1087,50 @@ Formal proofs
 
 ``make formal`` runs SymbiYosys on the library FIFO and skid buffer, the two
 scratchpad arbiters, the chain-stream switch, the command window with its
-pair stage, the power sequencer of the power manager, and the exchange unit
-with its forwarder, each at the smallest size at which requests collide. Each module sits in a small
+pair stage, the issue stage of the command processor, the power sequencer
+of the power manager, the exchange unit with its forwarder, and the read and
+write engines of the memory unit, each at the smallest size at which requests
+collide. Each module sits in a small
 SystemVerilog harness in ``dv/formal`` that starts in reset, drives every
 input freely (reset included, so it may rise in any later cycle) and compares
 the module with a reference written from its description: a queue of words
 for the FIFO, the skid buffer and the switch outputs, route queues for the
-switch, wait counters for the arbiters, and shadow state for the window,
-the power sequencer and the exchange unit. Registers without reset start at arbitrary values. The
+switch, wait counters for the arbiters and the bounds, and shadow state for
+the window, the issue stage, the power sequencer, the exchange unit and the
+memory engines. Registers without reset start at arbitrary values. The
 harnesses use immediate assertions, because the slang front end of Yosys
 passes only those and single-expression property assertions to the prover.
 
-The library, arbiter and switch proofs use the PDR engine of ABC. The
-window, power and exchange proofs use k-induction through ``smtbmc`` with
-Yices, because PDR did not converge on the window's range compares or on the
-32-bit time-out counters within the time limit. A pass
-of either method holds in every reachable state and has no depth. For
+The library, arbiter, switch and memory-engine proofs use the PDR engine of
+ABC. The
+window, issue, power and exchange proofs use k-induction through ``smtbmc``
+with Bitwuzla, because PDR did not converge on the window's range compares or on
+the 32-bit time-out counters within the time limit. A pass
+of either method holds in every reachable state and has no depth. The
+memory-order proof is bounded, because PDR had not converged on the two
+tables after ten minutes. For
 k-induction the harness ties the design's own state to its shadow with
 further assertions (valid, age, dependency, queued, issued, finished and
 status bits of each slot, the free-slot choice and the record RAM contents,
-and likewise the engine states and the kept clear-to-send table), so that
-the rules are inductive at the depth given. A proof is stopped after
+the contents and age order of the unit queues, select stages and issue
+queues, the instruction copies, and likewise the engine states and the kept clear-to-send table),
+so that the rules are inductive at the depth given. The wait bounds get
+helper assertions of their own: a waiting queue head lets nothing new into
+its units, so their issue queues drain one entry a cycle, and the RECV
+counter stays within the beats received times XCH_TIMEOUT + 2, plus the
+engine's time-out counter. The issue harness is mapped to gates before the prover, so that
+the instruction bits that no rule reads drop out. A proof is stopped after
 300 seconds and an undecided or failed proof fails the target. The wall times
 below are the range over several runs of each proof on a shared machine under
-a load of about 20 on eight cores, where two whole runs of ``make formal``
-took 44 and 101 seconds.
+a load of 17 to 25 on eight cores, where ``make formal`` with two jobs took 104
+seconds before the memory-engine proofs were added. With them it took 281 and
+133 seconds, at loads of 18 to 23 and of 14 to 21. The three memory-engine
+proofs in ``make formal`` take 31 seconds of processor time together, and
+their wall times grow with the load more than those of the other proofs.
+``cp_issue_units3`` is left out of ``make formal`` for its run time and is
+run by ``make formal-cp_issue_units3``. ``mem_own_write_full`` is left out
+too, because the write engine's ID logic is the same at both sizes and only
+its row walker differs. It is run by ``make formal-mem_own_write_full``.
 
 .. list-table::
    :header-rows: 1
@@ -1087,9 +1192,35 @@ took 44 and 101 seconds.
        reported or it was poisoned, with its partner finished, and its record
        carries its own SEQ. A slot that may leave does so within
        ``WINDOW_DEPTH + 1`` cycles while ``cpl_room`` is 2. The slot fields
-       read by issue match the entry.
+       read by issue match the entry, each running slot is pushed into the
+       queue of its own present unit with its partner, and a finish holds
+       until the slot leaves.
      - k-induction, depth 4
-     - pass, 25 to 64 s
+     - pass, 11 to 27 s
+   * - ``cp_issue``
+     - ``dbf_cp_issue`` with its unit queues, ``WINDOW_DEPTH`` 4,
+       ``RANGE_W`` 3, units 1 and 2 present
+     - Issue chooses only a queued, ready slot of an unblocked ring, and a
+       pair only with its consumer, and pops only what it chooses or what has
+       finished. Poison falls only on a chosen slot not yet sent, and on both
+       halves of a pair. Each chosen slot that is not poisoned goes to its
+       own unit once, with the instruction written at its entry, and the
+       halves of a pair go in the same cycle with their chain flags. A slot
+       goes only when no older slot of its unit is still queued, or chosen
+       and neither sent nor poisoned, so each unit gets its slots in window
+       order. Each
+       unit report reaches the window once, with the unit's slot and status,
+       after waiting at most ``P - 1`` cycles for ``P`` present units. A
+       queue head that may go is chosen after at most ``P + 2`` cycles, and a
+       chosen slot reaches its unit at most 3 cycles after its choice is
+       registered.
+     - k-induction, depth 2
+     - pass, 41 to 79 s
+   * - ``cp_issue_units3``
+     - as ``cp_issue``, units 1 to 3 present
+     - The rules of ``cp_issue``.
+     - k-induction, depth 5
+     - pass, 119 to 142 s
    * - ``pmr_power``
      - ``dbf_pmr_power``
      - ``qacceptn`` and ``qdeny`` are never active together. ``qacceptn``
@@ -1103,9 +1234,18 @@ took 44 and 101 seconds.
        falls only after the acknowledge and a wake-up, retention only after
        the acknowledge has fallen and the compute reset has ended, and
        isolation only after retention. ``qacceptn`` rises only after
-       isolation and the acknowledge have fallen.
+       isolation and the acknowledge have fallen. While the acknowledge is
+       high, isolation and retention are requested and, except in the first
+       cycle after a reset, the cluster gate is closed. Isolation falls only
+       after a clocked compute reset with the switch on, and ``qacceptn`` is
+       high only after a clocked retained reset with the switch on since the
+       last cluster reset. The Q-channel rules hold in every cycle of a
+       cluster reset and across its last edge as well, and after each edge of
+       the reset ``qdeny`` is low and ``qacceptn`` equals ``qreqn`` from before
+       the edge, or is low if the switch reported the domain off or
+       ``pwr_down_req`` was high before it.
      - k-induction, depth 8
-     - pass, 1 to 2 s
+     - pass, 2 to 3 s
    * - ``xch``
      - ``dbf_xch`` and ``dbf_xch_fwd``, ``LANES`` 16, ``BANK_DEPTH`` 64,
        four peers, one to eight rows a limb
@@ -1119,7 +1259,70 @@ took 44 and 101 seconds.
        ``XCH_TIMEOUT`` or with ``XCH_PROTOCOL``. The forwarder's kept
        clear-to-send table matches the last one from each peer.
      - k-induction, depth 6
-     - pass, 7 to 14 s
+     - pass, 9 to 22 s
+   * - ``xch_recv_lanes16``, ``xch_recv_lanes32``
+     - as ``xch``, at ``LANES`` 16 and 32 (one and two beats a row),
+       XCH_TIMEOUT from 0 to 3
+     - The rules of ``xch``. A RECV of ``R`` rows of ``B`` beats ends within
+       ``R B (XCH_TIMEOUT + 2)`` cycles of its clear-to-send leaving, not
+       counting cycles in which its row write waits for the scratchpad.
+     - k-induction, depth 8
+     - pass, 12 to 28 s
+   * - ``mem_order``
+     - two ``dbf_mem_stream`` tables (loads and stores) of two entries each,
+       4-bit ranges, 0 to 3 bursts an entry
+     - A load offers no burst while an older overlapping store is held, and a
+       store none while an older overlapping load or store is held. No entry
+       retires with a burst unreported or before an older overlapping entry.
+       A load behind a failed overlapping store offers no burst and finishes
+       failed.
+     - bounded, ABC ``bmc3``, 13 cycles from reset (16 in
+       ``make formal-mem_order_deep``)
+     - pass, 22 to 67 s (16 cycles: 184 s)
+   * - ``mem_own_read_full``
+     - ``dbf_mem_rd`` with its burst buffer (``LANES`` 256), two read IDs,
+       ``BANK_DEPTH`` 16, 1-bit instruction tags
+     - An ``ar`` carries the length of the oldest descriptor not yet sent
+       and an ID whose slot no burst holds, so a slot and its ID belong to
+       one burst at a time. The free pool of the engine equals the slots
+       not held, a slot being taken at its ``ar`` and freed in the cycle of
+       its row's write grant, so every slot taken is freed exactly once. A
+       row is offered only while a finished burst waits, is held until
+       granted, and carries the row and beat mask of the burst whose last
+       beat arrived first. Every grant is reported done exactly once, in the
+       next cycle, with the instruction of its burst, and every SLVERR or
+       DECERR beat once as an error with its instruction and response. A
+       finished burst's row is offered within 4 cycles, a descriptor waits
+       at most 1 cycle for its ``ar`` while an ID and the ``ar`` register
+       are free, and ``rready`` stays high after reset.
+     - PDR, unbounded
+     - pass, 27 to 131 s
+   * - ``mem_own_read_reduced``
+     - as ``mem_own_read_full`` at ``LANES`` 16, one beat a row and no
+       burst buffer
+     - The ``ar`` rule as above, with an ID held until its last beat
+       arrives. Each row write holds one beat, in the order the beats
+       arrived, and is reported done exactly once, in the next cycle, when
+       it holds the last beat of a burst, with that burst's instruction.
+       Error beats as above. The row of a taken beat is offered within 3
+       cycles, and a descriptor waits at most 1 cycle for its ``ar`` while
+       an ID and the ``ar`` register are free and every taken beat has been
+       written.
+     - PDR, unbounded
+     - pass, 9 to 66 s
+   * - ``mem_own_write_full``, ``mem_own_write_reduced``
+     - ``dbf_mem_wr`` at ``LANES`` 256 and 16, two write IDs,
+       ``BANK_DEPTH`` 16, 1-bit instruction tags
+     - An ``aw`` carries the length of the oldest descriptor not yet sent
+       and an ID that no burst holds. The free pool equals the IDs not
+       held, an ID being taken at its ``aw`` and freed at its ``b``
+       response, so every ID issued is retired exactly once. Every response
+       is reported done exactly once, in the next cycle, with the
+       instruction of its burst, and as an error with its response when it
+       is SLVERR or DECERR. A descriptor waits at most 1 cycle for its
+       ``aw`` while an ID and the ``aw`` register are free.
+     - PDR, unbounded
+     - pass, 7 to 14 s and 7 to 29 s
 
 The same rules are written as concurrent assertions for simulation. The
 FIFO and skid rules extend ``dbf_fifo_sva`` and ``dbf_skid_sva``, which every
@@ -1127,21 +1330,95 @@ unit test that loads the library checker runs. The arbiter rules are in
 ``dbf_spm_wr_arb_sva`` and ``dbf_spm_rd_arb_sva``, run by the scratchpad
 tests, and the switch rules are in ``dbf_stream_switch_sva``, run by
 ``stream_switch``. The window rules are in ``dbf_cp_window_sva``, bound in
-every command processor test, which checks the buffer order at the choice of
+every command processor and top-level test, which checks the buffer order at the choice of
 each slot rather than at every ready bit, to keep the simulation fast. The transfer
 rules that the window proof takes from the issue stage are in
 ``dbf_cp_issue_sva``: a chosen slot is ready and its ring is not blocked, a
 pair is chosen whole, each slot goes to its unit once, after its choice and
-never after poison, and the halves of a pair go in the same cycle. The accept
-and deny rules are in ``dbf_pmr_sva``, run by ``pmr``, and the switch order
+never after poison, and the halves of a pair go in the same cycle. The same
+checker holds the other rules of ``cp_issue``: choices come from the
+queues, pops take only what is chosen or finished, poison falls only on a
+chosen slot before it is sent and on both halves, each unit report is
+passed on once as it came, and each slot reaches its own unit in window
+order with the instruction written at its entry and its chain flags. The three wait bounds
+are there as well, with ``P`` counted from ``UNITS_PRESENT``. The two rules
+added to the window proof (pushes into the queue of the slot's own unit,
+and a finish held until the slot leaves) are in ``dbf_cp_window_sva``. The
+RECV bound is ``a_recv_finish`` of ``dbf_xch_sva`` in the form
+``R B (XCH_TIMEOUT + 2)``, the bound proved at 16 and 32 lanes. The accept and deny rules are in ``dbf_pmr_sva``, run by ``pmr`` and every
+top-level test, and the rules of a cluster reset while the switch is off by
+``pmr_reset_off`` as well. The switch order
 in ``dbf_qchannel_sva`` at the top level. The exchange rules are in
 ``dbf_xch_sva`` and ``dbf_xch_fwd_sva``, bound in the exchange unit tests and
-every top-level test. With these checkers ``cp_directed``, ``cp_random``,
+every top-level test. The memory-order rules are in ``dbf_mem_order_sva``,
+bound in every memory-unit and top-level test. With these checkers ``cp_directed``, ``cp_random``,
 ``cp_reset``, ``pmr``, ``xch_reduced``, ``top_qchannel``,
 ``top_qchannel_drain``, ``top_soft_reset`` and ``top_exchange`` pass. On a
 copy of the window with the write-after-read compare removed, ``cp_random``
 stops at the order check of ``dbf_cp_window_sva``, and ``make formal-cp_window``
-fails.
+fails. With these rules and bounds added, ``cp_directed``, ``cp_random``,
+``cp_reset``, ``cp_random_full``, ``xch_reduced`` and ``xch_full`` pass. The
+top-level tests have not been run with them. On a copy of the issue
+checker with both limits at 0, ``cp_random`` stops at the send bound, and
+with only the choice limit at 0 it stops at the choice bound, so both
+counters run in that test. With the age compare of the order check inverted
+it stops at that check. On a copy of ``dbf_xch_sva`` whose limit is the
+time-out alone, ``xch_reduced`` stops at ``a_recv_finish``.
+
+The ownership rules of the memory engines are in ``dbf_mem_rd_sva``
+(``a_ar_planned``, ``a_read_id_free``, ``a_read_pool``, ``a_row_owned``,
+``a_read_report``, ``a_offer_wait``, ``a_read_load_wait``) and
+``dbf_mem_wr_sva`` (``a_aw_planned``, ``a_write_id_free``,
+``a_write_pool``, ``a_write_report``, ``a_write_load_wait``). They are bound
+to every engine in the memory-unit and top-level testbenches, with the
+shipped pools of 32 read and 16 write IDs. There ``a_beat_owed`` and
+``a_response_owed`` check of the port shim and the memory model what the
+harnesses assume of the slave. The eight memory-unit tests pass with them,
+and no top-level test has been run with them.
+
+The issue harness leaves the window out. The window's slot outputs are free
+inputs held to the rules that ``cp_window`` proves of the window: entry only
+into free slots, one push per running slot into the queue of its own present
+unit with its partner, slot fields that match the entry while the slot is
+held, ready only for a held, running, unchosen and unfinished slot, the
+finish of a chosen slot when its report or poison has passed, the halves of
+an unchosen pair finishing together, a finish that holds until the slot
+leaves, and a leave only of a finished slot outside its queue whose partner
+has finished. The window proof in turn assumes of the issue stage only what
+``cp_issue`` proves, so the two proofs cover the window and the issue stage
+joined by assume-guarantee over that interface. The joined design is not
+given to one prover. Unit reports are free but name only a slot sent to that
+unit and not yet reported, never with CANCELLED, the result of the poison
+check is free, and only the two low bits of each instruction word are
+compared.
+
+Joined this way the proofs show the order rules of the scoreboard. A slot is
+chosen only while it is ready, ready means that no older slot still in the
+window writes a buffer it reads or reads or writes a buffer it writes, and
+no older slot can enter after it, so the rule still holds when the slot
+reaches its unit. A chosen slot goes to its unit at most once and never
+after poison, a cancelled slot is never chosen, each unit gets its slots in
+window order, the halves of a pair go in one cycle, the window takes entries
+only into free slots, and each record
+carries the SEQ of the slot that leaves. A slot leaves at most once. That it
+leaves at all rests on the bounds of both proofs, which hold while the
+units are ready and the completion queue has room, and on its unit
+reporting, which is outside them.
+
+The choice and send bounds hold while the units that the slot needs stay
+ready. These are the clock-gate ready and issue ready of its unit and, for a
+pair, of the consumer's unit and the chain rooms of both, and the issue
+ready of the partner of a pair half waiting at the head of either issue
+queue. A queue head may go when it is ready, its ring is not blocked, and
+for a producer when its consumer is ready at the head of its own queue.
+``P + 2`` is the wait of a pair while four older entries leave its units
+and the other ``P - 2`` units are chosen once each, and 3 is the wait of a
+chosen slot behind three older entries in its issue queue. Together they
+put an instruction whose hazards are clear on its unit's issue port at most
+``P + 6`` cycles after the first cycle in which it may go (8 cycles with two
+units present, 14 with eight). The RECV bound
+counts from the cycle after the clear-to-send has left, and the harness
+keeps XCH_TIMEOUT below 4 and steady while the RECV runs.
 
 The window harness stands in for the fetch, the decode and the issue stage,
 and holds their free inputs to the behavior that the window relies on:
@@ -1168,10 +1445,97 @@ The exchange harness drives the instruction fields that the unit reads
 freely, keeps the cluster identity fixed, and answers only scratchpad reads
 that were granted. Data words are left out, because no rule reads them.
 
-The power harness lets ``qreqn`` change only as the Q-channel allows, makes
-``pwr_down_ack`` follow ``pwr_down_req`` in four phases, keeps Q_TIMEOUT
-steady while a request waits, and applies the cluster reset only while the
-acknowledge is low.
+The power harness lets ``qreqn`` change only as the Q-channel allows and
+makes ``pwr_down_ack`` follow ``pwr_down_req`` in four phases, both also
+during the cluster reset, because neither the controller nor the switch is
+reset with the cluster. It has the controller withdraw a denied request
+before a reset, keeps Q_TIMEOUT steady while a request waits, and holds the
+cluster reset for at least two cycles, as the reset synchronizer does. The
+reset may come in any power state.
+
+The memory-engine harnesses compile the harness and the engine as one
+compilation unit, in which a harness include sets ``DBF_AXI_MAX_READS`` and
+``DBF_AXI_MAX_WRITES`` to 2, so the engine's own RTL runs with two IDs a
+channel, the fewest at which two bursts compete for a slot and an ID. The
+descriptors (length, row, tag and address), ``arready``, ``awready``,
+``wready``, the response codes and the scratchpad grants are free. The
+slave returns an R beat only for an accepted ``ar`` with beats left, with
+``rlast`` on its last beat, and may interleave the beats of both IDs in any
+order. It returns a ``b`` response only for an accepted ``aw``, at any time
+after it, so the W data of the burst need not have been sent. Scratchpad
+read data returns ``DBF_SPM_RD_LATENCY`` cycles after each read grant. When
+reset rises the harness forgets every outstanding burst, as the port shim
+drops their responses. The shadow state holds the descriptors not yet sent,
+and for each ID whether it is held, its beats still owed and its burst's
+length, row and tag, and the finished bursts (with a burst buffer) or the
+taken beats (without one) in arrival order. The pool comparison reads the
+engine's ``id_free_reg`` through the hierarchy, and a helper assertion ties
+the count of descriptors not yet sent to the engine's descriptor queue. A
+1-bit tag is enough to tell any two bursts apart, so a report given to the
+wrong burst shows whenever the two tags differ. The 4-cycle and 3-cycle
+offer bounds and the 1-cycle load bound are exact. With any of them one
+lower, in a copy of the harness, the proof fails.
+
+The stream harness of ``mem_order`` assumes that the engines report a burst
+only while it is in flight and only once. The engine proofs show that each
+accepted descriptor is reported done exactly once with its own tag, so the
+two cover the streams and the engines by assume-guarantee over the report
+interface. The wiring of the reports between them in ``dbf_mem`` is in
+neither proof.
+
+Faults planted in copies of the tree show that the proofs catch a fault of
+each kind. Each fault is one changed line, and each copy ran its proof
+target through SymbiYosys. The line numbers are those of this release.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Changed line
+     - Target
+     - Result
+   * - a slot taken twice
+     - ``dbf_mem_rd.v`` line 177, ``id_free_reg[free_slot] <= 1'b1;``
+     - ``make formal-mem_own_read_full``, ``make formal-mem_own_read_reduced``
+     - fail at step 3 (pool) at full size and at step 4 (ID held) at
+       reduced size
+   * - a write ID reused
+     - ``dbf_mem_wr.v`` line 128, ``aw_load`` without ``free_any``
+     - ``make formal-mem_own_write_reduced``
+     - fail at step 6 (ID held)
+   * - a read ID freed at its first beat
+     - ``dbf_mem_rd.v`` line 461, ``assign row_free = r_take;``
+     - ``make formal-mem_own_read_reduced``
+     - fail at step 8 (ID held)
+   * - a done sent twice
+     - ``dbf_mem_rd.v`` line 340, ``done_reg <= out_valid_reg;``
+     - ``make formal-mem_own_read_full``
+     - fail at step 10 (report)
+   * - a done sent twice without a burst buffer
+     - ``dbf_mem_rd.v`` line 427, ``m_wr_ready`` dropped
+     - ``make formal-mem_own_read_reduced``
+     - fail at step 10 (report)
+   * - a read slot never freed
+     - ``dbf_mem_rd.v`` line 180, ``id_free_reg[row_free_slot] <= 1'b0;``
+     - ``make formal-mem_own_read_full``
+     - fail at step 10 (pool), and at step 12 (load bound) with the pool
+       comparison removed
+   * - a write ID never freed
+     - ``dbf_mem_wr.v`` line 147, ``id_free_reg[b_slot] <= 1'b0;``
+     - ``make formal-mem_own_write_full``
+     - fail at step 5 (pool), and at step 8 (load bound) with the pool
+       comparison removed
+   * - a done lost on an error response
+     - ``dbf_mem_wr.v`` line 175, ``done_reg <= b_fire && !s_axi_bresp[1];``
+     - ``make formal-mem_own_write_full``
+     - fail at step 5 (report)
+
+With the pool comparison removed from the harness, the slot taken twice
+still fails at step 4 on the rule that an ``ar`` carries no held ID. In
+simulation the reused write ID stops ``mem_reduced`` at ``a_write_id_free``,
+and the second done without a burst buffer stops it at the older
+early-report check of ``dbf_mem_rd_sva``, or at ``a_read_report`` when that
+check is removed.
 
 The arbiter bound needs ``AGE_LIMIT`` of at least ``CLIENTS - 1``, because
 otherwise a lower client can be granted, age again and win once more while a
@@ -1190,19 +1554,28 @@ The following is not proved:
   ``s_chain_ready`` rule ties a waiting row to a free output.
 * Routes naming a unit that is not on the switch. The harness excludes them,
   and the simulation checker flags them as an error.
-* The issue stage of the command processor (``dbf_cp_issue`` with its unit
-  queues). Its transfer rules above and per-unit window order are checked in
-  simulation only, by ``dbf_cp_issue_sva``, ``dbf_cp_queue_sva`` and the
-  scoreboard of the command processor testbench.
-* Progress of issue. No bound is proved for the issue of a ready queue head
-  whose unit is ready, and the leave bound of the window holds only once the
-  slot's unit has reported and issue has popped it, so an instruction that
-  never issues is not shown to leave.
-* That each posted RECV finishes. The exchange proof shows that it is
-  reported at most once, and the time-out that ends it is checked only in
-  simulation.
-* The power manager outside ``dbf_pmr_power``, and a cluster reset while the
-  power switch is off.
+* The issue stage with more than three units or four slots. The bound
+  ``P + 2`` for eight units is checked only in simulation.
+* Progress while a unit is not ready, and progress of a consumer head, which
+  waits for its producer. The wait for a unit's report is outside the
+  proofs.
+* The memory engines with more than two IDs a channel. The shipped pools
+  of 32 and 16 IDs are checked in simulation only.
+* The ring traffic of master 0 (IDs 32 and 33) and its merge with the
+  transfers in ``dbf_mem_ring``, the port shim, and the connection of the
+  engines to the streams and the scratchpad ports in ``dbf_mem``.
+* The scratchpad row of each beat without a burst buffer, the data words,
+  and the W channel of the write engine (its beats and ``wlast`` against
+  the ``aw``).
+* Progress of a burst whose beats or response the slave does not return,
+  and of a row whose write grant does not come. The bounds start once the
+  beat or the free ID is there.
+* The wait of a RECV's clear-to-send to leave the cluster. The
+  specification gives it no time-out, and it waits behind forwarded traffic.
+  The RECV bound is proved at 16 and 32 lanes (one and two beats a row)
+  only.
+* The power manager outside ``dbf_pmr_power``.
+* The power sequencer's outputs during the cluster reset itself.
 * The scratchpad as a whole, the fetch, decode and completion stages of the
   command processor, and the datapath units.
 
@@ -1243,20 +1616,43 @@ hand.
      - the row's line no longer holds its old text
      - fail
    * - no build
-     - the mutated module does not lint
+     - the mutated module does not lint, or the row's simulator does not
+       build within 1,800 s
      - fail
    * - time-out
-     - the test ran for more than 1,800 s of wall time
+     - the test ran for more than 1,800 s of wall time after its build
+     - fail
+   * - could not run
+     - the script met an error before a verdict, for example a copy or a
+       write that failed on a full disk
      - fail
 
-The script prints one line per row with its verdict and wall time, then one
-count line over the rows run, which names the whole table when every row was
-run. It fails on every row in a failing verdict and when more than two rows
-of the table are waived, whichever rows were run.
+The simulator of a test row is built before its test runs, so that a build
+that fails (for example on a full disk, or killed for lack of memory) is
+reported as such and never counted as a kill. The script prints one line per
+row with its verdict and wall time, then one count line over the rows run,
+which names the whole table when every row was run. It fails on every row in a failing verdict and when more than two rows
+of the table are waived, whichever rows were run. The line of a killed row
+quotes the first line of its log that reports the failure (a failed check,
+a bound assertion or the watchdog), and the line of a failed proof quotes the
+line that says why it failed.
+
+The copy of the tree and the build of a row are deleted when the row ends,
+whatever its verdict. The stage keeps only the log of each row, as
+``BUILD/mutants/ID.log``, with the lint, build and test output of a test
+row or the output of a proof target. The script holds this output in memory
+until the row ends, so the reason on a row's line survives a disk too full
+for the log. A proof target keeps its own work
+folder under ``BUILD/eqy`` or ``BUILD/formal``, which it clears when it
+starts again.
 
 Six rows are proved equivalent. Each proof target takes the row's fault
 from the table or checks that the line still holds it, and a proof that
-fails, stops undecided or cannot run fails the target.
+fails, stops undecided or cannot run fails the target. Every eqy and sby
+target prints one verdict line and keeps the proof's log beside its work
+folder. When the proof fails, the target also prints the log lines that
+report an error or a failed partition or property (at most eight, or else
+the last eight lines) and the free space on the disk of the log.
 
 .. list-table::
    :header-rows: 1
@@ -1473,8 +1869,8 @@ Before the array was added, the full-size simulator ran
 a second. The full-size measurements of ``make long`` and
 ``util-matmul-full`` are too long for CI for that reason.
 
-The array and key-expansion measurements of ``make long`` and
-``util-matmul-full`` therefore run on a second full-size simulator
+The array and key-expansion measurements of ``make long`` therefore run
+on a second full-size simulator
 (``make sim-full-opt``, in ``build/top_full_opt``) whose C++ is compiled at
 -O1 like the reduced one. On
 the same machine under a load of 15 to 28 runnable jobs, its conversion by
@@ -1488,6 +1884,92 @@ about 35 minutes. That simulator ran ``top_matmul_util`` at 174 cycles a
 second and ``top_kxu_rate_long`` at 976. Every top-level test prints its own
 speed on a ``simulation speed`` line at the end, and ``+progress=CYCLES``
 adds a flushed progress line every ``CYCLES`` cycles.
+
+``make util-matmul-full`` runs on a third full-size simulator (in
+``build/top_full_mt``), built like the second but with its model split over
+``UTIL_THREADS`` threads (4 by default). Built with four C++ jobs beside a
+full-size synthesis, it ran the whole product (1,081,651 cycles, with
+staging) in 3 h 26 min at a peak of 5.9 GB, between about 120 and 165
+cycles a second as the machine's load changed.
+
+Unit testbench builds
+~~~~~~~~~~~~~~~~~~~~~
+
+Verilator copies a task or function of a testbench module into every place
+that calls it, and it unrolls a loop of up to 64 passes with constant bounds.
+In ``tb_ewu`` the loops of the alias, reset, chaining, corner and
+measurement phases call ``random_instr``, whose copies made the main initial
+block one coroutine of 348,001 lines of C++. A task that uses the module's
+own variables cannot be kept out of line in Verilator 5.052 (the IMPURE
+error), so each loop that calls the generator carries
+``/*verilator unroll_disable*/`` instead. The generated C++ of
+``ewu_reduced`` fell from 59.1 MB in 51 files to 4.9 MB in 27, and its
+largest file from 27.0 MB to 1.4 MB.
+
+The builds were timed with ``/usr/bin/time -v`` around
+``make build/ewu_reduced/sim`` (``build/ewu_full/sim`` for the full size)
+with the compiler cache off (``OBJCACHE=``), on the shared machine at a load
+average of 20 to 32. The CPU time is user and system time over all
+processes of the build. Before the change nearly all of it went to the one
+compile of the 27.0 MB file. Built with and without the change, the plain
+simulator ran seed 1 of ``test-ewu_reduced`` with the same 126,748 checks.
+``make test-ewu_full`` passed on the full-size simulator with 11,685,742
+checks in 38 s of wall time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - CPU time
+     - Wall time
+     - Peak memory of one process
+   * - ``ewu_reduced`` before the change, plain
+     - 2,591 s
+     - 5,242 s
+     - 2,373 MB
+   * - ``ewu_reduced``, plain
+     - 53 s
+     - 120 s
+     - 405 MB
+   * - ``ewu_reduced``, ``COVERAGE=1``
+     - 57 s
+     - 125 s
+     - 391 MB
+   * - ``ewu_full``, ``COVERAGE=1``
+     - 64 s
+     - 104 s
+     - 472 MB
+
+The C++ of the other unit testbenches was generated without compiling it,
+and its longest function measured. Three more testbenches have main initial
+blocks of this kind, and they have not been changed (doc/known_issues.rst).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Simulator
+     - Longest coroutine
+     - Build in the last ``.ci/run``, wall time
+   * - ``cp_reduced``, ``cp_random_full``
+     - 106,063 and 105,074 lines
+     - 106 s and 148 s
+   * - ``mem_reduced``, ``mem_full``
+     - 64,076 and 134,110 lines
+     - 49 s and 220 s
+   * - ``pmr``
+     - 50,608 lines
+     - 85 s
+
+Most of the memory-unit coroutine consists of copies of the memory-image
+functions of ``tb_mem_pkg``, which use the package's image and so cannot be
+kept out of line either. In every other unit testbench at the reduced size
+the longest function is below 24,000 lines, and in the scratchpad, array,
+key-expansion and stream-switch testbenches it is the design's own clocked
+logic. The
+conversion of ``spm_full`` and ``ntt_full`` took about 60 s each in the
+last run, against 7 s or less for every other unit simulator but the
+element-wise ones, so their builds are long because of the design at 256
+lanes.
 
 CI run
 ------
@@ -1525,11 +2007,28 @@ prints a ``STAGE`` line with its wall time, its CPU time (user and system,
 over all its processes) and its status, as the stage ends and again in
 start order at the end of the run. A failed stage does not stop the others.
 
+A stage that dies gives the signal that ended it and the free space on its
+``STAGE`` line, which reaches the console even when the disk is too full to
+keep it. Each failed stage is followed by the lines of its output that tell
+of a killed process, a full disk or a lack of memory, and a run whose test
+stage wrote no count line says so before the fallback count. The last lines
+before the count give the disk use of the build folder, sampled every 30 s
+and at the end of every stage, as its peak and its size at the end, the free
+space on its disk, and the hits and size of the compiler cache against its
+limit.
+
 A mutant row lints only its mutated module, at the reduced size where the
 module takes the size parameters, and builds its simulator without coverage.
-Every row builds in its own copy of the tree, and ``CCACHE_BASEDIR`` makes
-the compiler cache hash the paths inside the tree as relative ones, so rows
-of one unit share the objects that the mutation does not change. Rows
+Every row builds in its own copy of the tree, which is deleted with its
+build when the row ends, and ``CCACHE_BASEDIR`` makes the compiler cache
+hash the paths inside the tree as relative ones, so rows of one unit share
+the objects that the mutation does not change. The cache is limited to 4 GB
+(``CCACHE_MAXSIZE`` in the Makefile). The objects and precompiled headers of
+one simulator, compressed as the cache keeps them, measured 23 MB to 27 MB
+for eight unit simulators and 41 MB for the reduced-size top level, so the
+32 simulators and 39 test rows of a run need an estimated 2.2 GB. The
+full-size top level was not measured, and the end of every run prints the
+real figure. Rows
 against full-size tests start first, and each row line carries its wall time.
 
 This arrangement has not been measured end to end. Its parts were measured
@@ -1565,14 +2064,87 @@ The full-size unit simulators built plain in 130 s (``aut_full``) to
 Results
 -------
 
-The latest ``.ci/run`` was made on the tree of this release, in a fresh
-clone with an empty ``HOME`` and an empty compiler cache, on eight cores,
-with one small layout job beside it at the lowest priority. It passed every
-stage in 1,038 s, installation included, against the 25 minutes aimed at.
-The test stage ran 88 tests: 83 passed and 5 failed, the five memory-order
-tests listed in doc/known_issues.rst, which the runner counts as known. The
-whole mutant table gave 39 killed and 7 proved equivalent, with none waived
-or surviving.
+The latest ``.ci/run`` was made on the tree of this release one commit
+before the element-wise testbench change below, in a fresh clone with an
+empty ``HOME`` and an empty compiler cache, on eight cores, while other
+simulator builds shared the machine. Lint (222 s), elab-reduced (66 s),
+formal (115 s, with the issue-stage, RECV and memory-order proofs) and
+elab-full (520 s) passed. The mutant stage failed after 2,272 s: 36 rows
+were killed and 7 proved equivalent, and the three element-wise rows (22 to
+24) ran into the wall-clock limit of 1,800 s, which is not a kill. Their
+testbench went on through every later phase after a unit failed to drain,
+up to its cycle watchdog of 2,000,000 cycles per seed, which takes about
+20 s at the simulator's speed of about 100,000 cycles a second, so nearly
+all of the limit went to the build and its wait for job slots (see below). The testbench now stops at the
+first drain that exceeds its limit, so a hung unit ends the run within
+400,000 cycles. The test stage passed all 90 tests in 3,319 s, its longest
+path the element-wise unit testbench's C++ build (doc/known_issues.rst). It
+printed 99.04% NTT throughput and 0 cycles per size change
+(``make test-top_ntt_throughput``, ``make test-top_size_change``), 32 and 16
+bursts outstanding on both masters (``make test-top_outstanding``), and
+93.58% on the reduced-size matrix product
+(``make test-top_matmul_util_reduced``). The coverage stage then failed,
+because two exclusions still named the old lines of functions that had
+moved. With the two lines corrected, ``make coverage`` on the same data
+passed: 99.81% of lines and 99.50% of branches over 104 runs, every
+labelled cover point hit. The whole run took 3,321 s.
+
+The three element-wise rows ran into the limit, which covers the row's
+build. In that run the test stage's build of ``ewu_reduced`` took 1,981 s,
+nearly all of it in the C++ compiler, and the three rows built the same
+testbench without coverage beside it. After the change of "Unit testbench
+builds", rows
+22 to 24 and row 36 were run again with
+``python3 scripts/mutants.py run --jobs 1 --ids 22 23 24 36`` in a fresh
+clone, one row at a time to keep within two build jobs on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Result
+     - Caught or proved by
+     - Wall time
+   * - 22
+     - killed
+     - the write data check of ``tb_ewu`` (``test-ewu_reduced``)
+     - 99 s
+   * - 23
+     - killed
+     - the drain check of ``tb_ewu`` after 400,000 cycles
+     - 79 s
+   * - 24
+     - killed
+     - the write data check of ``tb_ewu``
+     - 63 s
+   * - 36
+     - proved equivalent
+     - ``make eqy-kxu-row36``
+     - 301 s
+
+The script printed ``mutants, 4 of 46 rows: 3 killed, 1 proved equivalent,
+0 waived, 0 known survivors, 0 survived, 0 line gone, 0 no build, 0
+time-out, 0 could not run``, and it left the four row logs (3.7 kB) and no
+copy of the tree. With the build folder on an 8 MB tmpfs, row 24 ended as
+``no build`` after 19 s, because its simulator could not be written, and
+was not counted as killed, and row 36 ended as ``survived`` with the reason
+``make eqy-kxu-row36 failed (OSError: [Errno 28] No space left on device)``
+on its line.
+
+In the CI run row 36 failed after 22 s, and no reason was printed because
+the script discarded the output of proof targets. ``make eqy-kxu-row36``
+passed in a fresh clone under ``env -i`` with an empty ``HOME``, in 523 s of
+wall time, 131 s of CPU time and at most 185 MB. With the build folder on an
+8 MB tmpfs it failed after 160 s, when eqy could not write its strategy file
+(``OSError: [Errno 28] No space left on device``). The build folder of the CI
+run is not available, so a full disk is not confirmed as the cause there. It
+would also explain the other gaps of that run: a row that raised ended the
+mutant script before its later row lines and its count line, and the test
+stage wrote no count line and five simulator builds left no time. Every row
+then kept its copy of the tree and its build, and a simulator build folder
+takes 150 MB to 340 MB on this machine.
+
+The run before it, on the previous release, passed every stage in 1,038 s:
 
 .. list-table::
    :header-rows: 1
@@ -1596,13 +2168,7 @@ or surviving.
    * - whole run, with the installation
      - 1,038 s
 
-The full-size two-cluster simulator, now converted without Verilator's gate
-pass, built in 721 s (444 s of conversion), and ``top_ntt_throughput`` ran
-in 265 s on it, so the test stage no longer waits on one long path. The
-reduced-size top-level simulator, instrumented for coverage, built in 504 s.
-Line and branch coverage of the run were 99.81% and 99.53%.
-
-The two runs before it, on the previous release:
+The two runs before those:
 
 Two full ``.ci/run`` runs were made on the released RTL, each in a fresh
 clone with an empty ``HOME`` and an empty compiler cache, on eight cores.
@@ -1699,6 +2265,13 @@ killed again. The whole mutant stage has not been run since.
 ``make eqy-p2u-row39`` took 266 s when run on its own. The time in the table
 was taken beside two simulator builds on a loaded machine.
 
+Rows 8, 22, 24, 36, 41, 42 and 44 moved up one line when the units lost
+their wake outputs, and rows 22 and 24 moved again with the element-wise
+decode module. Each was run again through ``scripts/mutants.py`` on its new
+line. Rows 8, 22, 24, 41 and 42 were killed by their tests, and rows 36 and
+44 were proved equivalent again by ``make eqy-kxu-row36`` and
+``make eqy-xch-row44``.
+
 After ``dbf_spm_sva`` was bound in the top-level testbench, six
 reduced-size top-level tests stopped at its hold rule, because the memory
 unit and the NTT unit changed or dropped a waiting read request. Once both
@@ -1736,6 +2309,24 @@ test of either size was run after the change, because the reduced-size
 top-level simulator did not finish building in the time at hand on the
 shared machine. ``make elab-reduced`` passed, and ``make elab-full`` was not
 run.
+
+With the memory unit's two streams and burst buffers, and its checkers
+bound in the top-level testbench, every reduced-size top-level test of the
+test target (42 of them) was run through its own make target, two at a time,
+and all passed, ``top_mem_failed_store``, ``top_mem_overtake``,
+``top_random_chains1`` and ``top_random_chains2`` among them. The eight
+memory-unit tests of both sizes passed. ``make formal-mem_order`` and
+``make formal-mem_order_deep`` passed, mutant rows 18 to 21 were run through
+``scripts/mutants.py`` and killed, and both lint targets of the reduced size
+and ``make elab-reduced`` passed. The full-size top-level tests,
+``top_matmul_util``, ``make elab-full`` and the full-size lint were not run
+on this tree. Before the power-of-two and element-wise units reported a
+chained instruction only once its last row had left the chain skid buffer,
+the same tree passed ``top_random_chains1`` and ``top_random_chains2`` at
+their own seeds (51 and 52), but the ``random_chains2`` test run directly on
+the simulator at seeds 61, 65, 68 and 69 ended with buffers that differ from
+the model, and at seed 61 with a hung cluster. With that change all four
+seeds pass. They are not make targets.
 
 ``top_kxu_rate`` (seed 45, 24,199 cycles) and ``top_kxu_rate_long`` (seed
 46, 63,994 cycles, at 976 cycles a second on the optimized simulator) passed
@@ -1903,6 +2494,219 @@ memory-unit tests (``mem_full``, ``mem_interleave_full``, ``mem_order_full``,
 ``mem_drain_full``) and the top-level tests were not run on this tree, because
 their simulators were not built in time.
 
+With the ownership rules of the memory engines added to ``dbf_mem_rd_sva``
+and ``dbf_mem_wr_sva`` and their proofs added to ``make formal``, the eight
+memory-unit tests of both sizes passed. ``mem_full`` printed 32 read and 16
+write bursts outstanding on both masters, 1.00 write grants per loaded row
+and the STORE beside a reader of every cycle in 2,270 cycles (2,242 alone),
+and ``mem_interleave_full`` printed 2,279 cycles (2,272 with bursts returned
+whole). ``make formal`` passed in each of its three runs with two jobs (the
+first with 2-bit tags and the full-size write proof still in it), and
+``make formal-mem_own_write_full`` passed. The planted faults of "Formal
+proofs" failed their targets, and in simulation a copy with a reused write
+ID stopped ``mem_reduced`` at ``a_write_id_free``. No top-level test was run
+with the new rules, because both build slots of the shared machine were held
+by other reduced-size top-level builds that had run for more than an hour.
+Mutant rows 18 to 21 were not rerun, since no line of the RTL changed.
+
+Gate-level simulation
+---------------------
+
+The module netlists of the reduced cluster (``make gate-netlists``, the
+synthesis of ``make synth-netlists-reduced`` without its summary) are
+simulated in two simulators. Each module of the split is synthesized once, so the
+netlist of a unit is the netlist of its own module together with those of
+every module below it. ``dv/gate/gate_netlist.py`` puts chosen units into
+the RTL cluster. It copies the netlists of their subtrees with every module
+name given the prefix ``gate_``, writes a wrapper under the RTL name of each
+unit with the unit's parameters and ports, and writes the RTL file list
+without the replaced files. Every check that binds to a unit's ports
+therefore runs unchanged. The cluster checker and the isolation checks of the
+testbench power switch read nets inside the always-on slice and the command
+processor, which the netlist does not keep, so they are left out when
+``DBF_GATE_NETLIST`` is defined. The scratchpad is not put in, because its
+bound checker and the scratchpad backdoor of the testbench read its banks by
+name.
+
+The combinational cells are simulated with the platform's own models, read
+where the flow installs them. The flip-flops and the clock-gate cell
+are modeled in ``dv/gate/dbf_gate_cells.v`` for Verilator, which cannot read
+the UDP tables of the platform's sequential models, and with the platform's
+sequential models in Icarus. Icarus needs ``-gspecify``, because the
+platform's flip-flops take their inputs through the delayed nets of their
+timing checks. The register-file macro is simulated by
+``dv/gate/fakeregfile_128x64.v``, because the model shipped with the
+platform has a single-port interface that does not match its library.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Simulator
+     - Netlist units
+     - Check
+   * - ``make gate-sim``
+     - Verilator, top-level testbench, two clusters
+     - ``GATE_SIM_UNITS``: the always-on slice, the modulus table and the
+       stream switch
+     - ``smoke`` (seed 21): LOAD, NTT, MUL, INTT and STORE on both clusters,
+       compared with the model
+   * - ``make gate-reset``
+     - Icarus, one cluster, every flop, latch and macro word starting at X
+     - one run per group of ``GATE_RESET_GROUPS``
+     - every control output known in the 64 cycles after a 20-cycle reset
+   * - ``make power``
+     - Verilator, as ``make gate-sim``
+     - as ``make gate-sim``
+     - doc/pmr.rst, "Power"
+
+Verilator is used for the top-level test because the top-level testbench
+(classes, the DPI-C reference model, concurrent assertions) runs only there.
+It is a two-state simulator and starts every flop from a random value
+(``+verilator+rand+reset+2``), so the start from X is checked in Icarus.
+
+Size of the netlist simulators
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator elaborates one scope for every instance, so its memory follows the
+leaf cells placed, not the cells of each distinct module. The figures below
+were measured on the shared machine at a load average of about 25.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Leaf cells
+     - Time
+     - Peak memory
+   * - Verilator, ``dbf_mont_mul`` alone
+     - 18,498
+     - 56 s conversion, 157 s C++ at -O1
+     - 0.40 GB
+   * - Verilator, ``dbf_cp_window`` alone
+     - 36,770
+     - 65 s conversion, 224 s C++ at -O1
+     - 0.74 GB
+   * - Verilator, NTT unit alone
+     - 1,665,068
+     - stopped by a 4.4 GB limit after 29 s of conversion
+     - over 4.4 GB
+   * - Verilator, two clusters with the always-on slice, command processor,
+       scratchpad, NTT, element-wise unit, modulus table and stream switch
+     - 2 x 2,475,145
+     - stopped after 58 s of conversion
+     - 7.7 GB and rising
+   * - Verilator, two clusters with the always-on slice, command processor,
+       modulus table and stream switch
+     - 2 x 391,461
+     - stopped after 31 minutes of conversion, out of a 4.7 GB address
+       space limit
+     - 3.2 GB resident
+   * - Verilator, two clusters with ``GATE_SIM_UNITS``, flip-flop pins
+       recorded for ``make power``
+     - 2 x 137,943
+     - 294 s conversion, 584 s C++ at -O0 with two jobs, 903 s in all,
+       and 602 s when rebuilt with part of its C++ in the compiler cache
+     - 3.70 GB
+   * - The same, with the pins of every cell recorded
+     - 2 x 137,943
+     - stopped after 134 s of conversion, out of a 6 GB address-space limit
+     - 5.99 GB
+   * - Icarus, ``dbf_cp_window`` alone
+     - 36,770
+     - 29 s compile, 38 s run
+     - 1.54 GB compile, 0.60 GB run
+   * - Icarus, ``dbf_kxu_sampler`` alone
+     - 162,103
+     - stopped after 84 s of compile
+     - over 4.4 GB
+
+The whole reduced cluster has 5,592,468 leaf cells, and a two-cluster test
+twice that. The NTT unit alone needed more than 2.6 kB per leaf cell in
+Verilator, which puts the two-cluster netlist above 29 GB, and the Icarus
+compiles of ``make gate-reset`` took 17 to 27 kB per leaf cell, which puts
+one cluster at 95 to 150 GB. Neither fits the 23 GB of this machine, so the
+whole netlist is not simulated (doc/known_issues.rst).
+
+Results
+~~~~~~~
+
+``make gate-sim`` passed on the final build (``JOBS=2``). The ``smoke``
+test (seed 21) made 312 checks on the two clusters in 2,828 cycles with no
+failure, at 506 cycles a second.
+
+``make gate-reset`` runs one cluster in Icarus from X in every flop, latch
+and macro word, with the cluster's inputs idle (no valid, every ready high,
+``qreqn`` high) and every data input at X. It holds ``rst`` for 20 cycles
+and checks the 24 control outputs of the cluster (every AXI4-Lite, AXI4 and
+exchange valid and ready, ``irq``, the Q-channel and the power-switch
+requests) in each of the 64 cycles after. It also counts the unknown bits of
+the data outputs, which may stay unknown while their valid is low, and
+prints every output port of each netlist unit that was unknown in any of
+those cycles. A run passes when every control output of the cluster is known
+in every cycle. The units left as RTL start from X too, but RTL hides some
+unknowns that a netlist shows, so a unit counts as covered only in the group
+where it is a netlist.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Netlist units
+     - Leaf cells
+     - Compile
+     - Result
+   * - ``aon``
+     - always-on slice
+     - 53,738
+     - 34 s, 0.98 GB
+     - passed
+   * - ``small``
+     - scratchpad, stream switch, modulus table, automorphism unit
+     - 135,778
+     - 80 s, 3.42 GB
+     - passed
+   * - ``xch``
+     - exchange unit
+     - 38,073
+     - 33 s, 1.03 GB
+     - passed
+   * - ``tops``
+     - own cells of the NTT, array, power-of-two, element-wise and
+       key-expansion units, their children as RTL
+     - 84,879
+     - 41 s, 1.70 GB
+     - passed
+   * - ``mem``
+     - memory unit
+     - 148,367
+     - 93 s, 2.57 GB
+     - passed
+   * - ``cp``
+     - command processor
+     - 253,518
+     - 104 s, 6.76 GB
+     - passed
+
+Each run took under a minute in ``vvp``. Every cluster control output was
+known in every checked cycle. Inside the cluster, three unit outputs that
+act as controls were unknown after reset:
+
+* ``m_chain_valid`` of the stream switch, in 60 of the 64 cycles. The switch
+  indexes its route table by the head of a route queue, whose data is not
+  reset, and the skid buffer's valid register takes the unknown result. Every
+  route is idle, so the value in silicon is 0, and the RTL hides the unknown
+  in the skid buffer's ``if``. The netlist does not leave reset with this
+  output known.
+* ``lookup_loaded`` of the modulus table, in 61 of the 64 cycles, because
+  the lookup index from the units is not reset.
+* ``m0_axi_bready`` and ``m0_axi_rready`` of the memory unit, in the first 3
+  cycles, because they are decoded from the response IDs, which are unknown
+  in those cycles.
+
+Every other unknown unit output is data, an index or an identifier that its
+valid qualifies.
+
 Choices where the specification is silent
 -----------------------------------------
 
@@ -1969,6 +2773,11 @@ Not run
   its conversion, and every full-size top-level test on it. The full-size
   build before the change ran out of memory in its conversion, so neither
   whole build time is known on this machine.
+* The whole reduced netlist in ``make gate-sim``, ``make gate-reset`` and
+  ``make power``, for the memory figures under "Gate-level simulation".
+  The NTT, array, power-of-two, element-wise and key-expansion units were
+  never simulated as whole netlists, and the command processor, scratchpad,
+  NTT and memory units not in the top-level test.
 * Mutant row 37 against ``kxu_full``, its test as first drawn, and row 38,
   whose test ``kxu_full`` is a full-size build, in the run of the table
   described under "Mutants".

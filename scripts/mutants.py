@@ -169,16 +169,65 @@ def lint_top(lines):
     return ["--top-module", module] + sizes
 
 
+# lines of a row's output that say why its test or proof failed, the death of
+# a process ahead of a failed check
+DEATH = re.compile(r"No space left|Disk quota|Killed|Cannot allocate|out of memory|Segmentation")
+FAILURE = re.compile(r"^(%Fatal|%Error|\[\d+\] |ERROR|Error|FAIL)|\b(failed|Failed|not found)\b|"
+                     r"\bDONE \((FAIL|ERROR|UNKNOWN|TIMEOUT)|\w+Error: ")
+
+
+def failure_reason(output):
+    lines = [line.strip() for line in "".join(output).splitlines() if line.strip()]
+    found = ([line for line in lines if DEATH.search(line)]
+             + [line for line in lines if FAILURE.search(line)])
+    text = found[0] if found else (lines[-1] if lines else "no output")
+    return text if len(text) <= 160 else text[:157] + "..."
+
+
+# The output is kept in memory and written to the row's log at the end, so
+# that a full disk still leaves the reason on the row's line.
+def command(args, cwd, output):
+    result = subprocess.run(args, cwd=cwd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT)
+    output.append(result.stdout.decode(errors="replace"))
+    return result.returncode
+
+
 def run_one(row, build):
+    output = []
+    log = os.path.join(build, "mutants", f"{row['id']}.log")
+    try:
+        result = run_row(row, build, output)
+    finally:
+        try:
+            os.makedirs(os.path.dirname(log), exist_ok=True)
+            with open(log, "w") as handle:
+                handle.write("".join(output))
+            saved = True
+        except OSError:
+            saved = False
+    if not saved:
+        result = result[:2] + ((result[2] + ", " if result[2] else "") + "log not written",)
+    return result
+
+
+def run_row(row, build, output):
     if row["waiver"].startswith("equivalent: make "):
         target = row["waiver"].split("make ", 1)[1].split()[0]
-        proof = subprocess.run(["make", "-s", f"BUILD={build}", target], cwd=ROOT,
-                               stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
-        if proof.returncode == 0:
+        if command(["make", "-s", f"BUILD={build}", target], ROOT, output) == 0:
             return row, "equivalent", f"make {target} passed"
-        return row, "survived", f"make {target} failed, so the row is not proved"
+        return row, "survived", (f"make {target} failed ({failure_reason(output)}), "
+                                 "so the row is not proved")
+
+    # The copy and its build are removed after the row, whatever its verdict,
+    # because a build of every row left in place fills the disk of a CI run.
     work = os.path.join(build, "mutants", row["id"])
-    os.makedirs(os.path.join(build, "mutants"), exist_ok=True)
+    try:
+        return run_copy(row, work, output)
+    finally:
+        shutil.rmtree(work, ignore_errors=True)
+
+
+def run_copy(row, work, output):
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
     path = os.path.join(work, row["file"])
@@ -192,24 +241,34 @@ def run_one(row, build):
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
     os.makedirs(os.path.join(work, "build", "results"), exist_ok=True)
-    log = os.path.join(work, "mutant.log")
-    with open(log, "w") as out:
-        lint = subprocess.run(
-            ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-             "-Irtl/include", "-f", "rtl/dbf_cluster.f"] + lint_top(lines),
-            cwd=work, stdout=out, stderr=subprocess.STDOUT)
-        if lint.returncode != 0:
-            return row, "no-build", "mutated RTL does not build"
-        # the time-out is left to coreutils, because a subprocess time-out
-        # polls the child twenty times a second for the whole run
-        test = subprocess.run(
-            ["timeout", "1800", "make", "-s", f"BUILD={os.path.join(work, 'build')}",
-             "COVERAGE=0", f"test-{row['test']}"],
-            cwd=work, stdout=out, stderr=subprocess.STDOUT)
-        if test.returncode == 124:
-            return row, "timeout", "wall-clock time-out, not a kill"
-    if test.returncode != 0:
-        return row, "killed", ""
+    lint = command(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                    "-Irtl/include", "-f", "rtl/dbf_cluster.f"] + lint_top(lines), work, output)
+    if lint != 0:
+        return row, "no-build", "mutated RTL does not build"
+
+    # The simulator is built on its own first, so that a build that fails,
+    # for example on a full disk, is never taken for a kill.
+    make = ["make", "-s", f"BUILD={os.path.join(work, 'build')}", "COVERAGE=0"]
+    plan = subprocess.run(make + ["-n", f"test-{row['test']}"], cwd=work,
+                          stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    simulators = [f"{folder}/{name}" for folder, name in
+                  re.findall(r"--Mdir\s+(\S+)\s+-o\s+(\S+)", plan.stdout)]
+    if plan.returncode != 0 or not simulators:
+        output.append(plan.stdout)
+        return row, "error", f"no simulator build found for test-{row['test']}"
+
+    # the time-outs are left to coreutils, because a subprocess time-out
+    # polls the child twenty times a second for the whole run
+    built = command(["timeout", "1800"] + make + simulators, work, output)
+    if built != 0:
+        reason = "build past 1,800 s" if built == 124 else failure_reason(output)
+        free = shutil.disk_usage(work).free >> 20
+        return row, "no-build", f"simulator build failed with {free} MB free: {reason}"
+    test = command(["timeout", "1800"] + make + [f"test-{row['test']}"], work, output)
+    if test == 124:
+        return row, "timeout", "wall-clock time-out, not a kill"
+    if test != 0:
+        return row, "killed", failure_reason(output)
     return row, "survived", ""
 
 
@@ -247,6 +306,7 @@ VERDICTS = [
     ("gone", "line gone"),
     ("no-build", "no build"),
     ("timeout", "time-out"),
+    ("error", "could not run"),
 ]
 MAX_WAIVED = 2
 
@@ -267,10 +327,14 @@ def run(args):
     slots = JobSlots(args.jobs)
     results = [None] * len(rows)
 
+    # a row that raises, for example on a full disk, is reported and counted
     def work(index, token):
+        begin = time.monotonic()
         try:
-            begin = time.monotonic()
             results[index] = run_one(rows[index], build) + (time.monotonic() - begin,)
+        except Exception as error:
+            results[index] = (rows[index], "error", f"{type(error).__name__}: {error}",
+                              time.monotonic() - begin)
         finally:
             slots.release(token)
 
@@ -311,7 +375,7 @@ def run(args):
         print(f"mutants: {len(waivers)} rows waived (rows {', '.join(waivers)}), "
               f"more than {MAX_WAIVED}")
         status = 1
-    failing = sum(counts[verdict] for verdict in ("survived", "gone", "no-build", "timeout"))
+    failing = sum(counts[verdict] for verdict in ("survived", "gone", "no-build", "timeout", "error"))
     if failing:
         print(f"mutants: {failing} rows neither killed, proved, waived nor listed")
         status = 1

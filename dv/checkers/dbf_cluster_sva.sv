@@ -13,7 +13,11 @@ module dbf_cluster_sva #(
     input logic                     cpl_ready,
     input logic [`DBF_CPL_W-1:0]    cpl_data,
     input logic                     register_access,
-    input logic                     axi_busy
+    input logic                     axi_busy,
+
+    input logic [`DBF_SPM_CLIENTS-1:0] spm_rd_req_valid,
+    input logic [`DBF_SPM_CLIENTS-1:0] spm_wr_req_valid,
+    input logic [`DBF_SPM_CLIENTS-1:0] spm_wake
 );
 
   logic [`DBF_STATUS_W-1:0] status;
@@ -95,6 +99,11 @@ module dbf_cluster_sva #(
   cover property (@(posedge clk_compute) disable iff (compute_rst) int'(window_count) == WINDOW_DEPTH);
   c_completion_ring_full :
   cover property (@(posedge clk_compute) disable iff (compute_rst) cpl_room == 2'd0 && window_count != 0);
+
+  // a scratchpad request comes only while the wake bit of its client is up
+  a_request_awake :
+  assert property (@(posedge clk_compute) disable iff (compute_rst)
+      ((spm_rd_req_valid | spm_wr_req_valid) & ~spm_wake) == '0);
 
   // resets in mid-traffic and the first cycle after them
   c_reset_in_traffic :

@@ -133,6 +133,8 @@ bind dbf_cluster dbf_qchannel_sva u_qchannel_sva (
               m1_axi_awvalid || m1_axi_wvalid || m1_axi_arvalid || m1_axi_rvalid || m1_axi_bvalid)
 );
 
+// the checker reads nets inside the units, which a netlist build does not keep
+`ifndef DBF_GATE_NETLIST
 bind dbf_cluster dbf_cluster_sva #(
     .WINDOW_DEPTH(WINDOW_DEPTH)
 ) u_cluster_sva (
@@ -147,5 +149,9 @@ bind dbf_cluster dbf_cluster_sva #(
     .cpl_data(u_core.cpl_req_data),
     .register_access(s_axil_awvalid || s_axil_arvalid),
     .axi_busy(m0_axi_awvalid || m0_axi_wvalid || m0_axi_arvalid || m0_axi_rvalid || m0_axi_bvalid ||
-              m1_axi_awvalid || m1_axi_wvalid || m1_axi_arvalid || m1_axi_rvalid || m1_axi_bvalid)
+              m1_axi_awvalid || m1_axi_wvalid || m1_axi_arvalid || m1_axi_rvalid || m1_axi_bvalid),
+    .spm_rd_req_valid(u_core.rd_req_valid),
+    .spm_wr_req_valid(u_core.wr_req_valid),
+    .spm_wake(u_core.wake)
 );
+`endif

@@ -205,6 +205,7 @@ module dbf_tb_power (
         iso_seen = 1;
       end
       iso_cycles++;
+`ifndef DBF_GATE_NETLIST
       if (u_cluster.u_aon.ring_in_window != '0 ||
         u_cluster.u_aon.evt_cpl_written != '0 ||
         u_cluster.u_aon.evt_ring_halt != '0 ||
@@ -255,6 +256,7 @@ module dbf_tb_power (
         u_cluster.u_aon.xch_cts_take != '0)
         clamp_leaks++;
       if ({u_cluster.u_aon.ring_head_kept, u_cluster.u_aon.ring_halted_kept, u_cluster.u_aon.ring_fail_status_kept, u_cluster.u_aon.ring_fail_index_kept, u_cluster.u_aon.cpl_tail_kept} != kept_expected) kept_leaks++;
+`endif
       if ({u_cluster.m0_axi_awvalid, u_cluster.m0_axi_awid, u_cluster.m0_axi_awaddr, u_cluster.m0_axi_awlen, u_cluster.m0_axi_awsize, u_cluster.m0_axi_awburst, u_cluster.m0_axi_awlock, u_cluster.m0_axi_awcache, u_cluster.m0_axi_awprot, u_cluster.m0_axi_wvalid, u_cluster.m0_axi_wdata, u_cluster.m0_axi_wstrb, u_cluster.m0_axi_wlast, u_cluster.m0_axi_bready, u_cluster.m0_axi_arvalid, u_cluster.m0_axi_arid, u_cluster.m0_axi_araddr, u_cluster.m0_axi_arlen, u_cluster.m0_axi_arsize, u_cluster.m0_axi_arburst, u_cluster.m0_axi_arlock, u_cluster.m0_axi_arcache, u_cluster.m0_axi_arprot, u_cluster.m0_axi_rready, u_cluster.m1_axi_awvalid, u_cluster.m1_axi_awid, u_cluster.m1_axi_awaddr, u_cluster.m1_axi_awlen, u_cluster.m1_axi_awsize, u_cluster.m1_axi_awburst, u_cluster.m1_axi_awlock, u_cluster.m1_axi_awcache, u_cluster.m1_axi_awprot, u_cluster.m1_axi_wvalid, u_cluster.m1_axi_wdata, u_cluster.m1_axi_wstrb, u_cluster.m1_axi_wlast, u_cluster.m1_axi_bready, u_cluster.m1_axi_arvalid, u_cluster.m1_axi_arid, u_cluster.m1_axi_araddr, u_cluster.m1_axi_arlen, u_cluster.m1_axi_arsize, u_cluster.m1_axi_arburst, u_cluster.m1_axi_arlock, u_cluster.m1_axi_arcache, u_cluster.m1_axi_arprot, u_cluster.m1_axi_rready} != ports_at_iso || u_cluster.m0_axi_awvalid || u_cluster.m0_axi_wvalid ||
           u_cluster.m0_axi_arvalid || u_cluster.m1_axi_awvalid || u_cluster.m1_axi_wvalid || u_cluster.m1_axi_arvalid)
         port_leaks++;
@@ -295,6 +297,12 @@ module dbf_tb_power (
       if (++waited > limit) $fatal(1, "Q-channel request answered neither accept nor deny");
     end while (qacceptn && !qdeny);
     accepted = !qacceptn;
+  endtask
+
+  // drops qreqn without waiting for the answer
+  task automatic drop_request();
+    @(posedge clk);
+    qreqn <= 1'b0;
   endtask
 
   task automatic release_request(input int unsigned limit = 1000000);

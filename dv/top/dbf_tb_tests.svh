@@ -1035,6 +1035,7 @@
       "auto": test_auto(c);
       "gate_share": test_gate_share(c);
       "qchannel_drain": test_qchannel_drain(c);
+      "qchannel_reset": test_qchannel_reset(c);
       "bank_sleep": test_bank_sleep(c);
       "array": test_array(c);
       "array_errors": test_array_errors(c);

@@ -10,6 +10,11 @@
     else g_cluster[1].u_power.release_request();
   endtask
 
+  task automatic power_drop_request(int c);
+    if (c == 0) g_cluster[0].u_power.drop_request();
+    else g_cluster[1].u_power.drop_request();
+  endtask
+
   task automatic power_wait_off(int c);
     if (c == 0) g_cluster[0].u_power.wait_off();
     else g_cluster[1].u_power.wait_off();
@@ -370,7 +375,7 @@
                                             wakes_by_pulse[c]));
 
     // A SEND whose clear-to-send comes 1,300 cycles after issue. The look-ahead
-    // has long fallen, so only the exchange unit's own wake keeps its banks awake.
+    // has long fallen, so only the exchange unit's busy flag keeps its banks awake.
     require_unit(c, `DBF_UNIT_XCH, "exchange", present);
     if (present) begin
       met = requests_met_sleep[c];
@@ -400,4 +405,73 @@
     finish_phase(c, '{5 * span}, '{logn}, "with sleep disabled");
     host[c].write_reg(`DBF_R_CTRL, 32'h0000_000d);
     expect_all_ok(c);
+  endtask
+
+  // A cluster reset with qreqn held low, once while a request drains with
+  // reads in flight and once while the domain is off. The switch is reset
+  // with the cluster, so both resets end with the domain powered, and the
+  // cluster must stay quiesced and power down again until qreqn rises.
+  task automatic test_qchannel_reset(int c);
+    int logn = LOGN_MAX;
+    int span = buffers_of(logn);
+    string phases[2] = '{"a reset in a drain", "a reset while off"};
+    bit accepted;
+    bit [31:0] value;
+    bit [4:0] pins;
+    int cycles_down;
+    int accept_rises;
+    host[c].setup();
+    foreach (phases[phase]) begin
+      host[c].write_reg(`DBF_R_PM_CTRL, 1);
+      load_moduli(c, 0, 0, 1);
+      for (int i = 0; i < 4; i++) load_random(c, i, i * span, logn, 0);
+      if (phase == 0) begin
+        while (reads_in_flight(c) == 0) @(posedge clk);
+        power_drop_request(c);
+        repeat (8) @(posedge clk);
+        pins = power_pins(c);
+        check(pins[PIN_ACCEPTN] && reads_in_flight(c) != 0,
+              $sformatf("cluster %0d still draining with reads in flight before the reset", c));
+      end else begin
+        host[c].wait_quiet();
+        host[c].replay();
+        power_request(c, accepted);
+        check(accepted, $sformatf("cluster %0d accepts before the reset", c));
+        power_wait_off(c);
+      end
+
+      reset_cluster(c, 24);
+      pins = power_pins(c);
+      check(!pins[PIN_ACK], $sformatf("cluster %0d switch on after %s", c, phases[phase]));
+
+      // quiesced until the domain is off again
+      cycles_down = 0;
+      accept_rises = 0;
+      pins = power_pins(c);
+      while (!pins[PIN_ACK] && cycles_down < 1000) begin
+        if (pins[PIN_ACCEPTN]) accept_rises++;
+        cycles_down++;
+        @(posedge clk);
+        pins = power_pins(c);
+      end
+      check(accept_rises == 0 && pins[PIN_ACK],
+            $sformatf("cluster %0d powers down after %s with qreqn low and qacceptn low (%0d cycles high in %0d)",
+                      c, phases[phase], accept_rises, cycles_down));
+      host[c].read_reg(`DBF_R_PM_STATUS, value);
+      check(value[2:0] == 3, $sformatf("cluster %0d PM_STATUS reads off after %s (%0d)", c, phases[phase],
+                                       value[2:0]));
+      host[c].read_reg(`DBF_R_STATUS, value);
+      check(value[2], $sformatf("cluster %0d STATUS.QUIESCED after %s", c, phases[phase]));
+
+      // work runs again once qreqn rises
+      power_release(c);
+      host[c].forget();
+      dbf_model_reset(host[c].model, 0);
+      host[c].mem_sync_from_hbm();
+      host[c].setup();
+      load_moduli(c, 0, 0, 1);
+      load_random(c, 0, 0, logn, 0);
+      host[c].submit(1, make_instr(`DBF_OP_NTT, .logn(logn), .src0(0), .dst0(span)));
+      finish_phase(c, '{span}, '{logn}, $sformatf("after %s with qreqn low", phases[phase]));
+    end
   endtask

@@ -99,7 +99,8 @@ bind dbf_ntt dbf_tb_unit_monitor u_tb_monitor (
 );
 
 bind dbf_spm dbf_tb_spm_peek #(
-    .LANES(LANES)
+    .LANES     (LANES),
+    .BANK_DEPTH(BANK_DEPTH)
 ) u_tb_peek ();
 
 bind dbf_stream_switch dbf_chain_route_sva u_chain_route_sva (

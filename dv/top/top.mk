@@ -9,8 +9,10 @@ TB_TOP_SRCS := dv/top/dbf_tb_pkg.sv dv/top/dbf_tb_probe_pkg.sv dv/top/dbf_tb_axi
 	dv/checkers/dbf_axi4_sva.sv dv/checkers/dbf_axil_sva.sv dv/checkers/dbf_axis_sva.sv \
 	dv/checkers/dbf_qchannel_sva.sv dv/checkers/dbf_invariants_sva.sv dv/checkers/dbf_msa_sva.sv dv/checkers/dbf_aut_sva.sv \
 	dv/checkers/dbf_kxu_sva.sv dv/checkers/dbf_p2u_sva.sv dv/checkers/dbf_xch_sva.sv dv/checkers/dbf_cluster_sva.sv \
-	dv/checkers/dbf_chain_route_sva.sv dv/checkers/dbf_spm_sva.sv \
+	dv/checkers/dbf_chain_route_sva.sv dv/checkers/dbf_spm_sva.sv dv/checkers/dbf_mem_sva.sv \
+	dv/checkers/dbf_cp_sva.sv dv/checkers/dbf_ntt_sva.sv dv/checkers/dbf_ewu_sva.sv dv/checkers/dbf_pmr_sva.sv \
 	dv/top/dbf_tb_binds.sv dv/top/dbf_tb_unit_binds.sv dv/top/dbf_tb_probe_binds.sv dv/top/dbf_tb_top.sv
+TB_TOP_SRCS += dv/checkers/dbf_lib_sva.sv
 TB_TOP_DEPS := $(TB_TOP_RTL_LISTS) $(shell cat $(TB_TOP_RTL_LISTS) 2>/dev/null | grep -v '^[+-]') \
 	rtl/dbf_cluster.f $(TB_TOP_SRCS) $(wildcard dv/top/dbf_tb_tests*.svh) dv/top/dbf_tb.vlt $(TB_TOP_MODEL_SRCS) $(wildcard dv/model/*.h) \
 	dv/top/sim_compile.mk
@@ -97,6 +99,7 @@ $(eval $(call tb_top_test,top_xch_transfer,reduced,xch_transfer,33))
 $(eval $(call tb_top_test,top_xch_transfer_late_reset,reduced,xch_transfer_late_reset,33))
 $(eval $(call tb_top_test,top_gate_share_reduced,reduced,gate_share,34))
 $(eval $(call tb_top_test,top_qchannel_drain,reduced,qchannel_drain,35))
+$(eval $(call tb_top_test,top_qchannel_reset,reduced,qchannel_reset,37))
 $(eval $(call tb_top_test,top_bank_sleep,reduced,bank_sleep,36))
 $(eval $(call tb_top_long,top_gate_share,full,gate_share,26))
 
@@ -127,17 +130,22 @@ $(eval $(call tb_top_long,top_array_errors_full,full,array_errors,41))
 $(eval $(call tb_top_long,top_matmul_util,full_opt,matmul_util,42,+progress=20000))
 $(eval $(call tb_top_long,top_bconv_util,full_opt,bconv_util,43,+progress=20000))
 
-# the whole 128 x 256 by 256 x 65,536 product, too long for the test target
+# The whole 128 x 256 by 256 x 65,536 product, too long for the test target.
+# It runs on a simulator of its own whose model is split over UTIL_THREADS
+# threads, because one thread takes several hours for its two million cycles.
+UTIL_THREADS ?= 4
+
 .PHONY: util-matmul-full
 util-matmul-full:
 	@mkdir -p $(BUILD)
-	flock $(BUILD)/top_full_opt.lock $(MAKE) -s $(BUILD)/top_full_opt/sim
-	$(BUILD)/top_full_opt/sim +test=matmul_util +blocks=256 +verilator+seed+44 +progress=100000 $(TB_TOP_RUN)
+	flock $(BUILD)/top_full_mt.lock $(MAKE) -s $(BUILD)/top_full_mt/sim
+	$(BUILD)/top_full_mt/sim +test=matmul_util +blocks=256 +verilator+seed+44 +progress=100000 $(TB_TOP_RUN)
 
 # The long array and key-expansion runs use a second full-size simulator whose
 # C++ is optimized like the reduced one, because the CI simulator's unoptimized
 # code is too slow for them. It takes longer to build and only make long needs it.
 $(eval $(call tb_top_build,full_opt,$(RTL_FULL_PARAMS),-j $(JOBS),VERILATOR_SIM_PLAIN))
+$(eval $(call tb_top_build,full_mt,$(RTL_FULL_PARAMS),--threads $(UTIL_THREADS) -j $(JOBS),VERILATOR_SIM_PLAIN))
 
 .PHONY: sim-full-opt
 sim-full-opt: $(BUILD)/top_full_opt/sim

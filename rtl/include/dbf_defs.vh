@@ -37,6 +37,8 @@
 // scratchpad
 `define DBF_SPM_RD_LATENCY 6
 `define DBF_SPM_CLIENTS 8
+// words per ram wrapper of a bank, 32 register-file macros of 128 rows
+`define DBF_SPM_TILE_GROUP_DEPTH 4096
 `define DBF_SPM_MODE_W 1
 `define DBF_SPM_MODE_ROW 1'b0
 `define DBF_SPM_MODE_AFFINE 1'b1

@@ -309,23 +309,22 @@ module dbf_cluster_core #(
   wire [ CLIENTS*LOG_L-1:0] wr_req_c;
   wire [ CLIENTS*LANES-1:0] wr_req_mask;
   wire [CLIENTS*DATA_W-1:0] wr_req_data;
-  wire [       CLIENTS-1:0] wake;
-  reg  [       CLIENTS-1:0] wake_ahead;
+  reg  [       CLIENTS-1:0] wake;
 
-  // A unit raises its own wake a cycle or two after it takes an instruction,
-  // which can be after its first request. The banks therefore also wake while
-  // the unit has an instruction waiting in the window, at least three cycles
-  // before issue.
+  // Every bank wakes while a unit has an instruction at the head of its window
+  // queue, at least three cycles before issue, and stays awake while the unit
+  // holds it. Requests of a unit fall in that span, however long it waits
+  // between them.
   always @(*) begin
-    wake_ahead = {CLIENTS{1'b0}};
-    wake_ahead[`DBF_CLIENT_NTT] = unit_lookahead[`DBF_UNIT_NTT];
-    wake_ahead[`DBF_CLIENT_MSA] = unit_lookahead[`DBF_UNIT_MSA];
-    wake_ahead[`DBF_CLIENT_EWU] = unit_lookahead[`DBF_UNIT_EWU];
-    wake_ahead[`DBF_CLIENT_AUT] = unit_lookahead[`DBF_UNIT_AUT];
-    wake_ahead[`DBF_CLIENT_P2U] = unit_lookahead[`DBF_UNIT_P2U];
-    wake_ahead[`DBF_CLIENT_XCH] = unit_lookahead[`DBF_UNIT_XCH];
-    wake_ahead[`DBF_CLIENT_KXU] = unit_lookahead[`DBF_UNIT_KXU];
-    wake_ahead[`DBF_CLIENT_MEM] = unit_lookahead[`DBF_UNIT_MEM];
+    wake = {CLIENTS{1'b0}};
+    wake[`DBF_CLIENT_NTT] = unit_lookahead[`DBF_UNIT_NTT] || unit_busy[`DBF_UNIT_NTT];
+    wake[`DBF_CLIENT_MSA] = unit_lookahead[`DBF_UNIT_MSA] || unit_busy[`DBF_UNIT_MSA];
+    wake[`DBF_CLIENT_EWU] = unit_lookahead[`DBF_UNIT_EWU] || unit_busy[`DBF_UNIT_EWU];
+    wake[`DBF_CLIENT_AUT] = unit_lookahead[`DBF_UNIT_AUT] || unit_busy[`DBF_UNIT_AUT];
+    wake[`DBF_CLIENT_P2U] = unit_lookahead[`DBF_UNIT_P2U] || unit_busy[`DBF_UNIT_P2U];
+    wake[`DBF_CLIENT_XCH] = unit_lookahead[`DBF_UNIT_XCH] || unit_busy[`DBF_UNIT_XCH];
+    wake[`DBF_CLIENT_KXU] = unit_lookahead[`DBF_UNIT_KXU] || unit_busy[`DBF_UNIT_KXU];
+    wake[`DBF_CLIENT_MEM] = unit_lookahead[`DBF_UNIT_MEM] || unit_busy[`DBF_UNIT_MEM];
   end
 
   dbf_spm #(
@@ -352,7 +351,7 @@ module dbf_cluster_core #(
       .s_wr_req_c    (wr_req_c),
       .s_wr_req_mask (wr_req_mask),
       .s_wr_req_data (wr_req_data),
-      .s_wake        (wake | wake_ahead),
+      .s_wake        (wake),
       .bank_asleep   ()
   );
 
@@ -457,7 +456,6 @@ module dbf_cluster_core #(
       .m_wr_req_c       (wr_req_c[`DBF_CLIENT_MEM*LOG_L+:LOG_L]),
       .m_wr_req_mask    (wr_req_mask[`DBF_CLIENT_MEM*LANES+:LANES]),
       .m_wr_req_data    (wr_req_data[`DBF_CLIENT_MEM*DATA_W+:DATA_W]),
-      .m_wake           (wake[`DBF_CLIENT_MEM]),
       .s_fetch_req_valid(fetch_req_valid),
       .s_fetch_req_ready(fetch_req_ready),
       .s_fetch_req_addr (fetch_req_addr),
@@ -604,7 +602,6 @@ module dbf_cluster_core #(
       .m_wr_req_c         (wr_req_c[`DBF_CLIENT_NTT*LOG_L+:LOG_L]),
       .m_wr_req_mask      (wr_req_mask[`DBF_CLIENT_NTT*LANES+:LANES]),
       .m_wr_req_data      (wr_req_data[`DBF_CLIENT_NTT*DATA_W+:DATA_W]),
-      .m_wake             (wake[`DBF_CLIENT_NTT]),
       .s_chain_valid      (cons_valid[1]),
       .s_chain_ready      (cons_ready[1]),
       .s_chain_data       (cons_data[1*DATA_W+:DATA_W]),
@@ -658,7 +655,6 @@ module dbf_cluster_core #(
       .m_wr_req_c       (wr_req_c[`DBF_CLIENT_EWU*LOG_L+:LOG_L]),
       .m_wr_req_mask    (wr_req_mask[`DBF_CLIENT_EWU*LANES+:LANES]),
       .m_wr_req_data    (wr_req_data[`DBF_CLIENT_EWU*DATA_W+:DATA_W]),
-      .m_wake           (wake[`DBF_CLIENT_EWU]),
       .s_chain_valid    (cons_valid[0]),
       .s_chain_ready    (cons_ready[0]),
       .s_chain_data     (cons_data[0*DATA_W+:DATA_W]),
@@ -710,7 +706,6 @@ module dbf_cluster_core #(
       .m_wr_req_c       (wr_req_c[`DBF_CLIENT_MSA*LOG_L+:LOG_L]),
       .m_wr_req_mask    (wr_req_mask[`DBF_CLIENT_MSA*LANES+:LANES]),
       .m_wr_req_data    (wr_req_data[`DBF_CLIENT_MSA*DATA_W+:DATA_W]),
-      .m_wake           (wake[`DBF_CLIENT_MSA]),
       .lookup_index     (lookup_index[1*MOD_W+:MOD_W]),
       .lookup_q         (lookup_q[1*`DBF_WORD_W+:`DBF_WORD_W]),
       .lookup_q_inv_neg (lookup_q_inv_neg[1*`DBF_WORD_W+:`DBF_WORD_W]),
@@ -752,7 +747,6 @@ module dbf_cluster_core #(
       .m_wr_req_c       (wr_req_c[`DBF_CLIENT_KXU*LOG_L+:LOG_L]),
       .m_wr_req_mask    (wr_req_mask[`DBF_CLIENT_KXU*LANES+:LANES]),
       .m_wr_req_data    (wr_req_data[`DBF_CLIENT_KXU*DATA_W+:DATA_W]),
-      .m_wake           (wake[`DBF_CLIENT_KXU]),
       .m_chain_valid    (prod_valid[2]),
       .m_chain_ready    (prod_ready[2]),
       .m_chain_data     (prod_data[2*DATA_W+:DATA_W]),
@@ -798,7 +792,6 @@ module dbf_cluster_core #(
       .m_wr_req_c       (wr_req_c[`DBF_CLIENT_AUT*LOG_L+:LOG_L]),
       .m_wr_req_mask    (wr_req_mask[`DBF_CLIENT_AUT*LANES+:LANES]),
       .m_wr_req_data    (wr_req_data[`DBF_CLIENT_AUT*DATA_W+:DATA_W]),
-      .m_wake           (wake[`DBF_CLIENT_AUT]),
       .lookup_index     (lookup_index[4*MOD_W+:MOD_W]),
       .lookup_q         (lookup_q[4*`DBF_WORD_W+:`DBF_WORD_W]),
       .lookup_q_inv_neg (lookup_q_inv_neg[4*`DBF_WORD_W+:`DBF_WORD_W]),
@@ -840,7 +833,6 @@ module dbf_cluster_core #(
       .m_wr_req_c       (wr_req_c[`DBF_CLIENT_P2U*LOG_L+:LOG_L]),
       .m_wr_req_mask    (wr_req_mask[`DBF_CLIENT_P2U*LANES+:LANES]),
       .m_wr_req_data    (wr_req_data[`DBF_CLIENT_P2U*DATA_W+:DATA_W]),
-      .m_wake           (wake[`DBF_CLIENT_P2U]),
       .s_chain_valid    (cons_valid[2]),
       .s_chain_ready    (cons_ready[2]),
       .s_chain_data     (cons_data[2*DATA_W+:DATA_W]),
@@ -890,7 +882,6 @@ module dbf_cluster_core #(
       .m_wr_req_c      (wr_req_c[`DBF_CLIENT_XCH*LOG_L+:LOG_L]),
       .m_wr_req_mask   (wr_req_mask[`DBF_CLIENT_XCH*LANES+:LANES]),
       .m_wr_req_data   (wr_req_data[`DBF_CLIENT_XCH*DATA_W+:DATA_W]),
-      .m_wake          (wake[`DBF_CLIENT_XCH]),
       .m_local_tvalid  (m_local_tvalid),
       .m_local_tready  (m_local_tready),
       .m_local_tdata   (m_local_tdata),

@@ -54,8 +54,9 @@ Built and tested in this release:
   inner product
 - power-of-two limb unit, lift onto up to three scratch primes and Garner
   recovery, chainable to and from the NTT
-- memory unit with two AXI4 512-bit masters and port shims for the
-  compute-domain reset
+- memory unit with two AXI4 512-bit masters, loads and stores on two
+  streams kept in memory order, burst buffers for interleaved read data and
+  port shims for the compute-domain reset
 - exchange unit with tagged clear-to-send, time-outs and always-on
   forwarding on the AXI4-Stream ring
 - register file, interrupt, Q-channel, power-switch control, isolation clamps
@@ -89,7 +90,7 @@ and calls it.
 | --- | --- |
 | `make lint` | Verilator -Wall and slang on the full-size and reduced-size builds |
 | `make elab` | Yosys reads both builds and checks for latches, loops, undriven and multiply driven nets |
-| `make formal` | SymbiYosys proofs of the FIFO, skid buffer, scratchpad arbiters, stream switch, command window order, power sequencer and exchange unit |
+| `make formal` | SymbiYosys proofs of the FIFO, skid buffer, scratchpad arbiters, stream switch, command window order, issue stage with its wait bounds, power sequencer, exchange unit with the RECV finish bound, and memory-unit order |
 | `make test` | unit and top-level tests, printing each stated target beside its measured figure |
 | `make long` | full-size top-level measurements too long for CI |
 | `make sim-full-opt` | the optimized full-size simulator that the array and key-expansion runs of `make long` use |
@@ -102,6 +103,7 @@ and calls it.
 | `make synth-msa_array` | ASAP7 synthesis and timing of the full-size array core, with the PE and edge reducer as extracted timing models, and its fan-out report (doc/synthesis.rst) |
 | `make synth-spm`, `make synth-ntt`, `make synth-ntt_frames` | ASAP7 synthesis of the full-size scratchpad, NTT unit or NTT frames with the named children as black boxes, and its fan-out report, without timing (doc/synthesis.rst) |
 | `make synth-ewu_fanout`, `make synth-p2u_fanout`, `make synth-aut_fanout` | ASAP7 synthesis of the full-size element-wise, power-of-two or automorphism unit, flattened with its lanes as black boxes, and its fan-out report (doc/synthesis.rst) |
+| `make synth-spm_stages` | the worst path into each pipeline stage of the full-size scratchpad, on the netlists of `make synth-unit-full SYN_UNIT=dbf_spm_p0` (doc/spm.rst) |
 | `make synth-cp_issue` | ASAP7 synthesis and timing of the full-size command-processor issue stage, flattened, with the worst path of each kind |
 | `make synth-cp` | the full-size command processor split at its own modules, synthesized and timed linked |
 | `make synth-split-reduced`, `make synth-split-full` | the split of either size into one netlist per module and parameter set |
@@ -109,7 +111,7 @@ and calls it.
 | `make synth-cluster-reduced` | the reduced cluster, with fan-out buffer trees in every module, linked whole and timed in one OpenSTA run |
 | `make synth-unit-reduced SYN_UNIT=MODULE` | one unit of the reduced cluster linked and timed alone, with the same buffer trees |
 | `make synth` | the full-size cluster, with the same buffer trees, timed bottom-up with extracted timing models |
-| `make pnr`, `make pnr BLOCK=NAME` | the stock OpenROAD flow from syn/config.mk and syn/constraint.sdc on each block of the reduced cluster listed in syn/pnr.mk, or on the named ones, and a table of cells, area, utilization, routed nets, DRC count and worst setup and hold slack at both corners, failing on any missing report |
+| `make pnr`, `make pnr BLOCK=NAME` | the stock OpenROAD flow from syn/config.mk and syn/constraint.sdc on each block of the reduced cluster listed in syn/pnr.mk, or on the named ones, and a table of cells, area, utilization, routed nets, DRC count, unrouted nets and worst setup and hold slack at both corners, failing on any missing report, unrouted net, violation or negative slack |
 | `make synth-unit-full SYN_UNIT="MODULE ..."` | the full-size subtrees of the given modules synthesized and timed bottom-up |
 
 Synthesis splits the cluster at its module boundaries. Every module and
@@ -131,14 +133,16 @@ transition (doc/synthesis.rst).
 each stage's wall and CPU time and the wall time of every simulator build.
 The test stage starts every simulator build at once, the top-level ones
 first, and only the reduced-size simulators are instrumented for coverage.
-The latest `.ci/run`, in a fresh clone with an empty HOME and compiler
-cache on eight cores, passed every stage in 1,038 s, with 83 tests passed
-and the 5 known memory-order failures of doc/known_issues.rst, and the whole
-mutant table killed (39) or proved equivalent (7). The full-size two-cluster
-simulator is converted without Verilator's gate pass, which took most of
-the conversion time before, and it now builds in about 12 minutes, so the
-test stage no longer waits on one long path. doc/verification.rst gives each
-stage's time.
+The latest `.ci/run` on this release, in a fresh clone with an empty HOME
+and compiler cache on eight cores, passed lint, elab, formal and all 90
+tests, but took 3,321 s, and its mutant stage failed: three element-wise
+rows ran into the wall-clock limit of 1,800 s, which covers the build of
+their simulator, a build that took 1,981 s in the test stage of the same
+run, and two coverage exclusions named moved lines.
+Both are corrected. The element-wise simulator now builds in about a minute
+of CPU time, the three rows are killed by their test, and `make coverage` on
+that run's data gives 99.81% of lines and 99.50% of branches. No whole `.ci/run` has
+passed on this tree (doc/verification.rst, "Results").
 
 ## Measured results
 
@@ -149,13 +153,14 @@ Targets marked long run outside CI (`make long` or their own name).
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| NTT throughput, 32 back-to-back 2^16 limbs, mixed direction over three moduli, two clusters | 95% of one limb per 512 cycles | 99.05% | `make test-top_ntt_throughput` |
+| NTT throughput, 32 back-to-back 2^16 limbs, mixed direction over three moduli, two clusters | 95% of one limb per 512 cycles | 99.04% | `make test-top_ntt_throughput` |
 | NTT throughput, same stream, NTT unit alone | 95% | 99.0% | `make test-ntt_full` |
 | cycles lost per size change, 2^13 and 2^16 alternating, NTT unit alone | at most 16 | -0.9 | `make test-ntt_full` |
 | cycles lost per size change, 2^13 and 2^16 alternating, two clusters | at most 16 | 0 | `make test-top_size_change` |
 | read and write bursts outstanding per master, two clusters | 32 and 16 | 32 and 16 on both masters | `make test-top_outstanding` |
 | read and write bursts outstanding per master, memory unit | 32 and 16 | 32 and 16 on both masters | `make test-mem_full` |
 | scratchpad write grants per loaded row | 1 | 1.00 | `make test-mem_full` |
+| LOAD of 2^16 words with read data interleaved beat by beat, memory unit at full size | at most 1.10 times the load with bursts returned whole (2,499 cycles) | 2,279 cycles (2,272 whole) | `make test-mem_interleave_full` |
 | MAC utilization, K = 256 and M = 128 products (4 of the 256 MATMULs of the 128 x 256 by 256 x 65,536 product), array unit alone at full size | 85% | 98.9% | `make test-msa_full` (long) |
 | MAC utilization, base conversion from 12 to 24 limbs at 2^16 in split mode, array unit alone at full size | 70% | 98.1% | `make test-msa_full` (long) |
 | MAC utilization, 128 x 256 by 256 x 2,048 product (8 of the 256 column blocks) with B loaded from HBM and C stored, two clusters, full size | 85% | 89.53% | `make test-top_matmul_util` (long) |
@@ -170,24 +175,24 @@ Targets marked long run outside CI (`make long` or their own name).
 | exchange beats per cycle at 2^16 without stalls | 1 | 1.000 | `make test-xch_full` |
 | element-wise rows per cycle, ADD, KSIP, KSIP with ACC | 0.5, 0.333, 0.2 | 0.500, 0.333, 0.200 | `make test-ewu_full` |
 | command processor issue rate | 1 per cycle | 1.00 | `make test-cp_directed` |
-| line and branch coverage of `rtl/`, every instrumented reduced-size run of the test target, after exclusions | 90% each | 99.81% and 99.53%, every labelled cover point hit | `make coverage` after `make test COVERAGE=1` |
+| line and branch coverage of `rtl/`, every instrumented reduced-size run of the test target, after exclusions | 90% each | 99.81% and 99.50%, every labelled cover point hit | `make coverage` after `make test COVERAGE=1` |
 | worst setup slack and cells, Montgomery multiplier | 0 ps or more | 675 ps | `make synth-mont` |
 | worst setup slack, NTT butterfly | 0 ps or more | 632 ps | `make synth-butterfly` |
 | worst setup slack and cells, one element-wise lane | 0 ps or more | 562.2 ps, 21,511 cells | `make synth-ewu_lane` |
 | worst setup slack and cells, Barrett multiply-add | 0 ps or more | 793.2 ps, 19,368 cells | `make synth-barrett` |
 | worst setup slack and cells, array PE | 0 ps or more | 1,057 ps, 9,278 cells | `make synth-msa_pe` |
 | worst setup slack and cells, array edge reducer | 0 ps or more | 687 ps, 21,044 cells | `make synth-msa_reducer` |
-| worst setup slack and cells, array sequencer with its row register file at full size | 0 ps or more | 1,338 ps, 125,331 cells | `make synth-msa_seq` |
-| worst setup slack, array sequencer at the reduced size | 0 ps or more | 1,326 ps | `make synth-msa_seq_reduced` |
+| worst setup slack and cells, array sequencer with its row register file at full size | 0 ps or more | 1,338 ps, 117,167 cells | `make synth-msa_seq` |
+| worst setup slack, array sequencer at the reduced size | 0 ps or more | 1,329 ps | `make synth-msa_seq_reduced` |
 | worst setup slack and cells, array core at full size with the PE and edge reducer as extracted models (ports not timed) | 0 ps or more | 1,093.8 ps, 172,643 cells, largest control net 66 gate inputs | `make synth-msa_array` |
-| cells and largest net driven by a register, scratchpad at full size with its children as black boxes | none | 317,261 cells, 64 loads (12,049 before its copies) | `make synth-spm` |
-| cells and largest net driven by a register, NTT unit at full size with its children as black boxes | none | 140,512 cells, 36 loads (8,196 before its copies) | `make synth-ntt` |
-| cells and largest net driven by a register, NTT frames at full size | none | 101,884 cells, 37 loads | `make synth-ntt_frames` |
+| cells and largest net driven by a register, scratchpad at full size with its children as black boxes | none | 569,819 cells, 129 loads (12,049 before its copies), before the read select copies, not repeated since | `make synth-spm` |
+| cells and largest net driven by a register, NTT unit at full size with its children as black boxes | none | 149,601 cells, 64 loads (8,196 before its copies) | `make synth-ntt` |
+| cells and largest net driven by a register, NTT frames at full size | none | 76,101 cells, 38 loads | `make synth-ntt_frames` |
 | most lane inputs on one net, element-wise unit at full size (lanes as black boxes, not timed) | 32 or fewer | 32, 112,867 cells without lanes | `make synth-ewu_fanout` |
 | most lane inputs on one net, power-of-two unit at full size (lanes as black boxes, not timed) | 32 or fewer | 32, 162,962 cells without lanes | `make synth-p2u_fanout` |
 | most lane inputs on one net, automorphism unit at full size (lanes as black boxes, not timed) | 32 or fewer | 32, 23,439 cells without lanes | `make synth-aut_fanout` |
 | worst setup slack and cells, command-processor issue stage at full size (register to register, and through the 500 ps port budgets) | 0 ps or more | 1,254.1 ps and 444.9 ps, 178,866 cells | `make synth-cp_issue` |
-| worst setup slack and cells, command processor at full size, linked alone | 0 ps or more | 30.3 ps (window leave choice), 491,425 cells | `make synth-cp` |
+| worst setup slack and cells, command processor at full size, linked alone | 0 ps or more | 370.0 ps (438.8 ps between registers), 492,172 cells | `make synth-cp` |
 | worst setup slack and cells, key-expansion sampler at 256 lanes | 0 ps or more | 1,095.7 ps, 225,855 cells | `make synth-kxu_sampler` |
 | worst setup slack and cells, one Keccak stage of four rounds | 0 ps or more | 513.7 ps, 60,986 cells | `make synth-keccak_round` |
 | worst setup slack and cells, automorphism unit at the reduced size | 0 ps or more | 1,176.3 ps, 9,699 cells | `make synth-aut` |
@@ -196,13 +201,17 @@ Targets marked long run outside CI (`make long` or their own name).
 | cells, whole cluster at the reduced size | none | 5,652,512 | `make synth-netlists-reduced` |
 | worst setup slack and total negative slack, whole cluster at the reduced size, linked, without buffer trees | 0 ps or more | -205.0 ps and -2,436.5 ps, missed (compute-domain reset net into the power manager's clock-gate ready logic) | `make synth-cluster-reduced` before the fan-out buffering |
 | worst setup slack and total negative slack, whole cluster at the reduced size, linked, with buffer trees | 0 ps or more | 171.8 ps and 0 (issue queue to the command window's ready bits) | `make synth-cluster-reduced` |
-| worst setup slack of the full-size NTT, scratchpad, power-of-two, element-wise and automorphism units, each with its subtree | 0 ps or more | 655.5 ps (NTT twiddle tables) to 1,296.4 ps | `make synth-unit-full` |
+| worst setup slack of the full-size NTT, power-of-two, element-wise and automorphism units, each with its subtree | 0 ps or more | 655.5 ps (NTT twiddle tables) to 1,296.4 ps | `make synth-unit-full` |
+| worst setup slack of the full-size scratchpad with its subtree and tile groups | 0 ps or more | 985.7 ps (from `bank_ready` through the write arbiter to a first write setting), 45.4 ps before `bank_ready` was registered | `make synth-unit-full SYN_UNIT=dbf_spm_p0` |
 | worst setup slack, full-size issue stage of the command processor, before its registered queue heads | 0 ps or more | -165.9 ps, total -1,179.5 ps, missed (logic); fixed since, see `make synth-cp_issue` | `make synth-unit-full` |
 | worst setup slack of the full-size memory, exchange, modulus-table and power-manager units, forwarder, shims and reset synchronizer | 0 ps or more | 1,158.4 ps (memory controller) to 2,361.3 ps | `make synth-unit-full` |
-| cells, whole cluster at full size | none | 91,305,007 (on the tree before this release's scratchpad, lane-unit and top-level changes) | `make synth` |
-| worst setup slack, whole cluster at full size, bottom-up, every module synthesized (on the tree before this release's scratchpad, lane-unit and top-level changes) | 0 ps or more | 32.2 ps (command window leave choice), 50.4 ps between units at the top level | `make synth` |
+| cells, whole cluster at full size | none | 89,844,332 (on the tree with the registered scratchpad control and the two power domains, before the scratchpad tile groups and the NTT and window changes of this release) | `make synth` |
+| worst setup slack, whole cluster at full size, bottom-up, every module synthesized (same tree as the line above) | 0 ps or more | -37.6 ps, missed (array write mask through the scratchpad's write arbitration into a first-stage setting copy); 32.2 ps on an earlier tree | `make synth` |
 | worst setup slack, command processor at the reduced size, linked alone | 0 ps or more | 281.8 ps | `make synth-unit-reduced SYN_UNIT=dbf_cp_p0` |
-| layout at the reduced size of the blocks listed in syn/pnr.mk: nets routed, DRC violations, worst setup and hold slack at the slow and fast corners | all routed, 0, 0 ps or more | 5 of 28 blocks laid out clean (Montgomery multiplier, completion writer, sleep controller, automorphism lane, read arbiter): all routed, 0 violations, worst setup 557.0 ps, worst hold 1.4 ps; 3 failed in clock-tree timing repair (exchange forwarder, port shim, pair stage); 20 not run | `make pnr BLOCK=NAME` |
+| layout at the reduced size of the blocks listed in syn/pnr.mk: nets routed, DRC violations, worst setup and hold slack at the slow and fast corners | all routed, 0, 0 ps or more | 8 of 28 blocks laid out clean with the present port constraints (pair stage, poison stage, power manager, exchange receiver, write arbiter, sleep controller, automorphism lane, read arbiter): all routed, 0 violations, worst setup 193.3 ps, worst hold 36.7 ps; 3 over the 60,000 cells of one run (Keccak stage, power-of-two lane, command fetch); exchange forwarder killed twice for lack of memory in detailed routing, after a clean global route; the Montgomery multiplier and completion writer clean only with the earlier constraints; the rest not run | `make pnr BLOCK=NAME` |
+| NTT-busy power, quiesced power and their ratio at the reduced size (OpenSTA report_power with post-synthesis activity, summed per unit, with only the always-on slice, modulus table and stream switch as netlists in the busy run) | quiesced under 5% of busy | 35.92 mW busy (lower bound), 11.34 mW quiesced, ratio at most 31.6%, missed | `make power` |
+| gate-level top-level test on two clusters, reduced netlist | passes | `smoke` passed with the always-on slice, modulus table and stream switch as netlists, every other unit RTL | `make gate-sim` |
+| control outputs known after reset from X in Icarus, reduced netlist | every port known | all 24 known in six groups of units as netlists; the lanes, layers, array cells and sampler were not started from X | `make gate-reset` |
 
 The array-unit figures come from its own testbench with a scratchpad model,
 so they exclude memory traffic. The two-cluster figures include loads and
@@ -214,7 +223,7 @@ granted and before the unit control copies, which do not change the
 clock-enable logic or the order of the array's work. The two-cluster
 matrix-product figure covers the first 8 column blocks of the product, as
 `make test-top_matmul_util` runs it, and the whole product of 256 blocks
-(`make util-matmul-full`) has not been run. It measured 66.87% before the memory unit's scratchpad reads were boosted and 89.53% after, on the released RTL. Its last blocks already wait for their LOADs, so the whole product is expected to fall below 85% (doc/known_issues.rst). The reduced-size
+(`make util-matmul-full`) measures 96.94% (1,081,651 cycles for 2^31 MACs on two clusters at full size, product checked against the model, 3 h 26 min on its four-thread simulator). It measured 66.87% before the memory unit's scratchpad reads were boosted and 89.53% after, on the released RTL. The reduced-size
 top-level tests also print utilization (91.78% on the matrix product with
 `make test-top_matmul_util_reduced` and 47.88% on the base conversion with
 `make test-top_bconv_util_reduced`, in `.ci/run` on this release). The
@@ -226,10 +235,12 @@ Those lines are recorded, not checked.
 
 Timing comes from module netlists with buffer trees in place of those of
 placement (doc/synthesis.rst). At the full size `make synth` has timed the
-whole cluster bottom-up once, on the tree before this release's scratchpad,
-lane-unit and top-level changes, and it has not been run on this tree.
+whole cluster bottom-up twice, the second time on a tree before this
+release's scratchpad tile groups and NTT and window changes, where it missed
+2.5 ns by 37.6 ps, and it has not been run on this tree.
 The full-size command processor meets 2.5 ns when linked and timed
 alone (`make synth-cp`) since its issue stage keeps registered queue heads.
-Line and branch coverage of this release is 99.81% and 99.53%
-(doc/verification.rst). Not measured: quiesced power, gate-level simulation, and the layout of most blocks. See
-doc/known_issues.rst.
+Line and branch coverage is 99.81% and 99.50%
+(doc/verification.rst). The quiesced power target is missed, gate-level simulation and the reset
+check from X cover only part of the netlist, and most blocks are not laid
+out. See doc/known_issues.rst.
