@@ -99,8 +99,8 @@ Clock nets and the nets of tie cells are left as they are, because the
 clock is ideal and layout places one tie cell per group of loads anyway. A
 net counts as a clock net when one of its loads is a clock pin (``clk``,
 ``clk_in``, ``CLK``, ``rclk`` or ``wclk``). Reset nets get trees like any
-other net, because the power manager also uses the compute-domain reset as
-data, in its clock-gate ready logic, and that path is timed.
+other net, because every reset is synchronous and is timed as data (see
+"Exceptions").
 
 The trees stand in for placement and are not a placed design. Loads are
 grouped in the order of their names, which keeps the bits and lanes of one
@@ -125,8 +125,10 @@ flip-flop has an inverted output), a child or macro input counts as one
 load and an output port as one. An output of a child ``dbf_copy_reg``
 counts as a register of the parent, because each copy block is a module of
 its own in the split. Nets whose names contain ``rst`` or
-``reset`` are counted apart, because their trees are built like that of the
-clock. ``syn/fanout_summary.tcl`` then reads the file of every module of the
+``reset`` are counted apart, because each reset comes from one register of
+the reset synchronizer or the power manager and reaches every controlled
+register of its domain, so its timing is checked through its buffer trees
+rather than against the goal below. ``syn/fanout_summary.tcl`` then reads the file of every module of the
 split, writes all of them, largest first, to ``fanout.rpt``, and prints
 one line per module, largest first, then the number of modules above 64
 and the largest over all::
@@ -207,13 +209,38 @@ whole ``make synth`` cannot reach in the time at hand.
 Exceptions
 ----------
 
-The only exception is a false path through the reset nets: the ``rst`` port,
-the output of the reset synchronizer and the compute-domain and retained
-resets of the power manager (``u_aon/u_reset_sync/rst_out``,
-``u_aon/u_pmr/compute_rst``, ``u_aon/u_pmr/retained_rst``), and in the
-bottom-up runs every reset pin of a child instance. These nets span the whole cluster and reach tens of thousands of
-flip-flops, so their delay before placement says little even with buffer
-trees. Every other pin of every flip-flop, macro and clock gate is timed.
+No path is excluded from timing, and no script or constraint file sets a
+false path, multicycle path or disabled arc.
+
+Every reset inside the cluster is synchronous, so each reset net is an
+ordinary data input of the registers it clears and is timed as such, through
+the buffer trees of every module it crosses. This covers the output of the
+reset synchronizer, which clears the always-on slice and gates the handshakes
+at the cluster ports, and the compute-domain and retained resets of the power
+manager, which clear the compute domain and also act as data in the
+always-on slice: in the clock-gate ready logic, in the exchange forwarder's
+local side and in the port shims, where they reach ``rready`` and ``bready``
+at the ports. Both the assertion and the release of each reset are timed
+from the registers that drive it.
+
+The cluster reset input ``rst`` is asynchronous. Its only loads are the
+asynchronous set pins of the two flip-flops of the reset synchronizer, and
+their recovery and removal checks are timed against the input budgets of the
+port constraints like any input, which asks more than the synchronizer
+needs. OpenSTA does not time through an asynchronous set arc, so the
+immediate assertion of the synchronizer output, which is asynchronous by
+design, is not a timed path.
+
+Every timing script also reports the worst path that starts at the reset
+input or passes a reset pin of a child instance (``rst``, ``rst_in``,
+``rst_out``, ``compute_rst`` or ``retained_rst``), as one line that the
+targets print::
+
+    reset paths: worst slack <slack> ps from <startpoint> to <endpoint>
+
+The bottom-up runs of the full size write the line to ``model/<module>.rpt``.
+In a module below the top the ports have no delays, so the line covers only
+the resets that the module drives from its own registers.
 
 Limits
 ------
@@ -734,6 +761,52 @@ eight cores, which other builds kept at a load of 15 to 30 throughout, with
 every synthesis job at a lower scheduling priority. Run times are therefore
 several times those of an idle machine.
 
+Reset paths
+~~~~~~~~~~~
+
+The targets below were run after the reset nets became timed paths, on a
+machine that other builds kept at a load of 40 to 50. Every other figure of
+this chapter was measured while the reset nets were a false path.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Worst slack
+     - Worst reset path
+   * - ``make synth-unit-reduced SYN_UNIT=dbf_cluster_aon_p0``
+     - 737.1 ps, ``clk`` through the cluster clock gate to ``clk_compute``
+     - 1,235.1 ps, from the synchronizer output through the clamp of the
+       port handshakes to ``m0_axi_rready``
+   * - ``make synth-unit-reduced SYN_UNIT=dbf_cp_p0``
+     - 330.3 ps, from ``cfg_ring_size`` to the fetch stage's total of
+       reserved slots
+     - 1,294.5 ps, from ``rst`` to ``s_done_ready``
+   * - ``make synth-msa_pe``
+     - 1,057.0 ps, 9,278 cells
+     - not printed (run before the reset line was added)
+   * - ``make synth-msa_reducer``
+     - 686.6 ps, 21,044 cells
+     - not printed (run before the reset line was added)
+   * - ``make synth-msa_seq_reduced``
+     - 1,328.7 ps, 10,247 cells
+     - not printed (run before the reset line was added)
+   * - ``make synth-aut``
+     - 1,126.3 ps, 9,523 cells, from a read response input to a lane
+       result register
+     - not printed (run before the reset line was added)
+
+In the always-on slice the compute-domain reset leaves the power manager
+389.7 ps after the clock and the retained reset 363.3 ps after it, both
+inside the 500 ps that a unit run allows at its ``rst`` input, and the
+clamped handshakes at the ports settle by 764.9 ps. These three arrival
+times were read from the unit's netlists with the target's constraints in
+OpenSTA outside the make target. The paths of the compute-domain reset
+through the cluster and the compute domain into the units have been timed
+only as far as the unit runs below reach, because ``make
+synth-cluster-reduced`` needs about 18 GB and was not run, and ``make synth``
+has not been run since the change either.
+
 Reduced size
 ~~~~~~~~~~~~
 
@@ -825,10 +898,11 @@ head of an issue queue through the issue stage's select into the window.
 The issue stage is also where the full size fails (see below), with a
 window of 64 entries instead of 16.
 
-``make synth-unit-reduced`` was run only on the command processor
-(``SYN_UNIT=dbf_cp_p0``), after its issue stage got registered queue heads,
-and it meets 2.5 ns by 281.8 ps. The whole-cluster runs above were made
-before the registered queue heads.
+``make synth-unit-reduced`` was first run on the command processor
+(``SYN_UNIT=dbf_cp_p0``) after its issue stage got registered queue heads,
+and it met 2.5 ns by 281.8 ps with the reset input as a false path. Its run
+with the reset timed is listed under "Reset paths". The whole-cluster runs
+above were made before the registered queue heads.
 
 Full size
 ~~~~~~~~~

@@ -7,12 +7,6 @@ foreach netlist $::env(SYN_NETLIST) {
 link_design $::env(SYN_TOP)
 read_sdc $::env(SYN_DIR)/constraint.sdc
 
-# resets are not buffered before placement, so only data pins are timed
-set reset_ports [get_ports -quiet {rst rst_in}]
-if {[llength $reset_ports] > 0} {
-  set_false_path -from $reset_ports
-}
-
 # A path between two ports carries both port budgets of the constraints,
 # so the worst path of each kind is given apart.
 set registers [all_registers]
@@ -50,5 +44,6 @@ if {[info exists ::env(SYN_FOCUS)]} {
 }
 
 report_checks -path_delay max -from $registers -to $registers -format full_clock_expanded -digits 1
+source $::env(SYN_DIR)/report_resets.tcl
 report_worst_slack -max -digits 1
 report_tns -digits 1

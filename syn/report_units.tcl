@@ -7,13 +7,6 @@ foreach netlist $::env(SYN_NETLIST) {
 link_design $::env(SYN_TOP)
 read_sdc $::env(SYN_DIR)/constraint.sdc
 
-# the reset nets span the whole cluster, so their delay before placement
-# says little and only data pins are timed
-set_false_path -from [get_ports rst]
-# the exception is given on the hierarchical driver pins, because OpenSTA
-# does not carry a net name of the top level down to the leaf pins
-set_false_path -through [get_pins {u_aon/u_reset_sync/rst_out u_aon/u_pmr/compute_rst u_aon/u_pmr/retained_rst}]
-
 # leaf cells per unit, with the units of both power domains listed apart
 set total 0
 array set unit_cells {}
@@ -41,6 +34,7 @@ foreach unit [lsort [array names unit_cells]] {
 
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -format end -digits 1
 report_checks -path_delay max -format full_clock_expanded -digits 1
+source $::env(SYN_DIR)/report_resets.tcl
 report_worst_slack -max -digits 1
 report_tns -digits 1
 puts "cells: $total"

@@ -35,7 +35,7 @@ synth-block:
 		SYN_LIBS="$(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/*_RVT_SS_*.lib*) $(SYN_MACRO_LIBS)" \
 		sta -no_splash -exit syn/$(SYN_REPORT) > $(SYN_WORK)/timing.rpt 2>&1 \
 		|| (tail -n 40 $(SYN_WORK)/timing.rpt; exit 1)
-	@grep -E "^unit|^worst slack|^tns|^cells" $(SYN_WORK)/timing.rpt
+	@grep -E "^unit|^reset paths|^worst slack|^tns|^cells" $(SYN_WORK)/timing.rpt
 
 $(eval $(call syn_block,mont,dbf_mont_mul,rtl/common/common.f))
 $(eval $(call syn_block,barrett,dbf_barrett_mul_add,rtl/common/common.f))
@@ -98,7 +98,7 @@ synth-cluster-reduced: synth-netlists-reduced
 		SYN_LIBS="$(SYN_SPLIT_LIBS)" \
 		$(STA) -no_splash -exit syn/report_units.tcl > $(SYN_BUILD)/reduced/timing.rpt 2>&1 \
 		|| (tail -n 40 $(SYN_BUILD)/reduced/timing.rpt; exit 1)
-	@sed -n '/^unit/p;/^Endpoint/,/^$$/p;/^worst slack/p;/^tns/p;/^cells/p' \
+	@sed -n '/^unit/p;/^Endpoint/,/^$$/p;/^reset paths/p;/^worst slack/p;/^tns/p;/^cells/p' \
 		$(SYN_BUILD)/reduced/timing.rpt
 
 # One unit of the reduced cluster linked whole, with the port constraints
@@ -116,7 +116,7 @@ synth-unit-reduced: synth-split-reduced
 		SYN_LIBS="$(SYN_SPLIT_LIBS)" \
 		$(STA) -no_splash -exit syn/report_slack.tcl > $(SYN_BUILD)/reduced/$(SYN_UNIT).rpt 2>&1 \
 		|| (tail -n 40 $(SYN_BUILD)/reduced/$(SYN_UNIT).rpt; exit 1)
-	@sed -n '/^Startpoint/p;/^Endpoint/p;/^worst slack/p;/^tns/p' $(SYN_BUILD)/reduced/$(SYN_UNIT).rpt
+	@sed -n '/^Startpoint/p;/^Endpoint/p;/^reset paths/p;/^worst slack/p;/^tns/p' $(SYN_BUILD)/reduced/$(SYN_UNIT).rpt
 
 # the full size is timed bottom-up, each module once with its children
 # replaced by the timing models extracted from their own runs, or linked
@@ -330,7 +330,7 @@ synth-cp_issue: $(SYN_SPLIT_LIBS)
 		SYN_NETLIST="$(CURDIR)/syn/dbf_clock_gate.v $(CP_ISSUE_SYN)/net/dbf_cp_issue.v" \
 		$(STA) -no_splash -exit syn/report_paths.tcl > $(CP_ISSUE_SYN)/timing.rpt 2>&1 \
 		|| (tail -n 40 $(CP_ISSUE_SYN)/timing.rpt; exit 1)
-	@grep -E "^(register|input) to |^worst slack|^tns" $(CP_ISSUE_SYN)/timing.rpt
+	@grep -E "^(register|input) to |^reset paths|^worst slack|^tns" $(CP_ISSUE_SYN)/timing.rpt
 	@printf "cells %s\n" "$$(sed -nE 's/^ +([0-9]+) +[^ ]+ +cells$$/\1/p' $(CP_ISSUE_SYN)/net/dbf_cp_issue.stat)"
 
 # the whole command processor at full size, split at its own module
@@ -350,5 +350,5 @@ synth-cp: $(SYN_SPLIT_LIBS)
 		SYN_LIBS="$(SYN_SPLIT_LIBS)" \
 		$(STA) -no_splash -exit syn/report_paths.tcl > $(CP_SYN)/timing.rpt 2>&1 \
 		|| (tail -n 40 $(CP_SYN)/timing.rpt; exit 1)
-	@grep -E "^(register|input) to |^(into|out of) |^worst slack|^tns" $(CP_SYN)/timing.rpt
+	@grep -E "^(register|input) to |^(into|out of) |^reset paths|^worst slack|^tns" $(CP_SYN)/timing.rpt
 	SYN_SPLIT=$(CP_SYN) SYN_TOP=dbf_cp SYN_SUMMARY=cells $(STA) -no_splash -exit syn/summary.tcl

@@ -38,18 +38,10 @@ link_design $module
 # own registers only, because its port paths are timed in its parent
 if {$module eq "dbf_cluster"} {
   read_sdc $::env(SYN_DIR)/constraint.sdc
-  set_false_path -from [get_ports rst]
 } elseif {[llength [get_ports -quiet clk]] > 0} {
   create_clock -name core_clock -period 2500 [get_ports clk]
 } elseif {[llength [get_ports -quiet clk_compute]] > 0} {
   create_clock -name core_clock -period 2500 [get_ports clk_compute]
-}
-
-# the reset nets span the whole cluster, so their delay before placement
-# says little and only data pins are timed
-set reset_pins [get_pins -quiet {*/rst */compute_rst */retained_rst */rst_out}]
-if {[llength $reset_pins] > 0} {
-  set_false_path -through $reset_pins
 }
 
 set paths [open $out.paths w]
@@ -62,6 +54,7 @@ foreach path [find_timing_paths -path_delay max -group_path_count 10 \
 close $paths
 
 report_checks -path_delay max -format full_clock_expanded -digits 1
+source $::env(SYN_DIR)/report_resets.tcl
 report_worst_slack -max -digits 1
 report_tns -digits 1
 if {![info exists ::env(SYN_WRITE_MODEL)] || $::env(SYN_WRITE_MODEL)} {
