@@ -125,10 +125,10 @@ flip-flop has an inverted output), a child or macro input counts as one
 load and an output port as one. An output of a child ``dbf_copy_reg``
 counts as a register of the parent, because each copy block is a module of
 its own in the split. Nets whose names contain ``rst`` or
-``reset`` are counted apart, because each reset comes from one register of
-the reset synchronizer or the power manager and reaches every controlled
-register of its domain, so its timing is checked through its buffer trees
-rather than against the goal below. ``syn/fanout_summary.tcl`` then reads the file of every module of the
+``reset`` are counted apart, because a reset reaches every controlled
+register of its domain from the reset synchronizer or the power manager, so
+its timing is checked through its buffer trees rather than against the goal
+below. ``syn/fanout_summary.tcl`` then reads the file of every module of the
 split, writes all of them, largest first, to ``fanout.rpt``, and prints
 one line per module, largest first, then the number of modules above 64
 and the largest over all::
@@ -220,8 +220,10 @@ at the cluster ports, and the compute-domain and retained resets of the power
 manager, which clear the compute domain and also act as data in the
 always-on slice: in the clock-gate ready logic, in the exchange forwarder's
 local side and in the port shims, where they reach ``rready`` and ``bready``
-at the ports. Both the assertion and the release of each reset are timed
-from the registers that drive it.
+at the ports. Every change of a reset that follows a clock edge is timed
+from the registers that drive it, which covers the release of every reset
+and the assertion of the compute-domain reset by SOFT_RESET and at
+power-up.
 
 The cluster reset input ``rst`` is asynchronous. Its only loads are the
 asynchronous set pins of the two flip-flops of the reset synchronizer, and
@@ -231,8 +233,8 @@ needs. OpenSTA does not time through an asynchronous set arc, so the
 immediate assertion of the synchronizer output, which is asynchronous by
 design, is not a timed path.
 
-Every timing script also reports the worst path that starts at the reset
-input or passes a reset pin of a child instance (``rst``, ``rst_in``,
+The timing scripts of the targets above also report the worst path that
+starts at the reset input or passes a reset pin of a child instance (``rst``, ``rst_in``,
 ``rst_out``, ``compute_rst`` or ``retained_rst``), as one line that the
 targets print::
 
@@ -782,30 +784,31 @@ this chapter was measured while the reset nets were a false path.
      - 330.3 ps, from ``cfg_ring_size`` to the fetch stage's total of
        reserved slots
      - 1,294.5 ps, from ``rst`` to ``s_done_ready``
+   * - ``make synth-unit-reduced SYN_UNIT=dbf_tcu_p0``
+     - 1,261.3 ps, in the constant engine's multiplier
+     - 1,400.2 ps, from ``rst`` to ``s_mod_ready``
    * - ``make synth-msa_pe``
      - 1,057.0 ps, 9,278 cells
-     - not printed (run before the reset line was added)
+     - 1,889.4 ps, from ``rst`` to a stage valid
    * - ``make synth-msa_reducer``
      - 686.6 ps, 21,044 cells
-     - not printed (run before the reset line was added)
+     - 1,897.0 ps, from ``rst`` to a stage valid
    * - ``make synth-msa_seq_reduced``
      - 1,328.7 ps, 10,247 cells
-     - not printed (run before the reset line was added)
+     - 1,738.2 ps, from ``rst`` to a step copy
    * - ``make synth-aut``
      - 1,126.3 ps, 9,523 cells, from a read response input to a lane
        result register
-     - not printed (run before the reset line was added)
+     - 1,447.1 ps, from ``rst`` to the write queue's count
 
-In the always-on slice the compute-domain reset leaves the power manager
-389.7 ps after the clock and the retained reset 363.3 ps after it, both
-inside the 500 ps that a unit run allows at its ``rst`` input, and the
-clamped handshakes at the ports settle by 764.9 ps. These three arrival
-times were read from the unit's netlists with the target's constraints in
-OpenSTA outside the make target. The paths of the compute-domain reset
-through the cluster and the compute domain into the units have been timed
-only as far as the unit runs below reach, because ``make
-synth-cluster-reduced`` needs about 18 GB and was not run, and ``make synth``
-has not been run since the change either.
+A unit run takes its ``rst`` input at the 500 ps budget of the port
+constraints, so it times the reset tree inside the unit from that budget
+and the always-on slice's run times the same resets out to its ports. The
+path of the compute-domain reset from the power manager through the cluster
+and the compute domain into the units is timed as one only in the whole
+reduced cluster, and ``make synth-cluster-reduced``, which needs about
+18 GB, was not run because the shared machine never had that much free.
+``make synth`` has not been run since the change either.
 
 Reduced size
 ~~~~~~~~~~~~
