@@ -787,6 +787,18 @@ this chapter was measured while the reset nets were a false path.
    * - ``make synth-unit-reduced SYN_UNIT=dbf_tcu_p0``
      - 1,261.3 ps, in the constant engine's multiplier
      - 1,400.2 ps, from ``rst`` to ``s_mod_ready``
+   * - ``make synth-unit-reduced SYN_UNIT=dbf_xch_p0``
+     - 1,221.1 ps, from ``s_issue_instr`` to ``recv_number_step``
+     - 1,452.6 ps, from ``rst`` to ``s_local_tready``
+   * - ``make synth-unit-reduced SYN_UNIT=dbf_aut_p0``
+     - 1,341.4 ps, from a read response input to a lane result register
+     - 1,700.3 ps, from ``rst`` to the read enable of a write queue macro
+   * - ``make synth-unit-reduced SYN_UNIT=dbf_spm_p0``
+     - 473.9 ps, from ``s_wr_req_mask`` to ``s_wr_req_ready``
+     - 576.1 ps, from ``rst`` to ``s_wr_req_ready``
+   * - ``make synth-xch`` (full size)
+     - 1,247.2 ps, 123,997 cells
+     - 1,280.9 ps, from ``rst`` to ``s_local_tready``
    * - ``make synth-msa_pe``
      - 1,057.0 ps, 9,278 cells
      - 1,889.4 ps, from ``rst`` to a stage valid
@@ -801,8 +813,9 @@ this chapter was measured while the reset nets were a false path.
        result register
      - 1,447.1 ps, from ``rst`` to the write queue's count
 
-A unit run takes its ``rst`` input at the 500 ps budget of the port
-constraints, so it times the reset tree inside the unit from that budget
+The worst path of the scratchpad and its worst reset path both run from an
+input to an output and so carry both 500 ps port budgets. A unit run takes
+its ``rst`` input at the 500 ps budget of the port constraints, so it times the reset tree inside the unit from that budget
 and the always-on slice's run times the same resets out to its ports. The
 path of the compute-domain reset from the power manager through the cluster
 and the compute domain into the units is timed as one only in the whole

@@ -197,7 +197,7 @@ Targets marked long run outside CI (`make long` or their own name).
 | worst setup slack and cells, one Keccak stage of four rounds | 0 ps or more | 513.7 ps, 60,986 cells | `make synth-keccak_round` |
 | worst setup slack and cells, automorphism unit at the reduced size | 0 ps or more | 1,126.3 ps, 9,523 cells | `make synth-aut` |
 | worst setup slack and cells, one power-of-two lane | 0 ps or more | 513.7 ps, 67,513 cells | `make synth-p2u_lane` |
-| worst setup slack and cells, exchange unit at full size | 0 ps or more | 1,268 ps, 123,784 cells | `make synth-xch` |
+| worst setup slack and cells, exchange unit at full size | 0 ps or more | 1,247.2 ps, 123,997 cells | `make synth-xch` |
 | cells, whole cluster at the reduced size | none | 5,652,512 | `make synth-netlists-reduced` |
 | worst setup slack and total negative slack, whole cluster at the reduced size, linked, without buffer trees | 0 ps or more | -205.0 ps and -2,436.5 ps, missed (compute-domain reset net into the power manager's clock-gate ready logic) | `make synth-cluster-reduced` before the fan-out buffering |
 | worst setup slack and total negative slack, whole cluster at the reduced size, linked, with buffer trees | 0 ps or more | 171.8 ps and 0 (issue queue to the command window's ready bits), with the reset nets then a false path, not run since | `make synth-cluster-reduced` |
