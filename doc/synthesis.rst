@@ -823,6 +823,20 @@ reduced cluster, and ``make synth-cluster-reduced``, which needs about
 18 GB, was not run because the shared machine never had that much free.
 ``make synth`` has not been run since the change either.
 
+The blocks of ``make synth-mont``, ``make synth-butterfly``, ``make
+synth-barrett``, ``make synth-ewu_lane``, ``make synth-keccak_round`` and
+``make synth-p2u_lane`` have no reset input, so nothing that they time
+changed, and they were not run again. In the bottom-up runs below the top
+(``make synth-msa_array`` and the module runs of ``make synth-unit-full``
+and ``make synth``) a child's reset pin is driven from a register only in
+the always-on slice and in the power manager. Every other module passes its
+own ``rst`` port to its children, and that port has no delay in its run, so
+by the scripts and the RTL the figures of those runs would not change. This
+was reasoned, not run, and the full-size runs of the always-on slice and the
+power manager do change. ``make synth-msa_seq``, ``make
+synth-kxu_sampler`` and ``make synth-cp`` were not run again for lack of
+time.
+
 Reduced size
 ~~~~~~~~~~~~
 
