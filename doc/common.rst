@@ -354,8 +354,8 @@ Synthesis
 ``make synth-<name>`` synthesizes one block with the OpenROAD flow scripts
 for the ASAP7 platform (Yosys with the slang front end) and times the netlist
 with OpenSTA at the slow corner (RVT, SS). The clock is 2,500 ps. Inputs and
-outputs carry 500 ps of external delay, and ``rst`` is not timed because
-resets are buffered only at placement. ``make synth-block SYN_TOP=<module>
+outputs carry 500 ps of external delay, and ``rst`` is timed as data like
+every other input (doc/synthesis.rst, "Exceptions"). ``make synth-block SYN_TOP=<module>
 SYN_FILELIST=<lists>`` runs any other module. Placement and routing are not
 run by these targets, so wire delays are not included.
 
