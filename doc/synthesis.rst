@@ -917,7 +917,7 @@ compute-domain reset is the output of one ``OR3x1`` in the power manager's
 power controller, which drives the reset pins of every unit in the compute
 domain and took 1,790 ps. The path then runs through the clock-gate ready
 logic of the power manager, which uses the same reset as data, so the false
-path on ``u_pmr/compute_rst`` does not cover it. Its ten worst endpoints
+path that then lay on ``u_pmr/compute_rst`` did not cover it. Its ten worst endpoints
 are all ready and enable registers of that clock-gate block.
 
 With the buffer trees the reduced cluster meets 2,500 ps with no negative
