@@ -796,6 +796,9 @@ this chapter was measured while the reset nets were a false path.
    * - ``make synth-unit-reduced SYN_UNIT=dbf_spm_p0``
      - 473.9 ps, from ``s_wr_req_mask`` to ``s_wr_req_ready``
      - 576.1 ps, from ``rst`` to ``s_wr_req_ready``
+   * - ``make synth-unit-reduced SYN_UNIT=dbf_mem_p0``
+     - 1,088.3 ps, from the store path's head to a load entry's status
+     - 1,095.3 ps, from ``rst`` to the same load entry's status
    * - ``make synth-xch`` (full size)
      - 1,247.2 ps, 123,997 cells
      - 1,280.9 ps, from ``rst`` to ``s_local_tready``
