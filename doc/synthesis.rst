@@ -799,6 +799,9 @@ this chapter was measured while the reset nets were a false path.
    * - ``make synth-unit-reduced SYN_UNIT=dbf_mem_p0``
      - 1,088.3 ps, from the store path's head to a load entry's status
      - 1,095.3 ps, from ``rst`` to the same load entry's status
+   * - ``make synth-unit-reduced SYN_UNIT=dbf_kxu_p0``
+     - 1,027.3 ps, through the four rounds of a Keccak stage
+     - 1,815.2 ps, from ``rst`` to a pair-complete flag
    * - ``make synth-xch`` (full size)
      - 1,247.2 ps, 123,997 cells
      - 1,280.9 ps, from ``rst`` to ``s_local_tready``
