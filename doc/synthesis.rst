@@ -802,6 +802,25 @@ this chapter was measured while the reset nets were a false path.
    * - ``make synth-unit-reduced SYN_UNIT=dbf_kxu_p0``
      - 1,027.3 ps, through the four rounds of a Keccak stage
      - 1,815.2 ps, from ``rst`` to a pair-complete flag
+   * - ``make synth-unit-reduced SYN_UNIT=dbf_ewu_p0``
+     - 963.5 ps, inside a lane's product
+     - 1,587.9 ps, from ``rst`` to the result queue
+   * - ``make synth-unit-full SYN_UNIT=dbf_cluster_aon_p0`` (full size,
+       bottom-up)
+     - 1,469.3 ps in the always-on slice, 1,690.6 ps in the power manager,
+       1,702.6 ps in a port shim, 1,784.7 ps in the forwarder and 2,361.3 ps
+       in the reset synchronizer
+     - 1,469.3 ps, from the synchronizer output through the power manager to
+       the compute-domain reset of a port shim, and 2,161.9 ps in the power
+       manager, from its power controller's compute-domain reset to the
+       clock-gate block
+   * - ``make synth-cp_issue`` (full size)
+     - 444.9 ps through the port budgets, 1,254.1 ps between registers,
+       178,866 cells, as before
+     - 1,349.9 ps, from ``rst`` to ``s_done_ready``
+   * - ``make synth-msa_seq`` (full size)
+     - 1,338.4 ps, 117,167 cells
+     - 1,697.4 ps, from ``rst`` to a step copy
    * - ``make synth-xch`` (full size)
      - 1,247.2 ps, 123,997 cells
      - 1,280.9 ps, from ``rst`` to ``s_local_tready``
@@ -821,8 +840,9 @@ this chapter was measured while the reset nets were a false path.
 
 The worst path of the scratchpad and its worst reset path both run from an
 input to an output and so carry both 500 ps port budgets. A unit run takes
-its ``rst`` input at the 500 ps budget of the port constraints, so it times the reset tree inside the unit from that budget
-and the always-on slice's run times the same resets out to its ports. The
+its ``rst`` input at the 500 ps budget of the port constraints, so it times
+the reset tree inside the unit from that budget, and the always-on slice's
+run times the same resets out to its ports. The
 path of the compute-domain reset from the power manager through the cluster
 and the compute domain into the units is timed as one only in the whole
 reduced cluster, and ``make synth-cluster-reduced``, which needs about
@@ -838,8 +858,8 @@ and ``make synth``) a child's reset pin is driven from a register only in
 the always-on slice and in the power manager. Every other module passes its
 own ``rst`` port to its children, and that port has no delay in its run, so
 by the scripts and the RTL the figures of those runs would not change. This
-was reasoned, not run, and the full-size runs of the always-on slice and the
-power manager do change. ``make synth-msa_seq``, ``make
+was reasoned, not run. The full-size runs of the always-on slice and the
+power manager, which do change, were run again (table above). ``make
 synth-kxu_sampler`` and ``make synth-cp`` were not run again for lack of
 time.
 
