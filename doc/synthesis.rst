@@ -99,8 +99,8 @@ Clock nets and the nets of tie cells are left as they are, because the
 clock is ideal and layout places one tie cell per group of loads anyway. A
 net counts as a clock net when one of its loads is a clock pin (``clk``,
 ``clk_in``, ``CLK``, ``rclk`` or ``wclk``). Reset nets get trees like any
-other net, because every reset is synchronous and is timed as data (see
-"Exceptions").
+other net, because every reset behind the reset synchronizer is synchronous
+and is timed as data (see "Exceptions").
 
 The trees stand in for placement and are not a placed design. Loads are
 grouped in the order of their names, which keeps the bits and lanes of one
