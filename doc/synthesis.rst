@@ -805,6 +805,13 @@ this chapter was measured while the reset nets were a false path.
    * - ``make synth-unit-reduced SYN_UNIT=dbf_ewu_p0``
      - 963.5 ps, inside a lane's product
      - 1,587.9 ps, from ``rst`` to the result queue
+   * - ``make synth-unit-reduced SYN_UNIT=dbf_p2u_p0``
+     - 825.5 ps, from the setup stage's round register to its Montgomery
+       multiplier
+     - 1,587.9 ps, from ``rst`` to the result queue
+   * - ``make synth-unit-reduced SYN_UNIT=dbf_msa_p0``
+     - 1,005.0 ps, from a column chain register to an edge reducer
+     - 1,741.4 ps, from ``rst`` to a stream load register of the array
    * - ``make synth-unit-full SYN_UNIT=dbf_cluster_aon_p0`` (full size,
        bottom-up)
      - 1,469.3 ps in the always-on slice, 1,690.6 ps in the power manager,
