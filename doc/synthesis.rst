@@ -812,6 +812,9 @@ this chapter was measured while the reset nets were a false path.
    * - ``make synth-unit-reduced SYN_UNIT=dbf_msa_p0``
      - 1,005.0 ps, from a column chain register to an edge reducer
      - 1,741.4 ps, from ``rst`` to a stream load register of the array
+   * - ``make synth-unit-reduced SYN_UNIT=dbf_ntt_p0``
+     - 708.8 ps, from the twiddle tables' state to their multiplier
+     - 1,431.6 ps, from ``rst`` to a word of the twiddle tables
    * - ``make synth-unit-reduced SYN_UNIT=dbf_stream_switch_p0``
      - 1,266.9 ps, from ``chain_route_producer`` to ``route_overflow``
      - 1,834.4 ps, from ``rst`` to a route queue count
@@ -849,8 +852,8 @@ this chapter was measured while the reset nets were a false path.
      - 1,447.1 ps, from ``rst`` to the write queue's count
 
 The worst path of the scratchpad and its worst reset path both run from an
-input to an output and so carry both 500 ps port budgets. A unit run takes
-its ``rst`` input at the 500 ps budget of the port constraints, so it times
+input to an output and so carry both 500 ps port budgets. Every unit of the reduced compute domain has been run alone. A unit run
+takes its ``rst`` input at the 500 ps budget of the port constraints, so it times
 the reset tree inside the unit from that budget, and the always-on slice's
 run times the same resets out to its ports. The
 path of the compute-domain reset from the power manager through the cluster
