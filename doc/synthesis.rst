@@ -767,7 +767,7 @@ Reset paths
 ~~~~~~~~~~~
 
 The targets below were run after the reset nets became timed paths, on a
-machine that other builds kept at a load of 40 to 50. Every other figure of
+machine that other builds kept at a load of 15 to 50. Every other figure of
 this chapter was measured while the reset nets were a false path.
 
 .. list-table::
