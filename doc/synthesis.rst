@@ -834,6 +834,9 @@ this chapter was measured while the reset nets were a false path.
    * - ``make synth-msa_seq`` (full size)
      - 1,338.4 ps, 117,167 cells
      - 1,697.4 ps, from ``rst`` to a step copy
+   * - ``make synth-kxu_sampler`` (256 lanes)
+     - 1,095.7 ps, 225,855 cells, as before
+     - 1,904.8 ps, from ``rst`` to a stage valid
    * - ``make synth-xch`` (full size)
      - 1,247.2 ps, 123,997 cells
      - 1,280.9 ps, from ``rst`` to ``s_local_tready``
@@ -873,8 +876,7 @@ own ``rst`` port to its children, and that port has no delay in its run, so
 by the scripts and the RTL the figures of those runs would not change. This
 was reasoned, not run. The full-size runs of the always-on slice and the
 power manager, which do change, were run again (table above). ``make
-synth-kxu_sampler`` and ``make synth-cp`` were not run again for lack of
-time.
+synth-cp`` was not run again for lack of time.
 
 Reduced size
 ~~~~~~~~~~~~
