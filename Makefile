@@ -91,7 +91,11 @@ result-%:
 	@mkdir -p $(BUILD)/results
 	@begin=$$(date +%s); \
 	if timeout $(TEST_TIMEOUT) $(MAKE) -s test-$* >$(BUILD)/results/$*.log 2>&1; then \
-		verdict=pass; else verdict=fail; fi; \
+		verdict=pass; \
+	else \
+		status=$$?; verdict=fail; \
+		[ $$status -ne 124 ] || echo "time-out after $(TEST_TIMEOUT) s" >>$(BUILD)/results/$*.log; \
+	fi; \
 	echo $$(( $$(date +%s) - begin )) >$(BUILD)/results/$*.$$verdict
 
 # lint: every shipped build through Verilator and slang

@@ -3,8 +3,10 @@ Known issues
 
 This is the one list of failing tests, missed targets, features not yet
 built and weaknesses known from tests or analysis. Each line gives the
-reason. The test runner reads the names of known failing tests and surviving
-mutants from ``dv/known_failures.txt``, which must agree with this list.
+reason. Every failing test and surviving mutant row of this list also has a
+line in ``dv/known_failures.txt``, with the exact failure message that it is
+known by (Dibbler-FHE cluster verification plan, "Known failures"). CI
+excuses that message alone, so any other failure of the same test fails it.
 
 Failing tests
 -------------

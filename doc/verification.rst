@@ -1607,7 +1607,8 @@ hand.
      - the test passed and the row carries ``waived:`` with its reason
      - pass, for at most two rows of the table
    * - known survivors
-     - the test passed and ``dv/known_failures.txt`` lists ``mutant-ID``
+     - the row survived with the reason that ``dv/known_failures.txt`` lists
+       for ``mutant-ID`` (see "Known failures")
      - pass
    * - survived
      - the test passed, or the proof target failed, with neither of the above
@@ -2060,6 +2061,47 @@ builds, so their wall times are several times those of an idle machine.
 
 The full-size unit simulators built plain in 130 s (``aut_full``) to
 1,092 s (``ntt_full``) of wall time at that load.
+
+Known failures
+~~~~~~~~~~~~~~
+
+A test that fails for a known reason stays in the test target and is listed
+in ``dv/known_failures.txt`` and in the known issues. Each line of the file
+holds a test name, white space and a failure message, which is fixed text
+copied from the test's log (without the simulation time). A test can have
+several lines, one per message. Blank lines are ignored. A line with a name
+but no message cannot be checked, so ``scripts/run_tests.sh`` and
+``scripts/mutants.py`` report it with its line number and fail, and it
+excuses nothing.
+
+A failed test is excused only when every listed message of the test is in
+its log and every failure line of the log contains one of them. Otherwise
+the test fails the run, and its line names the failure lines that are not
+listed and the messages that were not seen. A failure line is a line that
+contains any of the following:
+
+* ``FAIL``, ``%Error``, ``%Fatal``, ``Assertion``, ``mismatch``,
+  ``watchdog``, ``Traceback`` or the ``***`` of make;
+* the word error or fatal, or a count above zero of errors, failures or
+  failed checks (``3 errors``, ``failed 2``, ``checks failed``);
+* ``timed out``, ``timeout with`` or ``time-out``. A test stopped by the
+  runner's limit of ``TEST_TIMEOUT`` seconds gets the line ``time-out
+  after TEST_TIMEOUT s``.
+
+The lines that end every failed run are not failure lines of their own:
+Verilator's ``Verilog $stop`` and ``Aborting...``, the ``Error`` line of
+make, and the top-level testbench's verdict (``test NAME FAILED``) and check
+count, because that testbench prints every failed check on a line of its
+own. The unit testbenches stop printing failed checks after ten or twenty,
+so their closing count is a failure line, and it is listed with its count
+(for example ``41986 checks, 319 errors``), which fixes how many checks
+may fail. A listed test that passes is counted as passed, and its line says
+that it is still listed.
+
+A mutant row is a known survivor only when its reason contains every message
+listed for ``mutant-ID``. A row whose test passed has the reason
+``test-NAME passed on the mutated copy``, and a row whose proof failed
+quotes the failure, so a line for one never excuses the other.
 
 Results
 -------

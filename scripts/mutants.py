@@ -269,7 +269,7 @@ def run_copy(row, work, output):
         return row, "timeout", "wall-clock time-out, not a kill"
     if test != 0:
         return row, "killed", failure_reason(output)
-    return row, "survived", ""
+    return row, "survived", f"test-{row['test']} passed on the mutated copy"
 
 
 # Under a calling make, this process holds one job slot and every further row
@@ -309,6 +309,28 @@ VERDICTS = [
     ("error", "could not run"),
 ]
 MAX_WAIVED = 2
+KNOWN = os.path.join(ROOT, "dv", "known_failures.txt")
+
+
+# Each line names a test or mutant row and, after white space, the message it
+# is known to fail or survive with. A line without a message cannot be
+# checked, so it excuses nothing and fails the run.
+def read_known():
+    known = {}
+    broken = []
+    if not os.path.exists(KNOWN):
+        return known, broken
+    with open(KNOWN) as handle:
+        for number, text in enumerate(handle, 1):
+            fields = text.strip().split(None, 1)
+            if not fields:
+                continue
+            if len(fields) < 2:
+                broken.append(f"{os.path.relpath(KNOWN, ROOT)}:{number}: {fields[0]} has no failure message")
+                continue
+            known.setdefault(fields[0], []).append(fields[1])
+    return known, broken
+
 
 
 def run(args):
@@ -347,20 +369,22 @@ def run(args):
     for thread in threads:
         thread.join()
 
-    known = set()
-    known_path = os.path.join(ROOT, "dv", "known_failures.txt")
-    if os.path.exists(known_path):
-        known = {line.strip() for line in open(known_path)}
+    known, broken = read_known()
     counts = {verdict: 0 for verdict, _ in VERDICTS}
     names = dict(VERDICTS)
     for row, verdict, note, wall in results:
-        # only a surviving row can be waived, and a failed proof is no waiver
+        # A surviving row is excused as known only when its reason holds
+        # every message listed for it, so a proof that failed in another way
+        # is still a survivor.
+        listed = known.get(f"mutant-{row['id']}", [])
         if verdict == "survived" and row["waiver"].startswith("waived:"):
             verdict = "waived"
-        elif verdict == "survived" and f"mutant-{row['id']}" in known:
+        elif verdict == "survived" and listed and all(message in note for message in listed):
             verdict = "known"
-        elif verdict != "survived" and f"mutant-{row['id']}" in known:
-            note = (note + ", still listed in dv/known_failures.txt").lstrip(", ")
+        elif listed:
+            note = (note + ", listed in dv/known_failures.txt with another message"
+                    if verdict == "survived" else
+                    note + ", still listed in dv/known_failures.txt").lstrip(", ")
         counts[verdict] += 1
         print(f"mutant {row['id']:>3} {row['unit']:<6} {row['file']}:{row['line']} "
               f"{names[verdict]} {wall:.0f} s {note}".rstrip())
@@ -374,6 +398,9 @@ def run(args):
     if len(waivers) > MAX_WAIVED:
         print(f"mutants: {len(waivers)} rows waived (rows {', '.join(waivers)}), "
               f"more than {MAX_WAIVED}")
+        status = 1
+    for line in broken:
+        print(f"mutants: {line}")
         status = 1
     failing = sum(counts[verdict] for verdict in ("survived", "gone", "no-build", "timeout", "error"))
     if failing:
