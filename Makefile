@@ -73,8 +73,8 @@ include $(wildcard dv/coverage/coverage.mk)
 # The tests whose simulator and run take longest start first, so that none of
 # them starts last. A test's simulator is a prerequisite of its result, so the
 # first full-size and reduced-size top-level tests start both top-level builds.
-TEST_FIRST := top_ntt_throughput top_keyexp top_size_change top_outstanding top_corner_moduli \
-	top_smoke spm_full cp_random_full ntt_full kxu_full xch_full ewu_full aut_full mem_full \
+TEST_FIRST := top_kxu_rate top_ntt_throughput top_keyexp top_size_change top_outstanding \
+	top_corner_moduli top_smoke spm_full cp_random_full ntt_full kxu_full xch_full ewu_full aut_full mem_full \
 	cp_random
 ordered = $(foreach name,$(TEST_FIRST),$(filter $(name),$(1))) $(filter-out $(TEST_FIRST),$(1))
 

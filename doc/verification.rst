@@ -2000,8 +2000,12 @@ The stages start in this order:
 Each test's simulator is a prerequisite of its result, so the test stage
 starts every simulator build at once and a test starts as soon as its own
 simulator is built. The tests start in the order of ``TEST_FIRST`` in the
-Makefile: the full-size two-cluster tests, one reduced-size two-cluster test
-(which starts the other top-level build), then the full-size unit tests.
+Makefile: the full-size two-cluster tests, longest first
+(``top_kxu_rate``), with one reduced-size two-cluster test among them (which
+starts the other top-level build), then the full-size unit tests. Every
+test that is not listed there starts after them, so a full-size
+two-cluster test left out of the list waits behind the reduced-size and unit
+tests that are ready when the full-size simulator is built.
 Each test line carries the wall time of its run, and the summary lists every
 simulator build with its Verilator wall time, longest first. Each stage
 prints a ``STAGE`` line with its wall time, its CPU time (user and system,
