@@ -2066,6 +2066,65 @@ builds, so their wall times are several times those of an idle machine.
 The full-size unit simulators built plain in 130 s (``aut_full``) to
 1,092 s (``ntt_full``) of wall time at that load.
 
+Build times on this tree
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The two top-level simulators and ``spm_full`` were built alone with
+``JOBS=2`` on the shared eight-core machine, whose load average rose from
+about 3 to between 25 and 57 during the top-level builds because other
+simulator builds ran beside them. The wall times are therefore several times
+those of an idle machine, and the CPU times (user and system) are the better
+guide. Neither top-level build was run to its end. The Verilator process of
+the full-size one was killed by the kernel's out-of-memory handler while the
+C++ compiled, because Verilator keeps its 5.9 GB while its make runs, and the
+rest of that compile and the reduced-size compile were stopped to free the
+machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - CPU time
+     - Wall time
+     - Load average
+   * - full size, Verilator conversion with ``-fno-gate`` (peak 5.9 GB)
+     - 540 s
+     - 740 s
+     - 3 to 28
+   * - full size, precompiled header of the slow code (290 MB); the one of
+       the fast code, built beside it, was stopped after as long unfinished
+     - about 860 s
+     - 63 min
+     - 25 to 57
+   * - reduced size instrumented, Verilator conversion
+     - 587 s
+     - 42 min
+     - 28 to 57
+   * - ``spm_full``, plain, whole build (55 s conversion, 186 s C++)
+     - 383 s
+     - 246 s
+     - 13 to 15
+
+The full-size conversion wrote 444 MB of C++ in 276 files. The class of
+``dbf_cluster``, which both clusters share, has a header of 17.5 MB (137,334
+lines), and 41,496 of its lines belong to the 256 scratchpad bank wrappers
+that Verilator inlines into it. The symbol table header adds 13.8 MB. No
+part of the generated C++ is compiled before both precompiled headers are
+built, so on an idle machine the full-size chain of the test stage takes at
+least the conversion, one header and the longest full-size test
+(``top_kxu_rate``, 601 s in the latest ``.ci/run``), about 2,000 s, before
+the compile of the generated C++ and the link. In ``spm_full`` Verilator
+keeps the bank wrapper as a class of its own, and a build with ``no_inline``
+on it gave the same 94.7 MB of C++, so the unit build shows nothing of what
+that setting would save at the top level.
+
+Verilator puts its generated files into as many compile units as ``JOBS``.
+At the reduced size, with two jobs, the unit that holds the six files of the
+testbench module's coroutines (45.9 MB in 20 files) was compiled at -O1,
+because ``dv/top/sim_compile.mk`` names the coroutine objects, which do not
+exist once the files are grouped. It had used 335 s of CPU time when it was
+stopped, against 243 s for the other unit (49.5 MB in 82 files).
+
 Known failures
 ~~~~~~~~~~~~~~
 

@@ -133,16 +133,15 @@ transition (doc/synthesis.rst).
 each stage's wall and CPU time and the wall time of every simulator build.
 The test stage starts every simulator build at once, the top-level ones
 first, and only the reduced-size simulators are instrumented for coverage.
-The latest `.ci/run` on this release, in a fresh clone with an empty HOME
-and compiler cache on eight cores, passed lint, elab, formal and all 90
-tests, but took 3,321 s, and its mutant stage failed: three element-wise
-rows ran into the wall-clock limit of 1,800 s, which covers the build of
-their simulator, a build that took 1,981 s in the test stage of the same
-run, and two coverage exclusions named moved lines.
-Both are corrected. The element-wise simulator now builds in about a minute
-of CPU time, the three rows are killed by their test, and `make coverage` on
-that run's data gives 99.81% of lines and 99.50% of branches. No whole `.ci/run` has
-passed on this tree (doc/verification.rst, "Results").
+A failed test fails CI unless dv/known_failures.txt lists it with the
+exact messages that it fails with, and any other failure of a listed test
+still fails CI (Dibbler-FHE cluster verification plan, "Known failures").
+The latest `.ci/run` on this tree took 2,536 s on eight cores, against the
+30 minutes aimed at. Every test passed, and the formal stage failed on one
+elaboration error that has been corrected since. By the build times
+measured alone, the longest chain of the run is the build of the full-size
+two-cluster simulator and the longest test on it (Known issues, "Missed or
+unmeasured targets").
 
 ## Measured results
 
