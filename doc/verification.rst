@@ -1819,9 +1819,11 @@ latch check.
 Build cost
 ----------
 
-Verilator groups the generated C++ of each top-level simulator into as many
-compile units as there are build jobs, so ``top.mk`` passes the machine's
-core count. Under a calling make, Verilator leaves out its own ``-j`` and its
+Verilator groups the generated C++ of the full-size top-level simulator into
+as many compile units as there are build jobs, so ``top.mk`` passes the
+machine's core count. The reduced-size one is converted with
+``--output-groups 0`` and compiled file by file (see "Build times on this
+tree"). Under a calling make, Verilator leaves out its own ``-j`` and its
 C++ build takes job slots from the caller's jobserver, so every simulator
 build of the test stage shares the one budget of ``JOBS`` slots.
 
@@ -2118,12 +2120,24 @@ keeps the bank wrapper as a class of its own, and a build with ``no_inline``
 on it gave the same 94.7 MB of C++, so the unit build shows nothing of what
 that setting would save at the top level.
 
+The headers that make up the precompiled header were also read alone by
+gcc with ``-fsyntax-only`` at a load average of about 14. All of them
+together took 154 s of CPU time, ``dbf_cluster``'s header alone 48 s, and
+the root and testbench headers about 1 s each. Reading the headers, as far
+as ``-fsyntax-only`` reads them, therefore takes less than a fifth of the
+time of the precompiled header.
+
 Verilator puts its generated files into as many compile units as ``JOBS``.
 At the reduced size, with two jobs, the unit that holds the six files of the
 testbench module's coroutines (45.9 MB in 20 files) was compiled at -O1,
 because ``dv/top/sim_compile.mk`` names the coroutine objects, which do not
 exist once the files are grouped. It had used 335 s of CPU time when it was
-stopped, against 243 s for the other unit (49.5 MB in 82 files).
+stopped, against 243 s for the other unit (49.5 MB in 82 files). The
+reduced-size simulator is therefore converted with ``--output-groups 0``.
+The same four lines of ``dv/top/sim_compile.mk`` were tried on a small
+design converted that way with two jobs, and the named objects were then
+compiled with the flags and precompiled header of the slow code. The
+reduced-size top-level simulator has not been built with the setting.
 
 Known failures
 ~~~~~~~~~~~~~~

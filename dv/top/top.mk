@@ -43,7 +43,13 @@ endef
 # time on this design. Verilator warns that this can upset its ordering, and
 # the reduced-size top-level tests pass with the same setting.
 TB_TOP_FULL_CONVERT := -fno-gate
-$(eval $(call tb_top_build,reduced,$(RTL_REDUCED_PARAMS),-j $(JOBS),VERILATOR_SIM))
+
+# The reduced-size files are compiled one by one. Verilator would otherwise
+# group them into one compile unit per job, and the testbench coroutines that
+# dv/top/sim_compile.mk keeps unoptimized would be compiled at -O1 in a group.
+TB_TOP_REDUCED_CONVERT := --output-groups 0
+
+$(eval $(call tb_top_build,reduced,$(RTL_REDUCED_PARAMS),-j $(JOBS) $(TB_TOP_REDUCED_CONVERT),VERILATOR_SIM))
 $(eval $(call tb_top_build,full,$(RTL_FULL_PARAMS),-O1 -CFLAGS -O0 $(TB_TOP_FULL_CONVERT) -j $(JOBS),VERILATOR_SIM_PLAIN))
 
 # test name, size, test argument, seed, extra arguments
