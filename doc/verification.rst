@@ -2158,12 +2158,14 @@ listed and the messages that were not seen. A failure line is a line that
 contains any of the following:
 
 * ``FAIL``, ``%Error``, ``%Fatal``, ``Assertion``, ``mismatch``,
-  ``watchdog``, ``Traceback`` or the ``***`` of make;
-* the word error or fatal, or a count above zero of errors, failures or
-  failed checks (``3 errors``, ``failed 2``, ``checks failed``);
-* ``timed out``, ``timeout with`` or ``time-out``. A test stopped by the
-  runner's limit of ``TEST_TIMEOUT`` seconds gets the line ``time-out
-  after TEST_TIMEOUT s``.
+  ``watchdog``, ``Traceback`` or the ``***`` of make
+* the word error or fatal
+* a count above zero of errors, failures or failed checks (``3 errors``,
+  ``failed 2``, ``checks failed``, ``too many failures``)
+* ``timed out``, ``timeout with`` or ``time-out``
+
+A test stopped by the runner's limit of ``TEST_TIMEOUT`` seconds gets the
+line ``time-out after TEST_TIMEOUT s`` in its log.
 
 The lines that end every failed run are not failure lines of their own:
 Verilator's ``Verilog $stop`` and ``Aborting...``, the ``Error`` line of
