@@ -1607,7 +1607,8 @@ hand.
      - the test passed and the row carries ``waived:`` with its reason
      - pass, for at most two rows of the table
    * - known survivors
-     - the test passed and ``dv/known_failures.txt`` lists ``mutant-ID``
+     - the row survived with the reason that ``dv/known_failures.txt`` lists
+       for ``mutant-ID`` (see "Known failures")
      - pass
    * - survived
      - the test passed, or the proof target failed, with neither of the above
@@ -1818,9 +1819,11 @@ latch check.
 Build cost
 ----------
 
-Verilator groups the generated C++ of each top-level simulator into as many
-compile units as there are build jobs, so ``top.mk`` passes the machine's
-core count. Under a calling make, Verilator leaves out its own ``-j`` and its
+Verilator groups the generated C++ of the full-size top-level simulator into
+as many compile units as there are build jobs, so ``top.mk`` passes the
+machine's core count. The reduced-size one is converted with
+``--output-groups 0`` and compiled file by file (see "Build times on this
+tree"). Under a calling make, Verilator leaves out its own ``-j`` and its
 C++ build takes job slots from the caller's jobserver, so every simulator
 build of the test stage shares the one budget of ``JOBS`` slots.
 
@@ -1999,8 +2002,12 @@ The stages start in this order:
 Each test's simulator is a prerequisite of its result, so the test stage
 starts every simulator build at once and a test starts as soon as its own
 simulator is built. The tests start in the order of ``TEST_FIRST`` in the
-Makefile: the full-size two-cluster tests, one reduced-size two-cluster test
-(which starts the other top-level build), then the full-size unit tests.
+Makefile: the full-size two-cluster tests, longest first
+(``top_kxu_rate``), with one reduced-size two-cluster test among them (which
+starts the other top-level build), then the full-size unit tests. Every
+test that is not listed there starts after them, so a full-size
+two-cluster test left out of the list waits behind the reduced-size and unit
+tests that are ready when the full-size simulator is built.
 Each test line carries the wall time of its run, and the summary lists every
 simulator build with its Verilator wall time, longest first. Each stage
 prints a ``STAGE`` line with its wall time, its CPU time (user and system,
@@ -2060,6 +2067,120 @@ builds, so their wall times are several times those of an idle machine.
 
 The full-size unit simulators built plain in 130 s (``aut_full``) to
 1,092 s (``ntt_full``) of wall time at that load.
+
+Build times on this tree
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The two top-level simulators and ``spm_full`` were built alone with
+``JOBS=2`` on the shared eight-core machine, whose load average rose from
+about 3 to between 25 and 57 during the top-level builds because other
+simulator builds ran beside them. The wall times are therefore several times
+those of an idle machine, and the CPU times (user and system) are the better
+guide. Neither top-level build was run to its end. The Verilator process of
+the full-size one was killed by the kernel's out-of-memory handler while the
+C++ compiled, because Verilator keeps its 5.9 GB while its make runs, and the
+rest of that compile and the reduced-size compile were stopped to free the
+machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - CPU time
+     - Wall time
+     - Load average
+   * - full size, Verilator conversion with ``-fno-gate`` (peak 5.9 GB)
+     - 540 s
+     - 740 s
+     - 3 to 28
+   * - full size, precompiled header of the slow code (290 MB); the one of
+       the fast code, built beside it, was stopped after as long unfinished
+     - about 860 s
+     - 63 min
+     - 25 to 57
+   * - reduced size instrumented, Verilator conversion
+     - 587 s
+     - 42 min
+     - 28 to 57
+   * - ``spm_full``, plain, whole build (55 s conversion, 186 s C++)
+     - 383 s
+     - 246 s
+     - 13 to 15
+
+The full-size conversion wrote 444 MB of C++ in 276 files. The class of
+``dbf_cluster``, which both clusters share, has a header of 17.5 MB (137,334
+lines), and 41,496 of its lines belong to the 256 scratchpad bank wrappers
+that Verilator inlines into it. The symbol table header adds 13.8 MB. No
+part of the generated C++ is compiled before both precompiled headers are
+built, so on an idle machine the full-size chain of the test stage takes at
+least the conversion, one header and the longest full-size test
+(``top_kxu_rate``, 601 s in the latest ``.ci/run``), about 2,000 s, before
+the compile of the generated C++ and the link. In ``spm_full`` Verilator
+keeps the bank wrapper as a class of its own, and a build with ``no_inline``
+on it gave the same 94.7 MB of C++, so the unit build shows nothing of what
+that setting would save at the top level.
+
+The headers that make up the precompiled header were also read alone by
+gcc with ``-fsyntax-only`` at a load average of about 14. All of them
+together took 154 s of CPU time, ``dbf_cluster``'s header alone 48 s, and
+the root and testbench headers about 1 s each. Reading the headers, as far
+as ``-fsyntax-only`` reads them, therefore takes less than a fifth of the
+time of the precompiled header.
+
+Verilator puts its generated files into as many compile units as ``JOBS``.
+At the reduced size, with two jobs, the unit that holds the six files of the
+testbench module's coroutines (45.9 MB in 20 files) was compiled at -O1,
+because ``dv/top/sim_compile.mk`` names the coroutine objects, which do not
+exist once the files are grouped. It had used 335 s of CPU time when it was
+stopped, against 243 s for the other unit (49.5 MB in 82 files). The
+reduced-size simulator is therefore converted with ``--output-groups 0``.
+The same four lines of ``dv/top/sim_compile.mk`` were tried on a small
+design converted that way with two jobs, and the named objects were then
+compiled with the flags and precompiled header of the slow code. The
+reduced-size top-level simulator has not been built with the setting.
+
+Known failures
+~~~~~~~~~~~~~~
+
+A test that fails for a known reason stays in the test target and is listed
+in ``dv/known_failures.txt`` and in the known issues. Each line of the file
+holds a test name, white space and a failure message, which is fixed text
+copied from the test's log (without the simulation time). A test can have
+several lines, one per message. Blank lines are ignored. A line with a name
+but no message cannot be checked, so ``scripts/run_tests.sh`` and
+``scripts/mutants.py`` report it with its line number and fail, and it
+excuses nothing.
+
+A failed test is excused only when every listed message of the test is in
+its log and every failure line of the log contains one of them. Otherwise
+the test fails the run, and its line names the failure lines that are not
+listed and the messages that were not seen. A failure line is a line that
+contains any of the following:
+
+* ``FAIL``, ``%Error``, ``%Fatal``, ``Assertion``, ``mismatch``,
+  ``watchdog``, ``Traceback`` or the ``***`` of make
+* the word error or fatal
+* a count above zero of errors, failures or failed checks (``3 errors``,
+  ``failed 2``, ``checks failed``, ``too many failures``)
+* ``timed out``, ``timeout with`` or ``time-out``
+
+A test stopped by the runner's limit of ``TEST_TIMEOUT`` seconds gets the
+line ``time-out after TEST_TIMEOUT s`` in its log.
+
+The lines that end every failed run are not failure lines of their own:
+Verilator's ``Verilog $stop`` and ``Aborting...``, the ``Error`` line of
+make, and the top-level testbench's verdict (``test NAME FAILED``) and check
+count, because that testbench prints every failed check on a line of its
+own. The unit testbenches stop printing failed checks after ten or twenty,
+so their closing count is a failure line, and it is listed with its count
+(for example ``41986 checks, 319 errors``), which fixes how many checks
+may fail. A listed test that passes is counted as passed, and its line says
+that it is still listed.
+
+A mutant row is a known survivor only when its reason contains every message
+listed for ``mutant-ID``. A row whose test passed has the reason
+``test-NAME passed on the mutated copy``, and a row whose proof failed
+quotes the failure, so a line for one never excuses the other.
 
 Results
 -------
