@@ -179,11 +179,18 @@ lanes, its time is hidden whenever the instruction before is long enough.
    * - P2RECOVER with ``m >= 2`` and a new prime set
      - 441
 
-The element sequencer in ``dbf_p2u_reader`` then walks the instruction,
-looking up the table entry it names. P2LIFT reads source row
-``r`` once for every limb ``i``, limb after limb, so each read is one beat.
-P2RECOVER reads row ``r`` of each of its ``m`` limbs in turn, and the ``m``
-words form one beat. A chained P2RECOVER takes its beats from ``s_chain_*``
+The element sequencer in ``dbf_p2u_reader`` then walks the rows of the
+instruction in ascending order, looking up the table entry it names. P2LIFT
+reads each source row once, and the beat fires into the lanes once for every
+limb, so row ``r`` of limbs 0 to ``m - 1`` leaves the lanes in ``m``
+consecutive cycles. P2RECOVER reads row ``r`` of each of its ``m`` limbs in
+turn, and the ``m`` words form one beat. No source row is read twice, and a
+destination row is written only after the reads of its own beat, so a
+destination that coincides with a source limb gets the outcome of reading
+every source word before writing any, whatever the grant timing. This covers
+P2LIFT with SRC0 at DST0 or at any of its other limbs, and P2RECOVER with DST0
+at any of its source limbs. A destination that overlaps a source at any other
+offset is undefined. A chained P2RECOVER takes its beats from ``s_chain_*``
 instead, only while no read of an earlier instruction is in flight. Read data
 and chained rows share one 11-row operand queue. The sequencer issues a read
 through ``dbf_row_reader`` or takes a chained row only while the queue has a
@@ -310,8 +317,10 @@ it.
 Verification
 ------------
 
-``test-p2u_reduced`` (16 lanes, 256-row banks, seeds 1 to 3) runs
-``dv/unit/p2u/tb_p2u.sv`` with a behavioral scratchpad of fixed read latency
+``test-p2u_reduced`` (16 lanes, 256-row banks, seeds 1 to 3) and
+``test-p2u_full`` (256 lanes, 32,768-row banks, seed 1, with 24 random
+instructions in place of 120) run ``dv/unit/p2u/tb_p2u.sv`` with a
+behavioral scratchpad of fixed read latency
 and random read and write grants, a random chained producer and consumer,
 random done back-pressure and a modulus table of 64 primes (786,433,
 1,179,649, 65,537, ``2^31 - 1`` and random primes from ``2^16`` to ``2^31``).
@@ -328,6 +337,11 @@ reported before its last row has been taken at ``m_chain_*``.
 
    * - Phase
      - Checks
+   * - in place
+     - P2LIFT with SRC0 at each of its destination limbs and P2RECOVER with
+       DST0 at each of its source limbs, beta 15 and 31 (``m`` = 2 and 3) at
+       every log2 N of the build, on three primes between ``2^30`` and
+       ``2^31``, at 100% and 35% grant and handshake rates
    * - directed
      - beta = 0, 1, 30 and 31 at every log2 N of the build, both opcodes
    * - round trip
@@ -352,20 +366,27 @@ reported before its last row has been taken at ``m_chain_*``.
      - back-to-back lifts at full grant rate, and the set-up time of a
        recovery onto new and repeated primes
 
+The plusarg ``+in_place_only`` runs the in-place phase alone and ends the
+test after it.
+
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - Target
      - Reduced size
+     - Full size
    * - words written per cycle, back-to-back P2LIFT
      - ``L``
      - 16.0
+     - 256.0
    * - cycles from issue to first read, P2RECOVER with ``m = 3``, new primes
      - 
      - 441
+     - 441
    * - cycles from issue to first read, P2RECOVER with ``m = 3``, same primes
      - 
+     - 21
      - 21
 
 The checker ``dbf_p2u_sva`` (``dv/checkers/dbf_p2u_sva.sv``) is bound in the
@@ -375,8 +396,9 @@ word of an instruction that ran is below its prime (P2LIFT) or below
 taken, that read data arrives exactly for a granted read, never in the same
 cycle as a chained row, and always finds room, that the lanes and the set-up
 multiplier are idle while the unit holds no instruction, that no chained row
-is offered while the unit holds no instruction, and that no issue or
-chained row is taken in reset or in the cycle after it. It also checks that a
+is offered while the unit holds no instruction, that no issue or
+chained row is taken in reset or in the cycle after it, and that no row is
+written while a read of it by the same instruction is still to be granted. It also checks that a
 row leaving the lanes always finds room in the result queue, and that every
 copy of the operand queue select equals ``s_rd_rsp_valid``. The lane copies,
 the two queues and the chain skid buffer are checked by the checkers of

@@ -566,7 +566,14 @@ program and different data.
        loads and stores run at 30 to 40% memory readiness; pairs at beta 0 and
        on two scratch primes failing as CHAIN and CHAIN_PARTNER; SOFT_RESET
        while 16 lifts run, a doorbell held to the end of the reset, and lifts
-       after it
+       after it; P2LIFT with SRC0 at DST0 and at its last limb and P2RECOVER
+       with DST0 at SRC0, at beta 15 (log2 N of 5) and 31 (log2 N of 8), then
+       the recovery of the first lift over its own first limb
+   * - ``top_p2u_in_place``
+     - full (long)
+     - the in-place cases of ``top_p2u`` at log2 N of 13, beta 15 and 31 (two
+       and three scratch primes between 2^30 and 2^31), where a limb of 32
+       rows is longer than the lane pipeline; written and not yet run
    * - ``top_random_chains1``, ``top_random_chains2``
      - reduced
      - 200 random steps on seeds 51 and 52 over four rings and three moduli
@@ -846,6 +853,9 @@ Cover points
    * - beta of 0, 1, 30 and 31, one and three scratch primes, both power-of-two
        chain paths, BETA_RANGE and CHAIN at beta 0
      - ``top_p2u``
+   * - power-of-two destinations over a source limb on two and three scratch
+       primes, at both sizes
+     - ``top_p2u``, ``p2u_reduced``, ``p2u_full``
    * - the five kinds of chain path mixed with SLVERR on loads, DECERR on
        stores and POISONED readers
      - ``top_random_chains1``, ``top_random_chains2``

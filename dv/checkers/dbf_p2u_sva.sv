@@ -1,6 +1,8 @@
 module dbf_p2u_sva #(
     parameter int LANES = 256,
     parameter int ROW_W = 15,
+    parameter int LOG_L = $clog2(LANES),
+    parameter int SHIFT_W = $clog2(LOG_L + 1),
     parameter int DATA_W = 32 * LANES
 ) (
     input logic                         clk,
@@ -37,8 +39,33 @@ module dbf_p2u_sva #(
     input logic                         lane_enable,
     input logic                         setup_idle,
     input logic                         push,
-    input logic                         push_ready
+    input logic                         push_ready,
+    input logic [            ROW_W-1:0] write_source,
+    input logic                         write_reads,
+    input logic                         write_recover,
+    input logic [                  1:0] write_m,
+    input logic [          SHIFT_W-1:0] write_shift,
+    input logic                         write_sequencing,
+    input logic [            LOG_L-1:0] sequencer_row,
+    input logic [                  1:0] sequencer_slot,
+    input logic                         write_read_held
 );
+
+  // a read of the written row by the same instruction that the scratchpad has
+  // not granted, either held at the port or not yet issued by the sequencer
+  function automatic bit read_pending(logic [ROW_W-1:0] row, logic [ROW_W-1:0] source,
+                                      logic reads, logic recover, logic [1:0] m,
+                                      logic [SHIFT_W-1:0] shift, logic sequencing,
+                                      logic [LOG_L-1:0] next_row, logic [1:0] next_slot,
+                                      logic held, logic [ROW_W-1:0] held_row);
+    logic [ROW_W-1:0] offset = row - source;
+    logic [ROW_W-1:0] limb = offset >> shift;
+    logic [ROW_W-1:0] element = offset & ((ROW_W'(1) << shift) - 1'b1);
+    if (!reads || limb >= ROW_W'(recover ? m : 2'd1)) return 0;
+    if (held && held_row == row) return 1;
+    if (!sequencing) return 0;
+    return element > ROW_W'(next_row) || (element == ROW_W'(next_row) && limb >= ROW_W'(next_slot));
+  endfunction
 
   function automatic bit all_below(logic [DATA_W-1:0] data, logic [32:0] bound);
     for (int b = 0; b < LANES; b++) if ({1'b0, data[32*b+:32]} >= bound) return 0;
@@ -100,6 +127,22 @@ module dbf_p2u_sva #(
   a_push_room :
   assert property (@(posedge clk) disable iff (rst) push |-> push_ready);
 
+  // every source row is read before the instruction writes over it
+  a_write_after_read :
+  assert property (@(posedge clk) disable iff (rst) m_wr_req_valid |-> !read_pending(
+      m_wr_req_row,
+      write_source,
+      write_reads,
+      write_recover,
+      write_m,
+      write_shift,
+      write_sequencing,
+      sequencer_row,
+      sequencer_slot,
+      write_read_held,
+      m_rd_req_row
+  ));
+
   // no chained row is left behind once every instruction is reported
   a_chain_empty :
   assert property (@(posedge clk) disable iff (rst) unit_idle |-> !m_chain_valid);
@@ -113,6 +156,8 @@ endmodule
 bind dbf_p2u dbf_p2u_sva #(
     .LANES(LANES),
     .ROW_W(ROW_W),
+    .LOG_L(LOG_L),
+    .SHIFT_W(SHIFT_W),
     .DATA_W(DATA_W)
 ) u_p2u_sva (
     .clk(clk),
@@ -150,5 +195,14 @@ bind dbf_p2u dbf_p2u_sva #(
     .lane_enable(pipe_enable),
     .setup_idle(setup_idle),
     .push(u_writer.push_reg),
-    .push_ready(u_writer.out_in_ready)
+    .push_ready(u_writer.out_in_ready),
+    .write_source(entry_src_row[out_id]),
+    .write_reads(!entry_chain_in[out_id]),
+    .write_recover(entry_recover[out_id]),
+    .write_m(entry_m[out_id]),
+    .write_shift(entry_row_shift[out_id]),
+    .write_sequencing(entry_read_todo_reg[read_id] && read_id == out_id),
+    .sequencer_row(u_reader.read_row_reg),
+    .sequencer_slot(u_reader.read_slot_reg),
+    .write_read_held(m_rd_req_valid && u_reader.u_row_reader.request_tag_reg[ROW_TAG_W-1-:ID_W] == out_id)
 );

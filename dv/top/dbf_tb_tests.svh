@@ -1043,6 +1043,7 @@
       "matmul_util": test_matmul_util(c);
       "bconv_util": test_bconv_util(c);
       "p2u": test_p2u(c);
+      "p2u_in_place": test_p2u_in_place(c);
       "random_chains1", "random_chains2": test_random_chains(c, 200);
       "chain_contention": test_chain_contention(c);
       "keyswitch": test_keyswitch(c);

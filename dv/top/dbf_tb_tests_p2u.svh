@@ -52,6 +52,48 @@
     finish_phase(c, checked, sizes, $sformatf("lift and recovery at beta %0d and 2^%0d", beta, logn));
   endtask
 
+  // lifts over their own source or with the source in their last limb, then
+  // recoveries over their first limb, the last one giving back the first source
+  task automatic p2u_in_place(int c, int ring, int logn, int beta);
+    int span = buffers_of(logn);
+    int m = scratch_primes(beta, logn);
+    int over = 0;
+    int under = 3 * span;
+    int residues = 6 * span;
+    int checked[$];
+    int sizes[$];
+    string what = $sformatf("in place at beta %0d and 2^%0d", beta, logn);
+    load_power_of_two(c, ring, over, logn, beta);
+    load_power_of_two(c, ring, under + (m - 1) * span, logn, beta);
+    for (int i = 0; i < m; i++) load_random(c, ring, residues + i * span, logn, i, 0);
+    host[c].post(ring, make_instr(`DBF_OP_P2LIFT, .logn(logn), .src0(over), .dst0(over), .imm(beta)));
+    host[c].post(ring, make_instr(`DBF_OP_P2LIFT, .logn(logn), .src0(under + (m - 1) * span), .dst0(under),
+                                  .imm(beta)));
+    host[c].post(ring, make_instr(`DBF_OP_P2RECOVER, .logn(logn), .src0(residues), .dst0(residues),
+                                  .imm(beta)));
+    host[c].doorbell(ring);
+    for (int i = 0; i < m; i++) begin
+      checked.push_back(over + i * span);
+      checked.push_back(under + i * span);
+      checked.push_back(residues + i * span);
+    end
+    foreach (checked[i]) sizes.push_back(logn);
+    finish_phase(c, checked, sizes, what);
+
+    host[c].post(ring, make_instr(`DBF_OP_P2RECOVER, .logn(logn), .src0(over), .dst0(over), .imm(beta)));
+    host[c].doorbell(ring);
+    finish_phase(c, checked, sizes, $sformatf("%s, recovered", what));
+  endtask
+
+  // the in-place cases at the smallest size on two and three scratch primes
+  task automatic test_p2u_in_place(int c);
+    host[c].setup();
+    load_scratch_moduli(c, 0, 3);
+    p2u_in_place(c, 1, LOGN_MIN, 15);
+    p2u_in_place(c, 2, LOGN_MIN, 31);
+    expect_all_ok(c);
+  endtask
+
   // a product of two power-of-two limbs through lift, NTT, MUL, INTT and recovery
   task automatic p2u_product(int c, int ring, int logn, int beta);
     int span = buffers_of(logn);
@@ -171,6 +213,8 @@
     host[c].setup();
     load_scratch_moduli(c, 0, 3);
     foreach (sizes[s]) foreach (betas[b]) p2u_lift_recover(c, (s + b) % 4, sizes[s], betas[b]);
+    p2u_in_place(c, 1, LOGN_MIN, 15);
+    p2u_in_place(c, 2, LOGN_MAX, 31);
     p2u_product(c, 1, LOGN_MIN, 31);
     p2u_product(c, 2, LOGN_MAX, 30);
     p2u_product(c, 3, LOGN_MAX, 1);

@@ -367,24 +367,41 @@ module dbf_p2u #(
       .direct_push(direct_push)
   );
 
-  // beat assembly and fire
+  // beat assembly and fire, a lift beat once for each of its limbs
   wire advance;
   reg beat_complete_reg;
-  reg [ROW_TAG_W-1:0] beat_tag_reg;
+  reg [ID_W-1:0] beat_id_reg;
+  reg [1:0] beat_limb_reg;
+  reg [1:0] beat_last_limb_reg;
+  reg [LOG_L-1:0] beat_row_reg;
+  reg beat_final_reg;
 
   wire [1:0] operand_slot = operand_tag[ELEMENT_W-1-:2];
   wire operand_last_slot = operand_tag[ELEMENT_W-3];
+  wire beat_repeat = (beat_limb_reg != beat_last_limb_reg);
   wire fire = beat_complete_reg && advance;
-  assign operand_pop = operand_valid && (!beat_complete_reg || fire);
+  wire fire_last = fire && !beat_repeat;
+  assign operand_pop = operand_valid && (!beat_complete_reg || fire_last);
   wire [2:0] load_slot = operand_pop ? (3'b001 << operand_slot) : 3'b000;
+  wire [ROW_TAG_W-1:0] beat_tag = {
+    beat_id_reg, beat_limb_reg, beat_row_reg, beat_final_reg && !beat_repeat
+  };
 
   always @(posedge clk) begin
     if (rst) begin
       beat_complete_reg <= 1'b0;
     end else if (operand_pop && operand_last_slot) begin
       beat_complete_reg <= 1'b1;
-    end else if (fire) begin
+    end else if (fire_last) begin
       beat_complete_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (operand_pop && operand_last_slot) begin
+      beat_limb_reg <= 2'd0;
+    end else if (fire && beat_repeat) begin
+      beat_limb_reg <= beat_limb_reg + 1'b1;
     end
   end
 
@@ -398,7 +415,10 @@ module dbf_p2u #(
 
   always @(posedge clk) begin
     if (operand_pop && operand_last_slot) begin
-      beat_tag_reg  <= operand_tag[ROW_TAG_W-1:0];
+      beat_id_reg <= operand_id;
+      beat_last_limb_reg <= operand_tag[LOG_L+2:LOG_L+1];
+      beat_row_reg <= operand_tag[LOG_L:1];
+      beat_final_reg <= operand_tag[0];
       beat_lift_reg <= !entry_recover[operand_id];
       beat_half_reg <= {1'b0, operand_full[WORD_W-1:1]};
       beat_full_reg <= operand_full;
@@ -426,7 +446,7 @@ module dbf_p2u #(
 
   always @(posedge clk) begin
     if (pipe_enable) begin
-      stage_tag_reg[0] <= beat_tag_reg;
+      stage_tag_reg[0] <= beat_tag;
       for (i = 1; i < PIPE_STAGES; i = i + 1) begin
         stage_tag_reg[i] <= stage_tag_reg[i-1];
       end
@@ -441,17 +461,10 @@ module dbf_p2u #(
       tag_id = tag[ROW_TAG_W-1-:ID_W];
     end
   endfunction
-
-  function automatic [1:0] tag_limb;
-    input [ROW_TAG_W-1:0] tag;
-    begin
-      tag_limb = tag[LOG_L+2:LOG_L+1];
-    end
-  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [ID_W-1:0] fire_id = tag_id(beat_tag_reg);
-  wire [1:0] fire_limb = tag_limb(beat_tag_reg);
+  wire [ID_W-1:0] fire_id = beat_id_reg;
+  wire [1:0] fire_limb = beat_limb_reg;
   wire fire_lift = !entry_recover[fire_id];
   wire [1:0] fire_m = entry_m[fire_id];
   wire [1:0] fire_a_index = fire_lift ? fire_limb : (fire_m == 2'd1) ? 2'd0 : 2'd1;

@@ -60,7 +60,6 @@ module dbf_p2u_reader #(
   // element sequencer: reads, chained rows or filler rows, in beat order
   reg [ID_W-1:0] read_id_reg;
   reg [LOG_L-1:0] read_row_reg;
-  reg [1:0] read_limb_reg;
   reg [1:0] read_slot_reg;
 
   wire operand_pop = m_operand_valid && m_operand_ready;
@@ -70,8 +69,7 @@ module dbf_p2u_reader #(
   wire [1:0] read_last_limb = (!read_recover && !read_direct) ? read_m - 1'b1 : 2'd0;
   wire read_slot_last = (read_slot_reg == read_last_slot);
   wire read_row_last = (read_row_reg == read_last_row);
-  wire read_limb_last = (read_limb_reg == read_last_limb);
-  wire read_final = read_slot_last && read_row_last && read_limb_last;
+  wire read_final = read_slot_last && read_row_last;
   wire credit_free;
   wire reads_quiet;
   wire request_ready;
@@ -89,8 +87,10 @@ module dbf_p2u_reader #(
   assign s_chain_ready = running && read_active && !read_skip && read_chain_in
       && credit_free && reads_quiet;
 
+  // A lift source row is read once and its beat fires once for every limb, so
+  // the limb field carries the last limb rather than the limb.
   wire [ELEMENT_W-1:0] element_tag = {
-    read_slot_reg, read_slot_last, read_id_reg, read_limb_reg, read_row_reg, read_final
+    read_slot_reg, read_slot_last, read_id_reg, read_last_limb, read_row_reg, read_final
   };
   wire [ROW_W-1:0] read_offset = {{ROW_W - LOG_L{1'b0}}, read_row_reg}
       + ({{ROW_W - 2{1'b0}}, read_slot_reg} << read_row_shift);
@@ -99,25 +99,18 @@ module dbf_p2u_reader #(
     if (rst) begin
       read_id_reg   <= {ID_W{1'b0}};
       read_row_reg  <= {LOG_L{1'b0}};
-      read_limb_reg <= 2'd0;
       read_slot_reg <= 2'd0;
     end else begin
       if (read_instr_done) begin
         read_id_reg   <= read_id_reg + 1'b1;
         read_row_reg  <= {LOG_L{1'b0}};
-        read_limb_reg <= 2'd0;
         read_slot_reg <= 2'd0;
       end else if (element_take) begin
         if (!read_slot_last) begin
           read_slot_reg <= read_slot_reg + 1'b1;
         end else begin
           read_slot_reg <= 2'd0;
-          if (!read_row_last) begin
-            read_row_reg <= read_row_reg + 1'b1;
-          end else begin
-            read_row_reg  <= {LOG_L{1'b0}};
-            read_limb_reg <= read_limb_reg + 1'b1;
-          end
+          read_row_reg  <= read_row_reg + 1'b1;
         end
       end
     end

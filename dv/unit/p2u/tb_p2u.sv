@@ -16,6 +16,7 @@ module tb_p2u #(
   localparam int LOGN_MAX = 2 * LOG_L;
   localparam int LOGN_MIN = LOGN_MAX - 3;
   localparam int UNLOADED = MODULI - 1;
+  localparam int IN_PLACE_MOD = MODULI - 7;
 
   typedef word_t row_t[LANES];
 
@@ -154,6 +155,7 @@ module tb_p2u #(
     int rows[4];
     int writes;
     int writes_expected;
+    string what;
   } flight_t;
 
   flight_t flights[$];
@@ -199,6 +201,8 @@ module tb_p2u #(
     u_driver.done_edge(taken);
     if (taken) begin
       flight_t flight;
+      int wrong[4];
+      wrong = '{default: 0};
       flight = flights.pop_front();
       check(!u_chain.holds(flight.slot), $sformatf(
             "slot %0d reported before its last chained row left", flight.slot));
@@ -211,6 +215,7 @@ module tb_p2u #(
           row = flight.first_row[s] + r;
           if (owner.exists(row) && owner[row] == flight.slot) begin
             for (int b = 0; b < LANES; b++) begin
+              if (u_spm.mem[row][b] != expected_mem[row][b]) wrong[s]++;
               check(u_spm.mem[row][b] == expected_mem[row][b], $sformatf(
                     "slot %0d row %0d lane %0d: seen %0d expected %0d",
                     flight.slot, row, b, u_spm.mem[row][b], expected_mem[row][b]));
@@ -219,6 +224,9 @@ module tb_p2u #(
           owner.delete(row);
         end
       end
+      if (wrong.sum() != 0)
+        $display("slot %0d, %s: %0d, %0d and %0d words wrong in limbs 0 to 2", flight.slot,
+                 flight.what, wrong[0], wrong[1], wrong[2]);
     end
   end
 
@@ -289,6 +297,19 @@ module tb_p2u #(
     end
   endfunction
 
+  // the destination over one source limb, or a lift source over one destination limb
+  function automatic void place_in_place(ref instr_t instr, input int limb);
+    int span = span_of(instr.logn);
+    int base = $urandom_range(0, (BUFFERS - 3 * span) / span) * span;
+    if (instr.opcode == `DBF_OP_P2LIFT) begin
+      instr.dst = base;
+      instr.src = base + limb * span;
+    end else begin
+      instr.src = base;
+      instr.dst = base + limb * span;
+    end
+  endfunction
+
   function automatic instr_t random_instr(bit allow_chain);
     instr_t instr;
     instr.opcode = $urandom_range(0, 1) ? `DBF_OP_P2LIFT : `DBF_OP_P2RECOVER;
@@ -350,6 +371,7 @@ module tb_p2u #(
   int chained_count = 0;
   int error_count = 0;
   int roundtrips = 0;
+  int in_place_count[2][4];
   int wide_words = 0;
   word_t roundtrip_source[int][LANES];
 
@@ -366,6 +388,8 @@ module tb_p2u #(
 
     for (int i = 0; i < 3; i++) p[i] = modulus[(instr.mod_index + i) % MODULI];
     flight.slot = slot;
+    flight.what = $sformatf("opcode 0x%02x at 2^%0d, beta %0d, buffer %0d to %0d", instr.opcode,
+                            instr.logn, beta, instr.src, instr.dst);
     flight.status = status;
     flight.writes = 0;
     flight.writes_expected = 0;
@@ -505,6 +529,41 @@ module tb_p2u #(
     wait_idle(1000000);
   endtask
 
+  // Lifts with the source under each destination limb and recoveries with the
+  // destination over each source limb, on three primes between 2^30 and 2^31.
+  // At the full size a limb is longer than the lane pipeline, so a write can
+  // reach a source row before its last read.
+  task automatic in_place_phase(input int pressure);
+    int betas[2] = '{15, 31};
+    int errors_before = errors;
+    set_pressure(pressure);
+    for (int logn = LOGN_MIN; logn <= LOGN_MAX; logn++) begin
+      foreach (betas[j]) begin
+        for (int op = 0; op < 2; op++) begin
+          instr_t instr = random_instr(0);
+          instr.opcode = op ? `DBF_OP_P2RECOVER : `DBF_OP_P2LIFT;
+          instr.logn = logn;
+          instr.beta = betas[j];
+          instr.mod_index = IN_PLACE_MOD;
+          for (int limb = 0; limb < m_of(instr); limb++) begin
+            place_in_place(instr, limb);
+            pending.push_back(instr);
+            in_place_count[op][m_of(instr)]++;
+          end
+        end
+      end
+    end
+    wait_idle(2000000);
+    $display("in place at %0d%% grants: %0d errors", pressure, errors - errors_before);
+  endtask
+
+  task automatic check_in_place_count();
+    for (int op = 0; op < 2; op++)
+      for (int m = 2; m <= 3; m++)
+        check(in_place_count[op][m] > 0, $sformatf("no in-place %s with m = %0d",
+                                                   op ? "recovery" : "lift", m));
+  endtask
+
   // a lift and the recovery of its limbs, which must return the input
   task automatic roundtrip(int beta, int logn);
     instr_t lift = random_instr(0);
@@ -637,9 +696,20 @@ module tb_p2u #(
     u_unit.s_issue_chain_out = 1'b0;
     u_unit.s_chain_data = '0;
     u_unit.s_chain_last = 1'b0;
+    for (int i = 0; i < 3; i++)
+      modulus[IN_PLACE_MOD+i] = random_prime(32'h4000_0001, 32'h7fff_ffff);
     repeat (4) @(posedge clk);
     rst <= 1'b0;
 
+    in_place_phase(100);
+    in_place_phase(35);
+    if ($test$plusargs("in_place_only")) begin
+      check_in_place_count();
+      $display("p2u L=%0d in place: %0d checks, %0d errors, %0d instructions done", LANES,
+               checks, errors, u_driver.dones);
+      if (errors != 0 || checks == 0) $fatal(1, "p2u test failed");
+      $finish;
+    end
     directed_phase();
     for (int logn = LOGN_MIN; logn <= LOGN_MAX; logn++) begin
       roundtrip(1, logn);
@@ -703,6 +773,7 @@ module tb_p2u #(
     for (int m = 1; m <= 3; m++) begin
       check(lift_count[m] > 0 && recover_count[m] > 0, $sformatf("m = %0d never ran", m));
     end
+    check_in_place_count();
     check(beta_seen[1] > 0 && beta_seen[30] > 0 && beta_seen[31] > 0, "a corner beta never ran");
     check(u_chain.in_taken > 0 && u_chain.out_seen > 0, "no chained rows moved");
     check(wide_words > 0, "no lift source word at or above 2^beta");

@@ -1,4 +1,4 @@
-TESTS += p2u_reduced
+TESTS += p2u_reduced p2u_full
 
 P2U_SRCS := $(shell grep -hv '^+' rtl/common/common.f rtl/p2u/p2u.f 2>/dev/null)
 P2U_TB_DEPS := rtl/common/common.f rtl/p2u/p2u.f $(P2U_SRCS) dv/checkers/dbf_lib_sva.sv dv/checkers/dbf_p2u_sva.sv \
@@ -6,17 +6,24 @@ P2U_TB_DEPS := rtl/common/common.f rtl/p2u/p2u.f $(P2U_SRCS) dv/checkers/dbf_lib
 	dv/unit/common/tb_unit_ports.svh dv/unit/p2u/tb_p2u.sv \
 	dv/unit/p2u/p2u.vlt
 
-$(BUILD)/p2u_reduced/sim: $(P2U_TB_DEPS)
+# p2u_<size>: lanes, bank depth, random instructions, seeds
+define p2u_unit_test
+result-$(1): $(BUILD)/$(1)/sim
+
+$(BUILD)/$(1)/sim: $(P2U_TB_DEPS)
 	mkdir -p $(BUILD)
-	$(VERILATOR_SIM) -j 2 --top-module tb_p2u -Idv/unit/common -GLANES=16 -GBANK_DEPTH=256 dv/unit/p2u/p2u.vlt \
+	$$(VERILATOR_SIM) -j 2 --top-module tb_p2u -Idv/unit/common -GLANES=$(2) -GBANK_DEPTH=$(3) \
+		-GRANDOM_INSTRUCTIONS=$(4) dv/unit/p2u/p2u.vlt \
 		-f rtl/common/common.f -f rtl/p2u/p2u.f dv/checkers/dbf_lib_sva.sv dv/checkers/dbf_p2u_sva.sv \
 		-f dv/unit/common/tb_unit.f \
 		dv/unit/p2u/tb_p2u.sv \
-		--Mdir $(BUILD)/p2u_reduced -o sim >$(BUILD)/p2u_reduced.build.log 2>&1 \
-		|| (tail -n 40 $(BUILD)/p2u_reduced.build.log; exit 1)
+		--Mdir $(BUILD)/$(1) -o sim >$(BUILD)/$(1).build.log 2>&1 \
+		|| (tail -n 40 $(BUILD)/$(1).build.log; exit 1)
 
-result-p2u_reduced: $(BUILD)/p2u_reduced/sim
+.PHONY: test-$(1)
+test-$(1): $(BUILD)/$(1)/sim
+	set -e; for seed in $(5); do $(BUILD)/$(1)/sim $$(COVERAGE_RUN) +verilator+seed+$$$$seed; done
+endef
 
-.PHONY: test-p2u_reduced
-test-p2u_reduced: $(BUILD)/p2u_reduced/sim
-	set -e; for seed in 1 2 3; do $(BUILD)/p2u_reduced/sim $(COVERAGE_RUN) +verilator+seed+$$seed; done
+$(eval $(call p2u_unit_test,p2u_reduced,16,256,120,1 2 3))
+$(eval $(call p2u_unit_test,p2u_full,256,32768,24,1))

@@ -172,6 +172,7 @@ Targets marked long run outside CI (`make long` or their own name).
 | key-expansion words per cycle for the same moduli, two clusters, full size, 2 KEYEXPs per modulus | 32 | 55.63, 38.39, 35.34 and 33.30 | `make test-top_kxu_rate` |
 | key-expansion words per cycle for the same moduli, two clusters, full size, 8 KEYEXPs per modulus | 32 | 56.94, 39.07, 35.97 and 33.83 | `make test-top_kxu_rate_long` (long) |
 | automorphism words per cycle at full size | 256 | 256.0 | `make test-aut_full` |
+| power-of-two words written per cycle, back-to-back P2LIFT, full size | 256 | 256.0 | `make test-p2u_full` |
 | exchange beats per cycle at 2^16 without stalls | 1 | 1.000 | `make test-xch_full` |
 | element-wise rows per cycle, ADD, KSIP, KSIP with ACC | 0.5, 0.333, 0.2 | 0.500, 0.333, 0.200 | `make test-ewu_full` |
 | command processor issue rate | 1 per cycle | 1.00 | `make test-cp_directed` |
