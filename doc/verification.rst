@@ -2466,8 +2466,8 @@ assertions. All 39 reduced-size top-level tests were then run through
 and 47.88% array utilization, 0.00% clock-enabled share for the four gated
 units). They include the six tests that the known issues list as failing on
 the scratchpad hold rule, which passed on this tree. The full-size top-level
-tests were not run. There is no full-size unit test of the power-of-two
-unit.
+tests were not run. There was no full-size unit test of the power-of-two
+unit then.
 
 After the cluster was split into the always-on slice and the compute domain
 with isolation clamps, and the testbench's power switch began to drive the
@@ -2518,6 +2518,22 @@ ID stopped ``mem_reduced`` at ``a_write_id_free``. No top-level test was run
 with the new rules, because both build slots of the shared machine were held
 by other reduced-size top-level builds that had run for more than an hour.
 Mutant rows 18 to 21 were not rerun, since no line of the RTL changed.
+
+After the power-of-two sequencer began to read each P2LIFT source row once
+and fire its beat for every limb, ``p2u_reduced`` (seeds 1 to 3) and the new
+``p2u_full`` passed, with 16.0 and 256.0 words written per cycle and 441
+and 21 set-up cycles at both sizes. On a copy of the tree with the earlier
+sequencer, which read the source row again for each limb, ``p2u_full``
+with ``+in_place_only`` found 477,084 wrong words, all in limbs 1 and 2 of
+lifts whose source lay under limb 0 or limb 1, and no wrong recovery. The
+same copy with the new ``a_write_after_read`` stopped at that assertion in
+the first in-place lift. ``top_p2u``, ``top_random_chains1``,
+``top_random_chains2`` and ``top_chain`` passed, ``make
+lint-verilator-reduced lint-verilator-full lint-slang-reduced
+lint-slang-full`` passed, and mutant rows 40 and 41 were killed and row 39
+proved equivalent. The other reduced-size top-level tests, the full-size
+top-level tests, ``make elab`` and the synthesis of the unit were not run
+on this change.
 
 Gate-level simulation
 ---------------------
@@ -2788,6 +2804,8 @@ Not run
   The NTT, array, power-of-two, element-wise and key-expansion units were
   never simulated as whole netlists, and the command processor, scratchpad,
   NTT and memory units not in the top-level test.
+* ``top_p2u_in_place``, the full-size top-level test of the power-of-two
+  destinations over a source limb, whose simulator was not built with it.
 * Mutant row 37 against ``kxu_full``, its test as first drawn, and row 38,
   whose test ``kxu_full`` is a full-size build, in the run of the table
   described under "Mutants".
