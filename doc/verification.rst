@@ -2525,7 +2525,9 @@ and fire its beat for every limb, ``p2u_reduced`` (seeds 1 to 3) and the new
 and 21 set-up cycles at both sizes. On a copy of the tree with the earlier
 sequencer, which read the source row again for each limb, ``p2u_full``
 with ``+in_place_only`` found 477,084 wrong words, all in limbs 1 and 2 of
-lifts whose source lay under limb 0 or limb 1, and no wrong recovery. The
+lifts whose source lay under limb 0 or limb 1, and no wrong recovery. At
+the reduced size the copy passed the phase at full grant rate and found 550,
+281 and 291 wrong words at 35% on seeds 1 to 3. The
 same copy with the new ``a_write_after_read`` stopped at that assertion in
 the first in-place lift. ``top_p2u``, ``top_random_chains1``,
 ``top_random_chains2`` and ``top_chain`` passed, ``make
