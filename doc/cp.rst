@@ -63,7 +63,7 @@ described under Finish and leave.
    * - I0
      - the oldest waiting instruction of each unit is offered if its dependency row is clear, one instruction or pair is chosen
    * - I1
-     - instruction read from the window RAM, read ranges registered
+     - instruction read from the window RAM, the slot's five ranges registered
    * - I2
      - poison check, then push to the unit's issue queue or finish with ``POISONED``
 
@@ -166,11 +166,13 @@ At entry the new instruction's ranges are compared once with the ranges of
 every slot in the window, and the result is stored as its dependency row. Bit
 ``j`` is set when slot ``j`` writes a buffer the new instruction reads or
 reads or writes a buffer it writes, or when slot ``j`` is a FENCE or MODLOAD.
-A FENCE or MODLOAD depends on every slot. The two halves of a pair share the
-union of their rows and do not depend on each other, so an in-place pair can
-issue. When a slot leaves, its column is cleared in every row. A registered
-ready bit per slot is set when the slot is valid, unissued, unfinished and its
-row is clear, so issue reads one bit per unit and never searches the window.
+A FENCE or MODLOAD depends on every slot. The destinations that a KSIP with
+ACC reads are also among its writes, so the write comparisons order them. The
+two halves of a pair share the union of their rows and do not depend on each
+other, so an in-place pair can issue. When a slot leaves, its column is
+cleared in every row. A registered ready bit per slot is set when the slot is
+valid, unissued, unfinished and its row is clear, so issue reads one bit per
+unit and never searches the window.
 
 The age row of a new slot is the set of valid slots at entry, and the consumer
 of a pair also names its producer. It is used only to find the younger
@@ -207,9 +209,13 @@ window's slot state as it moves. The queue's storage is written on
 every push, so that its write enables do not wait for the choice of the
 cycle.
 
-Poison bits are checked at I2 for the read ranges of the chosen slots. The
-bits are final by then, because every older writer of those buffers has left
-and no younger writer can issue before the reader.
+Poison bits are checked at I2 for every buffer the chosen slots read, which is
+SRC0 to SRC2 as decode named them and, when ACC is set, DST0 and DST1. Decode
+accepts ACC on KSIP alone, so the ACC bit of the instruction read at I1
+selects the destination checks. A half with a hit finishes with ``POISONED``
+and its partner with ``CHAIN_PARTNER``. The bits are final by then, because
+every older writer of those buffers has left and no younger writer can issue
+before the reader.
 
 Finish and leave
 ----------------
@@ -344,7 +350,7 @@ of a push).
    * - Test
      - Contents
    * - ``cp_directed``
-     - each decode status with its expected code, chain rules, a producer at a burst boundary and one at TAIL, an in-place pair, the pair that waits on an older NTT, FENCE, MODLOAD, a reader held behind a failing load that must be cancelled, poison across rings, a full completion ring that stalls and recovers, fetch errors
+     - each decode status with its expected code, chain rules, a producer at a burst boundary and one at TAIL, an in-place pair, the pair that waits on an older NTT, FENCE, MODLOAD, a reader held behind a failing load that must be cancelled, poison across rings, KSIP with ACC over a poisoned DST0 or DST1 alone and as a consumer, and without ACC, a full completion ring that stalls and recovers, fetch errors
    * - ``cp_random``
      - four rings of 300 random instructions with pairs and illegal fields, seeds 1 and 2, and seeds 3 and 4 with unit, fetch and record-write errors
    * - ``cp_reset``

@@ -896,7 +896,7 @@ Status codes
      - destination overlaps a source where the unit is not safe in place, or KSIP destinations overlap
    * - 0x0c
      - POISONED
-     - a source buffer is poisoned
+     - a buffer that the instruction reads is poisoned
    * - 0x0d
      - AXI_SLVERR
      - SLVERR on a transfer of the instruction

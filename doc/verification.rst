@@ -398,6 +398,15 @@ program and different data.
        at least two read bursts outstanding, which must be accepted with no
        burst left, the drained LOADs checked, and after power-down a doorbell
        written while the domain comes back, whose LOAD is checked
+   * - ``top_ksip_poison``
+     - reduced
+     - at 2^5 and 2^8, eight clean limbs, then a LOAD into one limb from an
+       address that answers DECERR, which halts the ring and is resumed past.
+       A KSIP with ACC whose DST0, then DST1, is that limb must fail with
+       POISONED, alone and fed by a chained NTT (which ends with
+       CHAIN_PARTNER), leave its other destination unchanged and the limb
+       poisoned, and a later STORE of the limb fails with POISONED. A KSIP
+       with ACC clear over the poisoned DST0 runs and clears the poison
    * - ``top_full_rings``
      - reduced
      - a completion ring of 16 records left unread holds finished work in the

@@ -29,9 +29,9 @@ module dbf_cp_issue_formal #(
     input logic [WINDOW_DEPTH*`DBF_SLOT_W-1:0] slot_partner,
     input logic [WINDOW_DEPTH*`DBF_UNIT_W-1:0] slot_unit,
     input logic [          WINDOW_DEPTH*2-1:0] slot_ring,
-    input logic [  WINDOW_DEPTH*6*RANGE_W-1:0] slot_reads,
+    input logic [ WINDOW_DEPTH*10*RANGE_W-1:0] slot_ranges,
     input logic [          `DBF_NUM_RINGS-1:0] ring_block,
-    input logic [                         5:0] check_hit,
+    input logic [                         9:0] check_hit,
 
     input logic [              `DBF_NUM_UNITS-1:0] m_issue_ready,
     input logic [              `DBF_NUM_UNITS-1:0] s_done_valid,
@@ -70,7 +70,7 @@ module dbf_cp_issue_formal #(
   logic [SLOT_W-1:0] mark_slot;
   logic mark_pair_valid;
   logic [SLOT_W-1:0] mark_pair_slot;
-  logic [12*RANGE_W-1:0] check_ranges;
+  logic [20*RANGE_W-1:0] check_ranges;
   logic [1:0] poison_valid;
   logic [2*SLOT_W-1:0] poison_slot;
   logic [2*STATUS_W-1:0] poison_status;
@@ -114,7 +114,7 @@ module dbf_cp_issue_formal #(
       .slot_partner        (slot_partner),
       .slot_unit           (slot_unit),
       .slot_ring           (slot_ring),
-      .slot_reads          (slot_reads),
+      .slot_ranges         (slot_ranges),
       .ring_block          (ring_block),
       .mark_valid          (mark_valid),
       .mark_slot           (mark_slot),
@@ -170,6 +170,7 @@ module dbf_cp_issue_formal #(
   logic [W-1:0][UNIT_W-1:0] sh_unit;
   logic [W-1:0][1:0] sh_ring;
   logic [W-1:0][1:0] sh_tag;
+  logic [W-1:0] sh_acc;
   logic [W-1:0][STATUS_W-1:0] sh_status;
   logic [W-1:0][W-1:0] sh_older;
 
@@ -248,6 +249,7 @@ module dbf_cp_issue_formal #(
         sh_unit[t] <= enter_a_unit;
         sh_ring[t] <= enter_ring;
         sh_tag[t] <= enter_a_instr[1:0];
+        sh_acc[t] <= enter_a_instr[`DBF_F_ACC];
       end
       if (b_bit[t]) begin
         sh_run[t] <= enter_runs;
@@ -258,6 +260,7 @@ module dbf_cp_issue_formal #(
         sh_unit[t] <= enter_b_unit;
         sh_ring[t] <= enter_ring;
         sh_tag[t] <= enter_b_instr[1:0];
+        sh_acc[t] <= enter_b_instr[`DBF_F_ACC];
       end
       if (unit_done_bit[t]) begin
         for (int g = 0; g < U; g++) begin
@@ -383,6 +386,25 @@ module dbf_cp_issue_formal #(
     end
   end
 
+  // A slot at the poison check fails when a range it reads is poisoned. The
+  // ranges are SRC0 to SRC2, then DST0 and DST1, and the destinations are
+  // read only by an instruction with ACC set.
+  wire first_reads_poison = check_hit[2:0] != 3'd0
+      || (sh_acc[u_issue.s2_slot_reg] && check_hit[4:3] != 2'd0);
+  wire second_reads_poison = u_issue.s2_pair_reg && (check_hit[7:5] != 3'd0
+      || (sh_acc[u_issue.s2_slot2_reg] && check_hit[9:8] != 2'd0));
+
+  always_comb begin
+    if (!rst) begin
+      assert (poison_valid[0] == (u_issue.s2_valid_reg && (first_reads_poison || second_reads_poison)));
+      if (poison_valid[0]) begin
+        assert (poison_first == u_issue.s2_slot_reg);
+        assert ((poison_first_status == `DBF_ST_POISONED) == first_reads_poison);
+        if (poison_valid[1]) assert ((poison_second_status == `DBF_ST_POISONED) == second_reads_poison);
+      end
+    end
+  end
+
   // reports pass on the unit's own slot and status, once
   always_comb begin
     if (!rst) begin
@@ -473,9 +495,13 @@ module dbf_cp_issue_formal #(
           assert (!(sh_producer[t] && sh_consumer[t]));
           if (sh_consumer[t] || sh_producer[t]) assert (sh_pair[t] || finished_held[t]);
           if (sh_marked[t] && !sh_reported[t] && !sh_poisoned[t]) assert (!finished_held[t]);
-          if (sh_consumer[t])
+          if (sh_consumer[t]) begin
             assert (u_issue.u_instr_b.mem[t][1:0] == sh_tag[t]);
-            else assert (u_issue.u_instr_a.mem[t][1:0] == sh_tag[t]);
+            assert (u_issue.u_instr_b.mem[t][`DBF_F_ACC] == sh_acc[t]);
+          end else begin
+            assert (u_issue.u_instr_a.mem[t][1:0] == sh_tag[t]);
+            assert (u_issue.u_instr_a.mem[t][`DBF_F_ACC] == sh_acc[t]);
+          end
         end
         if (sh_valid[t]) begin
           assert (!sh_older[t][t] && (sh_older[t] & ~sh_valid) == '0);
@@ -528,11 +554,13 @@ module dbf_cp_issue_formal #(
         assert (sh_unit[u_issue.s2_slot_reg] == u_issue.s2_unit_reg);
         assert (u_issue.s2_pair_reg == sh_pair[u_issue.s2_slot_reg]);
         assert (u_issue.u_instr_a.rd_data_reg[1:0] == sh_tag[u_issue.s2_slot_reg]);
+        assert (u_issue.u_instr_a.rd_data_reg[`DBF_F_ACC] == sh_acc[u_issue.s2_slot_reg]);
         if (u_issue.s2_pair_reg) begin
           assert (sh_producer[u_issue.s2_slot_reg]);
           assert (u_issue.s2_slot2_reg == sh_partner[u_issue.s2_slot_reg]);
           assert (u_issue.s2_unit2_reg == sh_unit[u_issue.s2_slot2_reg]);
           assert (u_issue.u_instr_b.rd_data_reg[1:0] == sh_tag[u_issue.s2_slot2_reg]);
+          assert (u_issue.u_instr_b.rd_data_reg[`DBF_F_ACC] == sh_acc[u_issue.s2_slot2_reg]);
         end
       end
       if (u_issue.s1_valid_reg && u_issue.s2_valid_reg) begin

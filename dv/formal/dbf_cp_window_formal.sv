@@ -138,7 +138,7 @@ module dbf_cp_window_formal #(
   logic [         W*SLOT_W-1:0] slot_partner;
   logic [         W*UNIT_W-1:0] slot_unit;
   logic [              W*2-1:0] slot_ring;
-  logic [      W*6*RANGE_W-1:0] slot_reads;
+  logic [     W*10*RANGE_W-1:0] slot_ranges;
   logic [   `DBF_NUM_RINGS-1:0] ring_block;
   logic                         update_valid;
   logic                         update_set;
@@ -207,7 +207,7 @@ module dbf_cp_window_formal #(
       .slot_partner      (slot_partner),
       .slot_unit         (slot_unit),
       .slot_ring         (slot_ring),
-      .slot_reads        (slot_reads),
+      .slot_ranges       (slot_ranges),
       .ring_block        (ring_block),
       .mark_valid        (mark_valid),
       .mark_slot         (mark_slot),

@@ -300,7 +300,7 @@ module dbf_cp #(
   wire [W*SLOT_W-1:0] slot_partner;
   wire [W*`DBF_UNIT_W-1:0] slot_unit;
   wire [W*2-1:0] slot_ring;
-  wire [W*6*RANGE_W-1:0] slot_reads;
+  wire [W*10*RANGE_W-1:0] slot_ranges;
   wire [`DBF_NUM_RINGS-1:0] ring_block;
   wire mark_valid;
   wire [SLOT_W-1:0] mark_slot;
@@ -378,7 +378,7 @@ module dbf_cp #(
       .slot_partner(slot_partner),
       .slot_unit(slot_unit),
       .slot_ring(slot_ring),
-      .slot_reads(slot_reads),
+      .slot_ranges(slot_ranges),
       .ring_block(ring_block),
       .mark_valid(mark_valid),
       .mark_slot(mark_slot),
@@ -406,8 +406,8 @@ module dbf_cp #(
   );
 
   // issue
-  wire [12*RANGE_W-1:0] check_ranges;
-  wire [5:0] check_hit;
+  wire [20*RANGE_W-1:0] check_ranges;
+  wire [9:0] check_hit;
   wire issue_idle;
 
   dbf_cp_issue #(
@@ -434,7 +434,7 @@ module dbf_cp #(
       .slot_partner(slot_partner),
       .slot_unit(slot_unit),
       .slot_ring(slot_ring),
-      .slot_reads(slot_reads),
+      .slot_ranges(slot_ranges),
       .ring_block(ring_block),
       .mark_valid(mark_valid),
       .mark_slot(mark_slot),

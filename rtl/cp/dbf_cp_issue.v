@@ -27,7 +27,7 @@ module dbf_cp_issue #(
     input wire [WINDOW_DEPTH*`DBF_SLOT_W-1:0] slot_partner,
     input wire [WINDOW_DEPTH*`DBF_UNIT_W-1:0] slot_unit,
     input wire [          WINDOW_DEPTH*2-1:0] slot_ring,
-    input wire [  WINDOW_DEPTH*6*RANGE_W-1:0] slot_reads,
+    input wire [ WINDOW_DEPTH*10*RANGE_W-1:0] slot_ranges,
     input wire [          `DBF_NUM_RINGS-1:0] ring_block,
 
     output wire                   mark_valid,
@@ -35,8 +35,8 @@ module dbf_cp_issue #(
     output wire                   mark_pair_valid,
     output wire [`DBF_SLOT_W-1:0] mark_pair_slot,
 
-    output wire [12*RANGE_W-1:0] check_ranges,
-    input  wire [           5:0] check_hit,
+    output wire [20*RANGE_W-1:0] check_ranges,
+    input  wire [           9:0] check_hit,
 
     output wire [                1:0] poison_valid,
     output wire [  2*`DBF_SLOT_W-1:0] poison_slot,
@@ -157,8 +157,8 @@ module dbf_cp_issue #(
   reg [UNIT_W-1:0] s2_unit2_reg;
   reg [SLOT_W-1:0] s2_slot_reg;
   reg [SLOT_W-1:0] s2_slot2_reg;
-  reg [6*RANGE_W-1:0] s2_reads_reg;
-  reg [6*RANGE_W-1:0] s2_reads2_reg;
+  reg [10*RANGE_W-1:0] s2_spans_reg;
+  reg [10*RANGE_W-1:0] s2_spans2_reg;
   reg [U-1:0] rr_mask_reg;
 
   // slots of a unit still between select and its issue queue
@@ -275,8 +275,8 @@ module dbf_cp_issue #(
     s2_unit2_reg  <= s1_unit2_reg;
     s2_slot_reg   <= s1_slot_reg;
     s2_slot2_reg  <= s1_slot2_reg;
-    s2_reads_reg  <= slot_reads[s1_slot_reg*6*RANGE_W+:6*RANGE_W];
-    s2_reads2_reg <= slot_reads[s1_slot2_reg*6*RANGE_W+:6*RANGE_W];
+    s2_spans_reg  <= slot_ranges[s1_slot_reg*10*RANGE_W+:10*RANGE_W];
+    s2_spans2_reg <= slot_ranges[s1_slot2_reg*10*RANGE_W+:10*RANGE_W];
   end
 
   // instructions, single or producer in copy a, consumer in copy b
@@ -312,9 +312,12 @@ module dbf_cp_issue #(
   );
 
   // poison check and push
-  assign check_ranges = {s2_reads2_reg, s2_reads_reg};
-  wire hit_a = (check_hit[2:0] != 3'd0);
-  wire hit_b = s2_pair_reg && (check_hit[5:3] != 3'd0);
+  // Ranges are SRC0 to SRC2, then DST0 and DST1. The destinations count as
+  // reads only under ACC, which decode allows on KSIP alone.
+  assign check_ranges = {s2_spans2_reg, s2_spans_reg};
+  wire hit_a = (check_hit[2:0] != 3'd0) || (instr_a[`DBF_F_ACC] && check_hit[4:3] != 2'd0);
+  wire hit_b = s2_pair_reg
+      && ((check_hit[7:5] != 3'd0) || (instr_b[`DBF_F_ACC] && check_hit[9:8] != 2'd0));
   wire poisoned = hit_a || hit_b;
   wire push_ok = s2_valid_reg && !poisoned;
 

@@ -9,8 +9,8 @@ module dbf_cp_poison #(
     input wire                 update_set,
     input wire [4*RANGE_W-1:0] update_ranges,
 
-    input  wire [12*RANGE_W-1:0] check_ranges,
-    output wire [           5:0] check_hit
+    input  wire [20*RANGE_W-1:0] check_ranges,
+    output wire [           9:0] check_hit
 );
 
   reg [NUM_BUFFERS-1:0] poison_reg;
@@ -41,7 +41,7 @@ module dbf_cp_poison #(
 
   genvar g;
   generate
-    for (g = 0; g < 6; g = g + 1) begin : g_check
+    for (g = 0; g < 10; g = g + 1) begin : g_check
       assign check_hit[g] = ((poison_reg & span(
           check_ranges[2*g*RANGE_W+:RANGE_W], check_ranges[(2*g+1)*RANGE_W+:RANGE_W]
       )) != {NUM_BUFFERS{1'b0}});

@@ -61,7 +61,7 @@ module dbf_cp_window #(
     output wire [WINDOW_DEPTH*`DBF_SLOT_W-1:0] slot_partner,
     output wire [WINDOW_DEPTH*`DBF_UNIT_W-1:0] slot_unit,
     output wire [          WINDOW_DEPTH*2-1:0] slot_ring,
-    output wire [  WINDOW_DEPTH*6*RANGE_W-1:0] slot_reads,
+    output wire [ WINDOW_DEPTH*10*RANGE_W-1:0] slot_ranges,
     output wire [          `DBF_NUM_RINGS-1:0] ring_block,
 
     input wire                   mark_valid,
@@ -533,7 +533,7 @@ module dbf_cp_window #(
       assign slot_partner[g*SLOT_W+:SLOT_W] = partner_reg[g];
       assign slot_unit[g*`DBF_UNIT_W+:`DBF_UNIT_W] = unit_reg[g];
       assign slot_ring[g*2+:2] = ring_reg[g];
-      assign slot_reads[g*6*RANGE_W+:6*RANGE_W] = ranges_reg[g][6*RANGE_W-1:0];
+      assign slot_ranges[g*RANGES_W+:RANGES_W] = ranges_reg[g];
     end
     for (g = 0; g < `DBF_NUM_UNITS; g = g + 1) begin : g_push
       assign queue_push[g] = (g != 0) && ((a_ok && (!ent_pair || b_ok) && enter_a

@@ -903,9 +903,11 @@ module tb_cp;
     return '0;
   endfunction
 
+  // sources, and the destinations of a KSIP with ACC
   function automatic bit reads_poisoned(instr_t bits, bit consumer, bit producer, bit poison[int]);
     ranges_t rr = named_ranges(bits, consumer, producer);
-    for (int n = 2; n < 5; n++)
+    int first = (f_op(bits) == 'h26 && bits[9]) ? 0 : 2;
+    for (int n = first; n < 5; n++)
     for (int b = rr.start[n]; b < rr.start[n] + rr.length[n]; b++) if (poison.exists(b)) return 1;
     return 0;
   endfunction

@@ -417,6 +417,21 @@ task automatic poison_cases();
   expect_write(2, mk('h10, lo, 0, 84, 0, 71), 0);
   expect_write(2, mk('h10, lo, 0, 85, 0, 70), 'h0c);
   wait_quiet(2);
+  // KSIP with ACC reads its destinations, alone and as a consumer
+  expect_write(0, mk('h26, lo, 0, 70, 90, 91, 92, 93, 0, 0, 0, 0, 0, 1), 'h0c);
+  wait_quiet(0);
+  expect_write(0, mk('h26, lo, 0, 94, 70, 91, 92, 93, 0, 0, 0, 0, 0, 1), 'h0c);
+  wait_quiet(0);
+  expect_write(1, mk('h10, lo, 0, 0, 0, 95, 0, 0, 0, 0, 0, 1), 'h12);
+  expect_write(1, mk('h26, lo, 0, 70, 96, 0, 97, 98, 0, 0, 0, 0, 0, 1), 'h0c);
+  wait_quiet(1);
+  expect_write(1, mk('h11, lo, 0, 0, 0, 95, 0, 0, 0, 0, 0, 1), 'h12);
+  expect_write(1, mk('h26, lo, 0, 96, 70, 97, 0, 98, 0, 0, 0, 0, 1, 1), 'h0c);
+  wait_quiet(1);
+  // without ACC the destinations are only written, and the poison clears
+  expect_write(3, mk('h26, lo, 0, 70, 90, 91, 92, 93), 'h00);
+  expect_write(3, mk('h10, lo, 0, 99, 0, 70), 'h00);
+  wait_quiet(3);
 endtask
 
 // a full completion ring stops the window and recovers
