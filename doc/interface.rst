@@ -226,12 +226,12 @@ block at ``0x100 + 0x20 r``.
      - ERR_ADDR_LO
      - RO
      - 0
-     - address of the first failed completion write [31:0]
+     - address of the first failed record, ``CPL_BASE + 16 index`` [31:0]
    * - 0x04c
      - ERR_ADDR_HI
      - RO
      - 0
-     - address of the first failed completion write [63:32]
+     - address of the first failed record, ``CPL_BASE + 16 index`` [63:32]
    * - 0x080
      - PM_CTRL
      - RW
@@ -251,12 +251,12 @@ block at ``0x100 + 0x20 r``.
      - XCH_TIMEOUT
      - RW
      - 0x00100000
-     - limit in cycles on each exchange wait
+     - limit in cycles on each exchange wait. 0 ends a wait in its first cycle unless its clear-to-send or row is already there
    * - 0x090
      - UNITS
      - RO
      - build
-     - bit ``u`` set when execution unit ``u`` is present in this build
+     - bit ``u`` set when execution unit ``u`` is present in this build. Bit 0, the command processor, is always 1
    * - ring + 0x00
      - RING_BASE_LO
      - RW
@@ -317,10 +317,11 @@ at most 8 beats (16 instructions). A fetch burst never crosses a boundary of
 16 instructions and never asks for more instructions than the window has free
 slots. HEAD advances when an instruction enters the window.
 
-Writing TAIL is the doorbell. A TAIL equal to HEAD stops fetching, and a TAIL
-behind a fetch in flight does not cancel that fetch, whose instructions enter
-the window as normal. The instructions in memory between HEAD and TAIL must
-not change until HEAD has passed them.
+Writing TAIL is the doorbell. A TAIL equal to HEAD stops fetching. TAIL only
+moves forward, and a ring is stopped by clearing RING_CTRL.ENABLE. The
+instructions in memory between HEAD and TAIL must not change until HEAD has
+passed them. An instruction may be read more than once before it enters the
+window.
 
 Instructions of one ring enter the window in ring order. Instructions of
 different rings interleave in an order that is free.
@@ -574,7 +575,7 @@ Field use by opcode
      - LOGN range, buffer range, ADDR multiple of 1,024
    * - LOAD2D, STORE2D
      - DST0 or SRC0, ADDR, IMM[15:0] rows (1 or more), AUX stride in bytes
-     - buffer range of the rows, ADDR and AUX multiples of 1,024
+     - rows not zero, buffer range of the rows, ADDR and AUX multiples of 1,024
    * - MODLOAD
      - MOD, ADDR
      - MOD below the table size, ADDR multiple of 64
@@ -589,7 +590,7 @@ Field use by opcode
      - as above, and AUX[5:0] loaded
    * - ROWLOAD
      - SRC0, IMM[15:0] rows, AUX[15:0] first word of the row register file
-     - buffer range of the rows
+     - rows not zero, ``AUX[15:0] + n G`` inside the row register file (see the operations manual), buffer range of the rows
    * - BCONV
      - LOGN, MOD first output modulus, SRC0 first of K input limbs, DST0 first of M output limbs, IMM[15:0] K, IMM[31:16] M, ADDR[31:0] Amax, ADDR[63:32] Bmax
      - K from 1 to 15, bound, buffer ranges, overlap, moduli loaded
@@ -598,7 +599,7 @@ Field use by opcode
      - K from 64 to 4,608, bound, row ranges, overlap, MOD loaded
    * - AUTO
      - LOGN, MOD, FORM, SRC0, DST0, IMM ``k``
-     - ``k`` odd and below ``2N``, buffer range, overlap, MOD loaded
+     - ``k`` odd and below ``2N``, with ``N`` from LOGN as written, buffer range, overlap, MOD loaded
    * - KEYEXP
      - LOGN, MOD, SRC0 seed row (lanes 0 to 7), DST0, IMM[15:0] key, IMM[23:16] digit, IMM[31:24] limb
      - buffer ranges, MOD loaded
@@ -611,6 +612,9 @@ Field use by opcode
    * - SEND, RECV
      - LOGN, SRC0 or DST0, AUX[1:0] peer cluster, IMM[15:0] transfer tag
      - buffer range
+
+SMUL and RESCALE check IMM below ``q`` in the unit after issue, so every
+decode check and POISONED come first.
 
 Every other opcode, including 0x00, is illegal. An opcode whose unit is absent
 from the build (UNITS register) finishes with UNIT_ABSENT. In the table,
@@ -762,7 +766,8 @@ both halves in the same cycle. When a pair is the oldest waiting instruction
 of either of its units, that unit issues nothing younger than the pair until
 the pair issues, and older instructions of either unit still issue. A half
 that fails after issue still moves every row of the stream, with undefined
-contents, and the other half then finishes with CHAIN_PARTNER.
+contents, and the other half then finishes with CHAIN_PARTNER. A pair that
+fails a pair check does not issue, so its poison is not checked.
 
 Ordering and hazards
 --------------------
@@ -837,6 +842,10 @@ finished is free, so it need not be window order even within one ring.
    * - 95:64
      - SEQ
      - count of instructions that entered the window before this one since reset
+
+CPL_TAIL counts records as they are queued for writing. A record below it may
+not be in memory yet. It is there once its PHASE shows the current pass, or
+once COMPLETION has counted it.
 
 The completion ring is full when ``CPL_TAIL + 1 = CPL_HEAD`` modulo its size.
 While it is full, finished instructions stay in the window and no record is
@@ -1032,8 +1041,11 @@ The cluster reset ``rst`` returns every register and every control state to
 its reset value. Scratchpad contents are undefined after it, every modulus
 table entry is unloaded and every poison bit is clear. While ``rst`` is high
 no port accepts a transfer: the AXI4-Lite ready signals, ``s_xch_tready`` and
-every master's ``*valid`` are low. ``rst`` is applied together with the reset
-of the AXI interconnect and the exchange ring.
+every master's ``*valid`` are low. ``rst`` is synchronized in two stages, so
+the cluster leaves reset two cycles after ``rst`` falls, and an access offered
+earlier waits. ``rst`` is applied together with the reset of the AXI
+interconnect and the exchange ring, and with the reset of the power switch,
+which leaves the compute domain powered (``pwr_down_ack`` low).
 
 The cluster reset may come while the power switch holds the compute domain
 off, and the cluster then leaves reset waking, with ``pwr_iso_req`` and
@@ -1082,8 +1094,8 @@ apart, and waits for ``pwr_down_ack``. On ``qreqn`` rising it drops
 resets the compute domain for 16 cycles while keeping retained state, drops
 ``pwr_ret_req`` and then ``pwr_iso_req``, and raises ``qacceptn``. The reset
 needs the clock, because every reset in the cluster is synchronous. ``qactive`` is high while the window
-is not empty, a ring has HEAD different from TAIL, or an exchange packet is
-waiting for this cluster.
+is not empty, a ring has HEAD different from TAIL, or a beat for this cluster
+has just arrived on ``s_xch``, one cycle per beat.
 
 Isolation
 ~~~~~~~~~

@@ -118,6 +118,7 @@
 #define DBF_RING_STATUS_INDEX_MASK 0xffff0000u
 
 /* execution units, as numbered in UNITS */
+#define DBF_UNIT_CP 0u
 #define DBF_UNIT_MEM 1u
 #define DBF_UNIT_NTT 2u
 #define DBF_UNIT_EWU 3u
