@@ -212,5 +212,5 @@ Weaknesses
      - In ``make gate-reset`` the cluster's control outputs are known, but two unit outputs that act as controls are not. ``m_chain_valid`` of the stream switch is unknown in 60 of the 64 cycles after reset, because the switch selects its live route by the head of a route queue whose data is not reset, and the skid buffer's valid register takes the unknown. Every route is idle, so the value in silicon is 0. ``lookup_loaded`` of the modulus table is unknown in 61 cycles, because the units' lookup indexes are not reset. ``m0_axi_bready`` and ``m0_axi_rready`` of the memory unit were unknown in the first 3 cycles, because they were decoded from the response IDs. They are gated with ``bvalid`` and ``rvalid`` since, and a netlist simulation of ``dbf_mem_ring`` alone from X, with unknown IDs and unknown engine readies, shows both known in every cycle after reset. ``make gate-reset-mem`` has not been run on that change. A netlist consumer of ``m_chain_valid`` would take the unknown into its own state in simulation.
    * - ``make synth-netlists-reduced`` summary
      - The summary step fails on this tree after every module netlist is written (``summary.tcl, 75 can't read "count"``), because the top level ``dbf_cluster`` now holds no leaf cells and its statistics line has no area field. ``make gate-netlists`` builds the same netlists without the summary.
-   * - Issue-stage timing after the destination poison check
-     - The poison check now covers five ranges per half (SRC0 to SRC2, and DST0 and DST1 under ACC), so ``dbf_cp_poison`` compares ten ranges instead of six and the issue stage registers all five ranges of a slot. ``make synth-cp_issue``, ``make synth-cp`` and the ``cp_poison`` layout have not been run since, and their figures in Synthesis and timing are from the three-range check.
+   * - Issue-stage size after the destination poison check
+     - The poison check covers five ranges per half (SRC0 to SRC2, and DST0 and DST1 under ACC), so ``dbf_cp_poison`` compares ten ranges instead of six and the issue stage looks up and registers all five ranges of the chosen slots. ``make synth-cp_issue`` gives 277,579 cells against 178,866 with three ranges, with positive slack on every kind of path (1,194.2 ps register to register, 840.7 ps input to register, 762.6 ps register to output, 420.5 ps input to output) and no negative slack. The table in Synthesis and timing still shows the three-range figures. ``make synth-cp`` and the ``cp_poison`` layout have not been run since.
