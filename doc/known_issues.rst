@@ -205,9 +205,11 @@ Weaknesses
    * - Memory-unit order in the top-level checker
      - ``dbf_invariants_sva`` lets the memory unit report a load and a store that do not overlap in either order, and stops at any other order. No test feeds it a forbidden order, so only its acceptance of the allowed orders has been seen.
    * - Failed stores in the model
-     - A load takes the error of an older overlapping store only if it waited for it, which depends on timing. The model applies the rule only while a test tells it that the load waited, which ``top_mem_failed_store`` does. Elsewhere a load behind a failed store is expected to read memory.
+     - A load takes the error of an older overlapping store only if the memory unit took it no later than the cycle in which the store's report was taken (Memory unit, "Memory order"), which depends on timing. A load that the command processor has issued but that still waits in its issue queue for the memory unit at that cycle reads memory, and finishes with that read's status. The model applies the rule only while a test tells it that the load waited, which ``top_mem_failed_store`` and ``top_mem_poisoned_load`` do. Elsewhere a load behind a failed store is expected to read memory.
+   * - Full-size top-level memory tests
+     - ``top_mem_load_overtakes_full`` and ``top_mem_poisoned_load_full`` have not been run, and ``top_mem_failed_store``, ``top_mem_overtake``, ``top_mem_reset_drain`` and ``top_outstanding`` have not been run at the full size with the memory unit's present intake hold, because the full-size two-cluster simulator could not be built in the time at hand on the shared machine. The same two cases pass at the reduced size (``top_mem_load_overtakes``, ``top_mem_poisoned_load``), and the unit tests pass at both sizes.
    * - Interleaving at the reduced size
-     - A reduced-size row is one beat, and a LOAD is at most one 16-beat burst, so ``mem_interleave_reduced`` can interleave only three such bursts among the one-beat bursts of a LOAD2D. Each master saw one or two bursts open at once. Write bursts still take one response for the whole burst in the unit testbench's slave model.
+     - A reduced-size row is one beat, and a LOAD is at most one 16-beat burst, so ``mem_interleave_reduced`` can interleave only three such bursts among the one-beat bursts of a LOAD2D. Each master saw one or two bursts open at once. Write bursts still take one response for the whole burst in the unit testbench's slave model. The burst buffer is built only where a row is one burst (256 lanes). A build of 32 to 128 lanes, which is not shipped, would collect beats in the open segment as at the reduced size, so a beat of another burst would close a part row and interleaved read data would lose rate there.
    * - Unit control outputs unknown after reset at gate level
      - In ``make gate-reset`` the cluster's control outputs are known, but two unit outputs that act as controls are not. ``m_chain_valid`` of the stream switch is unknown in 60 of the 64 cycles after reset, because the switch selects its live route by the head of a route queue whose data is not reset, and the skid buffer's valid register takes the unknown. Every route is idle, so the value in silicon is 0. ``lookup_loaded`` of the modulus table is unknown in 61 cycles, because the units' lookup indexes are not reset. ``m0_axi_bready`` and ``m0_axi_rready`` of the memory unit were unknown in the first 3 cycles, because they were decoded from the response IDs. They are gated with ``bvalid`` and ``rvalid`` since, and a netlist simulation of ``dbf_mem_ring`` alone from X, with unknown IDs and unknown engine readies, shows both known in every cycle after reset. ``make gate-reset-mem`` has not been run on that change. A netlist consumer of ``m_chain_valid`` would take the unknown into its own state in simulation.
    * - ``make synth-netlists-reduced`` summary

@@ -201,9 +201,11 @@ status when the store retires. Its generator then emits no burst, and the load
 finishes with that status, so the command processor poisons its buffers. A
 load that enters in the cycle the failing store retires takes the status in
 the same way. A failed store is held back from retiring while any instruction
-is in the intake pipeline, and the issue port is not ready while it waits, so
-that a load taken before the store's report always meets the store in the
-table.
+is in the intake pipeline. The issue port is not ready while the store waits,
+nor from its retirement until its report has been taken on the done port.
+A load taken on the issue port no later than the cycle in which a failed
+store's report is taken therefore always meets the store in the table and
+takes its status. A load taken after that cycle reads memory.
 
 Read bursts
 -----------
@@ -458,7 +460,9 @@ taken and read data sampled when the beat is offered. Expected values come from
 the memory image rule, applied to the testbench's own memory and scratchpad
 contents. Every done report is checked against the instructions issued before
 it: a load may pass an older store and a store an older load, but never an
-older instruction of its own stream or one whose range overlaps its own.
+older instruction of its own stream or one whose range overlaps its own. A
+load taken on the issue port no later than the report of an older
+overlapping store that failed must finish with that store's status.
 
 The checkers below are bound in ``dv/checkers/dbf_mem_sva.sv``. The unit
 testbench and the top-level testbench both compile that file, so they run in
@@ -481,7 +485,7 @@ every ``mem_*`` and every ``top_*`` test.
      - nothing passes to the unit during reset or drain, a drain ends only when nothing is owed, drain beats carry no strobes
    * - ``dbf_mem_order_sva``
      - ``dbf_mem_ctrl``
-     - a load starts no burst while an older overlapping store is held, a store none while an older overlapping load or store is held, each stream retires in issue order and no entry retires before an older overlapping one, a load poisoned by a failed store starts no burst and finishes with that store's status
+     - a load starts no burst while an older overlapping store is held, a store none while an older overlapping load or store is held, each stream retires in issue order and no entry retires before an older overlapping one, a load poisoned by a failed store starts no burst and finishes with that store's status, and the issue port is not ready while a failed store's report waits at the done port
    * - ``dbf_mem_stream_sva``
      - ``dbf_mem_stream``
      - no instruction gets more burst reports than it issued bursts, and none retires with one missing
@@ -546,9 +550,12 @@ proofs".
    * - ``mem_interleave_full``, ``mem_interleave_reduced``
      - as above
      - loads whose read data is interleaved beat by beat across many open bursts, with an error beat, and at full size the rate figure
+   * - ``mem_interleave_rate_full``
+     - 256 lanes
+     - a LOAD of ``2^16`` words at a read latency of 40 cycles, first with whole bursts, then with every beat placed between beats of other bursts whenever another burst is due, timed from issue to report
    * - ``mem_order_full``, ``mem_order_reduced``
      - as above
-     - a load that overlaps nothing passes a slow store, an overlapping one waits for its last response, and a load behind a store failing with SLVERR or DECERR takes that status and reads nothing
+     - a load that overlaps nothing passes a slow store, an overlapping one waits for its last response, a load behind a store failing with SLVERR or DECERR takes that status and reads nothing, and a load that waits for a free entry behind eight stores, the first of them failing, while the done port takes one report in ten cycles
    * - ``mem_drain_full``, ``mem_drain_reduced``
      - as above
      - three loads with read bursts open and a store under way, then a compute-domain reset, once after every transfer has finished and once at once, with a load in the first cycle after the reset, no stale scratchpad write and only old or new words in the interrupted store's range
@@ -608,6 +615,11 @@ other after 64 cycles of waiting), and fails if the STORE takes more than
      - not run
      - at most 1.10 times whole (2,499)
      - ``make test-mem_interleave_full``
+   * - LOAD of ``2^16`` words at a read latency of 40 cycles, each beat between beats of other bursts, cycles
+     - 2,116 (2,112 with bursts returned whole)
+     - not run
+     - at most 1.05 times whole (2,217)
+     - ``make test-mem_interleave_rate_full``
 
 Choices not fixed by the contract
 ---------------------------------

@@ -390,6 +390,25 @@ program and different data.
        must follow the STORE's last write response. Both buffers and the
        memory image are checked. Records are not checked for order, because
        finished instructions leave the window in any order
+   * - ``top_mem_load_overtakes``, ``top_mem_load_overtakes_full``
+     - reduced, full
+     - a STORE of the smallest limb with write responses 2,000 cycles late
+       (1,500 at the full size), and right behind it on the same ring a LOAD
+       of the smallest limb from another range with a read latency of 10
+       cycles. The LOAD's completion record must be written, at master 0,
+       before the STORE's first write response, and the LOAD must be reported
+       by the memory unit before the STORE. The loaded buffer and the memory
+       image are checked against the model
+   * - ``top_mem_poisoned_load``, ``top_mem_poisoned_load_full``
+     - reduced, full
+     - a STORE of the smallest limb on ring 0 whose write response for its
+       first 64 bytes is SLVERR (reads of that range answer OKAY), with
+       write responses 1,500 cycles late (1,000 at the full size), a LOAD of
+       the same range on ring 1 and a SMUL of the LOAD's buffer on ring 2.
+       The LOAD must send no read burst, be reported after the STORE and
+       finish with AXI_SLVERR, and the SMUL must fail with POISONED. Every
+       status is also checked against the model, which is told that the
+       LOAD waited
    * - ``top_mem_reset_drain``
      - reduced
      - SOFT_RESET while at least two read bursts of four LOADs are
@@ -645,6 +664,8 @@ suite (``mem_full``, ``mem_reduced``) is described in the memory unit
 document. The testbench takes done reports in any order the contract allows
 and stops at any other: loads report in issue order, stores too, and no
 transfer reports ahead of an older one whose memory range overlaps its own.
+A load taken on the issue port no later than the report of an older
+overlapping store that failed must finish with that store's status.
 For these tests the slave model can give an error response to one beat
 rather than to a whole burst, and it counts, per master, the bursts returned
 ahead of an older one, the beats that switch to another open burst and the
@@ -678,8 +699,18 @@ most bursts open at once.
        write response. A STORE whose last beat gets SLVERR, and then DECERR,
        followed by a LOAD of its first part and a LOAD elsewhere. The first
        LOAD must send no read burst and report the STORE's status, and the
-       second must finish OK with its data. Then the store-load and
-       load-store pairs of the default suite, twice
+       second must finish OK with its data. Eight STOREs, the first with
+       SLVERR on its first beat, and a LOAD of the first one's range that
+       waits for a free entry while the done port takes about one report in
+       ten cycles. Then the store-load and load-store pairs of the default
+       suite, twice
+   * - ``mem_interleave_rate_full``
+     - full
+     - a LOAD of 2^16 words at a read latency of 40 cycles with every channel
+       always ready, first with bursts returned whole, then with each beat
+       taken from a burst other than that of the previous beat whenever
+       another is due. At least 90% of the beats on each master must follow
+       a beat of another open burst, and both loads are checked word by word
    * - ``mem_drain_reduced``, ``mem_drain_full``
      - reduced, full
      - three loads and a STORE with ring traffic (at the reduced size the
@@ -723,6 +754,11 @@ Each target is printed as a ``FIGURE`` line and also checked.
      - a LOAD of 2^16 words with every channel always ready, once with each
        beat drawn from any open burst and once with bursts returned whole,
        timed from the issue to the done report
+   * - the same, taken as at most 1.05 times the time with bursts returned
+       whole at a read latency of 40 cycles
+     - ``mem_interleave_rate_full``
+     - as above, with each beat taken from a burst other than that of the
+       previous beat whenever another is due
    * - array, automorphism, key-expansion and power-of-two units clock-enabled
        on under 1% of cycles during an NTT-only stream
      - ``top_gate_share``
@@ -2508,6 +2544,29 @@ ID stopped ``mem_reduced`` at ``a_write_id_free``. No top-level test was run
 with the new rules, because both build slots of the shared machine were held
 by other reduced-size top-level builds that had run for more than an hour.
 Mutant rows 18 to 21 were not rerun, since no line of the RTL changed.
+
+With the memory unit's intake held until a failed store's report is taken,
+the nine memory-unit tests of both sizes passed, ``mem_interleave_rate_full``
+among them with 2,116 cycles against 2,112 with bursts returned whole, and
+``mem_full`` and ``mem_reduced`` again printed 32 read and 16 write bursts
+outstanding on both masters. The reduced-size top-level tests
+``top_mem_load_overtakes``, ``top_mem_poisoned_load``,
+``top_mem_failed_store``, ``top_mem_overtake``, ``top_mem_reset_drain``,
+``top_memory_order``, ``top_axi_errors`` and ``top_outstanding_reduced``
+passed. In ``top_mem_load_overtakes`` the LOAD's record was written at cycle
+1,807 and the STORE's at 3,801 on cluster 0. ``make formal-mem_order``,
+``make formal-mem_own_read_full``, ``make formal-mem_own_read_reduced`` and
+``make formal-mem_own_write_reduced`` passed, mutant rows 18 to 21 were
+killed, and ``make test-model_check`` passed (812 checks) with error ranges
+that fail writes only. On a copy of the tree with the memory unit before the
+intake hold, ``mem_order_reduced`` stopped at its new case, where the load
+was taken 27 cycles before the failed store's report and read memory. On a
+copy with the memory unit of the single in-order table,
+``mem_interleave_rate_full`` took 4,158 cycles against 2,112 and failed, and
+``mem_order_full`` failed where a LOAD that overlaps nothing finished after a
+slow STORE. The full-size two-cluster simulator was not built in the time at
+hand, so no full-size top-level test was run, and the top-level tests were
+not run on either copy.
 
 Gate-level simulation
 ---------------------

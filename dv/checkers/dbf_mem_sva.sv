@@ -1010,7 +1010,10 @@ module dbf_mem_order_sva #(
     input logic [      7:0] load_status,
     input logic             store_retire,
     input logic [TAG_W-1:0] store_head,
-    input logic [      7:0] store_status
+    input logic [      7:0] store_status,
+    input logic             issue_ready,
+    input logic             done_valid,
+    input logic             done_ready
 );
 
   // index 0 holds loads, index 1 stores
@@ -1025,6 +1028,8 @@ module dbf_mem_order_sva #(
   bit poisoned_burst;
   bit poison_lost;
   bit out_of_order;
+  bit failed_report;
+  bit intake_open;
 
   function automatic bit overlap(int s, int t, int u, int v);
     return range_start[s][t] < range_end[u][v] && range_start[u][v] < range_end[s][t];
@@ -1051,7 +1056,14 @@ module dbf_mem_order_sva #(
       poisoned_burst = 1'b0;
       poison_lost = 1'b0;
       out_of_order = 1'b0;
+      failed_report = 1'b0;
+      intake_open = 1'b0;
     end else begin
+      // no instruction is taken while a failed store's report waits for the done port
+      if (failed_report && issue_ready) intake_open = 1'b1;
+      if (load_retire || store_retire) failed_report = store_retire && store_status != 8'h00;
+      else if (done_valid && done_ready) failed_report = 1'b0;
+
       // bursts start only after every older overlap they wait for
       if (load_start) begin
         if (older_overlap(0, load_start_tag, 1)) load_early = 1'b1;
@@ -1099,6 +1111,8 @@ module dbf_mem_order_sva #(
   assert property (@(posedge clk) disable iff (rst) !poison_lost);
   a_finish_order :
   assert property (@(posedge clk) disable iff (rst) !out_of_order);
+  a_failed_report_holds_intake :
+  assert property (@(posedge clk) disable iff (rst) !intake_open);
 
 endmodule
 
@@ -1124,5 +1138,8 @@ bind dbf_mem_ctrl dbf_mem_order_sva #(
     .load_status    (load_finished_status),
     .store_retire   (store_retire),
     .store_head     (u_store.head_reg),
-    .store_status   (store_finished_status)
+    .store_status   (store_finished_status),
+    .issue_ready    (s_issue_ready),
+    .done_valid     (m_done_valid),
+    .done_ready     (m_done_ready)
 );

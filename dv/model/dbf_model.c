@@ -65,6 +65,7 @@ typedef struct {
     uint64_t base;
     uint64_t len;
     int resp;
+    int write_only;
 } mem_fault;
 
 /* a failed store that a younger overlapping load waited for */
@@ -576,7 +577,7 @@ static void mem_fetch(const dbf_model *m, uint64_t addr, uint8_t *data, uint8_t 
 }
 
 /* worst response of the faults that one burst touches */
-static int burst_resp(const dbf_model *m, uint64_t addr, uint64_t len)
+static int burst_resp(const dbf_model *m, uint64_t addr, uint64_t len, int write)
 {
     int resp = DBF_RESP_OKAY;
     size_t i;
@@ -584,6 +585,8 @@ static int burst_resp(const dbf_model *m, uint64_t addr, uint64_t len)
     for (i = 0; i < m->num_faults; i++) {
         const mem_fault *f = &m->faults[i];
 
+        if (f->write_only && !write)
+            continue;
         if (addr < f->base + f->len && f->base < addr + len) {
             if (f->resp == DBF_RESP_SLVERR)
                 resp = DBF_RESP_SLVERR;
@@ -633,7 +636,7 @@ static void failed_store_add(dbf_model *m, uint64_t addr, uint64_t len, int stat
 }
 
 /* a transfer is cut into bursts of 1 KiB, or one burst when shorter */
-static int transfer_resp(const dbf_model *m, uint64_t addr, uint64_t len)
+static int transfer_resp(const dbf_model *m, uint64_t addr, uint64_t len, int write)
 {
     int resp = DBF_RESP_OKAY;
     uint64_t offset;
@@ -641,7 +644,7 @@ static int transfer_resp(const dbf_model *m, uint64_t addr, uint64_t len)
     for (offset = 0; offset < len; offset += 1024) {
         uint64_t burst = len - offset < 1024 ? len - offset : 1024;
 
-        resp = worse_resp(resp, burst_resp(m, addr + offset, burst));
+        resp = worse_resp(resp, burst_resp(m, addr + offset, burst, write));
     }
     return resp;
 }
@@ -654,7 +657,7 @@ static void transfer_write(dbf_model *m, uint64_t addr, const uint8_t *data, con
     for (offset = 0; offset < len; offset += 1024) {
         uint64_t burst = len - offset < 1024 ? len - offset : 1024;
 
-        if (burst_resp(m, addr + offset, burst) == DBF_RESP_OKAY)
+        if (burst_resp(m, addr + offset, burst, 1) == DBF_RESP_OKAY)
             mem_store(m, addr + offset, data + offset, defined + offset, (size_t)burst);
     }
 }
@@ -813,13 +816,25 @@ int dbf_model_mem_defined(const dbf_model *m, uint64_t addr, size_t len)
     return 1;
 }
 
-void dbf_model_mem_error(dbf_model *m, uint64_t base, uint64_t len, int resp)
+static void mem_fault_add(dbf_model *m, uint64_t base, uint64_t len, int resp, int write_only)
 {
     m->faults = realloc(m->faults, (m->num_faults + 1) * sizeof *m->faults);
     m->faults[m->num_faults].base = base;
     m->faults[m->num_faults].len = len;
     m->faults[m->num_faults].resp = resp;
+    m->faults[m->num_faults].write_only = write_only;
     m->num_faults++;
+}
+
+void dbf_model_mem_error(dbf_model *m, uint64_t base, uint64_t len, int resp)
+{
+    mem_fault_add(m, base, len, resp, 0);
+}
+
+/* a range that answers writes with an error and reads normally */
+void dbf_model_mem_write_error(dbf_model *m, uint64_t base, uint64_t len, int resp)
+{
+    mem_fault_add(m, base, len, resp, 1);
 }
 
 void dbf_model_mem_error_clear(dbf_model *m)
@@ -1654,7 +1669,7 @@ static int mem_transfer(dbf_model *m, const instr_t *x)
         uint64_t addr = x->addr + s * (uint64_t)x->aux;
         uint64_t row = first + s * segment_rows;
 
-        resp = worse_resp(resp, transfer_resp(m, addr, segment_bytes));
+        resp = worse_resp(resp, transfer_resp(m, addr, segment_bytes, !load));
         if (load) {
             mem_fetch(m, addr, data, defined, (size_t)segment_bytes);
             bytes_to_rows(m, row, segment_rows, data, defined);
@@ -1690,7 +1705,7 @@ static int mod_load(dbf_model *m, const instr_t *x)
 {
     uint8_t record[64];
     uint32_t word[16];
-    int resp = transfer_resp(m, x->addr, 64);
+    int resp = transfer_resp(m, x->addr, 64, 0);
     int held = failed_store_status(m, x->addr, 64);
     int i;
 

@@ -50,6 +50,7 @@ void dbf_model_mem_write(dbf_model *m, uint64_t addr, const uint8_t *data, size_
 void dbf_model_mem_read(const dbf_model *m, uint64_t addr, uint8_t *data, size_t len);
 int dbf_model_mem_defined(const dbf_model *m, uint64_t addr, size_t len);
 void dbf_model_mem_error(dbf_model *m, uint64_t base, uint64_t len, int resp);
+void dbf_model_mem_write_error(dbf_model *m, uint64_t base, uint64_t len, int resp);
 void dbf_model_mem_error_clear(dbf_model *m);
 void dbf_model_mem_hold_failed_stores(dbf_model *m, int hold);
 

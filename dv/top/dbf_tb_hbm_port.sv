@@ -107,7 +107,7 @@ module dbf_tb_hbm_port #(
   function automatic bit [1:0] burst_resp(longint unsigned addr, int beats);
     bit [1:0] resp = 2'b00;
     for (int b = 0; b < beats; b++) begin
-      bit [1:0] beat_resp = hbm_resp(addr + 64 * b);
+      bit [1:0] beat_resp = hbm_resp(addr + 64 * b, 1'b1);
       if (beat_resp == 2'b10 || resp == 2'b00) resp = beat_resp;
     end
     return resp;

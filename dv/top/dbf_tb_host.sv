@@ -131,8 +131,19 @@ package dbf_tb_env_pkg;
       region.base = base;
       region.len = len;
       region.resp = resp;
+      region.write_only = 1'b0;
       hbm_errors.push_back(region);
       dbf_model_mem_error(model, base, len, int'(resp));
+    endfunction
+
+    function void add_write_error_region(longint unsigned base, longint unsigned len, bit [1:0] resp);
+      err_region_t region;
+      region.base = base;
+      region.len = len;
+      region.resp = resp;
+      region.write_only = 1'b1;
+      hbm_errors.push_back(region);
+      dbf_model_mem_write_error(model, base, len, int'(resp));
     endfunction
 
     function void clear_error_regions();

@@ -26,6 +26,7 @@ package dbf_tb_pkg;
   import "DPI-C" function void dbf_tb_mem_write_word(chandle m, longint unsigned addr, int unsigned word);
   import "DPI-C" function int dbf_model_mem_defined(chandle m, longint unsigned addr, longint unsigned len);
   import "DPI-C" function void dbf_model_mem_error(chandle m, longint unsigned base, longint unsigned len, int resp);
+  import "DPI-C" function void dbf_model_mem_write_error(chandle m, longint unsigned base, longint unsigned len, int resp);
   import "DPI-C" function void dbf_model_mem_error_clear(chandle m);
   import "DPI-C" function void dbf_model_mem_hold_failed_stores(chandle m, int hold);
   import "DPI-C" function int unsigned dbf_model_spm_read(chandle m, int unsigned row, int unsigned lane);
@@ -78,6 +79,7 @@ package dbf_tb_pkg;
     longint unsigned base;
     longint unsigned len;
     bit [1:0] resp;
+    bit write_only;
   } err_region_t;
   err_region_t hbm_errors[$];
 
@@ -119,9 +121,10 @@ package dbf_tb_pkg;
   endfunction
 
   // response of the 64-byte beat at addr
-  function automatic bit [1:0] hbm_resp(longint unsigned addr);
+  function automatic bit [1:0] hbm_resp(longint unsigned addr, bit write = 1'b0);
     bit [1:0] resp = 2'b00;
     foreach (hbm_errors[i]) begin
+      if (hbm_errors[i].write_only && !write) continue;
       if (addr < hbm_errors[i].base + hbm_errors[i].len && hbm_errors[i].base < addr + 64) begin
         if (hbm_errors[i].resp == 2'b10 || resp == 2'b00) resp = hbm_errors[i].resp;
       end

@@ -1052,6 +1052,8 @@
       "mem_failed_store": test_mem_failed_store(c);
       "mem_overtake": test_mem_overtake(c);
       "mem_reset_drain": test_mem_reset_drain(c);
+      "mem_load_overtakes": test_mem_load_overtakes(c);
+      "mem_poisoned_load": test_mem_poisoned_load(c);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

@@ -270,3 +270,169 @@
     finish_phase(c, '{5 * span}, '{logn}, "load after quiescence");
     expect_all_ok(c);
   endtask
+
+  // completion record writes at master 0, by the cycle their address was taken
+  bit record_log[NUM_CLUSTERS];
+  longint unsigned record_low[NUM_CLUSTERS];
+  longint unsigned record_high[NUM_CLUSTERS];
+  longint unsigned record_writes[NUM_CLUSTERS][$];
+
+  for (genvar g = 0; g < NUM_CLUSTERS; g++) begin : g_record_log
+    always @(posedge clk) begin
+      if (record_log[g] && g_cluster[g].m0_awvalid && g_cluster[g].m0_awready
+          && g_cluster[g].m0_awaddr >= record_low[g] && g_cluster[g].m0_awaddr < record_high[g])
+        record_writes[g].push_back($time / 2500);
+    end
+  end
+
+  // records are written in the order the host collects them, so record i of the log is
+  // results[i] once the earlier ones have been replayed
+  function automatic void start_record_log(int c);
+    record_low[c] = host[c].cpl_base;
+    record_high[c] = host[c].cpl_base + (64'd16 << host[c].cpl_log2);
+    record_writes[c].delete();
+    record_log[c] = 1;
+  endfunction
+
+  function automatic longint unsigned record_cycle(int c, int position);
+    if (position < 0 || position >= record_writes[c].size()) return 0;
+    return record_writes[c][position];
+  endfunction
+
+  function automatic longint unsigned first_response(int c, longint unsigned low, longint unsigned high);
+    longint unsigned first = 0;
+    foreach (hbm_responses_seen[c][i]) begin
+      if (hbm_responses_seen[c][i].addr < high && low < hbm_responses_seen[c][i].addr + 64 * hbm_responses_seen[c][i].beats
+          && (first == 0 || hbm_responses_seen[c][i].cycle < first))
+        first = hbm_responses_seen[c][i].cycle;
+    end
+    return first;
+  endfunction
+
+  // a load right behind a slow store on one ring, over another range, finishes first
+  task automatic test_mem_load_overtakes(int c);
+    int logn = LOGN_MIN;
+    int span = buffers_of(logn);
+    longint unsigned bytes = 64'd4 << logn;
+    longint unsigned store_addr;
+    longint unsigned load_addr;
+    int unsigned words[];
+    int store_index;
+    int load_index;
+    int store_position;
+    int load_position;
+    int store_report;
+    int load_report;
+    longint unsigned store_record;
+    longint unsigned load_record;
+    longint unsigned store_response;
+    host[c].setup();
+    load_moduli(c, 0, 0, 1);
+    load_random(c, 0, 0, logn, 0);
+    host[c].wait_quiet();
+    host[c].replay();
+
+    store_addr = alloc(c, bytes, 1024);
+    load_addr = host[c].random_limb(logn, group_q[c][0], words);
+    hbm_write_latency = LANES >= 256 ? 1500 : 2000;
+    hbm_read_latency = 10;
+    start_port_log(c);
+    start_record_log(c);
+    store_index = host[c].ring_tail[0];
+    host[c].post(0, make_instr(`DBF_OP_STORE, .logn(logn), .src0(0), .addr(store_addr)));
+    load_index = host[c].ring_tail[0];
+    host[c].post(0, make_instr(`DBF_OP_LOAD, .logn(logn), .dst0(span), .addr(load_addr)));
+    host[c].doorbell(0);
+    host[c].wait_quiet();
+    hbm_log[c] = 0;
+    record_log[c] = 0;
+    hbm_write_latency = 200;
+    hbm_read_latency = 200;
+
+    store_position = record_position(c, 0, store_index);
+    load_position = record_position(c, 0, load_index);
+    check(store_position >= 0 && load_position >= 0, $sformatf("cluster %0d both transfers wrote a record", c));
+    store_record = record_cycle(c, store_position);
+    load_record = record_cycle(c, load_position);
+    store_response = first_response(c, store_addr, store_addr + bytes);
+    $display("cluster %0d LOAD record written at cycle %0d, STORE record at %0d, first STORE response at %0d", c,
+             load_record, store_record, store_response);
+    check(load_record != 0 && store_record != 0 && store_response != 0,
+          $sformatf("cluster %0d both records and the store's responses were seen at the port", c));
+    check(load_position < store_position && load_record < store_response,
+          $sformatf("cluster %0d LOAD record written before the STORE's first response (cycles %0d and %0d)", c,
+                    load_record, store_response));
+    store_report = report_of(c, `DBF_OP_STORE, store_addr);
+    load_report = report_of(c, `DBF_OP_LOAD, load_addr);
+    check(store_report >= 0 && load_report >= 0 && load_report < store_report,
+          $sformatf("cluster %0d LOAD reported before the STORE (reports %0d and %0d)", c, load_report,
+                    store_report));
+    host[c].replay();
+    host[c].compare_buffer(span, logn, "load behind a slow store");
+    host[c].compare_memory("slow store");
+    expect_all_ok(c);
+  endtask
+
+  // a load that waits for an overlapping store whose first write response is SLVERR takes
+  // that status without a read, and a SMUL of its buffer then fails on the poison
+  task automatic test_mem_poisoned_load(int c);
+    int logn = LOGN_MIN;
+    int span = buffers_of(logn);
+    longint unsigned bytes = 64'd4 << logn;
+    longint unsigned store_addr;
+    int store_index;
+    int load_index;
+    int smul_index;
+    int store_position;
+    int load_position;
+    int smul_position;
+    int store_report;
+    int load_report;
+    host[c].setup();
+    load_moduli(c, 0, 0, 1);
+    load_random(c, 0, 0, logn, 0);
+    host[c].wait_quiet();
+    host[c].replay();
+
+    store_addr = alloc(c, bytes, 1024);
+    host[c].add_write_error_region(store_addr, 64, 2'b10);
+    dbf_model_mem_hold_failed_stores(host[c].model, 1);
+    hbm_write_latency = LANES >= 256 ? 1000 : 1500;
+    start_port_log(c);
+    store_index = host[c].ring_tail[0];
+    load_index = host[c].ring_tail[1];
+    smul_index = host[c].ring_tail[2];
+    host[c].submit(0, make_instr(`DBF_OP_STORE, .logn(logn), .src0(0), .addr(store_addr)));
+    repeat (100) @(posedge clk);
+    host[c].submit(1, make_instr(`DBF_OP_LOAD, .logn(logn), .dst0(span), .addr(store_addr)));
+    repeat (100) @(posedge clk);
+    host[c].submit(2, make_instr(`DBF_OP_SMUL, .logn(logn), .modulus(0), .src0(span), .dst0(2 * span),
+                                 .imm(1 + $urandom() % (group_q[c][0] - 1))));
+    host[c].wait_quiet();
+    hbm_log[c] = 0;
+    hbm_write_latency = 200;
+
+    check(!read_issued(c, store_addr, store_addr + bytes),
+          $sformatf("cluster %0d load behind the failed store issues no read burst", c));
+    store_position = record_position(c, 0, store_index);
+    load_position = record_position(c, 1, load_index);
+    smul_position = record_position(c, 2, smul_index);
+    check(store_position >= 0 && load_position >= 0 && smul_position >= 0,
+          $sformatf("cluster %0d the store, the load and the SMUL wrote records", c));
+    if (store_position >= 0 && load_position >= 0 && smul_position >= 0)
+      check(record_seq(c, store_position) < record_seq(c, load_position) &&
+            record_seq(c, load_position) < record_seq(c, smul_position),
+            $sformatf("cluster %0d the store, the load and the SMUL entered in turn", c));
+    store_report = report_of(c, `DBF_OP_STORE, store_addr);
+    load_report = report_of(c, `DBF_OP_LOAD, store_addr);
+    check(store_report >= 0 && load_report > store_report,
+          $sformatf("cluster %0d load reports after the failed store (reports %0d and %0d)", c, store_report,
+                    load_report));
+    host[c].replay();
+    dbf_model_mem_hold_failed_stores(host[c].model, 0);
+    host[c].clear_error_regions();
+    expect_halted(c, 0, `DBF_ST_AXI_SLVERR, store_index, "failed store");
+    expect_halted(c, 1, `DBF_ST_AXI_SLVERR, load_index, "load behind the failed store");
+    expect_halted(c, 2, `DBF_ST_POISONED, smul_index, "SMUL of the poisoned buffer");
+    check(dbf_model_poisoned(host[c].model, span) != 0, "model poisons the load's buffer");
+  endtask

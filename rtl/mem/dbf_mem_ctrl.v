@@ -82,11 +82,14 @@ module dbf_mem_ctrl #(
   reg                  intake_hold_reg;
   wire                 retire;
   wire                 failed_store_waits;
+  wire                 failed_report_waits;
   wire                 issue_fire = s_issue_valid && s_issue_ready;
 
   assign s_issue_ready = !rst && !intake_hold_reg && (reserved_reg < INSTR_DEPTH[RESERVE_W-1:0]);
 
-  // A failed store retires only with the intake empty (below), so intake pauses until it has.
+  // A failed store retires only with the intake empty (below), and its report may then wait
+  // for the done port. Intake pauses until the report is taken, because a load taken in that
+  // span would no longer meet the store in the table.
   always @(posedge clk) begin
     if (rst) begin
       reserved_reg    <= {RESERVE_W{1'b0}};
@@ -94,7 +97,7 @@ module dbf_mem_ctrl #(
     end else begin
       reserved_reg <= reserved_reg + {{(RESERVE_W - 1) {1'b0}}, issue_fire}
           - {{(RESERVE_W - 1) {1'b0}}, retire};
-      intake_hold_reg <= failed_store_waits;
+      intake_hold_reg <= failed_store_waits || failed_report_waits;
     end
   end
 
@@ -494,6 +497,7 @@ module dbf_mem_ctrl #(
   reg [SLOT_W-1:0] done_slot_reg;
   reg [STATUS_W-1:0] done_status_reg;
   reg done_turn_reg;
+  reg done_store_failed_reg;
 
   wire done_free = !done_valid_reg || m_done_ready;
   wire store_failed = (store_finished_status != `DBF_ST_OK);
@@ -503,15 +507,19 @@ module dbf_mem_ctrl #(
   assign load_retire = done_free && load_finished && !pick_store;
   assign store_retire = done_free && pick_store;
   assign retire = load_retire || store_retire;
+  assign failed_report_waits = (store_retire && store_failed)
+      || (done_valid_reg && done_store_failed_reg && !m_done_ready);
 
   always @(posedge clk) begin
     if (rst) begin
-      done_valid_reg <= 1'b0;
-      done_turn_reg  <= 1'b0;
+      done_valid_reg        <= 1'b0;
+      done_turn_reg         <= 1'b0;
+      done_store_failed_reg <= 1'b0;
     end else begin
       if (retire) begin
-        done_valid_reg <= 1'b1;
-        done_turn_reg  <= load_retire;
+        done_valid_reg        <= 1'b1;
+        done_turn_reg         <= load_retire;
+        done_store_failed_reg <= store_retire && store_failed;
       end else if (m_done_ready) begin
         done_valid_reg <= 1'b0;
       end

@@ -375,8 +375,10 @@ module tb_mem
   longint unsigned done_cycle[64];
   longint unsigned first_ar_cycle[64];
   longint unsigned last_b_cycle[64];
+  logic [7:0] reg_held_status[64];
   int unsigned done_overtakes = 0;
   int unsigned issue_percent = 80;
+  int unsigned done_percent = 80;
 
   always @(posedge clk) begin
     if (crst) begin
@@ -423,13 +425,34 @@ module tb_mem
             );
         end
         if (position > 0) done_overtakes++;
+
+        // a load taken no later than the report of an older overlapping store that failed
+        // must take that store's status
+        if (reg_store[done_slot] && done_status != `DBF_ST_OK) begin
+          for (int i = position + 1; i < slot_order.size(); i++) begin
+            int younger;
+            younger = slot_order[i];
+            if (!reg_store[younger] && reg_held_status[younger] == `DBF_ST_OK
+                && reg_lo[younger] < reg_hi[done_slot] && reg_lo[done_slot] < reg_hi[younger])
+              reg_held_status[younger] = done_status;
+          end
+        end
+        if (!reg_store[done_slot] && reg_held_status[done_slot] != `DBF_ST_OK
+            && done_status != reg_held_status[done_slot])
+          $fatal(
+              1,
+              "load in slot %0d taken before the report of a failed overlapping store finished with %h, not %h",
+              done_slot,
+              done_status,
+              reg_held_status[done_slot]
+          );
         slot_order.delete(position);
         done_cycle[done_slot] = cycle;
         done_seen[done_slot]  = 1'b1;
         done_code[done_slot]  = done_status;
         reg_active[done_slot] = 1'b0;
       end
-      done_ready <= tb_roll() < 80;
+      done_ready <= tb_roll() < done_percent;
     end
   end
 
@@ -455,6 +478,7 @@ module tb_mem
     reg_lo[slot] = lo;
     reg_hi[slot] = hi;
     reg_first_error[slot] = `DBF_ST_OK;
+    reg_held_status[slot] = `DBF_ST_OK;
     reg_active[slot] = 1'b1;
     reg_store[slot] = instr[`DBF_F_OPCODE] == `DBF_OP_STORE || instr[`DBF_F_OPCODE] == `DBF_OP_STORE2D;
     first_ar_cycle[slot] = 0;
@@ -1337,6 +1361,119 @@ module tb_mem
     checks++;
   endtask
 
+  // a load that waits for a free entry while an older overlapping store fails, with the
+  // store's report held at the done port
+  task automatic run_failed_store_report();
+    int logn = LOG_N_MIN;
+    int rows = (1 << logn) / LANES;
+    int bytes = 4 * (1 << logn);
+    longint unsigned base = DMA_BASE + (112 << 20);
+    int store_slot[8];
+    int load_slot;
+
+    clear_errors();
+    add_error(base, base + 64, 2'b10);
+    write_latency = 600;
+    done_percent  = 10;
+    for (int k = 0; k < 8; k++) begin
+      fill_rows(first_row(k), rows);
+      store_slot[k] = issue(make_instr(`DBF_OP_STORE, logn, k, base + k * (1 << 20), 0, 0, 0),
+                            base + k * (1 << 20), base + k * (1 << 20) + bytes);
+    end
+    load_slot = issue(make_instr(`DBF_OP_LOAD, logn, 8, base, 0, 0, 0), base, base + bytes);
+    for (int k = 0; k < 8; k++) wait_done(store_slot[k]);
+    wait_done(load_slot);
+    write_latency = 200;
+    done_percent  = 80;
+    clear_errors();
+
+    if (done_code[store_slot[0]] != `DBF_ST_AXI_SLVERR)
+      $fatal(1, "store into an error range finished with %h", done_code[store_slot[0]]);
+    for (int k = 1; k < 8; k++)
+      if (done_code[store_slot[k]] != `DBF_ST_OK) $fatal(1, "store %0d beside it failed", k);
+    $display("failed store reported at cycle %0d, overlapping load taken at cycle %0d",
+             done_cycle[store_slot[0]], issue_cycle[load_slot]);
+    if (issue_cycle[load_slot] <= done_cycle[store_slot[0]]) begin
+      if (done_code[load_slot] != `DBF_ST_AXI_SLVERR || first_ar_cycle[load_slot] != 0)
+        $fatal(
+            1,
+            "load taken before the failed store's report finished with %h, first read at cycle %0d",
+            done_code[load_slot],
+            first_ar_cycle[load_slot]
+        );
+    end else begin
+      // the load reads the range itself, and its first beat meets the error range too
+      if (first_ar_cycle[load_slot] == 0 || done_code[load_slot] != reg_first_error[load_slot])
+        $fatal(
+            1,
+            "load taken after the failed store's report finished with %h, first error %h, first read at cycle %0d",
+            done_code[load_slot],
+            reg_first_error[load_slot],
+            first_ar_cycle[load_slot]
+        );
+      check_rows("load after a failed store", first_row(8), base, rows, ROW_BYTES, base, base + 64);
+    end
+    checks++;
+  endtask
+
+  // a full-size load at a short read latency, with whole bursts and then with every beat of
+  // a burst placed between beats of other bursts
+  task automatic run_interleave_rate();
+    longint unsigned addr = DMA_BASE + (32 << 20);
+    int bytes = 4 * (1 << LOG_N_MAX);
+    longint unsigned start;
+    longint unsigned interleaved;
+    longint unsigned whole;
+    int slot;
+    ready_percent = 100;
+    valid_percent = 100;
+    spm_ready_percent = 100;
+    issue_percent = 100;
+    read_latency = 40;
+
+    interleave = 1'b0;
+    start = cycle;
+    slot = issue(make_instr(`DBF_OP_LOAD, LOG_N_MAX, 0, addr, 0, 0, 0), addr, addr + bytes);
+    wait_done(slot);
+    whole = cycle - start;
+    check_rows("load of whole bursts", 0, addr, (1 << LOG_N_MAX) / LANES, ROW_BYTES);
+    fill_rows(0, (1 << LOG_N_MAX) / LANES);
+
+    interleave = 1'b1;
+    interleave_strict = 1'b1;
+    clear_read_statistics();
+    start = cycle;
+    slot = issue(make_instr(`DBF_OP_LOAD, LOG_N_MAX, 0, addr, 0, 0, 0), addr, addr + bytes);
+    wait_done(slot);
+    interleaved = cycle - start;
+    interleave_strict = 1'b0;
+    check_rows("load of interleaved beats", 0, addr, (1 << LOG_N_MAX) / LANES, ROW_BYTES);
+    for (int m = 0; m < 2; m++) begin
+      $display("master %0d: %0d beats, %0d of them after a beat of another open burst", m,
+               read_beats[m], read_switches[m]);
+      if (10 * read_switches[m] < 9 * read_beats[m])
+        $fatal(1, "master %0d interleaved only %0d of %0d beats", m, read_switches[m],
+               read_beats[m]);
+    end
+
+    $display(
+        "FIGURE mem LOAD of 2^%0d words at read latency 40, bursts returned whole (cycles): measured %0d",
+        LOG_N_MAX, whole);
+    $display(
+        "FIGURE mem LOAD of 2^%0d words at read latency 40, each beat between beats of other bursts (cycles): measured %0d, target %0d",
+        LOG_N_MAX, interleaved, (105 * whole) / 100);
+    if (100 * interleaved > 105 * whole)
+      $fatal(
+          1, "interleaved load took %0d cycles against %0d with whole bursts", interleaved, whole
+      );
+    checks++;
+    read_latency = 200;
+    ready_percent = 70;
+    valid_percent = 80;
+    spm_ready_percent = 70;
+    issue_percent = 80;
+  endtask
+
   // drain with slots held and bursts in flight, then a reset as at the end of quiescence
   task automatic wait_idle(string what);
     longint unsigned start = cycle;
@@ -1529,10 +1666,15 @@ module tb_mem
         run_interleave();
         if (LANES >= 256) run_interleave_figure();
       end
+      "rate": begin
+        if (LANES < 256) $fatal(1, "a row is one beat at %0d lanes, so beats cannot interleave within it", LANES);
+        run_interleave_rate();
+      end
       "order": begin
         run_store_overtaken();
         run_failed_store(2'b10);
         run_failed_store(2'b11);
+        run_failed_store_report();
         repeat (2) run_order();
       end
       "drain": begin

@@ -68,7 +68,7 @@ module tb_mem_axi_slave
   endfunction
 
   // one burst per id is eligible, the oldest, so each id stays in order
-  function automatic int pick(ref burst_t list[$]);
+  function automatic int pick(ref burst_t list[$], input bit avoid_last = 1'b0);
     int candidates[$];
     bit [63:0] seen;
     seen = 0;
@@ -79,6 +79,15 @@ module tb_mem_axi_slave
       end
     end
     if (candidates.size() == 0) return -1;
+    // strict interleaving: the burst of the previous beat only when nothing else is due
+    if (avoid_last && candidates.size() > 1) begin
+      foreach (candidates[i]) begin
+        if (last_tag_valid && list[candidates[i]].tag == last_tag) begin
+          candidates.delete(i);
+          break;
+        end
+      end
+    end
     return candidates[roll()%candidates.size()];
   endfunction
 
@@ -137,6 +146,7 @@ module tb_mem_axi_slave
       // read data, any eligible burst, interleaved beat by beat
       if (rvalid && rready) begin
         int open;
+        read_beats[PORT]++;
         index = find(reads, r_tag);
         reads[index].beat++;
         if (reads[index].beat > reads[index].len) begin
@@ -160,7 +170,7 @@ module tb_mem_axi_slave
       end
       if (!rvalid || rready) begin
         index = interleave ? -1 : find(reads, r_tag);
-        if (index < 0) index = pick(reads);
+        if (index < 0) index = pick(reads, interleave && interleave_strict);
         if (index >= 0 && roll() < valid_percent) begin
           r_tag = reads[index].tag;
           rvalid <= 1'b1;

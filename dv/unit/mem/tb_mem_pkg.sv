@@ -16,12 +16,14 @@ package tb_mem_pkg;
   int unsigned read_latency = 200;
   int unsigned write_latency = 200;
   bit interleave = 1'b1;
+  bit interleave_strict = 1'b0;
   bit beat_errors = 1'b0;
 
   // read data statistics per master, kept by the slave models
   int unsigned read_switches[2];
   int unsigned read_open_max[2];
   int unsigned read_overtakes[2];
+  int unsigned read_beats[2];
 
   function automatic beat_t fill_beat(longint unsigned index);
     beat_t value;
@@ -79,6 +81,7 @@ package tb_mem_pkg;
     read_switches  = '{0, 0};
     read_open_max  = '{0, 0};
     read_overtakes = '{0, 0};
+    read_beats     = '{0, 0};
   endfunction
 
   function automatic void clear_errors();

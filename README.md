@@ -161,6 +161,7 @@ Targets marked long run outside CI (`make long` or their own name).
 | read and write bursts outstanding per master, memory unit | 32 and 16 | 32 and 16 on both masters | `make test-mem_full` |
 | scratchpad write grants per loaded row | 1 | 1.00 | `make test-mem_full` |
 | LOAD of 2^16 words with read data interleaved beat by beat, memory unit at full size | at most 1.10 times the load with bursts returned whole (2,499 cycles) | 2,279 cycles (2,272 whole) | `make test-mem_interleave_full` |
+| LOAD of 2^16 words at a read latency of 40 cycles, each beat between beats of other bursts, memory unit at full size | at most 1.05 times the load with bursts returned whole (2,217 cycles) | 2,116 cycles (2,112 whole) | `make test-mem_interleave_rate_full` |
 | MAC utilization, K = 256 and M = 128 products (4 of the 256 MATMULs of the 128 x 256 by 256 x 65,536 product), array unit alone at full size | 85% | 98.9% | `make test-msa_full` (long) |
 | MAC utilization, base conversion from 12 to 24 limbs at 2^16 in split mode, array unit alone at full size | 70% | 98.1% | `make test-msa_full` (long) |
 | MAC utilization, 128 x 256 by 256 x 2,048 product (8 of the 256 column blocks) with B loaded from HBM and C stored, two clusters, full size | 85% | 89.53% | `make test-top_matmul_util` (long) |
