@@ -2557,14 +2557,15 @@ passed. In ``top_mem_load_overtakes`` the LOAD's record was written at cycle
 1,807 and the STORE's at 3,801 on cluster 0. ``make formal-mem_order``,
 ``make formal-mem_own_read_full``, ``make formal-mem_own_read_reduced`` and
 ``make formal-mem_own_write_reduced`` passed, mutant rows 18 to 21 were
-killed, and ``make test-model_check`` passed (812 checks) with error ranges
-that fail writes only. On a copy of the tree with the memory unit before the
-intake hold, ``mem_order_reduced`` stopped at its new case, where the load
-was taken 27 cycles before the failed store's report and read memory. On a
-copy with the memory unit of the single in-order table,
-``mem_interleave_rate_full`` took 4,158 cycles against 2,112 and failed, and
-``mem_order_full`` failed where a LOAD that overlaps nothing finished after a
-slow STORE. The full-size two-cluster simulator was not built in the time at
+killed, ``make test-model_check`` passed (812 checks) with error ranges
+that fail writes only, and both lint targets of both sizes passed. On a copy
+of the tree with the memory unit before the intake hold,
+``mem_order_reduced`` stopped at its new case, where the load was taken 27
+cycles before the failed store's report and read memory. On a copy with the
+memory unit of the single in-order table, ``mem_interleave_rate_full`` took
+4,158 cycles against 2,112 and failed, and ``mem_order_full`` and
+``mem_order_reduced`` failed where a LOAD that overlaps nothing finished
+after a slow STORE (one cycle after it at the reduced size). The full-size two-cluster simulator was not built in the time at
 hand, so no full-size top-level test was run, and the top-level tests were
 not run on either copy.
 
