@@ -303,6 +303,8 @@ A value written to CPL_SIZE or RING_SIZE below 4 is taken as 4, and above 16 as
 CTRL.FETCH_ENABLE is 0 and STATUS.IDLE is 1, and writes at other times are
 ignored. A write to RING_SIZE sets that ring's HEAD and TAIL to zero, and a
 write to CPL_SIZE sets CPL_HEAD and CPL_TAIL to zero and the phase to one.
+This holds also for a write while the cluster is off or in its power-up
+reset, and such a write does not raise ``qactive``.
 Ring indices count modulo the ring size.
 
 Command rings
@@ -1121,8 +1123,9 @@ Retained state
 
 The state below keeps its contents through power-down. The power-up reset
 clears every other register of the compute domain, and a drained window holds
-nothing else. Every register of the register map is in the always-on slice
-and keeps its value.
+nothing else. The power-up reset changes none of the state below, whatever
+the other registers of the domain hold when power returns. Every register of
+the register map is in the always-on slice and keeps its value.
 
 .. list-table::
    :header-rows: 1

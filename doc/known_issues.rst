@@ -212,3 +212,5 @@ Weaknesses
      - In ``make gate-reset`` the cluster's control outputs are known, but two unit outputs that act as controls are not. ``m_chain_valid`` of the stream switch is unknown in 60 of the 64 cycles after reset, because the switch selects its live route by the head of a route queue whose data is not reset, and the skid buffer's valid register takes the unknown. Every route is idle, so the value in silicon is 0. ``lookup_loaded`` of the modulus table is unknown in 61 cycles, because the units' lookup indexes are not reset. ``m0_axi_bready`` and ``m0_axi_rready`` of the memory unit were unknown in the first 3 cycles, because they were decoded from the response IDs. They are gated with ``bvalid`` and ``rvalid`` since, and a netlist simulation of ``dbf_mem_ring`` alone from X, with unknown IDs and unknown engine readies, shows both known in every cycle after reset. ``make gate-reset-mem`` has not been run on that change. A netlist consumer of ``m_chain_valid`` would take the unknown into its own state in simulation.
    * - ``make synth-netlists-reduced`` summary
      - The summary step fails on this tree after every module netlist is written (``summary.tcl, 75 can't read "count"``), because the top level ``dbf_cluster`` now holds no leaf cells and its statistics line has no area field. ``make gate-netlists`` builds the same netlists without the summary.
+   * - Compute-domain state at power-up in simulation
+     - At each power-down the top-level testbench switch gives random values to the modulus table's load sequence, the twiddle-table builder, the leaves of the first four rows of the row register file, the window's leave stage and the fetch and pair stages (``top_power_retain``). Every other register of the compute domain keeps in simulation the value it had before the power-down. The writes of retained state were listed from the code, so one that none of those registers reaches is not exercised. The gate-level build leaves the registers as they are, because their names do not survive synthesis.

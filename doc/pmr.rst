@@ -139,10 +139,20 @@ RING_TAIL or RING_RESUME offset gets no ``awready``, and it is taken in the
 first cycle in which COMPUTE_RESET reads 0. Every other access goes through.
 The other registers of the block keep their values.
 
-RING_RESUME writes reach the command processor as a pulse on
-``ring_resume_valid`` two cycles after the write. A resume written while the
-compute domain is off or its clock gate is closed is held and sent in the
-cycle after the domain runs again.
+RING_SIZE, CPL_SIZE and RING_RESUME writes change ring positions that the
+command processor keeps in the compute domain. Each such write sets a request
+bit in the block, and the request reaches the command processor as a pulse on
+``cfg_ring_size_write``, ``cfg_cpl_size_write`` or ``ring_resume_valid`` in a
+cycle in which the domain runs: its clock gate is open, no compute-domain
+reset is applied and the power state is run, draining or denied. The clock
+edge at the end of that cycle therefore reaches the command processor, and
+the request bit clears at the same edge. A write while the domain runs is
+sent in the next cycle. One written while the domain is off, in its power-up
+reset or in a soft reset waits until the domain runs again.
+
+While a RING_SIZE request waits, RING_HEAD of that ring reads 0 and ``qactive``
+compares 0 with RING_TAIL, and while a CPL_SIZE request waits, CPL_TAIL reads
+0, as the register map states for the write.
 
 Resets
 ------
@@ -499,7 +509,14 @@ and power-up sequences with a behavioral power switch (one with reads in
 flight at the request), a SOFT_RESET written in the cycle in which a drain
 completes, which must run with the clock on and hold the accept until it has
 ended, a doorbell and a ring resume written while the cluster is off, a held
-write across the power-up reset, ``qactive`` and the clock-gate enables. A monitor checks that every present unit's enable is high
+write across the power-up reset, ``qactive`` and the clock-gate enables. It
+writes RING_SIZE and CPL_SIZE while the domain is off and RING_SIZE of another
+ring during the power-up reset, with the ``ring_head`` and ``cpl_tail`` inputs
+still at their old positions, and checks that RING_HEAD, RING_TAIL, CPL_HEAD
+and CPL_TAIL read 0, that ``qactive`` stays low and that each request is sent
+once after the wake. A monitor checks that every pulse of
+``cfg_ring_size_write``, ``cfg_cpl_size_write`` and ``ring_resume_valid``
+falls in a cycle with the cluster gate open and ``compute_rst`` low. A monitor checks that every present unit's enable is high
 in each cycle that follows a clock edge at which ``compute_rst`` was asserted.
 This covers the cluster reset, every soft reset and every power-up reset, and
 the first cycle after each. The register header is compiled into the
@@ -548,8 +565,10 @@ never comes without ``compute_rst``. Outside reset it also asserts that
 isolation and retention are requested while ``pwr_down_ack`` is high and the
 cluster gate is closed then, except in the first cycle after a reset, that
 ``pwr_iso_req`` falls only after a clocked ``compute_rst`` with the switch on
-since ``pwr_down_ack`` was last high, and that ``qacceptn`` is high only after
-a clocked ``retained_rst`` with the switch on since the last cluster reset. Because the Q-channel controller is not reset
+since ``pwr_down_ack`` was last high, that ``qacceptn`` is high only after
+a clocked ``retained_rst`` with the switch on since the last cluster reset,
+and that the requests to the ring positions are sent only in cycles with the
+cluster gate open and ``compute_rst`` low. Because the Q-channel controller is not reset
 with the cluster, the checker also asserts the Q-channel rules in every cycle
 of a reset and in the first cycle after it, from the second cycle of the first
 reset on. It asserts that each edge of the reset leaves ``qdeny`` low and

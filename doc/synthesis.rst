@@ -1316,6 +1316,12 @@ one included, hangs directly on the block's tree.
      - 1,201.2 ps
      - 46.8 ps
 
+The figures of ``cp_poison`` and ``pmr`` predate the reset term on the poison
+update and the requests held for the ring positions, and the cell counts of
+``cp_fetch``, ``cp_cpl`` and ``tcu`` below predate the reset terms on their
+writes of retained state. These blocks have not been synthesized or laid out
+again since.
+
 Each layout ran alone, because detailed routing takes most of the memory of
 a run and other builds share the machine. On that machine a block of 5,000
 to 7,000 cells took 20 to 30 minutes and the Montgomery multiplier about

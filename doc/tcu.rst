@@ -181,7 +181,9 @@ Resets
 The table is retained state. ``retained_rst`` clears every loaded flag and
 valuation, and the constant words are left undefined. ``rst`` alone abandons a
 load in progress without a push, a report or any change to the table, and the
-entries stay loaded. A record offered in the first cycle after either reset ends is taken
+entries stay loaded. The store is held off while ``rst`` is high, because the
+sequencer may come back from power-off in any state and is not reset until the
+first edge of the power-up reset. A record offered in the first cycle after either reset ends is taken
 in that cycle.
 
 Verification
@@ -196,7 +198,10 @@ Euclidean algorithm for ``q_inv_neg``, ``(2^32 mod q)^2 mod q`` for ``r2``, a
 64-bit division for ``mu`` and repeated halving for ``v``. Every cycle it checks all four lookup ports against
 its model of the table, and it checks ``mod_loaded`` and ``mod_valuation``. It
 also resets the compute domain in the middle of a load and offers a record in
-the first cycle after each reset. The same testbench runs with a table of 16
+the first cycle after each reset. Two 16-cycle compute resets start with the
+sequencer forced into its store state and random record registers, once at a
+loaded index and once at one never loaded, and the table, flags and
+valuations must not change. The same testbench runs with a table of 16
 moduli (``make test-tcu_small``), where records and lookups also name indices
 beyond the table.
 

@@ -513,6 +513,24 @@ program and different data.
        beats forwarded through cluster 0 unchanged, and a doorbell that raises
        ``qactive`` and fetches nothing until power-up, after which its NTT
        runs
+   * - ``top_power_retain``
+     - reduced
+     - two power-downs in which the testbench switch gives random values to
+       the modulus table's load sequence, the twiddle-table builder, the row
+       register leaves, the window's leave stage and the fetch and pair
+       stages, with their write strobes set; after each power-up the ring
+       positions and halt status are unchanged, NTT or INTT with the three
+       retained moduli and MATMUL from the retained row registers match the
+       model, a transform with a modulus never loaded fails with
+       MOD_NOT_LOADED, a poisoned limb fails its reader, and the records of a
+       16-entry completion ring that wraps keep their order and SEQ
+   * - ``top_power_size``
+     - reduced
+     - four FENCEs on ring 0, then RING_SIZE and CPL_SIZE of ring 0 written
+       once while the cluster is off and once during the power-up reset; HEAD,
+       TAIL, CPL_HEAD and CPL_TAIL read 0 after the write and after the wake,
+       ``qactive`` stays low, and the next records are written from slot 0
+       with phase 1
    * - ``top_bank_sleep``
      - reduced
      - every bank asleep after 1,300 idle cycles, each one after 1,024 to 1,026

@@ -32,7 +32,10 @@ module dbf_pmr_sva (
     input logic [ 1:0] axi_idle,
     input logic        soft_reset_start,
     input logic        soft_reset_busy,
-    input logic [31:0] q_timeout
+    input logic [31:0] q_timeout,
+    input logic [ 3:0] cfg_ring_size_write,
+    input logic        cfg_cpl_size_write,
+    input logic [ 3:0] ring_resume_valid
 );
 
   // no transfer in reset
@@ -196,6 +199,13 @@ module dbf_pmr_sva (
   // the retained reset never comes without the compute reset
   assert property (@(posedge clk) retained_rst |-> compute_rst);
 
+  // a request to the retained ring positions is sent only in a cycle whose
+  // edge clocks the compute domain out of reset
+  a_retained_request_reaches :
+  assert property (@(posedge clk) disable iff (rst)
+      (cfg_ring_size_write != 4'd0) || cfg_cpl_size_write || (ring_resume_valid != 4'd0)
+      |-> cluster_clock_enable && !compute_rst);
+
   // Outside a reset, accept only once the drain is complete, with no AXI
   // transaction and no soft reset open or starting. An accept at the last edge
   // of a reset is checked above, because the reset has emptied the cluster.
@@ -252,5 +262,8 @@ bind dbf_pmr dbf_pmr_sva u_pmr_sva (
     .axi_idle            (axi_idle),
     .soft_reset_start    (soft_reset_start),
     .soft_reset_busy     (soft_reset_busy),
-    .q_timeout           (q_timeout_reg)
+    .q_timeout           (q_timeout_reg),
+    .cfg_ring_size_write (cfg_ring_size_write),
+    .cfg_cpl_size_write  (cfg_cpl_size_write),
+    .ring_resume_valid   (ring_resume_valid)
 );

@@ -178,6 +178,69 @@ module dbf_tb_power (
     if (noise_on) noise_cycles++;
   end
 
+  // Power-off also loses every flop of the compute domain that is not
+  // retained. Those that could reach retained state at the first edge of the
+  // power-up reset are given random values here, once per power-down, with
+  // their write strobes set as a flop coming back from power-off may have them.
+  longint unsigned scrambles;
+  bit ack_last;
+
+  task automatic scramble_domain();
+`ifndef DBF_GATE_NETLIST
+    // modulus table load sequence in its store state
+    u_cluster.u_core.u_tcu.state_reg = 3'd4;
+    u_cluster.u_core.u_tcu.index_reg = 6'($urandom_range(0, 3));
+    u_cluster.u_core.u_tcu.q_reg = $urandom();
+    u_cluster.u_core.u_tcu.root_reg = $urandom();
+
+    // twiddle table builder at its root capture, with table writes pending
+    u_cluster.u_core.u_ntt.u_tables.state_reg = 3'd2;
+    u_cluster.u_core.u_ntt.u_tables.wait_reg = 4'd1;
+    u_cluster.u_core.u_ntt.u_tables.mod_reg = 6'($urandom_range(0, 3));
+    u_cluster.u_core.u_ntt.u_tables.q_reg = $urandom();
+    u_cluster.u_core.u_ntt.u_tables.q_inv_reg = $urandom();
+    u_cluster.u_core.u_ntt.u_tables.one_reg = $urandom();
+    u_cluster.u_core.u_ntt.u_tables.row_write_reg = 1'b1;
+    u_cluster.u_core.u_ntt.u_tables.seed_write_reg = 16'($urandom());
+    u_cluster.u_core.u_ntt.u_tables.write_data_reg = $urandom();
+
+    // row register leaves of the first four rows, writing
+    u_cluster.u_core.u_msa.u_seq.u_rowreg.g_row[0].g_leaf[0].leaf_wr_en_reg = 1'b1;
+    u_cluster.u_core.u_msa.u_seq.u_rowreg.g_row[0].g_leaf[0].leaf_wr_addr_reg = 13'($urandom_range(0, 63));
+    u_cluster.u_core.u_msa.u_seq.u_rowreg.g_row[0].g_leaf[0].leaf_wr_data_reg = $urandom();
+    u_cluster.u_core.u_msa.u_seq.u_rowreg.g_row[1].g_leaf[0].leaf_wr_en_reg = 1'b1;
+    u_cluster.u_core.u_msa.u_seq.u_rowreg.g_row[1].g_leaf[0].leaf_wr_addr_reg = 13'($urandom_range(0, 63));
+    u_cluster.u_core.u_msa.u_seq.u_rowreg.g_row[1].g_leaf[0].leaf_wr_data_reg = $urandom();
+    u_cluster.u_core.u_msa.u_seq.u_rowreg.g_row[2].g_leaf[0].leaf_wr_en_reg = 1'b1;
+    u_cluster.u_core.u_msa.u_seq.u_rowreg.g_row[2].g_leaf[0].leaf_wr_addr_reg = 13'($urandom_range(0, 63));
+    u_cluster.u_core.u_msa.u_seq.u_rowreg.g_row[2].g_leaf[0].leaf_wr_data_reg = $urandom();
+    u_cluster.u_core.u_msa.u_seq.u_rowreg.g_row[3].g_leaf[0].leaf_wr_en_reg = 1'b1;
+    u_cluster.u_core.u_msa.u_seq.u_rowreg.g_row[3].g_leaf[0].leaf_wr_addr_reg = 13'($urandom_range(0, 63));
+    u_cluster.u_core.u_msa.u_seq.u_rowreg.g_row[3].g_leaf[0].leaf_wr_data_reg = $urandom();
+
+    // window leave stage holding a slot
+    u_cluster.u_core.u_cp.u_window.leave_valid_reg = 1'b1;
+    u_cluster.u_core.u_cp.u_window.leave_slot_reg = 6'($urandom());
+
+    // fetch with a finished burst to split, and an entry into the window
+    u_cluster.u_core.u_cp.u_fetch.u_burst.count_reg = 4'd1;
+    u_cluster.u_core.u_cp.u_fetch.u_buf_a.count_reg = 5'd1;
+    u_cluster.u_core.u_cp.u_fetch.pop_toggle_reg = 1'b0;
+    u_cluster.u_core.u_cp.u_fetch.modload_pending_reg = 8'd0;
+    u_cluster.u_core.u_cp.u_fetch.error_sent_reg = 1'b0;
+    u_cluster.u_core.u_cp.u_pair.ent_valid_reg = 1'b1;
+    u_cluster.u_core.u_cp.u_pair.ent_head_advance_reg = 1'b1;
+    u_cluster.u_core.u_cp.u_pair.ent_ring_reg = 2'($urandom());
+    u_cluster.u_core.u_cp.u_pair.ent_head_next_reg = 16'($urandom());
+`endif
+    scrambles++;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst && pwr_down_ack && !ack_last) scramble_domain();
+    ack_last = pwr_down_ack;
+  end
+
   // isolation checks
   localparam int KEPT_W = 2 * `DBF_NUM_RINGS * `DBF_RING_INDEX_W + `DBF_NUM_RINGS * `DBF_STATUS_W
       + `DBF_NUM_RINGS + `DBF_RING_INDEX_W;

@@ -1052,6 +1052,8 @@
       "mem_failed_store": test_mem_failed_store(c);
       "mem_overtake": test_mem_overtake(c);
       "mem_reset_drain": test_mem_reset_drain(c);
+      "power_retain": test_power_retain(c);
+      "power_size": test_power_size(c);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask

@@ -475,3 +475,192 @@
       finish_phase(c, '{span}, '{logn}, $sformatf("after %s with qreqn low", phases[phase]));
     end
   endtask
+
+  // Power-downs whose compute domain comes back with random values in the
+  // flops that are not retained. Transforms, array products, poison and a
+  // completion ring that wraps must carry on as if the power had stayed on.
+  task automatic test_power_retain(int c);
+    int logn = LOGN_MAX;
+    int span = buffers_of(logn);
+    int k = 16;
+    int m = ARRAY_ROWS;
+    int staging = 8 * span;
+    int data = 9 * span;
+    int product = 10 * span;
+    longint unsigned amax = 32'h7fff_ffff;
+    longint unsigned bmax = bmax_below_bound(k, amax);
+    int weight[];
+    int unsigned words[];
+    longint unsigned bad_image;
+    longint unsigned scrambles_before;
+    bit accepted;
+    bit [31:0] value;
+    host[c].setup(.cpl_size_log2(4));
+    host[c].write_reg(`DBF_R_PM_CTRL, 1);
+    load_moduli(c, 0, 0, 3);
+    for (int i = 0; i < 3; i++) load_random(c, i, i * span, logn, i);
+
+    // a poisoned limb, and weights and data for the array
+    bad_image = host[c].random_limb(logn, group_q[c][0], words);
+    host[c].add_error_region(bad_image, 1024, 2'b10);
+    expect_failure(c, 3, make_instr(`DBF_OP_LOAD, .logn(logn), .dst0(3 * span), .addr(bad_image)),
+                   `DBF_ST_AXI_SLVERR, "load of a limb that fails");
+    host[c].clear_error_regions();
+    random_weights(weight, k, m, bmax);
+    stage_weights(c, 1, weight, k, m, 0, staging);
+    load_rows(c, 1, data, k, data_bound(amax));
+    host[c].doorbell(1);
+    finish_phase(c, '{0, span, 2 * span}, '{logn, logn, logn}, "before the power-downs");
+
+    for (int cycle_index = 0; cycle_index < 2; cycle_index++) begin
+      string what = $sformatf("after power-up %0d", cycle_index + 1);
+      scrambles_before = c == 0 ? g_cluster[0].u_power.scrambles : g_cluster[1].u_power.scrambles;
+      power_request(c, accepted);
+      check(accepted, $sformatf("cluster %0d accepts power-down %0d", c, cycle_index + 1));
+      power_wait_off(c);
+      repeat (300) @(posedge clk);
+      power_release(c);
+      check((c == 0 ? g_cluster[0].u_power.scrambles : g_cluster[1].u_power.scrambles) == scrambles_before + 1,
+            $sformatf("cluster %0d compute domain flops given random values while off", c));
+      check_isolation(c, cycle_index + 1);
+
+      // transforms with the retained moduli, and an entry never loaded
+      for (int i = 0; i < 3; i++) begin
+        host[c].post(i, make_instr(cycle_index ? `DBF_OP_INTT : `DBF_OP_NTT, .logn(logn), .modulus(i),
+                                   .src0(i * span), .dst0((4 + i) * span)));
+        host[c].doorbell(i);
+      end
+      finish_phase(c, '{4 * span, 5 * span, 6 * span}, '{logn, logn, logn}, {what, ", transforms"});
+      expect_failure(c, 2, make_instr(`DBF_OP_NTT, .logn(logn), .modulus(3), .src0(0), .dst0(7 * span)),
+                     `DBF_ST_MOD_NOT_LOADED, {what, ", transform with a modulus never loaded"});
+
+      // array product from the retained row registers
+      host[c].submit(1, array_instr(`DBF_OP_MATMUL, .src0(data), .dst0(product), .k(k), .m(m), .amax(amax),
+                                    .bmax(bmax)));
+      host[c].wait_quiet();
+      host[c].replay();
+      host[c].compare_rows(product * host[c].rows_per_buffer(), m, {what, ", array product"});
+
+      // poison kept, clean buffers readable
+      expect_failure(c, 0, make_instr(`DBF_OP_SMUL, .logn(logn), .src0(3 * span), .dst0(7 * span), .imm(5)),
+                     `DBF_ST_POISONED, {what, ", reader of a poisoned limb"});
+      host[c].submit(3, make_instr(`DBF_OP_MUL, .logn(logn), .src0(0), .src1(span), .dst0(7 * span)));
+      finish_phase(c, '{7 * span}, '{logn}, {what, ", product of retained limbs"});
+    end
+    host[c].read_reg(`DBF_R_CPL_TAIL, value);
+    check(host[c].records_total > (1 << host[c].cpl_log2) && value[15:0] == 16'(host[c].cpl_head),
+          $sformatf("cluster %0d completion ring wrapped with CPL_TAIL %0d at the host head %0d (%0d records)", c,
+                    value[15:0], host[c].cpl_head, host[c].records_total));
+    expect_all_ok(c);
+  endtask
+
+  // RING_SIZE and CPL_SIZE written while off and during the power-up reset
+  task automatic write_sizes(int c);
+    for (int i = 0; i < (1 << host[c].cpl_log2); i += 4) host[c].mem_write_line(host[c].cpl_base + 16 * i, '0);
+    host[c].write_reg(host[c].ring_reg(0, `DBF_RR_SIZE), host[c].ring_log2[0]);
+    host[c].write_reg(`DBF_R_CPL_SIZE, host[c].cpl_log2);
+    host[c].ring_tail[0] = 0;
+    host[c].ring_copy[0].delete();
+    host[c].cpl_head = 0;
+    host[c].cpl_phase = 1;
+  endtask
+
+  task automatic ring_positions(int c, output bit [3:0][15:0] positions);
+    bit [31:0] value;
+    host[c].read_reg(host[c].ring_reg(0, `DBF_RR_HEAD), value);
+    positions[0] = value[15:0];
+    host[c].read_reg(host[c].ring_reg(0, `DBF_RR_TAIL), value);
+    positions[1] = value[15:0];
+    host[c].read_reg(`DBF_R_CPL_HEAD, value);
+    positions[2] = value[15:0];
+    host[c].read_reg(`DBF_R_CPL_TAIL, value);
+    positions[3] = value[15:0];
+  endtask
+
+  task automatic test_power_size(int c);
+    string phases[2] = '{"while off", "during the power-up reset"};
+    int logn = LOGN_MAX;
+    int span = buffers_of(logn);
+    bit accepted;
+    bit [3:0][15:0] positions;
+    bit [4:0] pins;
+    int records_before;
+    int active_cycles;
+    bit watching;
+    host[c].setup();
+    host[c].write_reg(`DBF_R_PM_CTRL, 1);
+    load_moduli(c, 1, 0, 1);
+    load_random(c, 1, 0, logn, 0);
+    host[c].wait_quiet();
+    host[c].replay();
+
+    foreach (phases[phase]) begin
+      string what = $sformatf("cluster %0d size writes %s", c, phases[phase]);
+
+      // four records from ring 0, then fetching off and the power-down
+      for (int i = 0; i < 4; i++) host[c].post(0, make_instr(`DBF_OP_FENCE));
+      host[c].doorbell(0);
+      host[c].wait_quiet();
+      host[c].replay();
+      ring_positions(c, positions);
+      check(positions[0] == 16'(host[c].ring_tail[0]) && positions[0] != 0 && positions[3] != 0,
+            $sformatf("%s: ring 0 HEAD %0d and CPL_TAIL %0d before", what, positions[0], positions[3]));
+      host[c].write_reg(`DBF_R_CTRL, 32'h0000_000c);
+      power_request(c, accepted);
+      check(accepted, $sformatf("%s: power-down accepted", what));
+      power_wait_off(c);
+
+      active_cycles = 0;
+      watching = 1;
+      fork
+        while (watching) begin
+          @(posedge clk);
+          if (cluster_qactive(c)) active_cycles++;
+        end
+      join_none
+
+      if (phase == 0) begin
+        write_sizes(c);
+        ring_positions(c, positions);
+        check(positions == '0, $sformatf("%s: HEAD %0d TAIL %0d CPL_HEAD %0d CPL_TAIL %0d read while off",
+                                                     what, positions[0], positions[1], positions[2], positions[3]));
+        repeat (50) @(posedge clk);
+        power_release(c);
+      end else begin
+        fork
+          power_release(c);
+          begin
+            do begin
+              @(posedge clk);
+              pins = power_pins(c);
+            end while (pins[PIN_ACK]);
+            write_sizes(c);
+            pins = power_pins(c);
+            check(pins[PIN_RET] && !pins[PIN_ACK], $sformatf("%s: written before the reset ended", what));
+          end
+        join
+      end
+      repeat (8) @(posedge clk);
+      watching = 0;
+      check(active_cycles == 0, $sformatf("%s: qactive low through the size writes (%0d cycles high)", what,
+                                          active_cycles));
+
+      // positions after the wake, then records from slot 0 with phase 1
+      ring_positions(c, positions);
+      check(positions == '0, $sformatf("%s: HEAD %0d TAIL %0d CPL_HEAD %0d CPL_TAIL %0d after the wake",
+                                                   what, positions[0], positions[1], positions[2], positions[3]));
+      if (positions != '0) return;
+      records_before = host[c].records_total;
+      host[c].write_reg(`DBF_R_CTRL, 32'h0000_000d);
+      for (int i = 0; i < 3; i++) host[c].post(0, make_instr(`DBF_OP_FENCE));
+      host[c].post(0, make_instr(`DBF_OP_NTT, .logn(logn), .src0(0), .dst0((1 + phase) * span)));
+      host[c].doorbell(0);
+      finish_phase(c, '{(1 + phase) * span}, '{logn}, what);
+      ring_positions(c, positions);
+      check(host[c].records_total == records_before + 4 && positions == {4{16'd4}},
+            $sformatf("%s: %0d records from slot 0 with phase 1, then HEAD %0d TAIL %0d CPL_HEAD %0d CPL_TAIL %0d",
+                      what, host[c].records_total - records_before, positions[0], positions[1], positions[2],
+                      positions[3]));
+    end
+    expect_all_ok(c);
+  endtask

@@ -101,6 +101,8 @@ $(eval $(call tb_top_test,top_gate_share_reduced,reduced,gate_share,34))
 $(eval $(call tb_top_test,top_qchannel_drain,reduced,qchannel_drain,35))
 $(eval $(call tb_top_test,top_qchannel_reset,reduced,qchannel_reset,37))
 $(eval $(call tb_top_test,top_bank_sleep,reduced,bank_sleep,36))
+$(eval $(call tb_top_test,top_power_retain,reduced,power_retain,38))
+$(eval $(call tb_top_test,top_power_size,reduced,power_size,39))
 $(eval $(call tb_top_long,top_gate_share,full,gate_share,26))
 
 # expected SHAKE128 words come from hashlib, not from the reference model

@@ -475,6 +475,7 @@ module dbf_cp #(
       .RANGE_W(RANGE_W)
   ) u_poison (
       .clk(clk),
+      .rst(rst),
       .retained_rst(retained_rst),
       .update_valid(update_valid),
       .update_set(update_set),

@@ -39,7 +39,9 @@ module dbf_cp_cpl (
   localparam REQ_DEPTH = 4;
   localparam OUTSTANDING = 16;
 
-  // retained ring position
+  // retained ring position, moved only outside reset because the record
+  // strobe comes from the window, which is not reset yet at the first edge
+  // after power returns
   reg [IDX_W-1:0] tail_reg;
   reg phase_reg;
 
@@ -51,7 +53,7 @@ module dbf_cp_cpl (
     if (retained_rst || cfg_cpl_size_write) begin
       tail_reg  <= {IDX_W{1'b0}};
       phase_reg <= 1'b1;
-    end else if (rec_valid) begin
+    end else if (rec_valid && !rst) begin
       tail_reg <= tail_step;
       if (tail_step == {IDX_W{1'b0}}) begin
         phase_reg <= !phase_reg;

@@ -603,7 +603,9 @@ module dbf_cp_fetch #(
     end
   end
 
-  // retained ring positions and halt status
+  // Retained ring positions and halt status. They change only outside reset,
+  // because at the first edge after power returns the fetch and window state
+  // that drives them has not been reset yet.
   always @(posedge clk) begin
     if (retained_rst) begin
       halted_reg <= {RINGS{1'b0}};
@@ -613,7 +615,7 @@ module dbf_cp_fetch #(
         fail_status_reg[r] <= `DBF_ST_OK;
         fail_index_reg[r] <= {IDX_W{1'b0}};
       end
-    end else begin
+    end else if (!rst) begin
       if (emit && !emit_error) begin
         seq_reg <= seq_reg + 32'd1;
       end

@@ -3,6 +3,7 @@ module dbf_cp_poison #(
     parameter RANGE_W = 11
 ) (
     input wire clk,
+    input wire rst,
     input wire retained_rst,
 
     input wire                 update_valid,
@@ -27,10 +28,12 @@ module dbf_cp_poison #(
       update_ranges[2*RANGE_W+:RANGE_W], update_ranges[3*RANGE_W+:RANGE_W]
   );
 
+  // updates are held off in reset, because the window that sends them is not
+  // reset yet at the first edge after power returns
   always @(posedge clk) begin
     if (retained_rst) begin
       poison_reg <= {NUM_BUFFERS{1'b0}};
-    end else if (update_valid) begin
+    end else if (update_valid && !rst) begin
       if (update_set) begin
         poison_reg <= poison_reg | update_mask;
       end else begin

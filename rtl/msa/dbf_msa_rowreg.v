@@ -65,6 +65,10 @@ module dbf_msa_rowreg #(
           leaf_wr_data_reg <= wr_data[row*WORD_W+:WORD_W];
         end
 
+        // the registers are retained, so the first edge of the power-up
+        // reset must not write from a leaf enable that has not been reset
+        wire leaf_wr_en = leaf_wr_en_reg && !rst;
+
         for (block = 0; block < LEAF_BLOCKS; block = block + 1) begin : g_block
           localparam integer INDEX = leaf * LEAF_BLOCKS + block;
           localparam [BLOCK_SEL_W-1:0] SELECT = INDEX[BLOCK_SEL_W-1:0];
@@ -99,7 +103,7 @@ module dbf_msa_rowreg #(
               .rd_en(leaf_rd_en_reg && rd_hit),
               .rd_addr(leaf_rd_addr_reg[BLOCK_ADDR_W-1:0]),
               .rd_data(block_data),
-              .wr_en(leaf_wr_en_reg && wr_hit),
+              .wr_en(leaf_wr_en && wr_hit),
               .wr_addr(leaf_wr_addr_reg[BLOCK_ADDR_W-1:0]),
               .wr_data(leaf_wr_data_reg)
           );

@@ -122,7 +122,7 @@ module dbf_ntt_tables #(
   reg  [ WORD_W-1:0] one_table                    [0:NUM_MODULI-1];
 
   always @(posedge clk) begin
-    if (state_reg == ST_ROOT && capture) begin
+    if (!rst && state_reg == ST_ROOT && capture) begin
       q_table[mod_reg] <= q_reg;
       q_inv_table[mod_reg] <= q_inv_reg;
       one_table[mod_reg] <= one_reg;

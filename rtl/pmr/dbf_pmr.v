@@ -157,7 +157,7 @@ module dbf_pmr #(
   reg  [             63:6] cpl_base_reg;
   reg  [       SIZE_W-1:0] cpl_size_reg;
   reg  [      INDEX_W-1:0] cpl_head_reg;
-  reg                      cpl_size_write_reg;
+  reg                      cpl_size_held_reg;
   reg                      q_enable_reg;
   reg  [             31:0] q_timeout_reg;
   reg  [             31:0] xch_timeout_reg;
@@ -165,10 +165,9 @@ module dbf_pmr #(
   reg  [ RINGS*SIZE_W-1:0] ring_size_reg;
   reg  [RINGS*INDEX_W-1:0] ring_tail_reg;
   reg  [        RINGS-1:0] ring_enable_reg;
-  reg  [        RINGS-1:0] ring_size_write_reg;
+  reg  [        RINGS-1:0] ring_size_held_reg;
   reg  [        RINGS-1:0] resume_pending_reg;
   reg  [RINGS*INDEX_W-1:0] resume_index_reg;
-  reg  [        RINGS-1:0] resume_valid_reg;
   reg                      qactive_reg;
 
   dbf_pmr_axil u_axil (
@@ -279,12 +278,16 @@ module dbf_pmr #(
       cpl_base_reg       <= 58'd0;
       cpl_size_reg       <= SIZE_MIN;
       cpl_head_reg       <= {INDEX_W{1'b0}};
-      cpl_size_write_reg <= 1'b0;
+      cpl_size_held_reg  <= 1'b0;
       q_enable_reg       <= 1'b0;
       q_timeout_reg      <= Q_TIMEOUT_RESET;
       xch_timeout_reg    <= XCH_TIMEOUT_RESET;
     end else begin
-      cpl_size_write_reg <= write_cpl_size;
+      if (write_cpl_size) begin
+        cpl_size_held_reg <= 1'b1;
+      end else if (compute_running) begin
+        cpl_size_held_reg <= 1'b0;
+      end
 
       if (reg_write) begin
         case (write_word)
@@ -348,20 +351,16 @@ module dbf_pmr #(
 
   always @(posedge clk) begin
     if (rst) begin
-      ring_base_reg       <= {RINGS * BASE_W{1'b0}};
-      ring_size_reg       <= {RINGS{SIZE_MIN}};
-      ring_tail_reg       <= {RINGS * INDEX_W{1'b0}};
-      ring_enable_reg     <= {RINGS{1'b0}};
-      ring_size_write_reg <= {RINGS{1'b0}};
-      resume_pending_reg  <= {RINGS{1'b0}};
-      resume_index_reg    <= {RINGS * INDEX_W{1'b0}};
-      resume_valid_reg    <= {RINGS{1'b0}};
+      ring_base_reg      <= {RINGS * BASE_W{1'b0}};
+      ring_size_reg      <= {RINGS{SIZE_MIN}};
+      ring_tail_reg      <= {RINGS * INDEX_W{1'b0}};
+      ring_enable_reg    <= {RINGS{1'b0}};
+      ring_size_held_reg <= {RINGS{1'b0}};
+      resume_pending_reg <= {RINGS{1'b0}};
+      resume_index_reg   <= {RINGS * INDEX_W{1'b0}};
     end else begin
-      ring_size_write_reg <= {RINGS{1'b0}};
-
-      // resume pulses wait while the compute domain is down
-      resume_valid_reg <= resume_pending_reg & {RINGS{compute_running}};
       if (compute_running) begin
+        ring_size_held_reg <= {RINGS{1'b0}};
         resume_pending_reg <= {RINGS{1'b0}};
       end
 
@@ -382,7 +381,7 @@ module dbf_pmr #(
               if (config_writable && reg_write_strb[0]) begin
                 ring_size_reg[r*SIZE_W+:SIZE_W] <= clamp_size(reg_write_data[SIZE_W-1:0]);
                 ring_tail_reg[r*INDEX_W+:INDEX_W] <= {INDEX_W{1'b0}};
-                ring_size_write_reg[r] <= 1'b1;
+                ring_size_held_reg[r] <= 1'b1;
               end
             end
             `DBF_RR_TAIL: begin
@@ -410,6 +409,19 @@ module dbf_pmr #(
         ring_enable_reg    <= {RINGS{1'b0}};
         resume_pending_reg <= {RINGS{1'b0}};
       end
+    end
+  end
+
+  // A size write that waits for the compute domain has already cleared the
+  // positions it names, as far as the host and qactive can see.
+  reg [RINGS*INDEX_W-1:0] ring_head_view;
+  wire [INDEX_W-1:0] cpl_tail_view = cpl_size_held_reg ? {INDEX_W{1'b0}} : cpl_tail;
+  integer v;
+
+  always @* begin
+    for (v = 0; v < RINGS; v = v + 1) begin
+      ring_head_view[v*INDEX_W+:INDEX_W] = ring_size_held_reg[v] ? {INDEX_W{1'b0}}
+          : ring_head[v*INDEX_W+:INDEX_W];
     end
   end
 
@@ -444,7 +456,7 @@ module dbf_pmr #(
       `DBF_R_CPL_BASE_HI: global_read = cpl_base_reg[63:32];
       `DBF_R_CPL_SIZE: global_read = {27'd0, cpl_size_reg};
       `DBF_R_CPL_HEAD: global_read = {16'd0, cpl_head_reg};
-      `DBF_R_CPL_TAIL: global_read = {16'd0, cpl_tail};
+      `DBF_R_CPL_TAIL: global_read = {16'd0, cpl_tail_view};
       `DBF_R_ERR_STATUS: global_read = {29'd0, err_resp, err_valid};
       `DBF_R_ERR_ADDR_LO: global_read = err_addr[31:0];
       `DBF_R_ERR_ADDR_HI: global_read = err_addr[63:32];
@@ -462,7 +474,7 @@ module dbf_pmr #(
       `DBF_RR_BASE_LO: ring_read = {ring_base_reg[read_ring*BASE_W+:BASE_LO_W], {RING_ALIGN{1'b0}}};
       `DBF_RR_BASE_HI: ring_read = ring_base_reg[read_ring*BASE_W+BASE_LO_W+:32];
       `DBF_RR_SIZE: ring_read = {27'd0, ring_size_reg[read_ring*SIZE_W+:SIZE_W]};
-      `DBF_RR_HEAD: ring_read = {16'd0, ring_head[read_ring*INDEX_W+:INDEX_W]};
+      `DBF_RR_HEAD: ring_read = {16'd0, ring_head_view[read_ring*INDEX_W+:INDEX_W]};
       `DBF_RR_TAIL: ring_read = {16'd0, ring_tail_reg[read_ring*INDEX_W+:INDEX_W]};
       `DBF_RR_CTRL: ring_read = {31'd0, ring_enable_reg[read_ring]};
       `DBF_RR_STATUS: begin
@@ -556,7 +568,7 @@ module dbf_pmr #(
   always @* begin
     ring_pending = 1'b0;
     for (h = 0; h < RINGS; h = h + 1) begin
-      if (ring_head[h*INDEX_W+:INDEX_W] != ring_tail_reg[h*INDEX_W+:INDEX_W]) begin
+      if (ring_head_view[h*INDEX_W+:INDEX_W] != ring_tail_reg[h*INDEX_W+:INDEX_W]) begin
         ring_pending = 1'b1;
       end
     end
@@ -583,13 +595,15 @@ module dbf_pmr #(
   assign cfg_ring_size = ring_size_reg;
   assign cfg_ring_tail = ring_tail_reg;
   assign cfg_ring_enable = ring_enable_reg;
-  assign cfg_ring_size_write = ring_size_write_reg;
-  assign ring_resume_valid = resume_valid_reg;
+  // Requests to the retained ring positions wait here while the compute domain
+  // is off or in reset, and are sent in a cycle whose clock edge reaches it.
+  assign cfg_ring_size_write = ring_size_held_reg & {RINGS{compute_running}};
+  assign ring_resume_valid = resume_pending_reg & {RINGS{compute_running}};
   assign ring_resume_index = resume_index_reg;
   assign cfg_cpl_base = {cpl_base_reg, 6'd0};
   assign cfg_cpl_size = cpl_size_reg;
   assign cfg_cpl_head = cpl_head_reg;
-  assign cfg_cpl_size_write = cpl_size_write_reg;
+  assign cfg_cpl_size_write = cpl_size_held_reg && compute_running;
   assign cfg_xch_timeout = xch_timeout_reg;
   assign qactive = qactive_reg;
   assign sleep_enable = sleep_enable_reg;

@@ -80,7 +80,10 @@ module dbf_tcu #(
 
   wire record_take = s_mod_valid && s_mod_ready;
   wire ntt_take = ntt_valid_reg && m_ntt_mod_ready;
-  wire store = state_reg == S_STORE;
+
+  // The store is held off in reset, because the state register may hold any
+  // value at the first edge after power returns while the table is retained.
+  wire store = (state_reg == S_STORE) && !rst;
 
   // record checks
   wire q_in_range = q_reg[0] && !q_reg[MAX_Q_BIT] && (|q_reg[MAX_Q_BIT-1:MIN_Q_BIT]);

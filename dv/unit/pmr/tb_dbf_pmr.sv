@@ -447,6 +447,10 @@ module tb_dbf_pmr;
         end
       end
       if (cfg_cpl_size_write) size_pulses_seen[RINGS]++;
+      if (cfg_ring_size_write != '0 || cfg_cpl_size_write || ring_resume_valid != '0) begin
+        check(cluster_clock_enable && !compute_rst,
+              "requests to the retained positions only in a cycle that clocks the compute domain");
+      end
     end
   end
 
@@ -1567,6 +1571,96 @@ module tb_dbf_pmr;
     ring_head = '0;
   endtask
 
+  // Size writes while the domain is off and during its power-up reset. The
+  // command processor is stood in for by the ring_head and cpl_tail inputs,
+  // which keep the positions from before the power-down until the domain has
+  // taken the size write.
+  task automatic test_size_write_off();
+    int at;
+    int wake;
+    int pulses_before[RINGS + 1];
+    int qactive_cycles;
+    bit watching;
+    logic [31:0] value;
+
+    write_reg(12'h010, 32'h0000000c, 4'hf);
+    write_reg(12'h080, 32'h1, 4'hf);
+    cp_idle = 1'b1;
+    axi_idle = 2'b11;
+    window_count = 7'd0;
+    switch_delay = $urandom_range(1, 8);
+    for (int r = 0; r < RINGS; r++) begin
+      write_reg(12'(12'h110 + 12'h20 * r), 32'(4 + r), 4'hf);
+      ring_head[r*16+:16] = 16'(4 + r);
+    end
+    cpl_tail = 16'd4;
+    write_reg(12'h03c, 32'd4, 4'hf);
+    repeat (2) @(negedge clk);
+    #1;
+    check(!qactive, "rings empty before the power-down");
+    for (int p = 0; p <= RINGS; p++) pulses_before[p] = size_pulses_seen[p];
+
+    drop_qreqn(at);
+    wait_for(SIG_ACK, 1'b1, at, 200);
+    qactive_cycles = 0;
+    watching = 1;
+    fork
+      while (watching) begin
+        @(negedge clk);
+        #1;
+        if (qactive) qactive_cycles++;
+      end
+      // the command processor takes a pulse only at an edge that reaches it
+      while (watching) begin
+        @(posedge clk);
+        if (cluster_clock_enable && !compute_rst) begin
+          for (int r = 0; r < RINGS; r++) begin
+            if (cfg_ring_size_write[r]) ring_head[r*16+:16] <= '0;
+          end
+          if (cfg_cpl_size_write) cpl_tail <= '0;
+        end
+      end
+    join_none
+
+    // ring 1 and the completion ring while off
+    write_reg(12'h128, 32'd5, 4'hf);
+    write_reg(12'h038, 32'd6, 4'hf);
+    repeat (4) @(negedge clk);
+    expect_read(12'h12c, 32'h0, "RING_HEAD after a size write while off");
+    expect_read(12'h130, 32'h0, "RING_TAIL after a size write while off");
+    expect_read(12'h040, 32'h0, "CPL_TAIL after a size write while off");
+    expect_read(12'h03c, 32'h0, "CPL_HEAD after a size write while off");
+    expect_read(12'h10c, 32'd4, "RING_HEAD of a ring not written");
+
+    // ring 2 during the power-up reset
+    raise_qreqn(wake);
+    wait_for(SIG_COMPUTE_RST, 1'b1, at, 200);
+    write_reg(12'h148, 32'd7, 4'hf);
+    check(compute_rst && pwr_iso_req, "size write taken during the power-up reset");
+    expect_read(12'h14c, 32'h0, "RING_HEAD after a size write in the power-up reset");
+    wait_for(SIG_QACCEPTN, 1'b1, at, 200);
+    repeat (4) @(negedge clk);
+    #1;
+    for (int p = 0; p <= RINGS; p++) begin
+      check(size_pulses_seen[p] == pulses_before[p] + ((p == 1 || p == 2 || p == RINGS) ? 1 : 0),
+            $sformatf("size write %0d sent once after power-up (%0d pulses)", p,
+                      size_pulses_seen[p] - pulses_before[p]));
+    end
+
+    repeat (2) @(negedge clk);
+    watching = 0;
+    check(qactive_cycles == 0, $sformatf("qactive low through the size writes (%0d cycles high)",
+                                         qactive_cycles));
+    for (int r = 0; r < RINGS; r++) begin
+      expect_read(12'(12'h10c + 12'h20 * r), (r == 1 || r == 2) ? 32'h0 : 32'(4 + r),
+                  "RING_HEAD after power-up");
+    end
+    expect_read(12'h040, 32'h0, "CPL_TAIL after power-up");
+    for (int r = 0; r < RINGS; r++) write_reg(12'(12'h110 + 12'h20 * r), 32'h0, 4'hf);
+    ring_head = '0;
+    write_reg(12'h080, 32'h0, 4'hf);
+  endtask
+
   // clock gates
   task automatic test_gates();
     int unit;
@@ -1743,6 +1837,7 @@ module tb_dbf_pmr;
     test_reset_request_low(REQUEST_IN_RESET);
     test_reset_request_low(REQUEST_RAISED);
     test_qactive();
+    test_size_write_off();
     test_gates();
     test_access(200);
 

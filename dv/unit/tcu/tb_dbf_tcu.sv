@@ -375,6 +375,21 @@ module tb_dbf_tcu #(
     retained_rst = 1'b0;
   endtask
 
+  // a compute reset whose first edge meets the state that power left behind
+  task automatic power_up_reset(int index);
+    @(negedge clk);
+    rst = 1'b1;
+    retained_rst = 1'b0;
+    dut.state_reg = 3'd4;
+    dut.index_reg = MOD_W'(index);
+    dut.q_reg = $urandom();
+    dut.root_reg = $urandom();
+    dut.root_inv_reg = $urandom();
+    dut.ntt_valid_reg = 1'($urandom());
+    repeat (16) @(negedge clk);
+    rst = 1'b0;
+  endtask
+
   // every index read back through every lookup port
   task automatic sweep_lookups();
     repeat (4 * NUM_MODULI) @(negedge clk);
@@ -515,6 +530,19 @@ module tb_dbf_tcu #(
     to_send.push_back(make_record(9, 65537));
     send_all();
     sweep_lookups();
+
+    // Power-up resets. The load sequence comes back in its store state with
+    // any index and data, once at a loaded entry and once at one never loaded,
+    // and the table must not change.
+    to_send.push_back(make_record(3, random_ntt_prime()));
+    send_all();
+    sweep_lookups();
+    power_up_reset(3);
+    check(model[3].loaded && !model[10].loaded, "entries before the second power-up");
+    sweep_lookups();
+    power_up_reset(10);
+    sweep_lookups();
+    check(mod_loaded[3] && !mod_loaded[10], "power-up resets leave the table as it was");
 
     check(pushes == loads_ok, "one push per good load");
     if (checks == 0) $fatal(1, "no checks ran");

@@ -208,7 +208,7 @@ Targets marked long run outside CI (`make long` or their own name).
 | cells, whole cluster at full size | none | 89,844,332 (on the tree with the registered scratchpad control and the two power domains, before the scratchpad tile groups and the NTT and window changes of this release) | `make synth` |
 | worst setup slack, whole cluster at full size, bottom-up, every module synthesized (same tree as the line above) | 0 ps or more | -37.6 ps, missed (array write mask through the scratchpad's write arbitration into a first-stage setting copy); 32.2 ps on an earlier tree | `make synth` |
 | worst setup slack, command processor at the reduced size, linked alone | 0 ps or more | 281.8 ps | `make synth-unit-reduced SYN_UNIT=dbf_cp_p0` |
-| layout at the reduced size of the blocks listed in syn/pnr.mk: nets routed, DRC violations, worst setup and hold slack at the slow and fast corners | all routed, 0, 0 ps or more | 8 of 28 blocks laid out clean with the present port constraints (pair stage, poison stage, power manager, exchange receiver, write arbiter, sleep controller, automorphism lane, read arbiter): all routed, 0 violations, worst setup 193.3 ps, worst hold 36.7 ps; 3 over the 60,000 cells of one run (Keccak stage, power-of-two lane, command fetch); exchange forwarder killed twice for lack of memory in detailed routing, after a clean global route; the Montgomery multiplier and completion writer clean only with the earlier constraints; the rest not run | `make pnr BLOCK=NAME` |
+| layout at the reduced size of the blocks listed in syn/pnr.mk: nets routed, DRC violations, worst setup and hold slack at the slow and fast corners | all routed, 0, 0 ps or more | 8 of 28 blocks laid out clean with the present port constraints (pair stage, poison stage, power manager, exchange receiver, write arbiter, sleep controller, automorphism lane, read arbiter): all routed, 0 violations, worst setup 193.3 ps, worst hold 36.7 ps, the poison stage and power manager before their present reset terms and held ring requests; 3 over the 60,000 cells of one run (Keccak stage, power-of-two lane, command fetch); exchange forwarder killed twice for lack of memory in detailed routing, after a clean global route; the Montgomery multiplier and completion writer clean only with the earlier constraints; the rest not run | `make pnr BLOCK=NAME` |
 | NTT-busy power, quiesced power and their ratio at the reduced size (OpenSTA report_power with post-synthesis activity, summed per unit, with only the always-on slice, modulus table and stream switch as netlists in the busy run) | quiesced under 5% of busy | 35.92 mW busy (lower bound), 11.34 mW quiesced, ratio at most 31.6%, missed | `make power` |
 | gate-level top-level test on two clusters, reduced netlist | passes | `smoke` passed with the always-on slice, modulus table and stream switch as netlists, every other unit RTL | `make gate-sim` |
 | control outputs known after reset from X in Icarus, reduced netlist | every port known | all 24 known in six groups of units as netlists; the lanes, layers, array cells and sampler were not started from X | `make gate-reset` |
