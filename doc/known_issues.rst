@@ -214,3 +214,5 @@ Weaknesses
      - The summary step fails on this tree after every module netlist is written (``summary.tcl, 75 can't read "count"``), because the top level ``dbf_cluster`` now holds no leaf cells and its statistics line has no area field. ``make gate-netlists`` builds the same netlists without the summary.
    * - Compute-domain state at power-up in simulation
      - At each power-down the top-level testbench switch gives random values to the modulus table's load sequence, the twiddle-table builder, the leaves of the first four rows of the row register file, the window's leave stage and the fetch and pair stages (``top_power_retain``). Every other register of the compute domain keeps in simulation the value it had before the power-down. The writes of retained state were listed from the code, so one that none of those registers reaches is not exercised. The gate-level build leaves the registers as they are, because their names do not survive synthesis.
+   * - Power-up top-level tests not yet run
+     - ``top_power_retain`` and ``top_power_size`` have not yet been run to an end, and the reduced top-level power tests (``top_qchannel``, ``top_qchannel_drain``, ``top_qchannel_reset``, ``top_bank_sleep``) have not been run on the present RTL of the modulus table, row register file, twiddle builder, command processor and register file. Their unit tests (``pmr``, ``pmr_reset_off``, ``tcu``, ``tcu_small``, ``cp_*``, ``msa_reduced``, ``ntt``, ``ntt_full``) pass. The full-size top-level simulator has not been rebuilt with the new testbench code.
