@@ -9,7 +9,13 @@ mutants from ``dv/known_failures.txt``, which must agree with this list.
 Failing tests
 -------------
 
-No test of the test target is known to fail.
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``top_qchannel``, ``top_power_retain``, ``top_power_size``
+     - The testbench switch gives random values to the compute-domain registers named under Weaknesses at every power-down. After the power-up an NTT then writes words that are not below its modulus (``dbf_residue_sva``), or results that differ from the model in every word (``top_qchannel``). The cause has not been found. The retained writes of the modulus table, twiddle builder, row register file, poison bits and ring positions are masked in reset, and ``top_qchannel_drain``, ``top_qchannel_reset`` and ``top_bank_sleep`` pass with the same switch. ``top_power_size`` stops at that NTT, after its size-write checks of the first phase.
 
 Features not yet built
 ----------------------
@@ -214,5 +220,3 @@ Weaknesses
      - The summary step fails on this tree after every module netlist is written (``summary.tcl, 75 can't read "count"``), because the top level ``dbf_cluster`` now holds no leaf cells and its statistics line has no area field. ``make gate-netlists`` builds the same netlists without the summary.
    * - Compute-domain state at power-up in simulation
      - At each power-down the top-level testbench switch gives random values to the modulus table's load sequence, the twiddle-table builder, the leaves of the first four rows of the row register file, the window's leave stage and the fetch and pair stages (``top_power_retain``). Every other register of the compute domain keeps in simulation the value it had before the power-down. The writes of retained state were listed from the code, so one that none of those registers reaches is not exercised. The gate-level build leaves the registers as they are, because their names do not survive synthesis.
-   * - Power-up top-level tests not yet run
-     - ``top_power_retain`` and ``top_power_size`` have not yet been run to an end, and the reduced top-level power tests (``top_qchannel``, ``top_qchannel_drain``, ``top_qchannel_reset``, ``top_bank_sleep``) have not been run on the present RTL of the modulus table, row register file, twiddle builder, command processor and register file. Their unit tests (``pmr``, ``pmr_reset_off``, ``tcu``, ``tcu_small``, ``cp_*``, ``msa_reduced``, ``ntt``, ``ntt_full``) pass. The full-size top-level simulator has not been rebuilt with the new testbench code.
