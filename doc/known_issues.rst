@@ -11,7 +11,13 @@ excuses that message alone, so any other failure of the same test fails it.
 Failing tests
 -------------
 
-No test of the test target is known to fail.
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``top_qchannel``, ``top_power_retain``, ``top_power_size``
+     - The testbench switch gives random values to the compute-domain registers named under Weaknesses at every power-down. After the power-up an NTT then writes words that are not below its modulus (``dbf_residue_sva``), or results that differ from the model in every word (``top_qchannel``). The cause has not been found. The retained writes of the modulus table, twiddle builder, row register file, poison bits and ring positions are masked in reset, and ``top_qchannel_drain``, ``top_qchannel_reset`` and ``top_bank_sleep`` pass with the same switch. ``top_power_size`` stops at that NTT, after its size-write checks of the first phase.
 
 Features not yet built
 ----------------------
@@ -222,3 +228,6 @@ Weaknesses
      - The summary step fails on this tree after every module netlist is written (``summary.tcl, 75 can't read "count"``), because the top level ``dbf_cluster`` now holds no leaf cells and its statistics line has no area field. ``make gate-netlists`` builds the same netlists without the summary.
    * - Issue-stage size after the destination poison check
      - The poison check covers five ranges per half (SRC0 to SRC2, and DST0 and DST1 under ACC), so ``dbf_cp_poison`` compares ten ranges instead of six and the issue stage looks up and registers all five ranges of the chosen slots. ``make synth-cp_issue`` gives 277,579 cells against 178,866 with three ranges, with positive slack on every kind of path (1,194.2 ps register to register, 840.7 ps input to register, 762.6 ps register to output, 420.5 ps input to output) and no negative slack. The table in Synthesis and timing still shows the three-range figures. ``make synth-cp`` and the ``cp_poison`` layout have not been run since.
+
+   * - Compute-domain state at power-up in simulation
+     - At each power-down the top-level testbench switch gives random values to the modulus table's load sequence, the twiddle-table builder, the leaves of the first four rows of the row register file, the window's leave stage and the fetch and pair stages (``top_power_retain``). Every other register of the compute domain keeps in simulation the value it had before the power-down. The writes of retained state were listed from the code, so one that none of those registers reaches is not exercised. The gate-level build leaves the registers as they are, because their names do not survive synthesis.

@@ -1055,6 +1055,8 @@
       "mem_reset_drain": test_mem_reset_drain(c);
       "mem_load_overtakes": test_mem_load_overtakes(c);
       "mem_poisoned_load": test_mem_poisoned_load(c);
+      "power_retain": test_power_retain(c);
+      "power_size": test_power_size(c);
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
