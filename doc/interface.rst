@@ -986,8 +986,9 @@ Exchange ring
 A packet is one or more beats with TDEST the target cluster and TID the
 source. TUSER[1:0] is the kind (0 data, 1 clear-to-send), TUSER[17:2] the
 transfer tag from the instruction's IMM[15:0], TUSER[25:18] the receive
-number and, in a data packet, TUSER[30:26] the sender's LOGN. Every beat of a
-packet carries the same TUSER. A data packet is one row, ``L / 16`` beats of
+number and, in a data packet, TUSER[30:26] the sender's LOGN. TUSER[31] is
+the cut bit, which is set only on the closing beat of a cut packet (below).
+Every other beat of a packet carries the same TUSER. A data packet is one row, ``L / 16`` beats of
 16 words with lane 0 in the low bits of the first beat. A cluster takes
 packets whose TDEST is its ``cluster_id`` and forwards all others beat by
 beat, ahead of its own traffic. Beats of packets from different sources may
@@ -1012,16 +1013,21 @@ instructions of the unit.
 A data packet is written only when its source, tag and number match the
 posted receive and the receiving compute domain is running. All other data
 packets, and packets of any other kind, are discarded. A matching data packet
-whose LOGN differs from the RECV's, or which ends on a beat other than its
-last, fails the receive with XCH_PROTOCOL. A SEND waits at most
+whose LOGN differs from the RECV's, which ends on a beat other than its last,
+or which has a beat with the cut bit set, fails the receive with
+XCH_PROTOCOL and its row is not written. A SEND waits at most
 XCH_TIMEOUT cycles for its clear-to-send, and a RECV at most XCH_TIMEOUT
 cycles for its first data packet after the clear-to-send has left and for
 each later one. Either ends with XCH_TIMEOUT. Sending rows has no time limit.
 
-A SEND that finishes OK has put all its rows on the ring. Only the RECV's
-status tells that they arrived, because a receive that failed or was retried
-discards rows with an older number. A SEND cut by a compute-domain reset in
-mid-packet has that packet closed by a final beat of zero data. Because the
+A SEND finishes OK only after the always-on slice has taken every beat of its
+rows, so they reach the ring whole through any later compute-domain reset.
+Only the RECV's status tells that they arrived, because a receive that failed
+or was retried discards rows with an older number. A SEND cut by a
+compute-domain reset in mid-packet has that packet closed by one beat of zero
+data with TLAST, the packet's TDEST and TUSER, and the cut bit set, whichever
+beat the reset came at. Its receiver therefore fails with XCH_PROTOCOL even
+when only the last beat was missing. Because the
 receive number wraps, a clear-to-send kept through 256 later RECVs of its
 receiver can match a new receive with the same tag and number.
 

@@ -165,7 +165,7 @@ Weaknesses
    * - Exchange model scope
      - The Murphi model covers two clusters and does not cover the wrap of the 8-bit receive number.
    * - SEND status
-     - A SEND that ends OK has sent every row. Only the RECV status says that the rows arrived.
+     - A SEND that ends OK has handed every beat of its rows to the always-on forwarder, so a later compute-domain reset cannot cut them. Only the RECV status says that the rows arrived, because a receive that failed or was retried discards them.
    * - Long coroutines in other unit testbenches
      - The main initial blocks of the command-processor, memory-unit and power-manager testbenches compile to single coroutines of up to 134,110 lines of C++, for the reason given in doc/verification.rst, "Unit testbench builds". Their simulators built in 49 s to 220 s of wall time in the last ``.ci/run`` (``mem_full`` the longest), and the testbenches have not been changed.
    * - Repeated code added in this release

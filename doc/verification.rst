@@ -1035,7 +1035,7 @@ the full-size unit simulators are not instrumented.
      - a drain that runs for 2^32 - 1 cycles, which saturates the counter
    * - ``dbf_spm_rd_arb.v`` line 32, ``then`` arm
      - a boosted read that has waited past the age limit
-   * - ``dbf_xch_recv.v`` line 170 and ``dbf_xch_send.v`` line 204,
+   * - ``dbf_xch_recv.v`` line 168 and ``dbf_xch_send.v`` line 204,
        ``else`` arms
      - an exchange beat that does not end its row (full size)
 
@@ -1256,8 +1256,11 @@ its row walker differs. It is run by ``make formal-mem_own_write_full``.
        number, and takes a data beat only after that, only while it runs and
        only with the same source, tag and number. Each SEND and RECV is
        reported once with its own slot, and a RECV ends OK, with
-       ``XCH_TIMEOUT`` or with ``XCH_PROTOCOL``. The forwarder's kept
-       clear-to-send table matches the last one from each peer.
+       ``XCH_TIMEOUT`` or with ``XCH_PROTOCOL``. A SEND reports OK only when
+       none of its beats is left inside the unit, and a RECV that took a
+       matching beat with the cut bit ends with ``XCH_PROTOCOL``. The
+       forwarder's kept clear-to-send table matches the last one from each
+       peer.
      - k-induction, depth 6
      - pass, 9 to 22 s
    * - ``xch_recv_lanes16``, ``xch_recv_lanes32``

@@ -105,12 +105,14 @@ port in the order they were taken, so a finished SEND waits behind an older
 RECV that is still running, and the reverse. An engine becomes idle only
 when its report has been taken.
 
-A report is also held while the output register slice still contains a beat,
-unless the other engine holds an instruction. The cluster stops the unit
-clock a few cycles after the last report is taken, and a beat left in the
-slice would then wait for the next instruction. Without this rule a SEND
-could finish OK with its last row still inside the unit while its receiver
-timed out.
+A SEND is reported only while the output register slice is empty, whatever
+the other engine is doing. A compute-domain reset clears the slice, so a
+beat still held there when the status was given would be lost although the
+SEND had reported OK. A RECV report is held the same way unless the send
+engine holds an instruction. The cluster stops the unit clock a few cycles
+after the last report is taken, and a beat left in the slice would then wait
+for the next instruction, but while a SEND runs its own report keeps the
+clock running until the slice has drained.
 
 The send engine presents ``AUX[1:0]`` and ``IMM[15:0]`` to the kept
 clear-to-send and waits for ``cts_hit``. It then takes the entry and its
@@ -118,9 +120,12 @@ number in one cycle and reads the limb's ``R`` rows in order. A read is
 requested only while the row buffer has room for every row in flight, so
 read data always has a place. With ``B`` beats a row, the buffer holds
 ``1 + (DBF_SPM_RD_LATENCY + 3 + B) / B`` rows, which is 11 rows at the
-reduced size and two at the full size, enough to send one beat every cycle. Each row leaves as one packet with TUSER
-carrying the kind, tag, number and LOGN. The SEND finishes OK when the last
-beat of its last row has been taken by the forwarder.
+reduced size and two at the full size, enough to send one beat every cycle.
+Each row leaves as one packet with TUSER carrying the kind, tag, number and
+LOGN. The SEND finishes OK when the last beat of its last row has been taken
+by the forwarder, and its report follows in the next cycle at the earliest.
+Through traffic that holds back the SEND's last beats therefore delays its
+report as well.
 
 The receive engine takes ``recv_number + 1`` as its number and advances the
 forwarder's counter in the same cycle. It sends one clear-to-send, then
@@ -147,8 +152,8 @@ packets, and both reach the forwarder through one register slice.
        RECV saw no matching beat for XCH_TIMEOUT cycles since its
        clear-to-send or its last matching beat, with no row write pending
    * - XCH_PROTOCOL
-     - a matching beat with another LOGN, or with TLAST on a beat other than
-       the row's last
+     - a matching beat with another LOGN, with TLAST on a beat other than
+       the row's last, or with the cut bit TUSER[31] set
 
 A matching beat in the cycle the limit is reached still counts. A failed
 RECV reports after any row write already requested has been granted. The
@@ -164,10 +169,13 @@ held low while ``rst`` is high, because the registers behind them clear
 only at the next edge. The forwarder keeps forwarding, keeps the receive
 number and the kept clear-to-send, and discards data for this cluster until
 ``local_open`` rises. A packet that the send engine had started is closed by
-the forwarder with one zero beat that carries TLAST, so every packet on the
-ring ends. The receiver of such a packet fails with XCH_PROTOCOL. At the
-reduced size a row is one beat and no packet can be cut, so the receiver
-fails with XCH_TIMEOUT instead.
+the forwarder with one beat of zero data that carries TLAST, the packet's
+TDEST and TUSER, and the cut bit TUSER[31], so every packet on the ring
+ends. The receiver of such a packet fails with XCH_PROTOCOL at the closing
+beat, whichever beat the reset cut at, and does not write the row. When the
+reset comes between rows, or at the reduced size where a row is one beat, no
+packet is cut and the receiver fails with XCH_TIMEOUT instead. A SEND that
+has reported OK is never cut, because of the report rule above.
 
 The unit clock gate opens for an issued instruction and closes a few cycles
 after the last report, as for every unit. A receive is only posted while
@@ -213,6 +221,10 @@ check is named.
   output, and the RECV at the other end can time out meanwhile.
 * A SEND that finishes OK has only put its rows on the ring. The receiver's
   status is the one that tells whether the limb arrived.
+* A cut packet is marked by a TUSER bit on its closing beat, not by its
+  length alone. A packet cut after all but its last beat has the length and
+  TLAST of a whole row, and without the bit its receiver would write the row
+  with its last 16 words zero.
 * The rows carry the sender's LOGN in TUSER[30:26], so a RECV can fail a
   mismatched limb with XCH_PROTOCOL.
 * The receive time-out runs from the clear-to-send and restarts at every
@@ -324,7 +336,8 @@ ring that also holds a behavioral third cluster. Each unit runs on a gated
 clock that opens for an offered instruction and closes eight cycles after
 the last report, and ``local_open`` follows the gate as in the cluster. That cluster injects packets
 addressed to itself, which pass through both forwarders, and checks that they
-return unchanged and in order. Ring hops stall at random, scratchpad grants
+return unchanged and in order. It discards the packets that the units send
+to it, so a RECV that names it as source waits on a silent peer. Ring hops stall at random, scratchpad grants
 are random, and the done port takes reports at random. Expected limbs are the
 sender's scratchpad rows, and a failed or discarded transfer is checked by
 the absence of writes to the destination rows. The command processor stand-in
@@ -353,6 +366,17 @@ checks that reports arrive in issue order.
      - a RECV cut by its reset and reissued only after the cut SEND has finished, on a ring that is ready 8% of the time, completed by a second SEND
    * - sender reset
      - a reset in mid-packet, XCH_PROTOCOL at the full size (XCH_TIMEOUT at the reduced size), and a SEND offered in the first cycle after it
+   * - report and reset
+     - a SEND beside a RECV from the silent third cluster, a burst of through
+       traffic from that cluster holding back the last 1 to 6 of the SEND's
+       beats, and the sender reset from the cycle after its report is taken;
+       the RECV must end OK with the whole limb (2^13 at the full size, 2^8
+       at the reduced size)
+   * - cut rows
+     - the sender reset once 0 to ``B - 1`` beats of the last row of a
+       2^13 limb (2^5 at the reduced size) have reached the forwarder; the
+       RECV must fail with XCH_PROTOCOL (XCH_TIMEOUT after 0 beats) with
+       every row but the last written
    * - kept clear-to-send
      - a clear-to-send that reached the sender before its reset releases the SEND issued after it
    * - random
@@ -363,7 +387,10 @@ It checks that requests and reports hold until taken, that every scratchpad
 request is a row request with ``k`` and ``c`` zero, that read data only
 follows a granted read, that writes stay inside the posted limb, that the
 local port is closed in reset, that the kept clear-to-send is taken only on a
-hit and that packets have their stated length. ``dbf_axis_sva`` checks both
+hit, that packets have their stated length, that a SEND reports OK only after
+the forwarder has taken every beat of its rows and that a matching beat with
+the cut bit fails the receive. The forwarder's checker requires the cut bit
+on every closing beat and on no beat from the unit. ``dbf_axis_sva`` checks both
 local links and the ring output of each side.
 
 .. list-table::

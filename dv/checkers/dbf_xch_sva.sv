@@ -11,6 +11,7 @@ module dbf_xch_sva #(
     input logic                       s_issue_valid,
     input logic                       s_issue_ready,
     input logic [                7:0] s_issue_opcode,
+    input logic [                4:0] s_issue_logn,
     input logic                       m_done_valid,
     input logic                       m_done_ready,
     input logic [                5:0] m_done_slot,
@@ -56,6 +57,7 @@ module dbf_xch_sva #(
     input logic [                1:0] cts_dest,
     input logic [`DBF_XCH_USER_W-1:0] cts_user,
     input logic                       recv_accept,
+    input logic                       recv_protocol_error,
     input logic [                1:0] s_local_tid,
     input logic [`DBF_XCH_USER_W-1:0] s_local_tuser,
     input logic                       report_send,
@@ -149,6 +151,8 @@ module dbf_xch_sva #(
   logic [15:0] send_tag;
   logic [1:0] send_peer;
   logic [7:0] send_number;
+  logic [4:0] send_logn;
+  int send_left;
   logic recv_active;
   logic recv_posted;
   logic [5:0] recv_slot;
@@ -182,6 +186,7 @@ module dbf_xch_sva #(
       send_slot <= s_issue_slot;
       send_tag  <= s_issue_tag;
       send_peer <= s_issue_peer;
+      send_logn <= s_issue_logn;
     end
     if (cts_take) send_number <= cts_number;
     if (recv_start) begin
@@ -201,6 +206,22 @@ module dbf_xch_sva #(
   assert property (@(posedge clk) disable iff (rst)
     send_beat |-> send_active && send_taken && send_dest == send_peer
       && send_user[`DBF_XU_XTAG] == send_tag && send_user[`DBF_XU_RECV_NUM] == send_number);
+
+  // A SEND reports OK only once the forwarder has taken every beat of its rows.
+  always @(posedge clk) begin
+    if (rst || send_start) send_left <= 0;
+    else if (m_local_tvalid && m_local_tready && m_local_tuser[`DBF_XU_KIND] == `DBF_XK_DATA)
+      send_left <= send_left + 1;
+  end
+  a_send_ok_left :
+  assert property (@(posedge clk) disable iff (rst) done_taken && report_send && m_done_status ==
+  `DBF_ST_OK
+  |-> send_left == (1 << (int'(send_logn) - LOG_L)) * BEATS);
+
+  // a beat that a reset cut fails the receive, whichever beat of the row it is
+  a_cut_fails :
+  assert property (@(posedge clk) disable iff (rst)
+    recv_accept && s_local_tuser[`DBF_XU_CUT] |-> recv_protocol_error);
 
   // a receiver takes data only for its posted RECV
   a_cts_own :
@@ -249,62 +270,64 @@ bind dbf_xch dbf_xch_sva #(
     .COUNT_W(LOG_L + 1),
     .LOG_L  (LOG_L)
 ) u_xch_sva (
-    .clk             (clk),
-    .rst             (rst),
-    .s_issue_valid   (s_issue_valid),
-    .s_issue_ready   (s_issue_ready),
-    .s_issue_opcode  (s_issue_instr[7:0]),
-    .m_done_valid    (m_done_valid),
-    .m_done_ready    (m_done_ready),
-    .m_done_slot     (m_done_slot),
-    .m_done_status   (m_done_status),
-    .m_rd_req_valid  (m_rd_req_valid),
-    .m_rd_req_ready  (m_rd_req_ready),
-    .m_rd_req_row    (m_rd_req_row),
-    .m_rd_req_mode   (m_rd_req_mode),
-    .m_rd_req_k      (m_rd_req_k),
-    .m_rd_req_c      (m_rd_req_c),
-    .s_rd_rsp_valid  (s_rd_rsp_valid),
-    .m_wr_req_valid  (m_wr_req_valid),
-    .m_wr_req_ready  (m_wr_req_ready),
-    .m_wr_req_row    (m_wr_req_row),
-    .m_wr_req_mode   (m_wr_req_mode),
-    .m_wr_req_k      (m_wr_req_k),
-    .m_wr_req_c      (m_wr_req_c),
-    .m_wr_req_data   (m_wr_req_data),
-    .m_local_tvalid  (m_local_tvalid),
-    .m_local_tready  (m_local_tready),
-    .m_local_tlast   (m_local_tlast),
-    .m_local_tuser   (m_local_tuser),
-    .s_local_tvalid  (s_local_tvalid),
-    .s_local_tready  (s_local_tready),
-    .recv_number_step(recv_number_step),
-    .cts_hit         (cts_hit),
-    .cts_take        (cts_take),
-    .send_idle       (send_idle),
-    .recv_idle       (recv_idle),
-    .recv_row        (u_recv.row_reg),
-    .recv_rows       (u_recv.rows_reg),
-    .s_issue_slot    (s_issue_slot),
-    .s_issue_tag     (s_issue_instr[207:192]),
-    .s_issue_peer    (s_issue_instr[225:224]),
-    .cts_peer        (cts_peer),
-    .cts_tag         (cts_tag),
-    .cts_number      (cts_number),
-    .recv_number     (recv_number),
-    .send_beat       (send_valid && send_ready),
-    .send_dest       (send_dest),
-    .send_user       (send_user),
-    .cts_sent        (cts_valid && cts_ready),
-    .cts_dest        (cts_dest),
-    .cts_user        (cts_user),
-    .recv_accept     (u_recv.accept),
-    .s_local_tid     (s_local_tid),
-    .s_local_tuser   (s_local_tuser),
-    .report_send     (report_send),
-    .cfg_xch_timeout (cfg_xch_timeout),
-    .recv_waiting    (u_recv.state_reg == 3'd2 || u_recv.state_reg == 3'd3),
-    .recv_writing    (u_recv.write_valid_reg)
+    .clk                (clk),
+    .rst                (rst),
+    .s_issue_valid      (s_issue_valid),
+    .s_issue_ready      (s_issue_ready),
+    .s_issue_opcode     (s_issue_instr[7:0]),
+    .s_issue_logn       (s_issue_instr[`DBF_F_LOGN]),
+    .m_done_valid       (m_done_valid),
+    .m_done_ready       (m_done_ready),
+    .m_done_slot        (m_done_slot),
+    .m_done_status      (m_done_status),
+    .m_rd_req_valid     (m_rd_req_valid),
+    .m_rd_req_ready     (m_rd_req_ready),
+    .m_rd_req_row       (m_rd_req_row),
+    .m_rd_req_mode      (m_rd_req_mode),
+    .m_rd_req_k         (m_rd_req_k),
+    .m_rd_req_c         (m_rd_req_c),
+    .s_rd_rsp_valid     (s_rd_rsp_valid),
+    .m_wr_req_valid     (m_wr_req_valid),
+    .m_wr_req_ready     (m_wr_req_ready),
+    .m_wr_req_row       (m_wr_req_row),
+    .m_wr_req_mode      (m_wr_req_mode),
+    .m_wr_req_k         (m_wr_req_k),
+    .m_wr_req_c         (m_wr_req_c),
+    .m_wr_req_data      (m_wr_req_data),
+    .m_local_tvalid     (m_local_tvalid),
+    .m_local_tready     (m_local_tready),
+    .m_local_tlast      (m_local_tlast),
+    .m_local_tuser      (m_local_tuser),
+    .s_local_tvalid     (s_local_tvalid),
+    .s_local_tready     (s_local_tready),
+    .recv_number_step   (recv_number_step),
+    .cts_hit            (cts_hit),
+    .cts_take           (cts_take),
+    .send_idle          (send_idle),
+    .recv_idle          (recv_idle),
+    .recv_row           (u_recv.row_reg),
+    .recv_rows          (u_recv.rows_reg),
+    .s_issue_slot       (s_issue_slot),
+    .s_issue_tag        (s_issue_instr[207:192]),
+    .s_issue_peer       (s_issue_instr[225:224]),
+    .cts_peer           (cts_peer),
+    .cts_tag            (cts_tag),
+    .cts_number         (cts_number),
+    .recv_number        (recv_number),
+    .send_beat          (send_valid && send_ready),
+    .send_dest          (send_dest),
+    .send_user          (send_user),
+    .cts_sent           (cts_valid && cts_ready),
+    .cts_dest           (cts_dest),
+    .cts_user           (cts_user),
+    .recv_accept        (u_recv.accept),
+    .recv_protocol_error(u_recv.protocol_error),
+    .s_local_tid        (s_local_tid),
+    .s_local_tuser      (s_local_tuser),
+    .report_send        (report_send),
+    .cfg_xch_timeout    (cfg_xch_timeout),
+    .recv_waiting       (u_recv.state_reg == 3'd2 || u_recv.state_reg == 3'd3),
+    .recv_writing       (u_recv.write_valid_reg)
 );
 
 module dbf_xch_fwd_sva (
@@ -318,7 +341,13 @@ module dbf_xch_fwd_sva (
     input logic [                1:0] cts_peer,
     input logic [               15:0] cts_tag,
     input logic                       cts_hit,
-    input logic [                7:0] cts_number
+    input logic [                7:0] cts_number,
+    input logic                       local_sent,
+    input logic                       local_last,
+    input logic [`DBF_XCH_USER_W-1:0] local_user,
+    input logic                       s_local_tvalid,
+    input logic                       s_local_tready,
+    input logic [`DBF_XCH_USER_W-1:0] s_local_tuser
 );
 
   // the last clear-to-send from each peer, until a SEND takes it
@@ -346,18 +375,32 @@ module dbf_xch_fwd_sva (
   a_number_newest :
   assert property (@(posedge clk) disable iff (rst) cts_hit |-> cts_number == kept_number[cts_peer]);
 
+  // only the closing beat of a cut packet carries the cut bit
+  a_close_marked :
+  assert property (@(posedge clk) disable iff (rst)
+    local_sent && !local_open |-> local_last && local_user[`DBF_XU_CUT]);
+  a_unit_unmarked :
+  assert property (@(posedge clk) disable iff (rst)
+    s_local_tvalid && s_local_tready |-> !s_local_tuser[`DBF_XU_CUT]);
+
 endmodule
 
 bind dbf_xch_fwd dbf_xch_fwd_sva u_xch_fwd_sva (
-    .clk       (clk),
-    .rst       (rst),
-    .cts_write (cts_write),
-    .in_tid    (in_tid),
-    .in_tuser  (in_tuser),
-    .cts_take  (cts_take),
-    .local_open(local_open),
-    .cts_peer  (cts_peer),
-    .cts_tag   (cts_tag),
-    .cts_hit   (cts_hit),
-    .cts_number(cts_number)
+    .clk           (clk),
+    .rst           (rst),
+    .cts_write     (cts_write),
+    .in_tid        (in_tid),
+    .in_tuser      (in_tuser),
+    .cts_take      (cts_take),
+    .local_open    (local_open),
+    .cts_peer      (cts_peer),
+    .cts_tag       (cts_tag),
+    .cts_hit       (cts_hit),
+    .cts_number    (cts_number),
+    .local_sent    (local_sent),
+    .local_last    (local_last),
+    .local_user    (local_user),
+    .s_local_tvalid(s_local_tvalid),
+    .s_local_tready(s_local_tready),
+    .s_local_tuser (s_local_tuser)
 );

@@ -380,6 +380,41 @@ module dbf_xch_formal #(
     end
   end
 
+  // SEND beats still inside the unit, none of which may remain at an OK report
+  localparam int PKT_W = `DBF_XCH_DATA_W + 1 + ID_W + USER_W;
+  localparam int KIND_AT = PKT_W - USER_W;
+
+  wire up_data = up_tvalid && up_tready && up_tuser[`DBF_XU_KIND] == `DBF_XK_DATA;
+  wire out_data = u_xch.u_out.m_valid_reg && u_xch.u_out.m_data_reg[KIND_AT+:2] == `DBF_XK_DATA;
+  wire skid_data = u_xch.u_out.skid_valid_reg
+      && u_xch.u_out.skid_data_reg[KIND_AT+:2] == `DBF_XK_DATA;
+  logic [1:0] send_held;
+
+  // a matching beat that carries the cut bit, seen by the running RECV
+  logic cut_seen;
+
+  always_ff @(posedge clk) begin
+    if (rst) send_held <= '0;
+    else send_held <= send_held + 2'(send_beat) - 2'(up_data);
+    if (rst || recv_start) cut_seen <= 1'b0;
+    else if (u_xch.u_recv.accept && down_tuser[`DBF_XU_CUT]) cut_seen <= 1'b1;
+  end
+
+  always_comb begin
+    if (!rst) begin
+      if (send_reported && m_done_status == `DBF_ST_OK) assert (send_held == 2'd0);
+      if (recv_reported && cut_seen) assert (m_done_status == `DBF_ST_XCH_PROTOCOL);
+
+      // induction helpers
+      assert (send_held == 2'(out_data) + 2'(skid_data));
+      if (u_xch.u_out.skid_valid_reg) assert (u_xch.u_out.m_valid_reg && !u_xch.u_out.s_ready_reg);
+      if (recv_active && cut_seen) begin
+        assert (u_xch.u_recv.state_reg == 3'd3 || u_xch.u_recv.state_reg == 3'd4);
+        assert (u_xch.u_recv.status_reg == `DBF_ST_XCH_PROTOCOL);
+      end
+    end
+  end
+
   // A posted RECV finishes within a bound set by its row count and the
   // time-out, counting the cycles in which no row write is held up. The
   // bound proof keeps XCH_TIMEOUT below 4 and steady while a RECV runs.

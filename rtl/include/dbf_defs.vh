@@ -186,6 +186,7 @@
 `define DBF_XU_XTAG 17:2
 `define DBF_XU_RECV_NUM 25:18
 `define DBF_XU_LOGN 30:26
+`define DBF_XU_CUT 31
 `define DBF_XCH_RECV_NUM_W 8
 `define DBF_XK_DATA 2'd0
 `define DBF_XK_CTS 2'd1

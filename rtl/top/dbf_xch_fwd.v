@@ -184,10 +184,13 @@ module dbf_xch_fwd #(
   // output for a whole packet deadlocks the ring once every hop waits on a
   // local packet whose next hop is full of forwarded beats.
   wire out_ready;
-  reg local_packet_reg;
+  reg  local_packet_reg;
 
   // A local packet cut by a compute-domain reset is closed with one zero beat
-  // that repeats its last TDEST and TUSER.
+  // that repeats its TDEST and TUSER with the cut bit set. Without the bit, a
+  // packet cut just before its last beat would reach the receiver as a whole row.
+  localparam [`DBF_XCH_USER_W-1:0] CUT_MASK = {{(`DBF_XCH_USER_W - 1) {1'b0}}, 1'b1} << `DBF_XU_CUT;
+
   reg [`DBF_XCH_ID_W-1:0] local_dest_reg;
   reg [`DBF_XCH_USER_W-1:0] local_user_reg;
   wire local_close = !local_open && local_packet_reg;
@@ -195,7 +198,7 @@ module dbf_xch_fwd #(
   wire local_last = local_open ? s_local_tlast : 1'b1;
   wire [`DBF_XCH_DATA_W-1:0] local_data = local_open ? s_local_tdata : {`DBF_XCH_DATA_W{1'b0}};
   wire [`DBF_XCH_ID_W-1:0] local_dest = local_open ? s_local_tdest : local_dest_reg;
-  wire [`DBF_XCH_USER_W-1:0] local_user = local_open ? s_local_tuser : local_user_reg;
+  wire [`DBF_XCH_USER_W-1:0] local_user = local_open ? s_local_tuser : local_user_reg | CUT_MASK;
 
   wire fwd_request = in_valid && !in_is_local;
   wire out_valid = fwd_request || local_valid;

@@ -110,12 +110,11 @@ module dbf_xch #(
 
   wire report_send = !send_idle && (recv_idle || send_older_reg);
 
-  // A report waits until the output slice is empty unless the other engine
-  // still holds an instruction, because the unit clock can stop once the last
-  // report is taken and would strand the beats still in the slice.
+  // A SEND reports only once the output slice is empty, because a beat still
+  // in the slice is lost to a compute-domain reset. A RECV may report past the
+  // beats of a running SEND, whose own report keeps the unit clock running.
   wire out_valid;
-  wire other_busy = report_send ? !recv_idle : !send_idle;
-  wire report_allowed = !out_valid || other_busy;
+  wire report_allowed = !out_valid || (!report_send && !send_idle);
   wire report_finished = report_send ? send_finished : recv_finished;
 
   wire retire_send = report_send && m_done_ready && send_finished && report_allowed;

@@ -38,10 +38,7 @@ module dbf_xch_recv #(
     input  wire [`DBF_XCH_DATA_W-1:0] s_local_tdata,
     input  wire                       s_local_tlast,
     input  wire [  `DBF_XCH_ID_W-1:0] s_local_tid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // TUSER[31] is reserved
     input  wire [`DBF_XCH_USER_W-1:0] s_local_tuser,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // scratchpad writes
     output wire              m_wr_req_valid,
@@ -96,12 +93,13 @@ module dbf_xch_recv #(
   wire row_end = beat_reg == LAST_BEAT;
   wire bad_logn = s_local_tuser[`DBF_XU_LOGN] != logn_reg;
   wire bad_last = s_local_tlast != row_end;
+  wire bad_cut = s_local_tuser[`DBF_XU_CUT];
 
   // a beat that is not matched is discarded at once
   assign s_local_tready = !match || write_free;
 
   wire accept = match && write_free;
-  wire protocol_error = accept && (bad_logn || bad_last);
+  wire protocol_error = accept && (bad_logn || bad_last || bad_cut);
   wire row_done = accept && !protocol_error && row_end;
   wire last_row = row_count_reg == rows_reg - 1'b1;
   wire expired = timer_reg >= cfg_timeout;

@@ -234,6 +234,15 @@ module tb_xch #(
     if (taken) done_seen[side][slot] = 1;
   endtask
 
+  // A side can be put into its compute reset from the cycle after a chosen
+  // report is taken, or after a chosen count of its data beats has reached its
+  // forwarder. The test then holds and ends the reset with end_soft_reset.
+  int reset_after_slot[2] = '{-1, -1};
+  longint reset_at_beat[2] = '{-1, -1};
+  longint unsigned data_out[2];
+  longint unsigned data_out_at_through;
+  bit watch_through;
+
   always @(posedge clk) begin
     bit taken;
     bit free;
@@ -241,6 +250,32 @@ module tb_xch #(
     u_driver1.issue_edge(taken, free);
     done_edge(0);
     done_edge(1);
+
+    if (u_side0.unit_tvalid && u_side0.unit_tready
+        && u_side0.unit_tuser[`DBF_XU_KIND] == `DBF_XK_DATA) begin
+      data_out[0]++;
+    end
+    if (u_side1.unit_tvalid && u_side1.unit_tready
+        && u_side1.unit_tuser[`DBF_XU_KIND] == `DBF_XK_DATA) begin
+      data_out[1]++;
+    end
+
+    // side 0's data beats handed over before through traffic first left it
+    if (watch_through && side_out[0].valid && side_out_ready[0] && side_out[0].id == 2'd2) begin
+      data_out_at_through = data_out[0];
+      watch_through = 0;
+    end
+
+    for (int s = 0; s < 2; s++) begin
+      if (reset_after_slot[s] >= 0 && done_seen[s][reset_after_slot[s]]) begin
+        soft_rst[s] <= 1'b1;
+        reset_after_slot[s] = -1;
+      end
+      if (reset_at_beat[s] >= 0 && longint'(data_out[s]) == reset_at_beat[s]) begin
+        soft_rst[s] <= 1'b1;
+        reset_at_beat[s] = -1;
+      end
+    end
   end
 
   function automatic logic [`DBF_INSTR_W-1:0] make_instr(logic [7:0] opcode, int logn, int buffer,
@@ -284,6 +319,14 @@ module tb_xch #(
     @(posedge clk);
     soft_rst[side] <= 1'b1;
     repeat (SOFT_RESET_CYCLES) @(posedge clk);
+    if (side == 0) u_driver0.clear();
+    else u_driver1.clear();
+    soft_rst[side] <= 1'b0;
+  endtask
+
+  task automatic end_soft_reset(int side);
+    while (!soft_rst[side]) @(posedge clk);
+    repeat (SOFT_RESET_CYCLES - 1) @(posedge clk);
     if (side == 0) u_driver0.clear();
     else u_driver1.clear();
     soft_rst[side] <= 1'b0;
@@ -659,6 +702,71 @@ module tb_xch #(
     check(st2 == `DBF_ST_OK && st == `DBF_ST_OK, $sformatf(
           "SEND on a clear-to-send kept through reset: SEND %02h, RECV %02h", st2, st));
     check_limb(0, src, 1, dst, logn, "SEND on a clear-to-send kept through reset");
+
+    section("SEND beside a RECV, through traffic at its last beats, reset after its report");
+    set_pressure(100, 100);
+    u_node.inject_pct = 0;
+    quiet(500);
+    timeout[1] = 8 * SHORT_TIMEOUT * BEATS;
+    logn = BEATS > 1 ? LOGN_MIN : LOGN_MAX;
+
+    // the burst takes a few cycles to reach side 0, so it is queued with more beats left
+    for (int left = 3; left <= 8; left++) begin
+      longint unsigned total;
+      longint unsigned first;
+      longint unsigned held;
+      total = longint'(limb_rows(logn) * BEATS);
+      dst   = random_buffer(1);
+      src   = random_buffer(0);
+      fill_limb(0, src, logn);
+      issue(1, `DBF_OP_RECV, logn, dst, 0, 800 + 2 * left, slot);
+      first = data_out[0];
+      issue(0, `DBF_OP_SEND, logn, src, 1, 800 + 2 * left, slot2);
+      reset_after_slot[0] = slot2;
+      issue(0, `DBF_OP_RECV, logn, random_buffer(1), 2, 801 + 2 * left, slot3);
+      while (data_out[0] < first + total - left) @(posedge clk);
+      data_out_at_through = first + total;
+      watch_through = 1;
+      u_node.inject_burst(16);
+      end_soft_reset(0);
+      watch_through = 0;
+      held = first + total - data_out_at_through;
+      $display("    %0d of %0d beats held back by through traffic", held, total);
+      check(!done_seen[0][slot3], "the RECV from the silent cluster reported");
+      check(held > 0, $sformatf("through traffic came after the last beat (%0d left)", left));
+      wait_done(1, slot, st);
+      check(st == `DBF_ST_OK, $sformatf(
+            "RECV from a SEND reset after its report, %0d beats held: status %02h", held, st));
+      check_limb(0, src, 1, dst, logn, $sformatf(
+                 "limb of a SEND reset after its report, %0d beats held", held));
+    end
+
+    section("sender reset after each beat of the last row, the receive fails");
+    timeout[1] = 2000;
+    logn = LOGN_MIN;
+    for (int cut = 0; cut < BEATS; cut++) begin
+      int rows;
+      int written;
+      rows = limb_rows(logn);
+      dst  = random_buffer(1);
+      src  = random_buffer(0);
+      fill_limb(0, src, logn);
+      writes_before = writes_in(1, dst, logn);
+      issue(1, `DBF_OP_RECV, logn, dst, 0, 900 + cut, slot);
+      reset_at_beat[0] = longint'(data_out[0]) + (rows - 1) * BEATS + cut;
+      issue(0, `DBF_OP_SEND, logn, src, 1, 900 + cut, slot2);
+      end_soft_reset(0);
+      wait_done(1, slot, st);
+      written = writes_in(1, dst, logn) - writes_before;
+      check(st == (cut == 0 ? `DBF_ST_XCH_TIMEOUT : `DBF_ST_XCH_PROTOCOL), $sformatf(
+            "RECV of a row cut after %0d of %0d beats: status %02h", cut, BEATS, st));
+      check(written == rows - 1, $sformatf(
+            "row cut after %0d of %0d beats: %0d of %0d rows written", cut, BEATS, written, rows));
+      check(!done_seen[0][slot2], "a SEND cut by its reset reported");
+    end
+    timeout[1] = LONG_TIMEOUT;
+    set_pressure(60, 70);
+    u_node.inject_pct = 30;
 
     section("random traffic");
     for (int n = 0; n < RANDOM_TRANSFERS; n++) begin

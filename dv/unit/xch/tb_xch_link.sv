@@ -37,6 +37,7 @@ module tb_xch_link #(
   int unsigned inject_pct = 0;
   longint unsigned injected_packets;
   longint unsigned returned_packets;
+  longint unsigned absorbed_beats;
   int errors;
 
   function automatic beat_t make_beat(logic last);
@@ -49,6 +50,14 @@ module tb_xch_link #(
     return beat;
   endfunction
 
+  // packets of a burst still to inject, one whenever the queue runs low, so
+  // that the burst leaves back to back without filling the ring
+  int burst_packets;
+
+  function automatic void inject_burst(int packets);
+    burst_packets += packets;
+  endfunction
+
   always @(posedge clk) begin
     if (rst) begin
       s_tready <= 1'b0;
@@ -56,11 +65,14 @@ module tb_xch_link #(
       out_q.delete();
       sent.delete();
     end else begin
-      // a third cluster takes back its own packets
+      // a third cluster takes back its own packets and drops the ones sent to it,
+      // so a RECV that names it as source waits on a silent peer
       if (s_tvalid && s_tready) begin
         beat_t beat;
         beat = '{s_tdata, s_tlast, s_tid, s_tdest, s_tuser};
-        if (NODE && s_tdest == NODE_ID[`DBF_XCH_ID_W-1:0]) begin
+        if (NODE && s_tdest == NODE_ID[`DBF_XCH_ID_W-1:0] && s_tid != NODE_ID[`DBF_XCH_ID_W-1:0]) begin
+          absorbed_beats++;
+        end else if (NODE && s_tdest == NODE_ID[`DBF_XCH_ID_W-1:0]) begin
           if (sent.size() == 0 || sent[0] != beat) begin
             errors++;
             $error("ring node: returned beat differs from the one injected");
@@ -74,9 +86,10 @@ module tb_xch_link #(
       s_tready <= out_q.size() < 8 && ($urandom() % 100) < ready_pct;
 
       // beats of other sources' packets may come between those of a new packet
-      if (NODE && out_q.size() < 4 && ($urandom() % 100) < inject_pct) begin
+      if (NODE && out_q.size() < 4 && (burst_packets != 0 || ($urandom() % 100) < inject_pct)) begin
         int beats;
-        beats = 1 + $urandom() % 3;
+        beats = burst_packets != 0 ? 3 : 1 + $urandom() % 3;
+        if (burst_packets != 0) burst_packets--;
         for (int b = 0; b < beats; b++) begin
           beat_t beat;
           beat = make_beat(b == beats - 1);
