@@ -402,16 +402,18 @@ local links and the ring output of each side.
      - pass, 1.000 beats per cycle at 2^8 without stalls
    * - ``make test-xch_full`` (seed 1)
      - pass, 1.000 beats per cycle at 2^16 without stalls
+   * - ``make formal-xch``, ``formal-xch_recv_lanes16``, ``formal-xch_recv_lanes32``
+     - pass (see the verification plan, "Formal proofs")
    * - ``make model``
-     - pass, as listed above
-   * - ``make test-top_exchange``, ``test-top_smoke_reduced``, ``test-top_qchannel``, ``test-top_decode_errors``, ``test-top_reset``, ``test-top_soft_reset``
-     - pass with the unit in the reduced cluster
+     - pass, as listed above, and not rerun after the report rule and the
+       cut bit, which change no message of the model (its packets are one
+       beat and leave the sender at once)
+   * - ``make lint-verilator-reduced``
+     - no warning
    * - ``make synth-xch`` (full size, slow corner, before placement)
-     - worst setup slack +1,268 ps at 2.5 ns, 123,784 cells, most of them the row registers and their beat multiplexers
-   * - ``make test-top_xch_transfer`` (reduced size, seed 33)
-     - pass, 2,240 checks in 58,741 cycles, with the hold on reports in place
-   * - ``make elab-reduced``, ``make elab-full``
-     - no problem found (only ``elab-reduced`` was rerun after the hold on reports)
+     - worst setup slack +1,268 ps at 2.5 ns, 123,784 cells, most of them
+       the row registers and their beat multiplexers (not rerun with the
+       report rule and the cut bit)
 
 The top-level transfer tests between two clusters are written separately
 from this unit's testbench.
