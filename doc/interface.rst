@@ -988,8 +988,9 @@ source. TUSER[1:0] is the kind (0 data, 1 clear-to-send), TUSER[17:2] the
 transfer tag from the instruction's IMM[15:0], TUSER[25:18] the receive
 number and, in a data packet, TUSER[30:26] the sender's LOGN. TUSER[31] is
 the cut bit, which is set only on the closing beat of a cut packet (below).
-Every other beat of a packet carries the same TUSER. A data packet is one row, ``L / 16`` beats of
-16 words with lane 0 in the low bits of the first beat. A cluster takes
+Every other beat of a packet carries the same TUSER. A data packet is one
+row, ``L / 16`` beats of 16 words with lane 0 in the low bits of the first
+beat. A cluster takes
 packets whose TDEST is its ``cluster_id`` and forwards all others beat by
 beat, ahead of its own traffic. Beats of packets from different sources may
 therefore interleave on the ring, while the beats of one source stay in order
@@ -1027,9 +1028,9 @@ or was retried discards rows with an older number. A SEND cut by a
 compute-domain reset in mid-packet has that packet closed by one beat of zero
 data with TLAST, the packet's TDEST and TUSER, and the cut bit set, whichever
 beat the reset came at. Its receiver therefore fails with XCH_PROTOCOL even
-when only the last beat was missing. Because the
-receive number wraps, a clear-to-send kept through 256 later RECVs of its
-receiver can match a new receive with the same tag and number.
+when only the last beat was missing. Because the receive number wraps, a
+clear-to-send kept through 256 later RECVs of its receiver can match a new
+receive with the same tag and number.
 
 Resets
 ------

@@ -390,8 +390,8 @@ local port is closed in reset, that the kept clear-to-send is taken only on a
 hit, that packets have their stated length, that a SEND reports OK only after
 the forwarder has taken every beat of its rows and that a matching beat with
 the cut bit fails the receive. The forwarder's checker requires the cut bit
-on every closing beat and on no beat from the unit. ``dbf_axis_sva`` checks both
-local links and the ring output of each side.
+on every closing beat and on no beat from the unit. ``dbf_axis_sva`` checks
+both local links and the ring output of each side.
 
 .. list-table::
    :header-rows: 1
