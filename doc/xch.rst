@@ -408,7 +408,7 @@ both local links and the ring output of each side.
      - pass, as listed above, and not rerun after the report rule and the
        cut bit, which change no message of the model (its packets are one
        beat and leave the sender at once)
-   * - ``make lint-verilator-reduced``
+   * - ``make lint-verilator-reduced``, ``lint-verilator-full``, ``lint-slang-reduced``
      - no warning
    * - ``make synth-xch`` (full size, slow corner, before placement)
      - worst setup slack +1,268 ps at 2.5 ns, 123,784 cells, most of them
