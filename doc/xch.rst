@@ -410,6 +410,9 @@ both local links and the ring output of each side.
        beat and leave the sender at once)
    * - ``make lint-verilator-reduced``, ``lint-verilator-full``, ``lint-slang-reduced``
      - no warning
+   * - ``make test-top_exchange``, ``test-top_xch_transfer``, ``test-top_xch_transfer_late_reset``
+     - not run after the report rule and the cut bit, because the reduced
+       top-level simulator had not finished building
    * - ``make synth-xch`` (full size, slow corner, before placement)
      - worst setup slack +1,268 ps at 2.5 ns, 123,784 cells, most of them
        the row registers and their beat multiplexers (not rerun with the
