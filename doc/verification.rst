@@ -2277,10 +2277,11 @@ line. Rows 8, 22, 24, 41 and 42 were killed by their tests, and rows 36 and
 
 Row 44 moved up one more line with the exchange unit's report rule, and
 rows 44 to 46 were run again through ``scripts/mutants.py``. Row 44 was
-proved equivalent by ``make eqy-xch-row44`` (975 s on a loaded machine) and
-row 46 was killed by ``make test-xch_reduced``. The simulator build of
-row 45 passed the script's limit of 1,800 s on the loaded machine, so the
-row has no verdict after the change.
+proved equivalent by ``make eqy-xch-row44`` (975 s on a loaded machine),
+and rows 45 and 46 were killed by ``make test-xch_reduced``. The first run
+of row 45 ended without a verdict, because its simulator build passed the
+script's limit of 1,800 s on the loaded machine, and the row was run again
+alone.
 
 After ``dbf_spm_sva`` was bound in the top-level testbench, six
 reduced-size top-level tests stopped at its hold rule, because the memory
