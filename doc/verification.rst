@@ -1108,7 +1108,7 @@ the full-size unit simulators are not instrumented.
      - a drain that runs for 2^32 - 1 cycles, which saturates the counter
    * - ``dbf_spm_rd_arb.v`` line 32, ``then`` arm
      - a boosted read that has waited past the age limit
-   * - ``dbf_xch_recv.v`` line 170 and ``dbf_xch_send.v`` line 204,
+   * - ``dbf_xch_recv.v`` line 168 and ``dbf_xch_send.v`` line 204,
        ``else`` arms
      - an exchange beat that does not end its row (full size)
 
@@ -1329,8 +1329,11 @@ its row walker differs. It is run by ``make formal-mem_own_write_full``.
        number, and takes a data beat only after that, only while it runs and
        only with the same source, tag and number. Each SEND and RECV is
        reported once with its own slot, and a RECV ends OK, with
-       ``XCH_TIMEOUT`` or with ``XCH_PROTOCOL``. The forwarder's kept
-       clear-to-send table matches the last one from each peer.
+       ``XCH_TIMEOUT`` or with ``XCH_PROTOCOL``. A SEND reports OK only when
+       none of its beats is left inside the unit, and a RECV that took a
+       matching beat with the cut bit ends with ``XCH_PROTOCOL``. The
+       forwarder's kept clear-to-send table matches the last one from each
+       peer.
      - k-induction, depth 6
      - pass, 9 to 22 s
    * - ``xch_recv_lanes16``, ``xch_recv_lanes32``
@@ -2465,6 +2468,14 @@ decode module. Each was run again through ``scripts/mutants.py`` on its new
 line. Rows 8, 22, 24, 41 and 42 were killed by their tests, and rows 36 and
 44 were proved equivalent again by ``make eqy-kxu-row36`` and
 ``make eqy-xch-row44``.
+
+Row 44 moved up one more line with the exchange unit's report rule, and
+rows 44 to 46 were run again through ``scripts/mutants.py``. Row 44 was
+proved equivalent by ``make eqy-xch-row44`` (975 s on a loaded machine),
+and rows 45 and 46 were killed by ``make test-xch_reduced``. The first run
+of row 45 ended without a verdict, because its simulator build passed the
+script's limit of 1,800 s on the loaded machine, and the row was run again
+alone.
 
 After ``dbf_spm_sva`` was bound in the top-level testbench, six
 reduced-size top-level tests stopped at its hold rule, because the memory
