@@ -180,9 +180,11 @@ module dbf_tb_power (
 
   // Power-off also loses every flop of the compute domain that is not
   // retained. Those that could reach retained state at the first edge of the
-  // power-up reset are given random values here, once per power-down, with
-  // their write strobes set as a flop coming back from power-off may have them.
+  // power-up reset are given random values here, once per power-down of a test
+  // that sets scramble_enable, with their write strobes set as a flop coming
+  // back from power-off may have them.
   longint unsigned scrambles;
+  bit scramble_enable;
   bit ack_last;
 
   task automatic scramble_domain();
@@ -237,7 +239,7 @@ module dbf_tb_power (
   endtask
 
   always @(posedge clk) begin
-    if (!rst && pwr_down_ack && !ack_last) scramble_domain();
+    if (scramble_enable && !rst && pwr_down_ack && !ack_last) scramble_domain();
     ack_last = pwr_down_ack;
   end
 

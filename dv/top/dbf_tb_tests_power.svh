@@ -512,6 +512,10 @@
     host[c].doorbell(1);
     finish_phase(c, '{0, span, 2 * span}, '{logn, logn, logn}, "before the power-downs");
 
+    // scramble the domain at every power-down of this test
+    if (c == 0) g_cluster[0].u_power.scramble_enable = 1'b1;
+    else g_cluster[1].u_power.scramble_enable = 1'b1;
+
     for (int cycle_index = 0; cycle_index < 2; cycle_index++) begin
       string what = $sformatf("after power-up %0d", cycle_index + 1);
       scrambles_before = c == 0 ? g_cluster[0].u_power.scrambles : g_cluster[1].u_power.scrambles;
