@@ -379,7 +379,8 @@ computes ``lookup_mu`` by 64-bit division. Each instruction fills its
 own sources with fresh words below its modulus, and the testbench issues an
 instruction only when no instruction in flight shares a buffer with it.
 ``test-ewu_alias`` runs the aliased-operand phase alone on the reduced-size
-simulator, with seeds 1 to 8.
+simulator, with seeds 1 to 8, and ``test-ewu_busy_read`` runs the busy read
+port phase alone on it, with seeds 1 to 4.
 
 .. list-table::
    :header-rows: 1
@@ -426,6 +427,11 @@ simulator, with seeds 1 to 8.
        sources moved at random, while read grants are withheld for 1 to 40
        cycles from 8% of the cycles, longer than a row takes from fire to its
        write request
+   * - busy read port
+     - KSIP with SRC2 equal to DST0, with ACC clear and set, at every LOGN,
+       while a client ranked ahead takes the read port for 1 to 63 cycles
+       from 25% of the free cycles and every write is granted at once. At
+       least one write must be granted while a read of the unit waits.
    * - throughput
      - back-to-back ADD, KSIP with ACC and KSIP without ACC at full grant
        rate, which must keep the read port busy on 97% of the cycles or

@@ -372,5 +372,6 @@ meets its sampled count at the ring input, that a pair is counted done
 exactly when its fill reaches ``2 L``, that no block is written into a
 completed pair slot, that the odd row of a pair leaves right after its even
 row, that the row slots never overfill, that seed data comes only for a
-granted read, that the ring state holds while the ring is idle, and that
-nothing is issued in reset or the cycle after it.
+granted read, that the ring state holds while the ring is idle, that no
+chained row is offered while the unit holds no instruction, and that nothing
+is issued in reset or the cycle after it.

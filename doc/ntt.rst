@@ -327,7 +327,8 @@ ones fill the pipe, up to the frame ring and the instruction queue. A chained
 pass one never starts before its producer has delivered a row, so a pair that
 feeds the NTT and a pair fed by it cannot wait on each other. An instruction
 is reported done, always with status OK, after the write grant or chain
-transfer of its last row.
+transfer of its last row. Chained rows leave straight from the head of the
+result queue, so no row of a reported instruction stays in the unit.
 
 Resets
 ------
@@ -409,7 +410,8 @@ every result word lies below ``q``, that every tag leaves the pipe as it
 entered, that the beats of a pass enter in order, that a read request holds
 its row until its grant, the output handshakes, that the internal queues
 never overflow, that the join queue never fills and that pass-one row data
-is never missing at stage 8. Its cover points record a read held and a read
+is never missing at stage 8, and that no chained row is offered while the
+unit holds no instruction. Its cover points record a read held and a read
 granted while the pipe stalls. It also checks that every lane copy of the
 join select equals the scratchpad's response valid, that every lane copy of
 the output pass flag equals the tag of its stage, and that every bank copy

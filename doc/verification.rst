@@ -626,6 +626,22 @@ program and different data.
        SRC0, SRC1, SRC2 and DST0 all ``x`` and DST1 another limb, behind zero
        to three older transforms of a third limb that hold the NTT so that
        the element-wise unit starts first; all three limbs are checked
+   * - ``top_ksip_busy``
+     - reduced
+     - KSIP with SRC2 equal to DST0, ACC clear and set, at the largest and
+       smallest size, issued just behind a split MATMUL (K = 74, M = 12) and
+       behind three transforms of other limbs, both of which rank ahead of
+       the element-wise unit at the read port; DST1 is stored, and every
+       limb, the product rows and the memory image are checked
+   * - ``top_chain_gated``
+     - reduced
+     - 120 chained pairs at random sizes over two rings, two moduli and a few
+       shared limbs, with the unit clock gates enabled and memory
+       back-pressure at 50 to 60%: 40% P2LIFT into NTT (beta 1 to 10), 20%
+       NTT or INTT into P2RECOVER, 20% KEYEXP into SMUL and 20% ADD into NTT
+       or INTT, then a FENCE on each ring. The window must drain, every limb
+       is checked, and the power-of-two clock gate must close at least once
+       during the pairs
    * - ``top_matmul_util``, ``top_matmul_util_reduced``
      - full, reduced
      - stated target, see below
@@ -856,6 +872,13 @@ Cover points
    * - a chained RESCALE whose two moduli differ widely in size, and an
        in-place INTT chained into KSIP on SRC2 while the NTT is busy
      - ``top_chain_rescale``, ``top_chain_inplace_ksip``
+   * - KSIP with SRC2 equal to DST0 while a client ranked ahead holds the
+       read port
+     - ``top_ksip_busy``, ``ewu_busy_read``, ``ewu_full``
+   * - a chained producer whose unit clock gates between pairs, and no
+       chained row left in a unit that has reported every instruction
+     - ``top_chain_gated``, ``dbf_ewu_sva``, ``dbf_p2u_sva``,
+       ``dbf_kxu_sva``, ``dbf_ntt_sva``
 
 Coverage
 --------

@@ -57,7 +57,8 @@ module dbf_kxu_sva #(
     input logic                    seeds_outstanding,
     input logic                    s_rd_rsp_valid,
     input logic                    ring_enable,
-    input logic [            63:0] ring_probe
+    input logic [            63:0] ring_probe,
+    input logic                    unit_empty
 );
 
   function automatic bit row_below(logic [DATA_W-1:0] data, logic [30:0] q);
@@ -142,6 +143,10 @@ module dbf_kxu_sva #(
   // an idle ring holds its state
   assert property (@(posedge clk) disable iff (rst) !ring_enable |=> $stable(ring_probe));
 
+  // no chained row is left behind once every instruction is reported
+  a_chain_empty :
+  assert property (@(posedge clk) disable iff (rst) unit_empty |-> !m_chain_valid);
+
   // nothing is taken in reset or in the cycle after it
   assert property (@(posedge clk) rst |=> !s_issue_ready);
 
@@ -203,5 +208,6 @@ bind dbf_kxu dbf_kxu_sva #(
     .seeds_outstanding((entry_requested_reg & ~entry_seeded_reg) != 0),
     .s_rd_rsp_valid(s_rd_rsp_valid),
     .ring_enable(ring_enable),
-    .ring_probe(u_ring.ring_in_reg[63:0])
+    .ring_probe(u_ring.ring_in_reg[63:0]),
+    .unit_empty(used_reg == '0)
 );

@@ -50,7 +50,8 @@ module dbf_ntt_sva #(
     input logic                frame_read,
     input logic                frame_write,
     input logic [   LANES-1:0] rd_bank_valid,
-    input logic [   LANES-1:0] wr_bank_valid
+    input logic [   LANES-1:0] wr_bank_valid,
+    input logic                unit_empty
 );
 
   // results below q
@@ -161,6 +162,10 @@ module dbf_ntt_sva #(
   assert property (@(posedge clk) disable iff (rst) wr_bank_valid == {LANES{frame_write}})
   else $error("bank copy of the frame write differs from the beat at the output");
 
+  // no chained row is left behind once every instruction is reported
+  a_chain_empty :
+  assert property (@(posedge clk) disable iff (rst) unit_empty |-> !m_chain_valid);
+
 endmodule
 
 bind dbf_ntt dbf_ntt_sva #(
@@ -215,7 +220,8 @@ bind dbf_ntt dbf_ntt_sva #(
     .frame_read    (valid_reg[JOIN-1] && tag[JOIN-1][T_PASS2]),
     .frame_write   (valid_reg[OUT] && !tag[OUT][T_PASS2]),
     .rd_bank_valid (u_frames.rd_bank_valid),
-    .wr_bank_valid (u_frames.wr_bank_valid)
+    .wr_bank_valid (u_frames.wr_bank_valid),
+    .unit_empty    (u_sched.tail_reg == u_sched.head_reg)
 );
 
 module dbf_ntt_queue_sva #(

@@ -314,6 +314,7 @@ module dbf_tb_top #(
   endtask
 
   `include "dbf_tb_tests.svh"
+  `include "dbf_tb_tests_lanefix.svh"
 
   real wall_start;
 
@@ -355,7 +356,8 @@ module dbf_tb_top #(
     $display("test %s: %0d lanes, bank depth %0d", test_name, LANES, BANK_DEPTH);
     fork
       begin
-        run_test(test_name);
+        if (lane_test_known(test_name)) run_lane_test(test_name);
+        else run_test(test_name);
       end
       begin
         repeat (timeout_cycles) @(posedge clk);

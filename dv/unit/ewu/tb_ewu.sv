@@ -99,9 +99,11 @@ module tb_ewu #(
 
   tb_unit_chain #(.LANES(LANES)) u_chain (.unit(u_unit));
 
-  // read grants withheld in bursts
+  // read grants withheld in bursts, as by a client ranked ahead of the unit
   int read_hold_percent = 0;
+  int read_hold_max = 40;
   int read_hold_left = 0;
+  int writes_beside_held_read = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -112,12 +114,14 @@ module tb_ewu #(
       if (first_read_cycle < 0) first_read_cycle = cycle;
       last_read_cycle = cycle;
     end
+    if (u_unit.m_wr_req_valid && u_unit.m_wr_req_ready && u_unit.m_rd_req_valid && !u_unit.m_rd_req_ready)
+      writes_beside_held_read++;
     u_spm.clock_edge();
     if (read_hold_left > 0) begin
       read_hold_left--;
       u_unit.m_rd_req_ready <= 1'b0;
     end else if (read_hold_percent > 0 && $urandom_range(1, 100) <= read_hold_percent) begin
-      read_hold_left = $urandom_range(1, 40);
+      read_hold_left = $urandom_range(1, read_hold_max);
     end
   end
 
@@ -714,6 +718,35 @@ module tb_ewu #(
     read_hold_percent = 0;
   endtask
 
+  // KSIP with SRC2 on DST0 while a client ranked ahead takes the read port for
+  // up to 63 cycles at a time, one short of the arbiter's age limit, and every
+  // write is granted at once. Each size and ACC value gets its own instructions.
+  task automatic busy_read_phase(input int per_shape);
+    int beside_before = writes_beside_held_read;
+    set_pressure(100);
+    error_percent = 0;
+    read_hold_percent = 25;
+    read_hold_max = 63;
+    /*verilator unroll_disable*/
+    for (int logn = LOGN_MIN; logn <= LOGN_MAX; logn++) begin
+      /*verilator unroll_disable*/
+      for (int acc = 0; acc < 2; acc++) begin
+        /*verilator unroll_disable*/
+        for (int n = 0; n < per_shape; n++) begin
+          instr_t instr;
+          do instr = alias_instr(`DBF_OP_KSIP, acc[0], SLOT_C, SLOT_D0); while (instr.logn != logn);
+          pending.push_back(instr);
+        end
+      end
+    end
+    wait_idle(400000);
+    check(writes_beside_held_read > beside_before, "no write was granted while a read of the unit was held back");
+    $display("ewu L=%0d busy read port: %0d writes granted beside a held read", LANES,
+             writes_beside_held_read - beside_before);
+    read_hold_percent = 0;
+    read_hold_max = 40;
+  endtask
+
   task automatic clear_books();
     pending.delete();
     flights.delete();
@@ -731,6 +764,16 @@ module tb_ewu #(
     rst = 1'b1;
     repeat (4) @(posedge clk);
     rst <= 1'b0;
+
+    if ($test$plusargs("busy_read_only")) begin
+      busy_read_phase(4);
+      check(writes_seen == writes_expected, $sformatf(
+            "%0d writes seen, %0d expected", writes_seen, writes_expected));
+      $display("ewu L=%0d busy read port: %0d checks, %0d errors, %0d instructions done", LANES,
+               checks, errors, u_driver.dones);
+      if (errors != 0 || checks == 0) $fatal(1, "ewu test failed");
+      $finish;
+    end
 
     if ($test$plusargs("alias_only")) begin
       alias_phase(RANDOM_INSTRUCTIONS / 8);
@@ -816,6 +859,7 @@ module tb_ewu #(
     wait_idle(100000);
 
     alias_phase(RANDOM_INSTRUCTIONS / 8);
+    busy_read_phase(2);
 
     measure(`DBF_OP_ADD, 1'b0, "ADD", 0.5);
     measure(`DBF_OP_KSIP, 1'b1, "KSIP accumulate", 0.2);

@@ -34,3 +34,11 @@ result-ewu_alias: $(BUILD)/ewu_reduced/sim
 .PHONY: test-ewu_alias
 test-ewu_alias: $(BUILD)/ewu_reduced/sim
 	set -e; for seed in 1 2 3 4 5 6 7 8; do $(BUILD)/ewu_reduced/sim $(COVERAGE_RUN) +seed=$$seed +alias_only; done
+
+# KSIP with SRC2 on DST0 while the read port is held by a client ranked ahead
+TESTS += ewu_busy_read
+result-ewu_busy_read: $(BUILD)/ewu_reduced/sim
+
+.PHONY: test-ewu_busy_read
+test-ewu_busy_read: $(BUILD)/ewu_reduced/sim
+	set -e; for seed in 1 2 3 4; do $(BUILD)/ewu_reduced/sim $(COVERAGE_RUN) +seed=$$seed +busy_read_only; done
