@@ -112,6 +112,8 @@ Weaknesses
 
    * - Item
      - Detail
+   * - Chain and busy-read top-level tests not run
+     - ``top_ksip_busy`` and ``top_chain_gated`` are in the test target but have not yet run, and the reduced-size chain tests have not run with the chain-empty rules of ``dbf_kxu_sva`` and ``dbf_ntt_sva`` (Dibbler-FHE cluster verification plan, "Results"). The element-wise unit tests that cover the same two faults passed at both sizes.
    * - Cell count
      - The full-size cluster synthesizes to 91,211,503 cells (``make synth-netlists-full``), with the NTT unit at 34.5 million, the array at 24.9 million, the power-of-two unit at 18.6 million and the element-wise unit at 6.1 million, against the plan's estimate of 13 million. The whole reduced cluster synthesizes to 5,652,512 cells (``make synth-netlists-reduced``), with the NTT unit at 1.66 million, the array at 1.38 million, the power-of-two unit at 1.21 million and the element-wise unit at 0.40 million, against the plan's estimate of about 800,000.
    * - NTT twiddle multipliers

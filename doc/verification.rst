@@ -2532,6 +2532,28 @@ with the new rules, because both build slots of the shared machine were held
 by other reduced-size top-level builds that had run for more than an hour.
 Mutant rows 18 to 21 were not rerun, since no line of the RTL changed.
 
+The busy read port phase of the element-wise testbench, ``top_ksip_busy``,
+``top_chain_gated`` and the chain-empty rules of ``dbf_kxu_sva`` and
+``dbf_ntt_sva`` came last. On that tree ``make test-ewu_reduced`` (eight
+seeds), ``make test-ewu_alias``, ``make test-ewu_busy_read`` (four seeds) and
+``make test-ewu_full`` passed, and both sizes printed 0.500, 0.200 and 0.333
+rows per cycle for ADD, KSIP with ACC and KSIP. The busy phase saw 199 to 416
+writes granted beside a held read per run at the reduced size and 3,515 at
+the full size. Mutant rows 22, 23, 24, 37, 38 and 41 were killed and row 36
+was proved equivalent (``scripts/mutants.py run --ids``). A copy was made
+whose element-wise writer lets a first-beat KSIP row leave at once, and whose
+element-wise and power-of-two writers report a chained producer when its
+last row enters the skid buffer. On it seed 1 of ``ewu_busy_read`` stopped
+at ``a_write_after_read``. With the error limit raised the same run found 688
+wrong words in the DST1 rows, and the full-size simulator of the copy found
+156,154 in its busy phase. Seed 1 of ``ewu_reduced`` stopped at
+``a_chain_empty`` on the copy. With the new rules, ``make test-kxu_reduced``,
+``make test-kxu_full``, ``make test-ntt`` and ``make test-ntt_full`` passed,
+and ``make test-p2u_reduced`` passed as well. ``top_ksip_busy``,
+``top_chain_gated`` and the other reduced-size chain tests were not run on
+this tree, because the reduced-size top-level simulator could not be built
+in time while the machine's build slots were taken by other builds.
+
 Gate-level simulation
 ---------------------
 
