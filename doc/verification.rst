@@ -679,6 +679,22 @@ program and different data.
        SRC0, SRC1, SRC2 and DST0 all ``x`` and DST1 another limb, behind zero
        to three older transforms of a third limb that hold the NTT so that
        the element-wise unit starts first; all three limbs are checked
+   * - ``top_ksip_busy``
+     - reduced
+     - KSIP with SRC2 equal to DST0, ACC clear and set, at the largest and
+       smallest size, issued just behind a split MATMUL (K = 74, M = 12) and
+       behind three transforms of other limbs, both of which rank ahead of
+       the element-wise unit at the read port; DST1 is stored, and every
+       limb, the product rows and the memory image are checked
+   * - ``top_chain_gated``
+     - reduced
+     - 120 chained pairs at random sizes over two rings, two moduli and a few
+       shared limbs, with the unit clock gates enabled and memory
+       back-pressure at 50 to 60%: 40% P2LIFT into NTT (beta 1 to 10), 20%
+       NTT or INTT into P2RECOVER, 20% KEYEXP into SMUL and 20% ADD into NTT
+       or INTT, then a FENCE on each ring. The window must drain, every limb
+       is checked, and the power-of-two clock gate must close at least once
+       during the pairs
    * - ``top_matmul_util``, ``top_matmul_util_reduced``
      - full, reduced
      - stated target, see below
@@ -929,6 +945,13 @@ Cover points
    * - a chained RESCALE whose two moduli differ widely in size, and an
        in-place INTT chained into KSIP on SRC2 while the NTT is busy
      - ``top_chain_rescale``, ``top_chain_inplace_ksip``
+   * - KSIP with SRC2 equal to DST0 while a client ranked ahead holds the
+       read port
+     - ``top_ksip_busy``, ``ewu_busy_read``, ``ewu_full``
+   * - a chained producer whose unit clock gates between pairs, and no
+       chained row left in a unit that has reported every instruction
+     - ``top_chain_gated``, ``dbf_ewu_sva``, ``dbf_p2u_sva``,
+       ``dbf_kxu_sva``, ``dbf_ntt_sva``
 
 Coverage
 --------
@@ -2755,6 +2778,28 @@ memory unit of the single in-order table, ``mem_interleave_rate_full`` took
 after a slow STORE (one cycle after it at the reduced size). The full-size two-cluster simulator was not built in the time at
 hand, so no full-size top-level test was run, and the top-level tests were
 not run on either copy.
+
+The busy read port phase of the element-wise testbench, ``top_ksip_busy``,
+``top_chain_gated`` and the chain-empty rules of ``dbf_kxu_sva`` and
+``dbf_ntt_sva`` came last. On that tree ``make test-ewu_reduced`` (eight
+seeds), ``make test-ewu_alias``, ``make test-ewu_busy_read`` (four seeds) and
+``make test-ewu_full`` passed, and both sizes printed 0.500, 0.200 and 0.333
+rows per cycle for ADD, KSIP with ACC and KSIP. The busy phase saw 199 to 416
+writes granted beside a held read per run at the reduced size and 3,515 at
+the full size. Mutant rows 22, 23, 24, 37, 38 and 41 were killed and row 36
+was proved equivalent (``scripts/mutants.py run --ids``). A copy was made
+whose element-wise writer lets a first-beat KSIP row leave at once, and whose
+element-wise and power-of-two writers report a chained producer when its
+last row enters the skid buffer. On it seed 1 of ``ewu_busy_read`` stopped
+at ``a_write_after_read``. With the error limit raised the same run found 688
+wrong words in the DST1 rows, and the full-size simulator of the copy found
+156,154 in its busy phase. Seed 1 of ``ewu_reduced`` stopped at
+``a_chain_empty`` on the copy. With the new rules, ``make test-kxu_reduced``,
+``make test-kxu_full``, ``make test-ntt`` and ``make test-ntt_full`` passed,
+and ``make test-p2u_reduced`` passed as well. ``top_ksip_busy``,
+``top_chain_gated`` and the other reduced-size chain tests were not run on
+this tree, because the reduced-size top-level simulator could not be built
+in time while the machine's build slots were taken by other builds.
 
 Gate-level simulation
 ---------------------

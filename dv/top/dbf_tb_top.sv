@@ -315,6 +315,7 @@ module dbf_tb_top #(
 
   `include "dbf_tb_tests.svh"
   `include "dbf_tb_tests_poison.svh"
+  `include "dbf_tb_tests_lanefix.svh"
 
   real wall_start;
 
@@ -361,6 +362,7 @@ module dbf_tb_top #(
             test_ksip_poison(0);
             test_ksip_poison(1);
           join
+        else if (lane_test_known(test_name)) run_lane_test(test_name);
         else run_test(test_name);
       end
       begin
