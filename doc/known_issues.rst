@@ -16,8 +16,10 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_qchannel``, ``top_power_retain``, ``top_power_size``
-     - The testbench switch gives random values to the compute-domain registers named under Weaknesses at every power-down. After the power-up an NTT then writes words that are not below its modulus (``dbf_residue_sva``), or results that differ from the model in every word (``top_qchannel``). The cause has not been found. The retained writes of the modulus table, twiddle builder, row register file, poison bits and ring positions are masked in reset, and ``top_qchannel_drain``, ``top_qchannel_reset`` and ``top_bank_sleep`` pass with the same switch. ``top_power_size`` stops at that NTT, after its size-write checks of the first phase.
+   * - ``top_power_retain``
+     - At each power-down of this test the testbench switch gives random values to the compute-domain registers named under Weaknesses ("Compute-domain state at power-up in simulation"). After the power-up an NTT writes a word that is not below its modulus, and ``dbf_residue_sva`` stops the run (listed message ``u_core.u_ntt.u_residue_sva``). The cause has not been found. The ring positions and halt status come back intact. The retained writes of the modulus table, twiddle builder, row register file, poison bits and ring positions are masked in reset, and ``top_qchannel``, ``top_qchannel_drain``, ``top_qchannel_reset``, ``top_power_size`` and ``top_bank_sleep``, which power down without the random values, pass.
+   * - ``top_chain_gated``
+     - The 120 chained pairs of the test pass every data and record check, but the power-of-two clock gate never closed between them on either cluster (listed message ``power-of-two clock gate closed between pairs``), because with the window full of waiting power-of-two instructions the look-ahead keeps the gate open. The test therefore does not yet reach the case it was written for, a producer gated while its last chain row waits. The element-wise unit tests (``ewu_reduced``, ``ewu_busy_read``) check the chain-empty rule and stop at it on a copy with the early report.
 
 Features not yet built
 ----------------------
@@ -122,8 +124,6 @@ Weaknesses
 
    * - Item
      - Detail
-   * - Chain and busy-read top-level tests not run
-     - ``top_ksip_busy`` and ``top_chain_gated`` are in the test target but have not yet run, and the reduced-size chain tests have not run with the chain-empty rules of ``dbf_kxu_sva`` and ``dbf_ntt_sva`` (Dibbler-FHE cluster verification plan, "Results"). The element-wise unit tests that cover the same two faults passed at both sizes.
    * - Cell count
      - The full-size cluster synthesizes to 91,211,503 cells (``make synth-netlists-full``), with the NTT unit at 34.5 million, the array at 24.9 million, the power-of-two unit at 18.6 million and the element-wise unit at 6.1 million, against the plan's estimate of 13 million. The whole reduced cluster synthesizes to 5,652,512 cells (``make synth-netlists-reduced``), with the NTT unit at 1.66 million, the array at 1.38 million, the power-of-two unit at 1.21 million and the element-wise unit at 0.40 million, against the plan's estimate of about 800,000.
    * - NTT twiddle multipliers
@@ -232,4 +232,4 @@ Weaknesses
      - The poison check covers five ranges per half (SRC0 to SRC2, and DST0 and DST1 under ACC), so ``dbf_cp_poison`` compares ten ranges instead of six and the issue stage looks up and registers all five ranges of the chosen slots. ``make synth-cp_issue`` gives 277,579 cells against 178,866 with three ranges, with positive slack on every kind of path (1,194.2 ps register to register, 840.7 ps input to register, 762.6 ps register to output, 420.5 ps input to output) and no negative slack. The table in Synthesis and timing still shows the three-range figures. ``make synth-cp`` and the ``cp_poison`` layout have not been run since.
 
    * - Compute-domain state at power-up in simulation
-     - At each power-down the top-level testbench switch gives random values to the modulus table's load sequence, the twiddle-table builder, the leaves of the first four rows of the row register file, the window's leave stage and the fetch and pair stages (``top_power_retain``). Every other register of the compute domain keeps in simulation the value it had before the power-down. The writes of retained state were listed from the code, so one that none of those registers reaches is not exercised. The gate-level build leaves the registers as they are, because their names do not survive synthesis.
+     - At each power-down of ``top_power_retain`` the top-level testbench switch gives random values to the modulus table's load sequence, the twiddle-table builder, the leaves of the first four rows of the row register file, the window's leave stage and the fetch and pair stages. Every other register of the compute domain keeps in simulation the value it had before the power-down. The writes of retained state were listed from the code, so one that none of those registers reaches is not exercised. The gate-level build leaves the registers as they are, because their names do not survive synthesis.

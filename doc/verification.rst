@@ -2796,10 +2796,13 @@ wrong words in the DST1 rows, and the full-size simulator of the copy found
 156,154 in its busy phase. Seed 1 of ``ewu_reduced`` stopped at
 ``a_chain_empty`` on the copy. With the new rules, ``make test-kxu_reduced``,
 ``make test-kxu_full``, ``make test-ntt`` and ``make test-ntt_full`` passed,
-and ``make test-p2u_reduced`` passed as well. ``top_ksip_busy``,
-``top_chain_gated`` and the other reduced-size chain tests were not run on
-this tree, because the reduced-size top-level simulator could not be built
-in time while the machine's build slots were taken by other builds.
+and ``make test-p2u_reduced`` passed as well. On the merged tree every reduced-size top-level test of the test target
+was then run once (``scripts/run_tests.sh`` with the 50 reduced-size
+``top_*`` tests, eight jobs). 48 passed, ``top_ksip_busy`` and the chain
+tests among them. ``top_chain_gated`` passed its data and record checks and
+failed its check that the power-of-two clock gate closed between pairs, and
+``top_power_retain`` stopped at ``dbf_residue_sva`` in an NTT after a power-up
+from random compute-domain state (Known issues, "Failing tests").
 
 Gate-level simulation
 ---------------------
