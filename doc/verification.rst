@@ -2284,7 +2284,24 @@ quotes the failure, so a line for one never excuses the other.
 Results
 -------
 
-The latest ``.ci/run`` was made on the tree of this release one commit
+The latest ``.ci/run`` was made on the merged tree of this release, in a
+fresh clone with an empty ``HOME`` and an empty compiler cache, on eight
+cores with no other build on the machine. It took 2,128 s. Elab-reduced (59
+s), formal (137 s), lint (204 s), elab-full (401 s) and the mutants (729 s,
+39 rows killed and 7 proved equivalent) passed. The test stage took 2,107 s
+and 9,473 s of CPU time, and the full-size two-cluster simulator took 1,140 s
+of it to build. Of its 103 tests 100 passed, ``top_power_retain`` and
+``top_chain_gated`` failed with their listed messages, and
+``top_mem_load_overtakes_full`` failed at its check that the LOAD's record
+is written before the STORE's first write response (Known issues, "Failing
+tests"). The coverage stage failed because two exclusions named lines that
+had moved. With the exclusions moved to the defaults they describe, ``make
+coverage`` on the data of that run gives 99.81% of lines and 99.45% of
+branches with every labelled cover point hit. The listed failure of
+``top_mem_load_overtakes_full`` and the moved exclusions came after the run,
+so no whole ``.ci/run`` has been made on the final tree.
+
+The run before it was made on the tree of this release one commit
 before the element-wise testbench change below, in a fresh clone with an
 empty ``HOME`` and an empty compiler cache, on eight cores, while other
 simulator builds shared the machine. Lint (222 s), elab-reduced (66 s),

@@ -136,11 +136,16 @@ first, and only the reduced-size simulators are instrumented for coverage.
 A failed test fails CI unless dv/known_failures.txt lists it with the
 exact messages that it fails with, and any other failure of a listed test
 still fails CI (Dibbler-FHE cluster verification plan, "Known failures").
-The latest `.ci/run` on this tree took 2,536 s on eight cores, against the
-30 minutes aimed at. Every test passed, and the formal stage failed on one
-elaboration error that has been corrected since. By the build times
-measured alone, the longest chain of the run is the build of the full-size
-two-cluster simulator and the longest test on it (Known issues, "Missed or
+The latest `.ci/run`, in a fresh clone with an empty HOME and compiler
+cache on an otherwise idle eight-core machine, took 2,128 s, against the 30
+minutes aimed at. Lint, elab, formal and the mutants passed (39 rows killed,
+7 proved equivalent). The test stage ran 103 tests, of which 100 passed and
+two failed with their listed messages. The third failure,
+`top_mem_load_overtakes_full`, has been listed since with its message, and
+two coverage exclusions that named moved lines were corrected. `make
+coverage` on that run's data then gives 99.81% of lines and 99.45% of
+branches. The longest chain of the run is the build of the full-size
+two-cluster simulator (1,140 s) and the tests on it (Known issues, "Missed or
 unmeasured targets").
 
 ## Measured results
