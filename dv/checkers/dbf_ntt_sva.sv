@@ -256,21 +256,26 @@ module dbf_ntt_queue_sva #(
       count == $past(count) + COUNT_W'($past(push)) - COUNT_W'($past(pop)));
 
   // rows leave in the order they came
-  logic [WIDTH-1:0] rows[$];
-  logic order_ok;
+  int shadow_count;
+  logic [WIDTH-1:0] shadow_head_word;
+  bit reset_seen;
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      rows.delete();
-      order_ok <= 1'b1;
-    end else begin
-      order_ok <= !pop || (rows.size() != 0 && rows[0] == m_data);
-      if (pop && rows.size() != 0) void'(rows.pop_front());
-      if (push) rows.push_back(s_data);
-    end
-  end
+  dbf_ref_queue #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_ref (
+      .clk       (clk),
+      .rst       (rst),
+      .push      (push),
+      .pop       (pop),
+      .push_data (s_data),
+      .count     (shadow_count),
+      .head      (shadow_head_word),
+      .reset_seen(reset_seen)
+  );
 
-  assert property (@(posedge clk) disable iff (rst) order_ok)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+      pop |-> shadow_count != 0 && m_data == shadow_head_word)
   else $error("dbf_ntt_queue %m: a row left out of order or changed");
 
 endmodule
