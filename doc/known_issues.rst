@@ -185,7 +185,7 @@ Weaknesses
    * - Long coroutines in other unit testbenches
      - The main initial blocks of the command-processor, memory-unit and power-manager testbenches compile to single coroutines of up to 134,110 lines of C++, for the reason given in doc/verification.rst, "Unit testbench builds". Their simulators built in 49 s to 220 s of wall time in the last ``.ci/run`` (``mem_full`` the longest), and the testbenches have not been changed.
    * - Repeated code added in this release
-     - ``dbf_ntt_queue`` repeats much of ``dbf_ram_fifo`` instead of using it, ``dbf_wide_skid`` repeats the interface and control of ``dbf_skid``, a reference-queue block of ``dbf_ntt_sva`` repeats the one of ``dbf_lib_sva``, and the issue and window proof harnesses share a block of shadow-state rules. None of these has been folded.
+     - ``dbf_ntt_queue`` repeats much of ``dbf_ram_fifo`` instead of using it, ``dbf_wide_skid`` repeats the interface and control of ``dbf_skid``, and the issue and window proof harnesses share a block of shadow-state rules. None of these has been folded.
    * - Checkers not compiled at the top level
      - The top-level testbench compiles every unit checker except ``dbf_tcu_sva`` and ``dbf_stream_switch_sva``, which run in the modulus table and stream switch unit testbenches only.
    * - Full-size timing of the gated butterflies
