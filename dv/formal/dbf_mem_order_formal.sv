@@ -296,4 +296,161 @@ module dbf_mem_order_formal #(
     end
   end
 
+  // table state of both streams, index 0 loads, 1 stores
+  logic [DEPTH-1:0] table_valid[2];
+  logic [DEPTH-1:0] table_gen_done[2];
+  logic [TAG_W-1:0] table_head[2];
+  logic [TAG_W-1:0] table_tail[2];
+  logic [TAG_W-1:0] table_gen_ptr[2];
+  logic [TAG_W-1:0] table_gen_tag[2];
+  logic [TAG_W-1:0] table_desc_tag[2];
+  logic table_gen_active[2];
+  logic table_desc_valid[2];
+  logic [COUNT_W-1:0] table_gen_left[2];
+  logic [DEPTH-1:0] table_wait_own[2][DEPTH];
+  logic [DEPTH-1:0] table_wait_other[2][DEPTH];
+  logic [7:0] table_status[2][DEPTH];
+  logic [COUNT_W-1:0] table_issued[2][DEPTH];
+  logic [COUNT_W-1:0] table_done[2][DEPTH];
+  logic [COUNT_W-1:0] table_count[2][DEPTH];
+  logic [ADDR_W-1:0] table_start[2][DEPTH];
+  logic [ADDR_W-1:0] table_end[2][DEPTH];
+  logic [DEPTH-1:0] table_mod[2];
+
+  always_comb begin
+    table_valid[0] = u_load.entry_valid_reg;
+    table_valid[1] = u_store.entry_valid_reg;
+    table_gen_done[0] = u_load.entry_gen_done_reg;
+    table_gen_done[1] = u_store.entry_gen_done_reg;
+    table_head[0] = u_load.head_reg;
+    table_head[1] = u_store.head_reg;
+    table_tail[0] = u_load.tail_reg;
+    table_tail[1] = u_store.tail_reg;
+    table_gen_ptr[0] = u_load.gen_ptr_reg;
+    table_gen_ptr[1] = u_store.gen_ptr_reg;
+    table_gen_tag[0] = u_load.gen_tag_reg;
+    table_gen_tag[1] = u_store.gen_tag_reg;
+    table_desc_tag[0] = u_load.desc_tag_reg;
+    table_desc_tag[1] = u_store.desc_tag_reg;
+    table_gen_active[0] = u_load.gen_active_reg;
+    table_gen_active[1] = u_store.gen_active_reg;
+    table_desc_valid[0] = u_load.desc_valid_reg;
+    table_desc_valid[1] = u_store.desc_valid_reg;
+    table_gen_left[0] = u_load.gen_left_reg;
+    table_gen_left[1] = u_store.gen_left_reg;
+    table_mod[0] = u_load.entry_mod_reg;
+    table_mod[1] = u_store.entry_mod_reg;
+    for (int t = 0; t < DEPTH; t++) begin
+      table_wait_own[0][t] = u_load.entry_wait_own_reg[t];
+      table_wait_own[1][t] = u_store.entry_wait_own_reg[t];
+      table_wait_other[0][t] = u_load.entry_wait_other_reg[t];
+      table_wait_other[1][t] = u_store.entry_wait_other_reg[t];
+      table_status[0][t] = u_load.entry_status_reg[t];
+      table_status[1][t] = u_store.entry_status_reg[t];
+      table_issued[0][t] = u_load.entry_issued_reg[t];
+      table_issued[1][t] = u_store.entry_issued_reg[t];
+      table_done[0][t] = u_load.entry_done_reg[t];
+      table_done[1][t] = u_store.entry_done_reg[t];
+      table_count[0][t] = u_load.entry_count_reg[t];
+      table_count[1][t] = u_store.entry_count_reg[t];
+      table_start[0][t] = u_load.entry_start_reg[t];
+      table_start[1][t] = u_store.entry_start_reg[t];
+      table_end[0][t] = u_load.entry_end_reg[t];
+      table_end[1][t] = u_store.entry_end_reg[t];
+    end
+  end
+
+  // place of a tag behind the head of its stream
+  function automatic int place(int s, int t);
+    logic [TAG_W-1:0] distance = TAG_W'(t) - table_head[s];
+    return int'(distance);
+  endfunction
+
+  // Helper invariants for k-induction. They tie each table to the reference state: the queue
+  // and generator pointers, the ranges, the wait bits against the older overlapping entries,
+  // the burst counts against the reports owed, and the poisoned loads.
+  always_comb begin
+    if (started) begin
+      assert ($countones(held) <= DEPTH);
+      assert (table_head[0] == load_head && table_tail[0] == load_tail);
+      assert (table_head[1] == store_head && table_tail[1] == store_tail);
+      for (int s = 0; s < 2; s++) begin
+        automatic int count = $countones(table_valid[s]);
+        automatic int generated = $countones(table_valid[s] & table_gen_done[s]);
+        automatic int gen_tag = int'(table_gen_tag[s]);
+        automatic int desc_tag = int'(table_desc_tag[s]);
+        assert (int'(TAG_W'(table_tail[s] - table_head[s])) == count % DEPTH);
+        assert (int'(TAG_W'(table_gen_ptr[s] - table_head[s])) == generated % DEPTH);
+        if (table_gen_active[s]) begin
+          assert (table_valid[s][gen_tag] && !table_gen_done[s][gen_tag]);
+          assert (table_gen_tag[s] == table_gen_ptr[s] && table_gen_left[s] != '0);
+          assert (int'(table_issued[s][gen_tag]) + int'(table_gen_left[s])
+              == int'(table_count[s][gen_tag]));
+        end
+        if (table_desc_valid[s]) assert (table_valid[s][desc_tag]);
+        for (int t = 0; t < DEPTH; t++) begin
+          automatic int e = s * DEPTH + t;
+          automatic logic active = table_gen_active[s] && gen_tag == t;
+          automatic logic offered = table_desc_valid[s] && desc_tag == t;
+          automatic logic [DEPTH-1:0] own_expected = '0;
+          automatic logic [DEPTH-1:0] other_expected = '0;
+          assert (table_valid[s][t] == held[e]);
+          if (!held[e]) assert (owed[e] == '0);
+          if (held[e]) begin
+            assert (place(s, t) < count);
+            assert (table_gen_done[s][t] == (place(s, t) < generated));
+            assert (table_start[s][t] == ADDR_W'(range_start[e]));
+            assert (table_end[s][t] == ADDR_W'(range_end[e]));
+            assert (!table_mod[s][t] && table_count[s][t] <= COUNT_W'(3));
+            assert (int'(table_done[s][t]) + int'(owed[e]) + int'(offered)
+                == int'(table_issued[s][t]));
+            assert (table_issued[s][t] <= table_count[s][t]);
+            if (!table_gen_done[s][t] && !active) assert (table_issued[s][t] == '0);
+            for (int x = 0; x < DEPTH; x++) begin
+              automatic int own = s * DEPTH + x;
+              automatic int other = (1 - s) * DEPTH + x;
+              if (held[own]) assert (older[own][e] == (place(s, x) < place(s, t)));
+              own_expected[x] = s == 1 && held[own] && older[own][e] && overlap(own, e);
+              other_expected[x] = held[other] && older[other][e] && overlap(other, e);
+            end
+            assert (table_wait_own[s][t] == own_expected);
+            assert (table_wait_other[s][t] == other_expected);
+            if (table_gen_done[s][t] || active)
+              assert (table_wait_own[s][t] == '0 && table_wait_other[s][t] == '0);
+            if (s == 0 && poisoned[t]) begin
+              assert (table_status[s][t] != 8'h00);
+              assert (table_issued[s][t] == '0 && !active);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // reached cases for the cover task
+  logic [DEPTH-1:0] released;
+  logic load_overtakes;
+
+  always_ff @(posedge clk) begin
+    if (rst) released <= '0;
+    else begin
+      if (enter_valid && !enter_store) released[load_tail] <= 1'b0;
+      if (store_retire && store_status == 8'h00)
+        for (int t = 0; t < DEPTH; t++)
+          if (held[t] && older[DEPTH+store_head][t] && overlap(t, DEPTH + store_head))
+            released[t] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    load_overtakes = 1'b0;
+    for (int x = 0; x < DEPTH; x++)
+      if (held[DEPTH+x] && older[DEPTH+x][load_head]) load_overtakes = load_retire;
+    if (!rst && started) begin
+      cover (load_retire && poisoned[load_head]);
+      cover (load_offered && released[load_desc_tag]);
+      cover (load_overtakes);
+    end
+  end
+
 endmodule

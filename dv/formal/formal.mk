@@ -18,13 +18,12 @@ $(BUILD)/formal/xch_$(VARIANT): dv/formal/xch.m
 model-xch: $(BUILD)/formal/xch_$(VARIANT)
 	timeout 300 $(BUILD)/formal/xch_$(VARIANT)
 
-# memory order of the load and store streams, bounded from reset
-.PHONY: formal-mem_order formal-mem_order_deep
-formal: formal-mem_order
+# memory order of the load and store streams, and the cases it reaches
+.PHONY: formal-mem_order formal-mem_order_cover
+formal: formal-mem_order formal-mem_order_cover
 
 formal-mem_order:
-	$(call formal_run,mem_order,mem_order,ci)
+	$(call formal_run,mem_order,mem_order,prove)
 
-# three cycles deeper, outside CI
-formal-mem_order_deep:
-	$(call formal_run,mem_order_deep,mem_order,deep)
+formal-mem_order_cover:
+	$(call formal_run,mem_order_cover,mem_order,cover)

@@ -1,19 +1,24 @@
 [tasks]
-ci
-deep
+prove
+cover
 
 [options]
-mode bmc
-ci: depth 13
-ci: timeout 300
-deep: depth 16
+prove: mode prove
+prove: depth 2
+cover: mode cover
+cover: depth 16
+timeout 300
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang -I . --top dbf_mem_order_formal dbf_mem_stream.v dbf_mem_order_formal.sv
 prep -top dbf_mem_order_formal
+flatten
+memory_map
+opt -fast
+setundef -anyseq
 
 [files]
 rtl/include/dbf_defs.vh
