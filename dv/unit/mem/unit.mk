@@ -40,3 +40,20 @@ $(eval $(call mem_unit_case,mem_interleave_full,mem_full,interleave))
 $(eval $(call mem_unit_case,mem_order_full,mem_full,order))
 $(eval $(call mem_unit_case,mem_drain_full,mem_full,drain))
 $(eval $(call mem_unit_case,mem_interleave_rate_full,mem_full,rate))
+
+# the memory-unit rule of the top-level invariant checker, fed report orders directly
+TESTS += mem_report_order
+MEM_ORDER_CHECK_SRCS := dv/top/dbf_tb_pkg.sv dv/checkers/dbf_invariants_sva.sv dv/unit/mem/tb_mem_report_order.sv
+
+result-mem_report_order: $(BUILD)/mem_report_order/sim
+
+$(BUILD)/mem_report_order/sim: $(MEM_ORDER_CHECK_SRCS) rtl/include/dbf_defs.vh
+	@mkdir -p $(BUILD)/mem_report_order
+	$(VERILATOR_SIM) -j 2 --top-module tb_mem_report_order $(MEM_ORDER_CHECK_SRCS) \
+		--Mdir $(BUILD)/mem_report_order -o sim >$(BUILD)/mem_report_order.build.log 2>&1 \
+		|| (tail -n 40 $(BUILD)/mem_report_order.build.log; exit 1)
+
+# Each forbidden order fires the checker once, so the error limit is raised to let the run go on.
+.PHONY: test-mem_report_order
+test-mem_report_order: $(BUILD)/mem_report_order/sim
+	$(BUILD)/mem_report_order/sim $(COVERAGE_RUN) +verilator+error+limit+100

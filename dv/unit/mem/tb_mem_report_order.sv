@@ -1,0 +1,140 @@
+`include "dbf_defs.vh"
+
+module tb_mem_report_order;
+
+  localparam int LANES = 16;
+  localparam int UNITS = `DBF_NUM_UNITS;
+  localparam int MEM = int'(`DBF_UNIT_MEM);
+  localparam int INSTR_W = `DBF_INSTR_W;
+  localparam int SLOT_W = `DBF_SLOT_W;
+  localparam int STATUS_W = `DBF_STATUS_W;
+  // a 2^5 limb is one buffer at this size and 128 bytes in memory
+  localparam int LOGN = 5;
+  localparam int LIMB_BYTES = 4 << LOGN;
+
+  typedef struct {
+    bit store;
+    longint unsigned addr;
+  } transfer_t;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  logic [UNITS-1:0] issue_valid = '0;
+  logic [UNITS*INSTR_W-1:0] issue_instr = '0;
+  logic [UNITS*SLOT_W-1:0] issue_slot = '0;
+  logic [UNITS-1:0] done_valid = '0;
+  logic [UNITS*SLOT_W-1:0] done_slot = '0;
+
+  always #5 clk = !clk;
+
+  dbf_invariants_sva #(
+      .LANES(LANES),
+      .UNITS(UNITS)
+  ) u_check (
+      .clk              (clk),
+      .rst              (rst),
+      .m_issue_valid    (issue_valid),
+      .m_issue_ready    (issue_valid),
+      .m_issue_instr    (issue_instr),
+      .m_issue_slot     (issue_slot),
+      .m_issue_chain_in ('0),
+      .m_issue_chain_out('0),
+      .s_done_valid     (done_valid),
+      .s_done_ready     (done_valid),
+      .s_done_slot      (done_slot),
+      .s_done_status    ({UNITS * STATUS_W{1'b0}})
+  );
+
+  int failures = 0;
+  int cases = 0;
+  int next_slot = 0;
+
+  task automatic issue(transfer_t transfer, int slot);
+    logic [INSTR_W-1:0] instr = '0;
+    instr[`DBF_F_OPCODE] = transfer.store ? `DBF_OP_STORE : `DBF_OP_LOAD;
+    instr[`DBF_F_LOGN] = 5'(LOGN);
+    instr[`DBF_F_ADDR] = transfer.addr;
+
+    // distinct buffers, so that only the memory ranges can meet
+    if (transfer.store) instr[`DBF_F_SRC0] = 16'(2 * slot + 1);
+    else instr[`DBF_F_DST0] = 16'(2 * slot);
+    @(negedge clk);
+    issue_valid[MEM] = 1'b1;
+    issue_instr[MEM*INSTR_W+:INSTR_W] = instr;
+    issue_slot[MEM*SLOT_W+:SLOT_W] = SLOT_W'(slot);
+    @(negedge clk);
+    issue_valid[MEM] = 1'b0;
+  endtask
+
+  // one report, returning whether the order rule fired on it
+  task automatic report(int slot, output bit fired);
+    @(negedge clk);
+    done_valid[MEM] = 1'b1;
+    done_slot[MEM*SLOT_W+:SLOT_W] = SLOT_W'(slot);
+    @(negedge clk);
+    done_valid[MEM] = 1'b0;
+    fired = u_check.order_error;
+    @(negedge clk);
+  endtask
+
+  // Issues the transfers in order and reports them in the order given by index. The rule
+  // must fire on the report at index forbidden and on no other, or on none when it is -1.
+  task automatic run_case(string name, transfer_t transfers[$], int order[$], int forbidden);
+    int slots[$];
+    bit fired;
+    bit ok = 1'b1;
+    foreach (transfers[i]) begin
+      slots.push_back(next_slot);
+      issue(transfers[i], next_slot);
+      next_slot = (next_slot + 1) % 64;
+    end
+    foreach (order[i]) begin
+      report(slots[order[i]], fired);
+      if (fired != (i == forbidden)) begin
+        ok = 1'b0;
+        $display("case %s: report %0d (transfer %0d) %s", name, i, order[i],
+                 fired ? "stopped although the order is allowed" : "let through although forbidden");
+      end
+    end
+    cases++;
+    if (!ok) failures++;
+    else if (forbidden >= 0) $display("case %s: stopped at its forbidden report", name);
+    else $display("case %s: let through", name);
+  endtask
+
+  function automatic transfer_t load(longint unsigned addr);
+    return '{store: 1'b0, addr: addr};
+  endfunction
+
+  function automatic transfer_t store(longint unsigned addr);
+    return '{store: 1'b1, addr: addr};
+  endfunction
+
+  initial begin
+    repeat (4) @(negedge clk);
+    rst = 1'b0;
+    repeat (2) @(negedge clk);
+
+    // orders the rule forbids
+    run_case("overlapping load before its store", '{store(0), load(0)}, '{1, 0}, 0);
+    run_case("load overlapping the last word of a store", '{store(0), load(LIMB_BYTES - 4)}, '{1, 0}, 0);
+    run_case("overlapping store before its load", '{load(4096), store(4096 + 64)}, '{1, 0}, 0);
+    run_case("overlapping store before its store", '{store(8192), store(8192)}, '{1, 0}, 0);
+    run_case("load before an older load", '{load(0), load(16384)}, '{1, 0}, 0);
+    run_case("store before an older store", '{store(0), store(16384)}, '{1, 0}, 0);
+    run_case("load ahead of an overlapping store behind a free one",
+             '{store(0), store(8192), load(8192)}, '{0, 2, 1}, 1);
+
+    // orders it allows
+    run_case("load before a store that ends where it starts", '{store(0), load(LIMB_BYTES)}, '{1, 0}, -1);
+    run_case("store before a load elsewhere", '{load(0), store(16384)}, '{1, 0}, -1);
+    run_case("overlapping load after its store", '{store(0), load(0)}, '{0, 1}, -1);
+    run_case("load between two stores elsewhere", '{store(0), store(4096), load(16384)}, '{2, 0, 1}, -1);
+
+    repeat (4) @(negedge clk);
+    if (failures != 0) $fatal(1, "tb_mem_report_order: %0d of %0d cases FAILED", failures, cases);
+    $display("tb_mem_report_order: %0d cases passed", cases);
+    $finish;
+  end
+
+endmodule
