@@ -1143,3 +1143,314 @@ bind dbf_mem_ctrl dbf_mem_order_sva #(
     .done_valid     (m_done_valid),
     .done_ready     (m_done_ready)
 );
+
+// table invariants of one stream, the helper assertions of the memory-order proof
+module dbf_mem_stream_table_sva #(
+    parameter int DEPTH = 8,
+    parameter int TAG_W = 3,
+    parameter int COUNT_W = 17
+) (
+    input logic               clk,
+    input logic               rst,
+    input logic [  DEPTH-1:0] entry_valid_reg,
+    input logic [  DEPTH-1:0] entry_gen_done_reg,
+    input logic [  DEPTH-1:0] entry_mod_reg,
+    input logic [  DEPTH-1:0] entry_wait_own_reg  [DEPTH],
+    input logic [  DEPTH-1:0] entry_wait_other_reg[DEPTH],
+    input logic [COUNT_W-1:0] entry_issued_reg    [DEPTH],
+    input logic [COUNT_W-1:0] entry_done_reg      [DEPTH],
+    input logic [COUNT_W-1:0] entry_count_reg     [DEPTH],
+    input logic [  TAG_W-1:0] head_reg,
+    input logic [  TAG_W-1:0] tail_reg,
+    input logic [  TAG_W-1:0] gen_ptr_reg,
+    input logic               gen_active_reg,
+    input logic [  TAG_W-1:0] gen_tag_reg,
+    input logic [COUNT_W-1:0] gen_left_reg,
+    input logic               gen_start_mod,
+    input logic               desc_valid_reg,
+    input logic [  TAG_W-1:0] desc_tag_reg,
+    input logic               desc_accept,
+    input logic               s_enter_valid,
+    input logic [  TAG_W-1:0] s_enter_tag,
+    input logic [        1:0] s_burst_done,
+    input logic [2*TAG_W-1:0] s_burst_tag,
+    input logic               s_mod_finish,
+    input logic [  TAG_W-1:0] s_mod_tag
+);
+
+  // bursts and modulus reads taken by the engines and not yet reported
+  longint owed[DEPTH];
+  logic queue_ok;
+  logic generated_ok;
+  logic active_ok;
+  logic count_ok;
+  logic started_ok;
+
+  always @(posedge clk) begin
+    if (rst) owed = '{default: 0};
+    else begin
+      if (desc_accept) owed[desc_tag_reg]++;
+      if (gen_start_mod) owed[gen_ptr_reg]++;
+      for (int k = 0; k < 2; k++) if (s_burst_done[k]) owed[s_burst_tag[k*TAG_W+:TAG_W]]--;
+      if (s_mod_finish) owed[s_mod_tag]--;
+      if (s_enter_valid) owed[s_enter_tag] = 0;
+    end
+  end
+
+  function automatic int place(int t);
+    logic [TAG_W-1:0] distance = TAG_W'(t) - head_reg;
+    return int'(distance);
+  endfunction
+
+  always_comb begin
+    automatic int count = $countones(entry_valid_reg);
+    automatic int generated = $countones(entry_valid_reg & entry_gen_done_reg);
+    queue_ok = int'(TAG_W'(tail_reg - head_reg)) == count % DEPTH;
+    generated_ok = int'(TAG_W'(gen_ptr_reg - head_reg)) == generated % DEPTH;
+    active_ok = !gen_active_reg || (entry_valid_reg[gen_tag_reg] && !entry_gen_done_reg[gen_tag_reg]
+        && gen_tag_reg == gen_ptr_reg && gen_left_reg != '0
+        && longint'(entry_issued_reg[gen_tag_reg]) + longint'(gen_left_reg)
+        == longint'(entry_count_reg[gen_tag_reg]));
+    count_ok = !desc_valid_reg || entry_valid_reg[desc_tag_reg];
+    started_ok = 1'b1;
+    for (int t = 0; t < DEPTH; t++) begin
+      automatic logic active = gen_active_reg && int'(gen_tag_reg) == t;
+      automatic logic offered = desc_valid_reg && int'(desc_tag_reg) == t;
+      if (entry_valid_reg[t] != (place(t) < count)) queue_ok = 1'b0;
+      if (entry_valid_reg[t] && entry_gen_done_reg[t] != (place(t) < generated)) generated_ok = 1'b0;
+      if (entry_valid_reg[t]) begin
+        if (longint'(entry_done_reg[t]) + owed[t] + longint'(offered) != longint'(entry_issued_reg[t]))
+          count_ok = 1'b0;
+        if (!entry_mod_reg[t] && entry_issued_reg[t] > entry_count_reg[t]) count_ok = 1'b0;
+        if (!entry_gen_done_reg[t] && !active && entry_issued_reg[t] != '0) count_ok = 1'b0;
+        if ((entry_gen_done_reg[t] || active)
+            && (entry_wait_own_reg[t] != '0 || entry_wait_other_reg[t] != '0))
+          started_ok = 1'b0;
+      end
+    end
+  end
+
+  // valid entries run from the head to the tail, generated ones from the head to the generator
+  a_table_queue :
+  assert property (@(posedge clk) disable iff (rst) queue_ok);
+  a_table_generated :
+  assert property (@(posedge clk) disable iff (rst) generated_ok);
+  a_table_active :
+  assert property (@(posedge clk) disable iff (rst) active_ok);
+  // every burst issued is done, owed by an engine or still offered
+  a_table_count :
+  assert property (@(posedge clk) disable iff (rst) count_ok);
+  // an entry starts only with no older overlap left to wait for
+  a_table_started :
+  assert property (@(posedge clk) disable iff (rst) started_ok);
+
+endmodule
+
+bind dbf_mem_stream dbf_mem_stream_table_sva #(
+    .DEPTH  (DEPTH),
+    .TAG_W  (TAG_W),
+    .COUNT_W(COUNT_W)
+) u_table_sva (
+    .clk                 (clk),
+    .rst                 (rst),
+    .entry_valid_reg     (entry_valid_reg),
+    .entry_gen_done_reg  (entry_gen_done_reg),
+    .entry_mod_reg       (entry_mod_reg),
+    .entry_wait_own_reg  (entry_wait_own_reg),
+    .entry_wait_other_reg(entry_wait_other_reg),
+    .entry_issued_reg    (entry_issued_reg),
+    .entry_done_reg      (entry_done_reg),
+    .entry_count_reg     (entry_count_reg),
+    .head_reg            (head_reg),
+    .tail_reg            (tail_reg),
+    .gen_ptr_reg         (gen_ptr_reg),
+    .gen_active_reg      (gen_active_reg),
+    .gen_tag_reg         (gen_tag_reg),
+    .gen_left_reg        (gen_left_reg),
+    .gen_start_mod       (gen_start_mod),
+    .desc_valid_reg      (desc_valid_reg),
+    .desc_tag_reg        (desc_tag_reg),
+    .desc_accept         (desc_accept),
+    .s_enter_valid       (s_enter_valid),
+    .s_enter_tag         (tail_reg),
+    .s_burst_done        (s_burst_done),
+    .s_burst_tag         (s_burst_tag),
+    .s_mod_finish        (s_mod_finish),
+    .s_mod_tag           (s_mod_tag)
+);
+
+// both tables against the entry order, the helper assertions of the memory-order proof
+module dbf_mem_order_table_sva #(
+    parameter int DEPTH = 8,
+    parameter int TAG_W = 3,
+    parameter int COUNT_W = 17
+) (
+    input logic               clk,
+    input logic               rst,
+    input logic               enter,
+    input logic               enter_store,
+    input logic [       63:0] enter_start,
+    input logic [       63:0] enter_end,
+    input logic               load_retire,
+    input logic               store_retire,
+    input logic [        7:0] store_status,
+    input logic [  DEPTH-1:0] load_valid,
+    input logic [  TAG_W-1:0] load_head,
+    input logic [  TAG_W-1:0] load_tail,
+    input logic [       63:0] load_start        [DEPTH],
+    input logic [       63:0] load_end          [DEPTH],
+    input logic [  DEPTH-1:0] load_wait_own     [DEPTH],
+    input logic [  DEPTH-1:0] load_wait_other   [DEPTH],
+    input logic [        7:0] load_entry_status [DEPTH],
+    input logic [COUNT_W-1:0] load_issued       [DEPTH],
+    input logic               load_gen_active,
+    input logic [  TAG_W-1:0] load_gen_tag,
+    input logic [  DEPTH-1:0] store_valid,
+    input logic [  TAG_W-1:0] store_head,
+    input logic [  TAG_W-1:0] store_tail,
+    input logic [       63:0] store_start       [DEPTH],
+    input logic [       63:0] store_end         [DEPTH],
+    input logic [  DEPTH-1:0] store_wait_own    [DEPTH],
+    input logic [  DEPTH-1:0] store_wait_other  [DEPTH]
+);
+
+  // index 0 holds loads, index 1 stores
+  longint unsigned age[2][DEPTH];
+  bit held[2][DEPTH];
+  logic [63:0] range_start[2][DEPTH];
+  logic [63:0] range_end[2][DEPTH];
+  bit poison[DEPTH];
+  longint unsigned entered;
+  bit held_error;
+  bit range_error;
+  bit age_error;
+  bit wait_error;
+  bit poison_error;
+
+  function automatic bit overlap(int s, int t, int u, int v);
+    return range_start[s][t] < range_end[u][v] && range_start[u][v] < range_end[s][t];
+  endfunction
+
+  function automatic int place(int s, int t);
+    logic [TAG_W-1:0] distance = TAG_W'(t) - (s == 0 ? load_head : store_head);
+    return int'(distance);
+  endfunction
+
+  // the wait bits entry t of stream s must hold, one per entry of stream u
+  function automatic logic [DEPTH-1:0] blockers(int s, int t, int u);
+    logic [DEPTH-1:0] bits = '0;
+    for (int v = 0; v < DEPTH; v++)
+      bits[v] = held[u][v] && age[u][v] < age[s][t] && overlap(s, t, u, v);
+    return bits;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      held = '{default: '{default: 1'b0}};
+      poison = '{default: 1'b0};
+      entered = 0;
+      held_error = 1'b0;
+      range_error = 1'b0;
+      age_error = 1'b0;
+      wait_error = 1'b0;
+      poison_error = 1'b0;
+    end else begin
+      automatic int count = 0;
+      held_error = 1'b0;
+      range_error = 1'b0;
+      age_error = 1'b0;
+      wait_error = 1'b0;
+      poison_error = 1'b0;
+
+      // the tables as they stand before this edge
+      for (int t = 0; t < DEPTH; t++) begin
+        count += int'(held[0][t]) + int'(held[1][t]);
+        if (load_valid[t] != held[0][t] || store_valid[t] != held[1][t]) held_error = 1'b1;
+        if (held[0][t] && (load_start[t] != range_start[0][t] || load_end[t] != range_end[0][t]))
+          range_error = 1'b1;
+        if (held[1][t] && (store_start[t] != range_start[1][t] || store_end[t] != range_end[1][t]))
+          range_error = 1'b1;
+        for (int s = 0; s < 2; s++)
+          for (int v = 0; v < DEPTH; v++)
+            if (held[s][t] && held[s][v] && (age[s][v] < age[s][t]) != (place(s, v) < place(s, t)))
+              age_error = 1'b1;
+        if (held[0][t] && (load_wait_own[t] != '0 || load_wait_other[t] != blockers(0, t, 1)))
+          wait_error = 1'b1;
+        if (held[1][t] && (store_wait_own[t] != blockers(1, t, 1)
+            || store_wait_other[t] != blockers(1, t, 0)))
+          wait_error = 1'b1;
+        if (held[0][t] && poison[t] && (load_entry_status[t] == 8'h00 || load_issued[t] != '0
+            || (load_gen_active && int'(load_gen_tag) == t)))
+          poison_error = 1'b1;
+      end
+      if (count > DEPTH) held_error = 1'b1;
+
+      // retires first, because an entry taken in the same cycle does not wait for them
+      if (load_retire) held[0][load_head] = 1'b0;
+      if (store_retire) begin
+        if (store_status != 8'h00)
+          for (int v = 0; v < DEPTH; v++)
+            if (held[0][v] && age[0][v] > age[1][store_head] && overlap(0, v, 1, store_head))
+              poison[v] = 1'b1;
+        held[1][store_head] = 1'b0;
+      end
+      if (enter) begin
+        automatic int s = enter_store ? 1 : 0;
+        automatic int t = enter_store ? int'(store_tail) : int'(load_tail);
+        held[s][t] = 1'b1;
+        age[s][t] = entered++;
+        range_start[s][t] = enter_start;
+        range_end[s][t] = enter_end;
+        if (!enter_store) poison[t] = 1'b0;
+      end
+    end
+  end
+
+  a_table_held :
+  assert property (@(posedge clk) disable iff (rst) !held_error);
+  a_table_ranges :
+  assert property (@(posedge clk) disable iff (rst) !range_error);
+  a_table_age :
+  assert property (@(posedge clk) disable iff (rst) !age_error);
+  // a wait bit for each older overlapping entry still held, and no other
+  a_table_wait :
+  assert property (@(posedge clk) disable iff (rst) !wait_error);
+  // a load poisoned by a failed store has failed and sent nothing
+  a_table_poisoned :
+  assert property (@(posedge clk) disable iff (rst) !poison_error);
+
+endmodule
+
+bind dbf_mem_ctrl dbf_mem_order_table_sva #(
+    .DEPTH  (INSTR_DEPTH),
+    .TAG_W  (INSTR_W),
+    .COUNT_W(COUNT_W)
+) u_order_table_sva (
+    .clk              (clk),
+    .rst              (rst),
+    .enter            (enter),
+    .enter_store      (n_store),
+    .enter_start      (n_addr),
+    .enter_end        (p5_end_reg),
+    .load_retire      (load_retire),
+    .store_retire     (store_retire),
+    .store_status     (store_finished_status),
+    .load_valid       (u_load.entry_valid_reg),
+    .load_head        (u_load.head_reg),
+    .load_tail        (u_load.tail_reg),
+    .load_start       (u_load.entry_start_reg),
+    .load_end         (u_load.entry_end_reg),
+    .load_wait_own    (u_load.entry_wait_own_reg),
+    .load_wait_other  (u_load.entry_wait_other_reg),
+    .load_entry_status(u_load.entry_status_reg),
+    .load_issued      (u_load.entry_issued_reg),
+    .load_gen_active  (u_load.gen_active_reg),
+    .load_gen_tag     (u_load.gen_tag_reg),
+    .store_valid      (u_store.entry_valid_reg),
+    .store_head       (u_store.head_reg),
+    .store_tail       (u_store.tail_reg),
+    .store_start      (u_store.entry_start_reg),
+    .store_end        (u_store.entry_end_reg),
+    .store_wait_own   (u_store.entry_wait_own_reg),
+    .store_wait_other (u_store.entry_wait_other_reg)
+);
