@@ -213,13 +213,11 @@ Weaknesses
    * - Port delays in block layout
      - The minimum output delay of a laid-out block is timed against the ideal clock edge, so the hold of the neighbour's flip-flop at its delayed clock is not checked in the block's own run. It is met while the skew between the two blocks stays below the clock-to-output time of the launching flip-flop less the hold time of the capturing one, which only a layout of the whole cluster could show. The input delays follow the clock pin of one flip-flop of the block, so they move with the skew of the block's own clock tree.
    * - Memory-engine ownership proofs
-     - ``make formal-mem_own_read_full``, ``make formal-mem_own_read_reduced``, ``make formal-mem_own_write_reduced`` (all three in ``make formal``) and ``make formal-mem_own_write_full`` prove the slot, ID and report rules of one read or write engine with two IDs a channel, against a slave that returns only the beats and responses it owes. The ring traffic of master 0 (IDs 32 and 33), the port shim, the connections in ``dbf_mem``, the row of each beat without a burst buffer and the W channel are outside them, and the shipped pools of 32 read and 16 write IDs are checked only by the bound assertions in simulation (Dibbler-FHE cluster verification plan, "Formal proofs"). The memory-order proof ``make formal-mem_order`` remains bounded at 13 cycles.
+     - ``make formal-mem_own_read_full``, ``make formal-mem_own_read_reduced``, ``make formal-mem_own_write_reduced`` (all three in ``make formal``) and ``make formal-mem_own_write_full`` prove the slot, ID and report rules of one read or write engine with two IDs a channel, against a slave that returns only the beats and responses it owes. The ring traffic of master 0 (IDs 32 and 33), the port shim, the connections in ``dbf_mem``, the row of each beat without a burst buffer and the W channel are outside them, and the shipped pools of 32 read and 16 write IDs are checked only by the bound assertions in simulation (Dibbler-FHE cluster verification plan, "Formal proofs").
    * - Memory-engine rules at the top level
      - The ownership rules added to ``dbf_mem_rd_sva`` and ``dbf_mem_wr_sva`` have run in the eight memory-unit tests, the 43 reduced-size top-level tests and ``make util-matmul-full``, and none fired. The other full-size top-level tests have not run with them.
    * - Run time of ``make formal``
      - With the memory-engine proofs, ``make formal`` with two jobs took 281 s at a load of 18 to 23 on the shared machine and 133 s at a load of 14 to 21, against about 3 minutes aimed at. The three memory-engine proofs in it take 31 s of processor time, but PDR's wall time on ``mem_own_read_full`` ranged from 27 to 131 s with the load. It has not been timed on an idle machine.
-   * - Memory-unit order in the top-level checker
-     - ``dbf_invariants_sva`` lets the memory unit report a load and a store that do not overlap in either order, and stops at any other order. No test feeds it a forbidden order, so only its acceptance of the allowed orders has been seen.
    * - Failed stores in the model
      - A load takes the error of an older overlapping store only if the memory unit took it no later than the cycle in which the store's report was taken (Memory unit, "Memory order"), which depends on timing. A load that the command processor has issued but that still waits in its issue queue for the memory unit at that cycle reads memory, and finishes with that read's status. The model applies the rule only while a test tells it that the load waited, which ``top_mem_failed_store`` and ``top_mem_poisoned_load`` do. Elsewhere a load behind a failed store is expected to read memory.
    * - Full-size top-level memory tests

@@ -775,6 +775,26 @@ most bursts open at once.
        checked, no row of an interrupted load may change after the reset,
        the interrupted store may leave only old or new words, and new loads
        and stores follow
+   * - ``mem_report_order``
+     - none
+     - a simulator of its own that holds ``dbf_invariants_sva`` alone and
+       feeds it issues of LOAD, STORE, LOAD2D and STORE2D to the memory unit
+       and their done reports in 14 orders. Nine break the ordering rules of
+       the cluster interface: an overlapping load or store reported ahead of
+       its older transfer (by the byte ranges of the memory unit document,
+       so also a load between the rows of a STORE2D), loads or stores out of
+       order among themselves, and a load reported ahead of an overlapping
+       STORE that waits behind a free one. Five keep them: adjacent ranges,
+       transfers elsewhere and an overlapping pair in order. Each case names
+       the report on which the order rule must fire, and the test fails if
+       the rule's flag rises on another report or stays low on that one, or
+       if any other rule of the checker fires. Verilator's error limit is
+       raised so that the run goes on after each expected firing
+
+On a copy of ``dbf_invariants_sva`` in which a load and a store never
+overlap, ``mem_report_order`` fails the six cases that depend on an overlap
+of the two, and on a copy that holds every memory-unit report to issue order
+it fails the four allowed cases that finish out of issue order.
 
 Stated targets
 --------------
@@ -1185,8 +1205,8 @@ Formal proofs
 scratchpad arbiters, the chain-stream switch, the command window with its
 pair stage, the issue stage of the command processor, the power sequencer
 of the power manager, the exchange unit with its forwarder, and the read and
-write engines of the memory unit, each at the smallest size at which requests
-collide. Each module sits in a small
+write engines and the two stream tables of the memory unit, each at the
+smallest size at which requests collide. Each module sits in a small
 SystemVerilog harness in ``dv/formal`` that starts in reset, drives every
 input freely (reset included, so it may rise in any later cycle) and compares
 the module with a reference written from its description: a queue of words
@@ -1199,18 +1219,27 @@ passes only those and single-expression property assertions to the prover.
 
 The library, arbiter, switch and memory-engine proofs use the PDR engine of
 ABC. The
-window, issue, power and exchange proofs use k-induction through ``smtbmc``
+window, issue, power, exchange and memory-order proofs use k-induction through ``smtbmc``
 with Bitwuzla, because PDR did not converge on the window's range compares or on
-the 32-bit time-out counters within the time limit. A pass
-of either method holds in every reachable state and has no depth. The
-memory-order proof is bounded, because PDR had not converged on the two
-tables after ten minutes. For
+the 32-bit time-out counters within the time limit, nor on the two stream
+tables of the memory order after ten minutes. A pass
+of either method holds in every reachable state and has no depth. For
 k-induction the harness ties the design's own state to its shadow with
 further assertions (valid, age, dependency, queued, issued, finished and
 status bits of each slot, the free-slot choice and the record RAM contents,
 the contents and age order of the unit queues, select stages and issue
 queues, the instruction copies, and likewise the engine states and the kept clear-to-send table),
-so that the rules are inductive at the depth given. The wait bounds get
+so that the rules are inductive at the depth given. In the memory-order
+harness they tie each stream table to the entry order: the head, tail and
+generator pointers, the ranges, one wait bit for each older overlapping entry
+still held and no other, the bursts issued against those reported, owed by
+an engine or still offered, and the status and idle generator of a load
+poisoned by a failed store. With them the order rules are inductive at depth
+1. The cover task of the same harness (``make formal-mem_order_cover``, in
+``make formal``) reaches a load that finishes before an older store (step 4),
+a load that sends a burst after an overlapping store retired (step 6) and a
+load poisoned by a failed store that finishes (step 8), so the assumptions
+leave these cases open. The wait bounds get
 helper assertions of their own: a waiting queue head lets nothing new into
 its units, so their issue queues drain one entry a cycle, and the RECV
 counter stays within the beats received times XCH_TIMEOUT + 2, plus the
@@ -1369,15 +1398,19 @@ its row walker differs. It is run by ``make formal-mem_own_write_full``.
      - pass, 12 to 28 s
    * - ``mem_order``
      - two ``dbf_mem_stream`` tables (loads and stores) of two entries each,
-       4-bit ranges, 0 to 3 bursts an entry
+       at most two entries held in all, 4-bit ranges, 0 to 3 bursts an entry
      - A load offers no burst while an older overlapping store is held, and a
        store none while an older overlapping load or store is held. No entry
        retires with a burst unreported or before an older overlapping entry.
        A load behind a failed overlapping store offers no burst and finishes
        failed.
-     - bounded, ABC ``bmc3``, 13 cycles from reset (16 in
-       ``make formal-mem_order_deep``)
-     - pass, 22 to 67 s (16 cycles: 184 s)
+     - k-induction, depth 2
+     - pass, 2 to 3 s
+   * - ``mem_order_cover``
+     - as ``mem_order``
+     - The three cases named above are reached, each in one trace from reset.
+     - cover, ``smtbmc`` with Bitwuzla, up to 16 cycles
+     - pass, 4 to 7 s
    * - ``mem_own_read_full``
      - ``dbf_mem_rd`` with its burst buffer (``LANES`` 256), two read IDs,
        ``BANK_DEPTH`` 16, 1-bit instruction tags
@@ -1582,6 +1615,25 @@ two cover the streams and the engines by assume-guarantee over the report
 interface. The wiring of the reports between them in ``dbf_mem`` is in
 neither proof.
 
+The helper assertions of ``mem_order`` run in simulation as
+``dbf_mem_stream_table_sva``, bound in each stream (``a_table_queue``,
+``a_table_generated``, ``a_table_active``, ``a_table_count``,
+``a_table_started``), and ``dbf_mem_order_table_sva``, bound in
+``dbf_mem_ctrl`` (``a_table_held``, ``a_table_ranges``, ``a_table_age``,
+``a_table_wait``, ``a_table_poisoned``). These keep their own entry order and
+count the bursts and modulus reads that the engines owe from the descriptor
+and report ports, in place of the harness's reference. Two helper assertions
+state facts of the harness's inputs (no entry is a modulus read, and an entry
+has at most three bursts) and have no simulation form. With both checkers
+bound, the memory-unit tests of both sizes pass. On copies of the tree with a
+planted fault, ``mem_order_reduced`` stops at ``a_table_wait`` where a store
+does not wait for an older overlapping load and at ``a_table_poisoned`` where
+a load behind a failed store finishes OK. Where a load does not wait for an
+older overlapping store it stops at ``a_load_after_store`` of
+``dbf_mem_order_sva``, and with the error limit raised ``a_table_started``
+fires in the same cycles. The top-level tests have not been run with the two
+checkers.
+
 Faults planted in copies of the tree show that the proofs catch a fault of
 each kind. Each fault is one changed line, and each copy ran its proof
 target through SymbiYosys. The line numbers are those of this release.
@@ -1628,6 +1680,29 @@ target through SymbiYosys. The line numbers are those of this release.
      - ``dbf_mem_wr.v`` line 175, ``done_reg <= b_fire && !s_axi_bresp[1];``
      - ``make formal-mem_own_write_full``
      - fail at step 5 (report)
+   * - a load that does not wait for an older overlapping store
+     - ``dbf_mem_stream.v`` line 133, ``(STORE == 0) ||`` ahead of the
+       other-stream wait
+     - ``make formal-mem_order``
+     - fail (induction), and at step 4 (retire order) in a 16-cycle base case
+   * - a load behind a failed store that finishes OK
+     - ``dbf_mem_stream.v`` line 221, ``error_status[e] = `DBF_ST_OK;``
+     - ``make formal-mem_order``
+     - fail (induction), and at step 7 (poisoned status) in a 16-cycle base
+       case
+   * - a store that does not wait for an older overlapping store
+     - ``dbf_mem_stream.v`` line 98, ``(STORE == 2)`` for ``(STORE != 0)``
+     - ``make formal-mem_order``
+     - fail (induction), and at step 3 (wait bits) in a 16-cycle base case
+   * - a store that does not wait for an older overlapping load
+     - ``dbf_mem_stream.v`` line 106, no other-stream wait bits for stores
+     - ``make formal-mem_order``
+     - fail (induction), and at step 3 (wait bits) in a 16-cycle base case
+   * - an entry retired with a burst unreported
+     - ``dbf_mem_stream.v`` line 305, ``>=`` for ``==`` in ``m_finished``
+     - ``make formal-mem_order``
+     - fail (induction), and at step 5 (retire with a report owed) in a
+       16-cycle base case
 
 With the pool comparison removed from the harness, the slot taken twice
 still fails at step 4 on the rule that an ``ar`` carries no held ID. In
@@ -1635,6 +1710,15 @@ simulation the reused write ID stops ``mem_reduced`` at ``a_write_id_free``,
 and the second done without a burst buffer stops it at the older
 early-report check of ``dbf_mem_rd_sva``, or at ``a_read_report`` when that
 check is removed.
+
+The 16-cycle base case of the memory-order faults is the proof's own harness
+with its depth raised in the copy, so each failure there is a trace from
+reset. Three of them stop first at a helper assertion. With the helper
+assertions also removed from the copy's harness, the five copies fail on the
+order rules themselves, at step 4 (a load retires before an older overlapping
+store), step 8 (a poisoned load finishes OK), step 5 (a store offers a burst
+while an older overlapping store is held), step 4 (a store retires before an
+older overlapping load) and step 5 (a load retires with a report owed).
 
 The arbiter bound needs ``AGE_LIMIT`` of at least ``CLIENTS - 1``, because
 otherwise a lower client can be granted, age again and win once more while a
@@ -1660,6 +1744,10 @@ The following is not proved:
   proofs.
 * The memory engines with more than two IDs a channel. The shipped pools
   of 32 and 16 IDs are checked in simulation only.
+* The memory order with more than two entries held, and with MODLOAD
+  entries, whose modulus read the harness never starts. The shipped tables
+  of eight entries and MODLOAD are checked by the bound assertions in
+  simulation only.
 * The ring traffic of master 0 (IDs 32 and 33) and its merge with the
   transfers in ``dbf_mem_ring``, the port shim, and the connection of the
   engines to the streams and the scratchpad ports in ``dbf_mem``.

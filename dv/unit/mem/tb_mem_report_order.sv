@@ -8,13 +8,16 @@ module tb_mem_report_order;
   localparam int INSTR_W = `DBF_INSTR_W;
   localparam int SLOT_W = `DBF_SLOT_W;
   localparam int STATUS_W = `DBF_STATUS_W;
-  // a 2^5 limb is one buffer at this size and 128 bytes in memory
-  localparam int LOGN = 5;
+  // a 2^8 limb is 1 KiB in memory and eight buffers at this size
+  localparam int LOGN = 8;
   localparam int LIMB_BYTES = 4 << LOGN;
+  localparam int BUFFERS_PER_SLOT = 16;
 
   typedef struct {
-    bit store;
+    bit [7:0] opcode;
     longint unsigned addr;
+    int rows;
+    int stride;
   } transfer_t;
 
   logic clk = 1'b0;
@@ -48,16 +51,26 @@ module tb_mem_report_order;
   int failures = 0;
   int cases = 0;
   int next_slot = 0;
+  int other_errors = 0;
+
+  // every other rule of the checker must stay quiet
+  always @(negedge clk)
+    if (u_check.hazard_error || u_check.pair_error || u_check.lost_error || u_check.repeat_error
+        || u_check.serial_error)
+      other_errors++;
 
   task automatic issue(transfer_t transfer, int slot);
     logic [INSTR_W-1:0] instr = '0;
-    instr[`DBF_F_OPCODE] = transfer.store ? `DBF_OP_STORE : `DBF_OP_LOAD;
+    bit store = transfer.opcode == `DBF_OP_STORE || transfer.opcode == `DBF_OP_STORE2D;
+    instr[`DBF_F_OPCODE] = transfer.opcode;
     instr[`DBF_F_LOGN] = 5'(LOGN);
     instr[`DBF_F_ADDR] = transfer.addr;
+    instr[`DBF_F_IMM] = 32'(transfer.rows);
+    instr[`DBF_F_AUX] = 32'(transfer.stride);
 
     // distinct buffers, so that only the memory ranges can meet
-    if (transfer.store) instr[`DBF_F_SRC0] = 16'(2 * slot + 1);
-    else instr[`DBF_F_DST0] = 16'(2 * slot);
+    if (store) instr[`DBF_F_SRC0] = 16'(BUFFERS_PER_SLOT * slot + BUFFERS_PER_SLOT / 2);
+    else instr[`DBF_F_DST0] = 16'(BUFFERS_PER_SLOT * slot);
     @(negedge clk);
     issue_valid[MEM] = 1'b1;
     issue_instr[MEM*INSTR_W+:INSTR_W] = instr;
@@ -92,8 +105,8 @@ module tb_mem_report_order;
       report(slots[order[i]], fired);
       if (fired != (i == forbidden)) begin
         ok = 1'b0;
-        $display("case %s: report %0d (transfer %0d) %s", name, i, order[i],
-                 fired ? "stopped although the order is allowed" : "let through although forbidden");
+        if (fired) $display("case %s: report %0d (transfer %0d) stopped although allowed", name, i, order[i]);
+        else $display("case %s: report %0d (transfer %0d) let through although forbidden", name, i, order[i]);
       end
     end
     cases++;
@@ -103,11 +116,19 @@ module tb_mem_report_order;
   endtask
 
   function automatic transfer_t load(longint unsigned addr);
-    return '{store: 1'b0, addr: addr};
+    return '{opcode: `DBF_OP_LOAD, addr: addr, rows: 0, stride: 0};
   endfunction
 
   function automatic transfer_t store(longint unsigned addr);
-    return '{store: 1'b1, addr: addr};
+    return '{opcode: `DBF_OP_STORE, addr: addr, rows: 0, stride: 0};
+  endfunction
+
+  function automatic transfer_t load_2d(longint unsigned addr, int rows, int stride);
+    return '{opcode: `DBF_OP_LOAD2D, addr: addr, rows: rows, stride: stride};
+  endfunction
+
+  function automatic transfer_t store_2d(longint unsigned addr, int rows, int stride);
+    return '{opcode: `DBF_OP_STORE2D, addr: addr, rows: rows, stride: stride};
   endfunction
 
   initial begin
@@ -117,8 +138,11 @@ module tb_mem_report_order;
 
     // orders the rule forbids
     run_case("overlapping load before its store", '{store(0), load(0)}, '{1, 0}, 0);
-    run_case("load overlapping the last word of a store", '{store(0), load(LIMB_BYTES - 4)}, '{1, 0}, 0);
-    run_case("overlapping store before its load", '{load(4096), store(4096 + 64)}, '{1, 0}, 0);
+    run_case("load into the last row of a STORE2D", '{store_2d(0, 3, 2048), load(4096)}, '{1, 0}, 0);
+    run_case("load between the rows of a STORE2D", '{store_2d(0, 2, 4096), load(1024)}, '{1, 0}, 0);
+    run_case("overlapping store before its load", '{load(8192), store(8192)}, '{1, 0}, 0);
+    run_case("STORE2D before an overlapping LOAD2D", '{load_2d(0, 2, 1024), store_2d(1024, 2, 1024)},
+             '{1, 0}, 0);
     run_case("overlapping store before its store", '{store(8192), store(8192)}, '{1, 0}, 0);
     run_case("load before an older load", '{load(0), load(16384)}, '{1, 0}, 0);
     run_case("store before an older store", '{store(0), store(16384)}, '{1, 0}, 0);
@@ -126,12 +150,15 @@ module tb_mem_report_order;
              '{store(0), store(8192), load(8192)}, '{0, 2, 1}, 1);
 
     // orders it allows
-    run_case("load before a store that ends where it starts", '{store(0), load(LIMB_BYTES)}, '{1, 0}, -1);
+    run_case("load where a store ends", '{store(0), load(LIMB_BYTES)}, '{1, 0}, -1);
+    run_case("load past the last row of a STORE2D", '{store_2d(0, 3, 2048), load(5120)}, '{1, 0}, -1);
     run_case("store before a load elsewhere", '{load(0), store(16384)}, '{1, 0}, -1);
     run_case("overlapping load after its store", '{store(0), load(0)}, '{0, 1}, -1);
     run_case("load between two stores elsewhere", '{store(0), store(4096), load(16384)}, '{2, 0, 1}, -1);
 
     repeat (4) @(negedge clk);
+    if (other_errors != 0) $fatal(1, "tb_mem_report_order: another rule of the checker fired in %0d cycles",
+                                  other_errors);
     if (failures != 0) $fatal(1, "tb_mem_report_order: %0d of %0d cases FAILED", failures, cases);
     $display("tb_mem_report_order: %0d cases passed", cases);
     $finish;

@@ -90,7 +90,7 @@ and calls it.
 | --- | --- |
 | `make lint` | Verilator -Wall and slang on the full-size and reduced-size builds |
 | `make elab` | Yosys reads both builds and checks for latches, loops, undriven and multiply driven nets |
-| `make formal` | SymbiYosys proofs of the FIFO, skid buffer, scratchpad arbiters, stream switch, command window order, issue stage with its wait bounds, power sequencer, exchange unit with the RECV finish bound, and memory-unit order |
+| `make formal` | SymbiYosys proofs of the FIFO, skid buffer, scratchpad arbiters, stream switch, command window order, issue stage with its wait bounds, power sequencer, exchange unit with the RECV finish bound, and memory-unit order, proved unbounded with a cover run of the cases it reaches |
 | `make test` | unit and top-level tests, printing each stated target beside its measured figure |
 | `make long` | full-size top-level measurements too long for CI |
 | `make sim-full-opt` | the optimized full-size simulator that the array and key-expansion runs of `make long` use |
