@@ -1234,9 +1234,9 @@ harness they tie each stream table to the entry order: the head, tail and
 generator pointers, the ranges, one wait bit for each older overlapping entry
 still held and no other, the bursts issued against those reported, owed by
 an engine or still offered, and the status and idle generator of a load
-poisoned by a failed store. With them the order rules are inductive at depth
-1. The cover task of the same harness (``make formal-mem_order_cover``, in
-``make formal``) reaches a load that finishes before an older store (step 4),
+poisoned by a failed store. With them the order rules are inductive at a
+depth of 1. The cover task of the same harness (``make formal-mem_order_cover``,
+in ``make formal``) reaches a load that finishes before an older store (step 4),
 a load that sends a burst after an overlapping store retired (step 6) and a
 load poisoned by a failed store that finishes (step 8), so the assumptions
 leave these cases open. The wait bounds get
