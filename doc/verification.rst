@@ -1625,7 +1625,8 @@ count the bursts and modulus reads that the engines owe from the descriptor
 and report ports, in place of the harness's reference. Two helper assertions
 state facts of the harness's inputs (no entry is a modulus read, and an entry
 has at most three bursts) and have no simulation form. With both checkers
-bound, the memory-unit tests of both sizes pass. On copies of the tree with a
+bound, the nine memory-unit tests of both sizes pass, and mutant rows 18 to
+21 are killed. On copies of the tree with a
 planted fault, ``mem_order_reduced`` stops at ``a_table_wait`` where a store
 does not wait for an older overlapping load and at ``a_table_poisoned`` where
 a load behind a failed store finishes OK. Where a load does not wait for an

@@ -1217,9 +1217,11 @@ module dbf_mem_stream_table_sva #(
       automatic logic active = gen_active_reg && int'(gen_tag_reg) == t;
       automatic logic offered = desc_valid_reg && int'(desc_tag_reg) == t;
       if (entry_valid_reg[t] != (place(t) < count)) queue_ok = 1'b0;
-      if (entry_valid_reg[t] && entry_gen_done_reg[t] != (place(t) < generated)) generated_ok = 1'b0;
+      if (entry_valid_reg[t] && entry_gen_done_reg[t] != (place(t) < generated))
+        generated_ok = 1'b0;
       if (entry_valid_reg[t]) begin
-        if (longint'(entry_done_reg[t]) + owed[t] + longint'(offered) != longint'(entry_issued_reg[t]))
+        if (longint'(entry_done_reg[t]) + owed[t] + longint'(offered)
+            != longint'(entry_issued_reg[t]))
           count_ok = 1'b0;
         if (!entry_mod_reg[t] && entry_issued_reg[t] > entry_count_reg[t]) count_ok = 1'b0;
         if (!entry_gen_done_reg[t] && !active && entry_issued_reg[t] != '0) count_ok = 1'b0;
@@ -1390,7 +1392,8 @@ module dbf_mem_order_table_sva #(
       if (store_retire) begin
         if (store_status != 8'h00)
           for (int v = 0; v < DEPTH; v++)
-            if (held[0][v] && age[0][v] > age[1][store_head] && overlap(0, v, 1, store_head))
+            if (held[0][v] && age[0][v] > age[1][store_head]
+                && overlap(0, v, 1, int'(store_head)))
               poison[v] = 1'b1;
         held[1][store_head] = 1'b0;
       end

@@ -105,8 +105,8 @@ module tb_mem_report_order;
       report(slots[order[i]], fired);
       if (fired != (i == forbidden)) begin
         ok = 1'b0;
-        if (fired) $display("case %s: report %0d (transfer %0d) stopped although allowed", name, i, order[i]);
-        else $display("case %s: report %0d (transfer %0d) let through although forbidden", name, i, order[i]);
+        if (fired) $display("case %s: report %0d stopped although allowed", name, i);
+        else $display("case %s: report %0d let through although forbidden", name, i);
       end
     end
     cases++;
@@ -138,11 +138,12 @@ module tb_mem_report_order;
 
     // orders the rule forbids
     run_case("overlapping load before its store", '{store(0), load(0)}, '{1, 0}, 0);
-    run_case("load into the last row of a STORE2D", '{store_2d(0, 3, 2048), load(4096)}, '{1, 0}, 0);
+    run_case("load into the last row of a STORE2D", '{store_2d(0, 3, 2048), load(4096)},
+             '{1, 0}, 0);
     run_case("load between the rows of a STORE2D", '{store_2d(0, 2, 4096), load(1024)}, '{1, 0}, 0);
     run_case("overlapping store before its load", '{load(8192), store(8192)}, '{1, 0}, 0);
-    run_case("STORE2D before an overlapping LOAD2D", '{load_2d(0, 2, 1024), store_2d(1024, 2, 1024)},
-             '{1, 0}, 0);
+    run_case("STORE2D before an overlapping LOAD2D",
+             '{load_2d(0, 2, 1024), store_2d(1024, 2, 1024)}, '{1, 0}, 0);
     run_case("overlapping store before its store", '{store(8192), store(8192)}, '{1, 0}, 0);
     run_case("load before an older load", '{load(0), load(16384)}, '{1, 0}, 0);
     run_case("store before an older store", '{store(0), store(16384)}, '{1, 0}, 0);
@@ -151,14 +152,16 @@ module tb_mem_report_order;
 
     // orders it allows
     run_case("load where a store ends", '{store(0), load(LIMB_BYTES)}, '{1, 0}, -1);
-    run_case("load past the last row of a STORE2D", '{store_2d(0, 3, 2048), load(5120)}, '{1, 0}, -1);
+    run_case("load past the last row of a STORE2D", '{store_2d(0, 3, 2048), load(5120)},
+             '{1, 0}, -1);
     run_case("store before a load elsewhere", '{load(0), store(16384)}, '{1, 0}, -1);
     run_case("overlapping load after its store", '{store(0), load(0)}, '{0, 1}, -1);
-    run_case("load between two stores elsewhere", '{store(0), store(4096), load(16384)}, '{2, 0, 1}, -1);
+    run_case("load between two stores elsewhere", '{store(0), store(4096), load(16384)},
+             '{2, 0, 1}, -1);
 
     repeat (4) @(negedge clk);
-    if (other_errors != 0) $fatal(1, "tb_mem_report_order: another rule of the checker fired in %0d cycles",
-                                  other_errors);
+    if (other_errors != 0)
+      $fatal(1, "tb_mem_report_order: other checker rules fired in %0d cycles", other_errors);
     if (failures != 0) $fatal(1, "tb_mem_report_order: %0d of %0d cases FAILED", failures, cases);
     $display("tb_mem_report_order: %0d cases passed", cases);
     $finish;
