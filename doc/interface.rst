@@ -1021,7 +1021,9 @@ takes it (the entry is then empty) and sends the limb as ``R`` data packets,
 one row each in row order, with the number of that clear-to-send. The
 exchange unit runs one SEND and one RECV side by side. An instruction waits
 while an earlier one of its own kind runs and holds back the later
-instructions of the unit.
+instructions of the unit. A SEND may name the cluster itself. Its packets go
+round the ring, and it finishes only while the matching RECV runs beside it,
+which the one-at-a-time outcome rule does not cover.
 
 A data packet is written only when its source, tag and number match the
 posted receive and the receiving compute domain is running. All other data
@@ -1030,8 +1032,21 @@ whose LOGN differs from the RECV's, which ends on a beat other than its last,
 or which has a beat with the cut bit set, fails the receive with
 XCH_PROTOCOL and its row is not written. A SEND waits at most
 XCH_TIMEOUT cycles for its clear-to-send, and a RECV at most XCH_TIMEOUT
-cycles for its first data packet after the clear-to-send has left and for
-each later one. Either ends with XCH_TIMEOUT. Sending rows has no time limit.
+cycles for its first data packet and for each later one. Either ends with
+XCH_TIMEOUT. Sending rows has no time limit.
+
+A SEND counts its wait from the cycle after it issues. It takes a
+clear-to-send that arrives on ``s_xch`` no later than XCH_TIMEOUT - 1 cycles
+after the cycle in which it issues, whether before or after that cycle. When
+no beat is ahead of its clear-to-send, a RECV counts its wait from the cycle
+before the clear-to-send is first offered on ``m_xch``, which with
+``m_xch_tready`` high is also the cycle before it leaves. The RECV then takes
+a first row whose first beat arrives on ``s_xch`` from 3 cycles before that
+offer to XCH_TIMEOUT - 3 cycles after it. A beat that arrives earlier is
+discarded, and one that arrives later finds the RECV ended with XCH_TIMEOUT.
+Beats ahead of the clear-to-send, such as through traffic, delay its offer
+but not the count, and a stall on ``m_xch`` delays its leaving, so both
+shorten the wait seen at the ports.
 
 A SEND finishes OK only after the always-on slice has taken every beat of its
 rows, so they reach the ring whole through any later compute-domain reset.

@@ -199,7 +199,7 @@ Weaknesses
    * - Issue proof size
      - ``make formal-cp_issue`` proves the issue stage with two units and four slots, and ``make formal-cp_issue_units3`` (outside ``make formal``) with three, with the window outside it and held to the rules that ``make formal-cp_window`` proves. The choice bound of ``P + 2`` cycles for ``P`` present units is proved for two and three units only and checked for eight in simulation, by the reduced top-level tests listed under "Top-level runs with the added checkers". The bounds hold only while the units a slot needs stay ready.
    * - Clear-to-send without a time-out
-     - The time-out of a RECV starts when its clear-to-send has left the cluster. The clear-to-send itself waits behind forwarded traffic without a limit, so a ring that stays full holds a posted RECV unfinished. ``make formal-xch_recv_lanes16`` and ``make formal-xch_recv_lanes32`` bound the RECV only from that point, and only at 16 and 32 lanes.
+     - The time-out of a RECV starts when the receive engine hands its clear-to-send to the exchange unit's output slice, one cycle before the clear-to-send is first offered on ``m_xch`` when no beat is ahead of it (cluster interface specification, section "Exchange ring"). The clear-to-send itself waits behind forwarded traffic without a limit, so a ring that stays full holds a posted RECV unfinished. ``make formal-xch_recv_lanes16`` and ``make formal-xch_recv_lanes32`` bound the RECV only from that point, and only at 16 and 32 lanes.
    * - Power-off model in the testbench
      - The testbench's power switch drives random values only onto the nets from the compute domain to the always-on slice. The flops inside the domain keep their values through power-down, so a register that the power-up reset fails to clear is found only where it reaches an output at the end of isolation or changes a later result. Retention of the row register file is stated but no top-level test runs an array instruction across a power-down.
    * - Isolation cells

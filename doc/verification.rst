@@ -903,6 +903,10 @@ Cover points
    * - XCH_TIMEOUT on a SEND and on a RECV, a stale clear-to-send, a transfer
        cut by a compute-domain reset
      - ``top_xch_transfer``
+   * - a first row and a clear-to-send at the last cycle that is taken and
+       the first that times out, for XCH_TIMEOUT from 0 to 65,539, and a SEND
+       to the cluster itself beside its RECV and alone
+     - ``xch_reduced``, ``xch_full``
    * - bank sleep entered, a request meeting a sleeping bank, a wake pulse
        ahead of use
      - sleep probe, ``top_bank_sleep``, ``dbf_spm_sva``

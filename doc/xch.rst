@@ -138,7 +138,9 @@ and nothing else. The RECV finishes once the write of its last row has been
 granted.
 
 A clear-to-send is merged into the unit's packet stream only between data
-packets, and both reach the forwarder through one register slice.
+packets, and both reach the forwarder through one register slice. A SEND
+that names the cluster itself takes the clear-to-send of the RECV beside it
+once that has come round the ring, and its rows come round the same way.
 
 .. list-table::
    :header-rows: 1
@@ -155,7 +157,17 @@ packets, and both reach the forwarder through one register slice.
      - a matching beat with another LOGN, with TLAST on a beat other than
        the row's last, or with the cut bit TUSER[31] set
 
-A matching beat in the cycle the limit is reached still counts. A failed
+A matching beat in the cycle the limit is reached still counts. The send
+engine counts from the cycle after it takes the SEND, and the receive engine
+from the cycle after it hands its clear-to-send to the register slice. The
+forwarder writes an arriving clear-to-send into its kept entry two cycles
+after the beat is taken on ``s_xch``, and passes a data beat to the receive
+engine two cycles after it is taken there. A clear-to-send with nothing
+ahead of it is offered on ``m_xch`` one cycle after the count starts. A SEND
+therefore takes a clear-to-send that arrives on ``s_xch`` at most
+XCH_TIMEOUT - 1 cycles after the SEND was taken, and a RECV takes a first
+row that arrives from 3 cycles before to XCH_TIMEOUT - 3 cycles after its
+clear-to-send is first offered, at both sizes. A failed
 RECV reports after any row write already requested has been granted. The
 command processor then poisons the destination buffers as it does for a
 failed LOAD and needs no change for RECV.
@@ -381,6 +393,23 @@ checks that reports arrive in issue order.
      - a clear-to-send that reached the sender before its reset releases the SEND issued after it
    * - random
      - random transfers and swaps under random stalls
+   * - SEND to itself
+     - a SEND and a RECV that name side 0 itself, with either offered
+       first, both OK with the limb copied and every beat put on the ring;
+       alone, each ends with XCH_TIMEOUT, with no beat sent and no row
+       written
+   * - time-out boundaries
+     - beats from the third cluster placed on side 0's ring input at a
+       chosen edge. For XCH_TIMEOUT 0, 1, 2, 3, 5, 100, 1,000 and 65,539 a
+       first row XCH_TIMEOUT - 3 and XCH_TIMEOUT - 2 cycles after the
+       clear-to-send left, and a clear-to-send XCH_TIMEOUT - 1 and
+       XCH_TIMEOUT cycles after the SEND was taken. The expected status comes
+       from the rule of the interface specification, with the limb compared
+       or no row written, and a clear-to-send that came too late must serve
+       a second SEND at once. Also a lone first beat 4 cycles before the
+       offer, which must be discarded, and at XCH_TIMEOUT 40 a clear-to-send
+       held 10 cycles on the ring output, with the wait counted from its
+       offer
 
 ``dbf_xch_sva`` is bound to the unit in this testbench and at the top level.
 It checks that requests and reports hold until taken, that every scratchpad

@@ -65,6 +65,14 @@ module tb_xch #(
   hop_t [1:0] side_in;
   logic [1:0] side_in_ready;
 
+  // side 0's ring input
+  hop_t node_out;
+  logic node_out_ready;
+  hop_t placed = '0;
+  hop_t placed_beats[$];
+  longint placed_at = -1;
+  longint unsigned edge_count = 0;
+
   tb_xch_side #(
       .LANES     (LANES),
       .BANK_DEPTH(BANK_DEPTH),
@@ -165,14 +173,24 @@ module tb_xch #(
       .s_tid   (side_out[1].id),
       .s_tdest (side_out[1].dest),
       .s_tuser (side_out[1].user),
-      .m_tvalid(side_in[0].valid),
-      .m_tready(side_in_ready[0]),
-      .m_tdata (side_in[0].data),
-      .m_tlast (side_in[0].last),
-      .m_tid   (side_in[0].id),
-      .m_tdest (side_in[0].dest),
-      .m_tuser (side_in[0].user)
+      .m_tvalid(node_out.valid),
+      .m_tready(node_out_ready),
+      .m_tdata (node_out.data),
+      .m_tlast (node_out.last),
+      .m_tid   (node_out.id),
+      .m_tdest (node_out.dest),
+      .m_tuser (node_out.user)
   );
+
+  // Beats placed on side 0's ring input at a chosen edge take the place of the
+  // third cluster's output, which holds meanwhile.
+  assign side_in[0] = placed.valid ? placed : node_out;
+  assign node_out_ready = side_in_ready[0] && !placed.valid;
+
+  always @(negedge clk) begin
+    if (placed_beats.size() != 0 && longint'(edge_count) >= placed_at) placed <= placed_beats[0];
+    else placed <= '0;
+  end
 
   // scratchpads
   function automatic int first_row(int buffer);
@@ -294,6 +312,12 @@ module tb_xch #(
   task automatic issue(int side, logic [7:0] opcode, int logn, int buffer, int peer, int tag,
                        output int slot);
     @(negedge clk);
+    offer_now(side, opcode, logn, buffer, peer, tag, slot);
+  endtask
+
+  // called at a falling edge, offered from the next rising edge
+  task automatic offer_now(int side, logic [7:0] opcode, int logn, int buffer, int peer, int tag,
+                           output int slot);
     if (side == 0) begin
       slot = u_driver0.next_slot;
       u_driver0.offer(make_instr(opcode, logn, buffer, peer, tag), -1, 1'b0, 1'b0);
@@ -444,6 +468,249 @@ module tb_xch #(
 
   task automatic wait_cts(int side, int count_before);
     while (cts_numbers[side].size() == count_before) @(posedge clk);
+  endtask
+
+  // side 0's port edges for the time-out boundaries
+  longint cts_offer_edge;
+  longint cts_leave_edge;
+  logic [`DBF_XCH_USER_W-1:0] cts_leave_user;
+  longint issue_taken_edge;
+  longint placed_taken_edge;
+  longint unsigned self_data_out;
+
+  always @(posedge clk) begin
+    if (u_side0.issue_valid && u_side0.issue_ready && issue_taken_edge < 0) begin
+      issue_taken_edge = longint'(edge_count);
+    end
+    if (side_out[0].valid && side_out[0].id == 2'd0 && side_out[0].dest == 2'd2
+        && side_out[0].user[`DBF_XU_KIND] == `DBF_XK_CTS) begin
+      if (cts_offer_edge < 0) cts_offer_edge = longint'(edge_count);
+      if (side_out_ready[0] && cts_leave_edge < 0) begin
+        cts_leave_edge = longint'(edge_count);
+        cts_leave_user = side_out[0].user;
+      end
+    end
+    if (placed.valid && side_in_ready[0]) begin
+      if (placed_taken_edge < 0) placed_taken_edge = longint'(edge_count);
+      void'(placed_beats.pop_front());
+    end
+    if (side_out[0].valid && side_out_ready[0] && side_out[0].id == 2'd0
+        && side_out[0].dest == 2'd0 && side_out[0].user[`DBF_XU_KIND] == `DBF_XK_DATA) begin
+      self_data_out++;
+    end
+    edge_count <= edge_count + 1;
+  end
+
+  function automatic hop_t node_beat(logic [`DBF_XCH_DATA_W-1:0] data, bit last, logic [1:0] kind,
+                                     int tag, int number, int logn);
+    hop_t beat;
+    beat.valid = 1'b1;
+    beat.data = data;
+    beat.last = last;
+    beat.id = 2'd2;
+    beat.dest = 2'd0;
+    beat.user = '0;
+    beat.user[`DBF_XU_KIND] = kind;
+    beat.user[`DBF_XU_XTAG] = tag[15:0];
+    beat.user[`DBF_XU_RECV_NUM] = number[7:0];
+    beat.user[`DBF_XU_LOGN] = logn[4:0];
+    return beat;
+  endfunction
+
+  task automatic arm_edges();
+    cts_offer_edge = -1;
+    cts_leave_edge = -1;
+    issue_taken_edge = -1;
+    placed_taken_edge = -1;
+  endtask
+
+  task automatic wait_placed();
+    int cycles = 0;
+    while (placed_beats.size() != 0) begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > 4 * LONG_TIMEOUT) $fatal(1, "placed beats were never taken");
+    end
+  endtask
+
+  int boundary_limits[] = '{0, 1, 2, 3, 5, 100, 1000, 65539};
+  int recv_latency = -1;
+  int send_latency = -1;
+  int boundary_tag = 2000;
+
+  // Side 0 offers a RECV from the third cluster at edge `base`, and the limb,
+  // or with `first_beat` its first beat alone, is placed on its ring input
+  // `offset` edges after the clear-to-send is first offered on the ring
+  // output, which is held for `hold` edges. Without `place` only the latency
+  // from the offer to that first offer is measured.
+  task automatic recv_boundary(int limit, int offset, int hold, bit place, bit first_beat = 0);
+    int rows = limb_rows(LOGN_MIN);
+    int dst = random_buffer(1);
+    int tag = boundary_tag++;
+    int number;
+    int slot;
+    int writes_before;
+    int bad;
+    longint base;
+    longint waited;
+    logic [7:0] st;
+    logic [7:0] expected;
+    logic [DATA_W-1:0] rows_placed[$];
+    timeout[0] = limit;
+    quiet(40);
+    number = ((cts_numbers[0].size() == 0 ? 0 : cts_numbers[0][$]) + 1) % 256;
+    writes_before = writes_in(0, dst, LOGN_MIN);
+    @(negedge clk);
+    base = longint'(edge_count) + 1;
+    placed_beats.delete();
+    if (place) begin
+      for (int r = 0; r < rows; r++) begin
+        logic [DATA_W-1:0] row;
+        for (int w = 0; w < LANES; w++) row[32*w+:32] = $urandom();
+        rows_placed.push_back(row);
+        for (int b = 0; b < BEATS; b++) begin
+          if (!first_beat || (r == 0 && b == 0))
+            placed_beats.push_back(node_beat(
+                                   row[b*`DBF_XCH_DATA_W+:`DBF_XCH_DATA_W],
+                                   b == BEATS - 1,
+                                   `DBF_XK_DATA,
+                                   tag,
+                                   number,
+                                   LOGN_MIN
+                                   ));
+        end
+      end
+      placed_at = base + longint'(recv_latency) + longint'(offset);
+      if (placed_at < base) $fatal(1, "a row placed %0d edges ahead of its offer", offset);
+    end
+    arm_edges();
+    u_link.hold_ready = hold > 0;
+    fork
+      if (hold > 0) begin
+        while (longint'(edge_count) != base + longint'(recv_latency) + longint'(hold) - 1)
+        @(negedge clk);
+        u_link.hold_ready = 0;
+      end
+    join_none
+    @(negedge clk);
+    offer_now(0, `DBF_OP_RECV, LOGN_MIN, dst, 2, tag, slot);
+    wait_done(0, slot, st);
+    wait_placed();
+    u_link.hold_ready = 0;
+
+    if (!place) begin
+      recv_latency = int'(cts_offer_edge - base);
+      check(st == `DBF_ST_XCH_TIMEOUT, $sformatf(
+            "RECV with no row at XCH_TIMEOUT %0d: status %02h", limit, st));
+      return;
+    end
+
+    // the interface rule, counted from the first offer of the clear-to-send
+    waited   = placed_taken_edge - cts_offer_edge;
+    expected = waited >= -3 && waited <= longint'(limit) - 3 ? `DBF_ST_OK : `DBF_ST_XCH_TIMEOUT;
+    if (first_beat && expected == `DBF_ST_OK) $fatal(1, "a lone first beat inside the wait");
+    check(cts_leave_edge - cts_offer_edge == longint'(hold), $sformatf(
+          "clear-to-send left %0d edges after its offer, %0d intended",
+          cts_leave_edge - cts_offer_edge,
+          hold
+          ));
+    check(waited == longint'(offset), $sformatf(
+          "first row placed %0d edges after the offer, %0d intended", waited, offset));
+    check(int'(cts_leave_user[`DBF_XU_RECV_NUM]) == number, $sformatf(
+          "clear-to-send number %0d, expected %0d", cts_leave_user[`DBF_XU_RECV_NUM], number));
+    check(st == expected, $sformatf(
+          "RECV at XCH_TIMEOUT %0d, first row %0d after its clear-to-send: status %02h, not %02h",
+          limit,
+          placed_taken_edge - cts_leave_edge,
+          st,
+          expected
+          ));
+    if (expected == `DBF_ST_OK) begin
+      bad = 0;
+      for (int r = 0; r < rows; r++) if (peek(0, first_row(dst) + r) !== rows_placed[r]) bad++;
+      check(bad == 0, $sformatf("RECV at XCH_TIMEOUT %0d: %0d rows differ", limit, bad));
+    end else begin
+      check(writes_in(0, dst, LOGN_MIN) == writes_before, $sformatf(
+            "RECV timed out at XCH_TIMEOUT %0d wrote its destination", limit));
+    end
+    $display(
+        "    RECV XCH_TIMEOUT %0d: row %0d after the clear-to-send (%0d after its offer), %02h",
+        limit, placed_taken_edge - cts_leave_edge, waited, st);
+  endtask
+
+  // Side 0 offers a SEND to the third cluster at edge `base`, and its
+  // clear-to-send is placed on the ring input `offset` edges after the SEND is
+  // taken. Without `place` only the latency from the offer to the take is
+  // measured.
+  task automatic send_boundary(int limit, int offset, bit place);
+    int src = random_buffer(0);
+    int tag = boundary_tag++;
+    int slot;
+    int cycles;
+    longint base;
+    longint waited;
+    longint unsigned absorbed_before;
+    logic [7:0] st;
+    logic [7:0] expected;
+    longint unsigned beats = longint'(limb_rows(LOGN_MIN) * BEATS);
+    timeout[0] = limit;
+    quiet(40);
+    fill_limb(0, src, LOGN_MIN);
+    @(negedge clk);
+    base = longint'(edge_count) + 1;
+    placed_beats.delete();
+    if (place) begin
+      placed_beats.push_back(node_beat('0, 1'b1, `DBF_XK_CTS, tag, tag % 256, 0));
+      placed_at = base + longint'(send_latency) + longint'(offset);
+      if (placed_at < base)
+        $fatal(1, "a clear-to-send placed %0d edges ahead of its offer", offset);
+    end
+    arm_edges();
+    absorbed_before = u_node.absorbed_beats;
+    @(negedge clk);
+    offer_now(0, `DBF_OP_SEND, LOGN_MIN, src, 2, tag, slot);
+    wait_done(0, slot, st);
+    wait_placed();
+
+    if (!place) begin
+      send_latency = int'(issue_taken_edge - base);
+      check(st == `DBF_ST_XCH_TIMEOUT, $sformatf(
+            "SEND with no clear-to-send at XCH_TIMEOUT %0d: status %02h", limit, st));
+      return;
+    end
+
+    waited   = placed_taken_edge - issue_taken_edge;
+    expected = waited <= longint'(limit) - 1 ? `DBF_ST_OK : `DBF_ST_XCH_TIMEOUT;
+    check(waited == longint'(offset), $sformatf(
+          "clear-to-send placed %0d edges after the take, %0d intended", waited, offset));
+    check(st == expected, $sformatf(
+          "SEND at XCH_TIMEOUT %0d, clear-to-send %0d after its take: status %02h, not %02h",
+          limit,
+          waited,
+          st,
+          expected
+          ));
+    $display("    SEND XCH_TIMEOUT %0d: clear-to-send %0d after the take, status %02h", limit,
+             waited, st);
+
+    // a late clear-to-send stays kept, and a SEND of its tag takes it at once
+    if (expected != `DBF_ST_OK) begin
+      issue(0, `DBF_OP_SEND, LOGN_MIN, src, 2, tag, slot);
+      wait_done(0, slot, st);
+      check(st == `DBF_ST_OK, $sformatf(
+            "SEND on the clear-to-send kept at XCH_TIMEOUT %0d: status %02h", limit, st));
+    end
+    cycles = 0;
+    while (u_node.absorbed_beats < absorbed_before + beats && cycles < 100 * int'(beats)) begin
+      @(posedge clk);
+      cycles++;
+    end
+    check(u_node.absorbed_beats == absorbed_before + beats, $sformatf(
+          "SEND at XCH_TIMEOUT %0d: %0d of %0d beats reached the third cluster",
+          limit,
+          u_node.absorbed_beats - absorbed_before,
+          beats
+          ));
   endtask
 
   function automatic void section(string name);
@@ -774,6 +1041,68 @@ module tb_xch #(
       if ($urandom() % 4 == 0) swap(random_logn(), 1000 + 2 * n);
       else transfer($urandom() % 2, random_logn(), 1000 + 2 * n, $urandom() % 2 == 1, "random");
     end
+
+    section("a SEND to the cluster itself finishes beside its RECV and times out alone");
+    set_pressure(100, 100);
+    u_node.inject_pct = 0;
+    quiet(500);
+    timeout[0] = LONG_TIMEOUT;
+    for (int order = 0; order < 2; order++) begin
+      longint unsigned out_before;
+      longint unsigned beats;
+      logn  = LOGN_MIN + 1 + order;
+      beats = longint'(limb_rows(logn) * BEATS);
+      src   = random_buffer(0);
+      dst   = random_buffer(1);
+      fill_limb(0, src, logn);
+      out_before = self_data_out;
+      if (order == 0) begin
+        issue(0, `DBF_OP_RECV, logn, dst, 0, 1500 + order, slot);
+        issue(0, `DBF_OP_SEND, logn, src, 0, 1500 + order, slot2);
+      end else begin
+        issue(0, `DBF_OP_SEND, logn, src, 0, 1500 + order, slot2);
+        issue(0, `DBF_OP_RECV, logn, dst, 0, 1500 + order, slot);
+      end
+      wait_done(0, slot, st);
+      wait_done(0, slot2, st2);
+      check(st == `DBF_ST_OK && st2 == `DBF_ST_OK, $sformatf(
+            "SEND to itself, %s first: RECV %02h, SEND %02h", order == 0 ? "RECV" : "SEND", st, st2
+            ));
+      check_limb(0, src, 0, dst, logn, "SEND to itself");
+      check(self_data_out - out_before == beats, $sformatf(
+            "SEND to itself put %0d of %0d beats on the ring", self_data_out - out_before, beats));
+    end
+    timeout[0] = SHORT_TIMEOUT;
+    src = random_buffer(0);
+    dst = random_buffer(1);
+    logn = LOGN_MIN;
+    fill_limb(0, src, logn);
+    count_before  = self_data_out;
+    writes_before = writes_in(0, dst, logn);
+    issue(0, `DBF_OP_SEND, logn, src, 0, 1510, slot2);
+    wait_done(0, slot2, st2);
+    check(st2 == `DBF_ST_XCH_TIMEOUT, $sformatf("SEND to itself without a RECV: status %02h", st2));
+    check(self_data_out == count_before, "SEND to itself without a RECV put rows on the ring");
+    issue(0, `DBF_OP_RECV, logn, dst, 0, 1511, slot);
+    wait_done(0, slot, st);
+    check(st == `DBF_ST_XCH_TIMEOUT, $sformatf("RECV from itself without a SEND: status %02h", st));
+    check(writes_in(0, dst, logn) == writes_before, "RECV from itself without a SEND wrote");
+
+    section("time-out boundaries of the first row and of the clear-to-send");
+    recv_boundary(0, 0, 0, 0);
+    send_boundary(0, 0, 0);
+    $display("    latency from the offer: clear-to-send %0d, take %0d", recv_latency, send_latency);
+    foreach (boundary_limits[i]) begin
+      recv_boundary(boundary_limits[i], boundary_limits[i] - 3, 0, 1);
+      recv_boundary(boundary_limits[i], boundary_limits[i] - 2, 0, 1);
+      send_boundary(boundary_limits[i], boundary_limits[i] - 1, 1);
+      send_boundary(boundary_limits[i], boundary_limits[i], 1);
+    end
+    recv_boundary(20, -4, 0, 1, 1);
+    recv_boundary(40, 37, 10, 1);
+    recv_boundary(40, 38, 10, 1);
+    timeout[0] = LONG_TIMEOUT;
+    set_pressure(60, 70);
 
     section("the third cluster's packets all came back through both sides");
     u_node.inject_pct = 0;

@@ -35,6 +35,7 @@ module tb_xch_link #(
   int unsigned ready_pct = 100;
   int unsigned valid_pct = 100;
   int unsigned inject_pct = 0;
+  bit hold_ready = 0;
   longint unsigned injected_packets;
   longint unsigned returned_packets;
   longint unsigned absorbed_beats;
@@ -83,7 +84,7 @@ module tb_xch_link #(
           out_q.push_back(beat);
         end
       end
-      s_tready <= out_q.size() < 8 && ($urandom() % 100) < ready_pct;
+      s_tready <= out_q.size() < 8 && ($urandom() % 100) < ready_pct && !hold_ready;
 
       // beats of other sources' packets may come between those of a new packet
       if (NODE && out_q.size() < 4 && (burst_packets != 0 || ($urandom() % 100) < inject_pct)) begin
