@@ -880,7 +880,7 @@ Status codes
      - opcode not defined
    * - 0x03
      - ILLEGAL_FIELD
-     - reserved bit set, misaligned address, MOD beyond the table, IMM out of range, bad modulus record
+     - reserved bit set, misaligned address, MOD beyond the table, IMM out of range, a row count of zero, a ROWLOAD past the row register file, bad modulus record
    * - 0x04
      - BUFFER_RANGE
      - a buffer span ends outside the row space
