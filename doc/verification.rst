@@ -513,8 +513,11 @@ program and different data.
        of the sender after three rows, the RECV timing out, and a second reset
        of the sender after a clear-to-send has reached it, the kept
        clear-to-send serving the SEND issued after the reset; a doorbell held
-       through each reset and taken in its first cycle; packets from cluster 2
-       to cluster 3 passing both clusters unchanged and in order throughout
+       through each reset and taken in its first cycle; a SEND from cluster 0
+       to itself with its RECV behind it in the same ring, the received limb
+       checked against the model, and the same SEND alone ending with
+       XCH_TIMEOUT; packets from cluster 2 to cluster 3 passing both clusters
+       unchanged and in order throughout
    * - ``top_xch_transfer_late_reset``
      - reduced
      - the same cases with the receiver's reset moved after the sender's resets
@@ -904,9 +907,10 @@ Cover points
        cut by a compute-domain reset
      - ``top_xch_transfer``
    * - a first row and a clear-to-send at the last cycle that is taken and
-       the first that times out, for XCH_TIMEOUT from 0 to 65,539, and a SEND
-       to the cluster itself beside its RECV and alone
+       the first that times out, for XCH_TIMEOUT from 0 to 65,539
      - ``xch_reduced``, ``xch_full``
+   * - a SEND to the cluster itself beside its RECV, and alone
+     - ``xch_reduced``, ``xch_full``, ``top_xch_transfer``
    * - bank sleep entered, a request meeting a sleeping bank, a wake pulse
        ahead of use
      - sleep probe, ``top_bank_sleep``, ``dbf_spm_sva``

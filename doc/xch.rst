@@ -440,8 +440,7 @@ both local links and the ring output of each side.
    * - ``make lint-verilator-reduced``, ``lint-verilator-full``, ``lint-slang-reduced``
      - no warning
    * - ``make test-top_exchange``, ``test-top_xch_transfer``, ``test-top_xch_transfer_late_reset``
-     - not run after the report rule and the cut bit, because the reduced
-       top-level simulator had not finished building
+     - pass, with 61, 2,326 and 2,326 checks
    * - ``make synth-xch`` (full size, slow corner, before placement)
      - worst setup slack +1,268 ps at 2.5 ns, 123,784 cells, most of them
        the row registers and their beat multiplexers (not rerun with the

@@ -370,6 +370,20 @@
     if (!receiver_reset_first) xch_receiver_reset(logn, span, neighbor);
     xch_one_way(0, logn, 144);
 
+    // a SEND to the cluster itself finishes beside the RECV behind it in its ring, and times out alone
+    load_random(0, 0, 0, logn, 0);
+    host[0].wait_quiet();
+    host[0].replay();
+    dbf_tb_xch_copy(host[0].model, host[0].model, 0, 150, 0, host[0].rows_of(logn), LANES);
+    host[0].post(1, send_instr(logn, 0, 0, 150));
+    host[0].post(1, recv_instr(logn, 2 * span, 0, 150));
+    host[0].doorbell(1);
+    finish_phase(0, '{2 * span}, '{logn}, "SEND to the cluster itself beside its RECV");
+    host[0].write_reg(`DBF_R_XCH_TIMEOUT, 1500);
+    dbf_model_xch_fail(host[0].model, 0, 151, `DBF_ST_XCH_TIMEOUT);
+    expect_failure(0, 2, send_instr(logn, 0, 0, 151), `DBF_ST_XCH_TIMEOUT, "SEND to the cluster itself alone");
+    host[0].write_reg(`DBF_R_XCH_TIMEOUT, 32'h0010_0000);
+
     // every neighbor packet came through
     repeat (3000) @(posedge clk);
     differ = 0;
