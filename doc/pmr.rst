@@ -76,7 +76,7 @@ table of the microarchitecture. The block adds the ports below.
    * - ``xch_pending``
      - in
      - 1
-     - an exchange packet is waiting for this cluster
+     - a beat for this cluster is held in the forwarder's input slice
 
 The parameters ``LANES``, ``BANK_DEPTH``, ``NUM_MODULI`` and ``WINDOW_DEPTH``
 give the CONFIG fields, and ``UNITS_PRESENT`` gives UNITS and the set of gates
