@@ -116,3 +116,63 @@ module dbf_cluster_sva #(
   cover property (@(posedge clk) disable iff (rst) !compute_rst && compute_rst_q && register_access);
 
 endmodule
+
+// Every block takes its reset from a copy of its own, and each copy must carry
+// the reset in the cycles that the power manager's registers give it.
+module dbf_reset_tree_sva (
+    input logic                            clk,
+    input logic                            rst_in,
+    input logic                            rst_sync,
+    input logic                            rst_kept,
+    input logic                            rst_pmr,
+    input logic                            rst_shim0,
+    input logic                            rst_shim1,
+    input logic                            rst_fwd,
+    input logic                            compute_rst_shim0,
+    input logic                            compute_rst_shim1,
+    input logic                            compute_rst_local,
+    input logic                            compute_rst_gates,
+    input logic [ `DBF_COMPUTE_RESETS-1:0] compute_rst,
+    input logic [`DBF_RETAINED_RESETS-1:0] retained_rst,
+    input logic                            soft_rst,
+    input logic                            wake_rst,
+    input logic                            wake_clear
+);
+
+  wire [5:0] cluster_copies = {rst_sync, rst_kept, rst_pmr, rst_shim0, rst_shim1, rst_fwd};
+  wire [`DBF_COMPUTE_RESETS+3:0] compute_copies = {
+    compute_rst, compute_rst_shim0, compute_rst_shim1, compute_rst_local, compute_rst_gates
+  };
+  wire compute_expected = rst_sync || soft_rst || wake_rst;
+  wire retained_expected = rst_sync || soft_rst || wake_clear;
+
+  a_reset_input : assert property (@(posedge clk) rst_in |-> &cluster_copies);
+  a_cluster_copies : assert property (@(posedge clk) cluster_copies == {6{rst_sync}});
+  a_compute_copies :
+  assert property (@(posedge clk) compute_copies == {(`DBF_COMPUTE_RESETS + 4) {compute_expected}});
+  a_retained_copies :
+  assert property (@(posedge clk) retained_rst == {`DBF_RETAINED_RESETS{retained_expected}});
+
+endmodule
+
+`ifndef DBF_GATE_NETLIST
+bind dbf_cluster_aon dbf_reset_tree_sva u_reset_tree_sva (
+    .clk              (clk),
+    .rst_in           (rst),
+    .rst_sync         (rst_sync),
+    .rst_kept         (rst_kept),
+    .rst_pmr          (rst_pmr),
+    .rst_shim0        (rst_shim0),
+    .rst_shim1        (rst_shim1),
+    .rst_fwd          (rst_fwd),
+    .compute_rst_shim0(compute_rst_shim0),
+    .compute_rst_shim1(compute_rst_shim1),
+    .compute_rst_local(compute_rst_local),
+    .compute_rst_gates(compute_rst_gates),
+    .compute_rst      (compute_rst),
+    .retained_rst     (retained_rst),
+    .soft_rst         (u_pmr.u_power.soft_rst_reg),
+    .wake_rst         (u_pmr.u_power.wake_rst_reg),
+    .wake_clear       (u_pmr.u_power.wake_clear_reg)
+);
+`endif

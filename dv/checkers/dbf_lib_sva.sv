@@ -185,17 +185,27 @@ module dbf_ram_1r1w_sva #(
 
 endmodule
 
-module dbf_reset_sync_sva (
-    input logic clk,
-    input logic rst_in,
-    input logic rst_out
+module dbf_reset_sync_sva #(
+    parameter int COPIES = 1
+) (
+    input logic              clk,
+    input logic              rst_in,
+    input logic [COPIES-1:0] hold_next,
+    input logic [COPIES-1:0] rst_out
 );
 
   bit started = 1'b0;
   always @(posedge clk) started <= 1'b1;
 
-  assert property (@(posedge clk) rst_in |-> rst_out);
-  assert property (@(posedge clk) started && $past(rst_in) |-> rst_out);
+  assert property (@(posedge clk) rst_in |-> &rst_out);
+  assert property (@(posedge clk) started && $past(rst_in) |-> &rst_out);
+
+  // a held copy stays asserted, and copies not held in the last cycle agree
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
+    assert property (@(posedge clk) started && $past(hold_next[copy]) |-> rst_out[copy]);
+    assert property (@(posedge clk) started && !rst_in && !$past(hold_next[copy] || hold_next[0])
+        |-> rst_out[copy] == rst_out[0]);
+  end
 
 endmodule
 
@@ -340,9 +350,12 @@ bind dbf_ram_1r1w dbf_ram_1r1w_sva #(
     .wr_addr(wr_addr)
 );
 
-bind dbf_reset_sync dbf_reset_sync_sva u_reset_sync_sva (
+bind dbf_reset_sync dbf_reset_sync_sva #(
+    .COPIES(COPIES)
+) u_reset_sync_sva (
     .clk(clk),
     .rst_in(rst_in),
+    .hold_next(hold_next),
     .rst_out(rst_out)
 );
 

@@ -27,7 +27,9 @@ module dbf_pmr_sva (
     input logic        pwr_down_ack,
     input logic        cluster_clock_enable,
     input logic        compute_rst,
-    input logic        retained_rst,
+    input logic        soft_rst,
+    input logic        wake_rst,
+    input logic        wake_clear,
     input logic        cp_idle,
     input logic [ 1:0] axi_idle,
     input logic        soft_reset_start,
@@ -179,6 +181,14 @@ module dbf_pmr_sva (
   assert property (@(posedge clk) disable iff (rst)
       pwr_down_ack && !reset_last |-> !cluster_clock_enable);
 
+  // The domain resets are the cluster reset or a soft or power-up reset
+  // register. The clock-gate block takes its compute reset from a copy in the
+  // reset synchronizer, which must follow them in the same cycles.
+  wire retained_rst = rst || soft_rst || wake_clear;
+
+  a_compute_reset_copy :
+  assert property (@(posedge clk) compute_rst == (rst || soft_rst || wake_rst));
+
   // a powered, clocked compute reset before isolation ends, and a retained
   // reset too after a cluster reset that the domain did not see
   logic domain_reset_due;
@@ -257,7 +267,9 @@ bind dbf_pmr dbf_pmr_sva u_pmr_sva (
     .pwr_down_ack        (pwr_down_ack),
     .cluster_clock_enable(cluster_clock_enable),
     .compute_rst         (compute_rst),
-    .retained_rst        (retained_rst),
+    .soft_rst            (u_power.soft_rst_reg),
+    .wake_rst            (u_power.wake_rst_reg),
+    .wake_clear          (u_power.wake_clear_reg),
     .cp_idle             (cp_idle),
     .axi_idle            (axi_idle),
     .soft_reset_start    (soft_reset_start),

@@ -19,8 +19,8 @@ module dbf_pmr_power_formal (
   logic       pwr_iso_req;
   logic       pwr_ret_req;
   logic       pwr_down_req;
-  logic       compute_rst;
-  logic       retained_rst;
+  logic       compute_hold_next;
+  logic       retained_hold_next;
   logic       cluster_clock_enable;
   logic       cfg_fetch_enable;
   logic       soft_reset_start;
@@ -47,8 +47,8 @@ module dbf_pmr_power_formal (
       .pwr_ret_req         (pwr_ret_req),
       .pwr_down_req        (pwr_down_req),
       .pwr_down_ack        (pwr_down_ack),
-      .compute_rst         (compute_rst),
-      .retained_rst        (retained_rst),
+      .compute_hold_next   (compute_hold_next),
+      .retained_hold_next  (retained_hold_next),
       .cluster_clock_enable(cluster_clock_enable),
       .cfg_fetch_enable    (cfg_fetch_enable),
       .soft_reset_start    (soft_reset_start),
@@ -69,6 +69,20 @@ module dbf_pmr_power_formal (
   end
 
   always_comb if (!started) assume (rst);
+
+  // The domain resets as a copy in the reset synchronizer carries them. A copy
+  // is set with the cluster reset and loads the hold term at every edge, so
+  // it reads as the cluster reset or the registered hold term.
+  logic compute_hold_reg;
+  logic retained_hold_reg;
+
+  always_ff @(posedge clk) begin
+    compute_hold_reg  <= compute_hold_next;
+    retained_hold_reg <= retained_hold_next;
+  end
+
+  wire compute_rst = rst || compute_hold_reg;
+  wire retained_rst = rst || retained_hold_reg;
 
   // the domain must see a powered, clocked reset before isolation ends, and
   // one of retained state too after a cluster reset that could not reach it
@@ -158,6 +172,10 @@ module dbf_pmr_power_formal (
       assert (!pwr_down_ack || (pwr_iso_req && pwr_ret_req));
       assert (!qacceptn || !retained_reset_due);
       if (!pwr_iso_req && past_iso) assert (!domain_reset_due);
+
+      // the copies follow the domain reset registers in the same cycle
+      assert (compute_hold_reg == (dut.soft_rst_reg || dut.wake_rst_reg));
+      assert (retained_hold_reg == (dut.soft_rst_reg || dut.wake_clear_reg));
 
       // state invariants that carry the induction
       if (dut.state_reg <= 3'd1 || dut.state_reg == 3'd5) assert (!domain_reset_due);

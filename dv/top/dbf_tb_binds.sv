@@ -141,7 +141,7 @@ bind dbf_cluster dbf_cluster_sva #(
     .clk(clk),
     .clk_compute(clk_compute),
     .rst(u_aon.rst_sync),
-    .compute_rst(compute_rst),
+    .compute_rst(compute_rst[0]),
     .window_count(window_count),
     .cpl_room(u_core.u_cp.cpl_room),
     .cpl_valid(u_core.cpl_req_valid),

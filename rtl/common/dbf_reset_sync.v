@@ -1,22 +1,45 @@
-module dbf_reset_sync (
-    input  wire clk,
-    input  wire rst_in,
-    output wire rst_out
+module dbf_reset_sync #(
+    parameter COPIES = 1
+) (
+    input  wire              clk,
+    input  wire              rst_in,
+    input  wire [COPIES-1:0] hold_next,
+    output wire [COPIES-1:0] rst_out
 );
 
-  reg [1:0] stage_reg;
+  reg first_reg;
 
   // these are the only flops with an asynchronous set, because assertion
   // must not wait for a clock edge
-  // release is retimed through both stages
   always @(posedge clk or posedge rst_in) begin
     if (rst_in) begin
-      stage_reg <= 2'b11;
+      first_reg <= 1'b1;
     end else begin
-      stage_reg <= {stage_reg[0], 1'b0};
+      first_reg <= 1'b0;
     end
   end
 
-  assign rst_out = stage_reg[1];
+  // The second stage is repeated once for every block that takes the reset,
+  // so that each block is driven from a flop of its own and no gate after the
+  // synchronizer carries the whole fan-out. A copy also loads its hold input,
+  // the next state of a reset raised in the clock domain, so that reset
+  // reaches its blocks in the same cycles as the cluster reset.
+  genvar copy;
+  generate
+    for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
+      (* keep *) reg last_reg;
+
+      (* keep *)
+      always @(posedge clk or posedge rst_in) begin
+        if (rst_in) begin
+          last_reg <= 1'b1;
+        end else begin
+          last_reg <= first_reg || hold_next[copy];
+        end
+      end
+
+      assign rst_out[copy] = last_reg;
+    end
+  endgenerate
 
 endmodule

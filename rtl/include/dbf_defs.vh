@@ -69,6 +69,10 @@
 `define DBF_UNIT_P2U 4'd7
 `define DBF_UNIT_XCH 4'd8
 
+// reset copies that the always-on slice drives into the compute domain
+`define DBF_COMPUTE_RESETS 12
+`define DBF_RETAINED_RESETS 3
+
 // instruction fields
 `define DBF_INSTR_W 256
 `define DBF_INSTR_BYTES 32

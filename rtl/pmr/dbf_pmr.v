@@ -82,8 +82,9 @@ module dbf_pmr #(
     output wire                      sleep_enable,
 
     // compute domain
-    output wire       compute_rst,
-    output wire       retained_rst,
+    output wire       compute_hold_next,
+    output wire       retained_hold_next,
+    input  wire       compute_rst,
     input  wire [1:0] shim_clear,
     input  wire [1:0] axi_idle,
     input  wire       xch_pending
@@ -515,8 +516,8 @@ module dbf_pmr #(
       .pwr_ret_req         (pwr_ret_req),
       .pwr_down_req        (pwr_down_req),
       .pwr_down_ack        (pwr_down_ack),
-      .compute_rst         (compute_rst),
-      .retained_rst        (retained_rst),
+      .compute_hold_next   (compute_hold_next),
+      .retained_hold_next  (retained_hold_next),
       .cluster_clock_enable(cluster_clock_enable),
       .cfg_fetch_enable    (cfg_fetch_enable),
       .soft_reset_start    (soft_reset_start),

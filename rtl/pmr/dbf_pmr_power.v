@@ -18,8 +18,8 @@ module dbf_pmr_power (
     output wire pwr_down_req,
     input  wire pwr_down_ack,
 
-    output wire       compute_rst,
-    output wire       retained_rst,
+    output wire       compute_hold_next,
+    output wire       retained_hold_next,
     output wire       cluster_clock_enable,
     output wire       cfg_fetch_enable,
     output wire       soft_reset_start,
@@ -332,10 +332,12 @@ module dbf_pmr_power (
     end
   end
 
-  // The cluster reset reaches the compute domain without a register stage,
-  // so both domains leave reset in the same cycle.
-  assign compute_rst = rst || soft_rst_reg || wake_rst_reg;
-  assign retained_rst = rst || soft_rst_reg || wake_clear_reg;
+  // The domain resets are the cluster reset or these registers, and they are
+  // driven from copies in the reset synchronizer. Each copy loads the next
+  // state below, so it follows both registers without a cycle of delay and
+  // both domains leave the cluster reset in the same cycle.
+  assign compute_hold_next = !rst && (soft_rst_next || wake_rst_next);
+  assign retained_hold_next = !rst && (soft_rst_next || wake_clear_next);
 
   assign qacceptn = qacceptn_reg;
   assign qdeny = qdeny_reg;

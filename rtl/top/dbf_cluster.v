@@ -153,8 +153,8 @@ module dbf_cluster #(
 
   // nets between the always-on slice and the compute domain
   wire                                        clk_compute;
-  wire                                        compute_rst;
-  wire                                        retained_rst;
+  wire [             `DBF_COMPUTE_RESETS-1:0] compute_rst;
+  wire [            `DBF_RETAINED_RESETS-1:0] retained_rst;
   wire                                        cfg_fetch_enable;
   wire [      `DBF_NUM_RINGS*`DBF_ADDR_W-1:0] cfg_ring_base;
   wire [                `DBF_NUM_RINGS*5-1:0] cfg_ring_size;

@@ -135,8 +135,8 @@ module dbf_cluster_aon #(
 
     // compute domain clock, resets and configuration
     output wire                                        clk_compute,
-    output wire                                        compute_rst,
-    output wire                                        retained_rst,
+    output wire [             `DBF_COMPUTE_RESETS-1:0] compute_rst,
+    output wire [            `DBF_RETAINED_RESETS-1:0] retained_rst,
     output wire                                        cfg_fetch_enable,
     output wire [      `DBF_NUM_RINGS*`DBF_ADDR_W-1:0] cfg_ring_base,
     output wire [                `DBF_NUM_RINGS*5-1:0] cfg_ring_size,
@@ -249,14 +249,53 @@ module dbf_cluster_aon #(
   localparam RINGS = `DBF_NUM_RINGS;
   localparam INDEX_W = `DBF_RING_INDEX_W;
 
-  // resets
-  wire rst_sync;
+  // reset copies, one for each block that takes a reset
+  localparam COPY_PORTS = 0;
+  localparam COPY_KEPT = 1;
+  localparam COPY_PMR = 2;
+  localparam COPY_SHIM0 = 3;
+  localparam COPY_SHIM1 = 4;
+  localparam COPY_FWD = 5;
+  localparam CLUSTER_COPIES = 6;
+  localparam COPY_COMPUTE_SHIM0 = 6;
+  localparam COPY_COMPUTE_SHIM1 = 7;
+  localparam COPY_COMPUTE_LOCAL = 8;
+  localparam COPY_COMPUTE_GATES = 9;
+  localparam COPY_COMPUTE_CORE = 10;
+  localparam COMPUTE_COPIES = 4 + `DBF_COMPUTE_RESETS;
+  localparam COPY_RETAINED_CORE = CLUSTER_COPIES + COMPUTE_COPIES;
+  localparam RESET_COPIES = COPY_RETAINED_CORE + `DBF_RETAINED_RESETS;
 
-  dbf_reset_sync u_reset_sync (
-      .clk    (clk),
-      .rst_in (rst),
-      .rst_out(rst_sync)
+  wire                    compute_hold_next;
+  wire                    retained_hold_next;
+  wire [RESET_COPIES-1:0] reset_copy;
+
+  dbf_reset_sync #(
+      .COPIES(RESET_COPIES)
+  ) u_reset_sync (
+      .clk(clk),
+      .rst_in(rst),
+      .hold_next({
+        {`DBF_RETAINED_RESETS{retained_hold_next}},
+        {COMPUTE_COPIES{compute_hold_next}},
+        {CLUSTER_COPIES{1'b0}}
+      }),
+      .rst_out(reset_copy)
   );
+
+  wire rst_sync = reset_copy[COPY_PORTS];
+  wire rst_kept = reset_copy[COPY_KEPT];
+  wire rst_pmr = reset_copy[COPY_PMR];
+  wire rst_shim0 = reset_copy[COPY_SHIM0];
+  wire rst_shim1 = reset_copy[COPY_SHIM1];
+  wire rst_fwd = reset_copy[COPY_FWD];
+  wire compute_rst_shim0 = reset_copy[COPY_COMPUTE_SHIM0];
+  wire compute_rst_shim1 = reset_copy[COPY_COMPUTE_SHIM1];
+  wire compute_rst_local = reset_copy[COPY_COMPUTE_LOCAL];
+  wire compute_rst_gates = reset_copy[COPY_COMPUTE_GATES];
+
+  assign compute_rst  = reset_copy[COPY_COMPUTE_CORE+:`DBF_COMPUTE_RESETS];
+  assign retained_rst = reset_copy[COPY_RETAINED_CORE+:`DBF_RETAINED_RESETS];
 
   // port handshakes held off while the cluster reset is asserted, because the
   // synchronizer asserts at once but the flops behind it clear one edge later
@@ -524,7 +563,7 @@ module dbf_cluster_aon #(
   wire [KEPT_W-1:0] kept_view = pwr_iso_req ? kept_reg : kept_live;
 
   always @(posedge clk) begin
-    if (rst_sync) begin
+    if (rst_kept) begin
       kept_reg <= {KEPT_W{1'b0}};
     end else if (!pwr_iso_req) begin
       kept_reg <= kept_live;
@@ -554,7 +593,7 @@ module dbf_cluster_aon #(
       .UNITS_PRESENT(UNITS_PRESENT)
   ) u_pmr (
       .clk                 (clk),
-      .rst                 (rst_sync),
+      .rst                 (rst_pmr),
       .cluster_id          (cluster_id),
       .s_axil_awvalid      (s_axil_awvalid),
       .s_axil_awready      (pmr_s_axil_awready),
@@ -615,8 +654,9 @@ module dbf_cluster_aon #(
       .unit_clock_enable   (unit_clock_enable),
       .cluster_clock_enable(cluster_clock_enable),
       .sleep_enable        (sleep_enable),
-      .compute_rst         (compute_rst),
-      .retained_rst        (retained_rst),
+      .compute_hold_next   (compute_hold_next),
+      .retained_hold_next  (retained_hold_next),
+      .compute_rst         (compute_rst_gates),
       .shim_clear          (shim_clear),
       .axi_idle            (shim_idle),
       .xch_pending         (xch_pending),
@@ -634,8 +674,8 @@ module dbf_cluster_aon #(
   // memory port shims
   dbf_mem_shim u_shim0 (
       .clk          (clk),
-      .rst          (rst_sync),
-      .compute_rst  (compute_rst),
+      .rst          (rst_shim0),
+      .compute_rst  (compute_rst_shim0),
       .s_axi_awvalid(mem0_awvalid),
       .s_axi_awready(s0_axi_awready),
       .s_axi_awid   (mem0_awid),
@@ -692,8 +732,8 @@ module dbf_cluster_aon #(
 
   dbf_mem_shim u_shim1 (
       .clk          (clk),
-      .rst          (rst_sync),
-      .compute_rst  (compute_rst),
+      .rst          (rst_shim1),
+      .compute_rst  (compute_rst_shim1),
       .s_axi_awvalid(mem1_awvalid),
       .s_axi_awready(s1_axi_awready),
       .s_axi_awid   (mem1_awid),
@@ -775,13 +815,13 @@ module dbf_cluster_aon #(
 
   // The unit takes and offers beats only while its clock runs and its
   // domain is out of reset. Otherwise the forwarder discards its data.
-  wire xch_local_open = cluster_clock_enable && unit_clock_ready[`DBF_UNIT_XCH] && !compute_rst;
+  wire xch_local_open = cluster_clock_enable && unit_clock_ready[`DBF_UNIT_XCH] && !compute_rst_local;
 
   dbf_xch_fwd #(
       .LOCAL_PRESENT(1)
   ) u_xch_fwd (
       .clk             (clk),
-      .rst             (rst_sync),
+      .rst             (rst_fwd),
       .cluster_id      (cluster_id),
       .s_xch_tvalid    (s_xch_tvalid),
       .s_xch_tready    (fwd_s_xch_tready),

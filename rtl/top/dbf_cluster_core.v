@@ -10,9 +10,9 @@ module dbf_cluster_core #(
     parameter WINDOW_DEPTH = `DBF_WINDOW_DEPTH_FULL,
     parameter [`DBF_NUM_UNITS-1:0] UNITS_PRESENT = {`DBF_NUM_UNITS{1'b1}}
 ) (
-    input wire clk_compute,
-    input wire compute_rst,
-    input wire retained_rst,
+    input wire                            clk_compute,
+    input wire [ `DBF_COMPUTE_RESETS-1:0] compute_rst,
+    input wire [`DBF_RETAINED_RESETS-1:0] retained_rst,
 
     // register file
     input  wire                                        cfg_fetch_enable,
@@ -137,6 +137,23 @@ module dbf_cluster_core #(
   localparam MOD_W = `DBF_MOD_INDEX_W;
   localparam integer FIRST_GATED_UNIT = {{(32 - `DBF_UNIT_W) {1'b0}}, `DBF_UNIT_NTT};
 
+  // reset copies by block
+  localparam RESET_CP = 0;
+  localparam RESET_SPM = 1;
+  localparam RESET_TCU = 2;
+  localparam RESET_MEM = 3;
+  localparam RESET_SWITCH = 4;
+  localparam RESET_NTT = 5;
+  localparam RESET_EWU = 6;
+  localparam RESET_MSA = 7;
+  localparam RESET_KXU = 8;
+  localparam RESET_AUT = 9;
+  localparam RESET_P2U = 10;
+  localparam RESET_XCH = 11;
+  localparam RETAINED_CP = 0;
+  localparam RETAINED_TCU = 1;
+  localparam RETAINED_NTT = 2;
+
   // unit clock gates
   wire [NUM_UNITS-1:FIRST_GATED_UNIT] unit_clk;
 
@@ -227,8 +244,8 @@ module dbf_cluster_core #(
       .UNITS_PRESENT(UNITS_PRESENT)
   ) u_cp (
       .clk                 (clk_compute),
-      .rst                 (compute_rst),
-      .retained_rst        (retained_rst),
+      .rst                 (compute_rst[RESET_CP]),
+      .retained_rst        (retained_rst[RETAINED_CP]),
       .cfg_fetch_enable    (cfg_fetch_enable),
       .cfg_ring_base       (cfg_ring_base),
       .cfg_ring_size       (cfg_ring_size),
@@ -332,7 +349,7 @@ module dbf_cluster_core #(
       .BANK_DEPTH(BANK_DEPTH)
   ) u_spm (
       .clk           (clk_compute),
-      .rst           (compute_rst),
+      .rst           (compute_rst[RESET_SPM]),
       .sleep_enable  (sleep_enable),
       .s_rd_req_valid(rd_req_valid),
       .s_rd_req_ready(rd_req_ready),
@@ -392,8 +409,8 @@ module dbf_cluster_core #(
       .NUM_LOOKUPS(LOOKUPS)
   ) u_tcu (
       .clk                (clk_compute),
-      .rst                (compute_rst),
-      .retained_rst       (retained_rst),
+      .rst                (compute_rst[RESET_TCU]),
+      .retained_rst       (retained_rst[RETAINED_TCU]),
       .s_mod_valid        (mod_valid),
       .s_mod_ready        (mod_ready),
       .s_mod_index        (mod_index),
@@ -428,7 +445,7 @@ module dbf_cluster_core #(
       .BANK_DEPTH(BANK_DEPTH)
   ) u_mem (
       .clk              (clk_compute),
-      .rst              (compute_rst),
+      .rst              (compute_rst[RESET_MEM]),
       .s_issue_valid    (issue_valid[`DBF_UNIT_MEM]),
       .s_issue_ready    (issue_ready[`DBF_UNIT_MEM]),
       .s_issue_instr    (issue_instr[`DBF_UNIT_MEM*`DBF_INSTR_W+:`DBF_INSTR_W]),
@@ -549,7 +566,7 @@ module dbf_cluster_core #(
       .LANES(LANES)
   ) u_switch (
       .clk                 (clk_compute),
-      .rst                 (compute_rst),
+      .rst                 (compute_rst[RESET_SWITCH]),
       .chain_route_valid   (chain_route_valid),
       .chain_route_producer(chain_route_producer),
       .chain_route_consumer(chain_route_consumer),
@@ -573,8 +590,8 @@ module dbf_cluster_core #(
       .NUM_MODULI(NUM_MODULI)
   ) u_ntt (
       .clk                (clk_ntt),
-      .rst                (compute_rst),
-      .retained_rst       (retained_rst),
+      .rst                (compute_rst[RESET_NTT]),
+      .retained_rst       (retained_rst[RETAINED_NTT]),
       .s_issue_valid      (issue_valid[`DBF_UNIT_NTT]),
       .s_issue_ready      (issue_ready[`DBF_UNIT_NTT]),
       .s_issue_instr      (issue_instr[`DBF_UNIT_NTT*`DBF_INSTR_W+:`DBF_INSTR_W]),
@@ -627,7 +644,7 @@ module dbf_cluster_core #(
       .BANK_DEPTH(BANK_DEPTH)
   ) u_ewu (
       .clk              (clk_ewu),
-      .rst              (compute_rst),
+      .rst              (compute_rst[RESET_EWU]),
       .s_issue_valid    (issue_valid[`DBF_UNIT_EWU]),
       .s_issue_ready    (issue_ready[`DBF_UNIT_EWU]),
       .s_issue_instr    (issue_instr[`DBF_UNIT_EWU*`DBF_INSTR_W+:`DBF_INSTR_W]),
@@ -678,7 +695,7 @@ module dbf_cluster_core #(
       .ROWREG_DEPTH(ROWREG_DEPTH)
   ) u_msa (
       .clk              (clk_msa),
-      .rst              (compute_rst),
+      .rst              (compute_rst[RESET_MSA]),
       .s_issue_valid    (issue_valid[`DBF_UNIT_MSA]),
       .s_issue_ready    (issue_ready[`DBF_UNIT_MSA]),
       .s_issue_instr    (issue_instr[`DBF_UNIT_MSA*`DBF_INSTR_W+:`DBF_INSTR_W]),
@@ -719,7 +736,7 @@ module dbf_cluster_core #(
       .BANK_DEPTH(BANK_DEPTH)
   ) u_kxu (
       .clk              (clk_kxu),
-      .rst              (compute_rst),
+      .rst              (compute_rst[RESET_KXU]),
       .s_issue_valid    (issue_valid[`DBF_UNIT_KXU]),
       .s_issue_ready    (issue_ready[`DBF_UNIT_KXU]),
       .s_issue_instr    (issue_instr[`DBF_UNIT_KXU*`DBF_INSTR_W+:`DBF_INSTR_W]),
@@ -764,7 +781,7 @@ module dbf_cluster_core #(
       .BANK_DEPTH(BANK_DEPTH)
   ) u_aut (
       .clk              (clk_aut),
-      .rst              (compute_rst),
+      .rst              (compute_rst[RESET_AUT]),
       .s_issue_valid    (issue_valid[`DBF_UNIT_AUT]),
       .s_issue_ready    (issue_ready[`DBF_UNIT_AUT]),
       .s_issue_instr    (issue_instr[`DBF_UNIT_AUT*`DBF_INSTR_W+:`DBF_INSTR_W]),
@@ -805,7 +822,7 @@ module dbf_cluster_core #(
       .BANK_DEPTH(BANK_DEPTH)
   ) u_p2u (
       .clk              (clk_p2u),
-      .rst              (compute_rst),
+      .rst              (compute_rst[RESET_P2U]),
       .s_issue_valid    (issue_valid[`DBF_UNIT_P2U]),
       .s_issue_ready    (issue_ready[`DBF_UNIT_P2U]),
       .s_issue_instr    (issue_instr[`DBF_UNIT_P2U*`DBF_INSTR_W+:`DBF_INSTR_W]),
@@ -855,7 +872,7 @@ module dbf_cluster_core #(
       .BANK_DEPTH(BANK_DEPTH)
   ) u_xch (
       .clk             (clk_xch),
-      .rst             (compute_rst),
+      .rst             (compute_rst[RESET_XCH]),
       .s_issue_valid   (issue_valid[`DBF_UNIT_XCH]),
       .s_issue_ready   (issue_ready[`DBF_UNIT_XCH]),
       .s_issue_instr   (issue_instr[`DBF_UNIT_XCH*`DBF_INSTR_W+:`DBF_INSTR_W]),

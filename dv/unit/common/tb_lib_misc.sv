@@ -63,6 +63,7 @@ module tb_lib_misc;
   dbf_reset_sync u_sync (
       .clk(clk),
       .rst_in(rst_in),
+      .hold_next(1'b0),
       .rst_out(rst_out)
   );
 

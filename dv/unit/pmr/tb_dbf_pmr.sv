@@ -101,6 +101,8 @@ module tb_dbf_pmr;
   logic sleep_enable;
   logic compute_rst;
   logic retained_rst;
+  logic compute_hold_next;
+  logic retained_hold_next;
   logic [1:0] shim_clear;
   logic [1:0] axi_idle;
   logic xch_pending;
@@ -175,12 +177,26 @@ module tb_dbf_pmr;
       .unit_clock_enable   (unit_clock_enable),
       .cluster_clock_enable(cluster_clock_enable),
       .sleep_enable        (sleep_enable),
+      .compute_hold_next   (compute_hold_next),
+      .retained_hold_next  (retained_hold_next),
       .compute_rst         (compute_rst),
-      .retained_rst        (retained_rst),
       .shim_clear          (shim_clear),
       .axi_idle            (axi_idle),
       .xch_pending         (xch_pending)
   );
+
+  // The reset copies of the always-on slice. The testbench drives rst as the
+  // synchronizer output, so a copy is rst or its hold term of the last edge.
+  logic compute_hold_reg;
+  logic retained_hold_reg;
+
+  always @(posedge clk) begin
+    compute_hold_reg  <= compute_hold_next;
+    retained_hold_reg <= retained_hold_next;
+  end
+
+  assign compute_rst  = rst || compute_hold_reg;
+  assign retained_rst = rst || retained_hold_reg;
 
   int checks = 0;
 
