@@ -340,7 +340,14 @@ mapped to the integrated clock-gating cell of the standard-cell library.
 
 ``dbf_reset_sync`` asserts ``rst_out`` as soon as ``rst_in`` rises, without a
 clock, and releases it on the second rising edge of ``clk`` after ``rst_in``
-falls. Its two flops are the only ones in the design with an asynchronous set.
+falls. Its second stage is repeated ``COPIES`` times (1 by default), one flop
+for each bit of ``rst_out``, so that every block that takes the reset is
+driven from a flop of its own. Copy ``k`` also loads ``hold_next[k]`` at each
+edge, which keeps it asserted in the cycle after an edge at which
+``hold_next[k]`` was high. The hold input carries the next state of a reset
+raised in the clock domain itself, such as a soft reset, so that the copy
+carries that reset without a cycle of delay. The first stage and the copies
+are the only flops in the design with an asynchronous set.
 
 ``dbf_iso_clamp`` drives ``q`` with its parameter ``CLAMP_VALUE`` while ``iso``
 is high and with ``d`` otherwise. It has no state. It stands for the
@@ -429,7 +436,11 @@ the FIFO, skid buffer, RAM and reset synchronizer in any testbench that
 compiles them. They check that ``m_valid`` holds and ``m_data`` is stable
 until taken, the FIFO count against its pushes and pops, that a full FIFO
 refuses and an empty one offers nothing, the skid entry rules and that no RAM
-is accessed while asleep.
+is accessed while asleep. For the reset synchronizer they check that every
+copy is set while ``rst_in`` is high and in the cycle after, that a copy held
+at the last edge is set, and that copies not held agree. ``test-lib_misc``
+runs one copy with its hold input low, so copies and hold inputs run only in
+the always-on slice of the top-level tests.
 
 ``dbf_wide_skid`` has no library test of its own. It is exercised as the
 chain output of ``test-ewu_reduced`` and ``test-p2u_reduced``, under random

@@ -117,8 +117,8 @@ Common library
      - ``clk_in``, ``enable``, ``test_enable``, ``clk_out``
      - clock-gate wrapper, latch-based in the simulation model
    * - ``dbf_reset_sync``
-     - ``clk``, ``rst_in``, ``rst_out``
-     - reset synchronizer wrapper, two stages, asserts at once and releases synchronously
+     - ``clk``, ``rst_in``, ``hold_next[COPIES-1:0]``, ``rst_out[COPIES-1:0]``
+     - reset synchronizer wrapper, two stages, asserts at once and releases synchronously, with the second stage repeated ``COPIES`` times and each copy also held by its ``hold_next`` bit
    * - ``dbf_iso_clamp``
      - ``iso``, ``d[WIDTH-1:0]``, ``q[WIDTH-1:0]``
      - isolation clamp wrapper, ``q = iso ? CLAMP_VALUE : d``
@@ -472,8 +472,11 @@ Register-file ports
      - 9
      - unit ``u``'s clock gate is open, so issue may proceed
 
-The compute domain takes two resets from ``dbf_pmr``. ``compute_rst`` clears
-all state that is not retained. ``retained_rst`` clears the retained state
+The compute domain takes two resets that ``dbf_pmr`` controls. ``compute_rst``
+clears all state that is not retained. ``retained_rst`` clears the retained state
 (modulus table, poison bits, ring positions) and is raised with
 ``compute_rst`` by SOFT_RESET and the cluster reset, but not at power-up after
-quiescence.
+quiescence. Each unit, each port shim, the forwarder's local side and the
+clock-gate block takes them from a copy of its own in the reset
+synchronizer of the always-on slice, which loads the next state of the power
+manager's reset registers, so every copy changes at the same edge.

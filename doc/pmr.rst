@@ -57,14 +57,18 @@ table of the microarchitecture. The block adds the ports below.
      - out
      - 1
      - CTRL.SLEEP_ENABLE, for the scratchpad
+   * - ``compute_hold_next``
+     - out
+     - 1
+     - next state of the soft and power-up resets of the compute domain
+   * - ``retained_hold_next``
+     - out
+     - 1
+     - next state of the soft reset and the power-up clear of retained state
    * - ``compute_rst``
-     - out
+     - in
      - 1
-     - compute-domain reset
-   * - ``retained_rst``
-     - out
-     - 1
-     - retained-state reset
+     - compute-domain reset, for the clock-gate block
    * - ``shim_clear``
      - in
      - 2
@@ -157,9 +161,20 @@ compares 0 with RING_TAIL, and while a CPL_SIZE request waits, CPL_TAIL reads
 Resets
 ------
 
-``rst`` resets every register of the block and is passed straight through to
-``compute_rst`` and ``retained_rst``, so the whole cluster leaves reset in the
-same cycle. The cluster gate is open from the second cycle of ``rst``. While
+The compute-domain reset ``compute_rst`` is high while ``rst``, the soft
+reset register or the power-up reset register is set, and the retained-state
+reset ``retained_rst`` while ``rst``, the soft reset register or the power-up
+clear register is set. Neither is formed in the block. The reset synchronizer
+of the always-on slice drives each block that takes one of them from a flop
+of its own. A copy is set with the cluster reset and loads the
+synchronizer's first stage or its hold term at every edge. The block gives the hold terms as the next state of its
+registers, cleared while ``rst`` is high, so every copy carries its reset in
+exactly the cycles named above and no copy adds a cycle. The clock-gate block
+takes ``compute_rst`` from one of these copies.
+
+``rst`` resets every register of the block, and the copies of both domain
+resets are set and released with it, so the whole cluster leaves reset in
+the same cycle. The cluster gate is open from the second cycle of ``rst``. While
 ``rst`` is high ``awready``, ``wready`` and ``arready`` are low and no
 response is valid. An access offered in the first cycle after ``rst`` falls
 is taken in that cycle.

@@ -214,23 +214,29 @@ false path, multicycle path or disabled arc.
 
 Every reset inside the cluster is synchronous, so each reset net is an
 ordinary data input of the registers it clears and is timed as such, through
-the buffer trees of every module it crosses. This covers the output of the
-reset synchronizer, which clears the always-on slice and gates the handshakes
-at the cluster ports, and the compute-domain and retained resets of the power
-manager, which clear the compute domain and also act as data in the
-always-on slice: in the clock-gate ready logic, in the exchange forwarder's
-local side and in the port shims, where they reach ``rready`` and ``bready``
-at the ports. Every change of a reset that follows a clock edge is timed
-from the registers that drive it, which covers the release of every reset
-and the assertion of the compute-domain reset by SOFT_RESET and at
-power-up.
+the buffer trees of every module it crosses. Every reset comes from a flop
+of the reset synchronizer, whose second stage is repeated once for each block
+that takes a reset (25 copies). A copy of the compute-domain or retained
+reset also loads the next state of the power manager's soft and power-up
+reset registers, so it changes in the same cycles as those registers. Each
+block's reset therefore starts at a flop of its own and crosses the module
+ports into that block's buffer tree alone. The copies clear the always-on
+slice and the compute domain, gate the handshakes at the cluster ports, and
+act as data in the clock-gate ready logic, in the exchange forwarder's local
+side, in the port shims, where they reach ``rready`` and ``bready`` at the
+ports, and in the scratchpad's write arbitration, which masks grants during
+reset. Every change of a reset
+that follows a clock edge is timed from the copy that drives it, and the
+next-state terms into the copies are timed from the power manager's
+registers, which covers the release of every reset and the assertion of the
+compute-domain reset by SOFT_RESET and at power-up.
 
 The cluster reset input ``rst`` is asynchronous. Its only loads are the
-asynchronous set pins of the two flip-flops of the reset synchronizer, and
-their recovery and removal checks are timed against the input budgets of the
-port constraints like any input, which asks more than the synchronizer
-needs. OpenSTA does not time through an asynchronous set arc, so the
-immediate assertion of the synchronizer output, which is asynchronous by
+asynchronous set pins of the first stage and the copies of the reset
+synchronizer, and their recovery and removal checks are timed against the
+input budgets of the port constraints like any input, which asks more than
+the synchronizer needs. OpenSTA does not time through an asynchronous set
+arc, so the immediate assertion of the copies, which is asynchronous by
 design, is not a timed path.
 
 The timing scripts of the targets above also report the worst path that
@@ -778,8 +784,11 @@ this chapter was measured while the reset nets were a false path.
      - Worst reset path
    * - ``make synth-unit-reduced SYN_UNIT=dbf_cluster_aon_p0``
      - 737.1 ps, ``clk`` through the cluster clock gate to ``clk_compute``
-     - 1,235.1 ps, from the synchronizer output through the clamp of the
-       port handshakes to ``m0_axi_rready``
+     - 1,432.8 ps, from the cluster reset copy of port shim 0 to
+       ``m0_axi_rready``
+   * - ``make synth-unit-reduced SYN_UNIT=dbf_pmr_p0``
+     - 1,280.1 ps, from ``pwr_down_ack`` to ``retained_hold_next``
+     - 1,313.2 ps, from ``rst`` to ``compute_hold_next``
    * - ``make synth-unit-reduced SYN_UNIT=dbf_cp_p0``
      - 330.3 ps, from ``cfg_ring_size`` to the fetch stage's total of
        reserved slots
@@ -855,15 +864,36 @@ this chapter was measured while the reset nets were a false path.
      - 1,447.1 ps, from ``rst`` to the write queue's count
 
 The worst path of the scratchpad and its worst reset path both run from an
-input to an output and so carry both 500 ps port budgets. Every unit of the reduced compute domain has been run alone. A unit run
-takes its ``rst`` input at the 500 ps budget of the port constraints, so it times
-the reset tree inside the unit from that budget, and the always-on slice's
-run times the same resets out to its ports. The
-path of the compute-domain reset from the power manager through the cluster
-and the compute domain into the units is timed as one only in the whole
-reduced cluster, and ``make synth-cluster-reduced``, which needs about
-18 GB, was not run because the shared machine never had that much free.
-``make synth`` has not been run since the change either.
+input to an output and so carry both 500 ps port budgets. Every unit of the
+reduced compute domain has been run alone. A unit run takes its ``rst`` input
+at the 500 ps budget of the port constraints, so it times the reset tree
+inside the unit from that budget, and the always-on slice's run times the
+same resets out to its ports.
+
+The always-on slice and the power manager rows were measured with every
+block on a reset copy of its own. In the slice's run every copy output has
+at least 1,432.8 ps of slack, the copies into the compute domain 1,882.5 ps
+to the output ports, the copy of the clock-gate block 2,184.1 ps and that of
+the forwarder's local side 1,616.4 ps, and the worst path into a copy, from
+``pwr_down_ack`` through the power controller's next state, 1,695.2 ps. These
+per-copy figures come from an OpenSTA query on the netlists of that run, not
+from a make target. The other rows were measured before the copies, while
+the compute-domain reset left the power manager as one gate, and their runs
+do not depend on it because each unit takes its reset at the port budget.
+
+``make synth-cluster-reduced`` was run once with the reset timed, before the
+copies, and missed 2.5 ns by 959.4 ps (total negative slack
+-12,188,366 ps, 5,476,184 cells). Its worst path ran from the synchronizer
+through the gate that formed the compute-domain reset, which drove the first
+buffer level of about twenty units (1,292.8 ps in that gate), into the
+scratchpad's write arbitration, which masks its grants with the reset, and
+on into a row register of the key-expansion unit. The same path now starts
+at the scratchpad's own reset copy. The scratchpad's run gives 923.9 ps from
+``rst`` to ``s_wr_req_ready`` between the port budgets, and the
+key-expansion part of the path took 397.8 ps in the failing run, so about
+1.4 ns of the 2.5 ns cycle is expected. This is an estimate from the unit
+runs, not a measurement, and the whole reduced cluster has not been timed
+again with the copies. ``make synth`` has not been run with the reset timed.
 
 The blocks of ``make synth-mont``, ``make synth-butterfly``, ``make
 synth-barrett``, ``make synth-ewu_lane``, ``make synth-keccak_round`` and

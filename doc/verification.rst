@@ -156,6 +156,12 @@ Bound checkers
      - every scratchpad request of a client made while the client's wake bit
        is up, and the cover points of completion status, full window, full
        completion ring and resets in traffic
+   * - ``dbf_reset_tree_sva``
+     - ``dbf_cluster_aon``
+     - every reset copy at every edge: the cluster copies equal the
+       synchronizer output, every compute-domain copy equals ``rst`` or the
+       soft or power-up reset register, and every retained copy ``rst`` or
+       the soft reset or power-up clear register
    * - ``dbf_aut_sva``
      - ``dbf_aut``
      - the unit's own checks, listed in the automorphism unit document
@@ -191,7 +197,8 @@ Bound checkers
      - ``dbf_pmr``
      - the register port and the Q-channel and power-switch rules listed in
        the power manager document, including the Q-channel through a cluster
-       reset and across its last edge
+       reset and across its last edge, and the compute-domain reset copy of
+       the clock-gate block against the reset registers
 
 The two halves of a chained pair are the producer (``chain_out``) and the
 consumer (``chain_in``) taken in the same cycle, and they are not checked
@@ -1339,7 +1346,9 @@ its row walker differs. It is run by ``make formal-mem_own_write_full``.
        cluster reset and across its last edge as well, and after each edge of
        the reset ``qdeny`` is low and ``qacceptn`` equals ``qreqn`` from before
        the edge, or is low if the switch reported the domain off or
-       ``pwr_down_req`` was high before it.
+       ``pwr_down_req`` was high before it. A reset copy, modeled as ``rst``
+       or the hold term of the last edge, equals ``rst`` or the soft and
+       power-up reset registers in every cycle, for both domain resets.
      - k-induction, depth 8
      - pass, 2 to 3 s
    * - ``xch``

@@ -14,7 +14,8 @@ set reset_ports [get_ports -quiet {rst rst_in}]
 if {[llength $reset_ports] > 0} {
   lappend reset_paths [worst_reset_path -from $reset_ports]
 }
-set reset_pins [get_pins -quiet -hierarchical {*/rst */rst_in */rst_out */compute_rst */retained_rst}]
+set reset_pins [get_pins -quiet -hierarchical {*/rst */rst_in */rst_out */compute_rst */retained_rst
+  */rst_out[*] */compute_rst[*] */retained_rst[*]}]
 if {[llength $reset_pins] > 0} {
   lappend reset_paths [worst_reset_path -through $reset_pins]
 }

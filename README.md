@@ -206,16 +206,17 @@ Targets marked long run outside CI (`make long` or their own name).
 | worst setup slack and cells, exchange unit at full size | 0 ps or more | 1,247.2 ps, 123,997 cells | `make synth-xch` |
 | cells, whole cluster at the reduced size | none | 5,652,512 | `make synth-netlists-reduced` |
 | worst setup slack and total negative slack, whole cluster at the reduced size, linked, without buffer trees | 0 ps or more | -205.0 ps and -2,436.5 ps, missed (compute-domain reset net into the power manager's clock-gate ready logic) | `make synth-cluster-reduced` before the fan-out buffering |
-| worst setup slack and total negative slack, whole cluster at the reduced size, linked, with buffer trees | 0 ps or more | 171.8 ps and 0 (issue queue to the command window's ready bits), with the reset nets then a false path, not run since | `make synth-cluster-reduced` |
+| worst setup slack and total negative slack, whole cluster at the reduced size, linked, with buffer trees | 0 ps or more | 171.8 ps and 0 (issue queue to the command window's ready bits) with the reset nets then a false path; -959.4 ps and -12,188,366 ps, missed, with the reset timed, before every block had its own reset copy (compute-domain reset gate through the scratchpad's write arbitration); not run since | `make synth-cluster-reduced` |
 | worst setup slack of the full-size NTT, power-of-two, element-wise and automorphism units, each with its subtree | 0 ps or more | 655.5 ps (NTT twiddle tables) to 1,296.4 ps | `make synth-unit-full` |
 | worst setup slack of the full-size scratchpad with its subtree and tile groups | 0 ps or more | 985.7 ps (from `bank_ready` through the write arbiter to a first write setting), 45.4 ps before `bank_ready` was registered | `make synth-unit-full SYN_UNIT=dbf_spm_p0` |
 | worst setup slack, full-size issue stage of the command processor, before its registered queue heads | 0 ps or more | -165.9 ps, total -1,179.5 ps, missed (logic); fixed since, see `make synth-cp_issue` | `make synth-unit-full` |
 | worst setup slack of the full-size memory, exchange, modulus-table and power-manager units, forwarder, shims and reset synchronizer | 0 ps or more | 1,158.4 ps (memory controller) to 2,361.3 ps, with the reset nets then a false path | `make synth-unit-full` |
-| worst setup slack of the full-size always-on slice with its power manager, shims, forwarder and reset synchronizer, reset nets timed | 0 ps or more | 1,469.3 ps (synchronizer output through the power manager to a shim's compute-domain reset) to 2,361.3 ps | `make synth-unit-full SYN_UNIT=dbf_cluster_aon_p0` |
+| worst setup slack of the full-size always-on slice with its power manager, shims, forwarder and reset synchronizer, reset nets timed | 0 ps or more | 1,469.3 ps (synchronizer output through the power manager to a shim's compute-domain reset) to 2,361.3 ps, before the reset copies, not run since | `make synth-unit-full SYN_UNIT=dbf_cluster_aon_p0` |
 | cells, whole cluster at full size | none | 89,844,332 (on the tree with the registered scratchpad control and the two power domains, before the scratchpad tile groups and the NTT and window changes of this release) | `make synth` |
 | worst setup slack, whole cluster at full size, bottom-up, every module synthesized (same tree as the line above) | 0 ps or more | -37.6 ps, missed (array write mask through the scratchpad's write arbitration into a first-stage setting copy); 32.2 ps on an earlier tree; both with the reset nets then a false path | `make synth` |
 | worst setup slack, command processor at the reduced size, linked alone | 0 ps or more | 330.3 ps (`cfg_ring_size` to the fetch stage's reserved total), worst reset path 1,294.5 ps | `make synth-unit-reduced SYN_UNIT=dbf_cp_p0` |
-| worst setup slack and worst reset path, always-on slice at the reduced size, linked alone | 0 ps or more | 737.1 ps (cluster clock gate to `clk_compute`) and 1,235.1 ps (synchronizer output to `m0_axi_rready`) | `make synth-unit-reduced SYN_UNIT=dbf_cluster_aon_p0` |
+| worst setup slack and worst reset path, always-on slice at the reduced size, linked alone | 0 ps or more | 737.1 ps (cluster clock gate to `clk_compute`) and 1,432.8 ps (reset copy of port shim 0 to `m0_axi_rready`) | `make synth-unit-reduced SYN_UNIT=dbf_cluster_aon_p0` |
+| worst setup slack and worst reset path, power manager at the reduced size, linked alone | 0 ps or more | 1,280.1 ps (`pwr_down_ack` to `retained_hold_next`) and 1,313.2 ps (`rst` to `compute_hold_next`) | `make synth-unit-reduced SYN_UNIT=dbf_pmr_p0` |
 | worst setup slack and worst reset path of every other unit of the reduced compute domain (NTT, array, power-of-two, element-wise, key-expansion, memory, scratchpad, exchange, automorphism, modulus table, stream switch), each linked alone with `rst` at the 500 ps port budget | 0 ps or more | 473.9 ps (scratchpad, request input to ready output) to 1,341.4 ps, and 576.1 ps (scratchpad, `rst` to `s_wr_req_ready`) to 1,834.4 ps | `make synth-unit-reduced SYN_UNIT=MODULE` |
 | layout at the reduced size of the blocks listed in syn/pnr.mk: nets routed, DRC violations, worst setup and hold slack at the slow and fast corners | all routed, 0, 0 ps or more | 8 of 28 blocks laid out clean with the present port constraints (pair stage, poison stage, power manager, exchange receiver, write arbiter, sleep controller, automorphism lane, read arbiter): all routed, 0 violations, worst setup 193.3 ps, worst hold 36.7 ps, the poison stage and power manager before their present reset terms and held ring requests; 3 over the 60,000 cells of one run (Keccak stage, power-of-two lane, command fetch); exchange forwarder killed twice for lack of memory in detailed routing, after a clean global route; the Montgomery multiplier and completion writer clean only with the earlier constraints; the rest not run | `make pnr BLOCK=NAME` |
 | NTT-busy power, quiesced power and their ratio at the reduced size (OpenSTA report_power with post-synthesis activity, summed per unit, with only the always-on slice, modulus table and stream switch as netlists in the busy run) | quiesced under 5% of busy | 35.92 mW busy (lower bound), 11.34 mW quiesced, ratio at most 31.6%, missed | `make power` |
@@ -244,9 +245,11 @@ Those lines are recorded, not checked.
 
 Timing comes from module netlists with buffer trees in place of those of
 placement (doc/synthesis.rst). Reset nets are timed as data like every
-other net, with no timing exception. The whole-cluster runs at both sizes
-were made while the reset nets were a false path and have not been repeated
-since (doc/synthesis.rst, "Reset paths"). At the full size `make synth` has timed the
+other net, with no timing exception, and every block takes its reset from a
+register copy of its own. The whole reduced cluster missed 2.5 ns by
+959.4 ps with the reset timed, before those copies, and neither
+whole-cluster run has been repeated since (doc/synthesis.rst, "Reset
+paths"). At the full size `make synth` has timed the
 whole cluster bottom-up twice, the second time on a tree before this
 release's scratchpad tile groups and NTT and window changes, where it missed
 2.5 ns by 37.6 ps, and it has not been run on this tree.
