@@ -240,9 +240,9 @@ arc, so the immediate assertion of the copies, which is asynchronous by
 design, is not a timed path.
 
 The timing scripts of the targets above also report the worst path that
-starts at the reset input or passes a reset pin of a child instance (``rst``, ``rst_in``,
-``rst_out``, ``compute_rst`` or ``retained_rst``), as one line that the
-targets print::
+starts at the reset input or passes a reset pin of a child instance (``rst``,
+``rst_in``, ``rst_out``, ``compute_rst`` or ``retained_rst``, or a bit of one
+of them), as one line that the targets print::
 
     reset paths: worst slack <slack> ps from <startpoint> to <endpoint>
 
