@@ -126,7 +126,7 @@ load and an output port as one. An output of a child ``dbf_copy_reg``
 counts as a register of the parent, because each copy block is a module of
 its own in the split. Nets whose names contain ``rst`` or
 ``reset`` are counted apart, because a reset reaches every controlled
-register of its domain from the reset synchronizer or the power manager, so
+register of its domain from a copy in the reset synchronizer, so
 its timing is checked through its buffer trees rather than against the goal
 below. ``syn/fanout_summary.tcl`` then reads the file of every module of the
 split, writes all of them, largest first, to ``fanout.rpt``, and prints

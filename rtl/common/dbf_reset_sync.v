@@ -9,8 +9,8 @@ module dbf_reset_sync #(
 
   reg first_reg;
 
-  // these are the only flops with an asynchronous set, because assertion
-  // must not wait for a clock edge
+  // the first stage and its copies are the only flops with an asynchronous
+  // set, because assertion must not wait for a clock edge
   always @(posedge clk or posedge rst_in) begin
     if (rst_in) begin
       first_reg <= 1'b1;
@@ -20,10 +20,9 @@ module dbf_reset_sync #(
   end
 
   // The second stage is repeated once for every block that takes the reset,
-  // so that each block is driven from a flop of its own and no gate after the
-  // synchronizer carries the whole fan-out. A copy also loads its hold input,
-  // the next state of a reset raised in the clock domain, so that reset
-  // reaches its blocks in the same cycles as the cluster reset.
+  // so that no gate after the synchronizer carries the fan-out of all of them.
+  // A copy also loads its hold input, the next state of a reset raised in the
+  // clock domain, so that reset needs no register stage of its own.
   genvar copy;
   generate
     for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
