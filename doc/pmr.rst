@@ -161,23 +161,23 @@ compares 0 with RING_TAIL, and while a CPL_SIZE request waits, CPL_TAIL reads
 Resets
 ------
 
+``rst`` resets every register of the block, and both domain resets are high
+with it, so the whole cluster leaves reset in the same cycle. The cluster
+gate is open from the second cycle of ``rst``. While ``rst`` is high
+``awready``, ``wready`` and ``arready`` are low and no response is valid. An
+access offered in the first cycle after ``rst`` falls is taken in that cycle.
+
 The compute-domain reset ``compute_rst`` is high while ``rst``, the soft
 reset register or the power-up reset register is set, and the retained-state
 reset ``retained_rst`` while ``rst``, the soft reset register or the power-up
 clear register is set. Neither is formed in the block. The reset synchronizer
 of the always-on slice drives each block that takes one of them from a flop
 of its own. A copy is set with the cluster reset and loads the
-synchronizer's first stage or its hold term at every edge. The block gives the hold terms as the next state of its
-registers, cleared while ``rst`` is high, so every copy carries its reset in
-exactly the cycles named above and no copy adds a cycle. The clock-gate block
-takes ``compute_rst`` from one of these copies.
-
-``rst`` resets every register of the block, and the copies of both domain
-resets are set and released with it, so the whole cluster leaves reset in
-the same cycle. The cluster gate is open from the second cycle of ``rst``. While
-``rst`` is high ``awready``, ``wready`` and ``arready`` are low and no
-response is valid. An access offered in the first cycle after ``rst`` falls
-is taken in that cycle.
+synchronizer's first stage or its hold term at every edge. The block gives
+the hold terms as the next state of its registers, cleared while ``rst`` is
+high, so every copy carries its reset in exactly the cycles named above and
+no copy adds a cycle. The clock-gate block takes ``compute_rst`` from one of
+these copies.
 
 The cluster reset may come in any power state. ``pwr_down_req`` falls at the
 first clock edge of the reset, and at every edge of the reset
