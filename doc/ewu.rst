@@ -360,8 +360,6 @@ Choices where the contract is silent
 * A destination that overlaps a source only in part gives undefined results.
   A destination equal to a source is safe, because every read of a row is
   granted before the first write of that row is requested.
-* The unit raises the done report of a chained producer only after the
-  consumer has taken its last row.
 
 Verification
 ------------

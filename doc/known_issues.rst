@@ -20,8 +20,6 @@ Failing tests
      - At each power-down of this test the testbench switch gives random values to the compute-domain registers named under Weaknesses ("Compute-domain state at power-up in simulation"). After the power-up an NTT writes a word that is not below its modulus, and ``dbf_residue_sva`` stops the run (listed message ``u_core.u_ntt.u_residue_sva``). The cause has not been found. The ring positions and halt status come back intact. The retained writes of the modulus table, twiddle builder, row register file, poison bits and ring positions are masked in reset, and ``top_qchannel``, ``top_qchannel_drain``, ``top_qchannel_reset``, ``top_power_size`` and ``top_bank_sleep``, which power down without the random values, pass.
    * - ``top_mem_load_overtakes_full``
      - The LOAD that overlaps nothing finishes long before the slow STORE ahead of it, but its completion record reaches memory 13 cycles after the STORE's first write response (cycle 3,578 against 3,565 on cluster 0), and the test requires it before that response (listed message ``LOAD record written before the STORE's first response``). A full-size STORE of one 2^13 limb keeps all 16 write bursts of master 0 outstanding, and completion writes count against that limit (cluster interface, "Memory transfers"), so the record write waits for a slot. The reduced-size test passes, because that STORE is two bursts. ``top_mem_poisoned_load_full`` passes.
-   * - ``top_chain_gated``
-     - The 120 chained pairs of the test pass every data and record check, but the power-of-two clock gate never closed between them on either cluster (listed message ``power-of-two clock gate closed between pairs``), because with the window full of waiting power-of-two instructions the look-ahead keeps the gate open. The test therefore does not yet reach the case it was written for, a producer gated while its last chain row waits. The element-wise unit tests (``ewu_reduced``, ``ewu_busy_read``) check the chain-empty rule and stop at it on a copy with the early report.
 
 Features not yet built
 ----------------------

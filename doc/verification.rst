@@ -690,11 +690,17 @@ program and different data.
      - reduced
      - 120 chained pairs at random sizes over two rings, two moduli and a few
        shared limbs, with the unit clock gates enabled and memory
-       back-pressure at 50 to 60%: 40% P2LIFT into NTT (beta 1 to 10), 20%
-       NTT or INTT into P2RECOVER, 20% KEYEXP into SMUL and 20% ADD into NTT
-       or INTT, then a FENCE on each ring. The window must drain, every limb
-       is checked, and the power-of-two clock gate must close at least once
-       during the pairs
+       back-pressure at 50 to 60%, posted in rounds. A round has one to
+       three lead pairs (P2LIFT into NTT, NTT or INTT into P2RECOVER, KEYEXP
+       into SMUL, ADD into NTT or INTT), the last of them an ADD into a
+       transform at the largest size. A P2LIFT into NTT (beta 1 to 10) on
+       limbs of the other modulus follows, then one to three KEYEXP into
+       SMUL or ADD into a transform pairs. The next round is posted once the
+       records of the P2LIFT pair have been read, and a pair that has no
+       record within 40,000 cycles fails the test. A FENCE on each ring ends
+       it. The window must drain and every limb is checked. The power-of-two
+       clock gate must close between pairs, at least once while the
+       element-wise gate is open, and the test prints both counts
    * - ``top_matmul_util``, ``top_matmul_util_reduced``
      - full, reduced
      - stated target, see below
@@ -2820,6 +2826,38 @@ tests among them. ``top_chain_gated`` passed its data and record checks and
 failed its check that the power-of-two clock gate closed between pairs, and
 ``top_power_retain`` stopped at ``dbf_residue_sva`` in an NTT after a power-up
 from random compute-domain state (Known issues, "Failing tests").
+
+``top_chain_gated`` was then given its rounds, so that every round ends its
+power-of-two work with one P2LIFT pair while other chained pairs run. At its
+seed of 72 it passed with 4,000 checks in 27,072 cycles. The power-of-two
+gate closed 26 times on cluster 0 (26 rounds, 22,261 cycles) and 28 times on
+cluster 1 (28 rounds, 23,681 cycles), 17 and 20 times of them while the
+element-wise gate was open. Seeds 1 to 6 passed as well, with 22 to 26
+closures per cluster. A copy of the tree was made whose power-of-two or
+element-wise writer reports a chained producer when its last row enters the
+chain skid buffer, as before that buffer came in, chosen for each run by a
+simulator option of the copy. With the power-of-two writer of the copy, seed
+72 stopped at ``a_chain_empty`` of ``dbf_p2u_sva`` on cluster 1 at cycle
+3,952, in the first round. With the error limit raised, the first round
+finished, no instruction of the second round on cluster 1 (seven pairs over
+both rings) finished, the assertion failed 39,846 times, and the test
+stopped at its 40,000-cycle wait for the records of that round's P2LIFT
+pair. Seeds 1, 2, 3, 5 and 6 failed the same way, and seed 4 passed. With
+the element-wise writer of the copy, seed 72 stopped at ``a_chain_empty`` of
+``dbf_ewu_sva`` on cluster 1 at cycle 13,005. Seeds 1 to 6 stopped at the
+same rule, and with the error limit raised seeds 1, 3, 4, 5 and 72 hung at
+the wait for a P2LIFT pair, while seeds 2 and 6 passed every data and record
+check. On the same copy the earlier stimulus of the test (pairs posted at
+random with no wait, seed 72) passed every data, record and assertion check
+with the early power-of-two report and failed only its gate check. With the
+early element-wise report it stopped at ``a_chain_empty`` of ``dbf_ewu_sva``
+at cycle 8,409, and with the error limit raised it passed every data and
+record check and failed its gate check. On the mended tree ``top_chain``,
+``top_chain_backlog``, ``top_chain_contention``, ``top_chain_gated``,
+``top_chain_inplace_ksip``, ``top_chain_rescale``,
+``top_gate_share_reduced``, ``top_ksip_busy``, ``top_p2u``,
+``top_random_chains1`` and ``top_random_chains2`` then passed
+(``scripts/run_tests.sh``). No other test was run on it.
 
 Gate-level simulation
 ---------------------

@@ -98,17 +98,107 @@
     return count;
   endfunction
 
+  // closures of a gate that began while another gate was enabled
+  function automatic int gate_closures_beside(int c, string gate, string other, longint unsigned first,
+                                              longint unsigned last);
+    longint unsigned starts[$];
+    longint unsigned previous = 0;
+    bit seen = 0;
+    int count = 0;
+    int next = 0;
+    if (!gate_stamps[c].exists(gate) || !gate_stamps[c].exists(other)) return 0;
+    foreach (gate_stamps[c][gate][i]) begin
+      longint unsigned stamp = gate_stamps[c][gate][i];
+      if (stamp < first || stamp > last) continue;
+      if (seen && stamp > previous + 1) starts.push_back(previous + 1);
+      previous = stamp;
+      seen = 1;
+    end
+    foreach (gate_stamps[c][other][i]) begin
+      longint unsigned stamp = gate_stamps[c][other][i];
+      while (next < starts.size() && starts[next] < stamp) next++;
+      if (next == starts.size()) break;
+      if (starts[next] == stamp) count++;
+    end
+    return count;
+  endfunction
+
+  // waits for the records of a ring's instructions, named by their post order
+  task automatic wait_posted(int c, int ring, int orders[$], int unsigned limit_cycles, string what);
+    longint unsigned start = cycle;
+    forever begin
+      bit waiting = 0;
+      host[c].collect();
+      foreach (host[c].pending[ring][i]) begin
+        foreach (orders[k]) if (host[c].pending[ring][i].order == orders[k]) waiting = 1;
+      end
+      if (!waiting) break;
+      if (cycle - start > limit_cycles) begin
+        check(0, $sformatf("cluster %0d %s finishes within %0d cycles", c, what, limit_cycles));
+        host[c].report();
+        host[c].dump_pending();
+        $fatal(1, "cluster %0d hung", c);
+      end
+      repeat (32) @(posedge clk);
+    end
+  endtask
+
+  // one chained pair of the gated test: 0 P2LIFT into NTT, 1 transform into P2RECOVER,
+  // 2 KEYEXP into SMUL, 3 ADD into a transform
+  task automatic post_gated_pair(int c, int ring, int kind, int seed_buffer, int modulus = -1, int logn = 0);
+    int wide = buffers_of(LOGN_MAX);
+    int a;
+    int d;
+    int beta = 1 + $urandom() % 10;
+    bit [7:0] transform = $urandom() % 2 ? `DBF_OP_INTT : `DBF_OP_NTT;
+    instr_t producer;
+    instr_t consumer;
+    if (modulus < 0) modulus = $urandom() % 2;
+    if (logn == 0) logn = LOGN_MIN + $urandom() % 4;
+    a = (7 * modulus + $urandom() % 4) * wide;
+    d = (7 * modulus + 3 + $urandom() % 4) * wide;
+    case (kind)
+      0: begin
+        producer = make_instr(`DBF_OP_P2LIFT, .logn(logn), .modulus(modulus), .src0(a), .dst0(d), .imm(beta),
+                              .chain(1));
+        consumer = make_instr(`DBF_OP_NTT, .logn(logn), .modulus(modulus), .src0(d), .dst0(d));
+      end
+      1: begin
+        producer = make_instr(transform, .logn(logn), .modulus(modulus), .src0(a), .dst0(d), .chain(1));
+        consumer = make_instr(`DBF_OP_P2RECOVER, .logn(logn), .modulus(modulus), .src0(d), .dst0(d), .imm(beta));
+      end
+      2: begin
+        producer = make_instr(`DBF_OP_KEYEXP, .logn(logn), .modulus(modulus), .src0(seed_buffer), .dst0(d),
+                              .imm($urandom()), .chain(1));
+        consumer = make_instr(`DBF_OP_SMUL, .logn(logn), .modulus(modulus), .src0(d), .dst0(d),
+                              .imm($urandom() % group_q[c][modulus]));
+      end
+      default: begin
+        producer = make_instr(`DBF_OP_ADD, .logn(logn), .modulus(modulus), .src0(a), .src1(d), .dst0(a), .chain(1));
+        consumer = make_instr(transform, .logn(logn), .modulus(modulus), .src0(a), .dst0(d));
+      end
+    endcase
+    host[c].post(ring, producer);
+    host[c].post(ring, consumer);
+  endtask
+
   // Chained P2LIFT into NTT from two rings beside the other chained paths, with the unit
-  // clock gates enabled, so a producer can be left idle while its last row waits at the
-  // stream switch behind an older route.
+  // clock gates enabled. The pairs go in rounds, each ending its power-of-two work with a
+  // P2LIFT pair just behind an ADD chained into a transform, so the NTT can still be taking
+  // older rows when the lift is done. Only other chained pairs follow, and the next round
+  // waits for the records of that pair, so the power-of-two gate can close while the lift's
+  // last rows wait at the stream switch.
   task automatic test_chain_gated(int c, int pairs);
     int limbs = 16;
     int wide = buffers_of(LOGN_MAX);
     int seed_buffer = (limbs - 1) * wide;
     int counts[4] = '{0, 0, 0, 0};
+    int posted = 0;
+    int rounds = 0;
     longint unsigned first;
     longint unsigned last;
     int closures;
+    int beside;
     bit present;
     bit [31:0] value;
     hbm_read_ready_pct = 50;
@@ -131,40 +221,41 @@
 
     gate_record[c] = 1;
     first = cycle;
-    for (int i = 0; i < pairs; i++) begin
-      int ring = $urandom() % 2;
-      int logn = LOGN_MIN + $urandom() % 4;
-      int modulus = $urandom() % 2;
-      int kind = $urandom() % 100;
-      int a = (7 * modulus + $urandom() % 4) * wide;
-      int d = (7 * modulus + 3 + $urandom() % 4) * wide;
-      int beta = 1 + $urandom() % 10;
-      bit [7:0] transform = $urandom() % 2 ? `DBF_OP_INTT : `DBF_OP_NTT;
-      instr_t producer;
-      instr_t consumer;
-      if (kind < 40) begin
-        producer = make_instr(`DBF_OP_P2LIFT, .logn(logn), .modulus(modulus), .src0(a), .dst0(d), .imm(beta),
-                              .chain(1));
-        consumer = make_instr(`DBF_OP_NTT, .logn(logn), .modulus(modulus), .src0(d), .dst0(d));
-        counts[0]++;
-      end else if (kind < 60) begin
-        producer = make_instr(transform, .logn(logn), .modulus(modulus), .src0(a), .dst0(d), .chain(1));
-        consumer = make_instr(`DBF_OP_P2RECOVER, .logn(logn), .modulus(modulus), .src0(d), .dst0(d), .imm(beta));
-        counts[1]++;
-      end else if (kind < 80) begin
-        producer = make_instr(`DBF_OP_KEYEXP, .logn(logn), .modulus(modulus), .src0(seed_buffer), .dst0(d),
-                              .imm($urandom()), .chain(1));
-        consumer = make_instr(`DBF_OP_SMUL, .logn(logn), .modulus(modulus), .src0(d), .dst0(d),
-                              .imm($urandom() % group_q[c][modulus]));
-        counts[2]++;
-      end else begin
-        producer = make_instr(`DBF_OP_ADD, .logn(logn), .modulus(modulus), .src0(a), .src1(d), .dst0(a), .chain(1));
-        consumer = make_instr(transform, .logn(logn), .modulus(modulus), .src0(a), .dst0(d));
-        counts[3]++;
+    while (posted < pairs) begin
+      int lead = 1 + $urandom() % 3;
+      int trail = 1 + $urandom() % 3;
+      int lift_ring = $urandom() % 2;
+      int lift_modulus = $urandom() % 2;
+      int lift[$];
+
+      // lead pairs, the last an ADD into a transform of the largest size
+      if (lead > pairs - posted - 1) lead = pairs - posted - 1;
+      for (int i = 0; i < lead; i++) begin
+        int pick = $urandom() % 100;
+        int kind = pick < 20 ? 0 : pick < 45 ? 1 : pick < 65 ? 2 : 3;
+        if (i == lead - 1) post_gated_pair(c, $urandom() % 2, 3, seed_buffer, lift_modulus ^ 1, LOGN_MAX);
+        else post_gated_pair(c, $urandom() % 2, kind, seed_buffer);
+        counts[i == lead - 1 ? 3 : kind]++;
+        posted++;
       end
-      host[c].post(ring, producer);
-      host[c].post(ring, consumer);
-      if ($urandom() % 3 == 0) host[c].doorbell(ring);
+
+      // the lift takes limbs of the other modulus, so it never waits for that ADD to retire
+      post_gated_pair(c, lift_ring, 0, seed_buffer, lift_modulus);
+      lift = '{host[c].post_order - 2, host[c].post_order - 1};
+      counts[0]++;
+      posted++;
+
+      // other chained paths only, until the next round
+      for (int i = 0; i < trail && posted < pairs; i++) begin
+        int kind = $urandom() % 100 < 40 ? 2 : 3;
+        post_gated_pair(c, $urandom() % 2, kind, seed_buffer);
+        counts[kind]++;
+        posted++;
+      end
+
+      for (int r = 0; r < 2; r++) host[c].doorbell(r);
+      wait_posted(c, lift_ring, lift, 40000, $sformatf("round %0d P2LIFT-to-NTT pair", rounds));
+      rounds++;
     end
     for (int r = 0; r < 2; r++) begin
       host[c].post(r, make_instr(`DBF_OP_FENCE));
@@ -180,10 +271,12 @@
     expect_all_ok(c);
 
     closures = gate_closures(c, unit_gate(`DBF_UNIT_P2U), first, last);
-    $display("cluster %0d gated chains: %0d P2LIFT-to-NTT, %0d transform-to-P2RECOVER, %0d KEYEXP-to-SMUL, %0d ADD-to-transform pairs, power-of-two gate closed %0d times in %0d cycles",
-             c, counts[0], counts[1], counts[2], counts[3], closures, last - first);
+    beside = gate_closures_beside(c, unit_gate(`DBF_UNIT_P2U), unit_gate(`DBF_UNIT_EWU), first, last);
+    $display("cluster %0d gated chains: %0d rounds, %0d P2LIFT-to-NTT, %0d transform-to-P2RECOVER, %0d KEYEXP-to-SMUL, %0d ADD-to-transform pairs, power-of-two gate closed %0d times in %0d cycles, %0d of them with the element-wise gate open",
+             c, rounds, counts[0], counts[1], counts[2], counts[3], closures, last - first, beside);
     check(counts[0] != 0, $sformatf("cluster %0d ran chained P2LIFT pairs", c));
     check(closures != 0, $sformatf("cluster %0d power-of-two clock gate closed between pairs", c));
+    check(beside != 0, $sformatf("cluster %0d power-of-two clock gate closed beside element-wise work", c));
     hbm_read_ready_pct = 70;
     hbm_write_ready_pct = 70;
     hbm_valid_pct = 80;
