@@ -881,19 +881,20 @@ from a make target. The other rows were measured before the copies, while
 the compute-domain reset left the power manager as one gate, and their runs
 do not depend on it because each unit takes its reset at the port budget.
 
-``make synth-cluster-reduced`` was run once with the reset timed, before the
-copies, and missed 2.5 ns by 959.4 ps (total negative slack
+``make synth-cluster-reduced`` was run twice with the reset timed. Before
+the copies it missed 2.5 ns by 959.4 ps (total negative slack
 -12,188,366 ps, 5,476,184 cells). Its worst path ran from the synchronizer
 through the gate that formed the compute-domain reset, which drove the first
 buffer level of about twenty units (1,292.8 ps in that gate), into the
 scratchpad's write arbitration, which masks its grants with the reset, and
-on into a row register of the key-expansion unit. The same path now starts
-at the scratchpad's own reset copy. The scratchpad's run gives 923.9 ps from
-``rst`` to ``s_wr_req_ready`` between the port budgets, and the
-key-expansion part of the path took 397.8 ps in the failing run, so about
-1.4 ns of the 2.5 ns cycle is expected. This is an estimate from the unit
-runs, not a measurement, and the whole reduced cluster has not been timed
-again with the copies. ``make synth`` has not been run with the reset timed.
+on into a row register of the key-expansion unit. With every block on a
+copy of its own, the whole reduced cluster meets 2.5 ns by 707.3 ps with no
+negative slack (5,476,305 cells). Its worst path runs from a ring TAIL
+register of the power manager through the fetch stage's sum of reserved
+slots, and its worst reset path, from copy 13 of the synchronizer to a load
+entry's status in the memory unit, has 998.1 ps of slack. That run took
+11 minutes and 17.6 GB. ``make synth`` has not been run with the reset
+timed.
 
 The blocks of ``make synth-mont``, ``make synth-butterfly``, ``make
 synth-barrett``, ``make synth-ewu_lane``, ``make synth-keccak_round`` and

@@ -206,7 +206,7 @@ Targets marked long run outside CI (`make long` or their own name).
 | worst setup slack and cells, exchange unit at full size | 0 ps or more | 1,247.2 ps, 123,997 cells | `make synth-xch` |
 | cells, whole cluster at the reduced size | none | 5,652,512 | `make synth-netlists-reduced` |
 | worst setup slack and total negative slack, whole cluster at the reduced size, linked, without buffer trees | 0 ps or more | -205.0 ps and -2,436.5 ps, missed (compute-domain reset net into the power manager's clock-gate ready logic) | `make synth-cluster-reduced` before the fan-out buffering |
-| worst setup slack and total negative slack, whole cluster at the reduced size, linked, with buffer trees | 0 ps or more | 171.8 ps and 0 (issue queue to the command window's ready bits) with the reset nets then a false path; -959.4 ps and -12,188,366 ps, missed, with the reset timed, before every block had its own reset copy (compute-domain reset gate through the scratchpad's write arbitration); not run since | `make synth-cluster-reduced` |
+| worst setup slack and total negative slack, whole cluster at the reduced size, linked, with buffer trees | 0 ps or more | 707.3 ps and 0 (ring TAIL register to the fetch stage's reserved total) with the reset timed and every block on its own reset copy, worst reset path 998.1 ps; -959.4 ps and -12,188,366 ps, missed, before the copies (compute-domain reset gate through the scratchpad's write arbitration) | `make synth-cluster-reduced` |
 | worst setup slack of the full-size NTT, power-of-two, element-wise and automorphism units, each with its subtree | 0 ps or more | 655.5 ps (NTT twiddle tables) to 1,296.4 ps | `make synth-unit-full` |
 | worst setup slack of the full-size scratchpad with its subtree and tile groups | 0 ps or more | 985.7 ps (from `bank_ready` through the write arbiter to a first write setting), 45.4 ps before `bank_ready` was registered | `make synth-unit-full SYN_UNIT=dbf_spm_p0` |
 | worst setup slack, full-size issue stage of the command processor, before its registered queue heads | 0 ps or more | -165.9 ps, total -1,179.5 ps, missed (logic); fixed since, see `make synth-cp_issue` | `make synth-unit-full` |
@@ -246,10 +246,10 @@ Those lines are recorded, not checked.
 Timing comes from module netlists with buffer trees in place of those of
 placement (doc/synthesis.rst). Reset nets are timed as data like every
 other net, with no timing exception, and every block takes its reset from a
-register copy of its own. The whole reduced cluster missed 2.5 ns by
-959.4 ps with the reset timed, before those copies, and neither
-whole-cluster run has been repeated since (doc/synthesis.rst, "Reset
-paths"). At the full size `make synth` has timed the
+register copy of its own. With those copies the whole reduced cluster
+meets 2.5 ns by 707.3 ps with the reset timed, where it missed by 959.4 ps
+before them. The full-size `make synth` has not been run with the reset
+timed (doc/synthesis.rst, "Reset paths"). At the full size `make synth` has timed the
 whole cluster bottom-up twice, the second time on a tree before this
 release's scratchpad tile groups and NTT and window changes, where it missed
 2.5 ns by 37.6 ps, and it has not been run on this tree.
