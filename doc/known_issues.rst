@@ -49,7 +49,7 @@ Missed or unmeasured targets
    * - MAC utilization of the whole matrix product at the top level, full size
      - Shown. ``make util-matmul-full`` ran the whole 128 x 256 by 256 x 65,536 product (256 column blocks) on two clusters at full size, with B loaded from memory and C stored and checked against the model, and measures 96.94% MAC utilization (1,081,651 cycles), against 85%. LOADs averaged 2,884 cycles and STOREs 1,701 cycles from issue to done. It ran on the tree before the latest whole-cluster synthesis was recorded, on a four-thread simulator, in 3 h 26 min.
    * - Quiesced power under 5% of NTT-busy power (OpenSTA report_power with post-synthesis activity)
-     - Not shown. ``make power`` measures 11.34 mW quiesced, the always-on slice alone with the compute domain switched off, against an NTT-busy lower bound of 35.92 mW, a ratio of at most 31.6% (75.7% with the compute domain's leakage), and fails (doc/pmr.rst, "Power"). The busy figure lacks the dynamic power of the NTT unit, the scratchpad and the command processor, which are RTL in the gate-level build, so the ratio is an upper bound. The always-on slice is clocked in every power state and draws the same 11.3 mW in both windows, so the target holds only if the NTT-busy power exceeds 227 mW. Combinational activity is propagated by OpenSTA from the flip-flops and unit ports, not simulated.
+     - Shown, with the ratio an upper bound. ``make power`` measures 0.558 mW quiesced, the always-on slice alone with the compute domain switched off, against an NTT-busy lower bound of 29.202 mW, a ratio of at most 1.91% (doc/pmr.rst, "Power"). The busy figure lacks the dynamic power of the NTT unit, the scratchpad and the command processor, which are RTL in the gate-level build. A compute domain left powered with its clocks stopped would give 73.8%, on its leakage alone. Combinational activity is propagated by OpenSTA from the flip-flops and unit ports, not simulated, and the outputs of tie cells, which the activity file does not record, are held at their constant values.
    * - Synthesized netlist passes one top-level test, and leaves reset with every control output known from X in Icarus
      - Shown for part of the netlist only (doc/verification.rst, "Gate-level simulation"). ``make gate-sim`` passed the ``smoke`` test on two clusters with the always-on slice, the modulus table and the stream switch as netlists and every other unit as RTL. ``make gate-reset`` passed in all six groups, and every control output of the cluster was known in the 64 cycles after reset, but the layers, lanes, array cells and sampler of the NTT, array, power-of-two, element-wise and key-expansion units were RTL in every group. No simulator build of the whole netlist fits this machine.
    * - Timing at 2.5 ns

@@ -361,6 +361,14 @@ bursts not yet sent. A W beat is taken from the unit only when the burst it
 belongs to has been committed to the port, so the port never sees W data of a
 burst whose address was dropped.
 
+The slices run on three gated clocks (``dbf_clock_gate``): one for the AR and
+AW slices and the queue of burst lengths, one for the W slice, and one for the
+R and B slices. A gate is open in reset, while one of its slices holds a beat
+or is offered one, while its queue holds a length, and while a slice's
+``ready`` is low, as it is in the cycle after reset and during a drain. A
+closed gate therefore holds back no change of state, and an idle port clocks
+only the shim's counters.
+
 .. list-table::
    :header-rows: 1
 
@@ -482,7 +490,7 @@ every ``mem_*`` and every ``top_*`` test.
      - AXI valid and payload held until ready, no valid in the cycle after reset, bursts of at most 16 beats within a 4 KiB page, ``wlast`` on the last beat, at most 32 reads and 16 writes outstanding, no transfer ID reused while outstanding
    * - ``dbf_mem_shim_sva``
      - ``dbf_mem_shim``
-     - nothing passes to the unit during reset or drain, a drain ends only when nothing is owed, drain beats carry no strobes
+     - nothing passes to the unit during reset or drain, a drain ends only when nothing is owed, drain beats carry no strobes, and while a slice clock is closed no beat is taken or held by its slices and none of their registers would change
    * - ``dbf_mem_order_sva``
      - ``dbf_mem_ctrl``
      - a load starts no burst while an older overlapping store is held, a store none while an older overlapping load or store is held, each stream retires in issue order and no entry retires before an older overlapping one, a load poisoned by a failed store starts no burst and finishes with that store's status, and the issue port is not ready while a failed store's report waits at the done port

@@ -394,7 +394,10 @@ the pins of the flip-flops and clock gates and the ports of each
 unit, because recording every combinational cell as well took more than
 6 GB to build. OpenSTA propagates the activity from these through the
 combinational logic, so the combinational power is estimated rather than
-simulated.
+simulated. The activity file holds nothing for the outputs of tie cells,
+which OpenSTA would otherwise drive at its default input activity of
+1e11 transitions a second, more than a hundred times the clock's rate, so
+``dv/gate/power.tcl`` holds each of them at its constant value.
 
 A unit simulated as RTL is counted by its leakage alone, summed module by
 module, each module linked alone with its children as black boxes and
@@ -411,8 +414,8 @@ so it draws no power in this model. Its leakage, as if it were left powered
 with its clocks stopped, is printed as a second ratio. The register-file
 macro library gives no leakage, so macros count only through their pins.
 
-The busy window held 13 NTT issues and 13 reports in 624 cycles, with the
-NTT clock enabled in 623 of them, and the array, automorphism,
+The busy window held 13 NTT issues and 13 reports in 625 cycles, with the
+NTT clock enabled in 624 of them, and the array, automorphism,
 key-expansion, power-of-two, element-wise, exchange and memory unit clocks
 enabled in none. The command processor and the scratchpad run on the
 cluster clock and were clocked throughout. The figures below were printed
@@ -428,36 +431,36 @@ by ``make power``.
    * - NTT-busy
      - always-on slice
      - activity
-     - 11.33 mW
+     - 0.917 mW
    * - NTT-busy
      - modulus table
      - activity
-     - 6.36 mW
+     - 5.622 mW
    * - NTT-busy
      - stream switch
      - activity
-     - 2.40 mW
+     - 1.698 mW
    * - NTT-busy
      - NTT unit, scratchpad, command processor
      - leakage only, clocked
-     - 7.44 mW
+     - 8.472 mW
    * - NTT-busy
      - array, power-of-two, element-wise, automorphism, key-expansion,
        exchange and memory units
      - leakage only, clock off
-     - 8.38 mW
+     - 12.493 mW
    * - NTT-busy
      - whole cluster, lower bound
      -
-     - 35.92 mW
+     - 29.202 mW
    * - quiesced
      - always-on slice
      - activity
-     - 11.34 mW
+     - 0.558 mW
    * - quiesced
      - compute domain, if left powered
      - leakage only
-     - 15.84 mW
+     - 20.981 mW
 
 .. list-table::
    :header-rows: 1
@@ -466,21 +469,27 @@ by ``make power``.
      - Measured
      - Target
    * - quiesced over NTT-busy power, compute domain switched off
-     - 31.6% (upper bound)
+     - 1.91% (upper bound)
      - under 5%
    * - quiesced over NTT-busy power, with the compute domain's leakage
-     - 75.7% (upper bound)
+     - 73.8% (upper bound)
      - under 5%
 
-The target is not shown. The busy figure leaves out the dynamic power of
-the NTT unit, the scratchpad and the command processor, which are RTL in
-the gate-level build, so the ratio is only an upper bound. The quiesced
-power of the always-on slice alone is 11.3 mW, and it is the same in both
-windows, because the slice stays clocked in every state. About 5.0 mW of it
-is the internal power of its flip-flops on the free-running clock, and the
-rest is its combinational cells, whose activity OpenSTA propagates from the
-clock port and the flip-flops. The NTT-busy power would have
-to exceed 227 mW for the quiesced power to stay under 5% of it.
+The target is met with the compute domain switched off, as the Q-channel
+sequence leaves it. The busy figure leaves out the dynamic power of the NTT
+unit, the scratchpad and the command processor, which are RTL in the
+gate-level build, so the ratio is an upper bound. A compute domain left
+powered with its clocks stopped would miss the target on its leakage alone.
+
+In the always-on slice, the register slices of both port shims and of the
+exchange forwarder and the kept copy of the retained status run on gated
+clocks (``dbf_mem_shim``, ``dbf_xch_fwd`` and ``dbf_cluster_aon``), so a
+quiesced cluster clocks only the power manager, the shims' counters and the
+forwarder's kept clear-to-send entries. Of the 0.558 mW of the slice in the
+quiesced window, 0.548 mW is its sequential cells, and 0.423 mW of the whole
+is the power manager. Its combinational cells, among them the isolation
+clamps that take the noise the testbench drives on the compute domain's
+outputs while the switch is open, draw 0.009 mW.
 
 Operand isolation is measured on the modulus table, which runs on the
 cluster clock and whose constant multiplier is idle through the NTT-busy

@@ -778,7 +778,7 @@ this chapter was measured while the reset nets were a false path.
      - Worst reset path
    * - ``make synth-unit-reduced SYN_UNIT=dbf_cluster_aon_p0``
      - 737.1 ps, ``clk`` through the cluster clock gate to ``clk_compute``
-     - 1,235.1 ps, from the synchronizer output through the clamp of the
+     - 1,220.3 ps, from the synchronizer output through the clamp of the
        port handshakes to ``m0_axi_rready``
    * - ``make synth-unit-reduced SYN_UNIT=dbf_cp_p0``
      - 330.3 ps, from ``cfg_ring_size`` to the fetch stage's total of

@@ -1196,6 +1196,11 @@ the window, the issue stage, the power sequencer, the exchange unit and the
 memory engines. Registers without reset start at arbitrary values. The
 harnesses use immediate assertions, because the slang front end of Yosys
 passes only those and single-expression property assertions to the prover.
+The prover takes no derived clock, so the exchange proofs read an open clock
+gate (``dv/formal/dbf_clock_gate_formal.v``) in place of the wrapper and
+cover the forwarder as if its slices were clocked in every cycle. That a
+closed gate of the forwarder holds back no change is asserted in simulation
+by its bound checker.
 
 The library, arbiter, switch and memory-engine proofs use the PDR engine of
 ABC. The

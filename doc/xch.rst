@@ -87,6 +87,13 @@ deadlocks once the next hop of every one is full of forwarded beats. The
 receive engine matches each beat on its own, so interleaved packets need no
 reassembly.
 
+The ring input slice, the local delivery slice and the ring output slice each
+run on a gated clock (``dbf_clock_gate``). A gate is open in reset, while its
+slice holds a beat or is offered one, and while the slice's ``ready`` is low.
+A closed gate holds back no change of state, so the forwarder keeps one beat a
+cycle, and an idle ring clocks only the kept clear-to-send entries and the
+receive number.
+
 ``dbf_xch_fwd`` carries the other end of the last five rows and an input
 ``local_open``, which the cluster drives high while the unit clock runs and
 the compute domain is out of reset. While ``local_open`` is low the forwarder
@@ -390,7 +397,9 @@ local port is closed in reset, that the kept clear-to-send is taken only on a
 hit, that packets have their stated length, that a SEND reports OK only after
 the forwarder has taken every beat of its rows and that a matching beat with
 the cut bit fails the receive. The forwarder's checker requires the cut bit
-on every closing beat and on no beat from the unit. ``dbf_axis_sva`` checks
+on every closing beat and on no beat from the unit, and that a slice whose
+clock is closed takes and holds no beat and would change none of its
+registers. ``dbf_axis_sva`` checks
 both local links and the ring output of each side.
 
 .. list-table::
@@ -403,7 +412,7 @@ both local links and the ring output of each side.
    * - ``make test-xch_full`` (seed 1)
      - pass, 1.000 beats per cycle at 2^16 without stalls
    * - ``make formal-xch``, ``formal-xch_recv_lanes16``, ``formal-xch_recv_lanes32``
-     - pass (see the verification plan, "Formal proofs")
+     - pass, with the forwarder's clock gates held open (see the verification plan, "Formal proofs")
    * - ``make model``
      - pass, as listed above, and not rerun after the report rule and the
        cut bit, which change no message of the model (its packets are one

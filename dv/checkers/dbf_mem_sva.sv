@@ -232,7 +232,21 @@ module dbf_mem_shim_sva (
     input logic m_axi_bready,
     input logic m_axi_wvalid,
     input logic m_axi_wready,
-    input logic [63:0] m_axi_wstrb
+    input logic [63:0] m_axi_wstrb,
+    input logic s_axi_arvalid,
+    input logic s_axi_awvalid,
+    input logic s_axi_wvalid,
+    input logic m_axi_rvalid,
+    input logic m_axi_bvalid,
+    input logic request_enable,
+    input logic write_enable,
+    input logic response_enable,
+    input logic request_held,
+    input logic write_held,
+    input logic response_held,
+    input logic request_change,
+    input logic write_change,
+    input logic response_change
 );
 
   // nothing passes to the unit while it is in reset or draining
@@ -247,6 +261,17 @@ module dbf_mem_shim_sva (
   // beats sent while draining carry no strobes unless already queued
   assert property (@(posedge clk) disable iff (rst)
       $past(drain_reg) && drain_reg && m_axi_wvalid && $rose(m_axi_wvalid) |-> m_axi_wstrb == '0);
+
+  // a closed slice clock holds back no beat, handshake or change of state
+  a_request_gate_idle :
+  assert property (@(posedge clk) !request_enable |-> !(s_axi_arvalid && s_axi_arready)
+      && !(s_axi_awvalid && s_axi_awready) && !request_held && !request_change);
+  a_write_gate_idle :
+  assert property (@(posedge clk) !write_enable |-> !(s_axi_wvalid && s_axi_wready) && !write_held
+      && !write_change);
+  a_response_gate_idle :
+  assert property (@(posedge clk) !response_enable |-> !m_axi_rvalid && !m_axi_bvalid && !response_held
+      && !response_change);
 
 endmodule
 
@@ -561,6 +586,11 @@ bind dbf_mem dbf_mem_sva #(
     .rd_pick          (rd_pick)
 );
 
+// a slice whose registers would take a new value at this edge
+`define DBF_SLICE_CHANGE(slice) (slice.m_valid_next != slice.m_valid_reg \
+    || slice.skid_valid_next != slice.skid_valid_reg || slice.s_ready_reg == slice.skid_valid_next \
+    || slice.m_new_next != slice.m_new_reg || slice.load_output || slice.load_skid)
+
 bind dbf_mem_shim dbf_mem_shim_sva u_shim_sva (
     .clk          (clk),
     .rst          (rst),
@@ -576,8 +606,24 @@ bind dbf_mem_shim dbf_mem_shim_sva u_shim_sva (
     .m_axi_bready (m_axi_bready),
     .m_axi_wvalid (m_axi_wvalid),
     .m_axi_wready (m_axi_wready),
-    .m_axi_wstrb  (m_axi_wstrb)
+    .m_axi_wstrb  (m_axi_wstrb),
+    .s_axi_arvalid(s_axi_arvalid),
+    .s_axi_awvalid(s_axi_awvalid),
+    .s_axi_wvalid (s_axi_wvalid),
+    .m_axi_rvalid (m_axi_rvalid),
+    .m_axi_bvalid (m_axi_bvalid),
+    .request_enable(request_enable),
+    .write_enable(write_enable),
+    .response_enable(response_enable),
+    .request_held(u_ar.m_valid_reg || u_aw.m_valid_reg || u_len.count_reg != '0),
+    .write_held(u_w.m_valid_reg),
+    .response_held(u_r.m_valid_reg || u_b.m_valid_reg),
+    .request_change(`DBF_SLICE_CHANGE(u_ar) || `DBF_SLICE_CHANGE(u_aw) || u_len.push || u_len.pop),
+    .write_change(`DBF_SLICE_CHANGE(u_w)),
+    .response_change(`DBF_SLICE_CHANGE(u_r) || `DBF_SLICE_CHANGE(u_b))
 );
+
+`undef DBF_SLICE_CHANGE
 
 module dbf_mem_rd_sva #(
     parameter int IDS = 32,

@@ -347,8 +347,28 @@ module dbf_xch_fwd_sva (
     input logic [`DBF_XCH_USER_W-1:0] local_user,
     input logic                       s_local_tvalid,
     input logic                       s_local_tready,
-    input logic [`DBF_XCH_USER_W-1:0] s_local_tuser
+    input logic [`DBF_XCH_USER_W-1:0] s_local_tuser,
+    input logic                       in_enable,
+    input logic                       local_enable,
+    input logic                       out_enable,
+    input logic                       in_push,
+    input logic                       local_push,
+    input logic                       out_push,
+    input logic                       in_held,
+    input logic                       local_held,
+    input logic                       out_held,
+    input logic                       in_change,
+    input logic                       local_change,
+    input logic                       out_change
 );
+
+  // a closed slice clock holds back no beat, handshake or change of state
+  a_in_gate_idle :
+  assert property (@(posedge clk) !in_enable |-> !in_push && !in_held && !in_change);
+  a_local_gate_idle :
+  assert property (@(posedge clk) !local_enable |-> !local_push && !local_held && !local_change);
+  a_out_gate_idle :
+  assert property (@(posedge clk) !out_enable |-> !out_push && !out_held && !out_change);
 
   // the last clear-to-send from each peer, until a SEND takes it
   logic [3:0] kept;
@@ -385,6 +405,11 @@ module dbf_xch_fwd_sva (
 
 endmodule
 
+// a skid buffer whose registers would take a new value at this edge
+`define DBF_SKID_CHANGE(skid) (skid.m_valid_next != skid.m_valid_reg \
+    || skid.skid_valid_next != skid.skid_valid_reg || skid.s_ready_reg == skid.skid_valid_next \
+    || skid.load_output || skid.load_skid)
+
 bind dbf_xch_fwd dbf_xch_fwd_sva u_xch_fwd_sva (
     .clk           (clk),
     .rst           (rst),
@@ -402,5 +427,19 @@ bind dbf_xch_fwd dbf_xch_fwd_sva u_xch_fwd_sva (
     .local_user    (local_user),
     .s_local_tvalid(s_local_tvalid),
     .s_local_tready(s_local_tready),
-    .s_local_tuser (s_local_tuser)
+    .s_local_tuser (s_local_tuser),
+    .in_enable     (in_enable),
+    .local_enable  (g_local.local_enable),
+    .out_enable    (out_enable),
+    .in_push       (u_in.push),
+    .local_push    (g_local.u_local.push),
+    .out_push      (u_out.push),
+    .in_held       (u_in.m_valid_reg),
+    .local_held    (g_local.u_local.m_valid_reg),
+    .out_held      (u_out.m_valid_reg),
+    .in_change     (`DBF_SKID_CHANGE(u_in)),
+    .local_change  (`DBF_SKID_CHANGE(g_local.u_local)),
+    .out_change    (`DBF_SKID_CHANGE(u_out))
 );
+
+`undef DBF_SKID_CHANGE

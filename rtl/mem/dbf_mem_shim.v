@@ -120,8 +120,42 @@ module dbf_mem_shim (
   wire w_beat_last = w_fire && (beat_index_reg == len_m_data);
   wire [BEATS_W-1:0] aw_beats = {{(BEATS_W - LEN_W) {1'b0}}, aw_m_data[LEN_W-1:0]} + 1'b1;
   wire s_w_fire = s_axi_wvalid && s_axi_wready;
-  wire unused_handshake = &{ar_m_new, w_m_new, r_m_new, b_m_new, len_s_ready, len_m_valid};
+  wire unused_handshake = &{ar_m_new, w_m_new, r_m_new, b_m_new, len_s_ready};
 
+
+  // Each group of slices runs on its own gated clock, open while a slice
+  // holds a beat, is offered one, or has not yet raised its ready after a
+  // reset or flush. A closed gate therefore never holds back a change of
+  // state, and the idle port clocks only its counters.
+  wire request_clk;
+  wire write_clk;
+  wire response_clk;
+  wire request_enable = rst || !ar_s_ready || !aw_s_ready || s_axi_arvalid || ar_m_valid
+      || s_axi_awvalid || aw_m_valid || len_m_valid;
+  wire write_enable = rst || !w_s_ready || s_axi_wvalid || w_m_valid;
+  wire response_enable = rst || !r_s_ready || !b_s_ready || m_axi_rvalid || r_m_valid || m_axi_bvalid
+      || b_m_valid;
+
+  dbf_clock_gate u_request_gate (
+      .clk_in     (clk),
+      .enable     (request_enable),
+      .test_enable(1'b0),
+      .clk_out    (request_clk)
+  );
+
+  dbf_clock_gate u_write_gate (
+      .clk_in     (clk),
+      .enable     (write_enable),
+      .test_enable(1'b0),
+      .clk_out    (write_clk)
+  );
+
+  dbf_clock_gate u_response_gate (
+      .clk_in     (clk),
+      .enable     (response_enable),
+      .test_enable(1'b0),
+      .clk_out    (response_clk)
+  );
 
   // request channels
   wire aw_room = (len_count <= LEN_ROOM[LEN_COUNT_W-1:0]);
@@ -133,7 +167,7 @@ module dbf_mem_shim (
       .WIDTH       (AREQ_W),
       .FLUSH_OUTPUT(0)
   ) u_ar (
-      .clk    (clk),
+      .clk    (request_clk),
       .rst    (rst),
       .flush  (flush),
       .s_valid(s_axi_arvalid),
@@ -149,7 +183,7 @@ module dbf_mem_shim (
       .WIDTH       (AREQ_W),
       .FLUSH_OUTPUT(0)
   ) u_aw (
-      .clk    (clk),
+      .clk    (request_clk),
       .rst    (rst),
       .flush  (flush),
       .s_valid(s_aw_valid),
@@ -165,7 +199,7 @@ module dbf_mem_shim (
       .WIDTH       (W_W),
       .FLUSH_OUTPUT(0)
   ) u_w (
-      .clk    (clk),
+      .clk    (write_clk),
       .rst    (rst),
       .flush  (flush),
       .s_valid(s_w_valid),
@@ -182,7 +216,7 @@ module dbf_mem_shim (
       .WIDTH       (R_W),
       .FLUSH_OUTPUT(1)
   ) u_r (
-      .clk    (clk),
+      .clk    (response_clk),
       .rst    (rst),
       .flush  (flush),
       .s_valid(m_axi_rvalid),
@@ -198,7 +232,7 @@ module dbf_mem_shim (
       .WIDTH       (B_W),
       .FLUSH_OUTPUT(1)
   ) u_b (
-      .clk    (clk),
+      .clk    (response_clk),
       .rst    (rst),
       .flush  (flush),
       .s_valid(m_axi_bvalid),
@@ -216,7 +250,7 @@ module dbf_mem_shim (
       .DEPTH  (LEN_DEPTH),
       .COUNT_W(LEN_COUNT_W)
   ) u_len (
-      .clk    (clk),
+      .clk    (request_clk),
       .rst    (rst),
       .s_valid(aw_m_new),
       .s_ready(len_s_ready),

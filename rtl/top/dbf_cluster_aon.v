@@ -522,8 +522,16 @@ module dbf_cluster_aon #(
     ring_head, ring_halted, ring_fail_status, ring_fail_index, cpl_tail
   };
   wire [KEPT_W-1:0] kept_view = pwr_iso_req ? kept_reg : kept_live;
+  wire kept_clk;
 
-  always @(posedge clk) begin
+  dbf_clock_gate u_kept_gate (
+      .clk_in     (clk),
+      .enable     (rst_sync || !pwr_iso_req),
+      .test_enable(1'b0),
+      .clk_out    (kept_clk)
+  );
+
+  always @(posedge kept_clk) begin
     if (rst_sync) begin
       kept_reg <= {KEPT_W{1'b0}};
     end else if (!pwr_iso_req) begin

@@ -59,15 +59,27 @@ module dbf_xch_fwd #(
   localparam PEERS = 1 << `DBF_XCH_ID_W;
   localparam NUM_W = `DBF_XCH_RECV_NUM_W;
 
-  // ring input slice
+  // The slices run on gated clocks, each open while its slice holds a beat,
+  // is offered one, or has not yet raised its ready after reset, so an idle
+  // ring clocks none of their registers.
+  wire              in_clk;
   wire              in_valid;
   wire              in_ready;
   wire [BEAT_W-1:0] in_beat;
+  wire              in_enable = rst || !s_xch_tready || s_xch_tvalid || in_valid;
 
+  dbf_clock_gate u_in_gate (
+      .clk_in     (clk),
+      .enable     (in_enable),
+      .test_enable(1'b0),
+      .clk_out    (in_clk)
+  );
+
+  // ring input slice
   dbf_skid #(
       .WIDTH(BEAT_W)
   ) u_in (
-      .clk    (clk),
+      .clk    (in_clk),
       .rst    (rst),
       .s_valid(s_xch_tvalid),
       .s_ready(s_xch_tready),
@@ -96,17 +108,27 @@ module dbf_xch_fwd #(
 
   generate
     if (LOCAL_PRESENT != 0) begin : g_local
+      wire local_clk;
       wire skid_ready;
       wire skid_valid;
+      wire local_offer = in_valid && in_is_local && in_is_data && local_open;
+      wire local_enable = rst || !skid_ready || local_offer || skid_valid;
+
+      dbf_clock_gate u_local_gate (
+          .clk_in     (clk),
+          .enable     (local_enable),
+          .test_enable(1'b0),
+          .clk_out    (local_clk)
+      );
 
       // While the compute side is closed, data beats for this cluster and the
       // beats still held here are discarded, so the ring never waits on it.
       dbf_skid #(
           .WIDTH(`DBF_XCH_DATA_W + 1 + `DBF_XCH_ID_W + `DBF_XCH_USER_W)
       ) u_local (
-          .clk    (clk),
+          .clk    (local_clk),
           .rst    (rst),
-          .s_valid(in_valid && in_is_local && in_is_data && local_open),
+          .s_valid(local_offer),
           .s_ready(skid_ready),
           .s_data ({in_tuser, in_tid, in_last, in_data}),
           .m_valid(skid_valid),
@@ -225,10 +247,20 @@ module dbf_xch_fwd #(
   end
 
   // ring output slice
+  wire out_clk;
+  wire out_enable = rst || !out_ready || out_valid || m_xch_tvalid;
+
+  dbf_clock_gate u_out_gate (
+      .clk_in     (clk),
+      .enable     (out_enable),
+      .test_enable(1'b0),
+      .clk_out    (out_clk)
+  );
+
   dbf_skid #(
       .WIDTH(BEAT_W)
   ) u_out (
-      .clk    (clk),
+      .clk    (out_clk),
       .rst    (rst),
       .s_valid(out_valid),
       .s_ready(out_ready),

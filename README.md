@@ -215,10 +215,10 @@ Targets marked long run outside CI (`make long` or their own name).
 | cells, whole cluster at full size | none | 89,844,332 (on the tree with the registered scratchpad control and the two power domains, before the scratchpad tile groups and the NTT and window changes of this release) | `make synth` |
 | worst setup slack, whole cluster at full size, bottom-up, every module synthesized (same tree as the line above) | 0 ps or more | -37.6 ps, missed (array write mask through the scratchpad's write arbitration into a first-stage setting copy); 32.2 ps on an earlier tree; both with the reset nets then a false path | `make synth` |
 | worst setup slack, command processor at the reduced size, linked alone | 0 ps or more | 330.3 ps (`cfg_ring_size` to the fetch stage's reserved total), worst reset path 1,294.5 ps | `make synth-unit-reduced SYN_UNIT=dbf_cp_p0` |
-| worst setup slack and worst reset path, always-on slice at the reduced size, linked alone | 0 ps or more | 737.1 ps (cluster clock gate to `clk_compute`) and 1,235.1 ps (synchronizer output to `m0_axi_rready`) | `make synth-unit-reduced SYN_UNIT=dbf_cluster_aon_p0` |
+| worst setup slack and worst reset path, always-on slice at the reduced size, linked alone | 0 ps or more | 737.1 ps (cluster clock gate to `clk_compute`) and 1,220.3 ps (synchronizer output to `m0_axi_rready`) | `make synth-unit-reduced SYN_UNIT=dbf_cluster_aon_p0` |
 | worst setup slack and worst reset path of every other unit of the reduced compute domain (NTT, array, power-of-two, element-wise, key-expansion, memory, scratchpad, exchange, automorphism, modulus table, stream switch), each linked alone with `rst` at the 500 ps port budget | 0 ps or more | 473.9 ps (scratchpad, request input to ready output) to 1,341.4 ps, and 576.1 ps (scratchpad, `rst` to `s_wr_req_ready`) to 1,834.4 ps | `make synth-unit-reduced SYN_UNIT=MODULE` |
 | layout at the reduced size of the blocks listed in syn/pnr.mk: nets routed, DRC violations, worst setup and hold slack at the slow and fast corners | all routed, 0, 0 ps or more | 8 of 28 blocks laid out clean with the present port constraints (pair stage, poison stage, power manager, exchange receiver, write arbiter, sleep controller, automorphism lane, read arbiter): all routed, 0 violations, worst setup 193.3 ps, worst hold 36.7 ps, the poison stage and power manager before their present reset terms and held ring requests; 3 over the 60,000 cells of one run (Keccak stage, power-of-two lane, command fetch); exchange forwarder killed twice for lack of memory in detailed routing, after a clean global route; the Montgomery multiplier and completion writer clean only with the earlier constraints; the rest not run | `make pnr BLOCK=NAME` |
-| NTT-busy power, quiesced power and their ratio at the reduced size (OpenSTA report_power with post-synthesis activity, summed per unit, with only the always-on slice, modulus table and stream switch as netlists in the busy run) | quiesced under 5% of busy | 35.92 mW busy (lower bound), 11.34 mW quiesced, ratio at most 31.6%, missed | `make power` |
+| NTT-busy power, quiesced power and their ratio at the reduced size (OpenSTA report_power with post-synthesis activity, summed per unit, with only the always-on slice, modulus table and stream switch as netlists in the busy run) | quiesced under 5% of busy | 29.20 mW busy (lower bound), 0.558 mW quiesced, ratio at most 1.91% (73.8% if the compute domain were left powered) | `make power` |
 | gate-level top-level test on two clusters, reduced netlist | passes | `smoke` passed with the always-on slice, modulus table and stream switch as netlists, every other unit RTL | `make gate-sim` |
 | control outputs known after reset from X in Icarus, reduced netlist | every port known | all 24 known in six groups of units as netlists; the lanes, layers, array cells and sampler were not started from X | `make gate-reset` |
 
@@ -253,6 +253,6 @@ release's scratchpad tile groups and NTT and window changes, where it missed
 The full-size command processor meets 2.5 ns when linked and timed
 alone (`make synth-cp`) since its issue stage keeps registered queue heads.
 Line and branch coverage is 99.81% and 99.50%
-(doc/verification.rst). The quiesced power target is missed, gate-level simulation and the reset
+(doc/verification.rst). Gate-level simulation and the reset
 check from X cover only part of the netlist, and most blocks are not laid
 out. See doc/known_issues.rst.
