@@ -126,6 +126,8 @@ Weaknesses
 
    * - Item
      - Detail
+   * - Clock gates of the always-on slice in the exchange proofs
+     - The exchange proofs (``make formal-xch``, ``formal-xch_recv_lanes16``, ``formal-xch_recv_lanes32``) read a clock gate that is always open, because the prover takes no derived clock, so they cover the forwarder as if its slices were clocked in every cycle. That a closed gate of the forwarder or of a port shim holds back no change of state is asserted in simulation only, by the bound checkers of both blocks, and is not proved.
    * - Cell count
      - The full-size cluster synthesizes to 91,211,503 cells (``make synth-netlists-full``), with the NTT unit at 34.5 million, the array at 24.9 million, the power-of-two unit at 18.6 million and the element-wise unit at 6.1 million, against the plan's estimate of 13 million. The whole reduced cluster synthesizes to 5,652,512 cells (``make synth-netlists-reduced``), with the NTT unit at 1.66 million, the array at 1.38 million, the power-of-two unit at 1.21 million and the element-wise unit at 0.40 million, against the plan's estimate of about 800,000.
    * - NTT twiddle multipliers

@@ -491,6 +491,24 @@ is the power manager. Its combinational cells, among them the isolation
 clamps that take the noise the testbench drives on the compute domain's
 outputs while the switch is open, draw 0.009 mW.
 
+Before the clock gates, ``make power`` measured 11.34 mW for the slice in the
+quiesced window, about 5.0 mW of it in flip-flops and 6.3 mW in
+combinational cells. With the gates and before the tie cells were held
+still, it measured 6.97 mW, of which 6.41 mW was the tie cells and the
+buffers on the constant nets behind them. The slice without the gates has
+not been measured with the tie cells held still, because that run was
+killed for lack of memory on the shared machine.
+
+The NTT unit, the scratchpad and the command processor stay RTL in the
+gate-level build. The NTT unit alone needed more than 4.4 GB in Verilator
+as a netlist, and a build with the command processor ran out of a 4.7 GB
+limit after 31 minutes of conversion. The scratchpad is 42,912 cells, but
+the testbench's backdoor and the scratchpad's bound checker read memories
+and nets inside its RTL, so a build with it as a netlist must leave both
+out. Such a build was started for the busy window and stopped after
+21 minutes of conversion at 3.9 GB, with no memory left on the machine, so
+it gave no figure.
+
 Operand isolation is measured on the modulus table, which runs on the
 cluster clock and whose constant multiplier is idle through the NTT-busy
 window. The multiplier's cells show no switching power there, and their
