@@ -485,11 +485,11 @@ In the always-on slice, the register slices of both port shims and of the
 exchange forwarder and the kept copy of the retained status run on gated
 clocks (``dbf_mem_shim``, ``dbf_xch_fwd`` and ``dbf_cluster_aon``), so a
 quiesced cluster clocks only the power manager, the shims' counters and the
-forwarder's kept clear-to-send entries. Of the 0.558 mW of the slice in the
-quiesced window, 0.548 mW is its sequential cells, and 0.423 mW of the whole
-is the power manager. Its combinational cells, among them the isolation
-clamps that take the noise the testbench drives on the compute domain's
-outputs while the switch is open, draw 0.009 mW.
+forwarder's kept clear-to-send entries and control flags. Of the 0.558 mW of
+the slice in the quiesced window, 0.548 mW is its sequential cells, and
+0.423 mW of the whole is the power manager. Its combinational cells, among
+them the isolation clamps that take the noise the testbench drives on the
+compute domain's outputs while the switch is open, draw 0.009 mW.
 
 Before the clock gates, ``make power`` measured 11.34 mW for the slice in the
 quiesced window, about 5.0 mW of it in flip-flops and 6.3 mW in
