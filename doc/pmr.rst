@@ -491,13 +491,15 @@ the slice in the quiesced window, 0.548 mW is its sequential cells, and
 them the isolation clamps that take the noise the testbench drives on the
 compute domain's outputs while the switch is open, draw 0.009 mW.
 
-Before the clock gates, ``make power`` measured 11.34 mW for the slice in the
-quiesced window, about 5.0 mW of it in flip-flops and 6.3 mW in
-combinational cells. With the gates and before the tie cells were held
-still, it measured 6.97 mW, of which 6.41 mW was the tie cells and the
-buffers on the constant nets behind them. The slice without the gates has
-not been measured with the tie cells held still, because that run was
-killed for lack of memory on the shared machine.
+Before the clock gates, ``make power`` measured 11.34 mW for the slice in
+the quiesced window, about 5.0 mW of it in flip-flops and 6.3 mW in
+combinational cells. Run on the tree before the gates with the tie cells
+held still, ``make power`` prints 5.03 mW quiesced, 5.02 mW of it in
+sequential cells, against an NTT-busy lower bound of 33.32 mW, a ratio of
+at most 15.1%, so the target is met only with the gates. With the gates
+and before the tie cells were held still, it printed 6.97 mW quiesced, of
+which 6.41 mW was the tie cells and the buffers on the constant nets behind
+them.
 
 The NTT unit, the scratchpad and the command processor stay RTL in the
 gate-level build. The NTT unit alone needed more than 4.4 GB in Verilator
