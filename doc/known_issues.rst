@@ -202,6 +202,8 @@ Weaknesses
      - The time-out of a RECV starts when the receive engine hands its clear-to-send to the exchange unit's output slice, one cycle before the clear-to-send is first offered on ``m_xch`` when no beat is ahead of it (cluster interface specification, section "Exchange ring"). The clear-to-send itself waits behind forwarded traffic without a limit, so a ring that stays full holds a posted RECV unfinished. ``make formal-xch_recv_lanes16`` and ``make formal-xch_recv_lanes32`` bound the RECV only from that point, and only at 16 and 32 lanes.
    * - Power-off model in the testbench
      - The testbench's power switch drives random values only onto the nets from the compute domain to the always-on slice. The flops inside the domain keep their values through power-down, so a register that the power-up reset fails to clear is found only where it reaches an output at the end of isolation or changes a later result. Retention of the row register file is stated but no top-level test runs an array instruction across a power-down.
+   * - Retention power in the quiesced figure
+     - The quiesced figure of ``make power`` counts the compute domain as drawing nothing while the switch is open. The retained state (scratchpad macros, modulus and twiddle tables, row register file, poison bits and ring positions) would draw retention power in silicon, and the platform has no retention cell or macro retention mode to measure it with, so the 1.91% ratio leaves it out.
    * - Isolation cells
      - ``dbf_iso_clamp`` is synthesized to ordinary gates, because the ASAP7 library has no isolation cell, and no power intent file describes the two domains. The clamps sit in the always-on slice and their enable ``pwr_iso_req`` is a single register output that drives 2,324 clamp bits at either size, left to the buffering of synthesis.
    * - Array feeder row data RAM

@@ -428,6 +428,10 @@ The compute domain is switched off by the power switch for the whole window,
 so it draws no power in this model. Its leakage, as if it were left powered
 with its clocks stopped, is printed as a second ratio. The register-file
 macro library gives no leakage, so macros count only through their pins.
+The retained state (the scratchpad macros, the modulus and twiddle tables,
+the row register file, the poison bits and the ring positions) would keep
+drawing retention power in silicon, which the model leaves out, because the
+platform has neither retention cells nor a power switch cell.
 
 The busy window held 13 NTT issues and 13 reports in 625 cycles, with the
 NTT clock enabled in 624 of them, and the array, automorphism,
