@@ -73,10 +73,17 @@ done
 grep -h '^formal ' "$build/ci/formal.out" 2>/dev/null
 grep -h '^mutant' "$build/ci/mutants.out" 2>/dev/null
 grep -v '^cover ' "$build/ci/coverage.out" 2>/dev/null
-# every simulator build of the test stage, longest first
+# every simulator build of the test stage, longest first; the top-level
+# simulators are compiled after Verilator ends, and their log has a line of its own for it
 for log in "$build"/*.build.log; do
-  grep -h 'Walltime' "$log" 2>/dev/null | tail -n 1 \
-    | sed "s|^.*Walltime \([0-9.]*\) s (\([^)]*\)).*|build $(basename "$log" .build.log): \1 s (\2)|"
+  awk -v name="$(basename "$log" .build.log)" '
+    /^- Verilator: Walltime / { wall = $4; detail = $0; sub(/^[^(]*[(]/, "", detail); sub(/[)].*$/, "", detail) }
+    /^- C[+][+] build: Walltime / { compile = $5 }
+    END {
+      if (wall == "") exit
+      if (compile != "") { sub(/bld=[0-9.]*/, "bld=" compile, detail); wall += compile }
+      printf "build %s: %.3f s (%s)\n", name, wall, detail
+    }' "$log" 2>/dev/null
 done | sort -t ' ' -k 3 -g -r
 grep -v -E '^[0-9]+ passed, [0-9]+ failed' "$build/ci/test.out" 2>/dev/null
 

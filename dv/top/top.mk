@@ -23,6 +23,11 @@ TB_TOP_RUN := +verilator+rand+reset+2
 # first. It is archived in the simulator's own recipe rather than as a
 # prerequisite, because make starts the build of a target with a pending
 # prerequisite only after it has started a job for every later test.
+#
+# Verilator only converts here, and the generated C++ is compiled by a make of
+# its own afterwards. Verilator's own build would keep the whole conversion in
+# memory (5.8 GB at the full size) until the link. Under a calling make the
+# compile takes its job slots from the caller.
 define tb_top_build
 $(BUILD)/top_$(1)/sim: $(TB_TOP_DEPS)
 	@mkdir -p $(BUILD)/top_$(1) $(BUILD)/top_$(1)_model
@@ -30,27 +35,33 @@ $(BUILD)/top_$(1)/sim: $(TB_TOP_DEPS)
 		$(CC) -O2 -I$(CURDIR)/dv/model -c $(CURDIR)/$$$$source || exit 1; done
 	rm -f $(BUILD)/top_$(1)_model/libdbf_tb_model.a
 	ar rcs $(BUILD)/top_$(1)_model/libdbf_tb_model.a $(BUILD)/top_$(1)_model/*.o
-	$$($(4)) $(3) --top-module dbf_tb_top $(2) -Idv/top --timescale 1ps/1ps -Wno-lint -Wno-style \
+	$$(subst --binary,--cc --exe --main --timing,$$($(4))) $(3) --top-module dbf_tb_top $(2) \
+		-Idv/top --timescale 1ps/1ps -Wno-lint -Wno-style \
 		dv/top/dbf_tb.vlt $(addprefix -f ,$(TB_TOP_RTL_LISTS)) $(TB_TOP_SRCS) \
-		$(abspath $(BUILD)/top_$(1)_model/libdbf_tb_model.a) --MAKEFLAGS "-f $(CURDIR)/dv/top/sim_compile.mk" \
+		$(abspath $(BUILD)/top_$(1)_model/libdbf_tb_model.a) \
 		--Mdir $(BUILD)/top_$(1) -o sim >$(BUILD)/top_$(1).build.log 2>&1 \
 		|| (tail -n 40 $(BUILD)/top_$(1).build.log; exit 1)
+	begin=$$$$(date +%s); \
+	case " $$$$MAKEFLAGS " in *jobserver-auth=*) jobs= ;; *) jobs="-j $(JOBS)" ;; esac; \
+	$(MAKE) -C $(BUILD)/top_$(1) -f Vdbf_tb_top.mk -f $(CURDIR)/dv/top/sim_compile.mk $$$$jobs \
+		$$(filter OPT_FAST=%,$$($(4))) sim >>$(BUILD)/top_$(1).build.log 2>&1 \
+		|| { tail -n 40 $(BUILD)/top_$(1).build.log; exit 1; }; \
+	echo "- C++ build: Walltime $$$$(( $$$$(date +%s) - begin )) s" >>$(BUILD)/top_$(1).build.log
 endef
 
-# The full-size simulator is compiled without C++ optimization, which cuts
-# its build from hours to minutes for a slower but still short run. Its
-# conversion skips Verilator's gate pass, which takes most of the conversion
-# time on this design. Verilator warns that this can upset its ordering, and
-# the reduced-size top-level tests pass with the same setting.
-TB_TOP_FULL_CONVERT := -fno-gate
+# The full-size conversion skips Verilator's gate pass, which takes most of
+# the conversion time on this design. Verilator warns that this can upset its
+# ordering, and the reduced-size top-level tests pass with the same setting.
+TB_TOP_FULL_CONVERT := -fno-gate --output-groups 0
 
-# The reduced-size files are compiled one by one. Verilator would otherwise
-# group them into one compile unit per job, and the testbench coroutines that
+# Both top-level simulators are compiled file by file, with their hot code at
+# -O1 like the unit simulators. Verilator would otherwise group the files into
+# one compile unit per job, and the testbench coroutines that
 # dv/top/sim_compile.mk keeps unoptimized would be compiled at -O1 in a group.
 TB_TOP_REDUCED_CONVERT := --output-groups 0
 
 $(eval $(call tb_top_build,reduced,$(RTL_REDUCED_PARAMS),-j $(JOBS) $(TB_TOP_REDUCED_CONVERT),VERILATOR_SIM))
-$(eval $(call tb_top_build,full,$(RTL_FULL_PARAMS),-O1 -CFLAGS -O0 $(TB_TOP_FULL_CONVERT) -j $(JOBS),VERILATOR_SIM_PLAIN))
+$(eval $(call tb_top_build,full,$(RTL_FULL_PARAMS),-O1 $(TB_TOP_FULL_CONVERT) -j $(JOBS),VERILATOR_SIM_PLAIN))
 
 # test name, size, test argument, seed, extra arguments
 define tb_top_test
