@@ -1918,18 +1918,20 @@ latch check.
 Build cost
 ----------
 
-Verilator groups the generated C++ of the full-size top-level simulator into
-as many compile units as there are build jobs, so ``top.mk`` passes the
-machine's core count. The reduced-size one is converted with
-``--output-groups 0`` and compiled file by file (see "Build times on this
-tree"). Under a calling make, Verilator leaves out its own ``-j`` and its
-C++ build takes job slots from the caller's jobserver, so every simulator
-build of the test stage shares the one budget of ``JOBS`` slots.
+Both top-level simulators are converted with ``--output-groups 0`` and
+compiled file by file (see "Build times on this tree"). Verilator only
+converts them, and ``top.mk`` then runs the makefile that Verilator wrote in
+a make of its own, because Verilator keeps the whole conversion in memory
+until its own build has linked (5.8 GB at the full size). Under a calling
+make that compile, and the C++ build of every unit simulator, takes its job
+slots from the caller's jobserver, so every simulator build of the test
+stage shares the one budget of ``JOBS`` slots. Outside a calling make the
+top-level compile runs ``JOBS`` jobs. The line ``C++ build: Walltime`` at
+the end of ``build/top_SIZE.build.log`` gives its wall time.
 
 The hot code of every simulator is compiled at -O1. The code that runs once
 (constructors and initial values, Verilator's slow code) is compiled without
-optimization, which is Verilator's default for it. The full-size top level is
-compiled without optimization throughout. Verilator inlines every test task
+optimization, which is Verilator's default for it. Verilator inlines every test task
 of the top-level testbench module into two coroutines of about 10 MB of C++
 each. ``--output-split`` cannot split a coroutine, and Verilator 5.052 keeps
 no task out of line that uses the module's own signals (the IMPURE error), so
@@ -2237,6 +2239,106 @@ The same four lines of ``dv/top/sim_compile.mk`` were tried on a small
 design converted that way with two jobs, and the named objects were then
 compiled with the flags and precompiled header of the slow code. The
 reduced-size top-level simulator has not been built with the setting.
+
+Full-size top level on the CI path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the latest ``.ci/run`` (idle eight-core machine, 2,128 s) the test stage
+took 2,107 s, and its longest chain was the full-size two-cluster simulator
+and the tests on it. Its build took 1,140 s (13 s of elaboration, 634 s of
+conversion, 472 s of C++ build, in Verilator's report), and the longest
+tests on it then ran for 964 s (``top_ntt_throughput``) and 957 s
+(``top_size_change``). The other full-size top-level tests took 106 s to
+536 s. All of them ran beside each other, each on one core, so the chain
+ended with the test stage. The full-size tests used about 3,900 s of the
+stage's 9,473 s of CPU time.
+
+That simulator was compiled without optimization throughout. Its conversion
+of this tree, with the settings of that run (``JOBS=4``), wrote 699 MB of
+C++ in 594 files and 34 MB of headers in 66. The largest parts are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - C++
+     - Files
+   * - ``dbf_cluster`` (both clusters)
+     - 260.8 MB
+     - 196
+   * - root (the scheduling functions)
+     - 158.8 MB
+     - 35
+   * - ``dbf_msa_pe``
+     - 37.9 MB
+     - 36
+   * - testbench module
+     - 27.3 MB
+     - 10
+   * - ``dbf_mod_sub``, ``dbf_mod_add``, ``dbf_mont_mul``
+     - 26.2, 22.6 and 21.5 MB
+     - 55
+   * - symbol table constructor and destructor
+     - 44.2 MB
+     - 44
+
+The headers of ``dbf_cluster`` (17.6 MB) and of the symbol table (13.9 MB,
+with 46,993 lines of scope entries) go into both precompiled headers. The
+modules named ``no_inline`` in ``dv/top/dbf_tb.vlt`` do not share code at the
+top level: Verilator replaces the ports of each instance by the signals that
+drive them, so every instance gets functions of its own. For example, the
+4,096 array cells have 37,930 functions and the 4,608 modular subtracters
+31,206. The same conversion without ``no_inline`` has not been tried.
+
+Under ``make ci`` Verilator grouped these files into one fast and one slow
+compile unit per job slot, and both precompiled headers had to be built
+before any of them. The compiler cache starts empty in CI, and no other
+build compiles these files, so it gives the full-size top level no hits.
+In a build of this tree with the settings of that run (``JOBS=4``,
+compiler cache off, load average 15 to 21 on the shared machine) the
+conversion took 16 minutes. The two precompiled headers had each used 8.7
+minutes of CPU time and were still unfinished after 16.6 minutes of wall
+time, when the kernel's out-of-memory handler killed Verilator, which was
+holding 5.8 GB while it waited for its own build. The build was then
+stopped. No other figure of it was measured.
+
+The full-size top level is now converted with ``--output-groups 0`` and
+compiled like the reduced one, its hot code at -O1 and its slow code and
+testbench coroutines without optimization (``dv/top/top.mk``,
+``dv/top/sim_compile.mk``). The effect of the optimization level was measured
+on the full-size NTT unit testbench (``ntt_full``), built with ``JOBS=2`` and
+the compiler cache off at a load average of 10 to 20, and run with seed 1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``ntt_full``
+     - Build, CPU (wall)
+     - Peak memory of the build
+     - Run, CPU
+   * - hot code at -O1
+     - 319 s (388 s)
+     - 1.8 GB
+     - 48.7 s
+   * - without optimization (``-CFLAGS -O0``)
+     - 152 s (117 s)
+     - 1.4 GB
+     - 171.6 s
+
+Both runs passed the same 22,968 checks with the same figures. The
+reduced-size top level was built with the split conversion and compile on
+the same machine (``COVERAGE=1``, ``JOBS=2``, compiler cache off, load
+average 11 to 20). Its conversion took 512 s, and its C++ compile took
+459 s of wall time, 464 s of CPU time and at most 1.8 GB. On it
+``top_smoke_reduced``, ``top_ntt``, ``top_chain``, ``top_random1``,
+``top_array``, ``top_random_chains1``, ``top_reset`` and ``top_ewise``
+passed.
+
+The full-size top level has not been built with the new settings, so its
+build time, its run time and the full-size top-level tests on it are not
+measured (doc/known_issues.rst). Hierarchical verilation, ``--threads`` for
+the model, other ``--output-split`` sizes and a change to the ``no_inline``
+list have not been tried.
 
 Known failures
 ~~~~~~~~~~~~~~

@@ -146,7 +146,10 @@ two coverage exclusions that named moved lines were corrected. `make
 coverage` on that run's data then gives 99.81% of lines and 99.45% of
 branches. The longest chain of the run is the build of the full-size
 two-cluster simulator (1,140 s) and the tests on it (Known issues, "Missed or
-unmeasured targets").
+unmeasured targets"). That simulator was compiled without optimization, and
+it is now compiled file by file with its hot code at -O1 like the others,
+after Verilator has exited. Its build and run times with this setting have not
+been measured.
 
 ## Measured results
 
