@@ -1962,10 +1962,9 @@ by the kernel for lack of memory after 3,818 s of wall time and 905 s of CPU
 time, still in the conversion, at a peak of 4.1 GB. The full-size build
 with ``-fno-gate`` was then started in the same way. Its conversion ended
 after 1,358 s of wall time and 467 s of CPU time, with 386 C++ files, and
-its C++ compile was stopped unfinished to free the machine. No full-size
-simulator has therefore been built with ``-fno-gate``, its simulation speed
-and the full-size top-level tests on it are not known, and the CI time of 25
-minutes is not shown (doc/known_issues.rst). At the reduced size the
+its C++ compile was stopped unfinished to free the machine. Later full-size
+builds with ``-fno-gate`` and the tests on them are given in "Full-size top
+level on the CI path". At the reduced size the
 generated C++ grew from 59.6 MB to 61.9 MB without the gate pass.
 
 Before the array was added, the full-size simulator ran
@@ -2110,7 +2109,8 @@ test that is not listed there starts after them, so a full-size
 two-cluster test left out of the list waits behind the reduced-size and unit
 tests that are ready when the full-size simulator is built.
 Each test line carries the wall time of its run, and the summary lists every
-simulator build with its Verilator wall time, longest first. Each stage
+simulator build with its wall time, longest first (for a top-level
+simulator, Verilator's report plus the C++ build that follows it). Each stage
 prints a ``STAGE`` line with its wall time, its CPU time (user and system,
 over all its processes) and its status, as the stage ends and again in
 start order at the end of the run. A failed stage does not stop the others.
@@ -2250,8 +2250,8 @@ conversion, 472 s of C++ build, in Verilator's report), and the longest
 tests on it then ran for 964 s (``top_ntt_throughput``) and 957 s
 (``top_size_change``). The other full-size top-level tests took 106 s to
 536 s. All of them ran beside each other, each on one core, so the chain
-ended with the test stage. The full-size tests used about 3,900 s of the
-stage's 9,473 s of CPU time.
+ended with the test stage. The full-size tests ran for about 3,900 s
+between them, against 9,473 s of CPU time for the whole stage.
 
 That simulator was compiled without optimization throughout. Its conversion
 of this tree, with the settings of that run (``JOBS=4``), wrote 699 MB of
@@ -2290,9 +2290,9 @@ drive them, so every instance gets functions of its own. For example, the
 4,096 array cells have 37,930 functions and the 4,608 modular subtracters
 31,206. The same conversion without ``no_inline`` has not been tried.
 
-Under ``make ci`` Verilator grouped these files into one fast and one slow
-compile unit per job slot, and both precompiled headers had to be built
-before any of them. The compiler cache starts empty in CI, and no other
+Under ``make ci`` Verilator grouped the files of the module classes into one
+fast and one slow compile unit per job slot, and both precompiled headers
+had to be built before any of them. The compiler cache starts empty in CI, and no other
 build compiles these files, so it gives the full-size top level no hits.
 In a build of this tree with the settings of that run (``JOBS=4``,
 compiler cache off, load average 15 to 21 on the shared machine) the
@@ -2334,11 +2334,93 @@ average 11 to 20). Its conversion took 512 s, and its C++ compile took
 ``top_array``, ``top_random_chains1``, ``top_reset`` and ``top_ewise``
 passed.
 
-The full-size top level has not been built with the new settings, so its
-build time, its run time and the full-size top-level tests on it are not
-measured (doc/known_issues.rst). Hierarchical verilation, ``--threads`` for
-the model, other ``--output-split`` sizes and a change to the ``no_inline``
-list have not been tried.
+The full-size top level was then built with the new settings, alone under
+``/usr/bin/time -v`` (``make JOBS=4 OBJCACHE= build/top_full/sim``), at a
+load average of 5 to 21 from other work on the shared machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Wall time
+     - CPU time
+   * - Verilator conversion (13 s of elaboration), 699 MB of C++ in 594 files
+     - 634 s
+     - 650 s
+   * - C++ compile and link, four jobs
+     - 896 s
+     - about 2,850 s
+   * - whole build, peak 5.9 GB (the conversion)
+     - 1,532 s
+     - 3,499 s
+
+Both precompiled headers (291 MB each) were built in about 5.5 minutes,
+beside each other, and the 594 files then took about 9 minutes on four
+jobs. The CPU time of the compile is
+the whole build's less the conversion's. The old settings were not timed on
+the same machine state, because that build was stopped (see above).
+
+The full-size top-level tests of the test target then ran on it, four at a
+time (``JOBS=4 scripts/run_tests.sh`` with the eight tests below), at a load
+average of about 6. They printed the same figures as in the latest
+``.ci/run``, and ``top_mem_load_overtakes_full`` failed with its listed
+message only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cycles
+     - Run at -O1, wall time
+     - Latest ``.ci/run``, unoptimized, wall time
+   * - ``top_size_change``
+     - 29,334
+     - 213.1 s
+     - 957 s
+   * - ``top_ntt_throughput``
+     - 31,518
+     - 210.4 s
+     - 964 s
+   * - ``top_kxu_rate``
+     - 24,199
+     - 112.5 s
+     - 536 s
+   * - ``top_outstanding``
+     - 19,177
+     - 98.3 s
+     - 486 s
+   * - ``top_corner_moduli``
+     - 16,170
+     - 91.1 s
+     - 411 s
+   * - ``top_smoke``
+     - 11,936
+     - 74.9 s
+     - 329 s
+   * - ``top_mem_poisoned_load_full``
+     - 4,840
+     - 23.2 s
+     - 106 s
+   * - ``top_mem_load_overtakes_full`` (known failure)
+     - 5,674
+     - 22.7 s
+     - 126 s
+
+Together the eight runs took 846 s, each on one core, against about 3,900 s
+in the CI run. The simulator prints the wall time of its run, and its CPU
+time was within 1 s of it for every test that passed. The two columns come from
+different machine states, the CI run from an idle machine with every core
+busy, so they compare only roughly. On this machine the chain of the build
+and the longest test took 1,532 s and 213 s with four jobs, against 1,140 s
+and 964 s with eight in the latest ``.ci/run``. The CPU time of the old
+full-size build was not measured, so the change in the whole run's CPU time,
+which decides the run on two cores, is not known beyond the 3,000 s or so
+that the tests save. The whole ``.ci/run`` has not been repeated with the
+change.
+
+Hierarchical verilation, ``--threads`` for the model, other
+``--output-split`` sizes and a change to the ``no_inline`` list have not
+been tried.
 
 Known failures
 ~~~~~~~~~~~~~~

@@ -148,8 +148,10 @@ branches. The longest chain of the run is the build of the full-size
 two-cluster simulator (1,140 s) and the tests on it (Known issues, "Missed or
 unmeasured targets"). That simulator was compiled without optimization, and
 it is now compiled file by file with its hot code at -O1 like the others,
-after Verilator has exited. Its build and run times with this setting have not
-been measured.
+after Verilator has exited. Built so with four jobs on the shared machine
+(`make JOBS=4 build/top_full/sim`) it took 1,532 s, and its longest test,
+`top_size_change`, ran for 213 s against 957 s in that run
+(`make test-top_size_change`). No `.ci/run` has been made with the change.
 
 ## Measured results
 
