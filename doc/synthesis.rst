@@ -784,7 +784,7 @@ this chapter was measured while the reset nets were a false path.
      - Worst reset path
    * - ``make synth-unit-reduced SYN_UNIT=dbf_cluster_aon_p0``
      - 737.1 ps, ``clk`` through the cluster clock gate to ``clk_compute``
-     - 1,432.8 ps, from the cluster reset copy of port shim 0 to
+     - 1,485.6 ps, from the cluster reset copy of the port handshakes to
        ``m0_axi_rready``
    * - ``make synth-unit-reduced SYN_UNIT=dbf_pmr_p0``
      - 1,280.1 ps, from ``pwr_down_ack`` to ``retained_hold_next``
@@ -871,8 +871,9 @@ inside the unit from that budget, and the always-on slice's run times the
 same resets out to its ports.
 
 The always-on slice and the power manager rows were measured with every
-block on a reset copy of its own. In the slice's run every copy output has
-at least 1,432.8 ps of slack, the copies into the compute domain 1,882.5 ps
+block on a reset copy of its own, the slice's row also with the clock gates
+of its register slices. In the slice's run before those gates every copy
+output had at least 1,432.8 ps of slack, the copies into the compute domain 1,882.5 ps
 to the output ports, the copy of the clock-gate block 2,184.1 ps and that of
 the forwarder's local side 1,616.4 ps, and the worst path into a copy, from
 ``pwr_down_ack`` through the power controller's next state, 1,695.2 ps. These

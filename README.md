@@ -220,7 +220,7 @@ Targets marked long run outside CI (`make long` or their own name).
 | cells, whole cluster at full size | none | 89,844,332 (on the tree with the registered scratchpad control and the two power domains, before the scratchpad tile groups and the NTT and window changes of this release) | `make synth` |
 | worst setup slack, whole cluster at full size, bottom-up, every module synthesized (same tree as the line above) | 0 ps or more | -37.6 ps, missed (array write mask through the scratchpad's write arbitration into a first-stage setting copy); 32.2 ps on an earlier tree; both with the reset nets then a false path | `make synth` |
 | worst setup slack, command processor at the reduced size, linked alone | 0 ps or more | 330.3 ps (`cfg_ring_size` to the fetch stage's reserved total), worst reset path 1,294.5 ps | `make synth-unit-reduced SYN_UNIT=dbf_cp_p0` |
-| worst setup slack and worst reset path, always-on slice at the reduced size, linked alone | 0 ps or more | 737.1 ps (cluster clock gate to `clk_compute`) and 1,432.8 ps (reset copy of port shim 0 to `m0_axi_rready`) | `make synth-unit-reduced SYN_UNIT=dbf_cluster_aon_p0` |
+| worst setup slack and worst reset path, always-on slice at the reduced size, linked alone | 0 ps or more | 737.1 ps (cluster clock gate to `clk_compute`) and 1,485.6 ps (reset copy of the port handshakes to `m0_axi_rready`), with the reset copies and the slice's clock gates | `make synth-unit-reduced SYN_UNIT=dbf_cluster_aon_p0` |
 | worst setup slack and worst reset path, power manager at the reduced size, linked alone | 0 ps or more | 1,280.1 ps (`pwr_down_ack` to `retained_hold_next`) and 1,313.2 ps (`rst` to `compute_hold_next`) | `make synth-unit-reduced SYN_UNIT=dbf_pmr_p0` |
 | worst setup slack and worst reset path of every other unit of the reduced compute domain (NTT, array, power-of-two, element-wise, key-expansion, memory, scratchpad, exchange, automorphism, modulus table, stream switch), each linked alone with `rst` at the 500 ps port budget | 0 ps or more | 473.9 ps (scratchpad, request input to ready output) to 1,341.4 ps, and 576.1 ps (scratchpad, `rst` to `s_wr_req_ready`) to 1,834.4 ps | `make synth-unit-reduced SYN_UNIT=MODULE` |
 | layout at the reduced size of the blocks listed in syn/pnr.mk: nets routed, DRC violations, worst setup and hold slack at the slow and fast corners | all routed, 0, 0 ps or more | 8 of 28 blocks laid out clean with the present port constraints (pair stage, poison stage, power manager, exchange receiver, write arbiter, sleep controller, automorphism lane, read arbiter): all routed, 0 violations, worst setup 193.3 ps, worst hold 36.7 ps, the poison stage and power manager before their present reset terms and held ring requests; 3 over the 60,000 cells of one run (Keccak stage, power-of-two lane, command fetch); exchange forwarder killed twice for lack of memory in detailed routing, after a clean global route; the Montgomery multiplier and completion writer clean only with the earlier constraints; the rest not run | `make pnr BLOCK=NAME` |
