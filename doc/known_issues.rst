@@ -233,7 +233,7 @@ Weaknesses
    * - ``make synth-netlists-reduced`` summary
      - The summary step fails on this tree after every module netlist is written (``summary.tcl, 75 can't read "count"``), because the top level ``dbf_cluster`` now holds no leaf cells and its statistics line has no area field. ``make gate-netlists`` builds the same netlists without the summary.
    * - Issue-stage size after the destination poison check
-     - The poison check covers five ranges per half (SRC0 to SRC2, and DST0 and DST1 under ACC), so ``dbf_cp_poison`` compares ten ranges instead of six and the issue stage looks up and registers all five ranges of the chosen slots. ``make synth-cp_issue`` gives 277,579 cells against 178,866 with three ranges, with positive slack on every kind of path (1,194.2 ps register to register, 840.7 ps input to register, 762.6 ps register to output, 420.5 ps input to output) and no negative slack. The table in Synthesis and timing still shows the three-range figures. ``make synth-cp`` and the ``cp_poison`` layout have not been run since.
+     - The poison check covers five ranges per half (SRC0 to SRC2, and DST0 and DST1 under ACC), so ``dbf_cp_poison`` compares ten ranges instead of six and the issue stage looks up and registers all five ranges of the chosen slots. ``make synth-cp_issue`` gives 277,579 cells against 178,866 with three ranges, with positive slack on every kind of path (1,194.2 ps register to register, 840.7 ps input to register, 762.6 ps register to output, 420.5 ps input to output) and no negative slack. The table in Synthesis and timing still shows the three-range figures. ``make synth-cp`` meets 2.5 ns with it (243.5 ps from an input, 421.0 ps between registers, 610,986 cells), and the ``cp_poison`` layout has not been run since.
 
    * - Compute-domain state at power-up in simulation
      - At each power-down of ``top_power_retain`` the top-level testbench switch gives random values to the modulus table's load sequence, the twiddle-table builder, the leaves of the first four rows of the row register file, the window's leave stage and the fetch and pair stages. Every other register of the compute domain keeps in simulation the value it had before the power-down. The writes of retained state were listed from the code, so one that none of those registers reaches is not exercised. The gate-level build leaves the registers as they are, because their names do not survive synthesis.

@@ -447,23 +447,26 @@ shared machine, most of it in the window's synthesis.
      - Worst slack
      - Start and end
    * - register to register
-     - 438.8 ps
+     - 421.0 ps
      - window register to the storage of a unit queue
    * - input to register
-     - 370.0 ps
+     - 243.5 ps
      - ``cfg_ring_size`` to the fetch stage's total of reserved slots
    * - register to output
-     - 1,130.2 ps
+     - 1,058.4 ps
      - done arbiter pointer to ``s_done_ready``
    * - input to output
-     - 735.7 ps
+     - 774.6 ps
      - ``s_done_valid`` to ``s_done_ready``
    * - into the issue stage's registers
-     - 438.8 ps
+     - 421.0 ps
      - window register to the storage of a unit queue
    * - out of the issue stage's registers
-     - 946.1 ps
+     - 945.9 ps
      - read ranges of I2 to the window's ready bits
+   * - reset
+     - 993.8 ps
+     - ``rst`` to the fetch stage's sequence number
 
 The issue stage's own choice does not set the least margin of the issue
 stage in the linked run. The worst path into its registers is the window's
@@ -472,29 +475,35 @@ cancellation checks and then enables the write of a unit queue's storage.
 That decision fed the same write enables before the queue heads were
 registered.
 
+The figures above come from a run on the tree with the reset timed and
+the poison check over five ranges a half. It took 13 minutes at a peak of
+2.4 GB. The run before the five-range check and with the reset input a
+false path gave 438.8 ps between registers and 370.0 ps from an input, on
+492,172 cells.
+
 .. list-table::
    :header-rows: 1
 
    * - Instance
      - Leaf cells
-   * - ``u_window``
-     - 192,886
    * - ``u_issue``
-     - 170,588
+     - 276,611
+   * - ``u_window``
+     - 187,809
    * - ``u_fetch``
-     - 58,397
+     - 58,688
    * - ``u_poison``
-     - 34,043
+     - 51,624
    * - ``u_decode``
      - 20,083
    * - ``u_cpl``
-     - 10,368
+     - 10,364
    * - ``u_pair``
      - 5,789
    * - top level
      - 18
    * - whole command processor
-     - 492,172
+     - 610,986
 
 Scratchpad and NTT fan-out
 --------------------------

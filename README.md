@@ -203,7 +203,7 @@ Targets marked long run outside CI (`make long` or their own name).
 | most lane inputs on one net, power-of-two unit at full size (lanes as black boxes, not timed) | 32 or fewer | 32, 162,962 cells without lanes | `make synth-p2u_fanout` |
 | most lane inputs on one net, automorphism unit at full size (lanes as black boxes, not timed) | 32 or fewer | 32, 23,439 cells without lanes | `make synth-aut_fanout` |
 | worst setup slack and cells, command-processor issue stage at full size (register to register, and through the 500 ps port budgets) | 0 ps or more | 1,254.1 ps and 444.9 ps, 178,866 cells | `make synth-cp_issue` |
-| worst setup slack and cells, command processor at full size, linked alone | 0 ps or more | 370.0 ps (438.8 ps between registers), 492,172 cells, with the reset input then a false path, not run since | `make synth-cp` |
+| worst setup slack and cells, command processor at full size, linked alone | 0 ps or more | 243.5 ps (421.0 ps between registers), 610,986 cells, reset timed (worst reset path 993.8 ps) | `make synth-cp` |
 | worst setup slack and cells, key-expansion sampler at 256 lanes | 0 ps or more | 1,095.7 ps, 225,855 cells | `make synth-kxu_sampler` |
 | worst setup slack and cells, one Keccak stage of four rounds | 0 ps or more | 513.7 ps, 60,986 cells | `make synth-keccak_round` |
 | worst setup slack and cells, automorphism unit at the reduced size | 0 ps or more | 1,126.3 ps, 9,523 cells | `make synth-aut` |
