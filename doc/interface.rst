@@ -1155,7 +1155,7 @@ the register map is in the always-on slice and keeps its value.
    * - scratchpad
      - every bank
    * - modulus table
-     - loaded entries with their constants, and the NTT unit's twiddle tables built from them
+     - loaded entries with their constants, the NTT unit's twiddle tables built from them, and the entry and pending flag of a twiddle-table build that the power-down interrupted, which the NTT unit completes after power-up
    * - row register file
      - the array unit's row registers
    * - poison bits

@@ -16,8 +16,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_power_retain``
-     - At each power-down of this test the testbench switch gives random values to the compute-domain registers named under Weaknesses ("Compute-domain state at power-up in simulation"). After the power-up an NTT writes a word that is not below its modulus, and ``dbf_residue_sva`` stops the run (listed message ``u_core.u_ntt.u_residue_sva``). The cause has not been found. The ring positions and halt status come back intact. The retained writes of the modulus table, twiddle builder, row register file, poison bits and ring positions are masked in reset, and ``top_qchannel``, ``top_qchannel_drain``, ``top_qchannel_reset``, ``top_power_size`` and ``top_bank_sleep``, which power down without the random values, pass.
    * - ``top_mem_load_overtakes_full``
      - The LOAD that overlaps nothing finishes long before the slow STORE ahead of it, but its completion record reaches memory 13 cycles after the STORE's first write response (cycle 3,578 against 3,565 on cluster 0), and the test requires it before that response (listed message ``LOAD record written before the STORE's first response``). A full-size STORE of one 2^13 limb keeps all 16 write bursts of master 0 outstanding, and completion writes count against that limit (cluster interface, "Memory transfers"), so the record write waits for a slot. The reduced-size test passes, because that STORE is two bursts. ``top_mem_poisoned_load_full`` passes.
    * - ``top_chain_gated``
@@ -201,7 +199,7 @@ Weaknesses
    * - Clear-to-send without a time-out
      - The time-out of a RECV starts when its clear-to-send has left the cluster. The clear-to-send itself waits behind forwarded traffic without a limit, so a ring that stays full holds a posted RECV unfinished. ``make formal-xch_recv_lanes16`` and ``make formal-xch_recv_lanes32`` bound the RECV only from that point, and only at 16 and 32 lanes.
    * - Power-off model in the testbench
-     - The testbench's power switch drives random values only onto the nets from the compute domain to the always-on slice. The flops inside the domain keep their values through power-down, so a register that the power-up reset fails to clear is found only where it reaches an output at the end of isolation or changes a later result. Retention of the row register file is stated but no top-level test runs an array instruction across a power-down.
+     - While the compute domain is off, the testbench's power switch drives random values onto the nets from the domain to the always-on slice. Only ``top_power_retain`` also gives random values to registers inside the domain, and only to those listed under "Compute-domain state at power-up in simulation". Every other register of the domain keeps its value through power-down in simulation, so a register that the power-up reset fails to clear is found only where it reaches an output at the end of isolation or changes a later result.
    * - Isolation cells
      - ``dbf_iso_clamp`` is synthesized to ordinary gates, because the ASAP7 library has no isolation cell, and no power intent file describes the two domains. The clamps sit in the always-on slice and their enable ``pwr_iso_req`` is a single register output that drives 2,324 clamp bits at either size, left to the buffering of synthesis.
    * - Array feeder row data RAM
@@ -234,4 +232,4 @@ Weaknesses
      - The poison check covers five ranges per half (SRC0 to SRC2, and DST0 and DST1 under ACC), so ``dbf_cp_poison`` compares ten ranges instead of six and the issue stage looks up and registers all five ranges of the chosen slots. ``make synth-cp_issue`` gives 277,579 cells against 178,866 with three ranges, with positive slack on every kind of path (1,194.2 ps register to register, 840.7 ps input to register, 762.6 ps register to output, 420.5 ps input to output) and no negative slack. The table in Synthesis and timing still shows the three-range figures. ``make synth-cp`` and the ``cp_poison`` layout have not been run since.
 
    * - Compute-domain state at power-up in simulation
-     - At each power-down of ``top_power_retain`` the top-level testbench switch gives random values to the modulus table's load sequence, the twiddle-table builder, the leaves of the first four rows of the row register file, the window's leave stage and the fetch and pair stages. Every other register of the compute domain keeps in simulation the value it had before the power-down. The writes of retained state were listed from the code, so one that none of those registers reaches is not exercised. The gate-level build leaves the registers as they are, because their names do not survive synthesis.
+     - At each power-down of ``top_power_retain`` the testbench switch sets these registers as a flop coming back from power-off may hold them: the modulus table's load sequence in its store state with a random index from 0 to 3 and a random ``q`` and root; the twiddle-table builder at its root capture with a random Montgomery one, the position-row write strobe set and random seed write strobes and data; the first leaf of each of the four array rows of the row register file with its write strobe set, a random address from 0 to 63 and random data; the window's leave stage holding a random slot; the fetch stage with a finished burst to split and no MODLOAD pending, and the pair stage holding a random entry for the window that advances HEAD. Nothing else is given a random value. The retained state is left as it is, and so are the twiddle builder's held entry and pending flag, which the power-up uses to complete a build that the power-down froze. Every other register of the domain and the words of every RAM keep in simulation the values they had before the power-down, so a write of retained state that none of the listed registers reaches is not exercised. The gate-level build leaves the registers as they are, because their names do not survive synthesis.

@@ -544,9 +544,13 @@ program and different data.
    * - ``top_power_retain``
      - reduced
      - two power-downs in which the testbench switch gives random values to
-       the modulus table's load sequence, the twiddle-table builder, the row
-       register leaves, the window's leave stage and the fetch and pair
-       stages, with their write strobes set; after each power-up the ring
+       the modulus table's load sequence, the twiddle-table builder outside
+       its retained entry, the row register leaves, the window's leave stage
+       and the fetch and pair stages, with their write strobes set (Known
+       issues, "Compute-domain state at power-up in simulation"); at least
+       one power-down meets a twiddle-table build that the closed NTT clock
+       gate has frozen, and the NTT unit completes it from its retained entry
+       after the power-up; after each power-up the ring
        positions and halt status are unchanged, NTT or INTT with the three
        retained moduli and MATMUL from the retained row registers match the
        model, a transform with a modulus never loaded fails with

@@ -182,13 +182,18 @@ module dbf_tb_power (
   // retained. Those that could reach retained state at the first edge of the
   // power-up reset are given random values here, once per power-down of a test
   // that sets scramble_enable, with their write strobes set as a flop coming
-  // back from power-off may have them.
+  // back from power-off may have them. The twiddle builder's held entry and
+  // pending flag are retained and left alone, because a power-down can freeze
+  // a build that the power-up then restarts from them.
   longint unsigned scrambles;
+  int builds_frozen;
   bit scramble_enable;
   bit ack_last;
 
   task automatic scramble_domain();
 `ifndef DBF_GATE_NETLIST
+    if (u_cluster.u_core.u_ntt.u_tables.pending_reg) builds_frozen++;
+
     // modulus table load sequence in its store state
     u_cluster.u_core.u_tcu.state_reg = 3'd4;
     u_cluster.u_core.u_tcu.index_reg = 6'($urandom_range(0, 3));
@@ -198,9 +203,6 @@ module dbf_tb_power (
     // twiddle table builder at its root capture, with table writes pending
     u_cluster.u_core.u_ntt.u_tables.state_reg = 3'd2;
     u_cluster.u_core.u_ntt.u_tables.wait_reg = 4'd1;
-    u_cluster.u_core.u_ntt.u_tables.mod_reg = 6'($urandom_range(0, 3));
-    u_cluster.u_core.u_ntt.u_tables.q_reg = $urandom();
-    u_cluster.u_core.u_ntt.u_tables.q_inv_reg = $urandom();
     u_cluster.u_core.u_ntt.u_tables.one_reg = $urandom();
     u_cluster.u_core.u_ntt.u_tables.row_write_reg = 1'b1;
     u_cluster.u_core.u_ntt.u_tables.seed_write_reg = 16'($urandom());

@@ -482,11 +482,11 @@
   task automatic test_power_retain(int c);
     int logn = LOGN_MAX;
     int span = buffers_of(logn);
-    int k = 16;
+    int k = 64;
     int m = ARRAY_ROWS;
     int staging = 8 * span;
     int data = 9 * span;
-    int product = 10 * span;
+    int product = data + buffers_of_rows(k);
     longint unsigned amax = 32'h7fff_ffff;
     longint unsigned bmax = bmax_below_bound(k, amax);
     int weight[];
@@ -551,6 +551,10 @@
       host[c].submit(3, make_instr(`DBF_OP_MUL, .logn(logn), .src0(0), .src1(span), .dst0(7 * span)));
       finish_phase(c, '{7 * span}, '{logn}, {what, ", product of retained limbs"});
     end
+`ifndef DBF_GATE_NETLIST
+    check((c == 0 ? g_cluster[0].u_power.builds_frozen : g_cluster[1].u_power.builds_frozen) != 0,
+          $sformatf("cluster %0d a power-down met a twiddle-table build frozen by the NTT clock gate", c));
+`endif
     host[c].read_reg(`DBF_R_CPL_TAIL, value);
     check(host[c].records_total > (1 << host[c].cpl_log2) && value[15:0] == 16'(host[c].cpl_head),
           $sformatf("cluster %0d completion ring wrapped with CPL_TAIL %0d at the host head %0d (%0d records)", c,
