@@ -902,8 +902,10 @@ copy of its own, the whole reduced cluster meets 2.5 ns by 707.3 ps with no
 negative slack (5,476,305 cells). Its worst path runs from a ring TAIL
 register of the power manager through the fetch stage's sum of reserved
 slots, and its worst reset path, from copy 13 of the synchronizer to a load
-entry's status in the memory unit, has 998.1 ps of slack. That run took
-11 minutes and 17.6 GB. ``make synth`` has not been run with the reset
+entry's status in the memory unit, has 998.1 ps of slack. A second run,
+with the clock gates of the always-on slice's register slices added, gave
+the same worst paths and slacks. Each run took 10 to 11 minutes at a peak
+of 17.6 GB. ``make synth`` has not been run with the reset
 timed.
 
 The blocks of ``make synth-mont``, ``make synth-butterfly``, ``make
