@@ -978,10 +978,11 @@ Memory transfers
 Every LOAD, STORE and 2-D transfer is split into bursts of 16 beats (1 KiB)
 or, for a shorter transfer, one burst of the whole. Bursts are spread over
 both masters. Each master keeps at most 32 read bursts and 16 write bursts
-outstanding, and read responses with different IDs may return in any order.
-Ring fetches, modulus record reads and completion writes use master 0 and
-take precedence over transfers on it, and its limits of 32 and 16 count them
-together with the bursts of LOAD, STORE and 2-D transfers. A completion record is written as one beat at its address
+outstanding. These limits count LOAD, STORE and 2-D bursts. Master 0 also
+carries ring fetches of up to 16 beats outstanding, one modulus record read
+and up to four completion writes. These use IDs that no transfer uses and take
+precedence over transfers on master 0. Read responses with different IDs may
+return in any order. A completion record is written as one beat at its address
 rounded down to 64 bytes, with WSTRB enabling only the record's 16 bytes. A
 2-D row that is shorter than 1 KiB (every row at the reduced size) is one
 burst of its own, so at the reduced size 2-D transfers use one-beat bursts. Every burst of an instruction that has been issued runs to

@@ -295,7 +295,11 @@ Ring traffic
 ------------
 
 Ring fetches, modulus record reads and completion writes use master 0 and are
-placed ahead of transfers there. Their IDs lie above the transfer IDs.
+placed ahead of transfers there. Their IDs lie above the transfer IDs, and
+each kind is held to its own limit below, apart from the 32 reads and 16
+writes of the transfer engines. A record is therefore sent while a slow store
+holds all 16 write IDs, and master 0 can have up to 49 read bursts and 20
+write bursts outstanding in all.
 
 .. list-table::
    :header-rows: 1
@@ -479,7 +483,7 @@ every ``mem_*`` and every ``top_*`` test.
      - nothing is taken in reset, held outputs and scratchpad requests keep their payload until taken, one report per instruction and never ahead of it, only checked modulus records leave, read data returns exactly ``DBF_SPM_RD_LATENCY`` cycles after its grant, and two cover points record a waiting request of each port kept while the turn belongs to the other engine
    * - ``dbf_mem_axi_sva``
      - both masters of ``dbf_mem``, port side of each shim
-     - AXI valid and payload held until ready, no valid in the cycle after reset, bursts of at most 16 beats within a 4 KiB page, ``wlast`` on the last beat, at most 32 reads and 16 writes outstanding, no transfer ID reused while outstanding
+     - AXI valid and payload held until ready, no valid in the cycle after reset, bursts of at most 16 beats within a 4 KiB page, ``wlast`` on the last beat, at most 32 reads and 16 writes outstanding on the transfer IDs, no transfer ID reused while outstanding, and on the ring IDs at most 16 fetch beats, one record read and four completion writes outstanding, none of them on master 1 of ``dbf_mem``, and no other ID
    * - ``dbf_mem_shim_sva``
      - ``dbf_mem_shim``
      - nothing passes to the unit during reset or drain, a drain ends only when nothing is owed, drain beats carry no strobes
@@ -556,6 +560,9 @@ proofs".
    * - ``mem_order_full``, ``mem_order_reduced``
      - as above
      - a load that overlaps nothing passes a slow store, an overlapping one waits for its last response, a load behind a store failing with SLVERR or DECERR takes that status and reads nothing, and a load that waits for a free entry behind eight stores, the first of them failing, while the done port takes one report in ten cycles
+   * - ``mem_ring_full``, ``mem_ring_reduced``
+     - as above
+     - six completion records posted while a STORE holds 16 write bursts on master 0 with write responses 2,000 to 4,000 cycles late, at least four of them sent before any of those responses and exactly four outstanding at once, then three fetches of 8 beats posted while a LOAD holds 32 read bursts there, at least two of them sent at once, and the transfers still at exactly 32 reads and 16 writes per master
    * - ``mem_drain_full``, ``mem_drain_reduced``
      - as above
      - three loads with read bursts open and a store under way, then a compute-domain reset, once after every transfer has finished and once at once, with a load in the first cycle after the reset, no stale scratchpad write and only old or new words in the interrupted store's range

@@ -115,8 +115,10 @@ Bound checkers
      - valid held until ready and payload stable while stalled, size 6,
        INCR and cache 4'b0011, at most 16 beats, no 4 KiB crossing, WLAST on
        the last beat of each burst as set by AWLEN, at most 32 reads and 16
-       writes outstanding, no response without a request, no valid while in
-       reset
+       writes outstanding on the transfer IDs (below 32 and 16), at most 17
+       read beats and four writes outstanding on the IDs above them on master
+       0 and none on master 1, no response without a request, no valid while
+       in reset
    * - ``dbf_axil_sva``
      - the register port
      - request and response hold rules, OKAY on every response, no response
@@ -470,7 +472,8 @@ program and different data.
    * - ``top_outstanding``
      - full
      - four LOADs and four STOREs of 2^16 limbs with no back-pressure, and the
-       peak number of outstanding bursts per master
+       peak number of outstanding transfer bursts per master, counted over
+       the transfer IDs, so that ring traffic on master 0 is not counted
    * - ``top_outstanding_reduced``
      - reduced
      - 64 LOADs and 64 STOREs of the smallest limbs with no back-pressure,
@@ -775,6 +778,18 @@ most bursts open at once.
        checked, no row of an interrupted load may change after the reset,
        the interrupted store may leave only old or new words, and new loads
        and stores follow
+   * - ``mem_ring_reduced``, ``mem_ring_full``
+     - reduced, full
+     - a STORE that holds 16 write bursts on master 0 (a STORE2D of 128
+       one-beat rows at the reduced size) with write responses 2,000 to
+       4,000 cycles late, and six completion records posted once it does. At
+       least four records must be sent while the 16 transfer writes are
+       outstanding, and exactly four completion writes may be outstanding at
+       once. Then a LOAD that holds 32 read bursts there, with a read latency
+       of 4,000 cycles, and three fetches of 8 beats, of which at least two
+       must be sent while the 32 transfer reads are outstanding. Both
+       transfers and every record and fetched beat are checked, and the
+       transfers must reach exactly 32 reads and 16 writes on each master
 
 Stated targets
 --------------
@@ -797,7 +812,8 @@ Each target is printed as a ``FIGURE`` line and also checked.
        size, the difference divided by the 30 extra changes
    * - 32 reads and 16 writes outstanding per master
      - ``top_outstanding``
-     - peak outstanding bursts seen by the memory model on each master
+     - peak outstanding bursts on the transfer IDs seen by the memory model
+       on each master
    * - read data of different IDs interleaved beat by beat without loss of
        rate, taken as at most 1.10 times the time with bursts returned whole
      - ``mem_interleave_full``

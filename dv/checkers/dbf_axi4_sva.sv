@@ -3,7 +3,9 @@
 module dbf_axi4_sva #(
     parameter int MAX_READS = `DBF_AXI_MAX_READS,
     parameter int MAX_WRITES = `DBF_AXI_MAX_WRITES,
-    parameter int MAX_BEATS = `DBF_AXI_BURST_BEATS
+    parameter int MAX_BEATS = `DBF_AXI_BURST_BEATS,
+    parameter int RING_READ_BEATS = 0,
+    parameter int RING_WRITES = 0
 ) (
     input logic                       clk,
     input logic                       rst,
@@ -24,6 +26,7 @@ module dbf_axi4_sva #(
     input logic                       wlast,
     input logic                       bvalid,
     input logic                       bready,
+    input logic [  `DBF_AXI_ID_W-1:0] bid,
     input logic                       arvalid,
     input logic                       arready,
     input logic [  `DBF_AXI_ID_W-1:0] arid,
@@ -36,6 +39,7 @@ module dbf_axi4_sva #(
     input logic [                2:0] arprot,
     input logic                       rvalid,
     input logic                       rready,
+    input logic [  `DBF_AXI_ID_W-1:0] rid,
     input logic                       rlast
 );
 
@@ -49,16 +53,29 @@ module dbf_axi4_sva #(
   wire ar_fire = arvalid && arready;
   wire r_fire = rvalid && rready;
 
+  // Transfers own the IDs below their limits and ring traffic the IDs above,
+  // and the two are counted apart. Ring reads are counted in beats.
+  wire ar_ring = int'(arid) >= MAX_READS;
+  wire r_ring = int'(rid) >= MAX_READS;
+  wire aw_ring = int'(awid) >= MAX_WRITES;
+  wire b_ring = int'(bid) >= MAX_WRITES;
+
   // outstanding bursts
   int reads_open;
   int writes_open;
+  int ring_read_beats;
+  int ring_writes;
   always @(posedge clk) begin
     if (rst) begin
       reads_open <= 0;
       writes_open <= 0;
+      ring_read_beats <= 0;
+      ring_writes <= 0;
     end else begin
-      reads_open <= reads_open + int'(ar_fire) - int'(r_fire && rlast);
-      writes_open <= writes_open + int'(aw_fire) - int'(b_fire);
+      reads_open <= reads_open + int'(ar_fire && !ar_ring) - int'(r_fire && rlast && !r_ring);
+      writes_open <= writes_open + int'(aw_fire && !aw_ring) - int'(b_fire && !b_ring);
+      ring_read_beats <= ring_read_beats + (ar_fire && ar_ring ? int'(arlen) + 1 : 0) - int'(r_fire && r_ring);
+      ring_writes <= ring_writes + int'(aw_fire && aw_ring) - int'(b_fire && b_ring);
     end
   end
 
@@ -130,10 +147,16 @@ module dbf_axi4_sva #(
   assert property (@(posedge clk) disable iff (rst) reads_open <= MAX_READS);
   a_writes_open :
   assert property (@(posedge clk) disable iff (rst) writes_open <= MAX_WRITES);
+  a_ring_read_beats :
+  assert property (@(posedge clk) disable iff (rst) ring_read_beats <= RING_READ_BEATS);
+  a_ring_writes :
+  assert property (@(posedge clk) disable iff (rst) ring_writes <= RING_WRITES);
   a_no_stray_r :
-  assert property (@(posedge clk) disable iff (rst) r_fire |-> reads_open > 0 || ar_fire);
+  assert property (@(posedge clk) disable iff (rst)
+    r_fire |-> (r_ring ? ring_read_beats > 0 : reads_open > 0) || ar_fire);
   a_no_stray_b :
-  assert property (@(posedge clk) disable iff (rst) b_fire |-> writes_open > 0 || aw_fire);
+  assert property (@(posedge clk) disable iff (rst)
+    b_fire |-> (b_ring ? ring_writes > 0 : writes_open > 0) || aw_fire);
 
   // quiet in reset, allowing one cycle for registered outputs
   a_reset_quiet :

@@ -1,6 +1,9 @@
 module dbf_mem_axi_sva #(
     parameter int MAX_READS = 32,
-    parameter int MAX_WRITES = 16
+    parameter int MAX_WRITES = 16,
+    parameter int FETCH_BEATS = 16,
+    parameter int RECORD_READS = 1,
+    parameter int COMPLETION_WRITES = 4
 ) (
     input logic         clk,
     input logic         rst,
@@ -38,6 +41,15 @@ module dbf_mem_axi_sva #(
   bit write_id_reused;
   bit [63:0] read_busy;
   bit [63:0] write_busy;
+  int fetch_beats;
+  int record_reads;
+  int completion_writes;
+  bit ring_id_wrong;
+
+  // ring ids of master 0
+  localparam bit [5:0] FETCH_ID = 6'd32;
+  localparam bit [5:0] RECORD_ID = 6'd33;
+  localparam bit [5:0] COMPLETION_ID = 6'd32;
 
   // dma ids are unique while outstanding, ring ids sit above them
   always @(posedge clk) begin
@@ -52,7 +64,23 @@ module dbf_mem_axi_sva #(
       write_id_reused = 1'b0;
       read_busy = '0;
       write_busy = '0;
+      fetch_beats = 0;
+      record_reads = 0;
+      completion_writes = 0;
+      ring_id_wrong = 1'b0;
     end else begin
+      if (arvalid && arready && arid >= MAX_READS) begin
+        if (arid == FETCH_ID) fetch_beats += int'(arlen) + 1;
+        else if (arid == RECORD_ID) record_reads++;
+        else ring_id_wrong = 1'b1;
+      end
+      if (rvalid && rready && rid == FETCH_ID) fetch_beats--;
+      if (rvalid && rready && rlast && rid == RECORD_ID) record_reads--;
+      if (awvalid && awready && awid >= MAX_WRITES) begin
+        if (awid == COMPLETION_ID) completion_writes++;
+        else ring_id_wrong = 1'b1;
+      end
+      if (bvalid && bready && bid == COMPLETION_ID) completion_writes--;
       if (arvalid && arready && arid < MAX_READS) begin
         if (read_busy[arid]) read_id_reused = 1'b1;
         read_busy[arid] = 1'b1;
@@ -115,6 +143,13 @@ module dbf_mem_axi_sva #(
   assert property (@(posedge clk) disable iff (rst) reads <= MAX_READS && reads >= 0);
   assert property (@(posedge clk) disable iff (rst) writes <= MAX_WRITES && writes >= 0);
   assert property (@(posedge clk) disable iff (rst) !read_id_reused && !write_id_reused);
+
+  // ring traffic of master 0, counted apart from the transfer limits
+  assert property (@(posedge clk) disable iff (rst) fetch_beats <= FETCH_BEATS && fetch_beats >= 0);
+  assert property (@(posedge clk) disable iff (rst) record_reads <= RECORD_READS && record_reads >= 0);
+  assert property (@(posedge clk) disable iff (rst)
+      completion_writes <= COMPLETION_WRITES && completion_writes >= 0);
+  assert property (@(posedge clk) disable iff (rst) !ring_id_wrong);
 
 endmodule
 
@@ -463,7 +498,11 @@ bind dbf_mem dbf_mem_axi_sva u_m0_axi_sva (
     .rlast  (m0_axi_rlast)
 );
 
-bind dbf_mem dbf_mem_axi_sva u_m1_axi_sva (
+bind dbf_mem dbf_mem_axi_sva #(
+    .FETCH_BEATS      (0),
+    .RECORD_READS     (0),
+    .COMPLETION_WRITES(0)
+) u_m1_axi_sva (
     .clk    (clk),
     .rst    (rst),
     .awvalid(m1_axi_awvalid),

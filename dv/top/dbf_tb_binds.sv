@@ -1,4 +1,8 @@
-bind dbf_cluster dbf_axi4_sva u_m0_axi_sva (
+// ring limits of master 0: 16 fetch beats and one record beat, four completion writes
+bind dbf_cluster dbf_axi4_sva #(
+    .RING_READ_BEATS(17),
+    .RING_WRITES(4)
+) u_m0_axi_sva (
     .clk(clk),
     .rst(rst),
     .awvalid(m0_axi_awvalid),
@@ -18,6 +22,7 @@ bind dbf_cluster dbf_axi4_sva u_m0_axi_sva (
     .wlast(m0_axi_wlast),
     .bvalid(m0_axi_bvalid),
     .bready(m0_axi_bready),
+    .bid(m0_axi_bid),
     .arvalid(m0_axi_arvalid),
     .arready(m0_axi_arready),
     .arid(m0_axi_arid),
@@ -30,6 +35,7 @@ bind dbf_cluster dbf_axi4_sva u_m0_axi_sva (
     .arprot(m0_axi_arprot),
     .rvalid(m0_axi_rvalid),
     .rready(m0_axi_rready),
+    .rid(m0_axi_rid),
     .rlast(m0_axi_rlast)
 );
 
@@ -53,6 +59,7 @@ bind dbf_cluster dbf_axi4_sva u_m1_axi_sva (
     .wlast(m1_axi_wlast),
     .bvalid(m1_axi_bvalid),
     .bready(m1_axi_bready),
+    .bid(m1_axi_bid),
     .arvalid(m1_axi_arvalid),
     .arready(m1_axi_arready),
     .arid(m1_axi_arid),
@@ -65,6 +72,7 @@ bind dbf_cluster dbf_axi4_sva u_m1_axi_sva (
     .arprot(m1_axi_arprot),
     .rvalid(m1_axi_rvalid),
     .rready(m1_axi_rready),
+    .rid(m1_axi_rid),
     .rlast(m1_axi_rlast)
 );
 

@@ -67,11 +67,13 @@ module dbf_tb_hbm_port #(
   bit r_busy;
   bit b_busy;
 
-  // statistics
+  // statistics, the peaks over transfer IDs only
   int reads_outstanding;
   int writes_outstanding;
-  int reads_outstanding_max;
-  int writes_outstanding_max;
+  int transfer_reads;
+  int transfer_writes;
+  int transfer_reads_max;
+  int transfer_writes_max;
   longint unsigned read_beats;
   longint unsigned write_beats;
 
@@ -136,6 +138,8 @@ module dbf_tb_hbm_port #(
       b_busy = 0;
       reads_outstanding = 0;
       writes_outstanding = 0;
+      transfer_reads = 0;
+      transfer_writes = 0;
     end else begin
       // read address
       if (arvalid && arready) begin
@@ -149,7 +153,8 @@ module dbf_tb_hbm_port #(
         reads.push_back(burst);
         if (hbm_log[cluster]) hbm_reads_seen[cluster].push_back('{araddr, burst.beats, $time / 2500});
         reads_outstanding++;
-        if (reads_outstanding > reads_outstanding_max) reads_outstanding_max = reads_outstanding;
+        if (int'(arid) < `DBF_AXI_MAX_READS) transfer_reads++;
+        if (transfer_reads > transfer_reads_max) transfer_reads_max = transfer_reads;
       end
       arready <= chance(hbm_read_ready_pct);
 
@@ -158,6 +163,7 @@ module dbf_tb_hbm_port #(
         reads[current_read].sent++;
         read_beats++;
         if (reads[current_read].sent == reads[current_read].beats) begin
+          if (int'(reads[current_read].id) < `DBF_AXI_MAX_READS) transfer_reads--;
           reads.delete(current_read);
           reads_outstanding--;
           r_busy = 0;
@@ -192,7 +198,8 @@ module dbf_tb_hbm_port #(
         if (verbose) $display("[%0t] port %0d write id %0d addr 0x%0x beats %0d", $time, PORT, awid, awaddr, burst.beats);
         writes_waiting.push_back(burst);
         writes_outstanding++;
-        if (writes_outstanding > writes_outstanding_max) writes_outstanding_max = writes_outstanding;
+        if (int'(awid) < `DBF_AXI_MAX_WRITES) transfer_writes++;
+        if (transfer_writes > transfer_writes_max) transfer_writes_max = transfer_writes;
       end
       awready <= chance(hbm_write_ready_pct);
       if (wvalid && wready) begin
@@ -229,6 +236,7 @@ module dbf_tb_hbm_port #(
         bvalid <= 1'b0;
         b_busy = 0;
         writes_outstanding--;
+        if (int'(bid) < `DBF_AXI_MAX_WRITES) transfer_writes--;
       end
       if (!(bvalid && !bready) && !b_busy) begin
         int pick;

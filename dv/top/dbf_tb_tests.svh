@@ -853,14 +853,14 @@
     host[c].replay();
     host[c].compare_memory("outstanding");
     if (c == 0) begin
-      figure("reads outstanding on master 0", g_cluster[0].u_hbm0.reads_outstanding_max, 32);
-      figure("reads outstanding on master 1", g_cluster[0].u_hbm1.reads_outstanding_max, 32);
-      figure("writes outstanding on master 0", g_cluster[0].u_hbm0.writes_outstanding_max, 16);
-      figure("writes outstanding on master 1", g_cluster[0].u_hbm1.writes_outstanding_max, 16);
-      check(g_cluster[0].u_hbm0.reads_outstanding_max == 32, "master 0 reaches 32 reads outstanding");
-      check(g_cluster[0].u_hbm1.reads_outstanding_max == 32, "master 1 reaches 32 reads outstanding");
-      check(g_cluster[0].u_hbm0.writes_outstanding_max == 16, "master 0 reaches 16 writes outstanding");
-      check(g_cluster[0].u_hbm1.writes_outstanding_max == 16, "master 1 reaches 16 writes outstanding");
+      figure("reads outstanding on master 0", g_cluster[0].u_hbm0.transfer_reads_max, 32);
+      figure("reads outstanding on master 1", g_cluster[0].u_hbm1.transfer_reads_max, 32);
+      figure("writes outstanding on master 0", g_cluster[0].u_hbm0.transfer_writes_max, 16);
+      figure("writes outstanding on master 1", g_cluster[0].u_hbm1.transfer_writes_max, 16);
+      check(g_cluster[0].u_hbm0.transfer_reads_max == 32, "master 0 reaches 32 reads outstanding");
+      check(g_cluster[0].u_hbm1.transfer_reads_max == 32, "master 1 reaches 32 reads outstanding");
+      check(g_cluster[0].u_hbm0.transfer_writes_max == 16, "master 0 reaches 16 writes outstanding");
+      check(g_cluster[0].u_hbm1.transfer_writes_max == 16, "master 1 reaches 16 writes outstanding");
     end
   endtask
 
@@ -886,10 +886,10 @@
     host[c].compare_rows(0, transfers * host[c].rows_per_buffer(), "outstanding");
     host[c].compare_memory("outstanding");
     if (c == 0) begin
-      figure("reads outstanding on master 0 at the reduced size", g_cluster[0].u_hbm0.reads_outstanding_max, 32);
-      figure("reads outstanding on master 1 at the reduced size", g_cluster[0].u_hbm1.reads_outstanding_max, 32);
-      figure("writes outstanding on master 0 at the reduced size", g_cluster[0].u_hbm0.writes_outstanding_max, 16);
-      figure("writes outstanding on master 1 at the reduced size", g_cluster[0].u_hbm1.writes_outstanding_max, 16);
+      figure("reads outstanding on master 0 at the reduced size", g_cluster[0].u_hbm0.transfer_reads_max, 32);
+      figure("reads outstanding on master 1 at the reduced size", g_cluster[0].u_hbm1.transfer_reads_max, 32);
+      figure("writes outstanding on master 0 at the reduced size", g_cluster[0].u_hbm0.transfer_writes_max, 16);
+      figure("writes outstanding on master 1 at the reduced size", g_cluster[0].u_hbm1.transfer_writes_max, 16);
     end
   endtask
 

@@ -81,6 +81,8 @@ module dbf_mem_ring (
   localparam [ID_W-1:0] FETCH_ID = 6'd32;
   localparam [ID_W-1:0] REC_ID = 6'd33;
   localparam [ID_W-1:0] CPL_ID = 6'd32;
+  // Ring traffic is held to its own limits here and transfers to the ID pools
+  // of their engines, so a ring request never waits for a transfer slot.
   localparam FETCH_DEPTH = 2 * `DBF_FETCH_BURST_BEATS;
   localparam FETCH_COUNT_W = $clog2(FETCH_DEPTH + 1);
   localparam CPL_MAX = 4;
@@ -88,17 +90,6 @@ module dbf_mem_ring (
   localparam ORDER_DEPTH = 8;
   localparam ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);
   localparam LANE_W = 2;
-  localparam READS_MAX = `DBF_AXI_MAX_READS;
-  localparam WRITES_MAX = `DBF_AXI_MAX_WRITES;
-  localparam READS_W = $clog2(READS_MAX + 1);
-  localparam WRITES_W = $clog2(WRITES_MAX + 1);
-
-  // Ring fetches, modulus records and completion writes share master 0 with
-  // the transfer engines, so the port's own limits are counted here.
-  reg [READS_W-1:0] reads_open_reg;
-  reg [WRITES_W-1:0] writes_open_reg;
-  wire reads_full = (reads_open_reg == READS_MAX[READS_W-1:0]);
-  wire writes_full = (writes_open_reg == WRITES_MAX[WRITES_W-1:0]);
 
   // ar: ring fetch, then modulus record, then dma
   reg ar_valid_reg;
@@ -109,7 +100,7 @@ module dbf_mem_ring (
 
   wire [FETCH_COUNT_W:0] fetch_need = {1'b0, fetch_reserved_reg} + {{(FETCH_COUNT_W - 3) {1'b0}}, s_fetch_req_beats};
   wire fetch_room = (fetch_need <= FETCH_DEPTH[FETCH_COUNT_W:0]);
-  wire ar_free = (!ar_valid_reg || m_axi_arready) && !reads_full;
+  wire ar_free = !ar_valid_reg || m_axi_arready;
   wire fetch_go = s_fetch_req_valid && fetch_room;
   wire fetch_fire = ar_free && fetch_go;
   wire rec_fire = ar_free && !fetch_go && s_rec_valid;
@@ -238,7 +229,7 @@ module dbf_mem_ring (
   wire [       LANE_W-1:0] cpl_w_lane;
   wire [  CPL_COUNT_W-1:0] cpl_w_count;
 
-  wire                     aw_free = (!aw_valid_reg || m_axi_awready) && !writes_full;
+  wire                     aw_free = !aw_valid_reg || m_axi_awready;
   wire                     cpl_room = (cpl_owed_reg < CPL_MAX[CPL_COUNT_W-1:0]) && cpl_w_ready;
   wire                     cpl_go = s_cpl_req_valid && cpl_room;
   wire                     cpl_fire = aw_free && order_ready && cpl_go;
@@ -362,24 +353,6 @@ module dbf_mem_ring (
   always @(posedge clk) begin
     if (cpl_b_fire) begin
       cpl_rsp_resp_reg <= m_axi_bresp;
-    end
-  end
-
-  // open bursts on the port
-  wire ar_load = fetch_fire || rec_fire || dma_ar_fire;
-  wire r_done = m_axi_rvalid && m_axi_rready && m_axi_rlast;
-  wire aw_load = cpl_fire || dma_aw_fire;
-  wire b_done = m_axi_bvalid && m_axi_bready;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      reads_open_reg  <= {READS_W{1'b0}};
-      writes_open_reg <= {WRITES_W{1'b0}};
-    end else begin
-      reads_open_reg <= reads_open_reg + {{(READS_W - 1) {1'b0}}, ar_load}
-          - {{(READS_W - 1) {1'b0}}, r_done};
-      writes_open_reg <= writes_open_reg + {{(WRITES_W - 1) {1'b0}}, aw_load}
-          - {{(WRITES_W - 1) {1'b0}}, b_done};
     end
   end
 

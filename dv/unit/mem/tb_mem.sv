@@ -503,6 +503,10 @@ module tb_mem
   int reads_max[2];
   int writes_max[2];
   bit fetch_cpl_seen;
+  int ring_writes_out;
+  int ring_writes_max;
+  int ring_writes_beside;
+  int ring_reads_beside;
 
   always @(posedge clk) begin
     longint unsigned error_addr[$];
@@ -511,7 +515,17 @@ module tb_mem
       reg_active = '{default: 1'b0};
       reads_out  = '{0, 0};
       writes_out = '{0, 0};
+      ring_writes_out = 0;
     end else begin
+      // ring requests taken while master 0 holds its transfer limit
+      if (u_awvalid[0] && u_awready[0] && u_awid[0] >= 16) begin
+        ring_writes_out++;
+        if (writes_out[0] == 16) ring_writes_beside++;
+      end
+      if (u_bvalid[0] && u_bready[0] && u_bid[0] >= 16) ring_writes_out--;
+      if (ring_writes_out > ring_writes_max) ring_writes_max = ring_writes_out;
+      if (u_arvalid[0] && u_arready[0] && u_arid[0] >= 32 && reads_out[0] == 32) ring_reads_beside++;
+
       for (int m = 0; m < 2; m++) begin
         if (u_arvalid[m] && u_arready[m]) begin
           rd_addr_by_id[m][u_arid[m]] = u_araddr[m];
@@ -577,6 +591,10 @@ module tb_mem
   int unsigned fetch_checks = 0;
   int unsigned cpl_checks = 0;
 
+  // directed requests, sent ahead of the random ones
+  int fetch_post[$];
+  int cpl_post = 0;
+
   always @(posedge clk) begin
     if (crst) begin
       fetch_req_valid <= 1'b0;
@@ -590,10 +608,12 @@ module tb_mem
         fetch_expect.push_back('{fetch_req_addr + 64 * i, i == fetch_req_beats - 1});
         fetch_req_valid <= 1'b0;
       end
-      if ((!fetch_req_valid || fetch_req_ready) && ring_traffic && tb_roll() < 10) begin
+      if ((!fetch_req_valid || fetch_req_ready) && (fetch_post.size() > 0 || ring_traffic && tb_roll() < 10))
+      begin
         fetch_req_valid <= 1'b1;
         fetch_req_addr  <= RING_BASE + 512 * tb_rand(512);
-        fetch_req_beats <= 4'(1 + tb_rand(8));
+        if (fetch_post.size() > 0) fetch_req_beats <= 4'(fetch_post.pop_front());
+        else fetch_req_beats <= 4'(1 + tb_rand(8));
       end
       if (fetch_rsp_valid && fetch_rsp_ready) begin
         if (fetch_expect.size() == 0) $fatal(1, "fetch beat never asked for");
@@ -610,7 +630,8 @@ module tb_mem
         cpl_expect.push_back('{cpl_req_addr, cpl_req_data});
         cpl_req_valid <= 1'b0;
       end
-      if ((!cpl_req_valid || cpl_req_ready) && ring_traffic && tb_roll() < 5) begin
+      if ((!cpl_req_valid || cpl_req_ready) && (cpl_post > 0 || ring_traffic && tb_roll() < 5)) begin
+        if (cpl_post > 0) cpl_post--;
         cpl_req_valid <= 1'b1;
         cpl_req_addr <= CPL_BASE + 16 * tb_rand(65536);
         cpl_req_data <= {
@@ -1204,6 +1225,93 @@ module tb_mem
     issue_percent = 80;
   endtask
 
+  // completion records and fetches while master 0 holds 16 writes and 32 reads of a transfer
+  task automatic run_ring_beside();
+    int rows = LANES >= 256 ? (1 << LOG_N_MAX) / LANES : BANK_DEPTH / 2;
+    int span = rows / ROWS_PER_BUFFER;
+    int stride = LANES >= 256 ? ROW_BYTES : 1024;
+    longint unsigned store_addr = DMA_BASE + (112 << 20);
+    longint unsigned load_addr = DMA_BASE + (120 << 20);
+    int unsigned cpl_start;
+    int unsigned fetch_start;
+    longint unsigned start;
+    int slot;
+
+    // records beside the writes
+    write_latency = 4000;
+    reads_max = '{0, 0};
+    writes_max = '{0, 0};
+    ring_writes_max = 0;
+    ring_writes_beside = 0;
+    ring_reads_beside = 0;
+    fill_rows(first_row(0), rows);
+    if (LANES >= 256)
+      slot = issue(make_instr(`DBF_OP_STORE, LOG_N_MAX, 0, store_addr, 0, 0, 0), store_addr,
+                   store_addr + rows * stride);
+    else
+      slot = issue(make_instr(`DBF_OP_STORE2D, 0, 0, store_addr, rows, stride, 0), store_addr,
+                   store_addr + (rows - 1) * stride + ROW_BYTES);
+    start = cycle;
+    while (writes_out[0] < 16) begin
+      @(posedge clk);
+      if (cycle - start > 20000) $fatal(1, "store never held 16 writes on master 0");
+    end
+    cpl_start = cpl_checks;
+    cpl_post = 6;
+    wait_done(slot);
+    if (done_code[slot] != `DBF_ST_OK) $fatal(1, "store beside records failed with %h", done_code[slot]);
+    start = cycle;
+    while (cpl_checks < cpl_start + 6) begin
+      @(posedge clk);
+      if (cycle - start > 20000) $fatal(1, "completion records beside a store never finished");
+    end
+    write_latency = 200;
+    check_rows("store beside records", first_row(0), store_addr, rows, stride);
+    $display("mem ring beside transfers: %0d of 6 records issued while 16 transfer writes were outstanding, %0d at once",
+             ring_writes_beside, ring_writes_max);
+    if (ring_writes_beside < 4)
+      $fatal(1, "%0d records issued while master 0 held 16 transfer writes, not 4", ring_writes_beside);
+    if (ring_writes_max != 4) $fatal(1, "%0d completion writes outstanding at once, not 4", ring_writes_max);
+    checks++;
+
+    // fetches beside the reads
+    read_latency = 4000;
+    if (LANES >= 256)
+      slot = issue(make_instr(`DBF_OP_LOAD, LOG_N_MAX, span, load_addr, 0, 0, 0), load_addr,
+                   load_addr + rows * stride);
+    else
+      slot = issue(make_instr(`DBF_OP_LOAD2D, 0, span, load_addr, rows, stride, 0), load_addr,
+                   load_addr + (rows - 1) * stride + ROW_BYTES);
+    start = cycle;
+    while (reads_out[0] < 32) begin
+      @(posedge clk);
+      if (cycle - start > 20000) $fatal(1, "load never held 32 reads on master 0");
+    end
+    fetch_start = fetch_checks;
+    fetch_post = '{8, 8, 8};
+    wait_done(slot);
+    if (done_code[slot] != `DBF_ST_OK) $fatal(1, "load beside fetches failed with %h", done_code[slot]);
+    start = cycle;
+    while (fetch_checks < fetch_start + 24) begin
+      @(posedge clk);
+      if (cycle - start > 20000) $fatal(1, "fetches beside a load never finished");
+    end
+    read_latency = 200;
+    check_rows("load beside fetches", first_row(span), load_addr, rows, stride);
+    $display("mem ring beside transfers: %0d of 3 fetches issued while 32 transfer reads were outstanding",
+             ring_reads_beside);
+    if (ring_reads_beside < 2)
+      $fatal(1, "%0d fetches issued while master 0 held 32 transfer reads, not 2", ring_reads_beside);
+    checks++;
+
+    for (int m = 0; m < 2; m++) begin
+      $display("mem ring beside transfers: master %0d held %0d transfer reads and %0d transfer writes at most", m,
+               reads_max[m], writes_max[m]);
+      if (reads_max[m] != 32 || writes_max[m] != 16) $fatal(1, "transfer limits not kept beside ring traffic");
+    end
+    checks++;
+  endtask
+
   // a load that does not overlap a slow store passes it, one that does waits
   task automatic run_store_overtaken();
     int logn = LOG_N_MAX;
@@ -1681,6 +1789,7 @@ module tb_mem
         run_drain(1'b0);
         run_drain(1'b1);
       end
+      "ring": run_ring_beside();
       default: $fatal(1, "unknown test %s", name);
     endcase
     wait_quiet();
