@@ -2837,6 +2837,37 @@ failed its check that the power-of-two clock gate closed between pairs, and
 ``top_power_retain`` stopped at ``dbf_residue_sva`` in an NTT after a power-up
 from random compute-domain state (Known issues, "Failing tests").
 
+With the ring traffic of master 0 held to its own limits apart from the 32
+reads and 16 writes of the transfers, the eleven memory-unit tests of both
+sizes passed. In ``mem_ring_full`` and ``mem_ring_reduced`` all six
+completion records were sent while a STORE held 16 write bursts of master 0,
+four were outstanding at once, and all three fetches were sent while a LOAD
+held 32 read bursts there. ``mem_full`` and ``mem_reduced`` again printed 32
+read and 16 write bursts outstanding on both masters, and
+``mem_interleave_rate_full`` took 2,116 cycles against 2,112 with bursts
+returned whole. All 50 reduced-size top-level tests were run. 48 passed, and
+``top_power_retain`` and ``top_chain_gated`` failed with their listed
+messages. In ``top_mem_load_overtakes`` the LOAD's record was written at
+cycle 1,807 and the STORE's first write response came at 3,789 on cluster
+0, and ``top_outstanding_reduced`` printed 4 read and 4 write bursts on the
+transfer IDs of master 0. ``make lint-verilator-reduced``, ``make
+lint-verilator-full``, ``make lint-slang-reduced`` and ``make
+lint-slang-full`` passed. No memory proof reads the ring engine or the AXI
+checkers, and no mutant row names a line of the ring engine, so neither was
+run. On a copy with the ring engine before the change, ``mem_ring_reduced``
+stopped because no record was sent while the 16 transfer writes were
+outstanding. On copies with five completion writes allowed, with the fetch
+buffer's room check removed and with the write engine never taking an ID,
+``mem_ring_reduced`` (with the error limit raised) reported
+``a_ring_writes``, ``a_ring_read_beats`` and ``a_writes_open`` of
+``dbf_axi4_sva`` respectively, each with the matching count of
+``dbf_mem_axi_sva``. On a copy whose read engine never takes an ID it
+reported the ID reuse check of ``dbf_mem_axi_sva``, but the transfer reads
+did not pass 32, so ``a_reads_open`` was not seen to fail. The full-size
+two-cluster simulator of this tree was not built, because the kernel's
+out-of-memory handler stopped its build while other builds held the
+machine, so no full-size top-level test was run on it.
+
 Gate-level simulation
 ---------------------
 
@@ -3106,6 +3137,10 @@ Not run
   The NTT, array, power-of-two, element-wise and key-expansion units were
   never simulated as whole netlists, and the command processor, scratchpad,
   NTT and memory units not in the top-level test.
+* The full-size top-level tests with ring traffic held to its own limits
+  (``top_mem_load_overtakes_full``, ``top_mem_poisoned_load_full``,
+  ``top_outstanding``, ``top_smoke``), because their simulator was not
+  built.
 * ``top_p2u_in_place``, the full-size top-level test of the power-of-two
   destinations over a source limb, whose simulator was not built with it.
 * Mutant row 37 against ``kxu_full``, its test as first drawn, and row 38,
