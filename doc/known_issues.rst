@@ -223,7 +223,7 @@ Weaknesses
    * - Failed stores in the model
      - A load takes the error of an older overlapping store only if the memory unit took it no later than the cycle in which the store's report was taken (Memory unit, "Memory order"), which depends on timing. A load that the command processor has issued but that still waits in its issue queue for the memory unit at that cycle reads memory, and finishes with that read's status. The model applies the rule only while a test tells it that the load waited, which ``top_mem_failed_store`` and ``top_mem_poisoned_load`` do. Elsewhere a load behind a failed store is expected to read memory.
    * - Full-size top-level memory tests
-     - ``top_mem_load_overtakes_full``, ``top_mem_poisoned_load_full``, ``top_outstanding`` and ``top_smoke`` have not been run on this tree, where ring traffic is held to its own limits. The last CI run, on the tree before that change, ran them at the full size, and all but ``top_mem_load_overtakes_full`` passed. ``top_mem_failed_store``, ``top_mem_overtake`` and ``top_mem_reset_drain`` have no full-size target and have not been run on a full-size simulator of this tree. That simulator was started under the machine's build lock, and its build was stopped by the kernel's out-of-memory handler while other builds held the machine. Every reduced-size top-level test and the memory-unit tests of both sizes, ``mem_ring_full`` among them, were run on this tree.
+     - ``top_mem_load_overtakes_full``, ``top_mem_poisoned_load_full``, ``top_outstanding`` and ``top_smoke`` have not been run on this tree, where ring traffic is held to its own limits. The last CI run, on the tree before that change, ran them at the full size, and all but ``top_mem_load_overtakes_full`` passed. ``top_mem_failed_store``, ``top_mem_overtake`` and ``top_mem_reset_drain`` have no full-size target and have not been run on a full-size simulator of this tree. That simulator was started under the machine's build lock, and its build was stopped by the kernel's out-of-memory handler while other builds held the machine. A second build was not started, because it could not have finished in the time at hand behind another full-size build. Every reduced-size top-level test and the memory-unit tests of both sizes, ``mem_ring_full`` among them, were run on this tree.
    * - Interleaving at the reduced size
      - A reduced-size row is one beat, and a LOAD is at most one 16-beat burst, so ``mem_interleave_reduced`` can interleave only three such bursts among the one-beat bursts of a LOAD2D. Each master saw one or two bursts open at once. Write bursts still take one response for the whole burst in the unit testbench's slave model. The burst buffer is built only where a row is one burst (256 lanes). A build of 32 to 128 lanes, which is not shipped, would collect beats in the open segment as at the reduced size, so a beat of another burst would close a part row and interleaved read data would lose rate there.
    * - Unit control outputs unknown after reset at gate level

@@ -1116,7 +1116,7 @@ over points, after exclusions.
 
 Every cover point of the test plan was hit. ``c_reads_full`` and
 ``c_writes_full`` at the reduced size are reached by ``mem_reduced``, where
-``dbf_axi4_sva`` is bound to both port shims, and ``c_reads_full`` also by
+``dbf_axi4_sva`` watches the port side of both shims, and ``c_reads_full`` also by
 the reduced top level.
 
 The points still missed are listed below. None is excluded, because a test
@@ -2862,11 +2862,14 @@ buffer's room check removed and with the write engine never taking an ID,
 ``a_ring_writes``, ``a_ring_read_beats`` and ``a_writes_open`` of
 ``dbf_axi4_sva`` respectively, each with the matching count of
 ``dbf_mem_axi_sva``. On a copy whose read engine never takes an ID it
-reported the ID reuse check of ``dbf_mem_axi_sva``, but the transfer reads
-did not pass 32, so ``a_reads_open`` was not seen to fail. The full-size
-two-cluster simulator of this tree was not built, because the kernel's
-out-of-memory handler stopped its build while other builds held the
-machine, so no full-size top-level test was run on it.
+reported only the ID reuse check of ``dbf_mem_axi_sva``, because the
+transfer reads did not pass 32. On a copy whose ring fetches use ID 31, a
+transfer ID, it reported ``a_reads_open`` and the read count of
+``dbf_mem_axi_sva`` and stopped at a wrong fetched beat. The full-size
+two-cluster simulator of this tree was not built. Its first build was
+stopped by the kernel's out-of-memory handler while other builds held the
+machine, and a second could not have finished in the time at hand,
+because another full-size build held the machine's build lock.
 
 Gate-level simulation
 ---------------------
