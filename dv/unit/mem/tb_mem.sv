@@ -524,7 +524,8 @@ module tb_mem
       end
       if (u_bvalid[0] && u_bready[0] && u_bid[0] >= 16) ring_writes_out--;
       if (ring_writes_out > ring_writes_max) ring_writes_max = ring_writes_out;
-      if (u_arvalid[0] && u_arready[0] && u_arid[0] >= 32 && reads_out[0] == 32) ring_reads_beside++;
+      if (u_arvalid[0] && u_arready[0] && u_arid[0] >= 32 && reads_out[0] == 32)
+        ring_reads_beside++;
 
       for (int m = 0; m < 2; m++) begin
         if (u_arvalid[m] && u_arready[m]) begin
@@ -1246,20 +1247,31 @@ module tb_mem
     ring_reads_beside = 0;
     fill_rows(first_row(0), rows);
     if (LANES >= 256)
-      slot = issue(make_instr(`DBF_OP_STORE, LOG_N_MAX, 0, store_addr, 0, 0, 0), store_addr,
-                   store_addr + rows * stride);
+      slot = issue(
+          make_instr(
+              `DBF_OP_STORE, LOG_N_MAX, 0, store_addr, 0, 0, 0
+          ),
+          store_addr,
+          store_addr + rows * stride
+      );
     else
-      slot = issue(make_instr(`DBF_OP_STORE2D, 0, 0, store_addr, rows, stride, 0), store_addr,
-                   store_addr + (rows - 1) * stride + ROW_BYTES);
+      slot = issue(
+          make_instr(
+              `DBF_OP_STORE2D, 0, 0, store_addr, rows, stride, 0
+          ),
+          store_addr,
+          store_addr + (rows - 1) * stride + ROW_BYTES
+      );
     start = cycle;
     while (writes_out[0] < 16) begin
       @(posedge clk);
       if (cycle - start > 20000) $fatal(1, "store never held 16 writes on master 0");
     end
     cpl_start = cpl_checks;
-    cpl_post = 6;
+    cpl_post  = 6;
     wait_done(slot);
-    if (done_code[slot] != `DBF_ST_OK) $fatal(1, "store beside records failed with %h", done_code[slot]);
+    if (done_code[slot] != `DBF_ST_OK)
+      $fatal(1, "store beside records failed with %h", done_code[slot]);
     start = cycle;
     while (cpl_checks < cpl_start + 6) begin
       @(posedge clk);
@@ -1267,30 +1279,45 @@ module tb_mem
     end
     write_latency = 200;
     check_rows("store beside records", first_row(0), store_addr, rows, stride);
-    $display("mem ring beside transfers: %0d of 6 records issued while 16 transfer writes were outstanding, %0d at once",
-             ring_writes_beside, ring_writes_max);
+    $display(
+        "mem ring beside transfers: %0d of 6 records issued while 16 transfer writes were outstanding, %0d at once",
+        ring_writes_beside, ring_writes_max);
     if (ring_writes_beside < 4)
-      $fatal(1, "%0d records issued while master 0 held 16 transfer writes, not 4", ring_writes_beside);
-    if (ring_writes_max != 4) $fatal(1, "%0d completion writes outstanding at once, not 4", ring_writes_max);
+      $fatal(
+          1, "%0d records issued while master 0 held 16 transfer writes, not 4", ring_writes_beside
+      );
+    if (ring_writes_max != 4)
+      $fatal(1, "%0d completion writes outstanding at once, not 4", ring_writes_max);
     checks++;
 
     // fetches beside the reads
     read_latency = 4000;
     if (LANES >= 256)
-      slot = issue(make_instr(`DBF_OP_LOAD, LOG_N_MAX, span, load_addr, 0, 0, 0), load_addr,
-                   load_addr + rows * stride);
+      slot = issue(
+          make_instr(
+              `DBF_OP_LOAD, LOG_N_MAX, span, load_addr, 0, 0, 0
+          ),
+          load_addr,
+          load_addr + rows * stride
+      );
     else
-      slot = issue(make_instr(`DBF_OP_LOAD2D, 0, span, load_addr, rows, stride, 0), load_addr,
-                   load_addr + (rows - 1) * stride + ROW_BYTES);
+      slot = issue(
+          make_instr(
+              `DBF_OP_LOAD2D, 0, span, load_addr, rows, stride, 0
+          ),
+          load_addr,
+          load_addr + (rows - 1) * stride + ROW_BYTES
+      );
     start = cycle;
     while (reads_out[0] < 32) begin
       @(posedge clk);
       if (cycle - start > 20000) $fatal(1, "load never held 32 reads on master 0");
     end
     fetch_start = fetch_checks;
-    fetch_post = '{8, 8, 8};
+    fetch_post  = '{8, 8, 8};
     wait_done(slot);
-    if (done_code[slot] != `DBF_ST_OK) $fatal(1, "load beside fetches failed with %h", done_code[slot]);
+    if (done_code[slot] != `DBF_ST_OK)
+      $fatal(1, "load beside fetches failed with %h", done_code[slot]);
     start = cycle;
     while (fetch_checks < fetch_start + 24) begin
       @(posedge clk);
@@ -1298,16 +1325,21 @@ module tb_mem
     end
     read_latency = 200;
     check_rows("load beside fetches", first_row(span), load_addr, rows, stride);
-    $display("mem ring beside transfers: %0d of 3 fetches issued while 32 transfer reads were outstanding",
-             ring_reads_beside);
+    $display(
+        "mem ring beside transfers: %0d of 3 fetches issued while 32 transfer reads were outstanding",
+        ring_reads_beside);
     if (ring_reads_beside < 2)
-      $fatal(1, "%0d fetches issued while master 0 held 32 transfer reads, not 2", ring_reads_beside);
+      $fatal(
+          1, "%0d fetches issued while master 0 held 32 transfer reads, not 2", ring_reads_beside
+      );
     checks++;
 
     for (int m = 0; m < 2; m++) begin
-      $display("mem ring beside transfers: master %0d held %0d transfer reads and %0d transfer writes at most", m,
-               reads_max[m], writes_max[m]);
-      if (reads_max[m] != 32 || writes_max[m] != 16) $fatal(1, "transfer limits not kept beside ring traffic");
+      $display(
+          "mem ring beside transfers: master %0d held %0d transfer reads and %0d transfer writes at most",
+          m, reads_max[m], writes_max[m]);
+      if (reads_max[m] != 32 || writes_max[m] != 16)
+        $fatal(1, "transfer limits not kept beside ring traffic");
     end
     checks++;
   endtask
@@ -1789,7 +1821,7 @@ module tb_mem
         run_drain(1'b0);
         run_drain(1'b1);
       end
-      "ring": run_ring_beside();
+      "ring":  run_ring_beside();
       default: $fatal(1, "unknown test %s", name);
     endcase
     wait_quiet();
