@@ -562,7 +562,7 @@ proofs".
      - a load that overlaps nothing passes a slow store, an overlapping one waits for its last response, a load behind a store failing with SLVERR or DECERR takes that status and reads nothing, and a load that waits for a free entry behind eight stores, the first of them failing, while the done port takes one report in ten cycles
    * - ``mem_ring_full``, ``mem_ring_reduced``
      - as above
-     - six completion records posted while a STORE holds 16 write bursts on master 0 with write responses 2,000 to 4,000 cycles late, at least four of them sent before any of those responses and exactly four outstanding at once, then three fetches of 8 beats posted while a LOAD holds 32 read bursts there, at least two of them sent at once, and the transfers still at exactly 32 reads and 16 writes per master
+     - six completion records posted while a STORE holds 16 write bursts on master 0 with write responses 2,000 to 4,000 cycles late, at least four of them sent while all 16 are outstanding and exactly four outstanding at once, then three fetches of 8 beats posted while a LOAD holds 32 read bursts there, at least two of them sent while all 32 are outstanding, and the transfers still at exactly 32 reads and 16 writes per master
    * - ``mem_drain_full``, ``mem_drain_reduced``
      - as above
      - three loads with read bursts open and a store under way, then a compute-domain reset, once after every transfer has finished and once at once, with a load in the first cycle after the reset, no stale scratchpad write and only old or new words in the interrupted store's range
