@@ -18,8 +18,6 @@ Failing tests
      - Reason
    * - ``top_power_retain``
      - At each power-down of this test the testbench switch gives random values to the compute-domain registers named under Weaknesses ("Compute-domain state at power-up in simulation"). After the power-up an NTT writes a word that is not below its modulus, and ``dbf_residue_sva`` stops the run (listed message ``u_core.u_ntt.u_residue_sva``). The cause has not been found. The ring positions and halt status come back intact. The retained writes of the modulus table, twiddle builder, row register file, poison bits and ring positions are masked in reset, and ``top_qchannel``, ``top_qchannel_drain``, ``top_qchannel_reset``, ``top_power_size`` and ``top_bank_sleep``, which power down without the random values, pass.
-   * - ``top_mem_load_overtakes_full``
-     - Listed until it has been run on the present tree (listed message ``LOAD record written before the STORE's first response``). In the last run that included it, the LOAD that overlaps nothing finished long before the slow STORE ahead of it, but its completion record reached memory 13 cycles after the STORE's first write response (cycle 3,578 against 3,565 on cluster 0), because completion writes then counted against the 16 write bursts of master 0, which the STORE held. Ring traffic is now held to limits of its own (cluster interface, "Memory transfers"), and ``mem_ring_full`` and ``mem_ring_reduced`` show completion records sent while a STORE holds all 16 write bursts of master 0, but the full-size two-cluster simulator has not been built on this tree (see "Full-size top-level memory tests"). ``top_mem_load_overtakes`` passes.
    * - ``top_chain_gated``
      - The 120 chained pairs of the test pass every data and record check, but the power-of-two clock gate never closed between them on either cluster (listed message ``power-of-two clock gate closed between pairs``), because with the window full of waiting power-of-two instructions the look-ahead keeps the gate open. The test therefore does not yet reach the case it was written for, a producer gated while its last chain row waits. The element-wise unit tests (``ewu_reduced``, ``ewu_busy_read``) check the chain-empty rule and stop at it on a copy with the early report.
 
@@ -223,7 +221,7 @@ Weaknesses
    * - Failed stores in the model
      - A load takes the error of an older overlapping store only if the memory unit took it no later than the cycle in which the store's report was taken (Memory unit, "Memory order"), which depends on timing. A load that the command processor has issued but that still waits in its issue queue for the memory unit at that cycle reads memory, and finishes with that read's status. The model applies the rule only while a test tells it that the load waited, which ``top_mem_failed_store`` and ``top_mem_poisoned_load`` do. Elsewhere a load behind a failed store is expected to read memory.
    * - Full-size top-level memory tests
-     - ``top_mem_load_overtakes_full``, ``top_mem_poisoned_load_full``, ``top_outstanding`` and ``top_smoke`` have not been run on this tree, where ring traffic is held to its own limits. The last CI run, on the tree before that change, ran them at the full size, and all but ``top_mem_load_overtakes_full`` passed. ``top_mem_failed_store``, ``top_mem_overtake`` and ``top_mem_reset_drain`` have no full-size target and have not been run on a full-size simulator of this tree. That simulator was started under the machine's build lock, and its build was stopped by the kernel's out-of-memory handler while other builds held the machine. A second build was not started, because it could not have finished in the time at hand behind another full-size build. Every reduced-size top-level test and the memory-unit tests of both sizes, ``mem_ring_full`` among them, were run on this tree.
+     - On this tree, where ring traffic is held to its own limits, ``top_mem_load_overtakes_full``, ``top_mem_poisoned_load_full`` and ``top_smoke`` passed on the full-size two-cluster simulator. ``top_outstanding``, and ``mem_failed_store``, ``mem_overtake`` and ``mem_reset_drain`` started by hand on the same simulator (they have no full-size target), had not finished when the results were recorded and are unconfirmed. Every reduced-size top-level test and the memory-unit tests of both sizes were run on this tree.
    * - Interleaving at the reduced size
      - A reduced-size row is one beat, and a LOAD is at most one 16-beat burst, so ``mem_interleave_reduced`` can interleave only three such bursts among the one-beat bursts of a LOAD2D. Each master saw one or two bursts open at once. Write bursts still take one response for the whole burst in the unit testbench's slave model. The burst buffer is built only where a row is one burst (256 lanes). A build of 32 to 128 lanes, which is not shipped, would collect beats in the open segment as at the reduced size, so a beat of another burst would close a part row and interleaved read data would lose rate there.
    * - Unit control outputs unknown after reset at gate level

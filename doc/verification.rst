@@ -2865,11 +2865,13 @@ buffer's room check removed and with the write engine never taking an ID,
 reported only the ID reuse check of ``dbf_mem_axi_sva``, because the
 transfer reads did not pass 32. On a copy whose ring fetches use ID 31, a
 transfer ID, it reported ``a_reads_open`` and the read count of
-``dbf_mem_axi_sva`` and stopped at a wrong fetched beat. The full-size
-two-cluster simulator of this tree was not built. Its first build was
-stopped by the kernel's out-of-memory handler while other builds held the
-machine, and a second could not have finished in the time at hand,
-because another full-size build held the machine's build lock.
+``dbf_mem_axi_sva`` and stopped at a wrong fetched beat. On the full-size
+two-cluster simulator of this tree ``top_mem_load_overtakes_full`` passed,
+with the LOAD's record written at cycle 2,397 and the STORE's first
+write response at 3,565 on cluster 0. ``top_mem_poisoned_load_full`` and ``top_smoke``
+passed on it. ``top_outstanding`` and the reduced-size cases
+``mem_failed_store``, ``mem_overtake`` and ``mem_reset_drain``, started on
+it by hand, had not finished when these results were recorded.
 
 Gate-level simulation
 ---------------------
@@ -3140,10 +3142,9 @@ Not run
   The NTT, array, power-of-two, element-wise and key-expansion units were
   never simulated as whole netlists, and the command processor, scratchpad,
   NTT and memory units not in the top-level test.
-* The full-size top-level tests with ring traffic held to its own limits
-  (``top_mem_load_overtakes_full``, ``top_mem_poisoned_load_full``,
-  ``top_outstanding``, ``top_smoke``), because their simulator was not
-  built.
+* ``top_outstanding``, and ``mem_failed_store``, ``mem_overtake`` and
+  ``mem_reset_drain`` on the full-size simulator, with ring traffic held to
+  its own limits, which had not finished.
 * ``top_p2u_in_place``, the full-size top-level test of the power-of-two
   destinations over a source limb, whose simulator was not built with it.
 * Mutant row 37 against ``kxu_full``, its test as first drawn, and row 38,

@@ -141,7 +141,8 @@ cache on an otherwise idle eight-core machine, took 2,128 s, against the 30
 minutes aimed at. Lint, elab, formal and the mutants passed (39 rows killed,
 7 proved equivalent). The test stage ran 103 tests, of which 100 passed and
 two failed with their listed messages. The third failure,
-`top_mem_load_overtakes_full`, has been listed since with its message, and
+`top_mem_load_overtakes_full`, passes since ring traffic has had limits of
+its own, and
 two coverage exclusions that named moved lines were corrected. `make
 coverage` on that run's data then gives 99.81% of lines and 99.45% of
 branches. The longest chain of the run is the build of the full-size
