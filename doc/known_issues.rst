@@ -220,8 +220,6 @@ Weaknesses
      - ``dbf_invariants_sva`` lets the memory unit report a load and a store that do not overlap in either order, and stops at any other order. No test feeds it a forbidden order, so only its acceptance of the allowed orders has been seen.
    * - Failed stores in the model
      - A load takes the error of an older overlapping store only if the memory unit took it no later than the cycle in which the store's report was taken (Memory unit, "Memory order"), which depends on timing. A load that the command processor has issued but that still waits in its issue queue for the memory unit at that cycle reads memory, and finishes with that read's status. The model applies the rule only while a test tells it that the load waited, which ``top_mem_failed_store`` and ``top_mem_poisoned_load`` do. Elsewhere a load behind a failed store is expected to read memory.
-   * - Full-size top-level memory tests
-     - On this tree, where ring traffic is held to its own limits, ``top_mem_load_overtakes_full``, ``top_mem_poisoned_load_full`` and ``top_smoke`` passed on the full-size two-cluster simulator. ``top_outstanding``, and ``mem_failed_store``, ``mem_overtake`` and ``mem_reset_drain`` started by hand on the same simulator (they have no full-size target), had not finished when the results were recorded and are unconfirmed. Every reduced-size top-level test and the memory-unit tests of both sizes were run on this tree.
    * - Interleaving at the reduced size
      - A reduced-size row is one beat, and a LOAD is at most one 16-beat burst, so ``mem_interleave_reduced`` can interleave only three such bursts among the one-beat bursts of a LOAD2D. Each master saw one or two bursts open at once. Write bursts still take one response for the whole burst in the unit testbench's slave model. The burst buffer is built only where a row is one burst (256 lanes). A build of 32 to 128 lanes, which is not shipped, would collect beats in the open segment as at the reduced size, so a beat of another burst would close a part row and interleaved read data would lose rate there.
    * - Unit control outputs unknown after reset at gate level

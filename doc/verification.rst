@@ -2868,10 +2868,12 @@ transfer ID, it reported ``a_reads_open`` and the read count of
 ``dbf_mem_axi_sva`` and stopped at a wrong fetched beat. On the full-size
 two-cluster simulator of this tree ``top_mem_load_overtakes_full`` passed,
 with the LOAD's record written at cycle 2,397 and the STORE's first
-write response at 3,565 on cluster 0. ``top_mem_poisoned_load_full`` and ``top_smoke``
-passed on it. ``top_outstanding`` and the reduced-size cases
-``mem_failed_store``, ``mem_overtake`` and ``mem_reset_drain``, started on
-it by hand, had not finished when these results were recorded.
+write response at 3,565 on cluster 0. ``top_mem_poisoned_load_full``, ``top_smoke`` and
+``top_outstanding`` passed on it, the last with 32 read and 16 write
+bursts on the transfer IDs of both masters. The reduced-size cases
+``mem_failed_store``, ``mem_overtake`` and ``mem_reset_drain``, which have no
+full-size target, passed when run on it by hand with the seeds of their
+targets (``build/top_full/sim +test=NAME``).
 
 Gate-level simulation
 ---------------------
@@ -3142,9 +3144,6 @@ Not run
   The NTT, array, power-of-two, element-wise and key-expansion units were
   never simulated as whole netlists, and the command processor, scratchpad,
   NTT and memory units not in the top-level test.
-* ``top_outstanding``, and ``mem_failed_store``, ``mem_overtake`` and
-  ``mem_reset_drain`` on the full-size simulator, with ring traffic held to
-  its own limits, which had not finished.
 * ``top_p2u_in_place``, the full-size top-level test of the power-of-two
   destinations over a source limb, whose simulator was not built with it.
 * Mutant row 37 against ``kxu_full``, its test as first drawn, and row 38,
