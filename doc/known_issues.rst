@@ -11,13 +11,7 @@ excuses that message alone, so any other failure of the same test fails it.
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - ``top_mem_load_overtakes_full``
-     - The LOAD that overlaps nothing finishes long before the slow STORE ahead of it, but its completion record reaches memory 13 cycles after the STORE's first write response (cycle 3,578 against 3,565 on cluster 0), and the test requires it before that response (listed message ``LOAD record written before the STORE's first response``). A full-size STORE of one 2^13 limb keeps all 16 write bursts of master 0 outstanding, and completion writes count against that limit (cluster interface, "Memory transfers"), so the record write waits for a slot. The reduced-size test passes, because that STORE is two bursts. ``top_mem_poisoned_load_full`` passes.
+No test of the test target fails, and ``dv/known_failures.txt`` is empty.
 
 Features not yet built
 ----------------------
@@ -222,8 +216,6 @@ Weaknesses
      - ``dbf_mem_stream_table_sva`` and ``dbf_mem_order_table_sva``, the simulation form of the helper assertions of ``make formal-mem_order``, have run in the nine memory-unit tests of both sizes and in no top-level test.
    * - Failed stores in the model
      - A load takes the error of an older overlapping store only if the memory unit took it no later than the cycle in which the store's report was taken (Memory unit, "Memory order"), which depends on timing. A load that the command processor has issued but that still waits in its issue queue for the memory unit at that cycle reads memory, and finishes with that read's status. The model applies the rule only while a test tells it that the load waited, which ``top_mem_failed_store`` and ``top_mem_poisoned_load`` do. Elsewhere a load behind a failed store is expected to read memory.
-   * - Full-size top-level memory tests
-     - ``top_mem_load_overtakes_full`` and ``top_mem_poisoned_load_full`` have not been run, and ``top_mem_failed_store``, ``top_mem_overtake``, ``top_mem_reset_drain`` and ``top_outstanding`` have not been run at the full size with the memory unit's present intake hold, because the full-size two-cluster simulator could not be built in the time at hand on the shared machine. The same two cases pass at the reduced size (``top_mem_load_overtakes``, ``top_mem_poisoned_load``), and the unit tests pass at both sizes.
    * - Interleaving at the reduced size
      - A reduced-size row is one beat, and a LOAD is at most one 16-beat burst, so ``mem_interleave_reduced`` can interleave only three such bursts among the one-beat bursts of a LOAD2D. Each master saw one or two bursts open at once. Write bursts still take one response for the whole burst in the unit testbench's slave model. The burst buffer is built only where a row is one burst (256 lanes). A build of 32 to 128 lanes, which is not shipped, would collect beats in the open segment as at the reduced size, so a beat of another burst would close a part row and interleaved read data would lose rate there.
    * - Unit control outputs unknown after reset at gate level

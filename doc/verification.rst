@@ -115,8 +115,10 @@ Bound checkers
      - valid held until ready and payload stable while stalled, size 6,
        INCR and cache 4'b0011, at most 16 beats, no 4 KiB crossing, WLAST on
        the last beat of each burst as set by AWLEN, at most 32 reads and 16
-       writes outstanding, no response without a request, no valid while in
-       reset
+       writes outstanding on the transfer IDs (below 32 and 16), at most 17
+       read beats and four writes outstanding on the IDs above them on master
+       0 and none on master 1, no response without a request, no valid while
+       in reset
    * - ``dbf_axil_sva``
      - the register port
      - request and response hold rules, OKAY on every response, no response
@@ -477,7 +479,8 @@ program and different data.
    * - ``top_outstanding``
      - full
      - four LOADs and four STOREs of 2^16 limbs with no back-pressure, and the
-       peak number of outstanding bursts per master
+       peak number of outstanding transfer bursts per master, counted over
+       the transfer IDs, so that ring traffic on master 0 is not counted
    * - ``top_outstanding_reduced``
      - reduced
      - 64 LOADs and 64 STOREs of the smallest limbs with no back-pressure,
@@ -810,6 +813,18 @@ most bursts open at once.
        the rule's flag rises on another report or stays low on that one, or
        if any other rule of the checker fires. Verilator's error limit is
        raised so that the run goes on after each expected firing
+   * - ``mem_ring_reduced``, ``mem_ring_full``
+     - reduced, full
+     - a STORE that holds 16 write bursts on master 0 (a STORE2D of 128
+       one-beat rows at the reduced size) with write responses 2,000 to
+       4,000 cycles late, and six completion records posted once it does. At
+       least four records must be sent while the 16 transfer writes are
+       outstanding, and exactly four completion writes may be outstanding at
+       once. Then a LOAD that holds 32 read bursts there, with a read latency
+       of 4,000 cycles, and three fetches of 8 beats, of which at least two
+       must be sent while the 32 transfer reads are outstanding. Both
+       transfers and every record and fetched beat are checked, and the
+       transfers must reach exactly 32 reads and 16 writes on each master
 
 On a copy of ``dbf_invariants_sva`` in which a load and a store never
 overlap, ``mem_report_order`` fails the six cases that depend on an overlap
@@ -837,7 +852,8 @@ Each target is printed as a ``FIGURE`` line and also checked.
        size, the difference divided by the 30 extra changes
    * - 32 reads and 16 writes outstanding per master
      - ``top_outstanding``
-     - peak outstanding bursts seen by the memory model on each master
+     - peak outstanding bursts on the transfer IDs seen by the memory model
+       on each master
    * - read data of different IDs interleaved beat by beat without loss of
        rate, taken as at most 1.10 times the time with bursts returned whole
      - ``mem_interleave_full``
@@ -1145,7 +1161,7 @@ over points, after exclusions.
 
 Every cover point of the test plan was hit. ``c_reads_full`` and
 ``c_writes_full`` at the reduced size are reached by ``mem_reduced``, where
-``dbf_axi4_sva`` is bound to both port shims, and ``c_reads_full`` also by
+``dbf_axi4_sva`` watches the port side of both shims, and ``c_reads_full`` also by
 the reduced top level.
 
 The points still missed are listed below. None is excluded, because a test
@@ -3157,6 +3173,44 @@ record check and failed its gate check. On the mended tree ``top_chain``,
 ``top_gate_share_reduced``, ``top_ksip_busy``, ``top_p2u``,
 ``top_random_chains1`` and ``top_random_chains2`` then passed
 (``scripts/run_tests.sh``). No other test was run on it.
+
+With the ring traffic of master 0 held to its own limits apart from the 32
+reads and 16 writes of the transfers, the eleven memory-unit tests of both
+sizes passed. In ``mem_ring_full`` and ``mem_ring_reduced`` all six
+completion records were sent while a STORE held 16 write bursts of master 0,
+four were outstanding at once, and all three fetches were sent while a LOAD
+held 32 read bursts there. ``mem_full`` and ``mem_reduced`` again printed 32
+read and 16 write bursts outstanding on both masters, and
+``mem_interleave_rate_full`` took 2,116 cycles against 2,112 with bursts
+returned whole. All 50 reduced-size top-level tests were run. 48 passed, and
+``top_power_retain`` and ``top_chain_gated`` failed with their listed
+messages. In ``top_mem_load_overtakes`` the LOAD's record was written at
+cycle 1,807 and the STORE's first write response came at 3,789 on cluster
+0, and ``top_outstanding_reduced`` printed 4 read and 4 write bursts on the
+transfer IDs of master 0. ``make lint-verilator-reduced``, ``make
+lint-verilator-full``, ``make lint-slang-reduced`` and ``make
+lint-slang-full`` passed. No memory proof reads the ring engine or the AXI
+checkers, and no mutant row names a line of the ring engine, so neither was
+run. On a copy with the ring engine before the change, ``mem_ring_reduced``
+stopped because no record was sent while the 16 transfer writes were
+outstanding. On copies with five completion writes allowed, with the fetch
+buffer's room check removed and with the write engine never taking an ID,
+``mem_ring_reduced`` (with the error limit raised) reported
+``a_ring_writes``, ``a_ring_read_beats`` and ``a_writes_open`` of
+``dbf_axi4_sva`` respectively, each with the matching count of
+``dbf_mem_axi_sva``. On a copy whose read engine never takes an ID it
+reported only the ID reuse check of ``dbf_mem_axi_sva``, because the
+transfer reads did not pass 32. On a copy whose ring fetches use ID 31, a
+transfer ID, it reported ``a_reads_open`` and the read count of
+``dbf_mem_axi_sva`` and stopped at a wrong fetched beat. On the full-size
+two-cluster simulator of this tree ``top_mem_load_overtakes_full`` passed,
+with the LOAD's record written at cycle 2,397 and the STORE's first
+write response at 3,565 on cluster 0. ``top_mem_poisoned_load_full``, ``top_smoke`` and
+``top_outstanding`` passed on it, the last with 32 read and 16 write
+bursts on the transfer IDs of both masters. The reduced-size cases
+``mem_failed_store``, ``mem_overtake`` and ``mem_reset_drain``, which have no
+full-size target, passed when run on it by hand with the seeds of their
+targets (``build/top_full/sim +test=NAME``).
 
 Gate-level simulation
 ---------------------

@@ -36,9 +36,11 @@ $(eval $(call mem_unit_test,mem_reduced,16,256))
 $(eval $(call mem_unit_case,mem_interleave_reduced,mem_reduced,interleave))
 $(eval $(call mem_unit_case,mem_order_reduced,mem_reduced,order))
 $(eval $(call mem_unit_case,mem_drain_reduced,mem_reduced,drain))
+$(eval $(call mem_unit_case,mem_ring_reduced,mem_reduced,ring))
 $(eval $(call mem_unit_case,mem_interleave_full,mem_full,interleave))
 $(eval $(call mem_unit_case,mem_order_full,mem_full,order))
 $(eval $(call mem_unit_case,mem_drain_full,mem_full,drain))
+$(eval $(call mem_unit_case,mem_ring_full,mem_full,ring))
 $(eval $(call mem_unit_case,mem_interleave_rate_full,mem_full,rate))
 
 # the memory-unit rule of the top-level invariant checker, fed report orders directly
