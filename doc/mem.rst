@@ -537,9 +537,14 @@ an older overlapping entry it waits for is held, that no entry retires with a
 burst unreported or before an older overlapping entry, and that a load behind
 a failed overlapping store offers no descriptor and finishes failed. The
 intake pipeline and its hold of a failed store are not in the harness. The
-check is bounded from reset, at 13 cycles in ``make formal``
-(``make formal-mem_order``) and at 16 cycles in ``make formal-mem_order_deep``.
-With the load stream's wait on stores removed, in a copy, it fails at step 4.
+check is proved without a bound by k-induction (``make
+formal-mem_order``), with helper assertions that tie each stream table to
+the reference state, and ``make formal-mem_order_cover`` shows that the
+proof reaches a load finishing before an older store, a load issuing after
+an overlapping store retired and a poisoned load finishing. The helpers also
+run in simulation as ``dbf_mem_stream_table_sva`` and
+``dbf_mem_order_table_sva``. With the load stream's wait on stores removed,
+in a copy, the proof fails.
 
 The ownership rules of the engines are proved without a bound by
 ``dv/formal/mem_own.sby``, on one read engine with and without a burst

@@ -2882,7 +2882,7 @@ test target (42 of them) was run through its own make target, two at a time,
 and all passed, ``top_mem_failed_store``, ``top_mem_overtake``,
 ``top_random_chains1`` and ``top_random_chains2`` among them. The eight
 memory-unit tests of both sizes passed. ``make formal-mem_order`` and
-``make formal-mem_order_deep`` passed, mutant rows 18 to 21 were run through
+its 16-cycle bounded check passed, mutant rows 18 to 21 were run through
 ``scripts/mutants.py`` and killed, and both lint targets of the reduced size
 and ``make elab-reduced`` passed. The full-size top-level tests,
 ``top_matmul_util``, ``make elab-full`` and the full-size lint were not run
