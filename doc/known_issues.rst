@@ -45,9 +45,9 @@ Missed or unmeasured targets
    * - Timing at 2.5 ns
      - Missed by the whole full-size cluster in the latest run. ``make synth`` met 2.5 ns by 32.2 ps on an earlier tree (doc/synthesis.rst, "Full size") and missed it by 37.6 ps on the tree with the registered scratchpad control and the two power domains, from the array's write mask through the scratchpad's write arbitration and map select into a setting copy of its first write stage (doc/synthesis.rst, "Full size on the split cluster"). The scratchpad now sums those settings for every client before the grant and picks them with an AND-OR, and takes ``bank_ready`` from a register, but the path has not been timed again, and the present tree has not been timed whole at the full size. The issue stage of the command processor missed by 165.9 ps at the full size (total -1,179.5 ps, ``make synth-unit-full``), a logic path from the head of one unit's issue queue through the window's partner lookups, the pair compare and the round-robin select to the pop of another unit's queue. The issue stage now keeps each queue head in a register with its partner, and synthesized alone at full size it meets 2.5 ns by 1,254.1 ps between registers and by 444.9 ps through the port budgets (``make synth-cp_issue``). The whole full-size command processor, split at its own modules and linked without buffer trees (``make synth-cp``), meets 2.5 ns with no negative slack, and its worst path (30.3 ps) is the window's leave choice. The whole reduced cluster missed by 205.0 ps without buffer trees (``make synth-cluster-reduced`` before the fan-out buffering), through the unbuffered compute-domain reset net into the power manager's clock-gate ready logic. With buffer trees in every module the whole reduced cluster met 2.5 ns by 171.8 ps (``make synth-cluster-reduced``) while the reset nets were a false path, its worst path running from an issue queue into the command window's ready bits, and missed it by 959.4 ps (total -12,188,366 ps) once they were timed, from the single gate that then formed the compute-domain reset and drove the first buffer level of about twenty units, through the scratchpad's write arbitration into a key-expansion row register. With every block on a reset copy of its own it meets 2.5 ns by 707.3 ps with the reset timed and no negative slack (``make synth-cluster-reduced``). The full-size NTT, power-of-two, element-wise and automorphism units meet 2.5 ns with their subtrees (655.5 ps at worst), and the full-size paths between units, the array unit and the top level have not been timed. The full-size scratchpad with its register copies and tile groups meets 2.5 ns by 985.7 ps (``make synth-unit-full SYN_UNIT=dbf_spm_p0``), against 45.4 ps before its ``bank_ready`` was registered, see "Scratchpad timing through ``bank_ready``". All figures are without placement, with buffer trees built by the flow in place of those of placement. Reset nets are timed as data with no timing exception (doc/synthesis.rst, "Exceptions"). Every block now takes its reset from a register copy of its own in the reset synchronizer, and the reduced always-on slice and power manager meet 2.5 ns with it (worst reset paths 1,485.6 ps and 1,313.2 ps, ``make synth-unit-reduced``), and the whole reduced cluster meets it with the reset timed from each copy into the units, but ``make synth`` has not been run with the copies or with the reset timed. The full-size always-on slice has not been timed with the copies, and the full-size units other than the always-on slice, the issue stage, the array sequencer, the key-expansion sampler and the exchange unit have not been timed with the reset. The other timing runs were made on the tree before the NTT, element-wise, power-of-two and automorphism units were given their register copies (``make synth-ntt``, ``make synth-ntt_frames``, ``make synth-ewu_fanout``, ``make synth-p2u_fanout``, ``make synth-aut_fanout``) and before the queues of the last three were moved behind the RAM wrapper, and have not been repeated since.
    * - CI within 30 minutes on eight cores
-     - Missed. The latest ``.ci/run`` took 2,128 s on an otherwise idle eight-core machine, with 9,473 s of CPU time in the test stage and 2,201 s in the mutants. Its test stage took 2,107 s, and its longest chain is the full-size two-cluster simulator, whose build took 1,140 s (634 s of conversion and 472 s of C++ build in Verilator's report), followed by the full-size tests on it, ``top_kxu_rate`` the longest. Built alone on a loaded machine, the precompiled header of that simulator's generated C++ took about 860 s of CPU time (Dibbler-FHE cluster verification plan, "Build times on this tree"). That simulator was compiled without optimization, and on the full-size NTT unit testbench unoptimized code ran 3.5 times slower than code at -O1. The full-size top level is now compiled file by file with its hot code at -O1, after Verilator has exited (Dibbler-FHE cluster verification plan, "Full-size top level on the CI path"). Built so with four jobs on the shared machine it took 1,532 s (634 s of conversion, 896 s of C++), and the eight full-size top-level tests of the test target ran on it in 23 s to 213 s each, with the same figures as before and only the listed failure, against 106 s to 964 s in the latest ``.ci/run``. No ``.ci/run`` has been made with the change, so the CI time with it is not known.
+     - Missed by 3 s. The latest ``.ci/run`` took 1,803 s on an otherwise idle eight-core machine in a fresh clone with an empty HOME and compiler cache (``make ci`` 1,792 s), with 8,776 s of CPU time in the test stage and 3,034 s in the mutants. Its test stage took 1,787 s, and its longest chain is the full-size two-cluster simulator, whose build took 1,529 s (810 s of conversion and 681 s of C++ compile), followed by the full-size tests on it, ``top_ntt_throughput`` the longest at 256 s. Before that simulator was compiled at -O1 file by file, the same chain took 1,140 s of build and up to 964 s of test, and ``.ci/run`` took 2,128 s (Dibbler-FHE cluster verification plan, "Full-size top level on the CI path").
    * - CI on a two-core machine
-     - Not tried. The stages of the latest eight-core ``.ci/run`` used about 12,500 s of CPU time (9,473 s in the test stage, 2,201 s in the mutants, the rest in lint, elab and formal), so two cores would need at least about 105 minutes besides the installation, close to the 120-minute limit. This is an estimate from that run.
+     - Not tried. The stages of the latest eight-core ``.ci/run`` used about 12,700 s of CPU time (8,776 s in the test stage, 3,034 s in the mutants, the rest in lint, elab and formal), so two cores would need at least about 106 minutes besides the installation, close to the 120-minute limit. This is an estimate from that run.
 
 Mutants
 -------

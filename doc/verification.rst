@@ -2538,7 +2538,7 @@ message only.
      - 4,840
      - 23.2 s
      - 106 s
-   * - ``top_mem_load_overtakes_full`` (known failure)
+   * - ``top_mem_load_overtakes_full`` (then a known failure)
      - 5,674
      - 22.7 s
      - 126 s
@@ -2552,8 +2552,17 @@ and the longest test took 1,532 s and 213 s with four jobs, against 1,140 s
 and 964 s with eight in the latest ``.ci/run``. The CPU time of the old
 full-size build was not measured, so the change in the whole run's CPU time,
 which decides the run on two cores, is not known beyond the 3,000 s or so
-that the tests save. The whole ``.ci/run`` has not been repeated with the
-change.
+that the tests save.
+
+The whole ``.ci/run`` was then made with the change, on the tree of this
+release, in a fresh clone with an empty HOME and compiler cache on an
+otherwise idle eight-core machine. It took 1,803 s, and ``make ci`` 1,792 s.
+The full-size build took 1,529 s (810 s of conversion, 681 s of C++), the
+reduced-size build with coverage 1,057 s, and the longest full-size tests
+ran for 256 s (``top_ntt_throughput``), 232 s (``top_size_change``) and
+150 s (``top_kxu_rate``). The test stage took 1,787 s of wall time and
+8,776 s of CPU time, and the mutants 962 s and 3,034 s. All 106 tests
+passed, and the whole run missed the 30 minutes by 3 s.
 
 Hierarchical verilation, ``--threads`` for the model, other
 ``--output-split`` sizes and a change to the ``no_inline`` list have not

@@ -137,22 +137,16 @@ A failed test fails CI unless dv/known_failures.txt lists it with the
 exact messages that it fails with, and any other failure of a listed test
 still fails CI (Dibbler-FHE cluster verification plan, "Known failures").
 The latest `.ci/run`, in a fresh clone with an empty HOME and compiler
-cache on an otherwise idle eight-core machine, took 2,128 s, against the 30
-minutes aimed at. Lint, elab, formal and the mutants passed (39 rows killed,
-7 proved equivalent). The test stage ran 103 tests, of which 100 passed and
-two failed with their listed messages. The third failure,
-`top_mem_load_overtakes_full`, passes since ring traffic has had limits of
-its own, and
-two coverage exclusions that named moved lines were corrected. `make
-coverage` on that run's data then gives 99.81% of lines and 99.45% of
-branches. The longest chain of the run is the build of the full-size
-two-cluster simulator (1,140 s) and the tests on it (Known issues, "Missed or
-unmeasured targets"). That simulator was compiled without optimization, and
-it is now compiled file by file with its hot code at -O1 like the others,
-after Verilator has exited. Built so with four jobs on the shared machine
-(`make JOBS=4 build/top_full/sim`) it took 1,532 s, and its longest test,
-`top_size_change`, ran for 213 s against 957 s in that run
-(`make test-top_size_change`). No `.ci/run` has been made with the change.
+cache on an otherwise idle eight-core machine, took 1,803 s (`make ci`
+1,792 s), 3 s over the 30 minutes aimed at. Lint, elab, formal and the
+mutants passed (39 rows killed, 7 proved equivalent), and the test stage
+ran 106 tests, all of which passed, with dv/known_failures.txt empty.
+Coverage is 99.81% of lines and 99.45% of branches. The longest chain of
+the run is the build of the full-size two-cluster simulator (1,529 s, of
+which 810 s of conversion), which is compiled file by file with its hot
+code at -O1 after Verilator has exited, and the tests on it, of which
+`top_ntt_throughput` is the longest (256 s) (Known issues, "Missed or
+unmeasured targets").
 
 ## Measured results
 
