@@ -181,7 +181,7 @@ Targets marked long run outside CI (`make long` or their own name).
 | exchange beats per cycle at 2^16 without stalls | 1 | 1.000 | `make test-xch_full` |
 | element-wise rows per cycle, ADD, KSIP, KSIP with ACC | 0.5, 0.333, 0.2 | 0.500, 0.333, 0.200 | `make test-ewu_full` |
 | command processor issue rate | 1 per cycle | 1.00 | `make test-cp_directed` |
-| line and branch coverage of `rtl/`, every instrumented reduced-size run of the test target, after exclusions | 90% each | 99.81% and 99.50%, every labelled cover point hit | `make coverage` after `make test COVERAGE=1` |
+| line and branch coverage of `rtl/`, every instrumented reduced-size run of the test target, after exclusions | 90% each | 99.81% and 99.45%, every labelled cover point hit (55) | `make coverage` after `make test COVERAGE=1` |
 | worst setup slack and cells, Montgomery multiplier | 0 ps or more | 675 ps | `make synth-mont` |
 | worst setup slack, NTT butterfly | 0 ps or more | 632 ps | `make synth-butterfly` |
 | worst setup slack and cells, one element-wise lane | 0 ps or more | 562.2 ps, 21,511 cells | `make synth-ewu_lane` |
@@ -255,7 +255,7 @@ release's scratchpad tile groups and NTT and window changes, where it missed
 2.5 ns by 37.6 ps, and it has not been run on this tree.
 The full-size command processor meets 2.5 ns when linked and timed
 alone (`make synth-cp`) since its issue stage keeps registered queue heads.
-Line and branch coverage is 99.81% and 99.50%
+Line and branch coverage is 99.81% and 99.45%
 (doc/verification.rst). Gate-level simulation and the reset
 check from X cover only part of the netlist, and most blocks are not laid
 out. See doc/known_issues.rst.
