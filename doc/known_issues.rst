@@ -212,8 +212,6 @@ Weaknesses
      - The ownership rules added to ``dbf_mem_rd_sva`` and ``dbf_mem_wr_sva`` have run in the eight memory-unit tests, the 43 reduced-size top-level tests and ``make util-matmul-full``, and none fired. The other full-size top-level tests have not run with them.
    * - Run time of ``make formal``
      - With the memory-engine proofs, ``make formal`` with two jobs took 281 s at a load of 18 to 23 on the shared machine and 133 s at a load of 14 to 21, against about 3 minutes aimed at. The three memory-engine proofs in it take 31 s of processor time, but PDR's wall time on ``mem_own_read_full`` ranged from 27 to 131 s with the load. It has not been timed on an idle machine.
-   * - Memory-order checkers at the top level
-     - ``dbf_mem_stream_table_sva`` and ``dbf_mem_order_table_sva``, the simulation form of the helper assertions of ``make formal-mem_order``, have run in the nine memory-unit tests of both sizes and in no top-level test.
    * - Failed stores in the model
      - A load takes the error of an older overlapping store only if the memory unit took it no later than the cycle in which the store's report was taken (Memory unit, "Memory order"), which depends on timing. A load that the command processor has issued but that still waits in its issue queue for the memory unit at that cycle reads memory, and finishes with that read's status. The model applies the rule only while a test tells it that the load waited, which ``top_mem_failed_store`` and ``top_mem_poisoned_load`` do. Elsewhere a load behind a failed store is expected to read memory.
    * - Interleaving at the reduced size

@@ -2562,7 +2562,10 @@ reduced-size build with coverage 1,057 s, and the longest full-size tests
 ran for 256 s (``top_ntt_throughput``), 232 s (``top_size_change``) and
 150 s (``top_kxu_rate``). The test stage took 1,787 s of wall time and
 8,776 s of CPU time, and the mutants 962 s and 3,034 s. All 106 tests
-passed, and the whole run missed the 30 minutes by 3 s.
+passed, and the whole run missed the 30 minutes by 3 s. The top-level
+simulators of that run bind ``dbf_mem_stream_table_sva`` and
+``dbf_mem_order_table_sva`` with the other memory-unit checkers, and none
+of their rules fired.
 
 Hierarchical verilation, ``--threads`` for the model, other
 ``--output-split`` sizes and a change to the ``no_inline`` list have not
