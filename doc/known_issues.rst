@@ -183,7 +183,7 @@ Weaknesses
    * - Full-size timing of the gated butterflies
      - ``make synth`` at the full size reports -2,556.1 ps in ``dbf_ntt_layer_p1`` because the butterfly's timing model counts the unbuffered gated clock inside it (3,545.5 ps of clock tree delay). The flow does not yet write models with the gated clock ideal, so the NTT layer is not shown to meet 2.5 ns at the full size (Synthesis and timing, "Full size with the registered scratchpad settings"). Register fan-out before buffering reaches 16,387 loads against the 64 aimed at.
    * - Top-level runs with the added checkers
-     - The reduced top-level simulator with ``dbf_cp_sva``, ``dbf_ntt_sva``, ``dbf_ewu_sva`` and ``dbf_pmr_sva`` compiled has run all 43 reduced-size top-level tests with the targets' ``+verilator+rand+reset+2``, ``top_qchannel_reset`` among them, and every one passed. An earlier build had stopped 14 of 19 tests in their first two clock edges at the reset rule of ``dbf_cp_sva``, which trusted the initial value of ``$past`` while the gated clock skipped the first cycles of ``rst``. That rule now waits for a clock edge of the reset. The full-size top-level simulator with the four checkers was killed by the kernel (signal 9) during its conversion on a machine with no free memory, and ``top_smoke`` and the other full-size top-level tests have not run with them. Only ``make util-matmul-full``, on its own four-thread full-size simulator, has.
+     - The reduced top-level simulator with ``dbf_cp_sva``, ``dbf_ntt_sva``, ``dbf_ewu_sva`` and ``dbf_pmr_sva`` compiled has run all 43 reduced-size top-level tests with the targets' ``+verilator+rand+reset+2``, ``top_qchannel_reset`` among them, and every one passed. An earlier build had stopped 14 of 19 tests in their first two clock edges at the reset rule of ``dbf_cp_sva``, which trusted the initial value of ``$past`` while the gated clock skipped the first cycles of ``rst``. That rule now waits for a clock edge of the reset. The full-size top-level tests of the test target have run with the four checkers in the latest ``.ci/run`` and passed.
    * - Power proof assumptions
      - ``make formal-pmr_power`` assumes that Q_TIMEOUT does not change while a request waits, that the power switch follows ``pwr_down_req`` in four phases and the Q-channel controller follows its handshake also while the cluster is in reset, that the controller withdraws a denied request before a reset, and that ``rst`` lasts at least two cycles. The last holds only for ``rst`` behind the reset synchronizer of the always-on slice, and it is needed because a reset that withdraws an unacknowledged ``pwr_down_req`` can meet an acknowledge that rises in the next cycle. The proof checks the Q-channel rules in reset and across its last edge, and its other properties outside reset only. Inside a reset ``pwr_iso_req`` follows ``pwr_down_ack`` one cycle late, so in the cycle in which such an acknowledge rises isolation is still low, while every register of the always-on slice is held in reset. The testbench switch of the unit test withdraws a power-down when the request falls before it has acted, so this case is proved but not simulated. The top-level testbench resets its switch with the cluster, so ``top_qchannel_reset``, which applies ``rst`` while the domain is off, powers the domain up during the reset, and the wake-up with ``pwr_down_ack`` still high after a reset is run by ``pmr_reset_off`` alone.
    * - Denied request across a cluster reset
@@ -202,14 +202,10 @@ Weaknesses
      - The row data of the feeder's queue leave the register-file macros (218 ps after the clock in the macro library) and go straight into the row load select of stage a and the stage b data register of the sequencer, where the flop queue had a register. The read enable and address copies reach 32 macros each, and the write data pins are driven by the scratchpad's response register, shared by the eight clients. ``make synth-msa_seq`` times the sequencer's side of that path from 0.5 ns after the clock and meets 2.5 ns by 1,338.4 ps, but ``dbf_msa_feed`` has not been synthesized, and the path from its slices into the sequencer has not been timed as one.
    * - Memory-unit queues in part-used macros
      - The ring fetch buffer and the row buffers of the write engines are RAM queues behind ``dbf_ram_1r1w``. A write engine's row buffer at full size (2 by 8,192 bits) takes 128 register-file macros of 128 by 64, of which two rows are used, because a whole row is written in one cycle. The two write engines hold 256 such macros, and the ring fetch buffer eight, with 16 rows used. The read and write enables of a write engine's queue reach 128 macro pins each, and the beat select of its W channel drives the 16 to 1 multiplexer of the whole row, several thousand gate inputs at full size. Both are left to the buffer trees of synthesis, and neither has been checked after placement.
-   * - Top-level tests on the memory-unit RAM queues
-     - The RAM queues of the memory unit and the gated readies of master 0 have passed the ``mem_*`` unit tests at both sizes, all 43 reduced-size top-level tests and ``make util-matmul-full``. The other full-size top-level tests have not run on them, so the ring fetches and the fetch rate of the command processor behind the extra cycle of the fetch buffer have been checked at the reduced size only.
    * - Port delays in block layout
      - The minimum output delay of a laid-out block is timed against the ideal clock edge, so the hold of the neighbour's flip-flop at its delayed clock is not checked in the block's own run. It is met while the skew between the two blocks stays below the clock-to-output time of the launching flip-flop less the hold time of the capturing one, which only a layout of the whole cluster could show. The input delays follow the clock pin of one flip-flop of the block, so they move with the skew of the block's own clock tree.
    * - Memory-engine ownership proofs
      - ``make formal-mem_own_read_full``, ``make formal-mem_own_read_reduced``, ``make formal-mem_own_write_reduced`` (all three in ``make formal``) and ``make formal-mem_own_write_full`` prove the slot, ID and report rules of one read or write engine with two IDs a channel, against a slave that returns only the beats and responses it owes. The ring traffic of master 0 (IDs 32 and 33), the port shim, the connections in ``dbf_mem``, the row of each beat without a burst buffer and the W channel are outside them, and the shipped pools of 32 read and 16 write IDs are checked only by the bound assertions in simulation (Dibbler-FHE cluster verification plan, "Formal proofs").
-   * - Memory-engine rules at the top level
-     - The ownership rules added to ``dbf_mem_rd_sva`` and ``dbf_mem_wr_sva`` have run in the eight memory-unit tests, the 43 reduced-size top-level tests and ``make util-matmul-full``, and none fired. The other full-size top-level tests have not run with them.
    * - Run time of ``make formal``
      - With the memory-engine proofs, ``make formal`` with two jobs took 281 s at a load of 18 to 23 on the shared machine and 133 s at a load of 14 to 21, against about 3 minutes aimed at. The three memory-engine proofs in it take 31 s of processor time, but PDR's wall time on ``mem_own_read_full`` ranged from 27 to 131 s with the load. It has not been timed on an idle machine.
    * - Failed stores in the model
