@@ -1023,8 +1023,10 @@ one row each in row order, with the number of that clear-to-send. The
 exchange unit runs one SEND and one RECV side by side. An instruction waits
 while an earlier one of its own kind runs and holds back the later
 instructions of the unit. A SEND may name the cluster itself. Its packets go
-round the ring, and it finishes only while the matching RECV runs beside it,
-which the one-at-a-time outcome rule does not cover.
+round the ring, and it waits for a clear-to-send of the cluster's own RECV,
+which normally runs beside it, so this case is one that the one-at-a-time
+outcome rule does not cover. A clear-to-send kept from a RECV that has ended
+also serves it, and its rows are then discarded.
 
 A data packet is written only when its source, tag and number match the
 posted receive and the receiving compute domain is running. All other data

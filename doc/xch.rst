@@ -146,8 +146,9 @@ granted.
 
 A clear-to-send is merged into the unit's packet stream only between data
 packets, and both reach the forwarder through one register slice. A SEND
-that names the cluster itself takes the clear-to-send of the RECV beside it
-once that has come round the ring, and its rows come round the same way.
+that names the cluster itself takes the kept clear-to-send of its own
+cluster, normally that of the RECV beside it once it has come round the
+ring, and its rows come round the same way.
 
 .. list-table::
    :header-rows: 1
