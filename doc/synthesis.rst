@@ -255,7 +255,11 @@ Limits
 
 Timing is done without placement, wires or clock tree. The clock is ideal,
 a net has only its pin loads, and high-fanout nets have the buffer trees of
-the fan-out buffering above in place of those of placement.
+the fan-out buffering above in place of those of placement. The timing model
+of a module is written without its clock tree arcs, which would otherwise
+carry the delay of an unbuffered gated clock net inside the module (3.75 ns
+in each NTT butterfly) onto the capture side of its parent's paths while the
+launching registers stay on the ideal clock.
 
 Targets
 -------

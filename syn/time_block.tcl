@@ -57,7 +57,21 @@ report_checks -path_delay max -format full_clock_expanded -digits 1
 source $::env(SYN_DIR)/report_resets.tcl
 report_worst_slack -max -digits 1
 report_tns -digits 1
+# The clock tree arcs of a model are dropped, because they hold the delay of
+# unbuffered gated clock nets inside the module, while every register of the
+# parent is clocked by the ideal clock until clock tree synthesis.
 if {![info exists ::env(SYN_WRITE_MODEL)] || $::env(SYN_WRITE_MODEL)} {
   write_timing_model -library_name $module -cell_name $module $out.lib.tmp
+  set model [read_text $out.lib.tmp]
+  set tree_arc {timing\(\) \{\s*timing_sense : \w+;\s*timing_type : (?:min|max)_clock_tree_path;}
+  append tree_arc {\s*cell_rise\(scalar\) \{\s*values\("[-0-9.e]+"\);\s*\}}
+  append tree_arc {\s*cell_fall\(scalar\) \{\s*values\("[-0-9.e]+"\);\s*\}\s*\}}
+  regsub -all $tree_arc $model {} model
+  if {[string first clock_tree_path $model] >= 0} {
+    error "clock tree arc left in the model of $module"
+  }
+  set channel [open $out.lib.tmp w]
+  puts -nonewline $channel $model
+  close $channel
   file rename -force $out.lib.tmp $out.lib
 }
