@@ -136,7 +136,7 @@ needs a count (moduli, limbs or rows), it uses the raw field values.
    * - ``BETA_RANGE``
      - P2LIFT and P2RECOVER with beta above 31
    * - ``OVERLAP``
-     - AUTO, BCONV and MATMUL destination meets the source, KSIP destinations meet
+     - AUTO, BCONV and MATMUL destination meets the source, P2LIFT and P2RECOVER destination meets a source other than limb for limb, KSIP destinations meet
 
 Spans in buffers are as follows. A limb covers ``N / N_min`` buffers. BCONV
 reads K limbs and writes M limbs. MATMUL reads K rows from SRC0 and writes M

@@ -607,7 +607,7 @@ Field use by opcode
      - buffer ranges, MOD loaded
    * - P2LIFT
      - LOGN, MOD first of ``m`` scratch moduli, SRC0, DST0 first of ``m`` limbs, IMM[5:0] beta
-     - beta at most 31, buffer ranges, moduli loaded
+     - beta at most 31, buffer ranges, overlap, moduli loaded
    * - P2RECOVER
      - LOGN, MOD, SRC0 first of ``m`` limbs, DST0, IMM[5:0] beta
      - as P2LIFT
@@ -904,7 +904,7 @@ Status codes
      - beta above 31
    * - 0x0b
      - OVERLAP
-     - destination overlaps a source where the unit is not safe in place, or KSIP destinations overlap
+     - an AUTO, BCONV or MATMUL destination meets its source, a P2LIFT or P2RECOVER destination meets a source other than limb for limb (see the operations manual), or KSIP destinations overlap
    * - 0x0c
      - POISONED
      - a buffer that the instruction reads is poisoned

@@ -163,7 +163,7 @@ Weaknesses
    * - Array split mode at the reduced size
      - Split mode needs two reads per step where a scratchpad row is as wide as the array, so it runs at half rate there (design-review finding DR-17). ``top_bconv_util_reduced`` measures 48.0% for that reason, and the full-size figure is not affected.
    * - Power-of-two destinations over a source
-     - A destination that coincides with a source limb gets the outcome of reading every source word before writing any, and ``test-p2u_reduced``, ``test-p2u_full`` and ``top_p2u`` check it for both opcodes on two and three scratch primes. A destination that overlaps a source at another offset, which is possible above the smallest log2 N (for example DST0 one buffer above SRC0), can be written before some of its source rows are read, so it is undefined in the hardware while the operations manual and the reference model define it. ``dbf_p2u_sva`` treats a write that comes before a read of its row as a failure. The full-size top-level test ``top_p2u_in_place`` (``make long``) has not been run, because no full-size top-level simulator has been built with it, so at the full size the in-place cases have run in the unit testbench only.
+     - A destination that coincides with a source limb gets the outcome of reading every source word before writing any, and ``test-p2u_reduced``, ``test-p2u_full`` and ``top_p2u`` check it for both opcodes on two and three scratch primes. Decode rejects every other overlap of a destination and a source with OVERLAP (operations manual, "Power-of-two limbs"), which ``cp_directed`` and ``cp_random_full`` check at both sizes. The full-size top-level test ``top_p2u_in_place`` (``make long``) has not been run, because no full-size top-level simulator has been built with it, so at the full size the in-place cases have run in the unit testbench only.
    * - Power-of-two recovery inputs
      - P2RECOVER with a residue at or above its prime gives an undefined word, while the reference model reduces it first. A modulus that is odd but not prime gives wrong recoveries without an error, because the unit inverts the primes by Fermat's theorem.
    * - Bank wake of a unit

@@ -200,14 +200,21 @@ to ``x - P`` when ``2 x > P``, and the word written is the centered value mod
 ``2^beta``.
 
 Both work element by element, and their outcome is that of reading every
-source word before writing any. At ``beta = 0`` neither reads nor writes the
+source word before writing any. With ``B = N / N_min`` buffers a limb,
+P2LIFT is accepted when its destination ``[DST0, DST0 + m B)`` and its source
+``[SRC0, SRC0 + B)`` are disjoint or ``SRC0 = DST0 + k B`` with
+``0 <= k < m``, and P2RECOVER when ``[DST0, DST0 + B)`` and
+``[SRC0, SRC0 + m B)`` are disjoint or ``DST0 = SRC0 + k B`` with
+``0 <= k < m``. Any other placement fails with OVERLAP, at ``beta = 0`` as
+well, where ``m = 1``. At ``beta = 0`` neither reads nor writes the
 scratchpad, and each finishes OK after its decode checks, leaving the
 destination unchanged.
 
 In a chained pair a power-of-two half carries one limb, so it must have
 ``m = 1`` and ``beta > 0``, or the pair fails with CHAIN. A chained P2LIFT
 streams its single lifted limb, and a chained P2RECOVER takes its single
-limb from the NTT.
+limb from the NTT. The streamed side of a chained half names no buffer, so
+OVERLAP is checked on its scratchpad side alone.
 
 Exchange
 --------

@@ -189,8 +189,13 @@ destination row is written only after the reads of its own beat, so a
 destination that coincides with a source limb gets the outcome of reading
 every source word before writing any, whatever the grant timing. This covers
 P2LIFT with SRC0 at DST0 or at any of its other limbs, and P2RECOVER with DST0
-at any of its source limbs. A destination that overlaps a source at any other
-offset is undefined. A chained P2RECOVER takes its beats from ``s_chain_*``
+at any of its source limbs. These and disjoint placements are the only ones
+that decode accepts (OVERLAP). At any other offset destination row ``r``
+lies on a source row other than row ``r``, which is overwritten first where
+the walk reads it later. P2LIFT with DST0 one buffer below SRC0 and
+P2RECOVER with DST0 one buffer above SRC0, at two buffers a limb, have rows
+over later and rows over earlier source rows, so no single read order would
+serve them. A chained P2RECOVER takes its beats from ``s_chain_*``
 instead, only while no read of an earlier instruction is in flight. Read data
 and chained rows share one 11-row operand queue. The sequencer issues a read
 through ``dbf_row_reader`` or takes a chained row only while the queue has a
@@ -252,8 +257,8 @@ Errors
 ------
 
 The command processor checks both opcodes before issue. The unit applies
-these checks again, in this order, and the first failing one gives the
-status.
+the checks below again, in this order, and the first failing one gives the
+status. The placement rule (OVERLAP) is checked at decode alone.
 
 .. list-table::
    :header-rows: 1
