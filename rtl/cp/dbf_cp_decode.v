@@ -54,6 +54,7 @@ module dbf_cp_decode #(
   localparam LOG_AR = $clog2(ARRAY_ROWS);
   localparam GROUP_LOG = LOG_L - LOG_AR;
   localparam [31:0] FILE_WORDS = ROWREG_DEPTH;
+  localparam LIMB_MASK_W = 3;
 
   wire [7:0] opcode = in_instr[`DBF_F_OPCODE];
   wire [4:0] logn = in_instr[`DBF_F_LOGN];
@@ -164,6 +165,7 @@ module dbf_cp_decode #(
   wire [16:0] row_buffers = ({1'b0, k_count} + ROWS_ROUND) >> ROWS_LOG;
   wire [16:0] out_row_buffers = ({1'b0, m_count} + ROWS_ROUND) >> ROWS_LOG;
   wire [SPAN_W-1:0] limb_span = {{(SPAN_W - 1) {1'b0}}, 1'b1} << shift;
+  wire [LIMB_MASK_W-1:0] limb_mask = ~({LIMB_MASK_W{1'b1}} << shift);
   reg [SPAN_W-1:0] src0_span;
   reg [SPAN_W-1:0] dst0_span;
 
@@ -209,6 +211,9 @@ module dbf_cp_decode #(
   reg [16:0] d1_weight_rows_reg;
   reg d1_overlap_src_reg;
   reg d1_overlap_dst_reg;
+  reg d1_overlap_lift_reg;
+  reg d1_overlap_recover_reg;
+  reg [LIMB_MASK_W-1:0] d1_limb_mask_reg;
   reg d1_needs_mod_reg;
   reg d1_rescale_reg;
   reg d1_root_reg;
@@ -248,6 +253,9 @@ module dbf_cp_decode #(
     d1_weight_rows_reg <= weight_rows;
     d1_overlap_src_reg <= op_auto || op_bconv || op_matmul;
     d1_overlap_dst_reg <= op_ksip;
+    d1_overlap_lift_reg <= op_lift;
+    d1_overlap_recover_reg <= op_recover;
+    d1_limb_mask_reg <= limb_mask;
     d1_needs_mod_reg <= uses_mod && !op_modload;
     d1_rescale_reg <= op_rescale;
     d1_root_reg <= op_ntt;
@@ -283,10 +291,20 @@ module dbf_cp_decode #(
   wire range_bad = d1_spans_valid_reg && ((over_limit & d1_use_reg) != 5'd0);
   wire d1_src0_empty = (d1_src0_span_reg == {SPAN_W{1'b0}});
   wire d1_dst0_empty = (d1_dst0_span_reg == {SPAN_W{1'b0}});
-  wire overlap_src = d1_overlap_src_reg && !d1_src0_empty && !d1_dst0_empty
-      && ({5'd0, d1_src0} < dst0_end) && ({5'd0, d1_dst0} < src0_end);
+  wire src0_meets_dst0 = ({5'd0, d1_src0} < dst0_end) && ({5'd0, d1_dst0} < src0_end);
+  wire overlap_src = d1_overlap_src_reg && !d1_src0_empty && !d1_dst0_empty && src0_meets_dst0;
   wire overlap_dst = d1_overlap_dst_reg && ({5'd0, d1_dst0} < dst1_end)
       && ({5'd0, d1_dst1} < dst0_end);
+
+  // power-of-two limbs meet a source only limb for limb
+  wire limb_aligned = ((d1_src0[LIMB_MASK_W-1:0] ^ d1_dst0[LIMB_MASK_W-1:0]) & d1_limb_mask_reg)
+      == {LIMB_MASK_W{1'b0}};
+  wire limb_above = d1_overlap_lift_reg ? (d1_src0 >= d1_dst0) : (d1_dst0 >= d1_src0);
+  wire limb_match = limb_aligned && limb_above;
+  // The limb index k < m needs no compare of its own, because a one-limb range that meets the
+  // m-limb range and starts at or above it starts below its end.
+  wire overlap_limbs = (d1_overlap_lift_reg || d1_overlap_recover_reg) && d1_use_reg[0]
+      && d1_use_reg[3] && src0_meets_dst0 && !limb_match;
 
   wire [5:0] d1_mod = d1_instr_reg[`DBF_F_MOD];
   wire [5:0] d1_aux_mod = d1_instr_reg[192+32+5:192+32];
@@ -356,7 +374,7 @@ module dbf_cp_decode #(
     d1_k_bad_reg || file_short,
     d1_array_reg,
     d1_beta_bad_reg,
-    overlap_src || overlap_dst
+    overlap_src || overlap_dst || overlap_limbs
   };
   wire [META_W-1:0] d2_meta = {
     d1_instr_reg,

@@ -373,6 +373,51 @@ task automatic decode_table();
   expect_write(0, mk('h22, lo, 0, 3, 0, 0, 2, 0, 0, 0, 0, 0, 1), 'h00);
 endtask
 
+// power-of-two placements at every offset around the source, at every log2 N
+function automatic int beta_for(int logn, int m);
+  int beta = -1;
+  for (int b = 1; b <= 31; b++) begin
+    if (scratch_moduli(mk('h60, logn, 0, 0, 0, 0, 0, 0, 0, b)) == m) beta = b;
+  end
+  return beta;
+endfunction
+
+task automatic placement_cases();
+  int base = 40;
+  int two = LOGN_LO + 1;
+  int lift_status;
+  int recover_status;
+  check(beta_for(two, 3) == 31, "beta 31 takes three scratch primes at two buffers a limb");
+  expect_write(0, mk('h60, two, 0, base + 1, 0, base, 0, 0, 0, 31), 'h0b);
+  expect_write(0, mk('h60, two, 0, base - 1, 0, base, 0, 0, 0, 31), 'h0b);
+  expect_write(0, mk('h61, two, 0, base + 1, 0, base, 0, 0, 0, 31), 'h0b);
+  expect_write(0, mk('h61, two, 0, base + 3, 0, base, 0, 0, 0, 31), 'h0b);
+  wait_quiet(0);
+  for (int logn = LOGN_LO; logn <= LOGN_HI; logn++) begin
+    int limb = 1 << (logn - LOGN_LO);
+    for (int m = 1; m <= 3; m++) begin
+      int beta = beta_for(logn, m);
+      check(beta > 0, $sformatf("a beta with %0d scratch primes at log2 N %0d", m, logn));
+      // offset of the single limb from the first of the m limbs, in buffers
+      for (int offset = -limb; offset <= m * limb; offset++) begin
+        bit meets = (offset > -limb) && (offset < m * limb);
+        bit whole = (offset >= 0) && (offset % limb == 0);
+        int status = (meets && !whole) ? 'h0b : 'h00;
+        expect_write(1, mk('h60, logn, 0, base - offset, 0, base, 0, 0, 0, beta), status);
+        expect_write(2, mk('h61, logn, 0, base + offset, 0, base, 0, 0, 0, beta), status);
+      end
+      wait_quiet(1);
+      wait_quiet(2);
+    end
+  end
+  // the streamed side of a chained half names no buffer
+  expect_write(3, mk('h60, two, 0, base + 1, 0, base, 0, 0, 0, 1, 0, 1), 'h00);
+  expect_write(3, mk('h10, two, 0, base + 8, 0, 0), 'h00);
+  expect_write(3, mk('h10, two, 0, 0, 0, base, 0, 0, 0, 0, 0, 1), 'h00);
+  expect_write(3, mk('h61, two, 0, base + 1, 0, base + 2, 0, 0, 0, 1), 'h00);
+  wait_quiet(3);
+endtask
+
 task automatic ordering_cases();
   int lo = LOGN_LO;
   // a producer that ends a burst, and one that waits at TAIL
@@ -605,6 +650,9 @@ task automatic run_test(string test, int count);
   end else if (test == "random") begin
     for (int r = 0; r < RINGS; r++) random_program(r, count, errors_on != 0);
     drain(400000);
+  end else if (test == "placement") begin
+    placement_cases();
+    drain(400000);
   end else begin
     cfg_fetch_enable <= 1'b0;
     @(posedge clk);
@@ -621,10 +669,12 @@ task automatic run_test(string test, int count);
     issue_rate_case();
     full_ring_case();
     fetch_error_case();
+    placement_cases();
+    drain(400000);
   end
   score();
   check_idle_spans();
-  if (test == "directed") begin
+  if (test == "directed" || test == "placement") begin
     foreach (expected[t]) begin
       int first = -1;
       foreach (records[k]) begin
@@ -634,7 +684,7 @@ task automatic run_test(string test, int count);
       check(first == expected[t], $sformatf(
             "directed tag %0d ended with %h, expected %h", t, first, expected[t]));
     end
-    check(max_outstanding == 15, "completion ring filled to 15 records");
+    if (test == "directed") check(max_outstanding == 15, "completion ring filled to 15 records");
     foreach (first_status[t]) begin
       int first = -1;
       foreach (records[k]) begin

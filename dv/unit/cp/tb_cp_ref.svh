@@ -163,6 +163,18 @@ function automatic bit ranges_conflict(ranges_t x, ranges_t y);
   return 0;
 endfunction
 
+// a power-of-two destination may meet a source only limb for limb: P2LIFT with SRC0 at DST0 + k B,
+// P2RECOVER with DST0 at SRC0 + k B, 0 <= k < m, B buffers a limb
+function automatic bit limbs_placed(instr_t i, ranges_t r);
+  int limb = 1 << (f_logn(i) - LOGN_LO);
+  int offset = (f_op(i) == 'h60) ? r.start[2] - r.start[0] : r.start[0] - r.start[2];
+  if (!spans_meet(r.start[0], r.length[0], r.start[2], r.length[2])) return 1;
+  for (int k = 0; k < scratch_moduli(i); k++) begin
+    if (offset == k * limb) return 1;
+  end
+  return 0;
+endfunction
+
 // own decode status, checks up to OVERLAP in table order
 function automatic int own_status(instr_t i, bit consumer, bit producer, bit loaded[],
                                   int valuation[]);
@@ -230,6 +242,7 @@ function automatic int own_status(instr_t i, bit consumer, bit producer, bit loa
   if (op inside {'h40, 'h31, 'h32} && spans_meet(r.start[0], r.length[0], r.start[2], r.length[2]))
     return 'h0b;
   if (op == 'h26 && spans_meet(r.start[0], r.length[0], r.start[1], r.length[1])) return 'h0b;
+  if (op inside {'h60, 'h61} && !limbs_placed(i, r)) return 'h0b;
   return 'h00;
 endfunction
 
