@@ -344,19 +344,28 @@ pair head is the one the window holds. Each of the two fired in
 straight to a head that was kept, and the wrong slot given as the partner
 of a push).
 
+The placement sweep runs P2LIFT and P2RECOVER with the single limb at every
+offset from one limb below the first of the ``m`` limbs to ``m`` limbs above
+it, for ``m`` from 1 to 3 at every log2 N of the build. Its expected status
+is worked out from the offset, apart from the scoreboard's own decode rules.
+The sweep also holds the four rejected cases at two buffers a limb with beta
+31 (P2LIFT with DST0 at SRC0 + 1 and SRC0 - 1, P2RECOVER with DST0 at SRC0 + 1
+and SRC0 + 3) and a chained P2LIFT and P2RECOVER whose unnamed side would
+fail the rule.
+
 .. list-table::
    :header-rows: 1
 
    * - Test
      - Contents
    * - ``cp_directed``
-     - each decode status with its expected code, chain rules, a producer at a burst boundary and one at TAIL, an in-place pair, the pair that waits on an older NTT, FENCE, MODLOAD, a reader held behind a failing load that must be cancelled, poison across rings, KSIP with ACC over a poisoned DST0 or DST1 alone and as a consumer, and without ACC, a full completion ring that stalls and recovers, fetch errors
+     - each decode status with its expected code, chain rules, a producer at a burst boundary and one at TAIL, an in-place pair, the pair that waits on an older NTT, FENCE, MODLOAD, a reader held behind a failing load that must be cancelled, poison across rings, KSIP with ACC over a poisoned DST0 or DST1 alone and as a consumer, and without ACC, a full completion ring that stalls and recovers, fetch errors, and the placement sweep
    * - ``cp_random``
      - four rings of 300 random instructions with pairs and illegal fields, seeds 1 and 2, and seeds 3 and 4 with unit, fetch and record-write errors
    * - ``cp_reset``
      - a soft reset (``rst`` with ``retained_rst``) in mid-traffic, a host access in the first cycle after it, and a compute reset alone of a drained block, which keeps ring positions, SEQ, poison bits and the completion ring
    * - ``cp_random_full``
-     - the full-size build with errors, seed 5
+     - the placement sweep, and the full-size build with errors, seed 5
 
 Results
 -------

@@ -211,8 +211,7 @@ module dbf_cp_decode #(
   reg [16:0] d1_weight_rows_reg;
   reg d1_overlap_src_reg;
   reg d1_overlap_dst_reg;
-  reg d1_overlap_lift_reg;
-  reg d1_overlap_recover_reg;
+  reg d1_overlap_limbs_reg;
   reg [LIMB_MASK_W-1:0] d1_limb_mask_reg;
   reg d1_needs_mod_reg;
   reg d1_rescale_reg;
@@ -253,8 +252,7 @@ module dbf_cp_decode #(
     d1_weight_rows_reg <= weight_rows;
     d1_overlap_src_reg <= op_auto || op_bconv || op_matmul;
     d1_overlap_dst_reg <= op_ksip;
-    d1_overlap_lift_reg <= op_lift;
-    d1_overlap_recover_reg <= op_recover;
+    d1_overlap_limbs_reg <= op_p2;
     d1_limb_mask_reg <= limb_mask;
     d1_needs_mod_reg <= uses_mod && !op_modload;
     d1_rescale_reg <= op_rescale;
@@ -299,12 +297,10 @@ module dbf_cp_decode #(
   // power-of-two limbs meet a source only limb for limb
   wire limb_aligned = ((d1_src0[LIMB_MASK_W-1:0] ^ d1_dst0[LIMB_MASK_W-1:0]) & d1_limb_mask_reg)
       == {LIMB_MASK_W{1'b0}};
-  wire limb_above = d1_overlap_lift_reg ? (d1_src0 >= d1_dst0) : (d1_dst0 >= d1_src0);
-  wire limb_match = limb_aligned && limb_above;
-  // The limb index k < m needs no compare of its own, because a one-limb range that meets the
-  // m-limb range and starts at or above it starts below its end.
-  wire overlap_limbs = (d1_overlap_lift_reg || d1_overlap_recover_reg) && d1_use_reg[0]
-      && d1_use_reg[3] && src0_meets_dst0 && !limb_match;
+  // The limb index k needs no compare of its own. A one-limb range that meets the m-limb range
+  // starts less than one limb below it and below its end, so aligned starts give 0 <= k < m.
+  wire overlap_limbs = d1_overlap_limbs_reg && d1_use_reg[0] && d1_use_reg[3] && src0_meets_dst0
+      && !limb_aligned;
 
   wire [5:0] d1_mod = d1_instr_reg[`DBF_F_MOD];
   wire [5:0] d1_aux_mod = d1_instr_reg[192+32+5:192+32];

@@ -36,4 +36,5 @@ test-cp_reset: $(BUILD)/cp_reduced/sim
 	$(BUILD)/cp_reduced/sim $(COVERAGE_RUN) +test=reset +seed=6 +verilator+seed+6 +count=150
 
 test-cp_random_full: $(BUILD)/cp_random_full/sim
+	$(BUILD)/cp_random_full/sim $(COVERAGE_RUN) +test=placement +seed=5 +verilator+seed+5
 	$(BUILD)/cp_random_full/sim $(COVERAGE_RUN) +test=random +seed=5 +verilator+seed+5 +count=200 +errors=1
