@@ -347,11 +347,11 @@ of a push).
 The placement sweep runs P2LIFT and P2RECOVER with the single limb at every
 offset from one limb below the first of the ``m`` limbs to ``m`` limbs above
 it, for ``m`` from 1 to 3 at every log2 N of the build. Its expected status
-is worked out from the offset, apart from the scoreboard's own decode rules.
-The sweep also holds the four rejected cases at two buffers a limb with beta
-31 (P2LIFT with DST0 at SRC0 + 1 and SRC0 - 1, P2RECOVER with DST0 at SRC0 + 1
-and SRC0 + 3) and a chained P2LIFT and P2RECOVER whose unnamed side would
-fail the rule.
+is worked out from the offset alone, and the scoreboard checks it again with
+its own decode rules. The sweep also holds, at two buffers a limb with beta
+31, P2LIFT with DST0 at SRC0 + 1 and SRC0 - 1 and P2RECOVER with DST0 at
+SRC0 + 1 and SRC0 + 3, which fail, one disjoint placement of each opcode, and
+a chained P2LIFT and P2RECOVER whose unnamed side would fail the rule.
 
 .. list-table::
    :header-rows: 1

@@ -385,13 +385,13 @@ endfunction
 task automatic placement_cases();
   int base = 40;
   int two = LOGN_LO + 1;
-  int lift_status;
-  int recover_status;
   check(beta_for(two, 3) == 31, "beta 31 takes three scratch primes at two buffers a limb");
   expect_write(0, mk('h60, two, 0, base + 1, 0, base, 0, 0, 0, 31), 'h0b);
   expect_write(0, mk('h60, two, 0, base - 1, 0, base, 0, 0, 0, 31), 'h0b);
   expect_write(0, mk('h61, two, 0, base + 1, 0, base, 0, 0, 0, 31), 'h0b);
   expect_write(0, mk('h61, two, 0, base + 3, 0, base, 0, 0, 0, 31), 'h0b);
+  expect_write(0, mk('h60, two, 0, base + 10, 0, base, 0, 0, 0, 31), 'h00);
+  expect_write(0, mk('h61, two, 0, base - 10, 0, base, 0, 0, 0, 31), 'h00);
   wait_quiet(0);
   for (int logn = LOGN_LO; logn <= LOGN_HI; logn++) begin
     int limb = 1 << (logn - LOGN_LO);
