@@ -836,6 +836,10 @@ this chapter was measured while the reset nets were a false path.
    * - ``make synth-unit-reduced SYN_UNIT=dbf_stream_switch_p0``
      - 1,266.9 ps, from ``chain_route_producer`` to ``route_overflow``
      - 1,834.4 ps, from ``rst`` to a route queue count
+   * - ``make synth-unit-reduced SYN_UNIT=dbf_cp_decode_p0``
+     - 747.3 ps, from ``in_instr`` (the K field) into the bound multiplier,
+       5,985 cells
+     - 1,927.7 ps, from ``rst`` to a stage valid
    * - ``make synth-unit-full SYN_UNIT=dbf_cluster_aon_p0`` (full size,
        bottom-up)
      - 1,469.3 ps in the always-on slice, 1,690.6 ps in the power manager,
