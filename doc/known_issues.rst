@@ -165,7 +165,7 @@ Weaknesses
    * - Power-of-two destinations over a source
      - A destination that coincides with a source limb gets the outcome of reading every source word before writing any, and ``test-p2u_reduced``, ``test-p2u_full`` and ``top_p2u`` check it for both opcodes on two and three scratch primes. Decode rejects every other overlap of a destination and a source with OVERLAP (operations manual, "Power-of-two limbs"), which ``cp_directed`` and ``cp_random_full`` check at both sizes. The full-size top-level test ``top_p2u_in_place`` (``make long``) has not been run, because no full-size top-level simulator has been built with it, so at the full size the in-place cases have run in the unit testbench only.
    * - Idle flag during a held chained producer
-     - ``cp_idle`` does not count a chained producer that waits in the fetcher's hold register for its consumer, while the idle check of the command-processor testbench expects ``cp_idle`` low from an instruction's fetch beat to its first record. In ``cp_directed`` the INTT producer written 400 cycles ahead of its consumer passes that check only because other rings keep the block busy through the wait. With the placement sweep run ahead of the ordering cases, which leaves the wait without other traffic, the check failed (``cp_idle in cycle 8492 while tag 373 was in flight (8303 to 8753)``). RING_HEAD stays at a held producer and a reset clears the hold register, so the producer is fetched again after a reset, but the interface specification does not say whether a held producer keeps ``cp_idle`` low.
+     - ``cp_idle`` does not count a chained producer that waits in the fetcher's hold register for its consumer, while the idle check of the command-processor testbench expects ``cp_idle`` low from an instruction's fetch beat to its first record. In ``cp_directed`` the INTT producer written 400 cycles ahead of its consumer passes that check only because other rings keep the block busy through the wait, and the same case with no other traffic in the wait fails it (``cp_idle in cycle 8492 while tag 373 was in flight (8303 to 8753)``). RING_HEAD stays at a held producer and a reset clears the hold register, so the producer is fetched again after a reset, but the interface specification does not say whether a held producer keeps ``cp_idle`` low.
    * - Power-of-two recovery inputs
      - P2RECOVER with a residue at or above its prime gives an undefined word, while the reference model reduces it first. A modulus that is odd but not prime gives wrong recoveries without an error, because the unit inverts the primes by Fermat's theorem.
    * - Bank wake of a unit
