@@ -802,9 +802,19 @@ that overlaps an older store has read that store's data. A load that waits
 for an overlapping store also holds every younger load, even one that
 overlaps nothing.
 
-A load that waited for an overlapping store that then failed with SLVERR or
-DECERR issues no burst. It finishes with the store's status and poisons its
-destination buffers, because the memory it would read is undefined.
+A STORE or STORE2D that fails with SLVERR or DECERR finishes in the cycle in
+which the command processor takes its report from the memory unit (the cycle
+in which the memory unit's ``m_done_valid`` and ``m_done_ready`` are both high
+for it). Every LOAD, LOAD2D or MODLOAD whose range overlaps the store's range
+and that entered the window after the store and no later than that cycle
+issues no burst, wherever it waits. It finishes with the store's status and
+poisons its destination buffers, because the memory it would read is
+undefined. A MODLOAD treated in this way writes no modulus. A load that enters
+the window in the same cycle as the store finishes is treated in the same
+way, and a load that enters in any later cycle reads memory. A load that is
+cancelled or fails with POISONED at issue keeps that status (see "Errors and
+restart"). A load that meets two such stores takes the status of the one that
+finishes first.
 
 A FENCE finishes when every older instruction in the window has finished, and
 no younger instruction issues before that.
