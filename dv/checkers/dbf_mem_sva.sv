@@ -1084,6 +1084,7 @@ module dbf_mem_order_sva #(
     input logic             enter_store,
     input logic [     63:0] enter_start,
     input logic [     63:0] enter_end,
+    input logic [      7:0] enter_status,
     input logic [TAG_W-1:0] load_tail,
     input logic [TAG_W-1:0] store_tail,
     input logic             load_start,
@@ -1165,7 +1166,7 @@ module dbf_mem_order_sva #(
         age[s][t] = entered++;
         range_start[s][t] = enter_start;
         range_end[s][t] = enter_end;
-        if (!enter_store) poison[t] = 8'h00;
+        if (!enter_store) poison[t] = enter_status;
       end
 
       // each stream finishes in order, overlaps in window order, a failed store poisons
@@ -1211,7 +1212,8 @@ bind dbf_mem_ctrl dbf_mem_order_sva #(
     .enter          (enter),
     .enter_store    (n_store),
     .enter_start    (n_addr),
-    .enter_end      (p5_end_reg),
+    .enter_end      (p5_end),
+    .enter_status   (n_status),
     .load_tail      (u_load.tail_reg),
     .store_tail     (u_store.tail_reg),
     .load_start     ((u_load.gen_start && !u_load.gen_empty) || u_load.gen_start_mod),
@@ -1519,7 +1521,7 @@ bind dbf_mem_ctrl dbf_mem_order_table_sva #(
     .enter            (enter),
     .enter_store      (n_store),
     .enter_start      (n_addr),
-    .enter_end        (p5_end_reg),
+    .enter_end        (p5_end),
     .load_retire      (load_retire),
     .store_retire     (store_retire),
     .store_status     (store_finished_status),
@@ -1541,4 +1543,123 @@ bind dbf_mem_ctrl dbf_mem_order_table_sva #(
     .store_end        (u_store.entry_end_reg),
     .store_wait_own   (u_store.entry_wait_own_reg),
     .store_wait_other (u_store.entry_wait_other_reg)
+);
+
+// loads that entered the window before a failed store's report, modelled from the preview
+// port, take the store's status wherever they wait
+module dbf_mem_pending_sva #(
+    parameter int LANES = 256
+) (
+    input logic         clk,
+    input logic         rst,
+    input logic         preview_valid,
+    input logic [  5:0] preview_slot,
+    input logic [255:0] preview_instr,
+    input logic         take_valid,
+    input logic [  5:0] take_slot,
+    input logic         fail_valid,
+    input logic [ 63:0] fail_start,
+    input logic [ 63:0] fail_end,
+    input logic [  7:0] fail_status,
+    input logic         issue_ready,
+    input logic         enter,
+    input logic         enter_store,
+    input logic [  5:0] enter_slot,
+    input logic [  7:0] enter_status
+);
+
+  bit entered[64];
+  bit taken[64];
+  logic [63:0] slot_start[64];
+  logic [63:0] slot_end[64];
+  logic [7:0] mark[64];
+  logic [7:0] expected[64];
+  bit recent_fail;
+  logic [63:0] recent_start;
+  logic [63:0] recent_end;
+  logic [7:0] recent_status;
+  bit status_error;
+
+  function automatic logic [63:0] extent(logic [255:0] instr);
+    logic [7:0] opcode = instr[`DBF_F_OPCODE];
+    logic [31:0] imm = instr[`DBF_F_IMM];
+    logic [31:0] aux = instr[`DBF_F_AUX];
+    if (opcode == `DBF_OP_MODLOAD) return 64'd64;
+    if (opcode == `DBF_OP_LOAD2D) return 64'(imm[15:0] - 16'd1) * 64'(aux) + 64'(4 * LANES);
+    return 64'd4 << instr[`DBF_F_LOGN];
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      entered = '{default: 1'b0};
+      taken = '{default: 1'b0};
+      recent_fail = 1'b0;
+      status_error = 1'b0;
+    end else begin
+      status_error = 1'b0;
+
+      // a load taken by the intake reaches its table with the status it was taken with
+      if (enter && !enter_store && enter_status != expected[enter_slot]) status_error = 1'b1;
+
+      if (take_valid) begin
+        expected[take_slot] = (entered[take_slot] && !taken[take_slot]) ? mark[take_slot] : 8'h00;
+        taken[take_slot] = 1'b1;
+      end
+
+      // a preview in the cycle after a failed report entered the window in the report cycle
+      if (preview_valid) begin
+        automatic logic [63:0] start = preview_instr[`DBF_F_ADDR];
+        entered[preview_slot] = 1'b1;
+        taken[preview_slot] = 1'b0;
+        slot_start[preview_slot] = start;
+        slot_end[preview_slot] = start + extent(preview_instr);
+        mark[preview_slot] = 8'h00;
+        if (recent_fail && start < recent_end && recent_start < slot_end[preview_slot])
+          mark[preview_slot] = recent_status;
+      end
+
+      recent_fail = fail_valid;
+      if (fail_valid) begin
+        recent_start  = fail_start;
+        recent_end    = fail_end;
+        recent_status = fail_status;
+        for (int s = 0; s < 64; s++)
+          if (entered[s] && !taken[s] && mark[s] == 8'h00 && slot_start[s] < fail_end
+              && fail_start < slot_end[s])
+            mark[s] = fail_status;
+      end
+    end
+  end
+
+  // a load taken after a failed store's report carries the status the rule gives it
+  a_pending_status :
+  assert property (@(posedge clk) disable iff (rst) !status_error);
+  // nothing is taken until the marks of a failed store are written
+  a_pending_issue_hold :
+  assert property (@(posedge clk) disable iff (rst) fail_valid |=> !issue_ready [* 6]);
+  // one failed store is marked at a time
+  a_pending_one_store :
+  assert property (@(posedge clk) disable iff (rst) fail_valid |=> !fail_valid [* 6]);
+
+endmodule
+
+bind dbf_mem_ctrl dbf_mem_pending_sva #(
+    .LANES(LANES)
+) u_pending_sva (
+    .clk          (clk),
+    .rst          (rst),
+    .preview_valid(s_preview_valid),
+    .preview_slot (s_preview_slot),
+    .preview_instr(s_preview_instr),
+    .take_valid   (issue_fire && !op_store),
+    .take_slot    (s_issue_slot),
+    .fail_valid   (m_done_valid && m_done_ready && done_store_failed_reg),
+    .fail_start   (done_start_reg),
+    .fail_end     (done_end_reg),
+    .fail_status  (done_status_reg),
+    .issue_ready  (s_issue_ready),
+    .enter        (enter),
+    .enter_store  (n_store),
+    .enter_slot   (n_slot),
+    .enter_status (n_status)
 );

@@ -71,6 +71,10 @@ module dbf_cp #(
     input  wire [  `DBF_NUM_UNITS*`DBF_SLOT_W-1:0] s_done_slot,
     input  wire [`DBF_NUM_UNITS*`DBF_STATUS_W-1:0] s_done_status,
 
+    output wire                    m_preview_valid,
+    output wire [ `DBF_SLOT_W-1:0] m_preview_slot,
+    output wire [`DBF_INSTR_W-1:0] m_preview_instr,
+
     output wire                      chain_route_valid,
     output wire [   `DBF_UNIT_W-1:0] chain_route_producer,
     output wire [   `DBF_UNIT_W-1:0] chain_route_consumer,
@@ -404,6 +408,35 @@ module dbf_cp #(
       .window_count(window_count),
       .ring_in_window(window_rings)
   );
+
+  // memory-unit loads as they enter the window
+  reg preview_valid_reg;
+  reg [SLOT_W-1:0] preview_slot_reg;
+  reg [`DBF_INSTR_W-1:0] preview_instr_reg;
+
+  wire [SLOT_W-1:0] mem_push_slot = queue_push_slot[`DBF_UNIT_MEM*SLOT_W+:SLOT_W];
+  wire [`DBF_INSTR_W-1:0] mem_push_instr = (ram_b_write && ram_b_slot == mem_push_slot)
+      ? ram_b_instr : ram_a_instr;
+  wire [`DBF_OP_W-1:0] mem_push_opcode = mem_push_instr[`DBF_F_OPCODE];
+  wire mem_push_load = (mem_push_opcode == `DBF_OP_LOAD) || (mem_push_opcode == `DBF_OP_LOAD2D)
+      || (mem_push_opcode == `DBF_OP_MODLOAD);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      preview_valid_reg <= 1'b0;
+    end else begin
+      preview_valid_reg <= queue_push[`DBF_UNIT_MEM] && mem_push_load;
+    end
+  end
+
+  always @(posedge clk) begin
+    preview_slot_reg  <= mem_push_slot;
+    preview_instr_reg <= mem_push_instr;
+  end
+
+  assign m_preview_valid = preview_valid_reg;
+  assign m_preview_slot  = preview_slot_reg;
+  assign m_preview_instr = preview_instr_reg;
 
   // issue
   wire [20*RANGE_W-1:0] check_ranges;

@@ -3,6 +3,7 @@
 module dbf_mem #(
     parameter LANES = `DBF_LANES_FULL,
     parameter BANK_DEPTH = `DBF_BANK_DEPTH_FULL,
+    parameter WINDOW_DEPTH = `DBF_WINDOW_DEPTH_FULL,
     parameter ROW_W = $clog2(BANK_DEPTH),
     parameter LOG_L = $clog2(LANES),
     parameter DATA_W = `DBF_WORD_W * LANES
@@ -15,6 +16,9 @@ module dbf_mem #(
     input  wire [     `DBF_SLOT_W-1:0] s_issue_slot,
     input  wire                        s_issue_chain_in,
     input  wire                        s_issue_chain_out,
+    input  wire                        s_preview_valid,
+    input  wire [     `DBF_SLOT_W-1:0] s_preview_slot,
+    input  wire [    `DBF_INSTR_W-1:0] s_preview_instr,
     output wire                        m_done_valid,
     input  wire                        m_done_ready,
     output wire [     `DBF_SLOT_W-1:0] m_done_slot,
@@ -148,6 +152,7 @@ module dbf_mem #(
   dbf_mem_ctrl #(
       .LANES        (LANES),
       .BANK_DEPTH   (BANK_DEPTH),
+      .WINDOW_DEPTH (WINDOW_DEPTH),
       .INSTR_DEPTH  (INSTR_DEPTH),
       .INSTR_W      (INSTR_W),
       .ROW_W        (ROW_W),
@@ -159,6 +164,9 @@ module dbf_mem #(
       .s_issue_ready (s_issue_ready),
       .s_issue_instr (s_issue_instr),
       .s_issue_slot  (s_issue_slot),
+      .s_preview_valid(s_preview_valid),
+      .s_preview_slot(s_preview_slot),
+      .s_preview_instr(s_preview_instr),
       .m_done_valid  (m_done_valid),
       .m_done_ready  (m_done_ready),
       .m_done_slot   (m_done_slot),

@@ -3,6 +3,7 @@
 module dbf_mem_ctrl #(
     parameter LANES = `DBF_LANES_FULL,
     parameter BANK_DEPTH = `DBF_BANK_DEPTH_FULL,
+    parameter WINDOW_DEPTH = `DBF_WINDOW_DEPTH_FULL,
     parameter INSTR_DEPTH = 8,
     parameter INSTR_W = 3,
     parameter ROW_W = $clog2(BANK_DEPTH),
@@ -14,6 +15,9 @@ module dbf_mem_ctrl #(
     output wire                        s_issue_ready,
     input  wire [    `DBF_INSTR_W-1:0] s_issue_instr,
     input  wire [     `DBF_SLOT_W-1:0] s_issue_slot,
+    input  wire                        s_preview_valid,
+    input  wire [     `DBF_SLOT_W-1:0] s_preview_slot,
+    input  wire [    `DBF_INSTR_W-1:0] s_preview_instr,
     output wire                        m_done_valid,
     input  wire                        m_done_ready,
     output wire [     `DBF_SLOT_W-1:0] m_done_slot,
@@ -65,7 +69,6 @@ module dbf_mem_ctrl #(
   localparam [ROW_STEP_W-1:0] ROWS_PER_BURST = `DBF_AXI_BURST_BEATS >> LOG_BPR;
   localparam integer ROW_LAST = BEATS_PER_ROW - 1;
   localparam [3:0] ROW_LEN = ROW_LAST[3:0];
-  localparam [47:0] ROW_BYTES = 4 * LANES;
   localparam ADDRS_W = INSTR_DEPTH * ADDR_W;
   localparam [2:0] MOD_IDLE = 3'd0;
   localparam [2:0] MOD_READ = 3'd1;
@@ -83,13 +86,16 @@ module dbf_mem_ctrl #(
   wire                 retire;
   wire                 failed_store_waits;
   wire                 failed_report_waits;
+  wire                 marks_busy;
   wire                 issue_fire = s_issue_valid && s_issue_ready;
 
-  assign s_issue_ready = !rst && !intake_hold_reg && (reserved_reg < INSTR_DEPTH[RESERVE_W-1:0]);
+  assign s_issue_ready = !rst && !intake_hold_reg && !marks_busy
+      && (reserved_reg < INSTR_DEPTH[RESERVE_W-1:0]);
 
   // A failed store retires only with the intake empty (below), and its report may then wait
-  // for the done port. Intake pauses until the report is taken, because a load taken in that
-  // span would no longer meet the store in the table.
+  // for the done port. Intake pauses until the report is taken and the loads that entered the
+  // window before it are marked, because a load taken in that span would meet the store neither
+  // in the table nor in its mark.
   always @(posedge clk) begin
     if (rst) begin
       reserved_reg    <= {RESERVE_W{1'b0}};
@@ -120,6 +126,8 @@ module dbf_mem_ctrl #(
   reg  [           15:0] p1_rows_less_reg;
   reg  [     STEP_W-1:0] p1_aux_reg;
   reg  [ `DBF_BUF_W-1:0] p1_buffer_reg;
+  reg  [`DBF_STATUS_W-1:0] p1_status_reg;
+  wire [`DBF_STATUS_W-1:0] take_status;
 
   always @(posedge clk) begin
     if (issue_fire) begin
@@ -134,10 +142,11 @@ module dbf_mem_ctrl #(
       p1_rows_less_reg <= imm[15:0] - 16'd1;
       p1_aux_reg       <= s_issue_instr[`DBF_F_AUX];
       p1_buffer_reg    <= op_store ? s_issue_instr[`DBF_F_SRC0] : s_issue_instr[`DBF_F_DST0];
+      p1_status_reg    <= op_store ? `DBF_ST_OK : take_status;
     end
   end
 
-  // stage 2: burst plan and partial products of the 2-d span
+  // stage 2: burst plan
   reg                         p2_store_reg;
   reg                         p2_two_d_reg;
   reg                         p2_mod_reg;
@@ -149,9 +158,7 @@ module dbf_mem_ctrl #(
   reg  [                 3:0] p2_len_reg;
   reg  [      ROW_STEP_W-1:0] p2_row_step_reg;
   reg  [          STEP_W-1:0] p2_addr_step_reg;
-  reg  [                31:0] p2_low_product_reg;
-  reg  [                31:0] p2_high_product_reg;
-  reg  [                19:0] p2_bytes_reg;
+  reg  [        STATUS_W-1:0] p2_status_reg;
 
   wire [ROW_W+`DBF_BUF_W-1:0] first_row = {{ROW_W{1'b0}}, p1_buffer_reg} << (LOG_L - 3);
   wire                        p1_long = (p1_logn_reg >= 5'd8);
@@ -188,20 +195,33 @@ module dbf_mem_ctrl #(
     p2_len_reg          <= p1_len;
     p2_row_step_reg     <= p1_two_d_reg ? {{(ROW_STEP_W - 1) {1'b0}}, 1'b1} : ROWS_PER_BURST;
     p2_addr_step_reg    <= p1_two_d_reg ? p1_aux_reg : `DBF_LIMB_ALIGN_BYTES;
-    p2_low_product_reg  <= p1_rows_less_reg * p1_aux_reg[15:0];
-    p2_high_product_reg <= p1_rows_less_reg * p1_aux_reg[31:16];
-    p2_bytes_reg        <= p1_mod_reg ? 20'd64 : (20'd4 << p1_logn_reg);
+    p2_status_reg       <= p1_status_reg;
   end
 
-  // stages 3 to 5: byte range
-  reg [      47:0] p3_span_reg;
-  reg [      63:0] p4_extent_reg;
-  reg [ADDR_W-1:0] p5_end_reg;
-  localparam BUNDLE_W = 3 + ADDR_W + SLOT_W + MOD_W + ROW_W + COUNT_W + 4 + ROW_STEP_W + STEP_W;
+  // stages 2 to 5: byte range
+  wire [ADDR_W-1:0] range_start_unused;
+  wire [ADDR_W-1:0] p5_end;
+
+  dbf_mem_range #(
+      .LANES (LANES),
+      .STEP_W(STEP_W)
+  ) u_range (
+      .clk        (clk),
+      .s_two_d    (p1_two_d_reg),
+      .s_mod      (p1_mod_reg),
+      .s_addr     (p1_addr_reg),
+      .s_logn     (p1_logn_reg),
+      .s_rows_less(p1_rows_less_reg),
+      .s_aux      (p1_aux_reg),
+      .m_start    (range_start_unused),
+      .m_end      (p5_end)
+  );
+
+  localparam BUNDLE_W = 3 + ADDR_W + SLOT_W + MOD_W + ROW_W + COUNT_W + 4 + ROW_STEP_W + STEP_W
+      + STATUS_W;
   reg [BUNDLE_W-1:0] p3_bundle_reg;
   reg [BUNDLE_W-1:0] p4_bundle_reg;
   reg [BUNDLE_W-1:0] p5_bundle_reg;
-  reg [19:0] p3_bytes_reg;
   reg [3:0] pipe_valid_reg;
 
   wire [BUNDLE_W-1:0] p2_bundle = {
@@ -215,7 +235,8 @@ module dbf_mem_ctrl #(
     p2_count_reg,
     p2_len_reg,
     p2_row_step_reg,
-    p2_addr_step_reg
+    p2_addr_step_reg,
+    p2_status_reg
   };
 
   wire n_store;
@@ -229,19 +250,14 @@ module dbf_mem_ctrl #(
   wire [3:0] n_len;
   wire [ROW_STEP_W-1:0] n_row_step;
   wire [STEP_W-1:0] n_addr_step;
-  wire p3_two_d = p3_bundle_reg[BUNDLE_W-2];
-  wire [ADDR_W-1:0] p4_addr = p4_bundle_reg[BUNDLE_W-4-:ADDR_W];
+  wire [STATUS_W-1:0] n_status;
 
   assign {n_store, n_two_d, n_mod, n_addr, n_slot, n_mod_index, n_row, n_count, n_len, n_row_step,
-          n_addr_step} = p5_bundle_reg;
+          n_addr_step, n_status} = p5_bundle_reg;
 
   always @(posedge clk) begin
-    p3_span_reg   <= {16'd0, p2_low_product_reg} + {p2_high_product_reg, 16'd0};
     p3_bundle_reg <= p2_bundle;
-    p3_bytes_reg  <= p2_bytes_reg;
-    p4_extent_reg <= p3_two_d ? {16'd0, p3_span_reg + ROW_BYTES} : {44'd0, p3_bytes_reg};
     p4_bundle_reg <= p3_bundle_reg;
-    p5_end_reg    <= p4_addr + p4_extent_reg;
     p5_bundle_reg <= p4_bundle_reg;
   end
 
@@ -302,8 +318,9 @@ module dbf_mem_ctrl #(
       .clk                  (clk),
       .rst                  (rst),
       .s_enter_valid        (enter && !n_store),
+      .s_enter_status       (n_status),
       .s_enter_start        (n_addr),
-      .s_enter_end          (p5_end_reg),
+      .s_enter_end          (p5_end),
       .s_enter_slot         (n_slot),
       .s_enter_mod          (n_mod),
       .s_enter_mod_index    (n_mod_index),
@@ -358,8 +375,9 @@ module dbf_mem_ctrl #(
       .clk                  (clk),
       .rst                  (rst),
       .s_enter_valid        (enter && n_store),
+      .s_enter_status       (`DBF_ST_OK),
       .s_enter_start        (n_addr),
-      .s_enter_end          (p5_end_reg),
+      .s_enter_end          (p5_end),
       .s_enter_slot         (n_slot),
       .s_enter_mod          (1'b0),
       .s_enter_mod_index    (n_mod_index),
@@ -492,16 +510,24 @@ module dbf_mem_ctrl #(
 
   // Reports leave one a cycle, in turns when both streams have one. A failed store waits until
   // the intake is empty, so that a load taken before its report still meets it and takes its
-  // error.
+  // error. It also waits while the report and marks of an earlier failed store are under way,
+  // because the slot table marks for one store at a time.
   reg done_valid_reg;
   reg [SLOT_W-1:0] done_slot_reg;
   reg [STATUS_W-1:0] done_status_reg;
   reg done_turn_reg;
   reg done_store_failed_reg;
+  reg [ADDR_W-1:0] done_start_reg;
+  reg [ADDR_W-1:0] done_end_reg;
+  reg [ADDR_W-1:0] retire_start;
+  reg [ADDR_W-1:0] retire_end;
+  integer e;
 
   wire done_free = !done_valid_reg || m_done_ready;
   wire store_failed = (store_finished_status != `DBF_ST_OK);
-  wire store_ready = store_finished && (!intake_busy || !store_failed);
+  wire fail_report_pending = done_valid_reg && done_store_failed_reg;
+  wire store_ready = store_finished
+      && (!store_failed || (!intake_busy && !marks_busy && !fail_report_pending));
   assign failed_store_waits = store_finished && store_failed && !store_retire;
   wire pick_store = store_ready && (!load_finished || done_turn_reg);
   assign load_retire = done_free && load_finished && !pick_store;
@@ -526,12 +552,47 @@ module dbf_mem_ctrl #(
     end
   end
 
+  always @(*) begin
+    retire_start = {ADDR_W{1'b0}};
+    retire_end   = {ADDR_W{1'b0}};
+    for (e = 0; e < INSTR_DEPTH; e = e + 1) begin
+      if (store_retire_mask[e]) begin
+        retire_start = retire_start | store_start[e*ADDR_W+:ADDR_W];
+        retire_end   = retire_end | store_end[e*ADDR_W+:ADDR_W];
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (retire) begin
       done_slot_reg   <= store_retire ? store_finished_slot : load_finished_slot;
       done_status_reg <= store_retire ? store_finished_status : load_finished_status;
     end
+    if (store_retire) begin
+      done_start_reg <= retire_start;
+      done_end_reg   <= retire_end;
+    end
   end
+
+  // loads that entered the window before a failed store's report
+  dbf_mem_pending #(
+      .LANES       (LANES),
+      .WINDOW_DEPTH(WINDOW_DEPTH)
+  ) u_pending (
+      .clk            (clk),
+      .rst            (rst),
+      .s_preview_valid(s_preview_valid && !rst),
+      .s_preview_slot (s_preview_slot),
+      .s_preview_instr(s_preview_instr),
+      .s_take_valid   (issue_fire && !op_store),
+      .s_take_slot    (s_issue_slot),
+      .m_take_status  (take_status),
+      .s_fail_valid   (m_done_valid && m_done_ready && done_store_failed_reg),
+      .s_fail_start   (done_start_reg),
+      .s_fail_end     (done_end_reg),
+      .s_fail_status  (done_status_reg),
+      .m_busy         (marks_busy)
+  );
 
   assign m_done_valid = done_valid_reg;
   assign m_done_slot = done_slot_reg;

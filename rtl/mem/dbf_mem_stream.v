@@ -12,6 +12,7 @@ module dbf_mem_stream #(
     input  wire                         clk,
     input  wire                         rst,
     input  wire                         s_enter_valid,
+    input  wire [    `DBF_STATUS_W-1:0] s_enter_status,
     input  wire [      `DBF_ADDR_W-1:0] s_enter_start,
     input  wire [      `DBF_ADDR_W-1:0] s_enter_end,
     input  wire [      `DBF_SLOT_W-1:0] s_enter_slot,
@@ -249,7 +250,8 @@ module dbf_mem_stream #(
   always @(posedge clk) begin
     for (e = 0; e < DEPTH; e = e + 1) begin
       if (s_enter_valid && (tail_reg == e[TAG_W-1:0])) begin
-        entry_status_reg[e] <= enter_poisoned ? s_other_retire_status : `DBF_ST_OK;
+        entry_status_reg[e] <= (s_enter_status != `DBF_ST_OK) ? s_enter_status
+            : enter_poisoned ? s_other_retire_status : `DBF_ST_OK;
         entry_issued_reg[e] <= {COUNT_W{1'b0}};
         entry_done_reg[e] <= {COUNT_W{1'b0}};
         entry_wait_own_reg[e] <= own_overlap;

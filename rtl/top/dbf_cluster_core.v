@@ -186,6 +186,9 @@ module dbf_cluster_core #(
   wire [              NUM_UNITS-1:0] issue_chain_in;
   wire [              NUM_UNITS-1:0] issue_chain_out;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire                               preview_valid;
+  wire [            `DBF_SLOT_W-1:0] preview_slot;
+  wire [           `DBF_INSTR_W-1:0] preview_instr;
   wire [              NUM_UNITS-1:0] issue_ready;
   wire [              NUM_UNITS-1:0] done_valid;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -299,6 +302,9 @@ module dbf_cluster_core #(
       .s_done_ready        (done_ready),
       .s_done_slot         (done_slot),
       .s_done_status       (done_status),
+      .m_preview_valid     (preview_valid),
+      .m_preview_slot      (preview_slot),
+      .m_preview_instr     (preview_instr),
       .chain_route_valid   (chain_route_valid),
       .chain_route_producer(chain_route_producer),
       .chain_route_consumer(chain_route_consumer),
@@ -442,7 +448,8 @@ module dbf_cluster_core #(
   // memory unit
   dbf_mem #(
       .LANES     (LANES),
-      .BANK_DEPTH(BANK_DEPTH)
+      .BANK_DEPTH  (BANK_DEPTH),
+      .WINDOW_DEPTH(WINDOW_DEPTH)
   ) u_mem (
       .clk              (clk_compute),
       .rst              (compute_rst[RESET_MEM]),
@@ -452,6 +459,9 @@ module dbf_cluster_core #(
       .s_issue_slot     (issue_slot[`DBF_UNIT_MEM*`DBF_SLOT_W+:`DBF_SLOT_W]),
       .s_issue_chain_in (issue_chain_in[`DBF_UNIT_MEM]),
       .s_issue_chain_out(issue_chain_out[`DBF_UNIT_MEM]),
+      .s_preview_valid  (preview_valid),
+      .s_preview_slot   (preview_slot),
+      .s_preview_instr  (preview_instr),
       .m_done_valid     (done_valid[`DBF_UNIT_MEM]),
       .m_done_ready     (done_ready[`DBF_UNIT_MEM]),
       .m_done_slot      (done_slot[`DBF_UNIT_MEM*`DBF_SLOT_W+:`DBF_SLOT_W]),

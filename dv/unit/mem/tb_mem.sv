@@ -36,6 +36,9 @@ module tb_mem
   logic              issue_ready;
   logic [     255:0] issue_instr;
   logic [       5:0] issue_slot;
+  logic              preview_valid;
+  logic [       5:0] preview_slot;
+  logic [     255:0] preview_instr;
   logic              done_valid;
   logic              done_ready;
   logic [       5:0] done_slot;
@@ -111,6 +114,9 @@ module tb_mem
       .s_issue_slot     (issue_slot),
       .s_issue_chain_in (1'b0),
       .s_issue_chain_out(1'b0),
+      .s_preview_valid  (preview_valid),
+      .s_preview_slot   (preview_slot),
+      .s_preview_instr  (preview_instr),
       .m_done_valid     (done_valid),
       .m_done_ready     (done_ready),
       .m_done_slot      (done_slot),
@@ -356,12 +362,16 @@ module tb_mem
   assign rd_rsp_valid = spm_pipe_valid[LATENCY-1];
   assign rd_rsp_data  = spm_pipe_data[LATENCY-1];
 
-  // command processor: issue in order, loads and stores each reported in order
+  // command processor: window entry, issue in order, loads and stores each reported in order
   typedef struct {
     logic [255:0] instr;
     int           slot;
   } issue_t;
+  issue_t enter_q[$];
   issue_t issue_q[$];
+  longint unsigned entry_count = 0;
+  longint unsigned reg_age[64];
+  longint unsigned preview_cycle[64];
   int slot_order[$];
   int next_slot = 0;
   bit done_seen[64];
@@ -382,8 +392,10 @@ module tb_mem
 
   always @(posedge clk) begin
     if (crst) begin
-      issue_valid <= 1'b0;
-      done_ready  <= 1'b0;
+      issue_valid   <= 1'b0;
+      preview_valid <= 1'b0;
+      done_ready    <= 1'b0;
+      enter_q.delete();
       issue_q.delete();
       slot_order.delete();
     end else begin
@@ -397,6 +409,19 @@ module tb_mem
         issue_instr <= issue_q[0].instr;
         issue_slot  <= 6'(issue_q[0].slot);
         void'(issue_q.pop_front());
+      end
+      // One instruction enters the window a cycle, and a load is previewed in the next cycle,
+      // as the command processor does. It may be issued from the cycle after its preview.
+      preview_valid <= 1'b0;
+      if (enter_q.size() > 0) begin
+        if (!reg_store[enter_q[0].slot]) begin
+          preview_valid <= 1'b1;
+          preview_slot  <= 6'(enter_q[0].slot);
+          preview_instr <= enter_q[0].instr;
+          preview_cycle[enter_q[0].slot] = cycle + 1;
+        end
+        issue_q.push_back(enter_q[0]);
+        void'(enter_q.pop_front());
       end
       if (done_valid && done_ready) begin
         int position;
@@ -426,13 +451,13 @@ module tb_mem
         end
         if (position > 0) done_overtakes++;
 
-        // a load taken no later than the report of an older overlapping store that failed
-        // must take that store's status
+        // a younger overlapping load that entered the window no later than the report of a
+        // failed store (previewed no later than the cycle after it) takes the store's status
         if (reg_store[done_slot] && done_status != `DBF_ST_OK) begin
-          for (int i = position + 1; i < slot_order.size(); i++) begin
-            int younger;
-            younger = slot_order[i];
-            if (!reg_store[younger] && reg_held_status[younger] == `DBF_ST_OK
+          for (int younger = 0; younger < 64; younger++) begin
+            if (reg_active[younger] && !reg_store[younger] && younger != int'(done_slot)
+                && reg_age[younger] > reg_age[done_slot] && preview_cycle[younger] != 0
+                && preview_cycle[younger] <= cycle + 1 && reg_held_status[younger] == `DBF_ST_OK
                 && reg_lo[younger] < reg_hi[done_slot] && reg_lo[done_slot] < reg_hi[younger])
               reg_held_status[younger] = done_status;
           end
@@ -441,7 +466,7 @@ module tb_mem
             && done_status != reg_held_status[done_slot])
           $fatal(
               1,
-              "load in slot %0d taken before the report of a failed overlapping store finished with %h, not %h",
+              "load in slot %0d that entered before the report of a failed overlapping store finished with %h, not %h",
               done_slot,
               done_status,
               reg_held_status[done_slot]
@@ -481,9 +506,11 @@ module tb_mem
     reg_held_status[slot] = `DBF_ST_OK;
     reg_active[slot] = 1'b1;
     reg_store[slot] = instr[`DBF_F_OPCODE] == `DBF_OP_STORE || instr[`DBF_F_OPCODE] == `DBF_OP_STORE2D;
+    reg_age[slot] = ++entry_count;
+    preview_cycle[slot] = 0;
     first_ar_cycle[slot] = 0;
     last_b_cycle[slot] = 0;
-    issue_q.push_back('{instr, slot});
+    enter_q.push_back('{instr, slot});
     return slot;
   endfunction
 
@@ -1533,27 +1560,90 @@ module tb_mem
       if (done_code[store_slot[k]] != `DBF_ST_OK) $fatal(1, "store %0d beside it failed", k);
     $display("failed store reported at cycle %0d, overlapping load taken at cycle %0d",
              done_cycle[store_slot[0]], issue_cycle[load_slot]);
-    if (issue_cycle[load_slot] <= done_cycle[store_slot[0]]) begin
-      if (done_code[load_slot] != `DBF_ST_AXI_SLVERR || first_ar_cycle[load_slot] != 0)
-        $fatal(
-            1,
-            "load taken before the failed store's report finished with %h, first read at cycle %0d",
-            done_code[load_slot],
-            first_ar_cycle[load_slot]
-        );
-    end else begin
-      // the load reads the range itself, and its first beat meets the error range too
-      if (first_ar_cycle[load_slot] == 0 || done_code[load_slot] != reg_first_error[load_slot])
-        $fatal(
-            1,
-            "load taken after the failed store's report finished with %h, first error %h, first read at cycle %0d",
-            done_code[load_slot],
-            reg_first_error[load_slot],
-            first_ar_cycle[load_slot]
-        );
-      check_rows("load after a failed store", first_row(8), base, rows, ROW_BYTES, base, base + 64);
-    end
+    if (done_code[load_slot] != `DBF_ST_AXI_SLVERR || first_ar_cycle[load_slot] != 0)
+      $fatal(
+          1,
+          "load that entered before the failed store's report finished with %h, first read at cycle %0d",
+          done_code[load_slot],
+          first_ar_cycle[load_slot]
+      );
     checks++;
+  endtask
+
+  // The table is full of slow loads and a store that fails, so that loads which overlap the
+  // store wait in front of the unit until after its report. Each must take the store's error
+  // and read nothing, and a load that enters after the report reads memory.
+  task automatic run_failed_store_queued();
+    int logn = LOG_N_MIN;
+    int rows = (1 << logn) / LANES;
+    int bytes = 4 * (1 << logn);
+    longint unsigned base = DMA_BASE + (144 << 20);
+    longint unsigned store_addr = base + (8 << 20);
+    int load_slot[7];
+    int store_slot;
+    int queued_slot[3];
+    int after_slot;
+    int mods = mod_seen.size();
+    bit aw_seen = 1'b0;
+
+    clear_errors();
+    add_error(store_addr, store_addr + 64, 2'b10);
+    read_latency  = LANES >= 256 ? 4000 : 3000;
+    write_latency = LANES >= 256 ? 600 : 800;
+    for (int k = 0; k < 7; k++)
+      load_slot[k] = issue(make_instr(`DBF_OP_LOAD, logn, k, base + k * (1 << 20), 0, 0, 0),
+                           base + k * (1 << 20), base + k * (1 << 20) + bytes);
+    fill_rows(first_row(7), rows);
+    store_slot = issue(make_instr(`DBF_OP_STORE, logn, 7, store_addr, 0, 0, 0), store_addr,
+                       store_addr + bytes);
+    while (!aw_seen) begin
+      @(posedge clk);
+      for (int m = 0; m < 2; m++)
+        if (u_awvalid[m] && u_awaddr[m] >= store_addr && u_awaddr[m] < store_addr + bytes)
+          aw_seen = 1'b1;
+    end
+    queued_slot[0] = issue(make_instr(`DBF_OP_LOAD, logn, 8, store_addr, 0, 0, 0), store_addr,
+                           store_addr + bytes);
+    queued_slot[1] = issue(make_instr(`DBF_OP_LOAD2D, 0, 9, store_addr, 2, 1024, 0),
+                           store_addr, store_addr + 1024 + ROW_BYTES);
+    queued_slot[2] = issue(make_instr(`DBF_OP_MODLOAD, 0, 0, store_addr, 0, 0, 5), store_addr,
+                           store_addr + 64);
+    wait_done(store_slot);
+    for (int k = 0; k < 3; k++) wait_done(queued_slot[k]);
+    if (done_code[store_slot] != `DBF_ST_AXI_SLVERR)
+      $fatal(1, "store into an error range finished with %h", done_code[store_slot]);
+    $display("failed store reported at cycle %0d, queued loads taken at cycles %0d %0d %0d",
+             done_cycle[store_slot], issue_cycle[queued_slot[0]], issue_cycle[queued_slot[1]],
+             issue_cycle[queued_slot[2]]);
+    if (issue_cycle[queued_slot[0]] <= done_cycle[store_slot])
+      $fatal(1, "the overlapping load was taken before the store's report, so it did not wait in front of the unit");
+    for (int k = 0; k < 3; k++) begin
+      if (done_code[queued_slot[k]] != `DBF_ST_AXI_SLVERR || first_ar_cycle[queued_slot[k]] != 0)
+        $fatal(
+            1,
+            "queued load %0d behind a failed store finished with %h, first read at cycle %0d",
+            k,
+            done_code[queued_slot[k]],
+            first_ar_cycle[queued_slot[k]]
+        );
+    end
+    if (mod_seen.size() != mods) $fatal(1, "a modulus was written by a MODLOAD behind a failed store");
+
+    // entered after the report: reads memory
+    clear_errors();
+    after_slot = issue(make_instr(`DBF_OP_LOAD, logn, 10, store_addr, 0, 0, 0), store_addr,
+                       store_addr + bytes);
+    wait_done(after_slot);
+    if (done_code[after_slot] != `DBF_ST_OK || first_ar_cycle[after_slot] == 0)
+      $fatal(1, "load that entered after the failed store's report finished with %h, first read at cycle %0d",
+             done_code[after_slot], first_ar_cycle[after_slot]);
+    for (int k = 0; k < 7; k++) begin
+      wait_done(load_slot[k]);
+      if (done_code[load_slot[k]] != `DBF_ST_OK) $fatal(1, "slow load %0d failed", k);
+    end
+    read_latency  = 200;
+    write_latency = 200;
+    checks += 3;
   endtask
 
   // a full-size load at a short read latency, with whole bursts and then with every beat of
@@ -1617,7 +1707,7 @@ module tb_mem
   // drain with slots held and bursts in flight, then a reset as at the end of quiescence
   task automatic wait_idle(string what);
     longint unsigned start = cycle;
-    while (slot_order.size() != 0 || issue_q.size() != 0 || issue_valid
+    while (slot_order.size() != 0 || enter_q.size() != 0 || issue_q.size() != 0 || issue_valid
            || shim_idle != 2'b11 || slave_pending[0] != 0 || slave_pending[1] != 0) begin
       @(posedge clk);
       if (cycle - start > 100000) $fatal(1, "%s never drained", what);
@@ -1822,6 +1912,7 @@ module tb_mem
         run_drain(1'b1);
       end
       "ring":  run_ring_beside();
+      "failed_store_queued": run_failed_store_queued();
       default: $fatal(1, "unknown test %s", name);
     endcase
     wait_quiet();

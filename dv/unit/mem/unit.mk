@@ -42,6 +42,8 @@ $(eval $(call mem_unit_case,mem_order_full,mem_full,order))
 $(eval $(call mem_unit_case,mem_drain_full,mem_full,drain))
 $(eval $(call mem_unit_case,mem_ring_full,mem_full,ring))
 $(eval $(call mem_unit_case,mem_interleave_rate_full,mem_full,rate))
+$(eval $(call mem_unit_case,failed_store_queued_reduced,mem_reduced,failed_store_queued))
+$(eval $(call mem_unit_case,failed_store_queued_full,mem_full,failed_store_queued))
 
 # the memory-unit rule of the top-level invariant checker, fed report orders directly
 TESTS += mem_report_order
