@@ -194,6 +194,13 @@ their queues and issue first, so the pair never holds back an instruction it
 waits for. A cancelled head is dropped from its queue without issue. A slot
 cannot leave the window while it is still in a queue.
 
+Every LOAD, LOAD2D and MODLOAD pushed to the memory unit's queue is also
+given to the memory unit on the preview port (``m_preview_valid``,
+``m_preview_slot``, ``m_preview_instr``) in the cycle after its entry, from a
+register. The port has no ``ready``, so entry never waits for it. The memory
+unit uses it to find the loads that entered the window before a failed
+store's report (Memory unit, "Memory order").
+
 The head of each queue is held in a register together with its pair partner's
 slot and unit, so the choice at I0 starts from registers and reads the
 window's slot state (ready, finished, pair, producer, ring) with one lookup
@@ -330,7 +337,8 @@ in the ring, that each status is the one the specification gives (walked in
 SEQ order with its own decode rules, poison bits and modulus table), that no
 instruction issues before an older conflicting one or an older FENCE or
 MODLOAD has finished, that each unit receives its instructions in window
-order, that pair halves transfer in the same cycle, that no record is
+order, that every load issued to the memory unit was previewed after the
+previous issue of its slot, that pair halves transfer in the same cycle, that no record is
 written into a full ring, and that every instruction written has a final
 record. A further check takes, for every instruction, the last fetch beat
 without an error that delivered it before its first record, and requires

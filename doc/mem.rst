@@ -17,6 +17,10 @@ across a compute-domain reset. The file list is ``rtl/mem/mem.f``.
      - top of the unit, scratchpad port arbitration
    * - ``dbf_mem_ctrl``
      - instruction intake, MODLOAD, done reports
+   * - ``dbf_mem_range``
+     - byte range of a transfer in four stages, used by the intake and by the slot table
+   * - ``dbf_mem_pending``
+     - slot table of loads that have entered the window and not yet been taken
    * - ``dbf_mem_stream``
      - one for loads and one for stores, instruction table, memory order and burst generation
    * - ``dbf_mem_rd``
@@ -48,6 +52,10 @@ Parameters
      - 32,768
      - 256
      - scratchpad rows
+   * - ``WINDOW_DEPTH``
+     - 64
+     - 64
+     - window slots, one entry of the slot table each
 
 A row holds ``LANES / 16`` beats of 64 bytes. At full size a row is 16 beats,
 so a 16-beat burst is one row. At reduced size a row is one beat, so a 16-beat
@@ -69,6 +77,14 @@ names them from its own side (``m_fetch_req``, ``s_fetch_rsp``, ``m_cpl_req``,
      - Dir
      - Width
      - Description
+   * - ``s_preview_valid``
+     - in
+     - 1
+     - a LOAD, LOAD2D or MODLOAD entered the window in the cycle before, no back-pressure
+   * - ``s_preview_slot``, ``s_preview_instr``
+     - in
+     - 6, 256
+     - its window slot and instruction
    * - ``s_fetch_req_valid``, ``s_fetch_req_ready``
      - in, out
      - 1
@@ -130,8 +146,8 @@ streams (``dbf_mem_stream``). Loads (LOAD, LOAD2D and MODLOAD) enter the load
 stream and stores (STORE and STORE2D) the store stream. Each stream has a table
 of eight entries, which are allocated, generated and retired in issue order
 within the stream. The issue port is ready while fewer than eight instructions
-are held in all, counting those in the intake pipeline, and no failed store
-waits to retire (see "Memory order"). Because either table
+are held in all, counting those in the intake pipeline, no failed store
+waits to retire, and no failed store is being marked (see "Memory order"). Because either table
 can hold all eight, a stream never waits for a free entry while the other one
 is held up.
 
@@ -196,16 +212,39 @@ The outcomes that the host can see are listed below.
    * - load and store that do not overlap
      - either order
 
-A load that waited for a store that fails (SLVERR or DECERR) takes the store's
-status when the store retires. Its generator then emits no burst, and the load
-finishes with that status, so the command processor poisons its buffers. A
-load that enters in the cycle the failing store retires takes the status in
-the same way. A failed store is held back from retiring while any instruction
-is in the intake pipeline. The issue port is not ready while the store waits,
-nor from its retirement until its report has been taken on the done port.
-A load taken on the issue port no later than the cycle in which a failed
-store's report is taken therefore always meets the store in the table and
-takes its status. A load taken after that cycle reads memory.
+A load that waited in the table for a store that fails (SLVERR or DECERR)
+takes the store's status when the store retires. Its generator then emits no
+burst, and the load finishes with that status, so the command processor
+poisons its buffers. A load that enters in the cycle the failing store retires
+takes the status in the same way. A failed store is held back from retiring
+while any instruction is in the intake pipeline, so every load taken before
+the store retires is in the table by then. The issue port is not ready while
+the store waits, nor from its retirement until its report has been taken on
+the done port.
+
+Loads that have not been taken when the report is taken are found through the
+slot table (``dbf_mem_pending``). The command processor gives the unit every
+LOAD, LOAD2D and MODLOAD on the preview port in the cycle after its window
+entry. The table forms its byte range in five stages (the instruction fields,
+then ``dbf_mem_range``) and holds it per window slot with a pending bit. The
+bit is cleared when the slot is taken on the issue port, and a new preview of
+the slot clears the entry and drops any older preview of it still in the
+stages. In the cycle after a failed store's report is taken, its range, held
+in one register copy per 16 slots, is compared with every pending entry, and
+each overlapping entry is marked with the store's status. In that cycle and
+the five after it, each preview that leaves the stages is compared with the
+same range, so
+a load that entered the window no later than the report cycle is marked
+whether its range was in the table or still in the stages. A slot that is
+already marked keeps its first status.
+
+The issue port stays not ready for these six cycles, so no marked load is
+taken before its mark is written. A load taken with a mark enters the load
+table with the store's status and is handled as a load that met the store in
+the table (no burst, a MODLOAD writes no modulus). A second failed store is
+held back from retiring until the marks of the first are written, so the
+table marks for one store at a time. A load that enters the window after the report
+cycle is not marked and reads memory.
 
 Read bursts
 -----------
@@ -472,8 +511,10 @@ taken and read data sampled when the beat is offered. Expected values come from
 the memory image rule, applied to the testbench's own memory and scratchpad
 contents. Every done report is checked against the instructions issued before
 it: a load may pass an older store and a store an older load, but never an
-older instruction of its own stream or one whose range overlaps its own. A
-load taken on the issue port no later than the report of an older
+older instruction of its own stream or one whose range overlaps its own. The
+testbench lets one instruction a cycle enter its window, previews each load in
+the next cycle and offers it on the issue port from the cycle after that. A
+load previewed no later than the cycle after the report of an older
 overlapping store that failed must finish with that store's status.
 
 The checkers below are bound in ``dv/checkers/dbf_mem_sva.sv``. The unit
@@ -497,7 +538,10 @@ every ``mem_*`` and every ``top_*`` test.
      - nothing passes to the unit during reset or drain, a drain ends only when nothing is owed, drain beats carry no strobes, and while a slice clock is closed no beat is taken or held by its slices and none of their registers would change
    * - ``dbf_mem_order_sva``
      - ``dbf_mem_ctrl``
-     - a load starts no burst while an older overlapping store is held, a store none while an older overlapping load or store is held, each stream retires in issue order and no entry retires before an older overlapping one, a load poisoned by a failed store starts no burst and finishes with that store's status, and the issue port is not ready while a failed store's report waits at the done port
+     - a load starts no burst while an older overlapping store is held, a store none while an older overlapping load or store is held, each stream retires in issue order and no entry retires before an older overlapping one, a load poisoned by a failed store in the table or taken with a mark starts no burst and finishes with that status, and the issue port is not ready while a failed store's report waits at the done port
+   * - ``dbf_mem_pending_sva``
+     - ``dbf_mem_ctrl``
+     - from its own model of the preview port and the failed reports, every load enters the load table with the status of the first failed overlapping store whose report came no earlier than the load's window entry, or OK, the issue port is not ready for 6 cycles after a failed report, and no second failed report comes in those cycles
    * - ``dbf_mem_stream_sva``
      - ``dbf_mem_stream``
      - no instruction gets more burst reports than it issued bursts, and none retires with one missing
@@ -573,6 +617,9 @@ proofs".
    * - ``mem_order_full``, ``mem_order_reduced``
      - as above
      - a load that overlaps nothing passes a slow store, an overlapping one waits for its last response, a load behind a store failing with SLVERR or DECERR takes that status and reads nothing, and a load that waits for a free entry behind eight stores, the first of them failing, while the done port takes one report in ten cycles
+   * - ``failed_store_queued_full``, ``failed_store_queued_reduced``
+     - as above
+     - seven loads with read data 4,000 (full) or 3,000 (reduced) cycles late and a store with write responses 600 or 800 cycles late fill the table, the store's first 64 bytes return SLVERR, and a LOAD, a LOAD2D and a MODLOAD of the store's range enter once its first write burst is on the bus. The LOAD must be taken after the store's report, and all three must finish with SLVERR, start no read and write no modulus. A LOAD of the range that enters after the report must read memory and finish OK
    * - ``mem_ring_full``, ``mem_ring_reduced``
      - as above
      - six completion records posted while a STORE holds 16 write bursts on master 0 with write responses 2,000 to 4,000 cycles late, at least four of them sent while all 16 are outstanding and exactly four outstanding at once, then three fetches of 8 beats posted while a LOAD holds 32 read bursts there, at least two of them sent while all 32 are outstanding, and the transfers still at exactly 32 reads and 16 writes per master
@@ -654,3 +701,5 @@ Choices not fixed by the contract
 * When a load and a store are both ready to report, the reports take turns.
 * A load that enters in the cycle a failed overlapping store retires takes
   that store's status, as one that waited for it does.
+* The preview port has no ``ready``. A preview in reset is dropped, and the
+  load is then taken without a mark.

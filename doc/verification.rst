@@ -775,8 +775,19 @@ most bursts open at once.
        second must finish OK with its data. Eight STOREs, the first with
        SLVERR on its first beat, and a LOAD of the first one's range that
        waits for a free entry while the done port takes about one report in
-       ten cycles. Then the store-load and load-store pairs of the default
-       suite, twice
+       ten cycles. The LOAD entered the window before the failed report and
+       must report AXI_SLVERR with no read burst. Then the store-load and
+       load-store pairs of the default suite, twice
+   * - ``failed_store_queued_reduced``, ``failed_store_queued_full``
+     - reduced, full
+     - seven LOADs of one limb with read data 3,000 (reduced) or 4,000 (full)
+       cycles late and a STORE of one limb with write responses 800 or 600
+       cycles late fill the memory unit's table, with SLVERR on the STORE's
+       first 64 bytes. A LOAD, a LOAD2D and a MODLOAD of the STORE's range
+       enter once its first write burst is on the bus. The LOAD must be taken
+       after the STORE's report, and all three must report AXI_SLVERR with no
+       read burst and no modulus written. A LOAD of the same range that
+       enters after the report must read memory and finish OK
    * - ``mem_interleave_rate_full``
      - full
      - a LOAD of 2^16 words at a read latency of 40 cycles with every channel

@@ -107,25 +107,25 @@ module dbf_mem_ctrl #(
     end
   end
 
-  wire [  `DBF_OP_W-1:0] opcode = s_issue_instr[`DBF_F_OPCODE];
-  wire                   op_store = (opcode == `DBF_OP_STORE) || (opcode == `DBF_OP_STORE2D);
-  wire                   op_two_d = (opcode == `DBF_OP_LOAD2D) || (opcode == `DBF_OP_STORE2D);
-  wire                   op_mod = (opcode == `DBF_OP_MODLOAD);
-  wire [           31:0] imm = s_issue_instr[`DBF_F_IMM];
+  wire [    `DBF_OP_W-1:0] opcode = s_issue_instr[`DBF_F_OPCODE];
+  wire                     op_store = (opcode == `DBF_OP_STORE) || (opcode == `DBF_OP_STORE2D);
+  wire                     op_two_d = (opcode == `DBF_OP_LOAD2D) || (opcode == `DBF_OP_STORE2D);
+  wire                     op_mod = (opcode == `DBF_OP_MODLOAD);
+  wire [             31:0] imm = s_issue_instr[`DBF_F_IMM];
 
   // stage 1: fields
-  reg                    p1_valid_reg;
-  reg                    p1_store_reg;
-  reg                    p1_two_d_reg;
-  reg                    p1_mod_reg;
-  reg  [     ADDR_W-1:0] p1_addr_reg;
-  reg  [     SLOT_W-1:0] p1_slot_reg;
-  reg  [      MOD_W-1:0] p1_mod_index_reg;
-  reg  [`DBF_LOGN_W-1:0] p1_logn_reg;
-  reg  [           15:0] p1_rows_reg;
-  reg  [           15:0] p1_rows_less_reg;
-  reg  [     STEP_W-1:0] p1_aux_reg;
-  reg  [ `DBF_BUF_W-1:0] p1_buffer_reg;
+  reg                      p1_valid_reg;
+  reg                      p1_store_reg;
+  reg                      p1_two_d_reg;
+  reg                      p1_mod_reg;
+  reg  [       ADDR_W-1:0] p1_addr_reg;
+  reg  [       SLOT_W-1:0] p1_slot_reg;
+  reg  [        MOD_W-1:0] p1_mod_index_reg;
+  reg  [  `DBF_LOGN_W-1:0] p1_logn_reg;
+  reg  [             15:0] p1_rows_reg;
+  reg  [             15:0] p1_rows_less_reg;
+  reg  [       STEP_W-1:0] p1_aux_reg;
+  reg  [   `DBF_BUF_W-1:0] p1_buffer_reg;
   reg  [`DBF_STATUS_W-1:0] p1_status_reg;
   wire [`DBF_STATUS_W-1:0] take_status;
 
@@ -184,18 +184,18 @@ module dbf_mem_ctrl #(
   end
 
   always @(posedge clk) begin
-    p2_store_reg        <= p1_store_reg;
-    p2_two_d_reg        <= p1_two_d_reg;
-    p2_mod_reg          <= p1_mod_reg;
-    p2_addr_reg         <= p1_addr_reg;
-    p2_slot_reg         <= p1_slot_reg;
-    p2_mod_index_reg    <= p1_mod_index_reg;
-    p2_row_reg          <= first_row[ROW_W-1:0];
-    p2_count_reg        <= p1_count;
-    p2_len_reg          <= p1_len;
-    p2_row_step_reg     <= p1_two_d_reg ? {{(ROW_STEP_W - 1) {1'b0}}, 1'b1} : ROWS_PER_BURST;
-    p2_addr_step_reg    <= p1_two_d_reg ? p1_aux_reg : `DBF_LIMB_ALIGN_BYTES;
-    p2_status_reg       <= p1_status_reg;
+    p2_store_reg     <= p1_store_reg;
+    p2_two_d_reg     <= p1_two_d_reg;
+    p2_mod_reg       <= p1_mod_reg;
+    p2_addr_reg      <= p1_addr_reg;
+    p2_slot_reg      <= p1_slot_reg;
+    p2_mod_index_reg <= p1_mod_index_reg;
+    p2_row_reg       <= first_row[ROW_W-1:0];
+    p2_count_reg     <= p1_count;
+    p2_len_reg       <= p1_len;
+    p2_row_step_reg  <= p1_two_d_reg ? {{(ROW_STEP_W - 1) {1'b0}}, 1'b1} : ROWS_PER_BURST;
+    p2_addr_step_reg <= p1_two_d_reg ? p1_aux_reg : `DBF_LIMB_ALIGN_BYTES;
+    p2_status_reg    <= p1_status_reg;
   end
 
   // stages 2 to 5: byte range

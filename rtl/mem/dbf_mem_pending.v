@@ -29,18 +29,18 @@ module dbf_mem_pending #(
   localparam FAIL_W = 2 * ADDR_W + STATUS_W;
   localparam [2:0] FAIL_CYCLES = STAGES + LEAD;
 
-  integer i;
+  integer                   i;
 
   // range of a previewed load, as the intake forms it
-  wire [`DBF_OP_W-1:0] opcode = s_preview_instr[`DBF_F_OPCODE];
-  wire [         31:0] imm = s_preview_instr[`DBF_F_IMM];
+  wire    [  `DBF_OP_W-1:0] opcode = s_preview_instr[`DBF_F_OPCODE];
+  wire    [           31:0] imm = s_preview_instr[`DBF_F_IMM];
 
-  reg                  q1_two_d_reg;
-  reg                  q1_mod_reg;
-  reg  [   ADDR_W-1:0] q1_addr_reg;
-  reg  [`DBF_LOGN_W-1:0] q1_logn_reg;
-  reg  [         15:0] q1_rows_less_reg;
-  reg  [         31:0] q1_aux_reg;
+  reg                       q1_two_d_reg;
+  reg                       q1_mod_reg;
+  reg     [     ADDR_W-1:0] q1_addr_reg;
+  reg     [`DBF_LOGN_W-1:0] q1_logn_reg;
+  reg     [           15:0] q1_rows_less_reg;
+  reg     [           31:0] q1_aux_reg;
 
   always @(posedge clk) begin
     q1_two_d_reg     <= (opcode == `DBF_OP_LOAD2D);
@@ -72,7 +72,7 @@ module dbf_mem_pending #(
   // A preview in flight is dropped when its slot is taken or previewed again, so a pending
   // bit always belongs to a load that has not been taken.
   reg [STAGES-1:0] stage_valid_reg;
-  reg [SLOT_W-1:0] stage_slot_reg[0:STAGES-1];
+  reg [SLOT_W-1:0] stage_slot_reg  [0:STAGES-1];
   reg [STAGES-1:0] stage_drop;
 
   always @(*) begin
@@ -97,15 +97,15 @@ module dbf_mem_pending #(
     end
   end
 
-  wire arrive = stage_valid_reg[STAGES-1] && !stage_drop[STAGES-1];
-  wire [SLOT_W-1:0] arrive_slot = stage_slot_reg[STAGES-1];
+  wire                     arrive = stage_valid_reg[STAGES-1] && !stage_drop[STAGES-1];
+  wire [       SLOT_W-1:0] arrive_slot = stage_slot_reg[STAGES-1];
 
   // A preview reaches this port a cycle after its window entry. The failed store is therefore
   // held for the stages and that cycle, so that every load that entered the window no later
   // than its report arrives while the store is still held.
-  reg  [         2:0] fail_count_reg;
+  reg  [              2:0] fail_count_reg;
   wire [COPIES*FAIL_W-1:0] fail_copy;
-  wire [         COPIES-1:0] fail_first_copy;
+  wire [       COPIES-1:0] fail_first_copy;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -139,19 +139,19 @@ module dbf_mem_pending #(
       .q  (fail_first_copy)
   );
 
-  wire [  ADDR_W-1:0] arrive_fail_start = fail_copy[0+:ADDR_W];
-  wire [  ADDR_W-1:0] arrive_fail_end = fail_copy[ADDR_W+:ADDR_W];
+  wire [ADDR_W-1:0] arrive_fail_start = fail_copy[0+:ADDR_W];
+  wire [ADDR_W-1:0] arrive_fail_end = fail_copy[ADDR_W+:ADDR_W];
   wire [STATUS_W-1:0] arrive_fail_status = fail_copy[2*ADDR_W+:STATUS_W];
   wire arrive_marked = (fail_count_reg != 3'd0) && (range_start < arrive_fail_end)
       && (arrive_fail_start < range_end);
 
   // slot table
-  reg  [         W-1:0] pending_reg;
-  reg  [         W-1:0] marked_reg;
-  reg  [  STATUS_W-1:0] status_reg     [0:W-1];
-  reg  [    ADDR_W-1:0] start_reg      [0:W-1];
-  reg  [    ADDR_W-1:0] end_reg        [0:W-1];
-  reg  [         W-1:0] hit;
+  reg [W-1:0] pending_reg;
+  reg [W-1:0] marked_reg;
+  reg [STATUS_W-1:0] status_reg[0:W-1];
+  reg [ADDR_W-1:0] start_reg[0:W-1];
+  reg [ADDR_W-1:0] end_reg[0:W-1];
+  reg [W-1:0] hit;
 
   always @(*) begin
     for (i = 0; i < W; i = i + 1) begin

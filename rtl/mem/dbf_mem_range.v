@@ -1,7 +1,7 @@
 `include "dbf_defs.vh"
 
 module dbf_mem_range #(
-    parameter LANES = `DBF_LANES_FULL,
+    parameter LANES  = `DBF_LANES_FULL,
     parameter STEP_W = 32
 ) (
     input  wire                   clk,

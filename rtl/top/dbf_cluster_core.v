@@ -447,7 +447,7 @@ module dbf_cluster_core #(
 
   // memory unit
   dbf_mem #(
-      .LANES     (LANES),
+      .LANES       (LANES),
       .BANK_DEPTH  (BANK_DEPTH),
       .WINDOW_DEPTH(WINDOW_DEPTH)
   ) u_mem (

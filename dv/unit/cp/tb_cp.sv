@@ -85,6 +85,10 @@ module tb_cp;
   logic [UNITS*6-1:0] m_issue_slot;
   logic [UNITS-1:0] m_issue_chain_in;
   logic [UNITS-1:0] m_issue_chain_out;
+  logic m_preview_valid;
+  logic [5:0] m_preview_slot;
+  logic [255:0] m_preview_instr;
+  bit previewed[64];
   logic [UNITS-1:0] s_done_valid;
   logic [UNITS-1:0] s_done_ready;
   logic [UNITS*6-1:0] s_done_slot;
@@ -162,6 +166,9 @@ module tb_cp;
       .s_done_ready(s_done_ready),
       .s_done_slot(s_done_slot),
       .s_done_status(s_done_status),
+      .m_preview_valid(m_preview_valid),
+      .m_preview_slot(m_preview_slot),
+      .m_preview_instr(m_preview_instr),
       .chain_route_valid(chain_route_valid),
       .chain_route_producer(chain_route_producer),
       .chain_route_consumer(chain_route_consumer),
@@ -250,6 +257,17 @@ module tb_cp;
     longint ready_at;
     int error_beat;
   } fetch_t;
+  // every memory-unit load is previewed after its window entry and before its issue
+  always @(posedge clk) begin
+    if (rst) begin
+      previewed = '{default: 1'b0};
+    end else if (m_preview_valid) begin
+      check(f_op(m_preview_instr) == `DBF_OP_LOAD || f_op(m_preview_instr) == `DBF_OP_LOAD2D
+            || f_op(m_preview_instr) == `DBF_OP_MODLOAD, "preview of an instruction that is not a load");
+      previewed[m_preview_slot] = 1'b1;
+    end
+  end
+
   fetch_t fetch_q[$];
   bit fetch_failed[longint unsigned];
   int fetch_beat = 0;
@@ -475,6 +493,11 @@ module tb_cp;
           check(written.exists(tag) && written[tag] == bits, $sformatf(
                 "issued instruction tag %0d differs from the ring", tag));
           check(!run_of_slot.exists(int'(m_issue_slot[u*6+:6])), "slot issued twice");
+          if (u == `DBF_UNIT_MEM && (f_op(bits) == `DBF_OP_LOAD || f_op(bits) == `DBF_OP_LOAD2D
+              || f_op(bits) == `DBF_OP_MODLOAD)) begin
+            check(previewed[m_issue_slot[u*6+:6]], "memory-unit load issued without a preview");
+            previewed[m_issue_slot[u*6+:6]] = 1'b0;
+          end
           run.unit = u;
           run.slot = int'(m_issue_slot[u*6+:6]);
           run.tag = tag;
