@@ -1601,11 +1601,6 @@ module dbf_mem_pending_sva #(
       // a load taken by the intake reaches its table with the status it was taken with
       if (enter && !enter_store && enter_status != expected[enter_slot]) status_error = 1'b1;
 
-      if (take_valid) begin
-        expected[take_slot] = (entered[take_slot] && !taken[take_slot]) ? mark[take_slot] : 8'h00;
-        taken[take_slot] = 1'b1;
-      end
-
       // a preview in the cycle after a failed report entered the window in the report cycle
       if (preview_valid) begin
         automatic logic [63:0] start = preview_instr[`DBF_F_ADDR];
@@ -1616,6 +1611,11 @@ module dbf_mem_pending_sva #(
         mark[preview_slot] = 8'h00;
         if (recent_fail && start < recent_end && recent_start < slot_end[preview_slot])
           mark[preview_slot] = recent_status;
+      end
+
+      if (take_valid) begin
+        expected[take_slot] = (entered[take_slot] && !taken[take_slot]) ? mark[take_slot] : 8'h00;
+        taken[take_slot] = 1'b1;
       end
 
       recent_fail = fail_valid;

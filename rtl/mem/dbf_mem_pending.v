@@ -72,8 +72,10 @@ module dbf_mem_pending #(
   // A preview in flight is dropped when its slot is taken or previewed again, so a pending
   // bit always belongs to a load that has not been taken.
   reg [STAGES-1:0] stage_valid_reg;
-  reg [SLOT_W-1:0] stage_slot_reg  [0:STAGES-1];
+  reg [SLOT_W-1:0] stage_slot_reg[0:STAGES-1];
   reg [STAGES-1:0] stage_drop;
+  wire fresh_take = s_take_valid && s_preview_valid && (s_take_slot == s_preview_slot);
+  wire preview_kept = s_preview_valid && !fresh_take;
 
   always @(*) begin
     for (i = 0; i < STAGES; i = i + 1) begin
@@ -86,7 +88,7 @@ module dbf_mem_pending #(
     if (rst) begin
       stage_valid_reg <= {STAGES{1'b0}};
     end else begin
-      stage_valid_reg <= {stage_valid_reg[STAGES-2:0] & ~stage_drop[STAGES-2:0], s_preview_valid};
+      stage_valid_reg <= {stage_valid_reg[STAGES-2:0] & ~stage_drop[STAGES-2:0], preview_kept};
     end
   end
 
@@ -194,7 +196,10 @@ module dbf_mem_pending #(
     end
   end
 
-  assign m_take_status = marked_reg[s_take_slot] ? status_reg[s_take_slot] : `DBF_ST_OK;
+  // A load taken in the cycle of its own preview entered the window after any report whose
+  // marks could still be pending, so the slot's older mark does not apply to it.
+  assign m_take_status = (marked_reg[s_take_slot] && !fresh_take) ? status_reg[s_take_slot]
+      : `DBF_ST_OK;
   assign m_busy = (fail_count_reg != 3'd0);
 
   wire unused_pending = &{s_preview_instr[127:37], s_preview_instr[31:8], imm[31:16]};

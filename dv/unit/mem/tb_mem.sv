@@ -410,17 +410,15 @@ module tb_mem
         issue_slot  <= 6'(issue_q[0].slot);
         void'(issue_q.pop_front());
       end
-      // One instruction enters the window a cycle, and a load is previewed in the next cycle,
-      // as the command processor does. It may be issued from the cycle after its preview.
+      // A load is previewed in the cycle after it was queued, one a cycle, and may be offered
+      // on the issue port from that same cycle. The command processor previews a cycle after
+      // window entry, so the testbench counts the cycle before the preview as the entry.
       preview_valid <= 1'b0;
       if (enter_q.size() > 0) begin
-        if (!reg_store[enter_q[0].slot]) begin
-          preview_valid <= 1'b1;
-          preview_slot  <= 6'(enter_q[0].slot);
-          preview_instr <= enter_q[0].instr;
-          preview_cycle[enter_q[0].slot] = cycle + 1;
-        end
-        issue_q.push_back(enter_q[0]);
+        preview_valid <= 1'b1;
+        preview_slot  <= 6'(enter_q[0].slot);
+        preview_instr <= enter_q[0].instr;
+        preview_cycle[enter_q[0].slot] = cycle + 1;
         void'(enter_q.pop_front());
       end
       if (done_valid && done_ready) begin
@@ -510,7 +508,8 @@ module tb_mem
     preview_cycle[slot] = 0;
     first_ar_cycle[slot] = 0;
     last_b_cycle[slot] = 0;
-    enter_q.push_back('{instr, slot});
+    if (!reg_store[slot]) enter_q.push_back('{instr, slot});
+    issue_q.push_back('{instr, slot});
     return slot;
   endfunction
 
