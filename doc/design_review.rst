@@ -148,7 +148,7 @@ row whose fix or test is not in this release says so.
    * - DR-26
      - Ring 0's store to range A fails with SLVERR. Ring 1's younger load of A waited for it, then reads the undefined range, reports OK and leaves its buffer unpoisoned.
      - serious
-     - A load released by a failed overlapping store issues no burst and finishes with that store's status, so its buffers are poisoned (cluster interface, "Ordering and hazards"). A failed store does not retire while an instruction is in the memory unit's intake, so such a load always meets it.
+     - A load released by a failed overlapping store issues no burst and finishes with that store's status, so its buffers are poisoned (cluster interface, "Ordering and hazards"). A load in the memory unit's table meets the store there, and one that the unit has not yet taken is marked through its window slot (DR-36).
      - ``mem_order_reduced`` and ``mem_order_full`` (SLVERR and DECERR), ``top_mem_failed_store``, ``dbf_mem_order_sva`` (``a_poisoned_load_no_burst``, ``a_poisoned_load_status``) in every memory-unit and top-level test, ``make formal-mem_order
    * - DR-27
      - Burst-buffer slots freed only by a write grant would be held forever by ring fetches and by a row with an error beat, and master 0 would stop issuing reads.
@@ -195,3 +195,8 @@ row whose fix or test is not in this release says so.
      - serious
      - A first-beat KSIP result waits at the head of the result queue until the second beat of its row has fired. That beat needs ``c``, so every read of a row is granted before the first write of that row is requested. The second beat normally fires long before, so the KSIP rates are unchanged.
      - ``ewu_alias`` (every source on every destination of each opcode that reads two or more rows, with read grants withheld in bursts), the ``dbf_ewu_sva`` assertion that no row is requested for writing while a read of it by the same instruction waits, ``top_random1``
+   * - DR-36
+     - Seven slow loads and a store of range A fill the memory unit's table on ring 0. A load of A on ring 1 enters the window after the store and waits in front of the unit. The store fails with SLVERR and reports, and the load is then taken, reads A and finishes OK, so an SMUL on its destination runs on undefined data.
+     - serious
+     - The command processor previews every LOAD, LOAD2D and MODLOAD to the memory unit a cycle after window entry, and the unit keeps its range per slot until the slot is taken. A failed store's report marks every pending overlapping slot, and the issue port stays closed until the marks are written, so a load that entered no later than the report takes the store's status wherever it waited (cluster interface, "Ordering and hazards").
+     - ``failed_store_queued_reduced`` and ``failed_store_queued_full`` (LOAD, LOAD2D and MODLOAD held in front of a full table, and a LOAD after the report), ``mem_order_reduced`` and ``mem_order_full``, ``dbf_mem_pending_sva`` in every memory-unit and top-level test
