@@ -213,7 +213,7 @@ Weaknesses
    * - Interleaving test with later issue
      - When the unit testbench offers each instruction on the issue port one cycle later than it does now, ``mem_interleave_full`` fails with ``rows beside an error beat: row 165 lane 0 holds 5f1605f1, memory ce585d44 at 0000000103029400``, with or without the slot table in the memory unit. The cause has not been found, so a fault in the path of a row that holds an error beat is not ruled out.
    * - Fan-out of the slot table's range
-     - The end stage of ``dbf_mem_range`` in ``dbf_mem_pending`` drives the start and end registers of every window slot (64 loads a bit), and the preview slot is decoded for every slot, beyond the few dozen loads a register is meant to drive. ``make synth-unit-reduced`` has not been run on the memory unit with the slot table, so its timing is not known.
+     - The end stage of ``dbf_mem_range`` in ``dbf_mem_pending`` drives the start and end registers of every window slot (64 loads a bit), and the preview slot is decoded for every slot, beyond the few dozen loads a register is meant to drive. The reduced split sets ``WINDOW_DEPTH`` to 16, so ``make synth-unit-reduced SYN_UNIT=dbf_mem_ctrl_p0`` (1,059.2 ps worst slack) times a table of 16 slots, and the 64-slot table of both shipped builds has not been synthesized.
    * - Interleaving at the reduced size
      - A reduced-size row is one beat, and a LOAD is at most one 16-beat burst, so ``mem_interleave_reduced`` can interleave only three such bursts among the one-beat bursts of a LOAD2D. Each master saw one or two bursts open at once. Write bursts still take one response for the whole burst in the unit testbench's slave model. The burst buffer is built only where a row is one burst (256 lanes). A build of 32 to 128 lanes, which is not shipped, would collect beats in the open segment as at the reduced size, so a beat of another burst would close a part row and interleaved read data would lose rate there.
    * - Unit control outputs unknown after reset at gate level

@@ -817,6 +817,9 @@ this chapter was measured while the reset nets were a false path.
    * - ``make synth-unit-reduced SYN_UNIT=dbf_mem_p0``
      - 1,088.3 ps, from the store path's head to a load entry's status
      - 1,095.3 ps, from ``rst`` to the same load entry's status
+   * - ``make synth-unit-reduced SYN_UNIT=dbf_mem_ctrl_p0``
+     - 1,059.2 ps, from the store stream's head to a load entry's status, with the slot table of the reduced split (16 slots)
+     - 1,061.0 ps, from ``rst`` to a load entry's status
    * - ``make synth-unit-reduced SYN_UNIT=dbf_kxu_p0``
      - 1,027.3 ps, through the four rounds of a Keccak stage
      - 1,815.2 ps, from ``rst`` to a pair-complete flag
