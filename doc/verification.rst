@@ -1542,7 +1542,9 @@ top-level test, and the rules of a cluster reset while the switch is off by
 in ``dbf_qchannel_sva`` at the top level. The exchange rules are in
 ``dbf_xch_sva`` and ``dbf_xch_fwd_sva``, bound in the exchange unit tests and
 every top-level test. The memory-order rules are in ``dbf_mem_order_sva``,
-bound in every memory-unit and top-level test. With these checkers ``cp_directed``, ``cp_random``,
+and the status of loads that entered the window before a failed store's
+report in ``dbf_mem_pending_sva``, both bound in every memory-unit and
+top-level test. With these checkers ``cp_directed``, ``cp_random``,
 ``cp_reset``, ``pmr``, ``xch_reduced``, ``top_qchannel``,
 ``top_qchannel_drain``, ``top_soft_reset`` and ``top_exchange`` pass. On a
 copy of the window with the write-after-read compare removed, ``cp_random``
