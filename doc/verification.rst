@@ -418,6 +418,27 @@ program and different data.
        finish with AXI_SLVERR, and the SMUL must fail with POISONED. Every
        status is also checked against the model, which is told that the
        LOAD waited
+   * - ``top_mem_failed_store_queued``, ``top_mem_failed_store_queued_full``
+     - reduced, full
+     - seven LOADs of the smallest limb on ring 0 from ranges whose reads are
+       answered 3,000 cycles late (4,000 at the full size), then a STORE of
+       the smallest limb whose write responses come 800 cycles late (600 at
+       the full size) and whose response for its first 64 bytes is SLVERR. The
+       eight fill the memory unit's table. Once the STORE's first write burst
+       is at the port, a LOAD of the STORE's range enters from ring 1 and
+       waits in front of the memory unit, a SMUL of its buffer follows on
+       ring 2, and an independent SMUL on ring 3 serves as a marker. The SEQ
+       fields must show the LOAD entering after the STORE and before the
+       marker, and the marker's record must be written before the STORE's
+       last write response, so the LOAD entered the window before the STORE
+       left it. The LOAD must send no read burst in its range and finish with
+       AXI_SLVERR, and the SMUL must fail with POISONED. The same case is run
+       again with a LOAD2D of the range (two rows 1,024 bytes apart at the
+       reduced size, the limb's rows at the full size). Between the two, a
+       LOAD of the first STORE's range that enters after that STORE's record
+       was collected must read memory and finish OK. Every status and buffer
+       is checked against the model, which is told that the waiting loads
+       entered in time
    * - ``top_mem_reset_drain``
      - reduced
      - SOFT_RESET while at least two read bursts of four LOADs are
@@ -637,6 +658,17 @@ program and different data.
      - the in-place cases of ``top_p2u`` at log2 N of 13, beta 15 and 31 (two
        and three scratch primes between 2^30 and 2^31), where a limb of 32
        rows is longer than the lane pipeline; written and not yet run
+   * - ``top_p2u_overlap``, ``top_p2u_overlap_full``
+     - reduced, full
+     - P2LIFT and P2RECOVER at beta 31 (three scratch primes between 2^30 and
+       2^31) on a limb of two buffers (log2 N of 6 and 14). P2LIFT with DST0
+       one buffer above and one below SRC0, and P2RECOVER with DST0 one
+       buffer above and one below SRC0, must fail with OVERLAP, halt their
+       ring and leave every buffer they name unchanged, and the ring is
+       resumed after each. P2LIFT with SRC0 on destination limb 0, 1 and 2 and
+       just above the destination, and P2RECOVER with DST0 on source limb 0, 1
+       and 2 and just above the sources, must be accepted. Their destinations
+       are stored and checked with the memory image against the model
    * - ``top_random_chains1``, ``top_random_chains2``
      - reduced
      - 200 random steps on seeds 51 and 52 over four rings and three moduli
@@ -3438,12 +3470,14 @@ Choices where the specification is silent
   before the clean traffic.
 * SLVERR and DECERR regions are applied per beat. A write burst with an
   error response leaves memory unchanged.
-* Whether a load waited for an older overlapping store, and so takes that
-  store's error when it fails, depends on timing that the model does not
-  see. A test that makes the load wait (``top_mem_failed_store``) tells the
-  model, which then keeps the range of each failed store and gives every
-  later overlapping load that store's status and poison. Elsewhere the
-  model does not keep them.
+* A load takes the error of an older overlapping store that fails when it
+  entered the window before the store left it, which depends on timing that
+  the model does not see. A test that arranges this tells the model while it
+  replays those loads, and the model then keeps the range of each failed
+  store and gives every later overlapping LOAD, LOAD2D or MODLOAD that
+  store's status and poison. ``top_mem_failed_store_queued`` also checks the
+  timing it arranged, from the SEQ fields and from the record cycle of a
+  younger marker. Elsewhere the model does not keep the ranges.
 * A SEND whose receiver is reset in the middle of the transfer may finish
   with OK, when its clear-to-send arrived before the reset, or with
   XCH_TIMEOUT. Either is accepted, and the model is told which one happened.

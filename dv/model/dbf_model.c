@@ -845,10 +845,12 @@ void dbf_model_mem_error_clear(dbf_model *m)
 }
 
 /*
- * Whether a younger load waited for an older overlapping store depends on
- * timing, which the model does not see, so the caller says when it did.
- * While hold is set, a failed store's range is kept and every later load
- * that overlaps it takes the store's status without reading memory.
+ * A load takes the status of an older overlapping store that fails only if
+ * it entered the window before the store left it. The model runs in window
+ * order and sees no cycles, so the caller sets hold while it runs the loads
+ * that entered in time. While hold is set, a failed store's range is kept
+ * and every later load, LOAD2D or MODLOAD that overlaps it takes the store's
+ * status without reading memory. Clearing hold forgets the kept ranges.
  */
 void dbf_model_mem_hold_failed_stores(dbf_model *m, int hold)
 {
@@ -1033,6 +1035,25 @@ static int spans_overlap(const span_t *a, const span_t *b)
 
 /* decode checks */
 
+/*
+ * A lift or recovery may share buffers with its source only limb for limb:
+ * the single limb must sit exactly on one limb of the m-limb group.
+ */
+static int p2_overlap(const dbf_model *m, const instr_t *x, const access_t *a)
+{
+    uint64_t limb = limb_rows(m, x->logn);
+    const span_t *group;
+    const span_t *single;
+
+    if (a->num_reads == 0 || a->num_writes == 0 || !spans_overlap(&a->writes[0], &a->reads[0]))
+        return 0;
+    group = x->opcode == OP_P2LIFT ? &a->writes[0] : &a->reads[0];
+    single = x->opcode == OP_P2LIFT ? &a->reads[0] : &a->writes[0];
+    if (single->first_row < group->first_row)
+        return 1;
+    return (single->first_row - group->first_row) % limb != 0;
+}
+
 static int mod_ok(const dbf_model *m, int index)
 {
     return index < m->num_moduli && m->mods[index].loaded;
@@ -1162,6 +1183,8 @@ static int decode_one(const dbf_model *m, const instr_t *x, int role)
                 if (spans_overlap(&a.writes[i], &a.reads[j]))
                     return DBF_ST_OVERLAP;
     }
+    if ((x->opcode == OP_P2LIFT || x->opcode == OP_P2RECOVER) && p2_overlap(m, x, &a))
+        return DBF_ST_OVERLAP;
     if (x->opcode == OP_KSIP && role != ROLE_PRODUCER && spans_overlap(&a.writes[0], &a.writes[1]))
         return DBF_ST_OVERLAP;
 

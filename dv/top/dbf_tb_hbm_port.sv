@@ -148,7 +148,7 @@ module dbf_tb_hbm_port #(
         burst.addr = araddr;
         burst.beats = int'(arlen) + 1;
         burst.sent = 0;
-        burst.due = cycle + hbm_read_latency;
+        burst.due = cycle + hbm_latency(cluster, araddr, 1'b0);
         if (verbose) $display("[%0t] port %0d read id %0d addr 0x%0x beats %0d", $time, PORT, arid, araddr, burst.beats);
         reads.push_back(burst);
         if (hbm_log[cluster]) hbm_reads_seen[cluster].push_back('{araddr, burst.beats, $time / 2500});
@@ -197,6 +197,7 @@ module dbf_tb_hbm_port #(
         burst.beats = int'(awlen) + 1;
         if (verbose) $display("[%0t] port %0d write id %0d addr 0x%0x beats %0d", $time, PORT, awid, awaddr, burst.beats);
         writes_waiting.push_back(burst);
+        if (hbm_log[cluster]) hbm_writes_seen[cluster].push_back('{awaddr, burst.beats, $time / 2500});
         writes_outstanding++;
         if (int'(awid) < `DBF_AXI_MAX_WRITES) transfer_writes++;
         if (transfer_writes > transfer_writes_max) transfer_writes_max = transfer_writes;
@@ -226,7 +227,7 @@ module dbf_tb_hbm_port #(
           done.strobe.push_back(wbeats[0].strobe);
           wbeats.pop_front();
         end
-        done.due = cycle + hbm_write_latency;
+        done.due = cycle + hbm_latency(cluster, done.addr, 1'b1);
         writes_done.push_back(done);
         writes_waiting.pop_front();
       end

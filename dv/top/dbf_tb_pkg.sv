@@ -92,6 +92,35 @@ package dbf_tb_pkg;
   bit hbm_log[NUM_CLUSTERS];
   hbm_event_t hbm_reads_seen[NUM_CLUSTERS][$];
   hbm_event_t hbm_responses_seen[NUM_CLUSTERS][$];
+  hbm_event_t hbm_writes_seen[NUM_CLUSTERS][$];
+
+  // latencies of one cluster's bursts that start in a range, in place of the global ones
+  typedef struct {
+    int cluster;
+    longint unsigned base;
+    longint unsigned len;
+    int unsigned read_latency;
+    int unsigned write_latency;
+  } delay_region_t;
+  delay_region_t hbm_delays[$];
+
+  function automatic void add_delay_region(int cluster, longint unsigned base, longint unsigned len,
+                                           int unsigned read_latency, int unsigned write_latency);
+    hbm_delays.push_back('{cluster, base, len, read_latency, write_latency});
+  endfunction
+
+  function automatic void clear_delay_regions(int cluster);
+    hbm_delays = hbm_delays.find() with (item.cluster != cluster);
+  endfunction
+
+  function automatic int unsigned hbm_latency(int cluster, longint unsigned addr, bit write);
+    foreach (hbm_delays[i]) begin
+      if (hbm_delays[i].cluster == cluster && addr >= hbm_delays[i].base
+          && addr < hbm_delays[i].base + hbm_delays[i].len)
+        return write ? hbm_delays[i].write_latency : hbm_delays[i].read_latency;
+    end
+    return write ? hbm_write_latency : hbm_read_latency;
+  endfunction
 
   function automatic line_t hbm_fill_pattern(longint unsigned line_index);
     line_t value;

@@ -1008,6 +1008,7 @@
   `include "dbf_tb_tests_scenario.svh"
   `include "dbf_tb_tests_chainfix.svh"
   `include "dbf_tb_tests_mem.svh"
+  `include "dbf_tb_tests_queued.svh"
 
   task automatic both(string name, int c);
     case (name)
@@ -1055,6 +1056,8 @@
       "mem_reset_drain": test_mem_reset_drain(c);
       "mem_load_overtakes": test_mem_load_overtakes(c);
       "mem_poisoned_load": test_mem_poisoned_load(c);
+      "mem_failed_store_queued": test_mem_failed_store_queued(c);
+      "p2u_overlap": test_p2u_overlap(c);
       "power_retain": test_power_retain(c);
       "power_size": test_power_size(c);
       default: $fatal(1, "unknown test %s", name);

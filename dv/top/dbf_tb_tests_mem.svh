@@ -28,6 +28,7 @@
   function automatic void start_port_log(int c);
     hbm_reads_seen[c].delete();
     hbm_responses_seen[c].delete();
+    hbm_writes_seen[c].delete();
     mem_reports[c].delete();
     hbm_log[c] = 1;
   endfunction

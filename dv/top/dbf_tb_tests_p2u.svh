@@ -242,3 +242,82 @@
     p2u_soft_reset(c);
     expect_all_ok(c);
   endtask
+
+  // a placement that decode rejects leaves every buffer it names as it was
+  task automatic p2u_rejected(int c, instr_t instr, int first, int count, int logn, string what);
+    expect_failure(c, 1, instr, `DBF_ST_OVERLAP, what);
+    for (int b = first; b < first + count; b += buffers_of(logn))
+      host[c].compare_buffer(b, logn, $sformatf("%s, buffer %0d", what, b));
+  endtask
+
+  task automatic p2u_accepted(int c, instr_t instr, int first, int count, int logn, string what);
+    int checked[$];
+    int sizes[$];
+    longint unsigned addr;
+    host[c].post(1, instr);
+    for (int b = first; b < first + count; b += buffers_of(logn)) begin
+      host[c].post(1, make_instr(`DBF_OP_STORE, .logn(logn), .src0(b), .addr(alloc(c, 64'd4 << logn, 1024))));
+      checked.push_back(b);
+      sizes.push_back(logn);
+    end
+    host[c].doorbell(1);
+    finish_phase(c, checked, sizes, what);
+  endtask
+
+  // destinations over a source at another offset, at a size whose limb spans two buffers
+  task automatic test_p2u_overlap(int c);
+    int logn = LOGN_MIN + 1;
+    int span = buffers_of(logn);
+    int beta = 31;
+    int m = scratch_primes(beta, logn);
+    int source = 8 * span;
+    int lifted = 20 * span;
+    host[c].setup();
+    load_scratch_moduli(c, 0, 3);
+
+    // P2LIFT rejected
+    for (int b = source - 2 * span; b < source + (m + 1) * span; b += span) load_random(c, 1, b, logn, 0, 0);
+    load_power_of_two(c, 1, source, logn, beta);
+    host[c].doorbell(1);
+    finish_phase(c, '{source}, '{logn}, "P2LIFT source");
+    p2u_rejected(c, make_instr(`DBF_OP_P2LIFT, .logn(logn), .src0(source), .dst0(source + 1), .imm(beta)),
+                 source - 2 * span, (m + 3) * span, logn, "P2LIFT one buffer above its source");
+    p2u_rejected(c, make_instr(`DBF_OP_P2LIFT, .logn(logn), .src0(source), .dst0(source - 1), .imm(beta)),
+                 source - 2 * span, (m + 3) * span, logn, "P2LIFT one buffer below its source");
+
+    // P2LIFT accepted, the source on each destination limb and just clear of them
+    for (int k = 0; k <= m; k++) begin
+      int destination = k < m ? source - k * span : source + span;
+      load_power_of_two(c, 1, source, logn, beta);
+      p2u_accepted(c, make_instr(`DBF_OP_P2LIFT, .logn(logn), .src0(source), .dst0(destination), .imm(beta)),
+                   destination, m * span, logn,
+                   k < m ? $sformatf("P2LIFT with its source on limb %0d", k) : "P2LIFT beside its source");
+    end
+
+    // P2RECOVER rejected
+    load_power_of_two(c, 1, source, logn, beta);
+    load_random(c, 1, lifted - span, logn, 0, 0);
+    load_random(c, 1, lifted + m * span, logn, 0, 0);
+    host[c].post(1, make_instr(`DBF_OP_P2LIFT, .logn(logn), .src0(source), .dst0(lifted), .imm(beta)));
+    host[c].doorbell(1);
+    finish_phase(c, '{lifted, lifted + span, lifted + 2 * span}, '{logn, logn, logn}, "P2RECOVER sources");
+    p2u_rejected(c, make_instr(`DBF_OP_P2RECOVER, .logn(logn), .src0(lifted), .dst0(lifted + 1), .imm(beta)),
+                 lifted, m * span, logn, "P2RECOVER one buffer above its first source");
+    p2u_rejected(c, make_instr(`DBF_OP_P2RECOVER, .logn(logn), .src0(lifted), .dst0(lifted - 1), .imm(beta)),
+                 lifted - span, (m + 1) * span, logn, "P2RECOVER one buffer below its first source");
+
+    // P2RECOVER accepted, over each source limb and just clear of them
+    for (int k = 0; k <= m; k++) begin
+      int destination = k < m ? lifted + k * span : lifted + m * span;
+      if (k != 0) begin
+        host[c].post(1, make_instr(`DBF_OP_P2LIFT, .logn(logn), .src0(source), .dst0(lifted), .imm(beta)));
+        host[c].doorbell(1);
+        finish_phase(c, '{lifted}, '{logn}, "P2RECOVER sources again");
+      end
+      p2u_accepted(c, make_instr(`DBF_OP_P2RECOVER, .logn(logn), .src0(lifted), .dst0(destination), .imm(beta)),
+                   destination, span, logn,
+                   k < m ? $sformatf("P2RECOVER over source limb %0d", k) : "P2RECOVER beside its sources");
+    end
+    host[c].compare_buffer(source, logn, "P2RECOVER source kept");
+    expect_all_ok(c);
+  endtask

@@ -496,6 +496,28 @@ def check_power_of_two(check, lib, rng):
     check.equal(model.get_limb(1, logn), [9] * (1 << logn), "P2RECOVER beta 0 writes nothing")
     check.equal(model.run("P2LIFT", logn=logn, mod=10, src0=0, dst0=1, imm=32),
                 [ST["BETA_RANGE"]], "beta 32")
+
+    # a destination may meet a source only limb for limb, here on limbs of two buffers
+    logn = 14
+    span = model.buffers(logn)
+    source = 8 * span
+    for dst0, status in ((source + 1, "OVERLAP"), (source - 1, "OVERLAP"), (source - 5, "OVERLAP"),
+                         (source, "OK"), (source - span, "OK"), (source - 2 * span, "OK"),
+                         (source - 3 * span, "OK"), (source + span, "OK")):
+        model.put_limb(source, [5] * (1 << logn), logn)
+        check.equal(model.run("P2LIFT", logn=logn, mod=10, src0=source, dst0=dst0, imm=31),
+                    [ST[status]], "P2LIFT SRC0 %d DST0 %d" % (source, dst0))
+    model.put_limb(source + 2, [6] * (1 << logn), logn)
+    check.equal(model.run("P2LIFT", logn=logn, mod=10, src0=source, dst0=source + 1, imm=31),
+                [ST["OVERLAP"]], "P2LIFT rejected")
+    check.equal(model.get_limb(source + 2, logn), [6] * (1 << logn), "P2LIFT rejected writes nothing")
+    for dst0, status in ((source + 1, "OVERLAP"), (source - 1, "OVERLAP"), (source + 5, "OVERLAP"),
+                         (source, "OK"), (source + span, "OK"), (source + 2 * span, "OK"),
+                         (source + 3 * span, "OK"), (source - span, "OK")):
+        for i in range(3):
+            model.put_limb(source + i * span, [3] * (1 << logn), logn)
+        check.equal(model.run("P2RECOVER", logn=logn, mod=10, src0=source, dst0=dst0, imm=31),
+                    [ST[status]], "P2RECOVER SRC0 %d DST0 %d" % (source, dst0))
     model.close()
 
     # product of two power-of-two limbs through lift, NTT, MUL, INTT and recovery
