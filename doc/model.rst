@@ -34,6 +34,8 @@ Interface
      - 0 when a byte in the range holds a word that a STORE took from an undefined scratchpad word
    * - ``dbf_model_mem_error``, ``dbf_model_mem_error_clear``
      - give SLVERR (2) or DECERR (3) to every burst touching a byte range
+   * - ``dbf_model_mem_hold_failed_stores``
+     - while set, keep the range of every failed store and give each later overlapping load its status and poison, for loads that entered the window before that store left it, which the caller knows and the model does not
    * - ``dbf_model_spm_read``, ``dbf_model_spm_write``
      - scratchpad word by row and lane, a write makes the word defined
    * - ``dbf_model_spm_defined``, ``dbf_model_spm_word_defined``
@@ -90,7 +92,7 @@ them as follows, and the RTL must give the same outcome.
    * - pair failing after issue
      - the consumer's destination words become undefined, and no poison bit changes
    * - partial overlap
-     - element-wise, transform and power-of-two operations read every source word before they write, whatever the overlap
+     - element-wise and transform operations read every source word before they write, whatever the overlap. P2LIFT and P2RECOVER do the same where the single limb sits exactly on one limb of the group, and any other overlap of destination and source fails with OVERLAP at decode
    * - memory error on a load
      - every destination word becomes undefined and every destination buffer poisoned, and the status is AXI_SLVERR when any touched fault is SLVERR, else AXI_DECERR
    * - memory error on a store
@@ -155,7 +157,7 @@ import galois and numpy at the versions pinned in
      - both forms, k = 1, 5, 2N - 1 and a random odd k, both builds
    * - P2LIFT, P2RECOVER
      - Python integers and Garner's bound
-     - beta 1 to 31, one to three scratch primes, extreme centered values, beta 0, beta 32, a full lift, transform, multiply and recovery against a negacyclic product
+     - beta 1 to 31, one to three scratch primes, extreme centered values, beta 0, beta 32, a full lift, transform, multiply and recovery against a negacyclic product, OVERLAP and accepted placements of a destination over a source on limbs of two buffers
    * - SHAKE128
      - hashlib.shake_128
      - inputs of 0 to 1,000 bytes across rate boundaries, outputs to 2,000 bytes

@@ -426,8 +426,8 @@ program and different data.
        the full size) and whose response for its first 64 bytes is SLVERR. The
        eight fill the memory unit's table. Once the STORE's first write burst
        is at the port, a LOAD of the STORE's range enters from ring 1 and
-       waits in front of the memory unit, a SMUL of its buffer follows on
-       ring 2, and an independent SMUL on ring 3 serves as a marker. The SEQ
+       waits in front of the memory unit, an independent NTT on ring 3 serves
+       as a marker, and a SMUL of the LOAD's buffer follows on ring 2. The SEQ
        fields must show the LOAD entering after the STORE and before the
        marker, and the marker's record must be written before the STORE's
        last write response, so the LOAD entered the window before the STORE

@@ -31,7 +31,7 @@
   // store's range from ring 1 waits in front of the unit. The store's first
   // response is SLVERR. A marker on ring 3 that enters after the load and writes
   // its record before the store's last response shows that the load entered the
-  // window before the store left it.
+  // window before the store left it, which the model cannot see.
   task automatic failed_store_queued(int c, bit [7:0] opcode, int destination, output longint unsigned store_addr);
     int logn = LOGN_MIN;
     int span = buffers_of(logn);
@@ -80,15 +80,15 @@
     wait_first_write(c, store_addr, store_addr + bytes, "failed store");
     store_first_write = first_write(c, store_addr, store_addr + bytes);
 
+    // the marker uses the NTT, because the element-wise unit keeps window order behind the SMUL
     load_index = host[c].ring_tail[1];
     host[c].submit(1, waiting);
-    repeat (20) @(posedge clk);
+    repeat (100) @(posedge clk);
+    marker_index = host[c].ring_tail[3];
+    host[c].submit(3, make_instr(`DBF_OP_NTT, .logn(logn), .modulus(0), .src0(0), .dst0(10 * span)));
+    repeat (100) @(posedge clk);
     smul_index = host[c].ring_tail[2];
     host[c].submit(2, make_instr(`DBF_OP_SMUL, .logn(logn), .modulus(0), .src0(destination), .dst0(destination + span),
-                                 .imm(1 + $urandom() % (group_q[c][0] - 1))));
-    repeat (20) @(posedge clk);
-    marker_index = host[c].ring_tail[3];
-    host[c].submit(3, make_instr(`DBF_OP_SMUL, .logn(logn), .modulus(0), .src0(0), .dst0(10 * span),
                                  .imm(1 + $urandom() % (group_q[c][0] - 1))));
     host[c].wait_quiet();
     hbm_log[c] = 0;
@@ -111,9 +111,9 @@
              store_first_write, store_last_response, marker_record, record_seq(c, store_position),
              record_seq(c, load_position), record_seq(c, smul_position), record_seq(c, marker_position));
     check(record_seq(c, store_position) < record_seq(c, load_position) &&
-          record_seq(c, load_position) < record_seq(c, smul_position) &&
-          record_seq(c, load_position) < record_seq(c, marker_position),
-          $sformatf("%s: the load enters after the store and ahead of the SMUL and the marker", what));
+          record_seq(c, load_position) < record_seq(c, marker_position) &&
+          record_seq(c, load_position) < record_seq(c, smul_position),
+          $sformatf("%s: the load enters after the store and ahead of the marker and the SMUL", what));
     check(marker_record != 0 && store_last_response != 0 && marker_record < store_last_response,
           $sformatf("%s: marker record at cycle %0d is ahead of the store's last response at %0d", what,
                     marker_record, store_last_response));
