@@ -83,10 +83,10 @@
     // the marker uses the NTT, because the element-wise unit keeps window order behind the SMUL
     load_index = host[c].ring_tail[1];
     host[c].submit(1, waiting);
-    repeat (100) @(posedge clk);
+    repeat (40) @(posedge clk);
     marker_index = host[c].ring_tail[3];
     host[c].submit(3, make_instr(`DBF_OP_NTT, .logn(logn), .modulus(0), .src0(0), .dst0(10 * span)));
-    repeat (100) @(posedge clk);
+    repeat (40) @(posedge clk);
     smul_index = host[c].ring_tail[2];
     host[c].submit(2, make_instr(`DBF_OP_SMUL, .logn(logn), .modulus(0), .src0(destination), .dst0(destination + span),
                                  .imm(1 + $urandom() % (group_q[c][0] - 1))));
