@@ -210,6 +210,8 @@ Weaknesses
      - With the memory-engine proofs, ``make formal`` with two jobs took 281 s at a load of 18 to 23 on the shared machine and 133 s at a load of 14 to 21, against about 3 minutes aimed at. The three memory-engine proofs in it take 31 s of processor time, but PDR's wall time on ``mem_own_read_full`` ranged from 27 to 131 s with the load. It has not been timed on an idle machine.
    * - Failed stores in the model
      - A load takes the error of an older overlapping store only if the memory unit took it no later than the cycle in which the store's report was taken (Memory unit, "Memory order"), which depends on timing. A load that the command processor has issued but that still waits in its issue queue for the memory unit at that cycle reads memory, and finishes with that read's status. The reference model runs in window order and sees no cycles, so it cannot tell whether a load entered the window before a failed store left it. It applies the rule only while a test tells it that the loads it runs entered in time, which ``top_mem_failed_store``, ``top_mem_poisoned_load`` and ``top_mem_failed_store_queued`` do. The last of these checks its timing from the SEQ fields and from a younger marker whose record is written before the store's last response. Elsewhere a load behind a failed store is expected to read memory, so a random test in which such a load happens to enter in time would fail against the model.
+   * - MODLOAD behind a failed store at the top level
+     - ``top_mem_failed_store_queued`` runs the case with a LOAD and a LOAD2D only. A MODLOAD is serializing, so it does not wait in front of the memory unit, and no younger instruction enters the window while it waits, so the test has no marker to show that it entered before the store left. A MODLOAD that takes a failed store's status is checked by no top-level test.
    * - Interleaving at the reduced size
      - A reduced-size row is one beat, and a LOAD is at most one 16-beat burst, so ``mem_interleave_reduced`` can interleave only three such bursts among the one-beat bursts of a LOAD2D. Each master saw one or two bursts open at once. Write bursts still take one response for the whole burst in the unit testbench's slave model. The burst buffer is built only where a row is one burst (256 lanes). A build of 32 to 128 lanes, which is not shipped, would collect beats in the open segment as at the reduced size, so a beat of another burst would close a part row and interleaved read data would lose rate there.
    * - Unit control outputs unknown after reset at gate level
