@@ -11,7 +11,13 @@ excuses that message alone, so any other failure of the same test fails it.
 Failing tests
 -------------
 
-No test of the test target fails, and ``dv/known_failures.txt`` is empty.
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``top_mem_failed_store_queued_full``
+     - In the LOAD case the marker NTT's record is written about 1,000 cycles after the STORE's last response, so the test cannot show that the LOAD entered the window before the STORE left it, and the margin check fails. Every outcome check of the case passes with the memory-unit change, and the LOAD2D case and ``top_mem_failed_store_queued`` pass with their margin. The marker must enter sooner, or the STORE's responses must come later, at the full size.
 
 Features not yet built
 ----------------------
