@@ -803,11 +803,10 @@ for an overlapping store also holds every younger load, even one that
 overlaps nothing.
 
 A STORE or STORE2D that fails with SLVERR or DECERR finishes in the cycle in
-which the command processor takes its report from the memory unit (the cycle
-in which the memory unit's ``m_done_valid`` and ``m_done_ready`` are both high
-for it). Every LOAD, LOAD2D or MODLOAD whose range overlaps the store's range
-and that entered the window after the store and no later than that cycle
-issues no burst, wherever it waits. It finishes with the store's status and
+which the command processor takes its report from the memory unit. Every
+LOAD, LOAD2D or MODLOAD whose range overlaps the store's range and that
+entered the window after the store and no later than that cycle issues no
+burst, wherever it waits. It finishes with the store's status and
 poisons its destination buffers, because the memory it would read is
 undefined. A MODLOAD treated in this way writes no modulus. A load that enters
 the window in the same cycle as the store finishes is treated in the same

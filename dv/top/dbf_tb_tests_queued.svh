@@ -31,15 +31,17 @@
   // store's range from ring 1 waits in front of the unit. The store's first
   // response is SLVERR. A marker on ring 3 that enters after the load and writes
   // its record before the store's last response shows that the load entered the
-  // window before the store left it, which the model cannot see.
+  // window before the store left it, which the model cannot see. The marker's
+  // transform takes longer at the full size, so there the store answers later
+  // and the slow loads later still, to keep both orders with a margin.
   task automatic failed_store_queued(int c, bit [7:0] opcode, int destination, output longint unsigned store_addr);
     int logn = LOGN_MIN;
     int span = buffers_of(logn);
     int rows = host[c].rows_of(logn);
     longint unsigned bytes = 64'd4 << logn;
     longint unsigned load_bytes = opcode == `DBF_OP_LOAD2D ? 64'd1024 * (rows - 1) + 4 * LANES : bytes;
-    int unsigned read_latency = LANES >= 256 ? 4000 : 3000;
-    int unsigned write_latency = LANES >= 256 ? 600 : 800;
+    int unsigned read_latency = LANES >= 256 ? 7000 : 3000;
+    int unsigned write_latency = LANES >= 256 ? 2400 : 800;
     string what = $sformatf("cluster %0d %s behind a failed store", c, op_name(opcode));
     int unsigned words[];
     longint unsigned slow_addr[7];
