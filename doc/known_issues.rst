@@ -32,7 +32,7 @@ Features not yet built
    * - make gate-sim, make gate-reset and make power on the whole netlist
      - Written, and run on part of the reduced netlist only, because no simulator build of the whole netlist fits this machine (doc/verification.rst, "Gate-level simulation"). Verilator keeps one scope per placed cell and needed more than 4.4 GB for the NTT unit alone (1,665,068 leaf cells), and Icarus needs about 25 kB per leaf cell to compile with the platform's cell models, against 5,592,468 leaf cells in one cluster. ``make gate-sim`` builds the two-cluster testbench with the always-on slice, the modulus table and the stream switch as netlists, and every other unit as RTL. A build that added the command processor ran out of a 4.7 GB address-space limit after 31 minutes of conversion. ``make gate-reset`` covers the always-on slice, the command processor, the scratchpad, the stream switch, the modulus table, the automorphism, exchange and memory units, and the own top-level cells of the NTT, array, power-of-two, element-wise and key-expansion units, each group in a run of its own. The command processor's run needed 6.76 GB. The layers, lanes, array cells and sampler inside those five units are not started from X as netlists. ``make power`` counts the dynamic power of the always-on slice, the modulus table and the stream switch only.
    * - make synth at full size on this tree
-     - Run to its end twice, neither time on this tree. The second run, on the tree with the registered scratchpad control, the lane queues behind the RAM wrapper and the two power domains, gave 89,844,332 cells and missed 2,500 ps by 37.6 ps from the array's write mask into a setting copy of the scratchpad's first write stage (Synthesis and timing, "Full size on the split cluster"). The scratchpad's tile groups, the NTT stall decided ahead, the window's two-cycle leave choice and the wide chain skid buffers came after it and have not been timed in the whole full-size cluster.
+     - Run to its end on the tree before the memory unit's slot table of loads and the power-of-two placement check of decode, where the whole cluster meets 2.5 ns (Synthesis and timing, "Full size with the reset copies"). The two changed blocks were timed alone at the reduced size only, the memory unit's control block with a slot table of 16 rather than 64 slots, and the full-size cluster has not been timed whole with them.
 
 Missed or unmeasured targets
 ----------------------------
@@ -49,7 +49,7 @@ Missed or unmeasured targets
    * - Synthesized netlist passes one top-level test, and leaves reset with every control output known from X in Icarus
      - Shown for part of the netlist only (doc/verification.rst, "Gate-level simulation"). ``make gate-sim`` passed the ``smoke`` test on two clusters with the always-on slice, the modulus table and the stream switch as netlists and every other unit as RTL. ``make gate-reset`` passed in all six groups, and every control output of the cluster was known in the 64 cycles after reset, but the layers, lanes, array cells and sampler of the NTT, array, power-of-two, element-wise and key-expansion units were RTL in every group. No simulator build of the whole netlist fits this machine.
    * - Timing at 2.5 ns
-     - Missed by the whole full-size cluster in the latest run. ``make synth`` met 2.5 ns by 32.2 ps on an earlier tree (doc/synthesis.rst, "Full size") and missed it by 37.6 ps on the tree with the registered scratchpad control and the two power domains, from the array's write mask through the scratchpad's write arbitration and map select into a setting copy of its first write stage (doc/synthesis.rst, "Full size on the split cluster"). The scratchpad now sums those settings for every client before the grant and picks them with an AND-OR, and takes ``bank_ready`` from a register, but the path has not been timed again, and the present tree has not been timed whole at the full size. The issue stage of the command processor missed by 165.9 ps at the full size (total -1,179.5 ps, ``make synth-unit-full``), a logic path from the head of one unit's issue queue through the window's partner lookups, the pair compare and the round-robin select to the pop of another unit's queue. The issue stage now keeps each queue head in a register with its partner, and synthesized alone at full size it meets 2.5 ns by 1,254.1 ps between registers and by 444.9 ps through the port budgets (``make synth-cp_issue``). The whole full-size command processor, split at its own modules and linked without buffer trees (``make synth-cp``), meets 2.5 ns with no negative slack, and its worst path (30.3 ps) is the window's leave choice. The whole reduced cluster missed by 205.0 ps without buffer trees (``make synth-cluster-reduced`` before the fan-out buffering), through the unbuffered compute-domain reset net into the power manager's clock-gate ready logic. With buffer trees in every module the whole reduced cluster met 2.5 ns by 171.8 ps (``make synth-cluster-reduced``) while the reset nets were a false path, its worst path running from an issue queue into the command window's ready bits, and missed it by 959.4 ps (total -12,188,366 ps) once they were timed, from the single gate that then formed the compute-domain reset and drove the first buffer level of about twenty units, through the scratchpad's write arbitration into a key-expansion row register. With every block on a reset copy of its own it meets 2.5 ns by 707.3 ps with the reset timed and no negative slack (``make synth-cluster-reduced``). The full-size NTT, power-of-two, element-wise and automorphism units meet 2.5 ns with their subtrees (655.5 ps at worst), and the full-size paths between units, the array unit and the top level have not been timed. The full-size scratchpad with its register copies and tile groups meets 2.5 ns by 985.7 ps (``make synth-unit-full SYN_UNIT=dbf_spm_p0``), against 45.4 ps before its ``bank_ready`` was registered, see "Scratchpad timing through ``bank_ready``". All figures are without placement, with buffer trees built by the flow in place of those of placement. Reset nets are timed as data with no timing exception (doc/synthesis.rst, "Exceptions"). Every block now takes its reset from a register copy of its own in the reset synchronizer, and the reduced always-on slice and power manager meet 2.5 ns with it (worst reset paths 1,485.6 ps and 1,313.2 ps, ``make synth-unit-reduced``), and the whole reduced cluster meets it with the reset timed from each copy into the units, but ``make synth`` has not been run with the copies or with the reset timed. The full-size always-on slice has not been timed with the copies, and the full-size units other than the always-on slice, the issue stage, the array sequencer, the key-expansion sampler and the exchange unit have not been timed with the reset. The other timing runs were made on the tree before the NTT, element-wise, power-of-two and automorphism units were given their register copies (``make synth-ntt``, ``make synth-ntt_frames``, ``make synth-ewu_fanout``, ``make synth-p2u_fanout``, ``make synth-aut_fanout``) and before the queues of the last three were moved behind the RAM wrapper, and have not been repeated since.
+     - Shown without placement on the tree before the memory unit's slot table and the power-of-two placement check. ``make synth`` times the whole full-size cluster bottom-up with the reset timed from every block's reset copy, and meets 2.5 ns by 256.5 ps with no negative slack at any level, its worst path running from the array's write mask through the scratchpad's write arbitration into the key-expansion unit's write ready, and its worst reset path by 884.2 ps (doc/synthesis.rst, "Full size with the reset copies"). The whole reduced cluster, linked in one run, meets 2.5 ns by 707.3 ps with the reset timed (``make synth-cluster-reduced``). The memory unit's control block with the slot table meets it by 1,059.2 ps at the reduced size with 16 slots, and the decode stage with the placement check by 747.3 ps (``make synth-unit-reduced``), but the 64-slot table has not been synthesized and the full-size cluster has not been timed with either change. All figures are without placement, with buffer trees built by the flow in place of those of placement and an ideal clock, and the timing models are written without their clock tree arcs (doc/synthesis.rst, "Limits"). Reset nets are timed as data with no timing exception (doc/synthesis.rst, "Exceptions"). The register fan-out reports of ``make synth-ntt``, ``make synth-ntt_frames``, ``make synth-ewu_fanout``, ``make synth-p2u_fanout`` and ``make synth-aut_fanout`` were made before the NTT, element-wise, power-of-two and automorphism units were given their register copies and before the queues of the last three were moved behind the RAM wrapper, and have not been repeated since.
    * - CI within 30 minutes on eight cores
      - Missed by 3 s. The latest ``.ci/run`` took 1,803 s on an otherwise idle eight-core machine in a fresh clone with an empty HOME and compiler cache (``make ci`` 1,792 s), with 8,776 s of CPU time in the test stage and 3,034 s in the mutants. Its test stage took 1,787 s, and its longest chain is the full-size two-cluster simulator, whose build took 1,529 s (810 s of conversion and 681 s of C++ compile), followed by the full-size tests on it, ``top_ntt_throughput`` the longest at 256 s. Before that simulator was compiled at -O1 file by file, the same chain took 1,140 s of build and up to 964 s of test, and ``.ci/run`` took 2,128 s (Dibbler-FHE cluster verification plan, "Full-size top level on the CI path").
    * - CI on a two-core machine
@@ -169,7 +169,7 @@ Weaknesses
    * - Array split mode at the reduced size
      - Split mode needs two reads per step where a scratchpad row is as wide as the array, so it runs at half rate there (design-review finding DR-17). ``top_bconv_util_reduced`` measures 48.0% for that reason, and the full-size figure is not affected.
    * - Power-of-two destinations over a source
-     - A destination that coincides with a source limb gets the outcome of reading every source word before writing any, and ``test-p2u_reduced``, ``test-p2u_full`` and ``top_p2u`` check it for both opcodes on two and three scratch primes. Decode rejects every other overlap of a destination and a source with OVERLAP (operations manual, "Power-of-two limbs"), which ``cp_directed`` and ``cp_random_full`` check at both sizes. The full-size top-level test ``top_p2u_in_place`` (``make long``) has not been run, because no full-size top-level simulator has been built with it, so at the full size the in-place cases have run in the unit testbench only.
+     - A destination that coincides with a source limb gets the outcome of reading every source word before writing any, and ``test-p2u_reduced``, ``test-p2u_full`` and ``top_p2u`` check it for both opcodes on two and three scratch primes. Decode rejects every other overlap of a destination and a source with OVERLAP (operations manual, "Power-of-two limbs"), which ``cp_directed`` and ``cp_random_full`` check at both sizes, and ``top_p2u_overlap`` and ``top_p2u_overlap_full`` at the top level. The full-size top-level test ``top_p2u_in_place`` (``make long``) passed once (736 checks, 12,837 cycles), on a simulator built from this release's changes before the memory unit's last change, and has not been run on the released tree.
    * - Idle flag during a held chained producer
      - ``cp_idle`` does not count a chained producer that waits in the fetcher's hold register for its consumer, while the idle check of the command-processor testbench expects ``cp_idle`` low from an instruction's fetch beat to its first record. In ``cp_directed`` the INTT producer written 400 cycles ahead of its consumer passes that check only because other rings keep the block busy through the wait, and the same case with no other traffic in the wait fails it (``cp_idle in cycle 8492 while tag 373 was in flight (8303 to 8753)``). RING_HEAD stays at a held producer and a reset clears the hold register, so the producer is fetched again after a reset, but the interface specification does not say whether a held producer keeps ``cp_idle`` low.
    * - Power-of-two recovery inputs
@@ -188,8 +188,8 @@ Weaknesses
      - ``dbf_ntt_queue`` repeats much of ``dbf_ram_fifo`` instead of using it, ``dbf_wide_skid`` repeats the interface and control of ``dbf_skid``, and the issue and window proof harnesses share a block of shadow-state rules. None of these has been folded.
    * - Checkers not compiled at the top level
      - The top-level testbench compiles every unit checker except ``dbf_tcu_sva`` and ``dbf_stream_switch_sva``, which run in the modulus table and stream switch unit testbenches only.
-   * - Full-size timing of the gated butterflies
-     - ``make synth`` at the full size reports -2,556.1 ps in ``dbf_ntt_layer_p1`` because the butterfly's timing model counts the unbuffered gated clock inside it (3,545.5 ps of clock tree delay). The flow does not yet write models with the gated clock ideal, so the NTT layer is not shown to meet 2.5 ns at the full size (Synthesis and timing, "Full size with the registered scratchpad settings"). Register fan-out before buffering reaches 16,387 loads against the 64 aimed at.
+   * - Register fan-out before buffering at the full size
+     - In the register fan-out report of ``make synth`` the largest net reaches 16,387 loads (``out_row_reg[0]`` of ``dbf_kxu_p0``, ``skid_valid_reg`` of a chain skid buffer and ``row_write_reg[0]`` of the exchange sender) against the 64 aimed at. These nets are left to the buffer trees of synthesis, with which the cluster meets 2.5 ns, and none has been checked after placement.
    * - Top-level runs with the added checkers
      - The reduced top-level simulator with ``dbf_cp_sva``, ``dbf_ntt_sva``, ``dbf_ewu_sva`` and ``dbf_pmr_sva`` compiled has run all 43 reduced-size top-level tests with the targets' ``+verilator+rand+reset+2``, ``top_qchannel_reset`` among them, and every one passed. An earlier build had stopped 14 of 19 tests in their first two clock edges at the reset rule of ``dbf_cp_sva``, which trusted the initial value of ``$past`` while the gated clock skipped the first cycles of ``rst``. That rule now waits for a clock edge of the reset. The full-size top-level tests of the test target have run with the four checkers in the latest ``.ci/run`` and passed.
    * - Power proof assumptions

@@ -916,8 +916,8 @@ slots, and its worst reset path, from copy 13 of the synchronizer to a load
 entry's status in the memory unit, has 998.1 ps of slack. A second run,
 with the clock gates of the always-on slice's register slices added, gave
 the same worst paths and slacks. Each run took 10 to 11 minutes at a peak
-of 17.6 GB. ``make synth`` has not been run with the reset
-timed.
+of 17.6 GB. The full-size ``make synth`` with the reset timed is in "Full
+size with the reset copies".
 
 The blocks of ``make synth-mont``, ``make synth-butterfly``, ``make
 synth-barrett``, ``make synth-ewu_lane``, ``make synth-keccak_round`` and
@@ -1191,10 +1191,66 @@ ps of clock tree delay, which is the unbuffered net of the clock gate
 inside each butterfly, and a setup time of 1,230.6 ps. The gated clock was
 not treated as ideal when the model was written, which points to an
 artifact of the flow before clock tree synthesis rather than a path of the
-design. This reading comes from the report and has not been checked by a
-run with the gated clock ideal (doc/known_issues.rst). The largest register
-fan-out before buffering is 16,387 loads (``out_row_reg[0]`` of
-``dbf_kxu_p0``), against 64 aimed at.
+design. The run below, with the models written without their clock tree
+arcs, shows that reading to be right. The largest register fan-out before
+buffering is 16,387 loads (``out_row_reg[0]`` of ``dbf_kxu_p0``), against
+64 aimed at.
+
+Full size with the reset copies
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``make synth`` was run to its end a fourth time, three module jobs at a
+time, on the tree with a reset copy for every block, the clock gates of the
+always-on slice and the reset timed as data. That tree came before the
+memory unit's slot table of loads and the power-of-two placement check of
+decode. The module synthesis started from an empty cache and, with the
+bottom-up timing, took 94 minutes. The cluster has 88,709,124 cells. The
+first pass timed the models with their clock tree arcs and reported the
+same -2,556.1 ps into the butterflies of ``dbf_ntt_layer_p1``. The bottom-up
+timing was then repeated from the same netlists with the arcs stripped (see
+"Limits"), in 59 minutes, and the whole cluster meets 2,500 ps with no
+negative slack at any level.
+
+.. list-table:: ``make synth`` with the reset copies, worst slack at each level
+   :header-rows: 1
+
+   * - Level
+     - Worst slack
+     - Module
+   * - 0 (leaves)
+     - 998.7 ps
+     - ``dbf_barrett_mul_add``
+   * - 1
+     - 436.0 ps
+     - ``dbf_cp_window_p0``
+   * - 2
+     - 427.7 ps
+     - ``dbf_cp_p0``
+   * - 3
+     - 883.9 ps
+     - ``dbf_ntt_p0``
+   * - 4
+     - 1,344.0 ps
+     - ``dbf_msa_p0``
+   * - 5 (compute domain)
+     - 256.5 ps
+     - ``dbf_cluster_core_p0``
+   * - 6 (cluster)
+     - 884.2 ps
+     - ``dbf_cluster``
+
+The worst path of the cluster runs from the array's write mask
+(``u_msa/m_wr_req_mask[182]``) into the key-expansion unit's write ready,
+through the scratchpad's write arbitration. ``dbf_ntt_layer_p1`` now meets
+2.5 ns by 989.4 ps, from a twiddle multiplier into the butterflies' twiddle
+inputs. Total negative slack is 0 in every report. At the top level the
+reset is timed from the synchronizer's copies, and its worst path, from
+``u_aon/compute_rst[1]`` to ``u_aon/m_local_tready``, has 884.2 ps of
+slack. Below the top a module's reset ports have no delay, so its reports
+time only the resets that the module drives from its own registers. The
+memory unit's control block with its slot table and the decode stage with
+its placement check were timed at the reduced size only (see "Reset
+paths"), and the 64-slot table has not been synthesized.
 
 Earlier unit runs
 ^^^^^^^^^^^^^^^^^

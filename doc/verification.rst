@@ -3541,7 +3541,8 @@ Not run
   never simulated as whole netlists, and the command processor, scratchpad,
   NTT and memory units not in the top-level test.
 * ``top_p2u_in_place``, the full-size top-level test of the power-of-two
-  destinations over a source limb, whose simulator was not built with it.
+  destinations over a source limb, on the released tree. It passed once on a
+  simulator built before the memory unit's last change.
 * Mutant row 37 against ``kxu_full``, its test as first drawn, and row 38,
   whose test ``kxu_full`` is a full-size build, in the run of the table
   described under "Mutants".
