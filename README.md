@@ -136,17 +136,15 @@ first, and only the reduced-size simulators are instrumented for coverage.
 A failed test fails CI unless dv/known_failures.txt lists it with the
 exact messages that it fails with, and any other failure of a listed test
 still fails CI (Dibbler-FHE cluster verification plan, "Known failures").
-The latest `.ci/run`, in a fresh clone with an empty HOME and compiler
-cache on an otherwise idle eight-core machine, took 1,803 s (`make ci`
-1,792 s), 3 s over the 30 minutes aimed at. Lint, elab, formal and the
-mutants passed (39 rows killed, 7 proved equivalent), and the test stage
-ran 106 tests, all of which passed, with dv/known_failures.txt empty.
-Coverage is 99.81% of lines and 99.45% of branches. The longest chain of
-the run is the build of the full-size two-cluster simulator (1,529 s, of
-which 810 s of conversion), which is compiled file by file with its hot
-code at -O1 after Verilator has exited, and the tests on it, of which
-`top_ntt_throughput` is the longest (256 s) (Known issues, "Missed or
-unmeasured targets").
+The `.ci/run` of the previous release, in a fresh clone with an empty
+HOME and compiler cache on an otherwise idle eight-core machine, took
+1,803 s, with 106 tests passed and coverage of 99.81% of lines and 99.45%
+of branches. The `.ci/run` of this release, on the same kind of machine,
+had passed lint, elab, formal and the mutants (39 rows killed, 7 proved
+equivalent) and 102 tests, none failed, after 47 minutes, while the
+full-size two-cluster simulator was still being compiled, so the run takes
+well over the 30 minutes aimed at (Known issues, "Missed or unmeasured
+targets").
 
 ## Measured results
 
