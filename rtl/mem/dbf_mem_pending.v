@@ -104,10 +104,16 @@ module dbf_mem_pending #(
 
   // A preview reaches this port a cycle after its window entry. The failed store is therefore
   // held for the stages and that cycle, so that every load that entered the window no later
-  // than its report arrives while the store is still held.
+  // than its report arrives while the store is still held. Its range and status are loaded in
+  // the report cycle and kept until the next failed report, since the done registers they come
+  // from change at the next retire. The controller holds a second failed store back until
+  // this count has run out.
   reg  [              2:0] fail_count_reg;
   wire [COPIES*FAIL_W-1:0] fail_copy;
   wire [       COPIES-1:0] fail_first_copy;
+  // every copy holds the same value, so the first one feeds the hold
+  wire [       FAIL_W-1:0] fail_next = s_fail_valid ? {s_fail_status, s_fail_end, s_fail_start}
+      : fail_copy[0+:FAIL_W];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -126,7 +132,7 @@ module dbf_mem_pending #(
   ) u_fail_copy (
       .clk(clk),
       .rst(rst),
-      .d  ({s_fail_status, s_fail_end, s_fail_start}),
+      .d  (fail_next),
       .q  (fail_copy)
   );
 
