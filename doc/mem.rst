@@ -229,14 +229,17 @@ entry. The table forms its byte range in five stages (the instruction fields,
 then ``dbf_mem_range``) and holds it per window slot with a pending bit. The
 bit is cleared when the slot is taken on the issue port, and a new preview of
 the slot clears the entry and drops any older preview of it still in the
-stages. In the cycle after a failed store's report is taken, its range, held
-in one register copy per 16 slots, is compared with every pending entry, and
-each overlapping entry is marked with the store's status. In that cycle and
-the five after it, each preview that leaves the stages is compared with the
-same range, so
-a load that entered the window no later than the report cycle is marked
-whether its range was in the table or still in the stages. A slot that is
-already marked keeps its first status.
+stages. In the cycle a failed store's report is taken, its range and status
+are loaded from the report registers into one register copy per 16 slots,
+where they stay until the next failed report. The report registers change at
+the next retirement, so every compare below uses the held copy. In the cycle after the report the held range is
+compared with every pending entry, and each overlapping entry is marked with
+the held status. In that cycle and the five after it, each preview that
+leaves the stages is compared with the same held range and marked with the
+same status, so a load that entered the window no later than the report cycle
+is marked whether its range was in the table or still in the stages, whatever
+the unit reports in the meantime. A slot that is already marked keeps its
+first status.
 
 The issue port stays not ready for these six cycles, so no marked load is
 taken before its mark is written. A load taken with a mark enters the load
