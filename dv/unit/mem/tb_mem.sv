@@ -388,6 +388,7 @@ module tb_mem
   logic [7:0] reg_held_status[64];
   int unsigned done_overtakes = 0;
   int unsigned issue_percent = 80;
+  bit issue_paused = 1'b0;
   int unsigned done_percent = 80;
 
   always @(posedge clk) begin
@@ -404,7 +405,8 @@ module tb_mem
         issue_cycle[issue_slot] = cycle;
         issue_valid <= 1'b0;
       end
-      if ((!issue_valid || issue_ready) && issue_q.size() > 0 && tb_roll() < issue_percent) begin
+      if ((!issue_valid || issue_ready) && issue_q.size() > 0 && !issue_paused
+          && tb_roll() < issue_percent) begin
         issue_valid <= 1'b1;
         issue_instr <= issue_q[0].instr;
         issue_slot  <= 6'(issue_q[0].slot);
@@ -1645,6 +1647,289 @@ module tb_mem
     checks += 3;
   endtask
 
+  // A failed STORE2D of one row meets an overlapping load whose window entry falls at every
+  // cycle from about eight before the store's report to a few after it. The report is either
+  // held at the done port or follows a write response held at the slave, and nothing, a
+  // younger store or a younger load reports right behind it.
+  localparam int WINDOW_MODES = 3;
+  localparam int WINDOW_STEPS = 18;
+  localparam int WINDOW_BIAS = 16;
+  localparam int WINDOW_LAST = 2;
+  string window_mode_name[WINDOW_MODES] = '{
+      "report held",
+      "response held, load offered at once",
+      "response held, load offered after the report"
+  };
+
+  // A load taken before the store finishes keeps the store from retiring until the intake is
+  // empty, so with the load offered at once no entry falls 2 to 7 cycles ahead of the report.
+  int window_first[WINDOW_MODES] = '{-8, -1, -8};
+  string window_follower_name[3] = '{"nothing", "a store", "a load"};
+  string window_kind_name[3] = '{"LOAD", "LOAD2D", "MODLOAD"};
+  int unsigned window_count[WINDOW_MODES][3][3][2*WINDOW_BIAS];
+  int window_gap_min[WINDOW_MODES][3];
+  int window_gap_max[WINDOW_MODES][3];
+  int unsigned window_failures = 0;
+
+  task automatic run_window_round(int mode, int follower, int kind, int step, int round);
+    longint unsigned store_addr = DMA_BASE + (192 << 20) + round * (256 << 10);
+    longint unsigned younger_addr = store_addr + (64 << 10);
+    logic [1:0] resp = (round % 2 == 0) ? 2'b10 : 2'b11;
+    logic [7:0] want = (resp == 2'b10) ? `DBF_ST_AXI_SLVERR : `DBF_ST_AXI_DECERR;
+    int load_buffer = 3;
+    int load_rows = (kind == 0) ? (1 << LOG_N_MIN) / LANES : 2;
+    int load_stride = (kind == 0) ? ROW_BYTES : 1024;
+    int release_step = (mode == 0) ? 10 : 4;
+    int row_beats = ROW_BYTES / 64;
+    int index = round % 64;
+    int mods = mod_seen.size();
+    logic [255:0] load_instr;
+    longint unsigned load_hi;
+    logic [DATA_W-1:0] old_rows[$];
+    beat_t record = '0;
+    int store_slot;
+    int younger_slot = -1;
+    int load_slot = -1;
+    bit burst_out = 1'b0;
+    longint unsigned start;
+    int offset;
+    int gap;
+    string label;
+
+    case (kind)
+      0: begin
+        load_instr = make_instr(`DBF_OP_LOAD, LOG_N_MIN, load_buffer, store_addr, 0, 0, 0);
+        load_hi = store_addr + 4 * (1 << LOG_N_MIN);
+      end
+      1: begin
+        load_instr = make_instr(`DBF_OP_LOAD2D, 0, load_buffer, store_addr, 2, 1024, 0);
+        load_hi = store_addr + 1024 + ROW_BYTES;
+      end
+      default: begin
+        load_instr = make_instr(`DBF_OP_MODLOAD, 0, 0, store_addr, 0, 0, index);
+        load_hi = store_addr + 64;
+        record[31:0] = 32'd786433;
+        record[63:32] = 32'd5;
+        record[95:64] = 32'd7;
+        write_beat(store_addr, record, '1);
+      end
+    endcase
+    clear_errors();
+    add_error(store_addr, store_addr + ROW_BYTES, resp);
+    fill_rows(first_row(0), 1);
+    fill_rows(first_row(1), 1);
+    fill_rows(first_row(load_buffer), load_rows);
+    for (int r = 0; r < load_rows; r++) old_rows.push_back(spm[first_row(load_buffer)+r]);
+
+    // failed store and the instruction behind it
+    if (mode == 0) done_percent = 0;
+    else add_hold(store_addr, store_addr + ROW_BYTES);
+    if (follower == 2) add_hold(younger_addr, younger_addr + ROW_BYTES);
+    store_slot = issue(
+        make_instr(
+            `DBF_OP_STORE2D, 0, 0, store_addr, 1, 1024, 0
+        ),
+        store_addr,
+        store_addr + ROW_BYTES
+    );
+    if (follower == 1)
+      younger_slot = issue(
+          make_instr(
+              `DBF_OP_STORE2D, 0, 1, younger_addr, 1, 1024, 0
+          ),
+          younger_addr,
+          younger_addr + ROW_BYTES
+      );
+    if (follower == 2)
+      younger_slot = issue(
+          make_instr(
+              `DBF_OP_LOAD2D, 0, 2, younger_addr, 1, 1024, 0
+          ),
+          younger_addr,
+          younger_addr + ROW_BYTES
+      );
+
+    // Wait until the failed report sits at the done port (or the store's write burst sits at
+    // the slave) and the younger instruction can finish at once, so that it reports right
+    // behind the failed store.
+    start = cycle;
+    forever begin
+      @(posedge clk);
+      for (int m = 0; m < 2; m++)
+      if (p_awvalid[m] && p_awready[m] && p_awaddr[m] >= store_addr
+            && p_awaddr[m] < store_addr + ROW_BYTES)
+        burst_out = 1'b1;
+      if (cycle - start > 20000) $fatal(1, "failed store window round %0d never got ready", round);
+      if (mode == 0 && !(done_valid && int'(done_slot) == store_slot)) continue;
+      if (mode != 0 && !burst_out) continue;
+      if (follower == 1 && last_b_cycle[younger_slot] == 0) continue;
+      if (follower == 2 && first_ar_cycle[younger_slot] == 0) continue;
+      break;
+    end
+    if (mode == 0 && follower == 2) begin
+      clear_holds();
+      while (reads_out[0] != 0 || reads_out[1] != 0) @(posedge clk);
+    end
+    repeat (40) @(posedge clk);
+
+    // The slave fixes a burst's response when it takes the address, so the error range is
+    // cleared here to let the load that enters after the report read the same bytes.
+    clear_errors();
+    issue_paused = (mode == 2);
+    if (done_seen[store_slot] || (younger_slot >= 0 && done_seen[younger_slot]))
+      $fatal(1, "failed store window round %0d reported before its release", round);
+
+    // The sweep moves the load's entry against the release of the report or response. The
+    // younger load's data goes out ahead by the beats of its row and two cycles, since it takes
+    // that much longer than the store to finish.
+    for (int j = 0; j < WINDOW_STEPS + row_beats + 8; j++) begin
+      if (j == step + row_beats - 1) load_slot = issue(load_instr, store_addr, load_hi);
+      if (j == release_step - 3) release_hold(younger_addr);
+      if (j == release_step + row_beats - 1) begin
+        if (mode == 0) done_percent = 100;
+        else release_hold(store_addr);
+      end
+      @(posedge clk);
+    end
+    wait_done(store_slot);
+    issue_paused = 1'b0;
+    if (younger_slot >= 0) wait_done(younger_slot);
+    wait_done(load_slot);
+
+    offset = int'(preview_cycle[load_slot] - 1) - int'(done_cycle[store_slot]);
+    label = $sformatf(
+        "%s, %s behind, %s entering %0d cycles from the report (round %0d)",
+        window_mode_name[mode],
+        window_follower_name[follower],
+        window_kind_name[kind],
+        offset,
+        round
+    );
+    if (offset < -WINDOW_BIAS || offset >= WINDOW_BIAS)
+      $fatal(1, "%s: entry outside the sweep", label);
+    window_count[mode][follower][kind][offset+WINDOW_BIAS]++;
+
+    if (done_code[store_slot] != want) begin
+      $error("%s: failed store finished with %h, expected %h", label, done_code[store_slot], want);
+      window_failures++;
+    end
+
+    // entered no later than the report: the store's status, no read, nothing written
+    if (offset <= 0) begin
+      if (done_code[load_slot] != want || first_ar_cycle[load_slot] != 0) begin
+        $error("%s: load finished with %h, first read at cycle %0d, expected %h and no read",
+               label, done_code[load_slot], first_ar_cycle[load_slot], want);
+        window_failures++;
+      end
+      if (kind == 2 && mod_seen.size() != mods) begin
+        $error("%s: MODLOAD wrote a modulus", label);
+        window_failures++;
+      end
+      if (kind != 2) begin
+        for (int r = 0; r < load_rows; r++) begin
+          if (spm[first_row(load_buffer)+r] !== old_rows[r]) begin
+            $error("%s: load wrote row %0d of its buffer", label, r);
+            window_failures++;
+            break;
+          end
+        end
+      end
+    end else begin
+      if (done_code[load_slot] != `DBF_ST_OK || first_ar_cycle[load_slot] == 0) begin
+        $error("%s: load finished with %h, first read at cycle %0d, expected OK and a read", label,
+               done_code[load_slot], first_ar_cycle[load_slot]);
+        window_failures++;
+      end
+      if (kind == 2 && (mod_seen.size() != mods + 1 || mod_seen[mods].index != 6'(index)
+                        || mod_seen[mods].q != record[31:0] || mod_seen[mods].root != record[63:32]
+                        || mod_seen[mods].root_inv != record[95:64])) begin
+        $error("%s: modulus entry not passed on as read", label);
+        window_failures++;
+      end
+      if (kind != 2) check_rows(label, first_row(load_buffer), store_addr, load_rows, load_stride);
+    end
+
+    // the younger instruction reports right behind the store with its own status
+    if (younger_slot >= 0) begin
+      gap = int'(done_cycle[younger_slot]) - int'(done_cycle[store_slot]);
+      if (gap < window_gap_min[mode][follower]) window_gap_min[mode][follower] = gap;
+      if (gap > window_gap_max[mode][follower]) window_gap_max[mode][follower] = gap;
+      if (mode != 1 && (gap < 1 || gap > 4))
+        $fatal(1, "%s: younger instruction reported %0d cycles after the failed store", label, gap);
+      if (done_code[younger_slot] != `DBF_ST_OK) begin
+        $error("%s: younger instruction finished with %h", label, done_code[younger_slot]);
+        window_failures++;
+      end
+      check_rows({label, ", younger instruction"}, first_row(follower), younger_addr, 1, 1024);
+    end
+    checks++;
+  endtask
+
+  task automatic run_failed_store_window();
+    int round = 0;
+    int unsigned early;
+    int unsigned late;
+    ready_percent = 100;
+    valid_percent = 100;
+    spm_ready_percent = 100;
+    issue_percent = 100;
+    done_percent = 100;
+    read_latency = 20;
+    write_latency = 0;
+    window_gap_min = '{default: 1000};
+    window_gap_max = '{default: -1000};
+
+    for (int mode = 0; mode < WINDOW_MODES; mode++)
+      for (int follower = 0; follower < 3; follower++)
+        for (int kind = 0; kind < 3; kind++)
+          for (int step = 0; step < WINDOW_STEPS; step++) begin
+            run_window_round(mode, follower, kind, step, round);
+            round++;
+          end
+
+    // rounds on each side of the report, and every entry offset of the sweep seen
+    for (int mode = 0; mode < WINDOW_MODES; mode++) begin
+      for (int follower = 0; follower < 3; follower++) begin
+        if (follower > 0)
+          $display(
+              "failed store window, %s, %s behind: reported %0d to %0d cycles after the store",
+              window_mode_name[mode],
+              window_follower_name[follower],
+              window_gap_min[mode][follower],
+              window_gap_max[mode][follower]
+          );
+        for (int kind = 0; kind < 3; kind++) begin
+          string offsets = "";
+          early = 0;
+          late  = 0;
+          for (int k = 0; k < 2 * WINDOW_BIAS; k++) begin
+            if (window_count[mode][follower][kind][k] == 0) continue;
+            offsets = {offsets, $sformatf(" %0d", k - WINDOW_BIAS)};
+            if (k <= WINDOW_BIAS) early += window_count[mode][follower][kind][k];
+            else late += window_count[mode][follower][kind][k];
+          end
+          $display(
+              "failed store window, %s, %s behind, %s: %0d rounds entered no later than the report, %0d after, entry offsets%s",
+              window_mode_name[mode], window_follower_name[follower], window_kind_name[kind],
+              early, late, offsets);
+          if (early == 0 || late == 0) $fatal(1, "the sweep did not cross the report");
+          for (int k = window_first[mode]; k <= WINDOW_LAST; k++)
+          if (window_count[mode][follower][kind][k+WINDOW_BIAS] == 0)
+            $fatal(1, "no %s entered %0d cycles from the report", window_kind_name[kind], k);
+        end
+      end
+    end
+    if (window_failures != 0) $fatal(1, "%0d failed store window checks failed", window_failures);
+
+    ready_percent = 70;
+    valid_percent = 80;
+    spm_ready_percent = 70;
+    issue_percent = 80;
+    done_percent = 80;
+    read_latency = 200;
+    write_latency = 200;
+  endtask
+
   // a full-size load at a short read latency, with whole bursts and then with every beat of
   // a burst placed between beats of other bursts
   task automatic run_interleave_rate();
@@ -1912,6 +2197,7 @@ module tb_mem
       end
       "ring":  run_ring_beside();
       "failed_store_queued": run_failed_store_queued();
+      "failed_store_window": run_failed_store_window();
       default: $fatal(1, "unknown test %s", name);
     endcase
     wait_quiet();

@@ -75,7 +75,7 @@ module tb_mem_axi_slave
     foreach (list[i]) begin
       if (!seen[list[i].id]) begin
         seen[list[i].id] = 1'b1;
-        if (list[i].due <= now) candidates.push_back(i);
+        if (list[i].due <= now && !range_held(list[i].addr, list[i].len)) candidates.push_back(i);
       end
     end
     if (candidates.size() == 0) return -1;

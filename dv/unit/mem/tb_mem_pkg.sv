@@ -10,6 +10,10 @@ package tb_mem_pkg;
   longint unsigned err_hi[$];
   bit [1:0] err_resp[$];
 
+  // responses held back by address range until the range is released
+  longint unsigned hold_lo[$];
+  longint unsigned hold_hi[$];
+
   // slave behaviour knobs
   int unsigned ready_percent = 70;
   int unsigned valid_percent = 80;
@@ -75,6 +79,32 @@ package tb_mem_pkg;
     err_lo.push_back(lo);
     err_hi.push_back(hi);
     err_resp.push_back(resp);
+  endfunction
+
+  function automatic bit range_held(longint unsigned addr, int len);
+    for (int i = 0; i < hold_lo.size(); i++) begin
+      if (addr + 64 * (len + 1) > hold_lo[i] && addr < hold_hi[i]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void add_hold(longint unsigned lo, longint unsigned hi);
+    hold_lo.push_back(lo);
+    hold_hi.push_back(hi);
+  endfunction
+
+  function automatic void release_hold(longint unsigned lo);
+    for (int i = hold_lo.size() - 1; i >= 0; i--) begin
+      if (hold_lo[i] == lo) begin
+        hold_lo.delete(i);
+        hold_hi.delete(i);
+      end
+    end
+  endfunction
+
+  function automatic void clear_holds();
+    hold_lo.delete();
+    hold_hi.delete();
   endfunction
 
   function automatic void clear_read_statistics();

@@ -44,6 +44,8 @@ $(eval $(call mem_unit_case,mem_ring_full,mem_full,ring))
 $(eval $(call mem_unit_case,mem_interleave_rate_full,mem_full,rate))
 $(eval $(call mem_unit_case,failed_store_queued_reduced,mem_reduced,failed_store_queued))
 $(eval $(call mem_unit_case,failed_store_queued_full,mem_full,failed_store_queued))
+$(eval $(call mem_unit_case,failed_store_window_reduced,mem_reduced,failed_store_window))
+$(eval $(call mem_unit_case,failed_store_window_full,mem_full,failed_store_window))
 
 # the memory-unit rule of the top-level invariant checker, fed report orders directly
 TESTS += mem_report_order
