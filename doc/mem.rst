@@ -623,6 +623,9 @@ proofs".
    * - ``failed_store_queued_full``, ``failed_store_queued_reduced``
      - as above
      - seven loads with read data 4,000 (full) or 3,000 (reduced) cycles late and a store with write responses 600 or 800 cycles late fill the table, the store's first 64 bytes return SLVERR, and a LOAD, a LOAD2D and a MODLOAD of the store's range enter once its first write burst is on the bus. The LOAD must be taken after the store's report, and all three must finish with SLVERR, start no read and write no modulus. A LOAD of the range that enters after the report must read memory and finish OK
+   * - ``failed_store_window_full``, ``failed_store_window_reduced``
+     - as above
+     - a STORE2D of one row failing with SLVERR or DECERR and a LOAD, LOAD2D or MODLOAD of its range whose window entry moves one cycle a round across the store's report, from up to 11 cycles before it to up to 8 after it, with nothing, a younger STORE2D or a younger LOAD2D reporting right behind the failed store. The report is set by holding it at the done port or by holding the write response at the slave. A load that entered no later than the report must finish with the store's status, start no read and write neither its buffer nor a modulus, a later one must read memory and finish OK with its data, and every kind of load must be seen on both sides of the report
    * - ``mem_ring_full``, ``mem_ring_reduced``
      - as above
      - six completion records posted while a STORE holds 16 write bursts on master 0 with write responses 2,000 to 4,000 cycles late, at least four of them sent while all 16 are outstanding and exactly four outstanding at once, then three fetches of 8 beats posted while a LOAD holds 32 read bursts there, at least two of them sent while all 32 are outstanding, and the transfers still at exactly 32 reads and 16 writes per master

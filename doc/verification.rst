@@ -820,6 +820,23 @@ most bursts open at once.
        after the STORE's report, and all three must report AXI_SLVERR with no
        read burst and no modulus written. A LOAD of the same range that
        enters after the report must read memory and finish OK
+   * - ``failed_store_window_reduced``, ``failed_store_window_full``
+     - reduced, full
+     - a STORE2D of one row that fails with SLVERR or DECERR, and a LOAD,
+       LOAD2D or MODLOAD of its range whose window entry moves one cycle a
+       round, from 9 or 11 cycles before the store's report to 6 or 8 after
+       it, 324 rounds in all. Nothing, a younger STORE2D or a younger LOAD2D
+       reports right behind the failed store. The report time is set by
+       holding it at the done port, or by holding the write response at the
+       slave with the load offered at once or only after the report. A load
+       that entered no later than the report must finish with the store's
+       status, start no read and write neither its buffer nor the modulus
+       table. A later one must read memory and finish OK with its data
+       checked, and the younger instruction must finish OK with its own data.
+       Every kind of load must be seen on both sides of the report, at every
+       entry from 8 cycles before it to 2 after (from 1 before where the load
+       is offered at once, because a load taken before the store finishes
+       holds the report until the intake is empty)
    * - ``mem_interleave_rate_full``
      - full
      - a LOAD of 2^16 words at a read latency of 40 cycles with every channel
