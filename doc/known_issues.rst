@@ -31,8 +31,6 @@ Features not yet built
      - Run on part of the list. The reduced cluster (5.65 million cells) is far beyond one layout run, so ``make pnr`` lays out the 28 blocks listed in ``syn/pnr.mk`` one at a time. With the present port constraints eight blocks have been laid out clean (Synthesis and timing, "Layout"). ``keccak_stage`` (60,986 cells), ``p2u_lane`` (67,513) and ``cp_fetch`` (60,423) are over the 60,000 cells of one layout run and are not laid out. ``xch_fwd`` passed clock-tree synthesis and global routing with no setup or hold violation in two runs (worst setup 857.4 ps and worst hold 35.5 ps after global routing), and both were killed by the kernel's out-of-memory handler in detailed routing, at 6.3 GB and 7.0 GB, while other builds held the rest of the machine. ``mont`` and ``cp_cpl`` were laid out clean only with the earlier constraints, which timed a minimum input delay of 0 against the ideal clock edge. The other blocks of the list have not been laid out for lack of time, because each layout runs alone on two threads and a block of 20,000 cells takes hours on the shared machine. Gate-level simulation, the reset check from X and the power figures are not written.
    * - make gate-sim, make gate-reset and make power on the whole netlist
      - Written, and run on part of the reduced netlist only, because no simulator build of the whole netlist fits this machine (doc/verification.rst, "Gate-level simulation"). Verilator keeps one scope per placed cell and needed more than 4.4 GB for the NTT unit alone (1,665,068 leaf cells), and Icarus needs about 25 kB per leaf cell to compile with the platform's cell models, against 5,592,468 leaf cells in one cluster. ``make gate-sim`` builds the two-cluster testbench with the always-on slice, the modulus table and the stream switch as netlists, and every other unit as RTL. A build that added the command processor ran out of a 4.7 GB address-space limit after 31 minutes of conversion. ``make gate-reset`` covers the always-on slice, the command processor, the scratchpad, the stream switch, the modulus table, the automorphism, exchange and memory units, and the own top-level cells of the NTT, array, power-of-two, element-wise and key-expansion units, each group in a run of its own. The command processor's run needed 6.76 GB. The layers, lanes, array cells and sampler inside those five units are not started from X as netlists. ``make power`` counts the dynamic power of the always-on slice, the modulus table and the stream switch only.
-   * - make synth at full size on this tree
-     - Run to its end on the tree before the memory unit's slot table of loads and the power-of-two placement check of decode, where the whole cluster meets 2.5 ns (Synthesis and timing, "Full size with the reset copies"). The two changed blocks were timed alone at the reduced size only, the memory unit's control block with a slot table of 16 rather than 64 slots, and the full-size cluster has not been timed whole with them.
 
 Missed or unmeasured targets
 ----------------------------
@@ -49,7 +47,7 @@ Missed or unmeasured targets
    * - Synthesized netlist passes one top-level test, and leaves reset with every control output known from X in Icarus
      - Shown for part of the netlist only (doc/verification.rst, "Gate-level simulation"). ``make gate-sim`` passed the ``smoke`` test on two clusters with the always-on slice, the modulus table and the stream switch as netlists and every other unit as RTL. ``make gate-reset`` passed in all six groups, and every control output of the cluster was known in the 64 cycles after reset, but the layers, lanes, array cells and sampler of the NTT, array, power-of-two, element-wise and key-expansion units were RTL in every group. No simulator build of the whole netlist fits this machine.
    * - Timing at 2.5 ns
-     - Shown without placement on the tree before the memory unit's slot table and the power-of-two placement check. ``make synth`` times the whole full-size cluster bottom-up with the reset timed from every block's reset copy, and meets 2.5 ns by 256.5 ps with no negative slack at any level, its worst path running from the array's write mask through the scratchpad's write arbitration into the key-expansion unit's write ready, and its worst reset path by 884.2 ps (doc/synthesis.rst, "Full size with the reset copies"). The whole reduced cluster, linked in one run, meets 2.5 ns by 707.3 ps with the reset timed (``make synth-cluster-reduced``). The memory unit's control block with the slot table meets it by 1,059.2 ps at the reduced size with 16 slots, and the decode stage with the placement check by 747.3 ps (``make synth-unit-reduced``), but the 64-slot table has not been synthesized and the full-size cluster has not been timed with either change. All figures are without placement, with buffer trees built by the flow in place of those of placement and an ideal clock, and the timing models are written without their clock tree arcs (doc/synthesis.rst, "Limits"). Reset nets are timed as data with no timing exception (doc/synthesis.rst, "Exceptions"). The register fan-out reports of ``make synth-ntt``, ``make synth-ntt_frames``, ``make synth-ewu_fanout``, ``make synth-p2u_fanout`` and ``make synth-aut_fanout`` were made before the NTT, element-wise, power-of-two and automorphism units were given their register copies and before the queues of the last three were moved behind the RAM wrapper, and have not been repeated since.
+     - Shown without placement. ``make synth`` times the whole full-size cluster bottom-up with the reset timed from every block's reset copy, and meets 2.5 ns by 256.5 ps with no negative slack at any level, its worst path running from the array's write mask through the scratchpad's write arbitration into the key-expansion unit's write ready, and its worst reset path by 884.2 ps (doc/synthesis.rst, "Full size with the slot table"). The whole reduced cluster, linked in one run, meets 2.5 ns by 707.3 ps with the reset timed (``make synth-cluster-reduced``). All figures are without placement, with buffer trees built by the flow in place of those of placement and an ideal clock, and the timing models are written without their clock tree arcs (doc/synthesis.rst, "Limits"). Reset nets are timed as data with no timing exception (doc/synthesis.rst, "Exceptions"). The register fan-out reports of ``make synth-ntt``, ``make synth-ntt_frames``, ``make synth-ewu_fanout``, ``make synth-p2u_fanout`` and ``make synth-aut_fanout`` were made before the NTT, element-wise, power-of-two and automorphism units were given their register copies and before the queues of the last three were moved behind the RAM wrapper, and have not been repeated since.
    * - CI within 30 minutes on eight cores
      - Missed. The ``.ci/run`` of this release, in a fresh clone with an empty HOME on an otherwise idle eight-core machine, had finished lint (286 s), formal (195 s), elab-full (912 s) and the mutants (1,722 s, 4,684 s of CPU time) and passed 102 tests with none failed after 47 minutes. Its full-size two-cluster simulator then had been converted in 1,059 s, against 810 s in the previous release's run, and its C++ compile had spent more than 30 minutes on the two precompiled headers of the generated code. The cause of the longer compile has not been found. The previous release's ``.ci/run`` took 1,803 s (``make ci`` 1,792 s), its simulator build 1,529 s.
    * - CI on a two-core machine
@@ -221,7 +219,7 @@ Weaknesses
    * - Interleaving test with later issue
      - When the unit testbench offers each instruction on the issue port one cycle later than it does now, ``mem_interleave_full`` fails with ``rows beside an error beat: row 165 lane 0 holds 5f1605f1, memory ce585d44 at 0000000103029400``, with or without the slot table in the memory unit. The cause has not been found, so a fault in the path of a row that holds an error beat is not ruled out.
    * - Fan-out of the slot table's range
-     - The end stage of ``dbf_mem_range`` in ``dbf_mem_pending`` drives the start and end registers of every window slot (64 loads a bit), and the preview slot is decoded for every slot, beyond the few dozen loads a register is meant to drive. The reduced split sets ``WINDOW_DEPTH`` to 16, so ``make synth-unit-reduced SYN_UNIT=dbf_mem_ctrl_p0`` (1,059.2 ps worst slack) times a table of 16 slots, and the 64-slot table of both shipped builds has not been synthesized.
+     - The end stage of ``dbf_mem_range`` in ``dbf_mem_pending`` drives the start and end registers of every window slot (64 loads a bit), and the preview slot is decoded for every slot, beyond the few dozen loads a register is meant to drive. In ``make synth`` the 64-slot table meets 2.5 ns by 1,311.0 ps with the flow's buffer trees, and its largest register fan-out before buffering is 67 loads, but no placement has been run on it.
    * - MODLOAD behind a failed store at the top level
      - ``top_mem_failed_store_queued`` runs the case with a LOAD and a LOAD2D only. A MODLOAD is serializing, so it does not wait in front of the memory unit, and no younger instruction enters the window while it waits, so the test has no marker to show that it entered before the store left. A MODLOAD that takes a failed store's status is checked by no top-level test.
    * - Interleaving at the reduced size

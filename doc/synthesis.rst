@@ -1196,6 +1196,72 @@ arcs, shows that reading to be right. The largest register fan-out before
 buffering is 16,387 loads (``out_row_reg[0]`` of ``dbf_kxu_p0``), against
 64 aimed at.
 
+Full size with the slot table
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``make synth`` was run to its end on the RTL of this release, with the
+memory unit's 64-slot table of loads and the placement check of decode,
+three module jobs at a time from an empty cache. Module synthesis and the
+bottom-up timing took 75 minutes together, with at most 6.0 GB resident.
+The cluster has 88,775,645 cells and meets 2,500 ps with no negative slack
+at any level. The timing models are written without their clock tree arcs.
+
+.. list-table:: ``make synth`` of this release, worst slack at each level
+   :header-rows: 1
+
+   * - Level
+     - Worst slack
+     - Module
+   * - 0 (leaves)
+     - 998.7 ps
+     - ``dbf_barrett_mul_add``
+   * - 1
+     - 436.0 ps
+     - ``dbf_cp_window_p0``
+   * - 2
+     - 424.7 ps
+     - ``dbf_cp_p0``
+   * - 3
+     - 883.9 ps
+     - ``dbf_ntt_p0``
+   * - 4
+     - 1,344.0 ps
+     - ``dbf_msa_p0``
+   * - 5 (compute domain)
+     - 256.5 ps
+     - ``dbf_cluster_core_p0``
+   * - 6 (cluster)
+     - 884.2 ps
+     - ``dbf_cluster``
+
+The worst path is the one of the run below, from the array's write mask
+into the key-expansion unit's write ready, and the worst reset path again
+has 884.2 ps of slack. Total negative slack is 0 in every report. The
+changed blocks meet 2.5 ns with margin:
+
+.. list-table:: Blocks changed since the run below
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Worst slack
+     - Worst path
+   * - ``dbf_mem_pending_p0`` (64-slot table)
+     - 58,708
+     - 1,311.0 ps
+     - instruction fields into the range stages
+   * - ``dbf_mem_ctrl_p0``
+     - 3,426
+     - 1,081.6 ps
+     - store table's finished status into the load table's retire mask
+   * - ``dbf_cp_decode_p0``
+     - 7,365
+     - 1,313.3 ps
+     - first decode register into the field pipeline
+
+Before buffering, the largest register fan-out in the slot table is 67
+loads, on a bit of the held failed-store status.
+
 Full size with the reset copies
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -1247,10 +1313,7 @@ inputs. Total negative slack is 0 in every report. At the top level the
 reset is timed from the synchronizer's copies, and its worst path, from
 ``u_aon/compute_rst[1]`` to ``u_aon/m_local_tready``, has 884.2 ps of
 slack. Below the top a module's reset ports have no delay, so its reports
-time only the resets that the module drives from its own registers. The
-memory unit's control block with its slot table and the decode stage with
-its placement check were timed at the reduced size only (see "Reset
-paths"), and the 64-slot table has not been synthesized.
+time only the resets that the module drives from its own registers.
 
 Earlier unit runs
 ^^^^^^^^^^^^^^^^^

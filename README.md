@@ -210,7 +210,7 @@ Targets marked long run outside CI (`make long` or their own name).
 | worst setup slack, full-size issue stage of the command processor, before its registered queue heads | 0 ps or more | -165.9 ps, total -1,179.5 ps, missed (logic); fixed since, see `make synth-cp_issue` | `make synth-unit-full` |
 | worst setup slack of the full-size memory, exchange, modulus-table and power-manager units, forwarder, shims and reset synchronizer | 0 ps or more | 1,158.4 ps (memory controller) to 2,361.3 ps, with the reset nets then a false path | `make synth-unit-full` |
 | worst setup slack of the full-size always-on slice with its power manager, shims, forwarder and reset synchronizer, reset nets timed | 0 ps or more | 1,469.3 ps (synchronizer output through the power manager to a shim's compute-domain reset) to 2,361.3 ps, before the reset copies, not run since | `make synth-unit-full SYN_UNIT=dbf_cluster_aon_p0` |
-| cells, whole cluster at full size | none | 88,709,124 (on the tree before the memory unit's slot table and the power-of-two placement check) | `make synth` |
+| cells, whole cluster at full size | none | 88,775,645 | `make synth` |
 | worst setup slack and worst reset path, whole cluster at full size, bottom-up, every module synthesized, reset timed (same tree as the line above) | 0 ps or more | 256.5 ps (array write mask through the scratchpad's write arbitration to the key-expansion unit's write ready), total negative slack 0 at every level, worst reset path 884.2 ps | `make synth` |
 | worst setup slack, command processor at the reduced size, linked alone | 0 ps or more | 330.3 ps (`cfg_ring_size` to the fetch stage's reserved total), worst reset path 1,294.5 ps | `make synth-unit-reduced SYN_UNIT=dbf_cp_p0` |
 | worst setup slack and worst reset path, always-on slice at the reduced size, linked alone | 0 ps or more | 737.1 ps (cluster clock gate to `clk_compute`) and 1,485.6 ps (reset copy of the port handshakes to `m0_axi_rready`), with the reset copies and the slice's clock gates | `make synth-unit-reduced SYN_UNIT=dbf_cluster_aon_p0` |
@@ -247,10 +247,8 @@ other net, with no timing exception, and every block takes its reset from a
 register copy of its own. With those copies the whole reduced cluster
 meets 2.5 ns by 707.3 ps with the reset timed, where it missed by 959.4 ps
 before them. At the full size `make synth` times the whole cluster
-bottom-up with the reset timed and meets 2.5 ns by 256.5 ps, on the tree
-before this release's slot table of the memory unit and placement check of
-decode, which were timed at the reduced size only (doc/synthesis.rst, "Full
-size with the reset copies").
+bottom-up with the reset timed and meets 2.5 ns by 256.5 ps
+(doc/synthesis.rst, "Full size with the slot table").
 The full-size command processor meets 2.5 ns when linked and timed
 alone (`make synth-cp`) since its issue stage keeps registered queue heads.
 Line and branch coverage is 99.81% and 99.45%
