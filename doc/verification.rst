@@ -439,6 +439,30 @@ program and different data.
        was collected must read memory and finish OK. Every status and buffer
        is checked against the model, which is told that the waiting loads
        entered in time
+   * - ``top_mem_late_entry``, ``top_mem_late_entry_full``
+     - reduced, full
+     - a STORE2D of one row on ring 0 whose write response for its first 64
+       bytes is SLVERR, and right behind it a STORE2D of one row to a range
+       that nothing else uses. Every other burst is answered 10 cycles late
+       and the slave holds no handshake back. Once the first STORE2D's write
+       burst is at the port, a LOAD of the smallest limb over its range enters
+       from ring 1, and a STORE2D of the LOAD's first row follows on ring 2.
+       Each round takes new ranges and answers the failed write one cycle
+       later than the round before, from 10 cycles after its last W beat at
+       the reduced size and from 0 at the full size, until the LOAD has
+       entered no later than the failed report in ten rounds (80 rounds at
+       most). A monitor bound to the memory unit gives each round's window
+       entry (the cycle before the LOAD's preview) and the cycle in which the
+       failed report was taken. A LOAD that entered no later than the report
+       must send no read burst, finish with AXI_SLVERR and poison its buffer,
+       so the STORE2D of its row fails with POISONED. A later LOAD must read
+       memory and finish OK. The younger STORE2D must finish OK and its row
+       must be in memory. The model is told in each round whether the LOAD
+       entered in time, and every status, the loaded buffer and the stored
+       rows are checked against it. The sweep is run again with a LOAD2D of
+       one row. The test prints how many rounds fell on each side of the
+       report and fails when either side has none, or when no LOAD entered
+       in the five cycles up to the report
    * - ``top_mem_reset_drain``
      - reduced
      - SOFT_RESET while at least two read bursts of four LOADs are
@@ -3490,7 +3514,9 @@ Choices where the specification is silent
   store and gives every later overlapping LOAD, LOAD2D or MODLOAD that
   store's status and poison. ``top_mem_failed_store_queued`` also checks the
   timing it arranged, from the SEQ fields and from the record cycle of a
-  younger marker. Elsewhere the model does not keep the ranges.
+  younger marker. ``top_mem_late_entry`` takes the timing of each round from
+  the memory unit's preview and done ports and tells the model whether the
+  load entered in time. Elsewhere the model does not keep the ranges.
 * A SEND whose receiver is reset in the middle of the transfer may finish
   with OK, when its clear-to-send arrived before the reset, or with
   XCH_TIMEOUT. Either is accepted, and the model is told which one happened.

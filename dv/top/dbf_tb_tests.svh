@@ -1009,6 +1009,7 @@
   `include "dbf_tb_tests_chainfix.svh"
   `include "dbf_tb_tests_mem.svh"
   `include "dbf_tb_tests_queued.svh"
+  `include "dbf_tb_tests_late_entry.svh"
 
   task automatic both(string name, int c);
     case (name)
@@ -1057,6 +1058,7 @@
       "mem_load_overtakes": test_mem_load_overtakes(c);
       "mem_poisoned_load": test_mem_poisoned_load(c);
       "mem_failed_store_queued": test_mem_failed_store_queued(c);
+      "mem_late_entry": test_mem_late_entry(c);
       "p2u_overlap": test_p2u_overlap(c);
       "power_retain": test_power_retain(c);
       "power_size": test_power_size(c);
