@@ -199,4 +199,4 @@ row whose fix or test is not in this release says so.
      - Seven slow loads and a store of range A fill the memory unit's table on ring 0. A load of A on ring 1 enters the window after the store and waits in front of the unit. The store fails with SLVERR and reports, and the load is then taken, reads A and finishes OK, so an SMUL on its destination runs on undefined data.
      - serious
      - The command processor previews every LOAD, LOAD2D and MODLOAD to the memory unit a cycle after window entry, and the unit keeps its range per slot until the slot is taken. A failed store's report marks every pending overlapping slot, and the issue port stays closed until the marks are written, so a load that entered no later than the report takes the store's status wherever it waited (cluster interface, "Ordering and hazards").
-     - ``failed_store_queued_reduced`` and ``failed_store_queued_full`` (LOAD, LOAD2D and MODLOAD held in front of a full table, and a LOAD after the report), ``mem_order_reduced`` and ``mem_order_full``, ``dbf_mem_pending_sva`` in every memory-unit and top-level test
+     - ``failed_store_queued_reduced`` and ``failed_store_queued_full`` (LOAD, LOAD2D and MODLOAD held in front of a full table, and a LOAD after the report), ``mem_order_reduced`` and ``mem_order_full``, ``top_mem_late_entry`` and ``top_mem_late_entry_full`` (a LOAD or LOAD2D whose window entry moves across the failed report one cycle a round), ``dbf_mem_pending_sva`` in every memory-unit and top-level test

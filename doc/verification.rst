@@ -421,8 +421,8 @@ program and different data.
    * - ``top_mem_failed_store_queued``, ``top_mem_failed_store_queued_full``
      - reduced, full
      - seven LOADs of the smallest limb on ring 0 from ranges whose reads are
-       answered 3,000 cycles late (4,000 at the full size), then a STORE of
-       the smallest limb whose write responses come 800 cycles late (600 at
+       answered 3,000 cycles late (7,000 at the full size), then a STORE of
+       the smallest limb whose write responses come 800 cycles late (2,400 at
        the full size) and whose response for its first 64 bytes is SLVERR. The
        eight fill the memory unit's table. Once the STORE's first write burst
        is at the port, a LOAD of the STORE's range enters from ring 1 and
@@ -3292,6 +3292,34 @@ bursts on the transfer IDs of both masters. The reduced-size cases
 ``mem_failed_store``, ``mem_overtake`` and ``mem_reset_drain``, which have no
 full-size target, passed when run on it by hand with the seeds of their
 targets (``build/top_full/sim +test=NAME``).
+
+``top_mem_late_entry`` passed at the reduced size, with seed 68 and with
+seeds 1 to 3. In each of its four sweeps (LOAD and LOAD2D on both clusters)
+the load entered after the failed report in the ten rounds whose failed
+write was answered 10 to 19 cycles late. From 20 cycles on it entered no
+later than the report, 0 to 4 cycles before it in the first five of these
+rounds and 11 cycles before it in the other five. The memory unit reported
+another instruction one or two cycles after every failed report. On a copy of
+the tree with ``dbf_mem_pending`` as it was before its copy registers held the
+failed store's range and status, ``a_pending_status`` of
+``dbf_mem_pending_sva`` stopped the run at cycle 5,988, in the round answered
+20 cycles late. With the error limit raised, the five rounds in which the load
+entered 0 to 4 cycles before the report failed in every sweep and the other
+rounds passed (142 failed checks). In each of those rounds the load sent a
+read burst and finished OK instead of with AXI_SLVERR, the STORE2D of its row
+finished OK instead of with POISONED, rings 1 and 2 went on, and the model
+disagreed with both records. The memory compare at the end found the ten rows
+that those STORE2Ds wrote on each cluster.
+
+On the full-size two-cluster simulator of this tree ``top_mem_late_entry_full``
+passed in 98.5 s of wall time (16,096 cycles). Its failed write was answered
+0 to 4 cycles late in the five rounds in which the load entered after the
+report, and 5 cycles late or more in the ten in which it entered no later
+than the report. Here the next report came 1 to 13 cycles after the failed one. On the same simulator
+``top_mem_failed_store_queued_full`` passed (391.5 s), with the marker's
+record written 756 and 765 cycles before the STORE's last response in the
+LOAD case and 2,248 and 2,253 cycles before it in the LOAD2D case, and
+``top_p2u_overlap_full`` passed (287.5 s).
 
 Gate-level simulation
 ---------------------
