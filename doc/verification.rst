@@ -421,8 +421,8 @@ program and different data.
    * - ``top_mem_failed_store_queued``, ``top_mem_failed_store_queued_full``
      - reduced, full
      - seven LOADs of the smallest limb on ring 0 from ranges whose reads are
-       answered 3,000 cycles late (4,000 at the full size), then a STORE of
-       the smallest limb whose write responses come 800 cycles late (600 at
+       answered 3,000 cycles late (7,000 at the full size), then a STORE of
+       the smallest limb whose write responses come 800 cycles late (2,400 at
        the full size) and whose response for its first 64 bytes is SLVERR. The
        eight fill the memory unit's table. Once the STORE's first write burst
        is at the port, a LOAD of the STORE's range enters from ring 1 and
@@ -439,6 +439,30 @@ program and different data.
        was collected must read memory and finish OK. Every status and buffer
        is checked against the model, which is told that the waiting loads
        entered in time
+   * - ``top_mem_late_entry``, ``top_mem_late_entry_full``
+     - reduced, full
+     - a STORE2D of one row on ring 0 whose write response for its first 64
+       bytes is SLVERR, and right behind it a STORE2D of one row to a range
+       that nothing else uses. Every other burst is answered 10 cycles late
+       and the slave holds no handshake back. Once the first STORE2D's write
+       burst is at the port, a LOAD of the smallest limb over its range enters
+       from ring 1, and a STORE2D of the LOAD's first row follows on ring 2.
+       Each round takes new ranges and answers the failed write one cycle
+       later than the round before, from 10 cycles after its last W beat at
+       the reduced size and from 0 at the full size, until the LOAD has
+       entered no later than the failed report in ten rounds (80 rounds at
+       most). A monitor bound to the memory unit gives each round's window
+       entry (the cycle before the LOAD's preview) and the cycle in which the
+       failed report was taken. A LOAD that entered no later than the report
+       must send no read burst, finish with AXI_SLVERR and poison its buffer,
+       so the STORE2D of its row fails with POISONED. A later LOAD must read
+       memory and finish OK. The younger STORE2D must finish OK and its row
+       must be in memory. The model is told in each round whether the LOAD
+       entered in time, and every status, the loaded buffer and the stored
+       rows are checked against it. The sweep is run again with a LOAD2D of
+       one row. The test prints how many rounds fell on each side of the
+       report and fails when either side has none, or when no LOAD entered
+       in the five cycles up to the report
    * - ``top_mem_reset_drain``
      - reduced
      - SOFT_RESET while at least two read bursts of four LOADs are
@@ -3286,6 +3310,34 @@ bursts on the transfer IDs of both masters. The reduced-size cases
 full-size target, passed when run on it by hand with the seeds of their
 targets (``build/top_full/sim +test=NAME``).
 
+``top_mem_late_entry`` passed at the reduced size, with seed 68 and with
+seeds 1 to 3. In each of its four sweeps (LOAD and LOAD2D on both clusters)
+the load entered after the failed report in the ten rounds whose failed
+write was answered 10 to 19 cycles late. From 20 cycles on it entered no
+later than the report, 0 to 4 cycles before it in the first five of these
+rounds and 11 cycles before it in the other five. The memory unit reported
+another instruction one or two cycles after every failed report. On a copy of
+the tree with ``dbf_mem_pending`` as it was before its copy registers held the
+failed store's range and status, ``a_pending_status`` of
+``dbf_mem_pending_sva`` stopped the run at cycle 5,988, in the round answered
+20 cycles late. With the error limit raised, the five rounds in which the load
+entered 0 to 4 cycles before the report failed in every sweep and the other
+rounds passed (142 failed checks). In each of those rounds the load sent a
+read burst and finished OK instead of with AXI_SLVERR, the STORE2D of its row
+finished OK instead of with POISONED, rings 1 and 2 went on, and the model
+disagreed with both records. The memory compare at the end found the ten rows
+that those STORE2Ds wrote on each cluster.
+
+On the full-size two-cluster simulator of this tree ``top_mem_late_entry_full``
+passed in 98.5 s of wall time (16,096 cycles). Its failed write was answered
+0 to 4 cycles late in the five rounds in which the load entered after the
+report, and 5 cycles late or more in the ten in which it entered no later
+than the report. Here the next report came 1 to 13 cycles after the failed one. On the same simulator
+``top_mem_failed_store_queued_full`` passed (391.5 s), with the marker's
+record written 756 and 765 cycles before the STORE's last response in the
+LOAD case and 2,248 and 2,253 cycles before it in the LOAD2D case, and
+``top_p2u_overlap_full`` passed (287.5 s).
+
 Gate-level simulation
 ---------------------
 
@@ -3507,7 +3559,9 @@ Choices where the specification is silent
   store and gives every later overlapping LOAD, LOAD2D or MODLOAD that
   store's status and poison. ``top_mem_failed_store_queued`` also checks the
   timing it arranged, from the SEQ fields and from the record cycle of a
-  younger marker. Elsewhere the model does not keep the ranges.
+  younger marker. ``top_mem_late_entry`` takes the timing of each round from
+  the memory unit's preview and done ports and tells the model whether the
+  load entered in time. Elsewhere the model does not keep the ranges.
 * A SEND whose receiver is reset in the middle of the transfer may finish
   with OK, when its clear-to-send arrived before the reset, or with
   XCH_TIMEOUT. Either is accepted, and the model is told which one happened.
