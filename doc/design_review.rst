@@ -8,7 +8,8 @@ the test or run that shows the change holds. A second review of the plan
 added the rows from DR-20 on, and a review of the changed memory path and
 control fan-out added DR-25 to DR-31. Row DR-32 was found in a reading of the
 RTL after it was written, DR-33 in the gate-level power runs, DR-34 by a
-directed test of the power manager and DR-35 by a top-level random test. A
+directed test of the power manager, DR-35 by a top-level random test, and
+DR-36 and DR-37 by directed top-level tests of a failed store's report. A
 row whose fix or test is not in this release says so.
 
 .. list-table::
@@ -199,4 +200,9 @@ row whose fix or test is not in this release says so.
      - Seven slow loads and a store of range A fill the memory unit's table on ring 0. A load of A on ring 1 enters the window after the store and waits in front of the unit. The store fails with SLVERR and reports, and the load is then taken, reads A and finishes OK, so an SMUL on its destination runs on undefined data.
      - serious
      - The command processor previews every LOAD, LOAD2D and MODLOAD to the memory unit a cycle after window entry, and the unit keeps its range per slot until the slot is taken. A failed store's report marks every pending overlapping slot, and the issue port stays closed until the marks are written, so a load that entered no later than the report takes the store's status wherever it waited (cluster interface, "Ordering and hazards").
-     - ``failed_store_queued_reduced`` and ``failed_store_queued_full`` (LOAD, LOAD2D and MODLOAD held in front of a full table, and a LOAD after the report), ``mem_order_reduced`` and ``mem_order_full``, ``top_mem_late_entry`` and ``top_mem_late_entry_full`` (a LOAD or LOAD2D whose window entry moves across the failed report one cycle a round), ``dbf_mem_pending_sva`` in every memory-unit and top-level test
+     - ``failed_store_queued_reduced`` and ``failed_store_queued_full`` (LOAD, LOAD2D and MODLOAD held in front of a full table, and a LOAD after the report), ``mem_order_reduced`` and ``mem_order_full``, ``dbf_mem_pending_sva`` in every memory-unit and top-level test
+   * - DR-37
+     - A failed STORE2D to A is followed on its ring by a STORE2D to C that finished long before. A load of A enters the window in the cycle the failed store's report is taken, and C's report follows at once. The slot table compares the load's range, which leaves the range stages five cycles later, with C's range and status, so the load is not marked, reads A and finishes OK.
+     - serious
+     - The failed store's range and status are loaded into the slot table's copy registers in the report cycle and held until the next failed report, which the controller keeps back until the marks are written (Memory unit, "Memory order").
+     - ``failed_store_window_reduced`` and ``failed_store_window_full`` (LOAD, LOAD2D and MODLOAD entering from 8 cycles before the report to 2 after, with nothing, a younger STORE2D or a younger LOAD2D reporting behind it), ``top_mem_late_entry`` and ``top_mem_late_entry_full`` (a LOAD or LOAD2D whose window entry moves across the failed report one cycle a round, behind a younger STORE2D), ``dbf_mem_pending_sva``
