@@ -1732,18 +1732,10 @@ module tb_mem
         store_addr,
         store_addr + ROW_BYTES
     );
-    if (follower == 1)
+    if (follower != 0)
       younger_slot = issue(
           make_instr(
-              `DBF_OP_STORE2D, 0, 1, younger_addr, 1, 1024, 0
-          ),
-          younger_addr,
-          younger_addr + ROW_BYTES
-      );
-    if (follower == 2)
-      younger_slot = issue(
-          make_instr(
-              `DBF_OP_LOAD2D, 0, 2, younger_addr, 1, 1024, 0
+              (follower == 1) ? `DBF_OP_STORE2D : `DBF_OP_LOAD2D, 0, follower, younger_addr, 1, 1024, 0
           ),
           younger_addr,
           younger_addr + ROW_BYTES
