@@ -443,8 +443,10 @@ program and different data.
      - reduced, full
      - a STORE2D of one row on ring 0 whose write response for its first 64
        bytes is SLVERR, and right behind it a STORE2D of one row to a range
-       that nothing else uses. Every other burst is answered 10 cycles late
-       and the slave holds no handshake back. Once the first STORE2D's write
+       that nothing else uses. The younger STORE2D's write is answered at
+       once, so it has finished when the failed one reports, every other
+       burst is answered 10 cycles late, and the slave holds no handshake
+       back. Once the first STORE2D's write
        burst is at the port, a LOAD of the smallest limb over its range enters
        from ring 1, and a STORE2D of the LOAD's first row follows on ring 2.
        Each round takes new ranges and answers the failed write one cycle
@@ -3299,7 +3301,7 @@ the load entered after the failed report in the ten rounds whose failed
 write was answered 10 to 19 cycles late. From 20 cycles on it entered no
 later than the report, 0 to 4 cycles before it in the first five of these
 rounds and 11 cycles before it in the other five. The memory unit reported
-another instruction one or two cycles after every failed report. On a copy of
+another instruction in the cycle after every failed report. On a copy of
 the tree with ``dbf_mem_pending`` as it was before its copy registers held the
 failed store's range and status, ``a_pending_status`` of
 ``dbf_mem_pending_sva`` stopped the run at cycle 5,988, in the round answered
@@ -3312,14 +3314,21 @@ disagreed with both records. The memory compare at the end found the ten rows
 that those STORE2Ds wrote on each cluster.
 
 On the full-size two-cluster simulator of this tree ``top_mem_late_entry_full``
-passed in 98.5 s of wall time (16,096 cycles). Its failed write was answered
+passed in 99.1 s of wall time (16,081 cycles). Its failed write was answered
 0 to 4 cycles late in the five rounds in which the load entered after the
 report, and 5 cycles late or more in the ten in which it entered no later
-than the report. Here the next report came 1 to 13 cycles after the failed one. On the same simulator
-``top_mem_failed_store_queued_full`` passed (391.5 s), with the marker's
-record written 756 and 765 cycles before the STORE's last response in the
-LOAD case and 2,248 and 2,253 cycles before it in the LOAD2D case, and
-``top_p2u_overlap_full`` passed (287.5 s).
+than the report. In the rounds in which the load entered 0 to 4 cycles
+before the report, the memory unit reported another instruction in the
+next cycle. An earlier version of the test answered the younger STORE2D 10
+cycles late like every other burst, and at the full size the next report
+then came 2 to 8 cycles after the failed one in those rounds. That version passed on the full-size simulator of this tree and also
+on one of the copy with the earlier ``dbf_mem_pending``, so at the full size
+it did not reach the fault. The present version has not been run on that copy
+at the full size. On the full-size simulator of the earlier version, whose
+other tests are the same, ``top_mem_failed_store_queued_full`` passed
+(391.5 s), with the marker's record written 756 and 765 cycles before the
+STORE's last response in the LOAD case and 2,248 and 2,253 cycles before it in
+the LOAD2D case, and ``top_p2u_overlap_full`` passed (287.5 s).
 
 Gate-level simulation
 ---------------------

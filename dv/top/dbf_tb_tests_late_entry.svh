@@ -83,12 +83,18 @@
     bit [7:0] reader_expected;
     instr_t load;
     string what;
+    string side;
 
     store_addr = host[c].random_limb(logn, group_q[c][0], words);
     other_addr = alloc(c, row_bytes, 1024);
     reader_addr = alloc(c, row_bytes, 1024);
     clear_delay_regions(c);
     add_delay_region(c, store_addr, 64'd4 << logn, 10, write_latency);
+
+    // The younger STORE2D is answered at once, so it has finished when the
+    // failed one reports and is reported right behind it. With 16-beat rows on
+    // the other master it would otherwise report up to 11 cycles later.
+    add_delay_region(c, other_addr, row_bytes, 10, 0);
     add_delay_region(c, CLUSTER_REGION * (c + 1), CLUSTER_REGION, 10, 10);
     host[c].add_write_error_region(store_addr, 64, 2'b10);
     if (opcode == `DBF_OP_LOAD2D)
@@ -117,8 +123,9 @@
 
     // window entry against the failed report
     timing = late_entry_timing(c, store_addr, opcode);
+    side = timing.in_time ? "in time" : "late";
     $display("%s: load entry at %0d, failed report at %0d, next report at %0d, %s", what, timing.entry,
-             timing.report, timing.next_report, timing.in_time ? "in time" : "late");
+             timing.report, timing.next_report, side);
     check(timing.seen, $sformatf("%s: the store's report and the load's preview are seen at the memory unit", what));
     store_position = record_position(c, 0, store_index);
     other_position = record_position(c, 0, other_index);
