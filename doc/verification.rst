@@ -3336,13 +3336,13 @@ passed in 99.1 s of wall time (16,081 cycles). Its failed write was answered
 report, and 5 cycles late or more in the ten in which it entered no later
 than the report. In the rounds in which the load entered 0 to 4 cycles
 before the report, the memory unit reported another instruction in the
-next cycle. An earlier version of the test answered the younger STORE2D 10
-cycles late like every other burst, and at the full size the next report
-then came 2 to 8 cycles after the failed one in those rounds. That version passed on the full-size simulator of this tree and also
-on one of the copy with the earlier ``dbf_mem_pending``, so at the full size
-it did not reach the fault. The present version has not been run on that copy
-at the full size. On the full-size simulator of the earlier version, whose
-other tests are the same, ``top_mem_failed_store_queued_full`` passed
+next cycle. On a full-size simulator of the copy with the earlier
+``dbf_mem_pending``, ``a_pending_status`` stopped the run at cycle 5,459, in
+the first round in which the load entered no later than the report (the
+failed write answered 5 cycles late). On a full-size simulator of this tree
+built with an earlier version of the test, which answered the younger STORE2D
+10 cycles late and whose other tests are the same,
+``top_mem_failed_store_queued_full`` passed
 (391.5 s), with the marker's record written 756 and 765 cycles before the
 STORE's last response in the LOAD case and 2,248 and 2,253 cycles before it in
 the LOAD2D case, and ``top_p2u_overlap_full`` passed (287.5 s).
