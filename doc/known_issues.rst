@@ -43,9 +43,9 @@ Missed or unmeasured targets
    * - Timing at 2.5 ns
      - Shown without placement. ``make synth`` times the whole full-size cluster bottom-up with the reset timed from every block's reset copy, and meets 2.5 ns by 256.5 ps with no negative slack at any level, its worst path running from the array's write mask through the scratchpad's write arbitration into the key-expansion unit's write ready, and its worst reset path by 884.2 ps (doc/synthesis.rst, "Full size with the slot table"). The whole reduced cluster, linked in one run, meets 2.5 ns by 707.3 ps with the reset timed (``make synth-cluster-reduced``). All figures are without placement, with buffer trees built by the flow in place of those of placement and an ideal clock, and the timing models are written without their clock tree arcs (doc/synthesis.rst, "Limits"). Reset nets are timed as data with no timing exception (doc/synthesis.rst, "Exceptions"). The register fan-out reports of ``make synth-ntt``, ``make synth-ntt_frames``, ``make synth-ewu_fanout``, ``make synth-p2u_fanout`` and ``make synth-aut_fanout`` were made before the NTT, element-wise, power-of-two and automorphism units were given their register copies and before the queues of the last three were moved behind the RAM wrapper, and have not been repeated since.
    * - CI within 30 minutes on eight cores
-     - Missed. The ``.ci/run`` of this release, in a fresh clone with an empty HOME on an otherwise idle eight-core machine, had finished lint (286 s), formal (195 s), elab-full (912 s) and the mutants (1,722 s, 4,684 s of CPU time) and passed 102 tests with none failed after 47 minutes. Its full-size two-cluster simulator then had been converted in 1,059 s, against 810 s in the previous release's run, and its C++ compile had spent more than 30 minutes on the two precompiled headers of the generated code. The cause of the longer compile has not been found. The previous release's ``.ci/run`` took 1,803 s (``make ci`` 1,792 s), its simulator build 1,529 s.
+     - Missed by 6 s. The ``.ci/run`` of this release, in a fresh clone with an empty HOME and compiler cache on eight cores, passed in 1,806 s (``make ci`` 1,793 s), its test stage taking 1,788 s and its full-size two-cluster simulator build 1,425 s (622 s of conversion). Another simulator build was finishing its C++ compile on the machine during the run's first ten minutes. The previous release's run had spent more than 30 minutes compiling the same simulator's precompiled headers, and this run's 760 s points to load on the machine rather than the code, but that has not been shown.
    * - CI on a two-core machine
-     - Not tried. The stages of the latest eight-core ``.ci/run`` used about 12,700 s of CPU time (8,776 s in the test stage, 3,034 s in the mutants, the rest in lint, elab and formal), so two cores would need at least about 106 minutes besides the installation, close to the 120-minute limit. This is an estimate from that run.
+     - Not tried. The stages of this release's eight-core ``.ci/run`` used 12,126 s of CPU time (8,623 s in the test stage, 2,647 s in the mutants, the rest in lint, elab, formal and coverage), so two cores would need at least about 101 minutes besides the installation, close to the 120-minute limit. This is an estimate from that run.
 
 Mutants
 -------

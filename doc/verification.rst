@@ -2705,7 +2705,21 @@ quotes the failure, so a line for one never excuses the other.
 Results
 -------
 
-The latest ``.ci/run`` was made on the merged tree of this release, in a
+The ``.ci/run`` of this release was made on its RTL and tests, in a fresh
+clone with an empty ``HOME`` and an empty compiler cache, on eight cores,
+with another simulator build finishing its C++ compile during the first ten
+minutes. It passed in 1,806 s. Elab-reduced (102 s), formal (159 s), lint
+(241 s), elab-full (463 s) and the mutants (808 s, 39 rows killed and 7
+proved equivalent) passed. The test stage took 1,788 s and 8,623 s of CPU
+time, and the full-size two-cluster simulator took 1,425 s of it to build
+(622 s of conversion). All 116 tests passed, among them
+``failed_store_window_reduced``, ``failed_store_window_full``,
+``top_mem_late_entry``, ``top_mem_late_entry_full`` (61 s),
+``top_mem_failed_store_queued_full`` (341 s) and ``top_p2u_overlap_full``
+(227 s). Coverage was 99.81% of lines and 99.50% of branches, with every
+labelled cover point hit. Only documents changed after the run.
+
+The run before it was made on the merged tree of the previous release, in a
 fresh clone with an empty ``HOME`` and an empty compiler cache, on eight
 cores with no other build on the machine. It took 2,128 s. Elab-reduced (59
 s), formal (137 s), lint (204 s), elab-full (401 s) and the mutants (729 s,
