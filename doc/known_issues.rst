@@ -209,7 +209,7 @@ Weaknesses
    * - Run time of ``make formal``
      - With the memory-engine proofs, ``make formal`` with two jobs took 281 s at a load of 18 to 23 on the shared machine and 133 s at a load of 14 to 21, against about 3 minutes aimed at. The three memory-engine proofs in it take 31 s of processor time, but PDR's wall time on ``mem_own_read_full`` ranged from 27 to 131 s with the load. It has not been timed on an idle machine.
    * - Failed stores in the model
-     - The memory unit gives every LOAD, LOAD2D and MODLOAD that entered the window no later than the report of an older overlapping failed store that store's status, wherever the load waits (Memory unit, "Memory order"). The reference model runs in window order and sees no cycles, so it cannot tell whether a load entered the window before a failed store left it. It applies the rule only while a test tells it that the loads it runs entered in time, which ``top_mem_failed_store``, ``top_mem_poisoned_load``, ``top_mem_failed_store_queued`` and ``top_mem_late_entry`` do. ``top_mem_failed_store_queued`` checks its timing from the SEQ fields and from a younger marker whose record is written before the store's last response, and ``top_mem_late_entry`` reads each load's window entry and the failed report from the memory unit's ports. Elsewhere a load behind a failed store is expected to read memory, so a random test in which such a load happens to enter in time would fail against the model.
+     - The memory unit gives every LOAD, LOAD2D and MODLOAD that entered the window no later than the report of an older overlapping failed store that store's status, wherever the load waits (Memory unit, "Memory order"). The reference model runs in window order and sees no cycles, so it cannot tell whether a load entered the window before a failed store left it. It applies the rule only while a test tells it that the loads it runs entered in time, which ``top_mem_failed_store``, ``top_mem_poisoned_load``, ``top_mem_failed_store_queued`` and ``top_mem_late_entry`` do. ``top_mem_failed_store_queued`` checks its timing from the SEQ fields and from a younger marker whose record is written before the store's last response, and ``top_mem_late_entry`` reads each load's window entry and the failed report from the command processor's preview and memory done ports. Elsewhere a load behind a failed store is expected to read memory, so a random test in which such a load happens to enter in time would fail against the model.
    * - Interleaving test with later issue
      - When the unit testbench offers each instruction on the issue port one cycle later than it does now, ``mem_interleave_full`` fails with ``rows beside an error beat: row 165 lane 0 holds 5f1605f1, memory ce585d44 at 0000000103029400``, with or without the slot table in the memory unit. The cause has not been found, so a fault in the path of a row that holds an error beat is not ruled out.
    * - Fan-out of the slot table's range

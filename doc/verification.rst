@@ -453,9 +453,10 @@ program and different data.
        later than the round before, from 10 cycles after its last W beat at
        the reduced size and from 0 at the full size, until the LOAD has
        entered no later than the failed report in ten rounds (80 rounds at
-       most). A monitor bound to the memory unit gives each round's window
-       entry (the cycle before the LOAD's preview) and the cycle in which the
-       failed report was taken. A LOAD that entered no later than the report
+       most). The command processor's monitor, which logs every memory-unit
+       report, also logs each preview, and gives each round's window entry
+       (the cycle before the LOAD's preview) and the cycle in which the failed
+       report was taken. A LOAD that entered no later than the report
        must send no read burst, finish with AXI_SLVERR and poison its buffer,
        so the STORE2D of its row fails with POISONED. A later LOAD must read
        memory and finish OK. The younger STORE2D must finish OK and its row
@@ -3583,7 +3584,7 @@ Choices where the specification is silent
   store's status and poison. ``top_mem_failed_store_queued`` also checks the
   timing it arranged, from the SEQ fields and from the record cycle of a
   younger marker. ``top_mem_late_entry`` takes the timing of each round from
-  the memory unit's preview and done ports and tells the model whether the
+  the command processor's preview and memory done ports and tells the model whether the
   load entered in time. Elsewhere the model does not keep the ranges.
 * A SEND whose receiver is reset in the middle of the transfer may finish
   with OK, when its clear-to-send arrived before the reset, or with

@@ -11,7 +11,10 @@ module dbf_tb_cp_monitor #(
     input logic [   UNITS*`DBF_SLOT_W-1:0]   m_issue_slot,
     input logic [                 UNITS-1:0] s_done_valid,
     input logic [                 UNITS-1:0] s_done_ready,
-    input logic [   UNITS*`DBF_SLOT_W-1:0]   s_done_slot
+    input logic [   UNITS*`DBF_SLOT_W-1:0]   s_done_slot,
+    input logic [ UNITS*`DBF_STATUS_W-1:0]   s_done_status,
+    input logic                              m_preview_valid,
+    input logic [           `DBF_INSTR_W-1:0] m_preview_instr
 );
 
   import dbf_tb_pkg::*;
@@ -62,8 +65,11 @@ module dbf_tb_cp_monitor #(
         mem_slot_span[slot].done = $time / PERIOD;
         mem_spans[cluster].push_back(mem_slot_span[slot]);
         mem_reports[cluster].push_back('{mem_slot_span[slot].opcode, mem_slot_addr[slot], mem_slot_span[slot].issued,
-                                         mem_slot_span[slot].done});
+                                         mem_slot_span[slot].done,
+                                         s_done_status[MEM*`DBF_STATUS_W+:`DBF_STATUS_W]});
       end
+      if (m_preview_valid)
+        mem_previews[cluster].push_back('{m_preview_instr[`DBF_F_OPCODE], m_preview_instr[`DBF_F_ADDR], $time / PERIOD});
       if (m_issue_valid[MEM] && m_issue_ready[MEM]) begin
         mem_slot_span[int'(m_issue_slot[MEM*`DBF_SLOT_W+:`DBF_SLOT_W])] = '{m_issue_instr[MEM*`DBF_INSTR_W+:8],
                                                                         $time / PERIOD, 0};

@@ -222,8 +222,17 @@ package dbf_tb_pkg;
     longint unsigned addr;
     longint unsigned issued;
     longint unsigned done;
+    bit [7:0] status;
   } mem_report_t;
   mem_report_t mem_reports[NUM_CLUSTERS][$];
+
+  // loads previewed to the memory unit, a cycle after their window entry
+  typedef struct {
+    bit [7:0] opcode;
+    longint unsigned addr;
+    longint unsigned cycle;
+  } mem_preview_t;
+  mem_preview_t mem_previews[NUM_CLUSTERS][$];
 
   // key expansions, seen on the same ports
   longint unsigned kxu_first_issue[NUM_CLUSTERS];

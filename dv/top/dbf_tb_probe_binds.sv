@@ -25,19 +25,3 @@ bind dbf_stream_switch dbf_tb_route_probe u_tb_route_probe (
     .chain_out_room(chain_out_room),
     .chain_in_room(chain_in_room)
 );
-
-bind dbf_mem dbf_tb_mem_monitor u_tb_mem_monitor (
-    .clk(clk),
-    .rst(rst),
-    .s_issue_valid(s_issue_valid),
-    .s_issue_ready(s_issue_ready),
-    .s_issue_slot(s_issue_slot),
-    .s_issue_instr(s_issue_instr),
-    .s_preview_valid(s_preview_valid),
-    .s_preview_slot(s_preview_slot),
-    .s_preview_instr(s_preview_instr),
-    .m_done_valid(m_done_valid),
-    .m_done_ready(m_done_ready),
-    .m_done_slot(m_done_slot),
-    .m_done_status(m_done_status)
-);

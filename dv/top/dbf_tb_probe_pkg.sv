@@ -59,23 +59,4 @@ package dbf_tb_probe_pkg;
     return count;
   endfunction
 
-  // memory-unit issue, preview and done handshakes, kept while mem_port_log is set
-  typedef enum int {
-    MEM_ISSUE,
-    MEM_PREVIEW,
-    MEM_DONE
-  } mem_port_kind_t;
-
-  typedef struct {
-    mem_port_kind_t kind;
-    int slot;
-    bit [7:0] opcode;
-    longint unsigned addr;
-    bit [7:0] status;
-    longint unsigned cycle;
-  } mem_port_event_t;
-
-  bit mem_port_log[NUM_CLUSTERS];
-  mem_port_event_t mem_port_events[NUM_CLUSTERS][$];
-
 endpackage

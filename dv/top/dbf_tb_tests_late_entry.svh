@@ -1,5 +1,3 @@
-  import dbf_tb_probe_pkg::*;
-
   // window entry of a load against the report of a failed store, seen at the memory unit
   typedef struct {
     bit seen;
@@ -14,27 +12,21 @@
   // the cycle the done port takes it.
   function automatic late_entry_t late_entry_timing(int c, longint unsigned store_addr, bit [7:0] load_opcode);
     late_entry_t timing = '{0, 0, 8'h00, 0, 0, 0};
-    int store_slot = -1;
+    int store_report = report_of(c, `DBF_OP_STORE2D, store_addr);
     bit previewed = 0;
-    bit reported = 0;
-    foreach (mem_port_events[c][i]) begin
-      mem_port_event_t event_seen = mem_port_events[c][i];
-      if (event_seen.kind == MEM_ISSUE) begin
-        if (event_seen.opcode == `DBF_OP_STORE2D && event_seen.addr == store_addr) store_slot = event_seen.slot;
-      end else if (event_seen.kind == MEM_PREVIEW) begin
-        if (!previewed && event_seen.opcode == load_opcode && event_seen.addr == store_addr) begin
-          previewed = 1;
-          timing.entry = event_seen.cycle - 1;
-        end
-      end else if (!reported && store_slot >= 0 && event_seen.slot == store_slot) begin
-        reported = 1;
-        timing.report = event_seen.cycle;
-        timing.status = event_seen.status;
-      end else if (reported && timing.next_report == 0) begin
-        timing.next_report = event_seen.cycle;
+    foreach (mem_previews[c][i]) begin
+      if (mem_previews[c][i].opcode == load_opcode && mem_previews[c][i].addr == store_addr) begin
+        previewed = 1;
+        timing.entry = mem_previews[c][i].cycle - 1;
+        break;
       end
     end
-    timing.seen = previewed && reported;
+    if (store_report >= 0) begin
+      timing.report = mem_reports[c][store_report].done;
+      timing.status = mem_reports[c][store_report].status;
+      if (store_report + 1 < mem_reports[c].size()) timing.next_report = mem_reports[c][store_report+1].done;
+    end
+    timing.seen = previewed && store_report >= 0;
     timing.in_time = timing.seen && timing.entry <= timing.report;
     return timing;
   endfunction
@@ -104,8 +96,6 @@
 
     // the round
     start_port_log(c);
-    mem_port_events[c].delete();
-    mem_port_log[c] = 1;
     store_index = host[c].ring_tail[0];
     host[c].post(0, make_instr(`DBF_OP_STORE2D, .src0(0), .addr(store_addr), .imm(1), .aux(1024)));
     other_index = host[c].ring_tail[0];
@@ -119,7 +109,6 @@
     host[c].submit(2, make_instr(`DBF_OP_STORE2D, .src0(destination), .addr(reader_addr), .imm(1), .aux(1024)));
     host[c].wait_quiet();
     hbm_log[c] = 0;
-    mem_port_log[c] = 0;
 
     // window entry against the failed report
     timing = late_entry_timing(c, store_addr, opcode);

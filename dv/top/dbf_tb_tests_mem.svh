@@ -30,6 +30,7 @@
     hbm_responses_seen[c].delete();
     hbm_writes_seen[c].delete();
     mem_reports[c].delete();
+    mem_previews[c].delete();
     hbm_log[c] = 1;
   endfunction
 

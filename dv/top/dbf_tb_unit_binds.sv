@@ -24,7 +24,10 @@ bind dbf_cp dbf_tb_cp_monitor u_tb_cp_monitor (
     .m_issue_slot(m_issue_slot),
     .s_done_valid(s_done_valid),
     .s_done_ready(s_done_ready),
-    .s_done_slot(s_done_slot)
+    .s_done_slot(s_done_slot),
+    .s_done_status(s_done_status),
+    .m_preview_valid(m_preview_valid),
+    .m_preview_instr(m_preview_instr)
 );
 
 bind dbf_ewu dbf_residue_sva #(

@@ -5,7 +5,7 @@ TB_TOP_MODEL_SRCS := dv/model/dbf_model.c dv/model/dbf_keccak.c dv/top/dbf_tb_dp
 TB_TOP_SRCS := dv/top/dbf_tb_pkg.sv dv/top/dbf_tb_probe_pkg.sv dv/top/dbf_tb_axil_if.sv dv/top/dbf_tb_host.sv \
 	dv/top/dbf_tb_hbm_port.sv dv/top/dbf_tb_xch_node.sv dv/top/dbf_tb_power.sv \
 	dv/top/dbf_tb_spm_peek.sv dv/top/dbf_tb_unit_monitor.sv dv/top/dbf_tb_gate_probe.sv dv/top/dbf_tb_sleep_probe.sv \
-	dv/top/dbf_tb_route_probe.sv dv/top/dbf_tb_cp_monitor.sv dv/top/dbf_tb_mem_monitor.sv \
+	dv/top/dbf_tb_route_probe.sv dv/top/dbf_tb_cp_monitor.sv \
 	dv/checkers/dbf_axi4_sva.sv dv/checkers/dbf_axil_sva.sv dv/checkers/dbf_axis_sva.sv \
 	dv/checkers/dbf_qchannel_sva.sv dv/checkers/dbf_invariants_sva.sv dv/checkers/dbf_msa_sva.sv dv/checkers/dbf_aut_sva.sv \
 	dv/checkers/dbf_kxu_sva.sv dv/checkers/dbf_p2u_sva.sv dv/checkers/dbf_xch_sva.sv dv/checkers/dbf_cluster_sva.sv \
