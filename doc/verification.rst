@@ -2718,7 +2718,7 @@ time, and the full-size two-cluster simulator took 1,425 s of it to build
 ``top_mem_late_entry``, ``top_mem_late_entry_full`` (61 s),
 ``top_mem_failed_store_queued_full`` (341 s) and ``top_p2u_overlap_full``
 (227 s). Coverage was 99.81% of lines and 99.50% of branches, with every
-labelled cover point hit. Only documents changed after the run.
+labelled cover point hit. After the run the late-entry test was moved onto the command processor's monitor, and only ``top_mem_late_entry`` at both sizes and the reduced top-level memory tests were run again, all passing.
 
 The run before it was made on the merged tree of the previous release, in a
 fresh clone with an empty ``HOME`` and an empty compiler cache, on eight
